@@ -1,0 +1,31 @@
+module fakeregfile_128x64 (
+    input rclk,
+    input ren_in,
+    input [6:0] raddr_in,
+    output reg [63:0] rdata_out,
+
+    input wclk,
+    input wen_in,
+    input [6:0] waddr_in,
+    input [63:0] wdata_in,
+    input [63:0] wmask_in
+);
+
+  reg [63:0] memory[0:127];
+
+  always @(posedge wclk) begin
+    if (wen_in) begin
+      memory[waddr_in] <= (memory[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+    end
+  end
+
+  // the liberty model does not say what a read of the address being written returns, so it reads x
+  always @(posedge rclk) begin
+    if (ren_in & ~(wen_in & waddr_in == raddr_in)) begin
+      rdata_out <= memory[raddr_in];
+    end else begin
+      rdata_out <= {64{1'bx}};
+    end
+  end
+
+endmodule
