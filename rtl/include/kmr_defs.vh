@@ -96,6 +96,10 @@
 `define KMR_WB_ENTRIES 32
 `define KMR_SH_ENTRIES 16
 `define KMR_LTT_REQ_ENTRIES 64
+`define KMR_LTT_SNP_ENTRIES 16
+`define KMR_LTT_EVICT_ENTRIES 16
+`define KMR_LTT_ENTRIES 96
+`define KMR_DBUF_LINES 192
 `define KMR_ENTRY_W 6
 `define KMR_TAG_W 8
 
@@ -137,13 +141,14 @@
 `define KMR_OP_SNP_INV 3'd4
 
 // cluster RSP up, cluster to bridge
-`define KMR_CRSPU_W 19
+`define KMR_CRSPU_W 20
 `define KMR_CRSPU_ID 8:0
 `define KMR_CRSPU_CORE 11:9
 `define KMR_CRSPU_STATE 13:12
 `define KMR_CRSPU_DIRTY 14
 `define KMR_CRSPU_CANCEL 15
 `define KMR_CRSPU_OP 18:16
+`define KMR_CRSPU_HIT 19
 
 `define KMR_CRSPU_OP_W 3
 `define KMR_OP_SNP_RESP 3'd0
@@ -190,8 +195,10 @@
 `define KMR_LMSG_OP 59:56
 `define KMR_LMSG_STATE 61:60
 `define KMR_LMSG_ERR 62
+`define KMR_LMSG_HIT 63
 
-// link opcodes, the virtual channel follows from the opcode
+// link opcodes, the virtual channel follows from the opcode; a RdUnique is always answered with Data,
+// so COMP is reserved
 `define KMR_LOP_W 4
 `define KMR_LOP_RD_SHARED 4'd0
 `define KMR_LOP_RD_UNIQUE 4'd1
@@ -283,6 +290,15 @@
 // register port
 `define KMR_APB_ADDR_W 12
 `define KMR_APB_DATA_W 32
+
+// timeouts and link-down hold, in cycles
+`define KMR_TIMEOUT_GAP 4000
+`define KMR_TIMEOUT_CORE_RESET 16384
+`define KMR_TIMEOUT_LINK_RESET 24576
+`define KMR_TIMEOUT_OUTER_RESET 32768
+`define KMR_HOLD_UNIT 4096
+`define KMR_HOLD_RESET 128
+`define KMR_LINK_INIT_TIMEOUT 65536
 
 // error classes
 `define KMR_ERR_CLASSES 12

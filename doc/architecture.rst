@@ -1,0 +1,567 @@
+========================
+Kenmare-SCB Architecture
+========================
+
+Kenmare-SCB is split into four address slices. Every operation on a line is handled by the slice that
+the line's slice hash selects, and each slice owns one quarter of every snoop filter, of the directory
+and of every tracker. The slice hash is the XOR of the twenty 2-bit groups of the line address, so
+strided and page-aligned address streams spread evenly over the slices. Per-address ordering is
+therefore local to a slice, and the four slices together make up to four snoop filter lookups per
+cycle. Four cluster ports feed the slices through a crossbar, and the slices share the three link
+layers, the memory adapter and the RAS unit. What the block shows at its ports is given in Kenmare-SCB
+Interface, and this document describes how it is built.
+
+::
+
+        cluster 0        cluster 1        cluster 2        cluster 3
+            |                |                |                |
+     +------+-----+   +------+-----+   +------+-----+   +------+-----+
+     | port 0     |   | port 1     |   | port 2     |   | port 3     |
+     | req table  |   | req table  |   | req table  |   | req table  |
+     +------+-----+   +------+-----+   +------+-----+   +------+-----+
+            |                |                |                |
+     +------+----------------+----------------+----------------+------+
+     |          crossbar by slice hash, egress arbitration            |
+     +------+----------------+----------------+----------------+------+
+            |                |                |                |
+     +------+-----+   +------+-----+   +------+-----+   +------+-----+
+     | slice 0    |   | slice 1    |   | slice 2    |   | slice 3    |
+     |  lookup    |   |            |   |            |   |            |
+     |  CAM, LTT  |   |   (same)   |   |   (same)   |   |   (same)   |
+     |  SF x 4    |   |            |   |            |   |            |
+     |  update    |   |            |   |            |   |            |
+     |  home trk  |   |            |   |            |   |            |
+     |  directory |   |            |   |            |   |            |
+     |  remote trk|   |            |   |            |   |            |
+     |  wb buffer |   |            |   |            |   |            |
+     |  data buf  |   |            |   |            |   |            |
+     +--+-----+---+   +--+-----+---+   +--+-----+---+   +--+-----+---+
+        |     |          |     |          |     |          |     |
+     +--+-----+----------+-----+----------+-----+----------+-----+--+
+     |   link crossbar (4 VCs)          |  memory adapter            |
+     +----+-----------+-----------+-----+----+--------------+--------+
+          |           |           |          |              |
+       link 0      link 1      link 2     AXI 0          AXI 1
+          |           |           |
+        PHY 0       PHY 1       PHY 2          RAS unit: APB4, irq
+
+Units
+=====
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 64
+
+   * - unit
+     - instances
+     - content
+   * - cluster port
+     - 4
+     - credit counters, a 64-entry request table, slice routing, arbitration of the slices' output
+       onto the port
+   * - coherence engine
+     - 4 slices
+     - lookup pipeline, hazard CAM, local transaction table (LTT) of 96 entries (64 request,
+       16 snoop, 16 eviction), decision logic, update path, scrubber
+   * - snoop filter
+     - 4 clusters x 4 slices
+     - 2,048 sets x 20 ways per cluster and slice in eight single-port banks, SECDED per entry
+   * - directory
+     - 4 slices
+     - 4,096 sets x 16 ways per slice, SECDED per entry
+   * - home tracker
+     - 4 slices
+     - 64 entries per slice, four of them kept for directory back-invalidations
+   * - remote tracker
+     - 4 slices
+     - 48 entries per slice, each bound to the LTT request entry it serves
+   * - writeback buffer
+     - 4 slices
+     - 32 lines per slice
+   * - snoop handler
+     - 4 slices
+     - the 16 LTT snoop entries of the slice and the input arbitration of snoops from the three
+       links and the local home tracker
+   * - data buffer
+     - 4 slices
+     - 192 line buffers per slice in four banks with write staging
+   * - link layer
+     - 3
+     - transmitter, receiver, 256-flit replay buffer, initialization and retrain control
+   * - memory adapter
+     - 1
+     - two AXI4 master ports, each shared by two slices
+   * - RAS unit
+     - 1
+     - registers, error logs, interrupt, timeout limits and their order check, containment state
+
+Every entry that can receive data owns a line buffer statically: the 96 LTT entries, the 64 home
+tracker entries and the 32 writeback buffer entries of a slice. A remote tracker entry writes its Data
+into the buffer of its LTT request entry. Data therefore always has a place to land, and the RSP and
+DAT channels always sink.
+
+Cluster port
+============
+
+A port checks the credit of every incoming transfer, writes each request into a free entry of its
+64-entry request table and routes it to its slice by the slice hash. The request table entry lives
+until the transaction ends at the port, and freeing it returns the REQ credit. A request waits in the
+table until its slice takes it into the lookup pipeline, so a slow slice never holds the pipeline of
+another. RSP up and DAT up transfers are routed by the slice field of their snoop id, or through the
+request table for CompAck and WbData, to the entry that waits for them.
+
+On the way out, each port channel has a round-robin arbiter over the four slices and a credit counter
+for the cluster's credits. SNP, RSP down and DAT down have separate queues, so none waits for another.
+An arbiter that has granted beat 0 of a fill does not hold the channel for beat 1.
+
+Lookup pipeline
+===============
+
+Each slice starts one snoop filter lookup per cycle. A lookup reads the addressed set of all four
+clusters' snoop filters at once, so it sees every holder of the line in the socket. Its sources, in
+priority order, are home snoops from the snoop handler, the scrubber and the link-down walk, woken and
+repeated requests, and new requests. A new request is taken only when an LTT request entry is free.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 20 72
+
+   * - cycle
+     - stage
+     - work
+   * - 1
+     - port ingress
+     - the REQ transfer is registered, the credit checked and the request table written
+   * - 2
+     - slice routing
+     - slice hash, request offered to its slice
+   * - 3
+     - arbitration
+     - one source chosen, LTT entry allocated
+   * - 4
+     - CAM search
+     - line compared with every active operation of the slice, CAM entry written, SRAM read issued to
+       bank ``set[2:0]`` of all four clusters
+   * - 5
+     - SRAM read
+     - four sets of 880 bits read
+   * - 6
+     - ECC
+     - 80 SECDED decoders correct or flag the entries
+   * - 7
+     - tag compare
+     - per-way forwarding of pending updates, 80 tag compares, busy-way mask, broadcast ways and
+       socket-level state
+   * - 8
+     - decision
+     - the decision of Kenmare-SCB Interface, section Requests, victim choice, snoop targets
+   * - 9
+     - snoop build
+     - snoop messages built, LTT written, snoop filter updates queued
+   * - 10
+     - port egress
+     - SNP arbitration among the slices and the output register
+
+An idle intra-cluster forward therefore issues its snoop 10 cycles after its request was on the port,
+against the limit of 14. The four spare cycles leave room for a split of the decision or of the egress
+arbitration if timing closure needs one.
+
+A CAM entry is written in the CAM search stage, so the search of the next lookup already sees it. A
+lookup whose set is the same as that of the lookup one stage ahead of it is held for one cycle before
+tag compare, together with the lookups behind it. It then compares against the older lookup's
+committed ways, which the forwarding takes from the snoop build stage. Without the hold, two lookups
+one cycle apart could both choose one free way of a full set. Lookups two or more cycles apart need no
+hold, because the forwarding finds the older one's updates in the snoop build stage or in the update
+queue.
+
+Hazard CAM and transaction table
+================================
+
+The CAM holds the line address of every active LTT entry. A lookup that hits takes its place in the
+chain of the line, behind the youngest operation on it, and an LTT entry records its successor. A
+request that finds its line active is chained and does nothing until the operation ahead of it ends,
+when it is woken and repeats its lookup.
+
+An operation is local-only while it is in one of these phases, which finish with resources of the
+socket alone:
+
+* an intra-cluster forward, a cross-cluster read through the bridge or a dataless grant, from its
+  decision to its end,
+* the invalidation phase of an escalated ReadUnique, until every invalidation has been answered,
+* an escalated request whose grant has arrived, until its CompAck,
+* a core WriteBack, from its decision (and WbGo) until its WbData header and beats have arrived,
+* the back-invalidation phase of a snoop filter eviction,
+* the broadcast snoop of any operation.
+
+A request is local-only only while it holds every resource it needs, which are its snoop filter way
+and any eviction entry for its victim. A request that has escalated, that waits for a remote tracker
+or writeback buffer entry, or that is parked for a way, is not local-only.
+
+A home snoop joins the chain of its line at the tail. It waits while any operation ahead of it is
+local-only, or is a request that has been woken and not yet decided. It passes every other operation
+ahead of it, and in particular every escalated or parked request and every request chained behind one.
+A socket that holds a line in O therefore serves every local request that was queued before a home
+snoop, and a snoop never waits for anything that needs another socket. An escalated request takes its
+final snoop filter state from its grant, and a passed request that repeats its lookup sees the snoop's
+effect.
+
+The LTT has 64 request entries, 16 snoop entries (the snoop handler) and 16 eviction entries per
+slice, and a snoop id is ``{slice, LTT index}`` with request entries at 0 to 63, snoop entries at 64
+to 79 and eviction entries at 80 to 95. Each entry holds the line, its kind and requester, its phase,
+the way it uses in each cluster, the cores it waits for, its successor in the chain, its data buffer
+state and its timeout counter.
+
+Snoop filter update path
+========================
+
+The snoop filter SRAM has no write mask, so every change is a read-modify-write of a whole set. All
+changes go through the update path of the slice as masked writes of one entry, each naming a cluster,
+set and way and giving a mask and a value for the 37 data bits. Allocating a way writes every bit, and
+setting or clearing presence bits or the socket-level state writes only those bits. The lookup queues
+the writes it decides in its snoop build stage. Completions, snoop answers and grants queue theirs
+directly and never take a lookup slot. The queue merges two masked writes of one way into one.
+
+The update path reads a set, applies the queued writes of that set in order, generates the check bits
+of the changed ways and writes the set back. Ways that it does not change are written back exactly as
+read, so an error in them stays visible to the next lookup or scrub. A write that finds its own way
+uncorrectable, and does not cover every bit, is dropped, and the way joins the broadcast way of the
+set. A write that does not cover every bit is also dropped when its way is invalid. The way of an
+active operation stays busy until the operation ends, even when an uncorrectable error has freed it,
+so its later writes can only be dropped and never land on another line's entry.
+
+The bank rule is that in every cycle the lookup reads bank ``set[2:0]`` of all four clusters and the
+update path may use any other bank of any cluster, one access per bank and cycle. Eight banks
+therefore give the update path seven accesses per cluster and cycle on average. In tag compare, a
+lookup applies to every corrected way the masked writes still pending for it, from the snoop build
+stage, the queue and the update path itself, in order, so it always decides on current entries. A
+victim therefore carries its current presence vector even when the operation that last changed it has
+already ended.
+
+The scrubber is a lookup source that reads set ``i`` of all four clusters and the directory set ``i``
+of its slice, for i stepping through every set, one read every SCRUB cycles. It corrects single-bit
+errors through the update path and turns uncorrectable entries into broadcast ways.
+
+Victims, evictions and parking
+==============================
+
+A request that needs a snoop filter entry in its own cluster allocates the way in its decision stage,
+before it escalates. It takes the lowest-numbered invalid way, and otherwise a valid way whose line
+has no active operation and which is not the broadcast way, chosen by a round-robin pointer of the
+slice. The way of every active operation is marked busy through the LTT.
+
+When the chosen way holds a line, the request also takes one of the slice's 16 eviction entries, which
+starts an eviction transaction on the victim line. The eviction sends SnpInv to every holder of the
+victim in that cluster and collects the answers, and the new request goes on without waiting for it.
+When the victim has no other holder in the socket, the eviction then hands dirty data to the writeback
+buffer, or queues an Evict for a clean line of another home, and ends. A home snoop that arrives after
+the back-invalidation is answered from the eviction's buffer, and the eviction then ends without a
+writeback.
+
+The entry of a request that has escalated is kept while its presence vector is empty, for instance
+after a home snoop has invalidated the requester's own copy, because the grant writes the final state
+into it. A request that finds every way of its set busy, or no eviction entry free, is parked. It
+keeps its LTT and CAM entries, so later requests for its line stay chained behind it. It is woken,
+oldest first, when an operation holding a way of that set ends or an eviction entry is freed, and it
+repeats its lookup. While requests are parked on a set, new requests that need a way of that set park
+behind them, so the oldest parked request gets the next free way.
+
+Home tracker and directory
+==========================
+
+The home tracker of a slice takes RdShared, RdUnique, WriteBack and Evict from the three links, the
+escalations of its own slice and the writebacks of its own writeback buffer. A home CAM on the line
+keeps one chain per line in arrival order, and only the head of a chain is active. Sixty entries serve
+requests, and four are kept for the back-invalidation of directory victims.
+
+The directory is read by a pipeline of its own, one access per cycle and slice, with the same per-way
+forwarding and same-set hold as the snoop filter lookup. Each way is a separate macro, so a write
+changes one way without a read-modify-write. A transaction that must grant a line to another socket
+and finds no entry allocates one, choosing an invalid way or a non-busy valid way that is not the
+broadcast way. A valid victim is back-invalidated in a reserved entry, which sends SnpInv to its
+sharers, writes any dirty data to memory and frees the way, and the transaction waits for that way.
+
+The active transaction decides as Kenmare-SCB Interface, section Home and requester protocol, gives.
+It sends snoops to other sockets over the links and snoops its own clusters through the snoop handler
+of its slice. It reads memory when no snoop brings dirty data, writes every dirty line it receives and
+sends the grant. It ends, and wakes the next transaction of the line, only when it has the CompAck and
+the write response of every write it issued.
+
+Remote tracker, writeback buffer and snoop handler
+==================================================
+
+A request that escalates a line of another home takes a remote tracker entry in its slice. The entry
+sends RdShared, or RdUnique when the request is ReadUnique or when another request is chained behind
+it at the moment of sending. It receives the Data into the LTT entry's buffer, hands the grant to the
+LTT, which fills the core once its invalidations are answered, and sends CompAck to the home after the
+core's CompAck. A request that escalates a line of this socket goes to the home tracker instead. A
+slice sends its REQ messages for one home, from the remote tracker, the writeback buffer and posted
+Evicts, through one queue per link, so they leave in decision order.
+
+The writeback buffer takes dirty lines from core WriteBacks and from evictions when the line leaves
+the socket. An entry sends WriteBack to the home (over the link, or to the local home tracker for a
+line of this socket) and holds the data until WbGo, when it sends WbData. Its lines are searched by
+the CAM stage of the lookup, so a home snoop for a line in the buffer is answered from it, and the
+entry then sends its WbData cancelled.
+
+The snoop handler takes snoops from the three links and from the home tracker of its own slice, one at
+a time per source, whenever an LTT snoop entry of the line's slice is free. Its lookups have the
+highest priority. It snoops the holding cores, or answers from an eviction or the writeback buffer,
+updates the snoop filter entries and answers with SnpResp or SnpRespData over the link or directly to
+the local home tracker.
+
+Data buffers
+============
+
+Each slice has 192 line buffers of two beats, one for each of its 96 LTT, 64 home tracker and 32
+writeback buffer entries. A beat is 256 data bits and a poison bit. The beats are kept in four banks,
+chosen by bits [1:0] of the line buffer index. Each bank is two 64x256 single-port macros (96 of their
+128 rows used), and the poison bits are kept in flops. The buffer accepts two beat writes and serves
+two beat reads per cycle. Reads have priority on a bank, and each bank has a two-entry write staging
+register that drains when the bank is free. A read of a staged beat is served from the staging
+register.
+
+Arrays and SRAM macros
+======================
+
+Every array of more than 4,096 bits maps to ASAP7 fakeram macros through ``kmr_ram_sp``. The macros
+are single-port and have no write mask.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 22 30
+
+   * - array
+     - organisation
+     - macro
+     - count
+   * - snoop filter
+     - 256 rows of one set (20 ways x 44 bits = 880 bits) per bank, 8 banks per cluster and slice
+     - fakeram7_256x256, four side by side (144 bits unused)
+     - 4 per bank, 512 in total
+   * - directory
+     - one macro column per way, 2,048 rows of one 37-bit entry, two macros per way (set bit 11)
+     - fakeram7_2048x39 (2 bits unused)
+     - 32 per slice, 128 in total
+   * - replay buffer
+     - 256 flits of 432 bits (payload and type)
+     - fakeram7_256x256, two side by side
+     - 2 per link, 6 in total
+   * - data buffer
+     - four banks of 96 beats of 256 bits
+     - fakeram7_64x256, two per bank
+     - 8 per slice, 32 in total
+
+A snoop filter entry is a 27-bit tag, an 8-bit presence vector and a 2-bit socket-level state, with 7
+check bits above them (44 bits). A snoop filter way whose state is I is free, and state 3 marks the
+broadcast way. A directory entry is a 24-bit tag, a 3-bit sharer vector (bit k for the socket behind
+link k), an owned bit and a 2-bit state, with 7 check bits (37 bits). When the owned bit is set,
+exactly one sharer bit is set and that socket holds the line in O. State 0 is a free way, 1 a valid
+entry and 3 the broadcast way. The request tables, CAMs, tracker state and link receive buffers are
+flops.
+
+Link layer
+==========
+
+The transmitter keeps one queue per VC from the link crossbar and a credit counter per VC from the
+partner's cumulative counts. Each cycle it builds one flit: a NAK when one is due, a flit from the
+replay buffer while a replay runs, a DATA flit when a DAT beat and its credit are ready (adding up to
+two REQ, SNP or RSP messages), a CTRL flit of up to five messages, or an IDLE flit. Sequenced flits
+are written into the replay buffer before they are sent. SEQ comes from the replay buffer index, and
+ACK, the four credit counts and the CRC are filled in as the flit leaves. The CRC is an XOR tree over
+480 bits, which is split over two pipeline stages if timing needs it.
+
+The receiver checks CRC and sequence number, takes ACK and credits from every good flit, unpacks the
+slots of accepted flits into the VC receive buffers (32 REQ, 32 SNP and 64 RSP messages, 64 DAT beats)
+and counts the slots freed when the bridge takes messages. It also runs the NAK and replay-timeout
+logic, the retrain request and the initialization handshake.
+
+With an 8-cycle PHY latency each way, a NAK round trip costs under 32 flit times. With one flit in
+1,000 corrupted this loses about 3% of the link's throughput, against the limit of 5%. A data flit
+carries two message slots and a control flit five, so reads in both directions, each needing its
+request, a two-beat Data and a CompAck, fit in 0.5 lines per cycle per direction.
+
+Memory adapter
+==============
+
+Each AXI port serves the home trackers of two slices (slice bit 0 equal to the port number). Reads and
+writes have separate round-robin arbiters over the two slices, and the AXI ID is ``{slice, entry}``,
+so the response is routed back by its ID without a table. Write data is read from the home tracker's
+line buffer and read data is written into it. Poison travels per beat in RUSER and WUSER.
+
+RAS unit
+========
+
+The RAS unit holds the registers of Kenmare-SCB Interface, section Registers. It takes one-cycle error
+events from the slices, the ports, the links and the memory adapter, with their source fields, and
+keeps the per-class logs, the interrupt status and the containment state. The timeout limits are
+checked for their order when written. Per cycle, at most one event of each class is logged. Events of
+one class that occur in the same cycle are all counted, and the one from the lowest-numbered source
+becomes the first if the log is empty.
+
+Flow control and deadlock
+=========================
+
+Every internal interface is valid and ready. Every channel of a cluster port and every VC of a link
+has its own queue from the slices, so no channel waits behind another. The argument for each channel
+follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - channel
+     - why it always drains
+   * - link RSP
+     - WbGo, CompAck and SnpResp each name an entry that was allocated before the request or
+       snoop that it answers was sent, and taking the message needs no further resource.
+   * - link DAT
+     - Data lands in the buffer of its LTT request entry, SnpRespData and WbData in the buffer of their
+       home tracker entry. A memory write is issued from that buffer after the beat has been taken.
+   * - link SNP
+     - A snoop needs an LTT snoop entry, a lookup slot above every request, waits only for local-only
+       operations, which finish with cluster SNP credits and sinking RSP and DAT, and answers on RSP or
+       DAT. It never waits for a request, a tracker entry or another socket.
+   * - link REQ
+     - A home transaction needs a home tracker entry, a directory way, a reserved entry when a victim
+       must be back-invalidated, snoops (which drain), memory and the CompAck (which drains). Every
+       one of these is released without any further request making progress. An Evict only updates
+       the directory.
+   * - cluster REQ
+     - Requests wait in the request table for an LTT entry, a way, an eviction entry, a remote tracker
+       entry or a writeback buffer entry. Each is released by operations that complete through the
+       other channels, and parked requests never block snoops.
+   * - cluster SNP
+     - The cluster returns SNP credits without waiting on its own requests, and a core answers
+       without waiting on its own requests.
+   * - cluster RSP up, DAT up
+     - Every answer, CompAck and WbData has an entry and a line buffer waiting for it, and the bridge
+       returns the credit when it takes the transfer.
+   * - cluster RSP down, DAT down
+     - The cluster accepts every completion and fill and returns the credits on its own.
+
+The reserved resources are the four home tracker entries per slice for directory back-invalidations,
+the 16 LTT snoop entries and 16 eviction entries per slice, which requests cannot take, and the
+writeback buffer, which remote tracker entries do not share. An eviction that holds the socket's last
+copy of a dirty line and waits for a writeback buffer entry is not local-only, so a home snoop never
+waits behind it.
+
+Design decisions
+================
+
+The rules below close the cases found when the architecture was reviewed. They are specified in
+Kenmare-SCB Interface.
+
+* The home keeps a line blocked until the write response of every memory write it issued for the line,
+  as well as the CompAck, so memory is never read before an earlier write has completed.
+* A core WriteBack is local-only from WbGo until its data arrives, so a home snoop in that window
+  waits and takes the data from the LTT entry's buffer.
+* A request parked for a way is not local-only, and home snoops pass it. Two sockets that each wait
+  for ways in a set that the other's pending snoops would free therefore cannot block each other.
+* A set has at most one broadcast way with a count of lost lines, released only by a broadcast snoop
+  that finds a lost line or a WriteBack that brings one. An Evict of an untracked line broadcasts
+  instead of releasing the way, so a stale Evict cannot uncover a line that is still cached.
+* After a reset, the home tracker opens only when every link has come up or been disabled, or else
+  HOLD after the sweep. A bridge reset alone therefore grants none of its lines until the other
+  sockets have invalidated their copies. The lost dirty lines cannot be found, so the home memory of
+  that socket is undefined until software rewrites it.
+* The home answers RdShared with O, invalidating the other sockets, when another request for the line
+  waits at the home, and a socket sends RdUnique for a ReadShared that has requests chained behind it.
+  A burst of requests on one line then visits each socket once.
+
+Completion bound
+================
+
+The bound of 4,000 cycles for a request with no injected faults is set by the worst line under
+contention. It is computed from two figures: a local hand-off, the time from the end of one request in
+a socket's chain to the end of the next, and a socket visit, the time the home takes to move the line
+from one socket to the next. The environment assumed is that of Kenmare-SCB Interface, section
+Performance.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 12 12
+
+   * - local hand-off step
+     - intra-cluster
+     - cross-cluster
+   * - CompAck ingress, routing, LTT end and wake
+     - 3
+     - 3
+   * - arbitration to port egress of the next snoop
+     - 8
+     - 8
+   * - core answers, data to the requester (inside the cluster or up to the bridge)
+     - 6
+     - 5
+   * - beat 1, ingress, routing and fill of two beats
+     - 
+     - 5
+   * - requester CompAck
+     - 2
+     - 2
+   * - two cycles of arbitration against other traffic
+     - 2
+     - 2
+   * - total, at most
+     - 21
+     - 25
+
+A ReadUnique that must also invalidate other holders sends its invalidations together with the snoop
+that fetches the data, so it needs no extra round trip. A hand-off is therefore taken as 25 cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 72 12
+
+   * - socket visit step
+     - cycles
+   * - home transaction start, directory read, snoop sent
+     - 8
+   * - link to the previous owner (2 + 8 + 2)
+     - 12
+   * - snoop lookup at the previous owner
+     - 10
+   * - core snoop round trip there
+     - 8
+   * - SnpRespData back to the home, two data flits
+     - 13
+   * - Data to the next socket, two data flits
+     - 13
+   * - fill at the next socket, core CompAck, remote tracker
+     - 14
+   * - CompAck to the home
+     - 12
+   * - home end and start of the next transaction
+     - 2
+   * - total, when the memory write response is already back
+     - 92
+
+The memory write of the previous owner's dirty data starts when the SnpRespData reaches the home, 51
+cycles into the visit. With a 60-cycle write response the line stays blocked until cycle 111, and the
+next transaction starts at cycle 113. A visit is therefore taken as 115 cycles. The first visit of an
+uncached line reads memory instead of snooping and is shorter, and so is a visit to the home's own
+socket.
+
+Every request on the line is served either by a visit (its grant) or by a hand-off inside its socket.
+A socket escalates at most one request per line at a time, so at most three other sockets' requests
+are ahead of it at the home. A request that escalates itself therefore waits for at most four visits.
+A request chained behind its socket's RdShared that was granted S must escalate again, and waits for
+at most three visits before that RdShared, the RdShared itself, three more visits and its own, which
+is eight. With 128 requests in all, the last request waits for at most
+``8 x 115 + 120 x 25 = 920 + 3,000 = 3,920`` cycles, against the limit of 4,000.
+
+The worst mix found for a single burst is this. All 128 cores request one line that no core holds. In
+socket A, 32 cores send ReadShared, and in each of sockets B, C and D one core sends ReadShared and 31
+send ReadUnique. If every RdShared were simply answered with S or O, A would be granted O and serve
+its 31 other reads, B, C and D would each be granted S because A's copies are clean, and each would
+need a second visit for its ReadUniques. That is 7 visits and 121 hand-offs,
+``7 x 115 + 121 x 25 = 805 + 3,025 = 3,830`` cycles. At 150 cycles a visit and 27 a hand-off it is
+``7 x 150 + 121 x 27 = 4,317`` cycles, over the limit.
+
+With the two rules of the last design decision, the home grants O to B, C and D because other requests
+wait, and each socket's chain is served in one visit. The mix then takes 4 visits and 124 hand-offs,
+``4 x 115 + 124 x 25 = 460 + 3,100 = 3,560`` cycles, and ``4 x 150 + 124 x 27 = 3,948`` cycles even at
+the higher figures. The rules do not remove the eight-visit case, which needs the requests of a socket
+to arrive just after its RdShared has left while no other request waits at the home. Its margin of 80
+cycles rests on the visit and hand-off figures above, so the system test that puts all 128 cores on
+one line measures and reports the worst completion time.

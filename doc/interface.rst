@@ -1,0 +1,1498 @@
+=====================
+Kenmare-SCB Interface
+=====================
+
+Kenmare-SCB is the coherence bridge of one socket in a four-socket system. Each socket has four
+clusters of eight cores, and every core has a private MESI L2 with 64-byte lines. The bridge keeps the
+32 cores of its socket coherent with each other and with the other three sockets. It connects to four
+cluster ports, three socket links, two AXI4 memory ports toward the memory of the lines that this
+socket homes, and an APB4 register port. The block has one clock (``clk``, 533 MHz) and one
+synchronous, active-high reset (``rst``).
+
+Widths, field positions and codes named here in capitals (``KMR_...``) are those of the shared include
+file ``kmr_defs.vh``. Where a field below is marked as pending, the include does not carry it yet and
+this specification is the reference.
+
+Ports
+=====
+
+Per-cluster and per-link signals are flattened vectors. Cluster k occupies ``[k*W +: W]`` and link k
+occupies ``[k*W +: W]``, where W is the width of one instance. AXI port p occupies ``[p*W +: W]``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 6 22 48
+
+   * - signal
+     - dir
+     - width
+     - meaning
+   * - ``clk``
+     - in
+     - 1
+     - block clock, also the PHY parallel-interface clock
+   * - ``rst``
+     - in
+     - 1
+     - synchronous reset, active high
+   * - ``socket_id``
+     - in
+     - 2
+     - number of this socket, static while out of reset
+   * - ``s_cl_req_valid``, ``s_cl_req_msg``
+     - in
+     - 4, 4 x 51
+     - cluster REQ channel
+   * - ``s_cl_req_credit``
+     - out
+     - 4
+     - REQ credit return, one credit per pulse
+   * - ``s_cl_rsp_valid``, ``s_cl_rsp_msg``
+     - in
+     - 4, 4 x 19
+     - cluster RSP up channel (width 20 once the HIT bit is added)
+   * - ``s_cl_rsp_credit``
+     - out
+     - 4
+     - RSP up credit return
+   * - ``s_cl_dat_valid``, ``s_cl_dat_msg``
+     - in
+     - 4, 4 x 268
+     - cluster DAT up channel, one beat per transfer
+   * - ``s_cl_dat_credit``
+     - out
+     - 4
+     - DAT up credit return
+   * - ``m_cl_snp_valid``, ``m_cl_snp_msg``
+     - out
+     - 4, 4 x 64
+     - cluster SNP channel
+   * - ``m_cl_snp_credit``
+     - in
+     - 4
+     - SNP credit return from the cluster
+   * - ``m_cl_rsp_valid``, ``m_cl_rsp_msg``
+     - out
+     - 4, 4 x 14
+     - cluster RSP down channel
+   * - ``m_cl_rsp_credit``
+     - in
+     - 4
+     - RSP down credit return
+   * - ``m_cl_dat_valid``, ``m_cl_dat_msg``
+     - out
+     - 4, 4 x 270
+     - cluster DAT down channel, one beat per transfer
+   * - ``m_cl_dat_credit``
+     - in
+     - 4
+     - DAT down credit return
+   * - ``m_phy_tx_valid``, ``m_phy_tx_flit``
+     - out
+     - 3, 3 x 512
+     - flit to the PHY of each link, one per cycle
+   * - ``s_phy_rx_valid``, ``s_phy_rx_flit``
+     - in
+     - 3, 3 x 512
+     - flit from the PHY of each link
+   * - ``s_phy_ready``
+     - in
+     - 3
+     - PHY trained, low during its own training and retraining
+   * - ``m_phy_retrain_req``
+     - out
+     - 3
+     - retrain request, a level held until ``s_phy_retrain_done``
+   * - ``s_phy_retrain_done``, ``s_phy_retrain_ok``
+     - in
+     - 3, 3
+     - one-cycle pulse ending a retrain, with its result (1 retrained, 0 failed)
+   * - ``m_axi_aw*``, ``m_axi_w*``, ``m_axi_b*``
+     - both
+     - 2 ports
+     - AXI4 write channels, ID 8 bits, address 46 bits, data 256 bits, user 1 bit
+   * - ``m_axi_ar*``, ``m_axi_r*``
+     - both
+     - 2 ports
+     - AXI4 read channels, same widths
+   * - ``s_apb_psel``, ``s_apb_penable``, ``s_apb_pwrite``
+     - in
+     - 1 each
+     - APB4 control
+   * - ``s_apb_paddr``, ``s_apb_pwdata``
+     - in
+     - 12, 32
+     - APB4 address and write data
+   * - ``s_apb_pstrb``, ``s_apb_pprot``
+     - in
+     - 4, 3
+     - APB4 strobe and protection
+   * - ``s_apb_pready``, ``s_apb_prdata``, ``s_apb_pslverr``
+     - out
+     - 1, 32, 1
+     - APB4 response
+   * - ``irq``
+     - out
+     - 1
+     - interrupt, level, active high
+
+Addresses
+=========
+
+Physical addresses are 46 bits. A line address ``l`` is ``PA[45:6]`` (40 bits) and the memory address
+of a line is ``{l, 6'b0}``. Every hash below is a function of the line address alone, so every
+operation on one line goes to one slice, one snoop filter set in each cluster and one directory set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 54
+
+   * - quantity
+     - width
+     - definition
+   * - home socket
+     - 2
+     - ``l[39:38]`` (``PA[45:44]``)
+   * - slice
+     - 2
+     - XOR of the twenty 2-bit groups ``l[2i+1:2i]``, i = 0 to 19 (``KMR_SLICE_OF``)
+   * - snoop filter set within the slice
+     - 11
+     - ``l[12:2] ^ l[23:13] ^ l[34:24]`` (``KMR_SF_SET_OF``)
+   * - snoop filter tag
+     - 27
+     - ``l[39:13]`` (``KMR_SF_TAG_OF``)
+   * - snoop filter bank
+     - 3
+     - bits [2:0] of the snoop filter set, the row within the bank is bits [10:3]
+   * - directory set within the slice
+     - 12
+     - ``l[13:2] ^ l[25:14] ^ l[37:26]`` (``KMR_DIR_SET_OF``)
+   * - directory tag
+     - 24
+     - ``l[37:14]`` (``KMR_DIR_TAG_OF``)
+   * - AXI port
+     - 1
+     - bit 0 of the slice
+
+The slice, the set and the tag together determine the line, and the same holds for the directory with
+the home socket. Lines that meet in one snoop filter set of one cluster must agree in slice and in
+snoop filter set, and they differ in tag. A test builds such a set by choosing any tags
+``t = l[39:13]`` (with ``t[26:25]`` the wanted home socket), a set ``s`` and a slice ``q``, and then
+setting
+
+* ``l[12:2] = s ^ l[23:13] ^ l[34:24]`` (the two right-hand terms are bits of the tag), and
+* ``l[1:0] = q ^ l[3:2] ^ l[5:4] ^ ... ^ l[39:38]``.
+
+Lines that meet in one directory set are built in the same way from tags ``l[37:14]``, with
+``l[13:2] = d ^ l[25:14] ^ l[37:26]`` for directory set ``d`` and the same rule for ``l[1:0]``.
+
+As an example, ``PA = 0x2345_6789_ABC0`` has line address ``0x8D_159E_26AF``, home socket 2, slice 2,
+snoop filter set ``0x04F`` (bank 7, row 9), snoop filter tag ``0x468_ACF1``, directory set ``0xC96``,
+directory tag ``0x34_5678`` and AXI port 0. Keeping the set and the slice and stepping the tag gives
+the aliasing lines ``0x8D_159E_46A3`` (``PA 0x2345_6791_A8C0``) and ``0x8D_159E_66A4``
+(``PA 0x2345_6799_A900``), both homed at socket 2.
+
+Cluster port
+============
+
+Channels and credits
+--------------------
+
+A cluster port has six channels without ready signals. The sender of each channel keeps a credit
+counter, decrements it for every transfer and may assert valid only while the counter is above zero.
+The receiver returns one credit per cycle at most, as a one-cycle pulse on the channel's credit
+signal. After reset every sender's counter is zero, and each receiver returns its initial credits one
+per cycle once its own initialization is over. Data channels count credits in beats, and a line is two
+beats.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 20 18 48
+
+   * - channel
+     - direction
+     - initial credits
+     - credit returned
+   * - REQ
+     - cluster to bridge
+     - 64
+     - when the request's transaction ends at the port (see Requests)
+   * - RSP up
+     - cluster to bridge
+     - 16
+     - when the bridge has taken the message, without waiting on anything else
+   * - DAT up
+     - cluster to bridge
+     - 16 beats
+     - when the bridge has taken the beat, without waiting on anything else
+   * - SNP
+     - bridge to cluster
+     - 1 to 32, chosen by the cluster
+     - by the cluster, independent of any core's progress
+   * - RSP down
+     - bridge to cluster
+     - 1 to 32
+     - by the cluster, independent of its own requests
+   * - DAT down
+     - bridge to cluster
+     - 1 to 32 beats
+     - by the cluster, independent of its own requests
+
+The REQ credits are the port's limit of 64 outstanding requests. A transfer made without a credit, and
+a credit returned beyond 32 outstanding on a down channel, are protocol errors. The bridge drops such
+a transfer, ignores such a credit and logs the PROTOCOL class.
+
+Message formats
+---------------
+
+Core states are encoded I = 0, S = 1, E = 2 and M = 3 (``KMR_CORE_*``). Bits not listed are zero.
+
+REQ, cluster to bridge (51 bits):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 14 74
+
+   * - bits
+     - field
+     - meaning
+   * - 39:0
+     - LINE
+     - line address
+   * - 45:40
+     - REQID
+     - request id, unique among the port's outstanding requests
+   * - 48:46
+     - CORE
+     - requesting core
+   * - 50:49
+     - OP
+     - 0 ReadShared, 1 ReadUnique, 2 WriteBack, 3 Evict
+
+SNP, bridge to cluster (64 bits):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 14 74
+
+   * - bits
+     - field
+     - meaning
+   * - 39:0
+     - LINE
+     - line address
+   * - 48:40
+     - SNPID
+     - snoop id, ``{slice, 7-bit entry}``, returned in the answer
+   * - 54:49
+     - REQID
+     - request id of the requester in forwarding snoops, otherwise zero
+   * - 57:55
+     - REQ_CORE
+     - requesting core in forwarding snoops, otherwise zero
+   * - 60:58
+     - CORE
+     - the core that must answer
+   * - 63:61
+     - OP
+     - 0 SnpFwdShared, 1 SnpFwdUnique, 2 SnpShared, 3 SnpUnique, 4 SnpInv
+
+RSP up, cluster to bridge (19 bits, 20 with HIT):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 14 74
+
+   * - bits
+     - field
+     - meaning
+   * - 8:0
+     - ID
+     - the snoop id in snoop answers, ``{3'b0, REQID}`` in CompAck and WbData
+   * - 11:9
+     - CORE
+     - the answering core, or the requesting core
+   * - 13:12
+     - STATE
+     - in snoop answers, the state the core keeps (I or S)
+   * - 14
+     - DIRTY
+     - in SnpRespData, the data is dirty (the core held M)
+   * - 15
+     - CANCEL
+     - in WbData, the data was taken by a snoop and no beats follow
+   * - 18:16
+     - OP
+     - 0 SnpResp, 1 SnpRespData, 2 SnpRespFwded, 3 CompAck, 4 WbData
+   * - 19
+     - HIT (pending)
+     - in snoop answers, the core held the line when the snoop arrived
+
+DAT up, cluster to bridge (268 bits):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 14 74
+
+   * - bits
+     - field
+     - meaning
+   * - 255:0
+     - DATA
+     - half line, beat 0 holds bytes 0 to 31
+   * - 256
+     - POISON
+     - the beat is poisoned
+   * - 257
+     - BEAT
+     - beat number
+   * - 266:258
+     - ID
+     - snoop id, or ``{3'b0, REQID}`` of a WriteBack
+   * - 267
+     - WB
+     - the beat belongs to WbData
+
+RSP down, bridge to cluster (14 bits):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 14 74
+
+   * - bits
+     - field
+     - meaning
+   * - 5:0
+     - REQID
+     - request id being answered
+   * - 8:6
+     - CORE
+     - requesting core
+   * - 10:9
+     - STATE
+     - E in a Comp that grants without data, I in other Comps, zero in WbGo
+   * - 11
+     - ERR
+     - the request failed
+   * - 13:12
+     - OP
+     - 0 Comp, 1 WbGo
+
+DAT down, bridge to cluster (270 bits):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 14 74
+
+   * - bits
+     - field
+     - meaning
+   * - 255:0
+     - DATA
+     - half line
+   * - 256
+     - POISON
+     - the beat is poisoned
+   * - 257
+     - BEAT
+     - beat number
+   * - 258
+     - ERR
+     - error completion, the data is poisoned and no state is granted
+   * - 260:259
+     - STATE
+     - granted state S, E or M, and I with ERR
+   * - 266:261
+     - REQID
+     - request id being answered
+   * - 269:267
+     - CORE
+     - requesting core
+
+The bridge sends beat 0 of a fill before beat 1 and may place beats of other fills between them. The
+cluster may send the beats of its DAT up messages in either order and interleaved with other messages,
+and RSP up headers and their DAT up beats in either order.
+
+Requests
+--------
+
+A core has at most one outstanding request per line. A request is outstanding from the cycle it is
+sent until the core has received its completion and sent its last message (CompAck or WbData). While a
+request for a line is outstanding the core sends no other request for that line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 40 22 24
+
+   * - request
+     - bridge answers
+     - cluster then sends
+     - REQ credit returned
+   * - ReadShared
+     - a fill in S, E or M, or a forward from another core of the cluster in S or M
+     - CompAck
+     - after the CompAck
+   * - ReadUnique
+     - a fill or forward in E or M, or Comp with STATE E when the core already holds S
+     - CompAck
+     - after the CompAck
+   * - WriteBack
+     - WbGo
+     - WbData, with two beats unless cancelled
+     - after the WbData and its beats
+   * - Evict
+     - Comp with STATE I
+     - nothing
+     - when the Comp is sent
+   * - failed read
+     - a fill with ERR set, STATE I and both beats poisoned
+     - CompAck
+     - after the CompAck
+   * - failed WriteBack or Evict
+     - Comp with ERR set and STATE I
+     - nothing, no data
+     - when the Comp is sent
+
+ReadShared is sent only from I. ReadUnique is sent from I or S. WriteBack is sent only from M and
+Evict only from E or S, so no line is ever dropped without a request. A core that sends WriteBack
+keeps the dirty line and answers snoops for it until WbGo arrives. It then sends the WbData header
+with the request id, with CANCEL set if a snoop has meanwhile taken the line, and otherwise two DAT up
+beats with WB set, and goes to I. A core that sends Evict keeps the clean line and answers snoops for
+it until the Comp arrives, and then goes to I. A core acknowledges every fill and every dataless grant
+with CompAck, including error fills. A request id may be used again once the request is no longer
+outstanding.
+
+How the bridge serves a read depends on the holders of the line in the socket, which the snoop filters
+record, and on the socket-level state (I, S or O, where O means the home has granted this socket
+ownership). In the table, the requester is core r of cluster c.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 26 60
+
+   * - request
+     - holders in the socket
+     - what the ports show
+   * - ReadShared
+     - a core of cluster c
+     - SnpFwdShared to one such holder, which sends r the data in M if it held M (and goes to I),
+       otherwise in S (and keeps S)
+   * - ReadShared
+     - cores of other clusters only
+     - SnpShared to one holder, then a fill to r in M if the returned data is dirty, otherwise in S
+   * - ReadShared
+     - none
+     - the request escalates to the home, then a fill in E if the socket is granted O, otherwise in S
+   * - ReadUnique
+     - socket in O, r holds S
+     - SnpInv to every other holder, then, when all have answered, Comp with STATE E
+   * - ReadUnique
+     - socket in O, a holder h in cluster c
+     - SnpInv to every holder other than h, then, when all have answered, SnpFwdUnique to h, which
+       sends r the data in M if it held M, otherwise in E
+   * - ReadUnique
+     - socket in O, holders in other clusters only
+     - SnpUnique to one holder and SnpInv to the others at once, then, when all have answered, a fill
+       in M if the returned data is dirty, otherwise in E
+   * - ReadUnique
+     - socket in S or I
+     - the request escalates to the home and SnpInv goes to every other holder at once, then, when
+       the grant has arrived and all have answered, a fill in E
+
+The choice of holder, when there are several, is free. The bridge sends no snoop for a line to a core
+between a fill, grant or forward to that core and its CompAck, so a snoop never overtakes a fill.
+
+Snoops and answers
+------------------
+
+A core answers every snoop, and it does so without waiting for any of its own outstanding requests.
+The answer depends only on the core's state when the snoop arrives. A forwarding target sends the data
+to the requester named by REQ_CORE inside the cluster, with the granted state in the table, and the
+requester treats it as its fill.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 22 16 12 24
+
+   * - snoop
+     - core state
+     - answer
+     - data
+     - new state
+     - requester receives
+   * - SnpShared
+     - M
+     - SnpRespData, DIRTY
+     - to the bridge
+     - I
+     - 
+   * - SnpShared
+     - E, S
+     - SnpRespData
+     - to the bridge
+     - S
+     - 
+   * - SnpUnique
+     - M
+     - SnpRespData, DIRTY
+     - to the bridge
+     - I
+     - 
+   * - SnpUnique
+     - E, S
+     - SnpRespData
+     - to the bridge
+     - I
+     - 
+   * - SnpInv
+     - M
+     - SnpRespData, DIRTY
+     - to the bridge
+     - I
+     - 
+   * - SnpInv
+     - E, S
+     - SnpResp
+     - none
+     - I
+     - 
+   * - SnpFwdShared
+     - M
+     - SnpRespFwded
+     - to the requester
+     - I
+     - M
+   * - SnpFwdShared
+     - E, S
+     - SnpRespFwded
+     - to the requester
+     - S
+     - S
+   * - SnpFwdUnique
+     - M
+     - SnpRespFwded
+     - to the requester
+     - I
+     - M
+   * - SnpFwdUnique
+     - E, S
+     - SnpRespFwded
+     - to the requester
+     - I
+     - E
+   * - any
+     - I
+     - SnpResp
+     - none
+     - I
+     - 
+
+STATE carries the new state, and HIT is set when the core state was not I. A core whose WriteBack
+waits for WbGo is in M, and a core whose Evict waits for its Comp is in E or S. Only broadcast snoops
+(see Array errors) reach cores that do not hold the line. Any other snoop that a core answers from I
+is a protocol error, which the bridge logs. It then completes the operation as if the core had
+answered with I, and a read that depended on the data completes with an error fill.
+
+Rules for the cluster
+---------------------
+
+The bridge relies on the following. A cluster that breaks one is outside this specification.
+
+* It sends only with a credit and returns every credit it owes, one per cycle.
+* Every core answers every snoop as the table gives, without waiting for its own requests, and the
+  cluster returns SNP credits whatever the progress of any single core.
+* It accepts every RSP down and DAT down transfer.
+* A core has at most one outstanding request per line and never evicts a line for which it has a
+  request outstanding.
+* A core acknowledges every fill and every dataless grant with CompAck.
+* WriteBack has two phases. The core holds the line until WbGo and then sends WbData, cancelled and
+  without beats if a snoop has taken the line.
+* Evict and WriteBack are the only ways a core gives up a line outside a snoop.
+* A forwarding target sends the data straight to the requester inside the cluster, with the state that
+  the snoop table gives.
+
+Guarantees of the bridge
+------------------------
+
+* A core is granted E or M only while the socket holds the line in O and no other core of the socket
+  holds it, and only after every invalidation of another holder has been answered.
+* A dataless Comp with STATE E is sent only to a core that holds the line in S.
+* At most one snoop per line is outstanding to one core, and at most one completion per line is
+  outstanding to one core.
+* Snoops with one snoop id may go to several cores of a port, but never two at once to one core, and
+  at most one of the answers to one snoop id carries data.
+* Dirty data always has exactly one holder in the system.
+* Every WriteBack receives WbGo and every Evict receives Comp, except from a contained core, which
+  receives Comp with ERR.
+* A failed read completes with a fill with ERR set, STATE I and both beats poisoned.
+* The bridge takes every RSP up and DAT up transfer and returns its credit.
+
+Socket link
+===========
+
+The three link instances of a socket are wired so that link k of socket s reaches socket
+``(s + k + 1) mod 4``. Link 0 of socket s meets link 2 of socket s+1, and link 1 of socket s meets
+link 1 of socket s+2. Bit k of a directory sharer vector names the socket reached through link k. This
+section gives what a link partner sees.
+
+Flit format
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 16 70
+
+   * - bits
+     - field
+     - meaning
+   * - 511:480
+     - CRC
+     - CRC-32 of bits 479:0
+   * - 479:472
+     - SEQ
+     - sequence number of a CTRL or DATA flit, zero in other flits
+   * - 471:464
+     - ACK
+     - sequence number of the last flit received in order, 255 before any
+   * - 463:456
+     - CREDIT_REQ
+     - cumulative REQ credit count
+   * - 455:448
+     - CREDIT_SNP
+     - cumulative SNP credit count
+   * - 447:440
+     - CREDIT_RSP
+     - cumulative RSP credit count
+   * - 439:432
+     - CREDIT_DAT
+     - cumulative DAT credit count, in beats
+   * - 431:428
+     - TYPE
+     - 0 IDLE, 1 CTRL, 2 DATA, 3 NAK, 4 INIT, 5 INIT_ACK
+   * - 427:0
+     - payload
+     - by type, unused bits zero
+
+A CTRL flit carries up to five message slots, slot i at bits ``[72i+71:72i]``. A DATA flit carries two
+slots at bits 143:0, a data header at bits 169:144 and one beat at bits 425:170. A slot holds a valid
+bit at its bit 71 and a 64-bit link message at bits 63:0, and an empty slot is all zero. The payload
+of a NAK holds the expected sequence number at bits 7:0. IDLE, INIT and INIT_ACK flits have an
+all-zero payload. CTRL and DATA flits are sequenced, and the other types are not.
+
+The CRC field holds ``zlib.crc32`` of the 60 bytes 0 to 59, where byte i is flit bits ``[8i+7:8i]``,
+as an unsigned 32-bit number with its least significant bit at flit bit 480. This is the reflected
+CRC-32 with polynomial ``0x04C11DB7``, initial value ``0xFFFFFFFF`` and final XOR ``0xFFFFFFFF``. For
+example, 60 zero bytes give ``0x0412_8908``, and an IDLE flit with ACK 255 and the initial credit
+fields (32, 32, 64, 64) is ``0x58E2CF81_00FF2020_4040_0...0`` in hexadecimal from bit 511 down.
+
+Sequence numbers, acknowledgements and credits
+----------------------------------------------
+
+The first sequenced flit after initialization carries SEQ 0, and SEQ increases by one, modulo 256, for
+each new sequenced flit. A transmitter keeps every sequenced flit until it is acknowledged and has at
+most 255 unacknowledged. The ACK field is cumulative: ACK n acknowledges every flit up to and
+including n within the 255-flit window.
+
+The receive buffers of a link hold 32 REQ, 32 SNP and 64 RSP messages and 64 DAT beats. Each CREDIT
+field is the number of buffer slots that the receiver has freed since initialization plus the buffer
+size, modulo 256. A transmitter may send a message of a channel only while the latest count received
+from its partner, minus the number of messages of that channel it has sent, modulo 256, is above zero.
+A slot is freed when the bridge takes the message from the link.
+
+ACK, the CREDIT fields and CRC are filled in at every transmission of a flit, replays included, and
+the receiver takes ACK and the credits from every flit with a good CRC, whether it is in sequence or
+not. A replay therefore neither loses nor repeats an acknowledgement or a credit.
+
+While it is up and ``s_phy_ready`` is high, a link sends a flit in every cycle. In order of priority
+it sends a due NAK, a replayed flit, a new CTRL or DATA flit when it has messages and credits for
+them, or an IDLE flit.
+
+Errors and replay
+-----------------
+
+The receiver accepts a sequenced flit only when its CRC is good and its SEQ is the one expected.
+Otherwise it drops the flit and every later sequenced flit until the expected one arrives, and it
+sends one NAK naming the expected sequence number. It sends at most one NAK for each expected number.
+A flit with a bad CRC is ignored entirely, including its ACK, credits and type.
+
+A transmitter that receives a NAK naming n treats every flit before n as acknowledged and sends again
+every flit from n onward, in order (go-back-N). A NAK naming a flit that is already acknowledged or
+not yet sent is ignored. When ACK has not advanced for the replay timeout while flits are
+unacknowledged, it replays from the oldest unacknowledged flit. The replay timeout is set in the
+LINK_TIMEOUT register and defaults to 1,024 cycles, so a lost NAK costs time but never a flit.
+
+The link counts every replay it starts. While it has no flit unacknowledged, it also counts every
+period of the replay timeout in which no flit with a good CRC arrives, because an up partner sends a
+flit in every cycle. The count returns to zero when ACK advances, and when a good flit arrives while
+no flit is unacknowledged. When the count is eight and a ninth would be counted, the link retrains
+instead. It stops sending, raises ``m_phy_retrain_req`` and holds it until ``s_phy_retrain_done``.
+When the retrain succeeds, the link resumes by replaying from the oldest unacknowledged flit. The link
+goes down when the retrain fails, when ``s_phy_retrain_done`` does not arrive within the retrain
+timeout (default 4,096 cycles), when a successful retrain is followed by a second retrain without ACK
+having advanced in between, or when the bridge contains the link. Every message is delivered exactly
+once and in order within its channel. There is no order between channels. The two beats of one DAT
+message are sent one directly after the other on the DAT channel.
+
+A link is down until ``rst``. A down link sends no flits and delivers nothing, and the bridge treats
+its partner socket as lost (see Link down). A partner therefore sees a link that its bridge has
+contained go silent, and goes down itself within ``18 x REPLAY + 2 x RETRAIN`` cycles. With one flit
+in 1,000 corrupted at random, replays cost no more than 5% of the throughput of a clean link.
+
+Initialization
+--------------
+
+After ``rst`` and once ``s_phy_ready`` is high, each end sends INIT flits. An end that receives an
+INIT with a good CRC sends INIT_ACK flits from then on instead of INIT. An end is up once it has sent
+an INIT_ACK and received an INIT_ACK with a good CRC. It then starts with SEQ 0, ACK 255, an empty
+replay buffer and the credit counts at the buffer sizes. INIT_ACK flits received while up are ignored.
+An INIT received while up means that the partner has been reset, and the link goes down. A link whose
+partner is down never completes initialization.
+
+Link messages
+-------------
+
+A link message occupies one slot. Its fields:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 16 72
+
+   * - bits
+     - field
+     - meaning
+   * - 39:0
+     - LINE
+     - line address
+   * - 47:40
+     - TAG
+     - the receiver's entry, ``{slice, 6-bit entry}``
+   * - 55:48
+     - SRC_TAG
+     - the sender's entry, ``{slice, 6-bit entry}``
+   * - 59:56
+     - OP
+     - opcode, which also fixes the channel
+   * - 61:60
+     - STATE
+     - socket-level state, I = 0, S = 1, O = 2
+   * - 62
+     - ERR
+     - the request failed
+   * - 63
+     - HIT (pending)
+     - in SnpResp, the socket held the line when the snoop arrived
+
+A DAT message is two beats, each in its own DATA flit with this data header:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 16 72
+
+   * - bits
+     - field
+     - meaning
+   * - 7:0
+     - TAG
+     - the receiver's entry
+   * - 15:8
+     - SRC_TAG
+     - the sender's entry
+   * - 19:16
+     - OP
+     - Data, SnpRespData or WbData
+   * - 21:20
+     - STATE
+     - the granted state in Data, I in SnpRespData
+   * - 22
+     - ERR
+     - error completion, in Data
+   * - 23
+     - CANCEL
+     - cancelled, in WbData
+   * - 24
+     - BEAT
+     - beat number
+   * - 25
+     - POISON
+     - the beat is poisoned
+
+A cancelled WbData is a single DATA flit holding beat 0 with CANCEL set and zero data, and it takes
+one DAT credit. The requester is the socket that sends a request, and the home is the socket that
+homes its line. Entries are remote tracker entries (RT), writeback buffer entries (WB), home tracker
+entries (HT) and snoop handler entries (SH).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 6 8 14 12 12 32
+
+   * - message
+     - OP
+     - VC
+     - sender
+     - TAG
+     - SRC_TAG
+     - STATE, ERR, HIT
+   * - RdShared
+     - 0
+     - REQ
+     - requester
+     - 0
+     - RT
+     - 0
+   * - RdUnique
+     - 1
+     - REQ
+     - requester
+     - 0
+     - RT
+     - 0
+   * - WriteBack
+     - 2
+     - REQ
+     - requester
+     - 0
+     - WB
+     - 0
+   * - Evict
+     - 3
+     - REQ
+     - requester
+     - 0
+     - 0
+     - 0
+   * - SnpShared
+     - 4
+     - SNP
+     - home
+     - 0
+     - HT
+     - 0
+   * - SnpUnique
+     - 5
+     - SNP
+     - home
+     - 0
+     - HT
+     - 0
+   * - SnpInv
+     - 6
+     - SNP
+     - home
+     - 0
+     - HT
+     - 0
+   * - Comp
+     - 7
+     - RSP
+     - reserved
+     - 
+     - 
+     - not sent, a received Comp is a protocol error
+   * - WbGo
+     - 8
+     - RSP
+     - home
+     - WB
+     - HT
+     - 0
+   * - CompAck
+     - 9
+     - RSP
+     - requester
+     - HT
+     - RT
+     - 0
+   * - SnpResp
+     - 10
+     - RSP
+     - snooped socket
+     - HT
+     - SH
+     - STATE the socket keeps (I or S), HIT
+   * - Data
+     - 11
+     - DAT
+     - home
+     - RT
+     - HT
+     - STATE granted (S or O), or I with ERR
+   * - SnpRespData
+     - 12
+     - DAT
+     - snooped socket
+     - HT
+     - SH
+     - STATE I
+   * - WbData
+     - 13
+     - DAT
+     - requester
+     - HT
+     - WB
+     - CANCEL in the data header
+
+Home and requester protocol
+---------------------------
+
+All data passes through the home, and data sent by the home is always clean. A socket sends its
+requests for one line to the home in the order in which its slice decided them, so that an Evict or
+WriteBack and a later request of the same line arrive in that order. The home serves the requests of
+one line one at a time in arrival order. The order between requests that arrive at the same time from
+different links or from the home's own slices is free.
+
+A socket escalates a request only when it holds no copy of the line (for ReadShared) or does not hold
+it in O (for ReadUnique). It sends RdUnique for an escalated ReadShared when another request for the
+same line is queued behind it in the socket at the time the message is sent, so that one grant serves
+the whole queue.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - request at the home
+     - home action
+   * - RdShared
+     - When a RdShared or RdUnique of another socket for the line is waiting at the home as the
+       transaction starts, the home treats it as RdUnique. Otherwise it sends SnpShared to the owner,
+       if another socket owns the line, and to its own clusters, and grants O when no other socket
+       keeps the line and S otherwise.
+   * - RdUnique
+     - SnpUnique to the owner and to the home's own clusters, SnpInv to the other sharers, then Data
+       granting O.
+   * - WriteBack
+     - WbGo. When the requester is still the owner, the WbData is written to memory and the requester
+       is removed from the directory. Otherwise the WbData must be cancelled, and it is discarded.
+   * - Evict
+     - The requester is removed from the directory entry if it is listed. There is no answer.
+
+The home socket's own requests reach its home tracker without the link and are served by the same
+rules, except that the home snoops its own clusters only for requests of other sockets, because the
+requesting slice has already dealt with the local holders. The home's snoops of its own clusters go
+through its snoop handler like those of any other home.
+
+On its cluster ports, a socket passes a home SnpShared on only to the single holder of a line that it
+holds in O, because shared copies need no change, and passes a home SnpUnique or SnpInv on to every
+holder as SnpInv, which brings back only dirty data. A socket answers a home snoop with SnpRespData,
+STATE I, when it gives up dirty data, and with SnpResp carrying the state it keeps otherwise. For
+SnpShared it keeps S when any core keeps a copy. For SnpUnique and SnpInv it keeps nothing. A socket
+whose line waits in its writeback buffer answers from the buffer with SnpRespData and later sends the
+WbData cancelled. The home writes every SnpRespData to memory.
+
+The requester sends CompAck to the home after every Data, error completions included, and only after
+the requesting core has sent its CompAck. The home keeps the line blocked, so that no later
+transaction of the line starts, until it has received that CompAck and the write response of every
+memory write it issued for the line. A later snoop therefore never overtakes data at any level, and
+memory is never read before an earlier write of the line has completed.
+
+Memory
+======
+
+The two AXI4 ports serve the lines of this socket's home memory. Port p serves the slices whose bit 0
+is p. Every access is one line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - signal
+     - value
+   * - ``AxADDR``
+     - ``{l, 6'b0}``
+   * - ``AxLEN``, ``AxSIZE``, ``AxBURST``
+     - 1 (two beats), 5 (32 bytes), INCR
+   * - ``AxID``
+     - ``{slice, home tracker entry}``, 8 bits
+   * - ``WSTRB``, ``WLAST``
+     - all ones, set on beat 1
+   * - ``WUSER``
+     - the beat is poisoned
+   * - ``AWUSER``
+     - either beat of the line is poisoned
+   * - ``RREADY``, ``BREADY``
+     - always high out of reset
+
+Each ID has at most one read and one write outstanding. The bridge accepts read data interleaved
+between IDs, with the beats of one burst in order. It never uses data from a read issued before the
+write response of an earlier write of the same line, so memory needs no ordering between its read and
+write channels. A read beat with RRESP SLVERR or DECERR is poisoned and logged in the MEM class, and a
+read beat with RUSER set is poisoned and logged in the POISON class. EXOKAY is treated as OKAY. A
+write response other than OKAY is logged in the MEM class and has no other effect. Memory has no
+timeout.
+
+Registers
+=========
+
+The register port is an APB4 slave on ``clk``. It completes every access with no wait states, except
+while ``rst`` is asserted, when PREADY is low. It answers with PSLVERR for an address that is not in
+the map, for a write with PSTRB other than ``4'hF`` and for a write that is refused. A refused write
+changes nothing. PPROT is ignored. Reserved bits read as zero and ignore writes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 18 10 18 38
+
+   * - offset
+     - name
+     - access
+     - reset
+     - content
+   * - 0x000
+     - ID
+     - RO
+     - 0x4B4D_0100
+     - [31:16] 0x4B4D, [15:8] major version 1, [7:0] minor version 0
+   * - 0x004
+     - PARAM
+     - RO
+     - 0x0008_4430 + socket
+     - [1:0] SOCKET, [7:4] LINKS 3, [11:8] CLUSTERS 4, [15:12] SLICES 4, [19:16] CORES 8
+   * - 0x008
+     - STATUS
+     - RO
+     - 0
+     - [0] SWEEP_DONE, [1] HOME_OPEN, [6:4] LINK_UP, [10:8] LINK_DOWN, [18:16] CLEANUP_DONE
+   * - 0x010
+     - TO_CORE
+     - RW
+     - 16,384
+     - [19:0] timeout of entries waiting on a core, in cycles
+   * - 0x014
+     - TO_SNOOP
+     - RW
+     - 24,576
+     - [19:0] timeout of home tracker entries waiting on a socket
+   * - 0x018
+     - TO_REQ
+     - RW
+     - 32,768
+     - [19:0] timeout of entries waiting on a home
+   * - 0x01C
+     - LINK_TIMEOUT
+     - RW
+     - 0
+     - [15:0] REPLAY (0 means 1,024), [31:16] RETRAIN (0 means 4,096), in cycles, for all links
+   * - 0x020
+     - SCRUB
+     - RW
+     - 1,024
+     - [23:0] cycles between two scrub reads in each slice, 0 stops the scrubber
+   * - 0x024
+     - HOLD
+     - RW
+     - 128
+     - [15:0] link-down hold in units of 4,096 cycles, 0 is refused
+   * - 0x028
+     - LINK_ENABLE
+     - RW
+     - 0x7
+     - [2:0] one bit per link, clearing a bit contains the link
+   * - 0x030
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - [11:0] one bit per error class
+   * - 0x034
+     - IRQ_STATUS
+     - RW1C
+     - 0
+     - [11:0] set when an error of the class is logged
+   * - 0x040
+     - CONTAIN_CORE
+     - RO
+     - 0
+     - [31:0] bit ``8c+k``: core k of cluster c is contained
+   * - 0x044
+     - CONTAIN_LINK
+     - RO
+     - 0
+     - [2:0] CONTAINED, [6:4] BY_TIMEOUT, [10:8] BY_INIT, [14:12] BY_SOFTWARE
+   * - 0x050
+     - INJECT
+     - RW
+     - 0
+     - [0] ARM, [1] TARGET, [2] DOUBLE, [5:4] SLICE, [7:6] CLUSTER, [13:8] BIT
+   * - 0x060
+     - PERF_CTRL
+     - RW
+     - 0
+     - [0] RUN, [1] CLEAR (write 1, reads 0)
+   * - 0x064
+     - PERF_CYCLES
+     - RO
+     - 0
+     - cycles counted while RUN is set
+   * - 0x070 + 4k
+     - PERF_LOOKUP k
+     - RO
+     - 0
+     - lookups made for requests of cluster port k while RUN is set
+   * - 0x100 + 16n
+     - LOG_STATUS n
+     - RW1C
+     - 0
+     - [0] VALID, [1] OVERFLOW, [31:16] COUNT
+   * - 0x104 + 16n
+     - LOG_ADDR_LO n
+     - RO
+     - 0
+     - line address bits 31:0 of the first error of class n
+   * - 0x108 + 16n
+     - LOG_ADDR_HI n
+     - RO
+     - 0
+     - [7:0] line address bits 39:32
+   * - 0x10C + 16n
+     - LOG_INFO n
+     - RO
+     - 0
+     - source of the first error of class n
+
+STATUS bit SWEEP_DONE is set when the initialization sweep has ended and HOME_OPEN when the home
+tracker serves requests (see Reset). LINK_UP and LINK_DOWN show the link layers, and CLEANUP_DONE is
+set for a contained link once the home has finished removing it from the directory.
+
+LINK_ENABLE serves systems and testbenches with fewer than four sockets. Clearing bit k contains link
+k at once and sets its BY_SOFTWARE bit, and a contained link is no longer waited for by HOME_OPEN.
+Setting a bit that is clear is refused, because containment lasts until ``rst``. A testbench that
+connects only some links clears the other bits during the initialization sweep.
+
+TO_CORE, TO_SNOOP and TO_REQ must satisfy ``TO_CORE >= 4,000``, ``TO_SNOOP >= TO_CORE + 4,000`` and
+``TO_REQ >= TO_SNOOP + 4,000``. A write that would break any of the three is refused, so limits are
+raised outermost first and lowered innermost first.
+
+INJECT arms one array error. ARM is cleared by the hardware when the error has been injected. The next
+entry written to the selected array (TARGET 0 the snoop filter of CLUSTER in SLICE, TARGET 1 the
+directory of SLICE) is stored with bit BIT of the entry inverted, and with bit ``BIT+1`` (modulo the
+entry width) inverted too when DOUBLE is set. A write with BIT not below the entry width (44 for the
+snoop filter, 37 for the directory) is refused.
+
+PERF_LOOKUP k counts every snoop filter lookup made for a request of port k, first lookups and
+repeated lookups alike. CLEAR sets PERF_CYCLES and every PERF_LOOKUP to zero.
+
+Each error class n has a log of four registers. COUNT counts every error of the class and stops at
+65,535. The first error sets VALID and records its line address (zero when it is not known) and its
+source. An error while VALID is set sets OVERFLOW and changes nothing else but COUNT. Writing 1 to
+VALID clears the whole log of the class. Every logged error sets its class bit in IRQ_STATUS, and
+``irq`` is high while any bit is set in both IRQ_STATUS and IRQ_ENABLE.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 18 74
+
+   * - n
+     - class
+     - logged event
+   * - 0
+     - SF_CE
+     - a corrected single-bit error in a snoop filter entry, found by a lookup, an update or the
+       scrubber
+   * - 1
+     - SF_UE
+     - an uncorrectable snoop filter entry
+   * - 2
+     - DIR_CE
+     - a corrected single-bit error in a directory entry
+   * - 3
+     - DIR_UE
+     - an uncorrectable directory entry
+   * - 4
+     - LINK_REPLAY
+     - a received flit dropped for a bad CRC or sequence number, or a replay started
+   * - 5
+     - LINK_RETRAIN
+     - a retrain requested
+   * - 6
+     - LINK_DOWN
+     - a link layer gone down
+   * - 7
+     - PROTOCOL
+     - a message or credit that breaks this specification, on a cluster port or a link
+   * - 8
+     - TIMEOUT
+     - a tracker entry timed out
+   * - 9
+     - MEM
+     - an AXI error response
+   * - 10
+     - POISON
+     - poisoned data received, or data lost and poisoned by containment
+   * - 11
+     - CONTAIN
+     - a core or a link contained
+
+LOG_INFO fields, each valid where it applies to the class: [1:0] SLICE, [3:2] CLUSTER, [6:4] CORE,
+[8:7] LINK, [13:9] WAY, [25:14] SET, [27:26] DETAIL and [28] PORT (the AXI port). DETAIL gives the
+timeout level for TIMEOUT (0 core, 1 socket, 2 request), 0 for a CRC or sequence drop and 1 for a
+replay in LINK_REPLAY, 0 for a read and 1 for a write in MEM, 0 for a core and 1 for a link in
+CONTAIN, and the source in POISON (0 memory, 1 cluster, 2 link, 3 data lost).
+
+Reset
+=====
+
+While ``rst`` is asserted every port is idle. The bridge asserts no valid, returns no credit, takes no
+transfer and holds PREADY low, and every link sends no flits. When ``rst`` falls, the bridge clears
+its snoop filter and directory arrays (the initialization sweep). The sweep ends no later than 4,096
+cycles after ``rst`` falls. Until it ends, the cluster ports return no credits and the bridge takes no
+message from the links. The links may complete their initialization during the sweep.
+
+When the sweep ends, SWEEP_DONE is set and each cluster port returns its initial credits one per
+cycle. A request sent in the first cycle in which the cluster holds a credit completes normally. The
+home tracker opens (HOME_OPEN) when every link is up or disabled through LINK_ENABLE. When a link is
+contained in any other way before that, the home opens instead once HOLD has passed since the sweep
+ended. Until the home opens, requests for lines homed by this socket wait. A link that is not up
+65,536 cycles after the sweep ends is contained (BY_INIT) as if it had gone down. Requests for lines
+of another socket wait for their link to come up, or complete with an error once it is contained.
+
+A socket's clusters are reset together with its bridge. The registers are accessible from the first
+cycle after ``rst`` falls, also during the sweep.
+
+Errors, poison and containment
+==============================
+
+Poison
+------
+
+Every 256-bit beat carries a poison bit on the cluster ports, on the links and to memory. A poisoned
+beat stays poisoned wherever it is copied, and a line is never unpoisoned by merging. Poison enters
+from AXI read errors and RUSER, from poisoned beats received from a cluster or a link, and from
+containment, which poisons data that it cannot vouch for. The bridge logs the POISON class when it
+receives a poisoned beat from memory, a cluster or a link, and when containment poisons data. A
+poisoned line is granted as usual. An error completion (ERR set) differs in that it grants no state
+and both beats are poisoned.
+
+Timeouts
+--------
+
+Only entries that wait directly on a core or on another socket have a timeout. Each counts the cycles
+for which it has waited for its current answer and starts again from zero when the answer arrives.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 14 30 44
+
+   * - level
+     - limit
+     - entries and what they wait for
+     - on expiry
+   * - core
+     - TO_CORE
+     - transaction table entries waiting for a core's snoop answer, CompAck or WbData
+     - the core is contained and the entry completes as if the core had answered
+   * - socket
+     - TO_SNOOP
+     - home tracker entries waiting for a socket's snoop answer, CompAck or WbData
+     - the link to that socket is contained
+   * - request
+     - TO_REQ
+     - remote tracker entries waiting for Data, writeback buffer entries waiting for WbGo from
+       another socket
+     - the link to the home is contained
+
+Because each limit exceeds the next inner one by at least 4,000 cycles, a stalled core is contained by
+the socket that holds it, and the entries waiting on it from further out see an error answer, not a
+timeout. A timeout is logged in the TIMEOUT class with its level. A containment is logged in the
+CONTAIN class.
+
+Contained cores
+---------------
+
+A contained core receives no more snoops. Where the bridge would snoop it, the bridge answers for it
+as if the core had given up the line. When the socket holds the line in O and the contained core is
+its only holder in the socket, the core is taken to have held it dirty, and the answer carries two
+poisoned beats. A snoop the core was already sent is completed in the same way, and a read in the
+socket that waited for the contained core's data or forward completes with an error fill. A missing
+CompAck of a contained core is taken as received, and a missing WbData as two poisoned beats, which go
+home like any written-back line. A contained core is expected to stay silent, and one that later
+forwards data to another core is outside this specification. Reads from a contained core complete with
+an error fill, and its WriteBacks and Evicts with Comp and ERR. The bridge takes and drops later
+messages from the core. A core stays contained until ``rst``.
+
+Link down
+---------
+
+A link is contained when its link layer goes down, when it does not come up after reset, or when an
+entry waiting on it times out. The bridge then treats the partner socket as lost until ``rst``. It
+takes the link down if it is still up, drops every message received from it, and the link layer drops
+every message sent to it.
+
+As a requester, the socket completes every transaction bound for the lost home at once. Reads receive
+error fills, and writebacks drop their data, which is logged as lost. New requests for lines of the
+lost home complete with error fills, even when the line is cached in the socket. The socket walks its
+snoop filters and invalidates every line homed at the lost socket, dropping any dirty data and logging
+it as lost. The walk ends within ``4,096 + 2P`` cycles, where P is the largest number of copies (core
+and line pairs) held in one cluster, so within 266,240 cycles.
+
+As a home, the socket waits for HOLD (524,288 cycles by default), which covers the detection of the
+failure at the far end and the far end's walk. HOLD must be at least
+``18 x REPLAY + 2 x RETRAIN + 4,096`` cycles, with the effective values of the LINK_TIMEOUT fields,
+and a write to HOLD or LINK_TIMEOUT that breaks this is refused. The reset value also covers the walk
+of a far end whose clusters are full. A smaller value is safe only when
+``18 x REPLAY + 2 x RETRAIN + 4,096 + 2P`` stays within it, P being the largest number of copies held
+in one cluster of the other sockets. Until HOLD expires, a transaction that needs an answer from the
+lost socket (a snoop answer, CompAck or WbData) completes at once, the requester receiving an error
+completion, and changes no directory state. A RdShared for a line that the lost socket holds only in S
+is granted S without a snoop of the lost socket. When HOLD expires, the home walks its directory,
+removes the lost socket from every entry and writes two poisoned beats to memory for every line that
+the lost socket owned, keeping each such line blocked until its write response. CLEANUP_DONE is set
+when the walk ends.
+
+The other sockets keep running throughout.
+
+Reset of one bridge alone
+-------------------------
+
+A reset of one bridge, with its clusters, while the other sockets run is a socket failure for the
+others. The reset bridge's links send INIT, so each partner link goes down and the partner contains
+the reset socket as for a down link. The reset bridge completes its sweep. Its links never complete
+initialization, because their partners are down, and after 65,536 cycles it contains all three
+(BY_INIT). Its home tracker opens when HOLD has passed after the sweep, by which time every other
+socket has invalidated its copies of this socket's lines. It then serves its own home lines to its own
+cores from memory, and requests for lines of other sockets complete with error fills.
+
+Lines that another socket held dirty when the reset came are lost. Their memory keeps older data,
+which the reset socket cannot tell apart and does not poison. After a reset of one bridge alone, the
+contents of that socket's home memory are therefore undefined until software has rewritten them. The
+reset socket rejoins the others only at a reset of the whole system.
+
+Array errors
+------------
+
+A single-bit error in a snoop filter or directory entry is corrected in use, the corrected entry is
+written back and the error is logged. The scrubber reads one set in every slice every SCRUB cycles,
+covering all four clusters' snoop filter sets of that index and the directory set of the same index,
+and treats what it finds in the same way.
+
+A snoop filter entry with an uncorrectable error has lost its line, so the cores of its cluster may
+hold a line that no entry covers. Each snoop filter set has at most one broadcast way (state 3), whose
+tag bits 7:0 hold a count of such lost lines, with the other tag bits and the presence vector zero. An
+uncorrectable entry becomes the broadcast way with count 1, or, when the set already has one, the
+entry is freed and the count increases by one. A broadcast way is never chosen as a victim. A count
+that reaches 255 stays at 255, and a broadcast way that is itself uncorrectable is rewritten with
+count 255, so such a way is not released before ``rst``.
+
+An operation on a line that misses every valid way of a set with a broadcast way treats every core of
+that cluster as a possible holder. Before it goes on, it sends SnpInv for the line to all eight cores
+of the cluster (a broadcast snoop). Dirty data found in this way goes home as a WriteBack of the
+socket. When a core answers with HIT and no other cluster tracks the line, the socket gives up its
+last copy and sends Evict for a line of another home, except when the operation is itself a home
+snoop, whose answer reports it. The count falls by one when a broadcast snoop receives an answer with
+HIT, and when a WriteBack of a line that no valid way covers brings data that is not cancelled. An
+Evict of such a line makes a broadcast snoop of its own, so that an Evict that lost its entry to an
+earlier snoop releases nothing. The broadcast way is freed when its count reaches zero. Each line that
+the count covers is therefore cached in no core of the cluster once it is released.
+
+The directory recovers in the same way, with a count in tag bits 7:0 of its broadcast way (state 3)
+that saturates in the same way. A home transaction for a line that misses every valid way of a
+directory set with a broadcast way first sends SnpInv to all three other sockets. An answer with HIT
+or with dirty data, and a WriteBack whose data is not cancelled, lower the count by one. An Evict
+never lowers it. The way is reused only when the count reaches zero.
+
+Races
+=====
+
+Operations on one line are ordered per slice and, across sockets, by the home. The table gives the
+outcome wherever two operations can meet on one line or one resource.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - case
+     - outcome
+   * - a forward is in flight inside a cluster when a home SnpInv arrives
+     - The forward is a local operation, so the snoop waits until the requester's CompAck and then
+       invalidates the line, taking it from the requester. The requester's read returns the value
+       forwarded to it.
+   * - a home snoop arrives before a request's lookup, or while the request waits for a snoop
+       filter way
+     - The snoop passes the request and runs first. The request then looks the line up again and
+       sees the snoop's effect.
+   * - a snoop filter eviction selects a line
+     - Only a line with no operation in progress is chosen. A request for the line that arrives during
+       the back-invalidation waits for it and then sees the line gone.
+   * - a home snoop meets a snoop filter eviction of its line
+     - The snoop waits for the back-invalidation and is then answered from the eviction's data, or
+       with I when the line was clean.
+   * - a home snoop meets a core's WriteBack before WbGo
+     - The snoop passes the WriteBack and takes the dirty line from the core. The core later sends
+       its WbData cancelled and the socket sends no WriteBack.
+   * - a home snoop arrives between WbGo and the WbData of a core
+     - The WriteBack is a local operation until its data arrives, so the snoop waits and then takes
+       the data from the bridge's buffer.
+   * - a home snoop meets a socket WriteBack waiting for WbGo
+     - The snoop is answered from the writeback buffer with the data. The home later answers the
+       WriteBack with WbGo and discards the cancelled WbData.
+   * - a socket WriteBack reaches the home before a request of another socket
+     - The home writes the data to memory and keeps the line blocked until the write response. The
+       next transaction then reads memory or snoops as the directory gives.
+   * - a directory eviction back-invalidates a line while a socket's request for it is on its way
+     - The SnpInv passes the escalated request in that socket and invalidates its copies. The home
+       then serves the request as a miss with Data.
+   * - a ReadUnique from S escalates while a home snoop for the line arrives
+     - The snoop waits until the request's own invalidations have been answered, then passes the
+       request. The requester is invalidated too, and the grant later brings data in E.
+   * - two clusters of one socket and a remote socket request one line
+     - The two local requests are served one after the other in arrival order. The first escalates,
+       as RdUnique when the second is already queued, and the second is served inside the socket. The
+       remote socket's request is served at the home before or after the socket's escalation,
+       depending on arrival, and its snoop waits for the socket's local operations queued before it.
+   * - requests wait for a way in a full snoop filter set while home snoops for their lines arrive
+     - Snoops pass waiting requests, which look their lines up again when a way is released.
+   * - two requests allocate in one snoop filter set in consecutive cycles
+     - The second is held one cycle and sees the first one's way, so they take different ways.
+   * - a snoop follows a request for the same line by one cycle
+     - The snoop sees the request's operation and is ordered behind or around it as above.
+   * - an Evict follows a snoop that removed the line
+     - The snoop found the core still holding the line and invalidated it. The Evict then changes
+       nothing, and the core receives Comp.
+   * - a core requests a line whose dirty data waits in the socket's writeback buffer
+     - The request escalates behind the WriteBack on the same REQ channel. The home completes the
+       WriteBack, including its memory write, before it serves the request.
+   * - a home snoop meets an eviction that waits for a writeback buffer entry
+     - The snoop takes the data from the eviction's buffer, and the eviction ends without a writeback.
+   * - a socket's Evict of a line and a later request of that socket for it
+     - Both travel on the REQ channel of one link, and the home serves them in that order.
+   * - a stale Evict reaches the home after the home's snoop removed the socket
+     - The directory no longer lists the socket, and the Evict changes nothing.
+   * - a grant and a snoop for a later home transaction of the line
+     - They cannot meet, because the home starts the next transaction only after the CompAck.
+   * - two home snoops for one line at one socket
+     - They cannot meet, because the home runs one transaction per line.
+   * - a request from the home's own cores and one from a link arrive together at the home
+     - The order is free, and the home serves them one after the other.
+   * - a write of dirty data and a later read of the same line at memory
+     - The read is issued only after the write response.
+   * - two slices compete for one AXI port, or several message sources for one link channel or one
+       cluster channel
+     - The order is free. Arbitration is round robin, and no channel waits for another.
+   * - an uncorrectable error in the entry of a line with an operation in progress
+     - The entry joins the broadcast way at once, and the operation's later updates to it are dropped.
+       The line is then covered by the count until a broadcast snoop finds it.
+
+Performance
+===========
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - figure
+     - requirement
+   * - idle intra-cluster forward
+     - a SnpFwdShared or SnpFwdUnique appears on the SNP channel no more than 14 cycles after the
+       cycle in which its request was on the REQ channel, with the bridge otherwise idle
+   * - lookup rate
+     - with every port offering a request in every cycle, conflict-free random addresses and a mix
+       whose data the ports, links and memory can carry, PERF_LOOKUP k is at least 90% of PERF_CYCLES
+       for each port k
+   * - completion bound
+     - with no injected faults, every request receives its completion (fill, forwarded data, Comp or
+       WbGo) within 4,000 cycles of being sent
+   * - link errors
+     - with one flit in 1,000 corrupted, throughput is at least 95% of a clean run
+
+The completion bound assumes an environment in which a core answers a snoop within 4 cycles, a
+forwarded line reaches its requester within 6 cycles of the snoop, a core sends CompAck within 2
+cycles of its last fill beat, the PHY delivers a flit 8 cycles after it is sent, and memory returns
+read data and write responses within 60 cycles.
