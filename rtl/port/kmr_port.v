@@ -1,0 +1,196 @@
+`include "kmr_defs.vh"
+
+module kmr_port (
+    input clk,
+    input rst,
+    input init_done,
+
+    input s_cl_req_valid,
+    input [`KMR_CREQ_W-1:0] s_cl_req_msg,
+    output s_cl_req_credit,
+    input s_cl_rsp_valid,
+    input [`KMR_CRSPU_W-1:0] s_cl_rsp_msg,
+    output s_cl_rsp_credit,
+    input s_cl_dat_valid,
+    input [`KMR_CDATU_W-1:0] s_cl_dat_msg,
+    output s_cl_dat_credit,
+    output m_cl_snp_valid,
+    output [`KMR_CSNP_W-1:0] m_cl_snp_msg,
+    input m_cl_snp_credit,
+    output m_cl_rsp_valid,
+    output [`KMR_CRSPD_W-1:0] m_cl_rsp_msg,
+    input m_cl_rsp_credit,
+    output m_cl_dat_valid,
+    output [`KMR_CDATD_W-1:0] m_cl_dat_msg,
+    input m_cl_dat_credit,
+
+    output [`KMR_SLICES-1:0] p2s_req_valid,
+    input [`KMR_SLICES-1:0] p2s_req_ready,
+    output [`KMR_SLICES*`KMR_CREQ_W-1:0] p2s_req_msg,
+    output [`KMR_SLICES-1:0] p2s_rsp_valid,
+    input [`KMR_SLICES-1:0] p2s_rsp_ready,
+    output [`KMR_SLICES*`KMR_CRSPU_W-1:0] p2s_rsp_msg,
+    output [`KMR_SLICES-1:0] p2s_dat_valid,
+    input [`KMR_SLICES-1:0] p2s_dat_ready,
+    output [`KMR_SLICES*`KMR_CDATU_W-1:0] p2s_dat_msg,
+
+    input [`KMR_SLICES-1:0] s2p_snp_valid,
+    output [`KMR_SLICES-1:0] s2p_snp_ready,
+    input [`KMR_SLICES*`KMR_CSNP_W-1:0] s2p_snp_msg,
+    input [`KMR_SLICES-1:0] s2p_rsp_valid,
+    output [`KMR_SLICES-1:0] s2p_rsp_ready,
+    input [`KMR_SLICES*`KMR_CRSPD_W-1:0] s2p_rsp_msg,
+    input [`KMR_SLICES-1:0] s2p_dat_valid,
+    output [`KMR_SLICES-1:0] s2p_dat_ready,
+    input [`KMR_SLICES*`KMR_CDATD_W-1:0] s2p_dat_msg,
+    input [`KMR_SLICES-1:0] s2p_done_valid,
+    input [`KMR_SLICES*`KMR_REQID_W-1:0] s2p_done_reqid,
+
+    output err_protocol
+);
+
+  localparam ROUTE_W = (1 << `KMR_REQID_W) * `KMR_SLICE_W;
+  localparam ERRORS = 7;
+  localparam ERROR_W = 3;
+  localparam BACKLOG_W = 6;
+  localparam [BACKLOG_W:0] BACKLOG_MAX = {1'b0, {BACKLOG_W{1'b1}}};
+
+  reg [BACKLOG_W-1:0] error_backlog_reg;
+  reg [BACKLOG_W-1:0] error_backlog_next;
+  reg [BACKLOG_W:0] error_sum;
+  reg [ERROR_W-1:0] error_count;
+  reg [ERROR_W-1:0] error_count_reg;
+  reg error_out_reg;
+  reg [ERRORS-1:0] errors_reg;
+
+  wire [ROUTE_W-1:0] route_slice;
+  wire [ERRORS-1:0] errors;
+  wire error_now;
+
+  // requests
+  kmr_port_req u_req (
+      .clk(clk),
+      .rst(rst),
+      .init_done(init_done),
+      .s_cl_req_valid(s_cl_req_valid),
+      .s_cl_req_msg(s_cl_req_msg),
+      .s_cl_req_credit(s_cl_req_credit),
+      .p2s_req_valid(p2s_req_valid),
+      .p2s_req_ready(p2s_req_ready),
+      .p2s_req_msg(p2s_req_msg),
+      .s2p_done_valid(s2p_done_valid),
+      .s2p_done_reqid(s2p_done_reqid),
+      .m_route_slice(route_slice),
+      .m_err_no_credit(errors[0]),
+      .m_err_duplicate(errors[1])
+  );
+
+  // responses and data from the cluster
+  kmr_port_rspu u_rspu (
+      .clk(clk),
+      .rst(rst),
+      .init_done(init_done),
+      .s_cl_rsp_valid(s_cl_rsp_valid),
+      .s_cl_rsp_msg(s_cl_rsp_msg),
+      .s_cl_rsp_credit(s_cl_rsp_credit),
+      .p2s_rsp_valid(p2s_rsp_valid),
+      .p2s_rsp_ready(p2s_rsp_ready),
+      .p2s_rsp_msg(p2s_rsp_msg),
+      .s_route_slice(route_slice),
+      .m_err_no_credit(errors[2])
+  );
+
+  kmr_port_datu u_datu (
+      .clk(clk),
+      .rst(rst),
+      .init_done(init_done),
+      .s_cl_dat_valid(s_cl_dat_valid),
+      .s_cl_dat_msg(s_cl_dat_msg),
+      .s_cl_dat_credit(s_cl_dat_credit),
+      .p2s_dat_valid(p2s_dat_valid),
+      .p2s_dat_ready(p2s_dat_ready),
+      .p2s_dat_msg(p2s_dat_msg),
+      .s_route_slice(route_slice),
+      .m_err_no_credit(errors[3])
+  );
+
+  // channels to the cluster
+  kmr_port_down #(
+      .MSG_W(`KMR_CSNP_W),
+      .PAIRED(0),
+      .BEAT_BIT(0)
+  ) u_snp (
+      .clk(clk),
+      .rst(rst),
+      .s2p_valid(s2p_snp_valid),
+      .s2p_ready(s2p_snp_ready),
+      .s2p_msg(s2p_snp_msg),
+      .m_cl_valid(m_cl_snp_valid),
+      .m_cl_msg(m_cl_snp_msg),
+      .m_cl_credit(m_cl_snp_credit),
+      .m_err_overflow(errors[4])
+  );
+
+  kmr_port_down #(
+      .MSG_W(`KMR_CRSPD_W),
+      .PAIRED(0),
+      .BEAT_BIT(0)
+  ) u_rspd (
+      .clk(clk),
+      .rst(rst),
+      .s2p_valid(s2p_rsp_valid),
+      .s2p_ready(s2p_rsp_ready),
+      .s2p_msg(s2p_rsp_msg),
+      .m_cl_valid(m_cl_rsp_valid),
+      .m_cl_msg(m_cl_rsp_msg),
+      .m_cl_credit(m_cl_rsp_credit),
+      .m_err_overflow(errors[5])
+  );
+
+  kmr_port_down #(
+      .MSG_W(`KMR_CDATD_W),
+      .PAIRED(1),
+      .BEAT_BIT(`KMR_CDATD_BEAT)
+  ) u_datd (
+      .clk(clk),
+      .rst(rst),
+      .s2p_valid(s2p_dat_valid),
+      .s2p_ready(s2p_dat_ready),
+      .s2p_msg(s2p_dat_msg),
+      .m_cl_valid(m_cl_dat_valid),
+      .m_cl_msg(m_cl_dat_msg),
+      .m_cl_credit(m_cl_dat_credit),
+      .m_err_overflow(errors[6])
+  );
+
+  // protocol errors, one pulse each
+  assign error_now = error_backlog_reg != {BACKLOG_W{1'b0}};
+
+  always @* begin : error_update
+    integer source;
+    error_count = {ERROR_W{1'b0}};
+    for (source = 0; source < ERRORS; source = source + 1) begin
+      error_count = error_count + {{(ERROR_W - 1) {1'b0}}, errors_reg[source]};
+    end
+    error_sum = {1'b0, error_backlog_reg} + {{(BACKLOG_W + 1 - ERROR_W) {1'b0}}, error_count_reg}
+        - {{BACKLOG_W{1'b0}}, error_now};
+    error_backlog_next = error_sum > BACKLOG_MAX ? BACKLOG_MAX[BACKLOG_W-1:0] : error_sum[BACKLOG_W-1:0];
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      errors_reg <= {ERRORS{1'b0}};
+      error_count_reg <= {ERROR_W{1'b0}};
+      error_backlog_reg <= {BACKLOG_W{1'b0}};
+      error_out_reg <= 1'b0;
+    end else begin
+      errors_reg <= errors;
+      error_count_reg <= error_count;
+      error_backlog_reg <= error_backlog_next;
+      error_out_reg <= error_now;
+    end
+  end
+
+  assign err_protocol = error_out_reg;
+
+endmodule

@@ -1,0 +1,128 @@
+`include "kmr_defs.vh"
+
+module kmr_port_rspu (
+    input clk,
+    input rst,
+    input init_done,
+
+    input s_cl_rsp_valid,
+    input [`KMR_CRSPU_W-1:0] s_cl_rsp_msg,
+    output s_cl_rsp_credit,
+
+    output [`KMR_SLICES-1:0] p2s_rsp_valid,
+    input [`KMR_SLICES-1:0] p2s_rsp_ready,
+    output [`KMR_SLICES*`KMR_CRSPU_W-1:0] p2s_rsp_msg,
+
+    input [(1<<`KMR_REQID_W)*`KMR_SLICE_W-1:0] s_route_slice,
+    output m_err_no_credit
+);
+
+  localparam SLICES = `KMR_SLICES;
+  localparam SLICE_W = `KMR_SLICE_W;
+  localparam ID_W = `KMR_REQID_W;
+  localparam SNPID_W = `KMR_SNPID_W;
+  localparam MSG_W = `KMR_CRSPU_W;
+  localparam ENTRY_W = MSG_W + SLICE_W;
+  localparam CREDITS = `KMR_CL_RSP_CREDITS;
+  localparam CREDIT_W = $clog2(CREDITS + 1);
+
+  reg in_valid_reg;
+  reg [MSG_W-1:0] in_msg_reg;
+  reg credit_out_reg;
+  reg credit_seen_reg;
+  reg [CREDIT_W-1:0] cluster_credits_reg;
+  reg [CREDIT_W-1:0] cluster_credits_next;
+  reg cluster_has_reg;
+
+  wire [SNPID_W-1:0] in_id;
+  wire [SNPID_W-SLICE_W-ID_W-1:0] unused_id_bits;
+  wire [`KMR_CRSPU_OP_W-1:0] in_op;
+  wire by_request;
+  wire [SLICE_W-1:0] in_slice;
+  wire push;
+  wire pop;
+  wire credit_now;
+  wire head_valid;
+  wire [ENTRY_W-1:0] head;
+  wire [SLICE_W-1:0] head_slice;
+  wire unused_ready;
+  wire [CREDIT_W-1:0] unused_count;
+  wire unused_full;
+  wire unused_empty;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      in_valid_reg <= 1'b0;
+    end else begin
+      in_valid_reg <= s_cl_rsp_valid;
+    end
+    in_msg_reg <= s_cl_rsp_msg;
+  end
+
+  // CompAck and WbData follow their request, snoop answers their snoop id
+  assign in_id = in_msg_reg[`KMR_CRSPU_ID];
+  assign unused_id_bits = in_id[SNPID_W-SLICE_W-1:ID_W];
+  assign in_op = in_msg_reg[`KMR_CRSPU_OP];
+  assign by_request = (in_op == `KMR_OP_COMP_ACK) | (in_op == `KMR_OP_WB_DATA);
+  assign in_slice = by_request ? s_route_slice[in_id[ID_W-1:0]*SLICE_W+:SLICE_W]
+      : in_id[SNPID_W-1-:SLICE_W];
+
+  assign push = in_valid_reg & cluster_has_reg;
+  assign m_err_no_credit = in_valid_reg & ~cluster_has_reg;
+
+  kmr_fifo #(
+      .WIDTH(ENTRY_W),
+      .DEPTH(CREDITS),
+      .OUTPUT_REG(1)
+  ) u_buffer (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(push),
+      .s_ready(unused_ready),
+      .s_data({in_slice, in_msg_reg}),
+      .m_valid(head_valid),
+      .m_ready(pop),
+      .m_data(head),
+      .count(unused_count),
+      .full(unused_full),
+      .empty(unused_empty)
+  );
+
+  assign head_slice = head[MSG_W+:SLICE_W];
+  assign p2s_rsp_valid = {{(SLICES - 1) {1'b0}}, head_valid} << head_slice;
+  assign p2s_rsp_msg = {SLICES{head[MSG_W-1:0]}};
+  assign pop = head_valid & p2s_rsp_ready[head_slice];
+
+  // credits
+  kmr_credit_rx #(
+      .CREDITS(CREDITS)
+  ) u_credit (
+      .clk(clk),
+      .rst(rst),
+      .s_enable(init_done),
+      .s_free(pop),
+      .m_credit_return(credit_now)
+  );
+
+  assign s_cl_rsp_credit = credit_out_reg;
+
+  always @* begin
+    cluster_credits_next = cluster_credits_reg + {{(CREDIT_W - 1) {1'b0}}, credit_seen_reg}
+        - {{(CREDIT_W - 1) {1'b0}}, push};
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      credit_out_reg <= 1'b0;
+      credit_seen_reg <= 1'b0;
+      cluster_credits_reg <= {CREDIT_W{1'b0}};
+      cluster_has_reg <= 1'b0;
+    end else begin
+      credit_out_reg <= credit_now;
+      credit_seen_reg <= credit_out_reg;
+      cluster_credits_reg <= cluster_credits_next;
+      cluster_has_reg <= cluster_credits_next != {CREDIT_W{1'b0}};
+    end
+  end
+
+endmodule
