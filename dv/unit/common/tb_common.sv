@@ -506,6 +506,15 @@ module tb_common;
       "crc32": run_crc32 = 1'b1;
       "ram_sp": run_ram_sp = 1'b1;
       "ram_1r1w": run_ram_1r1w = 1'b1;
+      "all": begin
+        run_fifo = 1'b1;
+        run_credit = 1'b1;
+        run_arb = 1'b1;
+        run_secded = 1'b1;
+        run_crc32 = 1'b1;
+        run_ram_sp = 1'b1;
+        run_ram_1r1w = 1'b1;
+      end
       default: fail($sformatf("unknown test %s", test));
     endcase
 
