@@ -1,0 +1,879 @@
+`include "kmr_defs.vh"
+
+module tb_ras;
+
+  localparam int CLASSES = `KMR_ERR_CLASSES;
+  localparam int LINE_W = `KMR_LINE_W;
+  localparam int INFO_W = 29;
+  localparam int LINKS = `KMR_LINKS;
+  localparam int PORTS = `KMR_CLUSTERS;
+  localparam int SLICES = `KMR_SLICES;
+  localparam longint WATCHDOG_CYCLES = 3000000;
+
+  logic clk;
+  logic rst;
+  logic [1:0] socket_id;
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [11:0] paddr;
+  logic [31:0] pwdata;
+  logic [3:0] pstrb;
+  logic [2:0] pprot;
+  logic pready;
+  logic [31:0] prdata;
+  logic pslverr;
+  logic irq;
+  logic [CLASSES-1:0] evt_valid;
+  logic [CLASSES*LINE_W-1:0] evt_line;
+  logic [CLASSES*INFO_W-1:0] evt_info;
+  logic sweep_done;
+  logic home_open;
+  logic [LINKS-1:0] link_up;
+  logic [LINKS-1:0] link_down;
+  logic [LINKS-1:0] cleanup_done;
+  logic [31:0] contain_core;
+  logic [LINKS-1:0] contain_link;
+  logic [LINKS-1:0] contain_link_timeout;
+  logic [LINKS-1:0] contain_link_init;
+  logic [SLICES*PORTS-1:0] perf_lookup;
+  logic inject_done;
+  logic [23:0] cfg_timeout_core;
+  logic [23:0] cfg_timeout_snoop;
+  logic [23:0] cfg_timeout_req;
+  logic [15:0] cfg_replay_timeout;
+  logic [15:0] cfg_retrain_timeout;
+  logic [23:0] cfg_scrub_interval;
+  logic [15:0] cfg_hold;
+  logic [LINKS-1:0] cfg_link_enable;
+  logic cfg_inject_arm;
+  logic cfg_inject_target;
+  logic cfg_inject_double;
+  logic [1:0] cfg_inject_slice;
+  logic [1:0] cfg_inject_cluster;
+  logic [5:0] cfg_inject_bit;
+
+  kmr_ras dut (
+      .clk(clk),
+      .rst(rst),
+      .socket_id(socket_id),
+      .s_apb_psel(psel),
+      .s_apb_penable(penable),
+      .s_apb_pwrite(pwrite),
+      .s_apb_paddr(paddr),
+      .s_apb_pwdata(pwdata),
+      .s_apb_pstrb(pstrb),
+      .s_apb_pprot(pprot),
+      .s_apb_pready(pready),
+      .s_apb_prdata(prdata),
+      .s_apb_pslverr(pslverr),
+      .irq(irq),
+      .evt_valid(evt_valid),
+      .evt_line(evt_line),
+      .evt_info(evt_info),
+      .sweep_done(sweep_done),
+      .home_open(home_open),
+      .link_up(link_up),
+      .link_down(link_down),
+      .cleanup_done(cleanup_done),
+      .contain_core(contain_core),
+      .contain_link(contain_link),
+      .contain_link_timeout(contain_link_timeout),
+      .contain_link_init(contain_link_init),
+      .perf_lookup(perf_lookup),
+      .inject_done(inject_done),
+      .cfg_timeout_core(cfg_timeout_core),
+      .cfg_timeout_snoop(cfg_timeout_snoop),
+      .cfg_timeout_req(cfg_timeout_req),
+      .cfg_replay_timeout(cfg_replay_timeout),
+      .cfg_retrain_timeout(cfg_retrain_timeout),
+      .cfg_scrub_interval(cfg_scrub_interval),
+      .cfg_hold(cfg_hold),
+      .cfg_link_enable(cfg_link_enable),
+      .cfg_inject_arm(cfg_inject_arm),
+      .cfg_inject_target(cfg_inject_target),
+      .cfg_inject_double(cfg_inject_double),
+      .cfg_inject_slice(cfg_inject_slice),
+      .cfg_inject_cluster(cfg_inject_cluster),
+      .cfg_inject_bit(cfg_inject_bit)
+  );
+
+  initial clk = 0;
+  always #2 clk = ~clk;
+
+  tb_ras_model model;
+
+  // stimulus settings, in percent per cycle
+  int event_pct;
+  int status_pct;
+  int lookup_pct;
+  int inject_pct;
+  int reset_gap;
+  bit random_resets;
+
+  // statistics
+  longint cycle;
+  longint accesses;
+  longint reads_checked;
+  longint errors_seen;
+  longint writes_refused;
+  longint events_applied;
+  longint resets_seen;
+  longint irq_cycles;
+  longint first_cycle_accesses;
+
+  // inputs of the previous cycle, as the unit registers them
+  bit previous_in_reset;
+  bit [CLASSES-1:0] previous_events;
+  bit [CLASSES*LINE_W-1:0] previous_lines;
+  bit [CLASSES*INFO_W-1:0] previous_infos;
+  bit [SLICES*PORTS-1:0] previous_lookups;
+  bit previous_rst;
+  bit reset_seen;
+
+  task automatic fail(input string reason);
+    $display("TEST FAILED: cycle %0d: %s", cycle, reason);
+    $fatal(1);
+  endtask
+
+  function automatic bit chance(int pct);
+    return int'($urandom_range(99)) < pct;
+  endfunction
+
+  // model and checks, one cycle at a time
+  always @(posedge clk) begin
+    bit perf_clear;
+    bit run_now;
+    bit inject_written;
+    bit expected_irq;
+
+    cycle <= cycle + 1;
+
+    // outputs of this cycle against the model state of this cycle, once the first reset has acted
+    expected_irq = !rst && model.irq();
+    if (!reset_seen) begin
+      // nothing to check before the first reset edge
+    end else if (irq !== expected_irq) fail($sformatf("irq %b, expected %b", irq, expected_irq));
+    if (irq) irq_cycles++;
+    if (reset_seen && (cfg_timeout_core !== 24'(model.to_core)
+        || cfg_timeout_snoop !== 24'(model.to_snoop) || cfg_timeout_req !== 24'(model.to_req)))
+      fail("timeout configuration outputs");
+    if (reset_seen && (cfg_replay_timeout !== model.replay || cfg_retrain_timeout !== model.retrain
+        || cfg_scrub_interval !== model.scrub || cfg_hold !== model.hold
+        || cfg_link_enable !== model.link_enable))
+      fail("link, scrub or hold configuration outputs");
+    if (reset_seen && (cfg_inject_arm !== model.inject_arm || cfg_inject_target !== model.inject_target
+        || cfg_inject_double !== model.inject_double || cfg_inject_slice !== model.inject_slice
+        || cfg_inject_cluster !== model.inject_cluster || cfg_inject_bit !== model.inject_bit))
+      fail("inject configuration outputs");
+
+    perf_clear = 0;
+    inject_written = 0;
+    run_now = model.perf_run;
+
+    if (psel && penable) begin
+      if (rst) begin
+        if (pready !== 0) fail("PREADY high in reset");
+      end else begin
+        bit expected_error;
+        if (pready !== 1) fail("wait state out of reset");
+        accesses++;
+        if (previous_rst) first_cycle_accesses++;
+        if (pwrite) begin
+          expected_error = model.write(paddr, pwdata, pstrb, perf_clear);
+          if (!expected_error && paddr == 12'h050) inject_written = 1;
+          if (expected_error && model.mapped(paddr) && pstrb == 4'hF) writes_refused++;
+        end else begin
+          logic [31:0] expected;
+          expected_error = !model.mapped(paddr);
+          expected = model.read(paddr);
+          if (!expected_error && prdata !== expected)
+            fail($sformatf("read %h returned %h, expected %h", paddr, prdata, expected));
+          reads_checked++;
+        end
+        if (pslverr !== expected_error)
+          fail($sformatf(
+               "%s %h data %h strobe %h: PSLVERR %b, expected %b",
+               pwrite ? "write" : "read",
+               paddr,
+               pwdata,
+               pstrb,
+               pslverr,
+               expected_error
+               ));
+        if (pslverr) errors_seen++;
+      end
+    end
+
+    // next state
+    if (rst) begin
+      model.reset();
+      model.socket = socket_id;
+      reset_seen   = 1;
+      resets_seen += !previous_rst;
+    end else begin
+      if (!previous_rst) begin
+        for (int n = 0; n < CLASSES; n++) begin
+          if (previous_events[n]) begin
+            model.log_event(n, previous_lines[n*LINE_W+:LINE_W], previous_infos[n*INFO_W+:INFO_W]);
+            events_applied++;
+          end
+        end
+      end
+      if (perf_clear) begin
+        model.perf_cycles = 0;
+        for (int port = 0; port < PORTS; port++) model.perf_lookup[port] = 0;
+      end else if (run_now) begin
+        model.perf_cycles++;
+        if (!previous_rst) begin
+          for (int port = 0; port < PORTS; port++) begin
+            for (int slice = 0; slice < SLICES; slice++) begin
+              model.perf_lookup[port] += previous_lookups[slice*PORTS+port];
+            end
+          end
+        end
+      end
+      if (inject_done && !inject_written) model.inject_arm = 0;
+      model.socket = socket_id;
+      model.sweep_done = sweep_done;
+      model.home_open = home_open;
+      model.link_up = link_up;
+      model.link_down = link_down;
+      model.cleanup_done = cleanup_done;
+      model.contain_core = contain_core;
+      model.contain_link = contain_link;
+      model.contain_timeout = contain_link_timeout;
+      model.contain_init = contain_link_init;
+    end
+
+    previous_rst = rst;
+    previous_events = evt_valid;
+    previous_lines = evt_line;
+    previous_infos = evt_info;
+    previous_lookups = perf_lookup;
+  end
+
+  // hardware inputs
+  int event_class_only;
+  always @(posedge clk) begin
+    for (int n = 0; n < CLASSES; n++) begin
+      evt_valid[n] <= (event_class_only < 0 || event_class_only == n) && chance(event_pct);
+      evt_line[n*LINE_W+:LINE_W] <= {$urandom, $urandom};
+      evt_info[n*INFO_W+:INFO_W] <= $urandom;
+    end
+    if (chance(status_pct)) begin
+      sweep_done <= $urandom;
+      home_open <= $urandom;
+      link_up <= $urandom;
+      link_down <= $urandom;
+      cleanup_done <= $urandom;
+      contain_core <= $urandom;
+      contain_link <= $urandom;
+      contain_link_timeout <= $urandom;
+      contain_link_init <= $urandom;
+    end
+    for (int bit_index = 0; bit_index < SLICES * PORTS; bit_index++) begin
+      perf_lookup[bit_index] <= chance(lookup_pct);
+    end
+    inject_done <= chance(inject_pct);
+  end
+
+  // random resets of a few cycles
+  always @(posedge clk) begin
+    if (random_resets && !rst && $urandom_range(reset_gap - 1) == 0) begin
+      rst <= 1;
+    end else if (random_resets && rst && chance(40)) begin
+      rst <= 0;
+    end
+  end
+
+  // APB transfers, back to back until idle() closes the bus
+  task automatic apb(input bit write, input logic [11:0] address, input logic [31:0] data,
+                     input logic [3:0] strobe, output logic [31:0] read_data, output bit error);
+    psel <= 1;
+    penable <= 0;
+    pwrite <= write;
+    paddr <= address;
+    pwdata <= data;
+    pstrb <= write ? strobe : 4'h0;
+    pprot <= 3'($urandom);
+    @(posedge clk);
+    penable <= 1;
+    @(posedge clk);
+    while (pready !== 1) @(posedge clk);
+    read_data = prdata;
+    error = pslverr;
+    penable <= 0;
+  endtask
+
+  task automatic write_register(input logic [11:0] address, input logic [31:0] data,
+                                output bit error);
+    logic [31:0] unused;
+    apb(1, address, data, 4'hF, unused, error);
+  endtask
+
+  task automatic read_register(input logic [11:0] address, output logic [31:0] data);
+    bit error;
+    apb(0, address, 0, 4'h0, data, error);
+    if (error) fail($sformatf("read of %h refused", address));
+  endtask
+
+  task automatic idle(int cycles);
+    psel <= 0;
+    penable <= 0;
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  task automatic expect_write(input logic [11:0] address, input logic [31:0] data,
+                              input bit refused);
+    bit error;
+    write_register(address, data, error);
+    if (error != refused)
+      fail($sformatf(
+           "write %h to %h: PSLVERR %b, the specification gives %b", data, address, error, refused
+           ));
+  endtask
+
+  task automatic expect_read(input logic [11:0] address, input logic [31:0] value);
+    logic [31:0] data;
+    read_register(address, data);
+    if (data !== value)
+      fail($sformatf("read %h: %h, the specification gives %h", address, data, value));
+  endtask
+
+  // every register of the map, and holes around it
+  logic [11:0] mapped_addresses  [$];
+  logic [11:0] unmapped_addresses[$];
+
+  function automatic logic [11:0] random_address();
+    int pick = $urandom_range(99);
+    if (pick < 70) return mapped_addresses[$urandom_range(mapped_addresses.size()-1)];
+    if (pick < 85) return unmapped_addresses[$urandom_range(unmapped_addresses.size()-1)];
+    if (pick < 92)
+      return mapped_addresses[$urandom_range(
+          mapped_addresses.size()-1
+      )] | 12'($urandom_range(
+          1, 3
+      ));
+    return 12'($urandom);
+  endfunction
+
+  // data near the limits of the checked fields
+  function automatic logic [31:0] random_data(logic [11:0] address);
+    logic [31:0] data = $urandom;
+    case (address)
+      12'h010, 12'h014, 12'h018: begin
+        int base;
+        case ($urandom_range(
+            3
+        ))
+          0: base = model.to_core;
+          1: base = model.to_snoop;
+          2: base = model.to_req;
+          default: base = 0;
+        endcase
+        case ($urandom_range(
+            5
+        ))
+          0: data = base + 4000;
+          1: data = base + 3999;
+          2: data = base - 4000;
+          3: data = base - 3999;
+          4: data = 4000 + $urandom_range(3);
+          default: data = {$urandom_range(255), 12'($urandom)} | (32'($urandom) << 20);
+        endcase
+      end
+      12'h024: data = chance(30) ? 0 : $urandom_range(1, 400) | ($urandom << 16);
+      12'h01C:
+      data = chance(30) ? 0 : {16'($urandom_range(0, 9000)), 16'($urandom_range(0, 40000))};
+      12'h028: data = $urandom_range(7);
+      12'h050: data = {18'($urandom), 6'($urandom_range(30, 50)), 8'($urandom)};
+      12'h060: data = $urandom_range(3);
+      default: begin
+        if (address >= 12'h100 && chance(50)) data = $urandom_range(3);
+      end
+    endcase
+    return data;
+  endfunction
+
+  task automatic random_traffic(int transfers);
+    for (int count = 0; count < transfers; count++) begin
+      logic [11:0] address;
+      logic [31:0] data;
+      logic [31:0] read_data;
+      bit error;
+      bit write;
+      address = random_address();
+      write = chance(50);
+      data = random_data(address);
+      apb(write, address, data, chance(90) ? 4'hF : 4'($urandom), read_data, error);
+      if (chance(40)) idle($urandom_range(1, 4));
+    end
+  endtask
+
+  // tests
+  task automatic test_reset_values();
+    // every register read back against the reset values of the map
+    foreach (mapped_addresses[index]) begin
+      logic [31:0] data;
+      read_register(mapped_addresses[index], data);
+    end
+    expect_read(12'h000, 32'h4B4D_0100);
+    expect_read(12'h004, 32'h0008_4430 + socket_id);
+    expect_read(12'h010, 16384);
+    expect_read(12'h014, 24576);
+    expect_read(12'h018, 32768);
+    expect_read(12'h01C, 0);
+    expect_read(12'h020, 1024);
+    expect_read(12'h024, 128);
+    expect_read(12'h028, 7);
+    expect_read(12'h030, 0);
+    expect_read(12'h050, 0);
+    expect_read(12'h060, 0);
+    foreach (unmapped_addresses[index]) begin
+      logic [31:0] data;
+      bit error;
+      apb(0, unmapped_addresses[index], 0, 0, data, error);
+      if (!error) fail($sformatf("read of unmapped %h not refused", unmapped_addresses[index]));
+    end
+  endtask
+
+  task automatic read_all();
+    foreach (mapped_addresses[index]) begin
+      logic [31:0] data;
+      read_register(mapped_addresses[index], data);
+    end
+  endtask
+
+  task automatic test_access();
+    logic [31:0] data;
+    bit error;
+
+    status_pct = 0;
+    inject_pct = 0;
+    contain_link <= 0;
+    contain_link_timeout <= 0;
+    contain_link_init <= 0;
+    idle(2);
+
+    // read and write, reserved bits read as zero
+    expect_write(12'h020, 32'hFFFF_FFFF, 0);
+    expect_read(12'h020, 32'h00FF_FFFF);
+    expect_write(12'h020, 0, 0);
+    expect_read(12'h020, 0);
+    expect_write(12'h030, 32'hFFFF_FFFF, 0);
+    expect_read(12'h030, 32'h0000_0FFF);
+    expect_write(12'h030, 0, 0);
+    expect_write(12'h050, 32'hFFFF_2BFD, 0);
+    expect_read(12'h050, 32'h0000_2BF5);
+    expect_write(12'h050, 0, 0);
+    expect_write(12'h060, 32'hFFFF_FFFF, 0);
+    expect_read(12'h060, 1);
+    expect_write(12'h060, 0, 0);
+
+    // strobes other than all ones change nothing
+    apb(1, 12'h020, 32'h1234, 4'h7, data, error);
+    if (!error) fail("partial strobe accepted");
+    expect_read(12'h020, 0);
+    apb(1, 12'h020, 32'h1234, 4'h0, data, error);
+    if (!error) fail("empty strobe accepted");
+
+    // read-only and unmapped registers refuse writes
+    foreach (mapped_addresses[index]) begin
+      logic [11:0] address = mapped_addresses[index];
+      if (address inside {12'h000, 12'h004, 12'h008, 12'h040, 12'h044, 12'h064, 12'h070, 12'h074, 12'h078,
+                          12'h07C} || (address >= 12'h100 && address[3:2] != 0)) begin
+        expect_write(address, $urandom, 1);
+      end
+    end
+    foreach (unmapped_addresses[index]) expect_write(unmapped_addresses[index], $urandom, 1);
+    expect_write(12'h021, 5, 1);
+    expect_write(12'h022, 5, 1);
+    expect_read(12'h020, 0);
+
+    // LINK_ENABLE bits can only be cleared
+    expect_write(12'h028, 3'b101, 0);
+    expect_read(12'h044, 32'h0000_2002);
+    expect_write(12'h028, 3'b111, 1);
+    expect_write(12'h028, 3'b001, 0);
+    expect_read(12'h028, 1);
+    expect_read(12'h044, 32'h0000_6006);
+    expect_write(12'h028, 3'b011, 1);
+
+    // INJECT BIT below the entry width of the target
+    expect_write(12'h050, {18'd0, 6'd43, 8'h01}, 0);
+    expect_write(12'h050, {18'd0, 6'd44, 8'h01}, 1);
+    expect_read(12'h050, {18'd0, 6'd43, 8'h01});
+    expect_write(12'h050, {18'd0, 6'd36, 8'h03}, 0);
+    expect_write(12'h050, {18'd0, 6'd37, 8'h03}, 1);
+    expect_write(12'h050, {18'd0, 6'd63, 8'h02}, 1);
+    expect_read(12'h050, {18'd0, 6'd36, 8'h03});
+  endtask
+
+  task automatic test_timeouts();
+    // lowest settings that keep the nesting
+    expect_write(12'h010, 3999, 1);
+    expect_write(12'h010, 4000, 0);
+    expect_write(12'h014, 7999, 1);
+    expect_write(12'h014, 8000, 0);
+    expect_write(12'h018, 11999, 1);
+    expect_write(12'h018, 12000, 0);
+    expect_read(12'h010, 4000);
+    expect_read(12'h014, 8000);
+    expect_read(12'h018, 12000);
+
+    // raised outermost first
+    expect_write(12'h010, 4001, 1);
+    expect_write(12'h014, 8001, 1);
+    expect_write(12'h018, 100000, 0);
+    expect_write(12'h014, 96000, 0);
+    expect_write(12'h014, 96001, 1);
+    expect_write(12'h010, 92000, 0);
+    expect_write(12'h010, 92001, 1);
+    expect_read(12'h010, 92000);
+    expect_read(12'h014, 96000);
+    expect_read(12'h018, 100000);
+
+    // lowered innermost first, and wrong orders refused
+    expect_write(12'h018, 99999, 1);
+    expect_write(12'h014, 20000, 1);
+    expect_write(12'h010, 10000, 0);
+    expect_write(12'h018, 20000, 1);
+    expect_write(12'h014, 20000, 0);
+    expect_write(12'h018, 24000, 0);
+    expect_write(12'h018, 23999, 1);
+
+    // field width, bits above 19 ignored
+    expect_write(12'h018, 32'hFFFF_FFFF, 0);
+    expect_read(12'h018, 32'h000F_FFFF);
+    expect_write(12'h014, 32'h000F_FFFF - 4000, 0);
+    expect_write(12'h010, 32'h000F_FFFF - 8000, 0);
+    expect_write(12'h010, 32'h000F_FFFF - 7999, 1);
+    expect_read(12'h010, 32'h000F_FFFF - 8000);
+
+    // HOLD against LINK_TIMEOUT: 18 x 1,024 + 2 x 4,096 + 4,096 = 30,720 cycles by default
+    expect_write(12'h024, 0, 1);
+    expect_write(12'h024, 7, 1);
+    expect_write(12'h024, 8, 0);
+    expect_write(12'h024, 32'hFFFF_0008, 0);
+    expect_read(12'h024, 8);
+    // 18 x 1,000 + 2 x 4,096 + 4,096 = 30,288 fits 8 x 4,096 = 32,768, while 1,200 does not
+    expect_write(12'h01C, 32'h0000_03E8, 0);
+    expect_write(12'h01C, 32'h0000_04B0, 1);
+    expect_write(12'h01C, 32'h2000_03E8, 1);
+    expect_read(12'h01C, 32'h0000_03E8);
+    expect_write(12'h024, 7, 1);
+    expect_write(12'h024, 65535, 0);
+    expect_write(12'h01C, 32'hFFFF_FFFF, 0);
+    // 18 x 65,535 + 2 x 65,535 + 4,096 = 1,314,796 needs 321 units of 4,096 cycles
+    expect_write(12'h024, 321, 0);
+    expect_write(12'h024, 320, 1);
+    expect_read(12'h024, 321);
+  endtask
+
+  task automatic test_events();
+    logic [31:0] data;
+    int count;
+
+    // one class at a time, then overflow and clears
+    event_pct = 0;
+    idle(4);
+    for (int n = 0; n < CLASSES; n++) begin
+      event_class_only = n;
+      event_pct = 30;
+      idle($urandom_range(1, 20));
+      event_pct = 0;
+      idle(3);
+      for (int word = 0; word < 4; word++) read_register(12'h100 + 16 * n + 4 * word, data);
+      read_register(12'h034, data);
+    end
+    event_class_only = -1;
+
+    // clear the overflow alone, then the whole log
+    for (int n = 0; n < CLASSES; n++) begin
+      expect_write(12'h100 + 16 * n, 2, 0);
+      read_register(12'h100 + 16 * n, data);
+      expect_write(12'h100 + 16 * n, 1, 0);
+      expect_read(12'h100 + 16 * n, 0);
+      expect_read(12'h104 + 16 * n, 0);
+      expect_read(12'h108 + 16 * n, 0);
+      expect_read(12'h10C + 16 * n, 0);
+    end
+    expect_write(12'h034, 32'hFFFF_FFFF, 0);
+    expect_read(12'h034, 0);
+
+    // COUNT stops at 65,535
+    event_class_only = 9;
+    event_pct = 100;
+    idle(66000);
+    event_pct = 0;
+    idle(3);
+    read_register(12'h190, data);
+    if (data[31:16] != 16'hFFFF || data[1:0] != 2'b11)
+      fail($sformatf("saturated log status %h", data));
+    event_class_only = -1;
+
+    // clears racing a steady stream of events
+    event_pct = 20;
+    for (count = 0; count < 400; count++) begin
+      int n = $urandom_range(CLASSES - 1);
+      expect_write(12'h100 + 16 * n, 1, 0);
+      read_register(12'h100 + 16 * n, data);
+      expect_write(12'h034, $urandom, 0);
+    end
+    event_pct = 0;
+  endtask
+
+  task automatic test_irq();
+    logic [31:0] data;
+    event_pct = 0;
+    idle(3);
+    expect_write(12'h034, 32'hFFF, 0);
+    idle(2);
+    if (irq) fail("irq with no status");
+    expect_write(12'h030, 32'h0000_0200, 0);
+    event_class_only = 3;
+    event_pct = 100;
+    idle(2);
+    event_pct = 0;
+    idle(4);
+    if (irq) fail("irq for a disabled class");
+    event_class_only = 9;
+    event_pct = 100;
+    idle(2);
+    event_pct = 0;
+    idle(4);
+    if (!irq) fail("no irq for an enabled class");
+    expect_write(12'h034, 32'h0000_0008, 0);
+    if (!irq) fail("irq dropped by clearing another class");
+    expect_write(12'h034, 32'h0000_0200, 0);
+    idle(2);
+    if (irq) fail("irq held after its status was cleared");
+    expect_write(12'h030, 32'h0000_0FFF, 0);
+    event_class_only = -1;
+    event_pct = 5;
+    for (int count = 0; count < 500; count++) begin
+      idle($urandom_range(0, 10));
+      expect_write(12'h034, $urandom, 0);
+      if (chance(20)) expect_write(12'h030, $urandom, 0);
+    end
+    event_pct = 0;
+  endtask
+
+  task automatic test_perf();
+    logic [31:0] data;
+    int run_cycles;
+    lookup_pct = 30;
+    expect_write(12'h060, 2, 0);
+    expect_write(12'h060, 1, 0);
+    run_cycles = $urandom_range(100, 3000);
+    idle(run_cycles);
+    expect_write(12'h060, 0, 0);
+    read_register(12'h064, data);
+    if (data < run_cycles || data > run_cycles + 8)
+      fail($sformatf("PERF_CYCLES %0d for %0d cycles", data, run_cycles));
+    for (int port = 0; port < PORTS; port++) read_register(12'h070 + 4 * port, data);
+    expect_write(12'h060, 3, 0);
+    idle(50);
+    expect_write(12'h060, 2, 0);
+    expect_read(12'h060, 0);
+    expect_read(12'h064, 0);
+    for (int count = 0; count < 300; count++) begin
+      expect_write(12'h060, $urandom_range(3), 0);
+      idle($urandom_range(0, 30));
+      read_register(chance(20) ? 12'h064 : 12'h070 + 12'(4 * $urandom_range(0, PORTS - 1)), data);
+    end
+  endtask
+
+  task automatic test_inject();
+    logic [31:0] data;
+    inject_pct = 0;
+    idle(2);
+    expect_write(12'h050, {18'd0, 6'd5, 8'b01_10_0_1_0_1}, 0);
+    idle(1);
+    if (!cfg_inject_arm) fail("ARM not set");
+    idle(20);
+    expect_read(12'h050, {18'd0, 6'd5, 8'b01_10_0_1_0_1});
+    inject_pct = 100;
+    idle(2);
+    inject_pct = 0;
+    idle(2);
+    expect_read(12'h050, {18'd0, 6'd5, 8'b01_10_0_1_0_0});
+    inject_pct = 10;
+    for (int count = 0; count < 300; count++) begin
+      expect_write(12'h050, {18'($urandom), 6'($urandom_range(0, 36)), 8'($urandom)}, 0);
+      idle($urandom_range(0, 20));
+      read_register(12'h050, data);
+    end
+    inject_pct = 0;
+  endtask
+
+  // an access in the first cycle after reset, one held through reset, and one that starts after it
+  task automatic reset_with_access(int kind);
+    logic [11:0] address;
+    logic [31:0] data;
+    bit write;
+    address = random_address();
+    write = chance(50);
+    data = random_data(address);
+    case (kind)
+      0: begin
+        rst <= 1;
+        idle($urandom_range(1, 4));
+        psel <= 1;
+        penable <= 0;
+        pwrite <= write;
+        paddr <= address;
+        pwdata <= data;
+        pstrb <= write ? 4'hF : 4'h0;
+        @(posedge clk);
+        rst <= 0;
+        penable <= 1;
+        @(posedge clk);
+        if (pready !== 1) fail("access in the first cycle after reset waited");
+        penable <= 0;
+      end
+      1: begin
+        psel <= 1;
+        penable <= 0;
+        pwrite <= write;
+        paddr <= address;
+        pwdata <= data;
+        pstrb <= write ? 4'hF : 4'h0;
+        @(posedge clk);
+        penable <= 1;
+        rst <= 1;
+        repeat ($urandom_range(1, 4)) @(posedge clk);
+        rst <= 0;
+        @(posedge clk);
+        while (pready !== 1) @(posedge clk);
+        penable <= 0;
+      end
+      default: begin
+        logic [31:0] read_data;
+        bit error;
+        rst <= 1;
+        idle($urandom_range(1, 4));
+        rst <= 0;
+        apb(write, address, data, 4'hF, read_data, error);
+      end
+    endcase
+  endtask
+
+  task automatic test_reset();
+    for (int count = 0; count < 300; count++) begin
+      random_traffic($urandom_range(1, 30));
+      reset_with_access(count % 3);
+      random_traffic($urandom_range(1, 5));
+    end
+    random_resets = 1;
+    random_traffic(5000);
+    random_resets = 0;
+    wait (!rst);
+  endtask
+
+  initial begin
+    string test;
+    int seed;
+    int transfers;
+    if (!$value$plusargs("test=%s", test)) test = "random";
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    transfers = 20000;
+    void'($value$plusargs("transfers=%d", transfers));
+
+    model = new();
+    event_pct = 2;
+    status_pct = 2;
+    lookup_pct = 20;
+    inject_pct = 1;
+    reset_gap = 2000;
+    random_resets = 0;
+    event_class_only = -1;
+    cycle = 0;
+    previous_rst = 1;
+    reset_seen = 0;
+    socket_id = 2'($urandom);
+    psel = 0;
+    penable = 0;
+    pwrite = 0;
+    paddr = 0;
+    pwdata = 0;
+    pstrb = 0;
+    pprot = 0;
+    evt_valid = 0;
+    perf_lookup = 0;
+    inject_done = 0;
+    sweep_done = 0;
+    home_open = 0;
+    link_up = 0;
+    link_down = 0;
+    cleanup_done = 0;
+    contain_core = 0;
+    contain_link = 0;
+    contain_link_timeout = 0;
+    contain_link_init = 0;
+
+    for (int address = 0; address < 4096; address += 4) begin
+      if (model.mapped(12'(address))) mapped_addresses.push_back(12'(address));
+    end
+    unmapped_addresses = '{
+        12'h00C,
+        12'h02C,
+        12'h038,
+        12'h03C,
+        12'h048,
+        12'h054,
+        12'h05C,
+        12'h068,
+        12'h06C,
+        12'h080,
+        12'h0FC,
+        12'h1C0,
+        12'h1FC,
+        12'h200,
+        12'h800,
+        12'hFFC
+    };
+    if (mapped_addresses.size() != 21 + 4 * CLASSES) fail("register list");
+
+    rst = 1;
+    idle(5);
+    rst <= 0;
+
+    // an access in the first cycle after the first reset
+    test_reset_values();
+    case (test)
+      "reset_values": ;
+      "access": test_access();
+      "timeouts": test_timeouts();
+      "events": test_events();
+      "irq": test_irq();
+      "perf": test_perf();
+      "inject": test_inject();
+      "reset": test_reset();
+      "random": begin
+        event_pct  = 3;
+        status_pct = 5;
+        inject_pct = 2;
+        random_traffic(transfers);
+      end
+      default: fail($sformatf("unknown test %s", test));
+    endcase
+    read_all();
+    idle(5);
+
+    $display("accesses %0d reads checked %0d PSLVERR %0d refused writes %0d events %0d resets %0d",
+             accesses, reads_checked, errors_seen, writes_refused, events_applied, resets_seen);
+    $display("irq cycles %0d first-cycle accesses %0d", irq_cycles, first_cycle_accesses);
+    if (test == "reset" && first_cycle_accesses == 0)
+      fail("no access in a first cycle after reset");
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    fail("watchdog");
+  end
+
+endmodule

@@ -1,0 +1,3 @@
++incdir+rtl/include
+rtl/ras/kmr_ras_log.v
+rtl/ras/kmr_ras.v
