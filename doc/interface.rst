@@ -711,10 +711,14 @@ them, or an IDLE flit.
 Errors and replay
 -----------------
 
-The receiver accepts a sequenced flit only when its CRC is good and its SEQ is the one expected.
-Otherwise it drops the flit and every later sequenced flit until the expected one arrives, and it
-sends one NAK naming the expected sequence number. It sends at most one NAK for each expected number.
-A flit with a bad CRC is ignored entirely, including its ACK, credits and type.
+The receiver accepts a sequenced flit only when its CRC is good and its SEQ is the one expected. A flit
+with a bad CRC is dropped entirely, including its ACK, credits and type, and opens an error episode. A
+sequenced flit with a good CRC whose SEQ is 1 to 127 ahead of the expected one is dropped and also
+opens an episode. A sequenced flit with a good CRC whose SEQ is 128 to 255 ahead, which in practice is
+a duplicate from a replay, is dropped without a NAK, so a replay that crosses a NAK cannot start
+another. An episode sends one NAK naming the expected sequence number and ends when that flit is
+accepted. A NAK not yet sent when the episode ends is not sent. Every flit with a good CRC updates ACK
+and the credits, in sequence or not.
 
 A transmitter that receives a NAK naming n treats every flit before n as acknowledged and sends again
 every flit from n onward, in order (go-back-N). A NAK naming a flit that is already acknowledged or
@@ -742,12 +746,23 @@ in 1,000 corrupted at random, replays cost no more than 5% of the throughput of 
 Initialization
 --------------
 
-After ``rst`` and once ``s_phy_ready`` is high, each end sends INIT flits. An end that receives an
-INIT with a good CRC sends INIT_ACK flits from then on instead of INIT. An end is up once it has sent
-an INIT_ACK and received an INIT_ACK with a good CRC. It then starts with SEQ 0, ACK 255, an empty
-replay buffer and the credit counts at the buffer sizes. INIT_ACK flits received while up are ignored.
-An INIT received while up means that the partner has been reset, and the link goes down. A link whose
-partner is down never completes initialization.
+After ``rst`` and from one cycle after ``s_phy_ready`` is high, each end sends an INIT flit in every
+cycle. INIT and INIT_ACK carry SEQ 0, ACK 255, the credit fields 32, 32, 64 and 64 and a zero payload,
+and are not sequenced. An end that has received an INIT or INIT_ACK with a good CRC sends INIT_ACK
+instead of INIT. An end is up once it has sent an INIT_ACK and received an INIT_ACK with a good CRC,
+or once it has received, after a good INIT or INIT_ACK, any other flit with a good CRC. The second
+rule covers a partner that is already up because every one of its INIT_ACK flits was lost. Before a
+good INIT or INIT_ACK every other flit is ignored. An up end starts with SEQ 0, ACK 255, an empty
+replay buffer and the credit counts at the buffer sizes, and accepts sequenced flits from SEQ 0.
+INIT_ACK flits received while up are ignored. An INIT received while up or retraining means that the
+partner has been reset, and the link goes down. A link whose partner is down never completes
+initialization and never goes down by itself, so the bridge contains it after the link
+initialization limit (see Reset of one bridge alone).
+
+Within a flit, a channel takes at most two slots, its messages sit in consecutive slots in order and
+slots are filled from slot 0. A channel that had a message and a credit but got no slot in the last
+new flit goes first, and otherwise SNP, then RSP, then REQ. A freed receive slot appears in the credit
+fields of flits on the wire two cycles after the bridge takes the message.
 
 Link messages
 -------------

@@ -1,0 +1,10 @@
+-f rtl/kmr_link.f
+dv/checkers/kmr_link_chk.sv
+dv/checkers/kmr_ram_1r1w_chk.sv
+dv/models/kmr_link_pkg.sv
+dv/models/kmr_phy_model.sv
+dv/unit/link/tb_link_pkg.sv
+dv/unit/link/tb_link.sv
+dv/models/kmr_phy_crc.c
+--top-module tb_link
+-LDFLAGS -lz
