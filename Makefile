@@ -8,6 +8,7 @@ export CCACHE_DIR ?= $(CURDIR)/build/ccache
 BUILDS := $(basename $(notdir $(wildcard rtl/kmr_*.f)))
 WAIVERS := $(sort $(wildcard rtl/lint/*.vlt))
 MODELS := $(basename $(notdir $(wildcard model/*.m)))
+PROOFS := $(wildcard formal/*/*.sby)
 UNITS :=
 
 # -Wconversion is left off because it flags every sign conversion of an integer or unsized constant,
@@ -26,7 +27,7 @@ nothing = echo "FAIL $(1)" | tee -a $(TALLY)
 summary = awk '{ n[$$1]++ } END { printf "%d passed, %d failed\n", n["PASS"], n["FAIL"]; \
 	exit (n["FAIL"] > 0 || NR == 0) }' $(1)
 
-.PHONY: all lint elab test model mutants ci clean
+.PHONY: all lint elab test model formal mutants ci clean
 all: ci
 
 lint: TALLY = build/lint.tally
@@ -62,6 +63,16 @@ model:
 	rumur --output build/model/$(m).c model/$(m).m && cc -O2 -mcx16 -o build/model/$(m) build/model/$(m).c -lpthread \
 	&& timeout 300 build/model/$(m) && grep -q 'No error found' build/model/$(m).log \
 	&& ! grep -qiE 'deadlock|violat|failed|error trace' build/model/$(m).log);)
+	@$(call summary,$(TALLY))
+
+# each proof runs every task of its .sby file, and sby exits non-zero on a failed or undecided task
+formal: TALLY = build/formal.tally
+formal:
+	@mkdir -p build/formal && : >$(TALLY)
+	@$(if $(PROOFS),,$(call nothing,no formal/*/*.sby proof to run))
+	@$(foreach p,$(PROOFS),\
+	$(call check,sby $(p),build/formal/$(basename $(notdir $(p))).log,\
+	timeout 1800 sby -f -d build/formal/$(basename $(notdir $(p))) $(p));)
 	@$(call summary,$(TALLY))
 
 # every target runs even when an earlier one fails, and one that stops without a result counts as failed
