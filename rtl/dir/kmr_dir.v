@@ -1,0 +1,374 @@
+`include "kmr_defs.vh"
+
+module kmr_dir (
+    input clk,
+    input rst,
+
+    input [`KMR_SOCKET_W-1:0] socket_id,
+    input [`KMR_SLICE_W-1:0] slice_id,
+    output m_init_done,
+
+    input s_lookup_valid,
+    output s_lookup_ready,
+    input s_lookup_release,
+    input [`KMR_LINE_W-1:0] s_lookup_line,
+
+    input s_walk_valid,
+    output s_walk_ready,
+    input [`KMR_DIR_SET_W-1:0] s_walk_set,
+
+    output m_busy_valid,
+    output [`KMR_DIR_SET_W-1:0] m_busy_set,
+    input [`KMR_DIR_WAYS-1:0] s_busy_ways,
+
+    output m_result_valid,
+    output [1:0] m_result_op,
+    output [`KMR_LINE_W-1:0] m_result_line,
+    output [`KMR_DIR_SET_W-1:0] m_result_set,
+    output m_result_hit,
+    output [`KMR_DIR_WAY_W-1:0] m_result_hit_way,
+    output [`KMR_LINKS-1:0] m_result_sharers,
+    output m_result_owned,
+    output m_result_bcast,
+    output m_result_victim_valid,
+    output m_result_victim_free,
+    output [`KMR_DIR_WAY_W-1:0] m_result_victim_way,
+    output [`KMR_LINE_W-1:0] m_result_victim_line,
+    output [`KMR_LINKS-1:0] m_result_victim_sharers,
+    output m_result_victim_owned,
+    output [`KMR_DIR_WAYS*`KMR_DIR_DATA_W-1:0] m_result_entries,
+    output [`KMR_DIR_WAYS-1:0] m_result_lost,
+    output [`KMR_DIR_WAYS-1:0] m_result_busy,
+
+    input s_update_valid,
+    output s_update_ready,
+    input [`KMR_DIR_SET_W-1:0] s_update_set,
+    input [`KMR_DIR_WAY_W-1:0] s_update_way,
+    input [`KMR_DIR_DATA_W-1:0] s_update_entry,
+
+    output m_err_ce_valid,
+    output [`KMR_DIR_WAY_W-1:0] m_err_ce_way,
+    output [`KMR_LINE_W-1:0] m_err_ce_line,
+    output m_err_ue_valid,
+    output [`KMR_DIR_WAY_W-1:0] m_err_ue_way,
+
+    input s_inject_arm,
+    input [5:0] s_inject_bit,
+    input s_inject_double,
+    output m_inject_done
+);
+
+  localparam WAYS = `KMR_DIR_WAYS;
+  localparam DATA_W = `KMR_DIR_DATA_W;
+  localparam ENTRY_W = `KMR_DIR_ENTRY_W;
+  localparam SET_W = `KMR_DIR_SET_W;
+  localparam ROW_W = SET_W - 1;
+  localparam ROWS = `KMR_DIR_SLICE_SETS / 2;
+  localparam LINE_W = `KMR_LINE_W;
+  localparam STAGE = 4;
+  localparam HOLD_W = 2;
+
+  localparam [1:0] OP_LOOKUP = 2'd0;
+  localparam [1:0] OP_RELEASE = 2'd1;
+  localparam [1:0] OP_WALK = 2'd2;
+
+  // a macro per way and set half, so a write needs no read-modify-write and drains beside a read
+
+  // initialization sweep, all ways and both halves at once
+  reg init_active_reg;
+  reg init_done_reg;
+  reg init_done_next;
+  reg [ROW_W-1:0] init_row_reg;
+
+  always @* begin
+    init_done_next = init_done_reg | (init_active_reg & (&init_row_reg));
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      init_active_reg <= 1'b1;
+      init_done_reg <= 1'b0;
+      init_row_reg <= {ROW_W{1'b0}};
+    end else begin
+      init_active_reg <= init_active_reg & ~(&init_row_reg);
+      init_done_reg   <= init_done_next;
+      if (init_active_reg) begin
+        init_row_reg <= init_row_reg + 1'b1;
+      end
+    end
+  end
+
+  assign m_init_done = init_done_reg & ~rst;
+
+  // issue, lookups first and a waiting walk in the next cycle
+  reg open_reg;
+  reg open_next;
+  reg walk_turn_reg;
+  reg [HOLD_W-1:0] hold_reg;
+  reg [HOLD_W-1:0] hold_next;
+
+  wire urgent;
+  wire may_repair;
+  wire lookup_accept;
+  wire walk_accept;
+  wire issue_valid;
+  wire [SET_W-1:0] issue_set;
+  wire [1:0] issue_op;
+
+  assign s_lookup_ready = open_reg & ~urgent & ~walk_turn_reg & ~rst;
+  assign s_walk_ready = open_reg & ~urgent & (walk_turn_reg | ~s_lookup_valid) & ~rst;
+  assign lookup_accept = s_lookup_valid & s_lookup_ready;
+  assign walk_accept = s_walk_valid & s_walk_ready;
+  assign issue_valid = lookup_accept | walk_accept;
+  assign issue_set = walk_accept ? s_walk_set : `KMR_DIR_SET_OF(s_lookup_line);
+  assign issue_op = walk_accept ? OP_WALK : (s_lookup_release ? OP_RELEASE : OP_LOOKUP);
+
+  // an access that may repair closes issue for three cycles, so its write finds the ram idle
+  always @* begin
+    hold_next = hold_reg - (hold_reg != {HOLD_W{1'b0}});
+    if (may_repair) begin
+      hold_next = {HOLD_W{1'b1}};
+    end
+    open_next = init_done_next & (hold_next == {HOLD_W{1'b0}});
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      open_reg <= 1'b0;
+      walk_turn_reg <= 1'b0;
+      hold_reg <= {HOLD_W{1'b0}};
+    end else begin
+      open_reg <= open_next;
+      walk_turn_reg <= s_walk_valid & ~walk_accept & (walk_turn_reg | lookup_accept);
+      hold_reg <= hold_next;
+    end
+  end
+
+  // write side
+  wire [STAGE-1:0] stage_valid;
+  wire [STAGE*SET_W-1:0] stage_set;
+  wire [STAGE*`KMR_DIR_WAY_W-1:0] stage_way;
+  wire [STAGE*DATA_W-1:0] stage_data;
+  wire [2*WAYS-1:0] write_ways;
+  wire [2*ROW_W-1:0] write_row;
+  wire [2*WAYS*ENTRY_W-1:0] write_code;
+  wire repair_valid;
+  wire [SET_W-1:0] repair_set;
+  wire [WAYS-1:0] repair_mask;
+  wire [WAYS*DATA_W-1:0] repair_data;
+
+  // read stage
+  reg read_valid_reg;
+  reg [1:0] read_op_reg;
+  reg [SET_W-1:0] read_set_reg;
+  reg [LINE_W-1:0] read_line_reg;
+
+  kmr_dir_write #(
+      .STAGE(STAGE)
+  ) u_write (
+      .clk(clk),
+      .rst(rst),
+      .s_init_active(init_active_reg),
+      .s_enable_next(init_done_next),
+      .s_update_valid(s_update_valid),
+      .s_update_ready(s_update_ready),
+      .s_update_set(s_update_set),
+      .s_update_way(s_update_way),
+      .s_update_entry(s_update_entry),
+      .s_issue_valid(issue_valid),
+      .s_issue_set(issue_set),
+      .s_read_valid(read_valid_reg),
+      .s_read_set(read_set_reg),
+      .s_repair_valid(repair_valid),
+      .s_repair_set(repair_set),
+      .s_repair_mask(repair_mask),
+      .s_repair_data(repair_data),
+      .s_inject_arm(s_inject_arm),
+      .s_inject_bit(s_inject_bit),
+      .s_inject_double(s_inject_double),
+      .m_inject_done(m_inject_done),
+      .m_stage_valid(stage_valid),
+      .m_stage_set(stage_set),
+      .m_stage_way(stage_way),
+      .m_stage_data(stage_data),
+      .m_write_ways(write_ways),
+      .m_write_row(write_row),
+      .m_write_code(write_code),
+      .m_urgent(urgent)
+  );
+
+  // rams, way w of half h at [(h*WAYS+w)*ENTRY_W]
+  wire [ENTRY_W-1:0] blank_code;
+  wire [2*WAYS*ENTRY_W-1:0] ram_code;
+
+  kmr_secded_enc #(
+      .DATA_W(DATA_W)
+  ) u_blank (
+      .s_data({DATA_W{1'b0}}),
+      .m_codeword(blank_code)
+  );
+
+  genvar half;
+  genvar way;
+  generate
+    for (half = 0; half < 2; half = half + 1) begin : g_half
+      wire read;
+      wire [ROW_W-1:0] row;
+
+      assign read = issue_valid & (issue_set[SET_W-1] == half);
+      assign row = init_active_reg ? init_row_reg
+          : (read ? issue_set[ROW_W-1:0] : write_row[half*ROW_W+:ROW_W]);
+
+      for (way = 0; way < WAYS; way = way + 1) begin : g_way
+        wire write;
+        wire [ENTRY_W-1:0] code;
+
+        assign write = init_active_reg | write_ways[half*WAYS+way];
+        assign code  = init_active_reg ? blank_code : write_code[(half*WAYS+way)*ENTRY_W+:ENTRY_W];
+
+        kmr_ram_sp #(
+            .DEPTH(ROWS),
+            .WIDTH(ENTRY_W)
+        ) u_ram (
+            .clk(clk),
+            .rst(rst),
+            .s_read(read),
+            .s_write(write),
+            .s_address(row),
+            .s_write_data(code),
+            .m_read_data(ram_code[(half*WAYS+way)*ENTRY_W+:ENTRY_W])
+        );
+      end
+    end
+  endgenerate
+
+  // read the addressed half
+  reg decode_valid_reg;
+  reg [1:0] decode_op_reg;
+  reg [SET_W-1:0] decode_set_reg;
+  reg [LINE_W-1:0] decode_line_reg;
+  reg [WAYS*ENTRY_W-1:0] decode_code_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      read_valid_reg   <= 1'b0;
+      decode_valid_reg <= 1'b0;
+    end else begin
+      read_valid_reg   <= issue_valid;
+      decode_valid_reg <= read_valid_reg;
+    end
+    read_op_reg <= issue_op;
+    read_set_reg <= issue_set;
+    read_line_reg <= s_lookup_line;
+    decode_op_reg <= read_op_reg;
+    decode_set_reg <= read_set_reg;
+    decode_line_reg <= read_line_reg;
+    decode_code_reg <= read_set_reg[SET_W-1] ? ram_code[WAYS*ENTRY_W+:WAYS*ENTRY_W]
+        : ram_code[0+:WAYS*ENTRY_W];
+  end
+
+  // decode
+  wire [WAYS*DATA_W-1:0] decoded_data;
+  wire [WAYS-1:0] decoded_corrected;
+  wire [WAYS-1:0] decoded_uncorrectable;
+
+  generate
+    for (way = 0; way < WAYS; way = way + 1) begin : g_decode
+      kmr_secded_dec #(
+          .DATA_W(DATA_W)
+      ) u_decode (
+          .s_codeword(decode_code_reg[way*ENTRY_W+:ENTRY_W]),
+          .m_data(decoded_data[way*DATA_W+:DATA_W]),
+          .m_corrected(decoded_corrected[way]),
+          .m_uncorrectable(decoded_uncorrectable[way])
+      );
+    end
+  endgenerate
+
+  // forward stage
+  reg forward_valid_reg;
+  reg [1:0] forward_op_reg;
+  reg [SET_W-1:0] forward_set_reg;
+  reg [LINE_W-1:0] forward_line_reg;
+  reg [WAYS*DATA_W-1:0] forward_data_reg;
+  reg [WAYS-1:0] forward_corrected_reg;
+  reg [WAYS-1:0] forward_uncorrectable_reg;
+  reg [WAYS-1:0] forward_raw_high_reg;
+
+  // the raw top state bit tells a lost broadcast way from a lost entry
+  always @(posedge clk) begin : b_forward_regs
+    integer way_index;
+
+    if (rst) begin
+      forward_valid_reg <= 1'b0;
+    end else begin
+      forward_valid_reg <= decode_valid_reg;
+    end
+    forward_op_reg <= decode_op_reg;
+    forward_set_reg <= decode_set_reg;
+    forward_line_reg <= decode_line_reg;
+    forward_data_reg <= decoded_data;
+    forward_corrected_reg <= decoded_corrected;
+    forward_uncorrectable_reg <= decoded_uncorrectable;
+    for (way_index = 0; way_index < WAYS; way_index = way_index + 1) begin
+      forward_raw_high_reg[way_index] <= decode_code_reg[way_index*ENTRY_W+DATA_W-1];
+    end
+  end
+
+  kmr_dir_resolve #(
+      .STAGE(STAGE)
+  ) u_resolve (
+      .clk(clk),
+      .rst(rst),
+      .socket_id(socket_id),
+      .slice_id(slice_id),
+      .s_valid(forward_valid_reg),
+      .s_op(forward_op_reg),
+      .s_set(forward_set_reg),
+      .s_line(forward_line_reg),
+      .s_data(forward_data_reg),
+      .s_corrected(forward_corrected_reg),
+      .s_uncorrectable(forward_uncorrectable_reg),
+      .s_raw_high(forward_raw_high_reg),
+      .s_stage_valid(stage_valid),
+      .s_stage_set(stage_set),
+      .s_stage_way(stage_way),
+      .s_stage_data(stage_data),
+      .s_update_accept(s_update_valid & s_update_ready),
+      .s_update_set(s_update_set),
+      .s_update_way(s_update_way),
+      .s_update_entry(s_update_entry),
+      .m_may_repair(may_repair),
+      .m_busy_valid(m_busy_valid),
+      .m_busy_set(m_busy_set),
+      .s_busy_ways(s_busy_ways),
+      .m_repair_valid(repair_valid),
+      .m_repair_set(repair_set),
+      .m_repair_mask(repair_mask),
+      .m_repair_data(repair_data),
+      .m_result_valid(m_result_valid),
+      .m_result_op(m_result_op),
+      .m_result_line(m_result_line),
+      .m_result_set(m_result_set),
+      .m_result_hit(m_result_hit),
+      .m_result_hit_way(m_result_hit_way),
+      .m_result_sharers(m_result_sharers),
+      .m_result_owned(m_result_owned),
+      .m_result_bcast(m_result_bcast),
+      .m_result_victim_valid(m_result_victim_valid),
+      .m_result_victim_free(m_result_victim_free),
+      .m_result_victim_way(m_result_victim_way),
+      .m_result_victim_line(m_result_victim_line),
+      .m_result_victim_sharers(m_result_victim_sharers),
+      .m_result_victim_owned(m_result_victim_owned),
+      .m_result_entries(m_result_entries),
+      .m_result_lost(m_result_lost),
+      .m_result_busy(m_result_busy),
+      .m_err_ce_valid(m_err_ce_valid),
+      .m_err_ce_way(m_err_ce_way),
+      .m_err_ce_line(m_err_ce_line),
+      .m_err_ue_valid(m_err_ue_valid),
+      .m_err_ue_way(m_err_ue_way)
+  );
+
+endmodule

@@ -1,0 +1,651 @@
+`include "kmr_defs.vh"
+
+module kmr_dir_resolve #(
+    parameter STAGE = 4
+) (
+    input clk,
+    input rst,
+
+    input [`KMR_SOCKET_W-1:0] socket_id,
+    input [ `KMR_SLICE_W-1:0] slice_id,
+
+    input s_valid,
+    input [1:0] s_op,
+    input [`KMR_DIR_SET_W-1:0] s_set,
+    input [`KMR_LINE_W-1:0] s_line,
+    input [`KMR_DIR_WAYS*`KMR_DIR_DATA_W-1:0] s_data,
+    input [`KMR_DIR_WAYS-1:0] s_corrected,
+    input [`KMR_DIR_WAYS-1:0] s_uncorrectable,
+    input [`KMR_DIR_WAYS-1:0] s_raw_high,
+
+    input [STAGE-1:0] s_stage_valid,
+    input [STAGE*`KMR_DIR_SET_W-1:0] s_stage_set,
+    input [STAGE*`KMR_DIR_WAY_W-1:0] s_stage_way,
+    input [STAGE*`KMR_DIR_DATA_W-1:0] s_stage_data,
+
+    input s_update_accept,
+    input [`KMR_DIR_SET_W-1:0] s_update_set,
+    input [`KMR_DIR_WAY_W-1:0] s_update_way,
+    input [`KMR_DIR_DATA_W-1:0] s_update_entry,
+
+    output m_may_repair,
+
+    output m_busy_valid,
+    output [`KMR_DIR_SET_W-1:0] m_busy_set,
+    input [`KMR_DIR_WAYS-1:0] s_busy_ways,
+
+    output m_repair_valid,
+    output [`KMR_DIR_SET_W-1:0] m_repair_set,
+    output [`KMR_DIR_WAYS-1:0] m_repair_mask,
+    output [`KMR_DIR_WAYS*`KMR_DIR_DATA_W-1:0] m_repair_data,
+
+    output m_result_valid,
+    output [1:0] m_result_op,
+    output [`KMR_LINE_W-1:0] m_result_line,
+    output [`KMR_DIR_SET_W-1:0] m_result_set,
+    output m_result_hit,
+    output [`KMR_DIR_WAY_W-1:0] m_result_hit_way,
+    output [`KMR_LINKS-1:0] m_result_sharers,
+    output m_result_owned,
+    output m_result_bcast,
+    output m_result_victim_valid,
+    output m_result_victim_free,
+    output [`KMR_DIR_WAY_W-1:0] m_result_victim_way,
+    output [`KMR_LINE_W-1:0] m_result_victim_line,
+    output [`KMR_LINKS-1:0] m_result_victim_sharers,
+    output m_result_victim_owned,
+    output [`KMR_DIR_WAYS*`KMR_DIR_DATA_W-1:0] m_result_entries,
+    output [`KMR_DIR_WAYS-1:0] m_result_lost,
+    output [`KMR_DIR_WAYS-1:0] m_result_busy,
+
+    output m_err_ce_valid,
+    output [`KMR_DIR_WAY_W-1:0] m_err_ce_way,
+    output [`KMR_LINE_W-1:0] m_err_ce_line,
+    output m_err_ue_valid,
+    output [`KMR_DIR_WAY_W-1:0] m_err_ue_way
+);
+
+  localparam WAYS = `KMR_DIR_WAYS;
+  localparam WAY_W = `KMR_DIR_WAY_W;
+  localparam DATA_W = `KMR_DIR_DATA_W;
+  localparam SET_W = `KMR_DIR_SET_W;
+  localparam TAG_W = `KMR_DIR_TAG_W;
+  localparam LINE_W = `KMR_LINE_W;
+  localparam LINKS = `KMR_LINKS;
+  localparam COUNT_W = 8;
+  localparam IMAGE_W = WAYS * DATA_W;
+
+  localparam [1:0] OP_LOOKUP = 2'd0;
+  localparam [1:0] OP_RELEASE = 2'd1;
+
+  localparam [COUNT_W-1:0] COUNT_FULL = {COUNT_W{1'b1}};
+  localparam [COUNT_W-1:0] COUNT_ONE = 1;
+
+  function automatic [WAYS-1:0] lowest_way;
+    input [WAYS-1:0] vector;
+    integer shift;
+    reg [WAYS-1:0] below;
+    begin
+      below = vector << 1;
+      for (shift = 1; shift < WAYS; shift = shift * 2) begin
+        below = below | (below << shift);
+      end
+      lowest_way = vector & ~below;
+    end
+  endfunction
+
+  function automatic [WAY_W-1:0] encode_way;
+    input [WAYS-1:0] one_hot;
+    integer way_index;
+    begin
+      encode_way = {WAY_W{1'b0}};
+      for (way_index = 0; way_index < WAYS; way_index = way_index + 1) begin
+        encode_way = encode_way | (way_index[WAY_W-1:0] & {WAY_W{one_hot[way_index]}});
+      end
+    end
+  endfunction
+
+  function automatic [DATA_W-1:0] select_entry;
+    input [WAYS-1:0] one_hot;
+    input [IMAGE_W-1:0] image;
+    integer way_index;
+    begin
+      select_entry = {DATA_W{1'b0}};
+      for (way_index = 0; way_index < WAYS; way_index = way_index + 1) begin
+        select_entry = select_entry
+            | (image[way_index*DATA_W+:DATA_W] & {DATA_W{one_hot[way_index]}});
+      end
+    end
+  endfunction
+
+  function automatic [DATA_W-1:0] broadcast_entry;
+    input [COUNT_W-1:0] count;
+    begin
+      broadcast_entry = {DATA_W{1'b0}};
+      broadcast_entry[`KMR_DIR_E_STATE] = `KMR_DIR_ST_BCAST;
+      broadcast_entry[COUNT_W-1:0] = count;
+    end
+  endfunction
+
+  // the line of an entry follows from its tag, its set and the fixed slice and home
+  function automatic [LINE_W-1:0] entry_line;
+    input [TAG_W-1:0] tag;
+    input [SET_W-1:0] set;
+    input [`KMR_SOCKET_W-1:0] socket;
+    input [`KMR_SLICE_W-1:0] slice;
+    begin
+      entry_line = {
+        socket,
+        tag,
+        set ^ tag[SET_W-1:0] ^ tag[TAG_W-1:SET_W],
+        slice ^ socket ^ set[1:0] ^ set[3:2] ^ set[5:4] ^ set[7:6] ^ set[9:8] ^ set[11:10]
+      };
+    end
+  endfunction
+
+  // last repair, written to the ram in the cycle it is held here
+  reg repair_valid_reg;
+  reg [SET_W-1:0] repair_set_reg;
+  reg [WAYS-1:0] repair_mask_reg;
+  reg [IMAGE_W-1:0] repair_data_reg;
+  reg repair_has_bcast_reg;
+  reg [WAYS-1:0] repair_bcast_reg;
+  reg [COUNT_W-1:0] repair_count_reg;
+
+  assign m_repair_valid = repair_valid_reg;
+  assign m_repair_set   = repair_set_reg;
+  assign m_repair_mask  = repair_mask_reg;
+  assign m_repair_data  = repair_data_reg;
+
+  // stage positions seen by the same-set compares
+  reg b_valid_reg;
+  reg [SET_W-1:0] b_set_reg;
+  reg r_valid_reg;
+  reg [SET_W-1:0] r_set_reg;
+  reg out_valid_reg;
+  reg [SET_W-1:0] out_set_reg;
+  reg [WAYS-1:0] out_claim_reg;
+  reg old_valid_reg;
+  reg [SET_W-1:0] old_set_reg;
+  reg [WAYS-1:0] old_claim_reg;
+  reg [WAYS-1:0] oldest_claim_reg;
+
+  // forward pending writes over the ram image
+  reg [IMAGE_W-1:0] forward_image;
+  reg [WAYS-1:0] forwarded;
+
+  always @* begin : b_forward
+    integer way_index;
+    integer slot;
+    reg [STAGE-1:0] slot_hit;
+    reg port_set_hit;
+    reg repair_set_hit;
+    reg [DATA_W-1:0] staged;
+    reg staged_hit;
+
+    port_set_hit   = s_update_accept & (s_update_set == s_set);
+    repair_set_hit = repair_valid_reg & (repair_set_reg == s_set);
+    for (slot = 0; slot < STAGE; slot = slot + 1) begin
+      slot_hit[slot] = s_stage_valid[slot] & (s_stage_set[slot*SET_W+:SET_W] == s_set);
+    end
+    for (way_index = 0; way_index < WAYS; way_index = way_index + 1) begin
+      staged = {DATA_W{1'b0}};
+      staged_hit = 1'b0;
+      for (slot = 0; slot < STAGE; slot = slot + 1) begin
+        if (slot_hit[slot] & (s_stage_way[slot*WAY_W+:WAY_W] == way_index[WAY_W-1:0])) begin
+          staged = staged | s_stage_data[slot*DATA_W+:DATA_W];
+          staged_hit = 1'b1;
+        end
+      end
+      if (port_set_hit & (s_update_way == way_index[WAY_W-1:0])) begin
+        forward_image[way_index*DATA_W+:DATA_W] = s_update_entry;
+        forwarded[way_index] = 1'b1;
+      end else if (staged_hit) begin
+        forward_image[way_index*DATA_W+:DATA_W] = staged;
+        forwarded[way_index] = 1'b1;
+      end else if (repair_set_hit & repair_mask_reg[way_index]) begin
+        forward_image[way_index*DATA_W+:DATA_W] = repair_data_reg[way_index*DATA_W+:DATA_W];
+        forwarded[way_index] = 1'b1;
+      end else begin
+        forward_image[way_index*DATA_W+:DATA_W] = s_data[way_index*DATA_W+:DATA_W];
+        forwarded[way_index] = 1'b0;
+      end
+    end
+  end
+
+  // any error or a release may lead to a repair write, so issue is closed ahead of it
+  assign m_may_repair = s_valid & ((|(s_corrected | s_uncorrectable)) | (s_op == OP_RELEASE));
+
+  // classify registers
+  reg a_valid_reg;
+  reg [1:0] a_op_reg;
+  reg [SET_W-1:0] a_set_reg;
+  reg [LINE_W-1:0] a_line_reg;
+  reg [IMAGE_W-1:0] a_image_reg;
+  reg [WAYS-1:0] a_corrected_reg;
+  reg [WAYS-1:0] a_uncorrectable_reg;
+  reg [WAYS-1:0] a_raw_high_reg;
+  reg a_bypass_same_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      a_valid_reg <= 1'b0;
+    end else begin
+      a_valid_reg <= s_valid;
+    end
+    a_op_reg <= s_op;
+    a_set_reg <= s_set;
+    a_line_reg <= s_line;
+    a_image_reg <= forward_image;
+    a_corrected_reg <= s_corrected & ~forwarded;
+    a_uncorrectable_reg <= s_uncorrectable & ~forwarded;
+    a_raw_high_reg <= s_raw_high;
+    a_bypass_same_reg <= b_valid_reg & (b_set_reg == s_set);
+  end
+
+  // classify after the repair of the access two ahead
+  reg [IMAGE_W-1:0] a_image;
+  reg [WAYS-1:0] a_corrected;
+  reg [WAYS-1:0] a_uncorrectable;
+  reg [WAYS-1:0] a_live;
+  reg [WAYS-1:0] a_free;
+  reg [WAYS-1:0] a_bcast;
+  reg [WAYS-1:0] a_hit;
+  reg [WAYS-1:0] a_bcast_first;
+  reg [DATA_W-1:0] a_bcast_entry;
+  reg [COUNT_W-1:0] a_count;
+  reg [WAYS-1:0] a_port_hit;
+
+  always @* begin : b_classify
+    integer way_index;
+    reg [DATA_W-1:0] entry;
+    reg bypass;
+
+    for (way_index = 0; way_index < WAYS; way_index = way_index + 1) begin
+      bypass = a_bypass_same_reg & repair_valid_reg & repair_mask_reg[way_index];
+      entry = bypass ? repair_data_reg[way_index*DATA_W+:DATA_W]
+          : a_image_reg[way_index*DATA_W+:DATA_W];
+      a_image[way_index*DATA_W+:DATA_W] = entry;
+      a_corrected[way_index] = a_corrected_reg[way_index] & ~bypass;
+      a_uncorrectable[way_index] = a_uncorrectable_reg[way_index] & ~bypass;
+      a_live[way_index] = ~a_uncorrectable[way_index]
+          & (entry[`KMR_DIR_E_STATE] == `KMR_DIR_ST_VALID);
+      a_free[way_index] = ~a_uncorrectable[way_index]
+          & (entry[`KMR_DIR_E_STATE] == `KMR_DIR_ST_INV);
+      a_bcast[way_index] = ~a_uncorrectable[way_index]
+          & (entry[`KMR_DIR_E_STATE] == `KMR_DIR_ST_BCAST);
+      a_hit[way_index] = a_live[way_index] & (a_op_reg == OP_LOOKUP) & (entry[`KMR_DIR_E_TAG] ==
+      `KMR_DIR_TAG_OF(a_line_reg)
+      );
+      a_port_hit[way_index] = s_update_accept & (s_update_set == a_set_reg)
+          & (s_update_way == way_index[WAY_W-1:0]);
+    end
+    a_bcast_first = lowest_way(a_bcast);
+    a_bcast_entry = select_entry(a_bcast_first, a_image);
+    a_count = a_bcast_entry[COUNT_W-1:0];
+  end
+
+  assign m_busy_valid = a_valid_reg;
+  assign m_busy_set   = a_set_reg;
+
+  // repair registers
+  reg [1:0] b_op_reg;
+  reg [LINE_W-1:0] b_line_reg;
+  reg [IMAGE_W-1:0] b_image_reg;
+  reg [WAYS-1:0] b_corrected_reg;
+  reg [WAYS-1:0] b_uncorrectable_reg;
+  reg [WAYS-1:0] b_raw_high_reg;
+  reg [WAYS-1:0] b_live_reg;
+  reg [WAYS-1:0] b_free_reg;
+  reg [WAYS-1:0] b_hit_reg;
+  reg [WAYS-1:0] b_bcast_reg;
+  reg [COUNT_W-1:0] b_count_reg;
+  reg [WAYS-1:0] b_held_reg;
+  reg [WAYS-1:0] b_busy_reg;
+  reg b_patch_same_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      b_valid_reg <= 1'b0;
+    end else begin
+      b_valid_reg <= a_valid_reg;
+    end
+    b_op_reg <= a_op_reg;
+    b_set_reg <= a_set_reg;
+    b_line_reg <= a_line_reg;
+    b_image_reg <= a_image;
+    b_corrected_reg <= a_corrected;
+    b_uncorrectable_reg <= a_uncorrectable;
+    b_raw_high_reg <= a_raw_high_reg;
+    b_live_reg <= a_live;
+    b_free_reg <= a_free;
+    b_hit_reg <= a_hit;
+    b_bcast_reg <= a_bcast_first;
+    b_count_reg <= a_count;
+    b_held_reg <= a_port_hit;
+    b_busy_reg <= s_busy_ways;
+    b_patch_same_reg <= b_valid_reg & (b_set_reg == a_set_reg);
+  end
+
+  // repair after the repair of the access one ahead, at most one corrected way, one lost way and
+  // the broadcast count. Ways that are not rewritten keep their image, so the repair data is also
+  // the image after the repair.
+  reg [IMAGE_W-1:0] b_image;
+  reg [WAYS-1:0] b_corrected;
+  reg [WAYS-1:0] b_uncorrectable;
+  reg [WAYS-1:0] b_live;
+  reg [WAYS-1:0] b_free;
+  reg [WAYS-1:0] b_bcast;
+  reg [COUNT_W-1:0] b_count;
+  reg [WAYS-1:0] b_fix;
+  reg [WAYS-1:0] b_convert;
+  reg [WAYS-1:0] b_mask;
+  reg [IMAGE_W-1:0] b_repair_data;
+  reg [WAYS-1:0] b_post_free;
+  reg [WAYS-1:0] b_post_bcast;
+  reg [COUNT_W-1:0] b_post_count;
+  reg [WAYS-1:0] b_lost;
+  reg [DATA_W-1:0] b_corrected_entry;
+  reg [WAYS-1:0] b_port_hit;
+
+  always @* begin : b_repair
+    integer way_index;
+    reg patch_all;
+    reg patch;
+    reg [DATA_W-1:0] entry;
+    reg [WAYS-1:0] blocked;
+    reg [WAYS-1:0] corrected_first;
+    reg [WAYS-1:0] uncorrectable_first;
+    reg has_bcast;
+    reg convert;
+    reg release_now;
+    reg saturated;
+    reg count_up;
+    reg count_down;
+    reg bcast_write;
+    reg bcast_free;
+    reg [COUNT_W-1:0] new_count;
+    reg [COUNT_W-1:0] first_count;
+    reg [DATA_W-1:0] new_entry;
+    reg [DATA_W-1:0] first_entry;
+
+    patch_all = b_patch_same_reg & repair_valid_reg;
+    for (way_index = 0; way_index < WAYS; way_index = way_index + 1) begin
+      patch = patch_all & repair_mask_reg[way_index];
+      entry = patch ? repair_data_reg[way_index*DATA_W+:DATA_W]
+          : b_image_reg[way_index*DATA_W+:DATA_W];
+      b_image[way_index*DATA_W+:DATA_W] = entry;
+      b_corrected[way_index] = b_corrected_reg[way_index] & ~patch;
+      b_uncorrectable[way_index] = b_uncorrectable_reg[way_index] & ~patch;
+      b_live[way_index] = patch ? (entry[`KMR_DIR_E_STATE] == `KMR_DIR_ST_VALID)
+          : b_live_reg[way_index];
+      b_free[way_index] = patch ? (entry[`KMR_DIR_E_STATE] == `KMR_DIR_ST_INV)
+          : b_free_reg[way_index];
+      b_port_hit[way_index] = s_update_accept & (s_update_set == b_set_reg)
+          & (s_update_way == way_index[WAY_W-1:0]);
+    end
+    b_bcast = patch_all ? (repair_has_bcast_reg ? repair_bcast_reg : {WAYS{1'b0}}) : b_bcast_reg;
+    b_count = patch_all ? repair_count_reg : b_count_reg;
+    has_bcast = |b_bcast;
+
+    // ways held by the home tracker or written by the port since the forward are left alone
+    blocked = b_busy_reg | b_held_reg;
+    corrected_first = lowest_way(b_corrected);
+    uncorrectable_first = lowest_way(b_uncorrectable);
+    b_fix = corrected_first & ~blocked;
+    b_convert = uncorrectable_first & ~blocked;
+    convert = |b_convert;
+
+    release_now = (b_op_reg == OP_RELEASE) & has_bcast;
+    saturated = b_count == COUNT_FULL;
+    count_up = has_bcast & convert & ~release_now & ~saturated;
+    count_down = release_now & ~convert & ~saturated;
+    bcast_write = count_up | count_down;
+    bcast_free = count_down & (b_count == COUNT_ONE);
+    new_count = count_up ? b_count + 1'b1 : b_count - 1'b1;
+    first_count = (|(b_convert & b_raw_high_reg)) ? COUNT_FULL : COUNT_ONE;
+    new_entry = broadcast_entry(new_count);
+    first_entry = broadcast_entry(first_count);
+
+    b_mask = b_fix | b_convert | (b_bcast & {WAYS{bcast_write}});
+    for (way_index = 0; way_index < WAYS; way_index = way_index + 1) begin
+      if (b_bcast[way_index] & bcast_write) begin
+        b_repair_data[way_index*DATA_W+:DATA_W] = bcast_free ? {DATA_W{1'b0}} : new_entry;
+      end else if (b_convert[way_index]) begin
+        b_repair_data[way_index*DATA_W+:DATA_W] = has_bcast ? {DATA_W{1'b0}} : first_entry;
+      end else begin
+        b_repair_data[way_index*DATA_W+:DATA_W] = b_image[way_index*DATA_W+:DATA_W];
+      end
+    end
+
+    b_post_free = b_free | (b_convert & {WAYS{has_bcast}}) | (b_bcast & {WAYS{bcast_free}});
+    b_post_bcast = has_bcast ? (b_bcast & {WAYS{~bcast_free}}) : b_convert;
+    b_post_count = has_bcast ? (bcast_write ? new_count : b_count) : first_count;
+    b_lost = b_uncorrectable & ~b_convert;
+    b_corrected_entry = select_entry(corrected_first, b_image);
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      repair_valid_reg <= 1'b0;
+    end else begin
+      repair_valid_reg <= b_valid_reg & |(b_mask & ~b_port_hit);
+    end
+    repair_set_reg <= b_set_reg;
+    repair_mask_reg <= b_mask & ~b_port_hit;
+    repair_data_reg <= b_repair_data;
+    repair_has_bcast_reg <= |b_post_bcast;
+    repair_bcast_reg <= b_post_bcast;
+    repair_count_reg <= b_post_count;
+  end
+
+  // result registers
+  reg [1:0] r_op_reg;
+  reg [LINE_W-1:0] r_line_reg;
+  reg [IMAGE_W-1:0] r_image_reg;
+  reg [WAYS-1:0] r_live_reg;
+  reg [WAYS-1:0] r_free_reg;
+  reg [WAYS-1:0] r_hit_reg;
+  reg r_bcast_reg;
+  reg [WAYS-1:0] r_lost_reg;
+  reg [WAYS-1:0] r_busy_reg;
+  reg [WAYS-1:0] r_corrected_reg;
+  reg [WAYS-1:0] r_uncorrectable_reg;
+  reg [TAG_W-1:0] r_corrected_tag_reg;
+  reg [2:0] r_claim_same_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      r_valid_reg <= 1'b0;
+    end else begin
+      r_valid_reg <= b_valid_reg;
+    end
+    r_op_reg <= b_op_reg;
+    r_set_reg <= b_set_reg;
+    r_line_reg <= b_line_reg;
+    r_image_reg <= b_repair_data;
+    r_live_reg <= b_live;
+    r_free_reg <= b_post_free;
+    r_hit_reg <= b_hit_reg;
+    r_bcast_reg <= (|b_post_bcast) | (|b_lost);
+    r_lost_reg <= b_lost;
+    r_busy_reg <= b_busy_reg;
+    r_corrected_reg <= b_corrected;
+    r_uncorrectable_reg <= b_uncorrectable;
+    r_corrected_tag_reg <= b_corrected_entry[`KMR_DIR_E_TAG];
+    r_claim_same_reg <= {
+      old_valid_reg & (old_set_reg == b_set_reg),
+      out_valid_reg & (out_set_reg == b_set_reg),
+      r_valid_reg & (r_set_reg == b_set_reg)
+    };
+  end
+
+  // victim, hit entry and error reports
+  reg [WAY_W-1:0] pointer_reg;
+  reg [WAY_W-1:0] pointer_next;
+  reg [WAYS-1:0] r_hit_first;
+  reg [WAYS-1:0] r_victim;
+  reg r_victim_valid;
+  reg r_victim_free;
+  reg [WAYS-1:0] r_claim;
+  reg [DATA_W-1:0] r_hit_entry;
+  reg [DATA_W-1:0] r_victim_entry;
+  reg [WAYS-1:0] r_corrected_first;
+  reg [IMAGE_W-1:0] r_entries;
+  reg [WAY_W-1:0] r_hit_way;
+  reg [WAY_W-1:0] r_victim_way;
+  reg [WAY_W-1:0] r_corrected_way;
+  reg [WAY_W-1:0] r_uncorrectable_way;
+  reg [LINE_W-1:0] r_victim_line;
+  reg [LINE_W-1:0] r_corrected_line;
+  wire unused_fields;
+
+  assign unused_fields = ^{a_bcast_entry[DATA_W-1:COUNT_W], r_hit_entry[`KMR_DIR_E_STATE],
+                           r_hit_entry[`KMR_DIR_E_TAG], r_victim_entry[`KMR_DIR_E_STATE],
+                           b_corrected_entry[DATA_W-1:TAG_W]};
+
+  always @* begin : b_result
+    integer way_index;
+    reg lookup;
+    reg [WAYS-1:0] claimed;
+    reg [WAYS-1:0] open;
+    reg [WAYS-1:0] free_candidates;
+    reg [WAYS-1:0] live_candidates;
+    reg [WAYS-1:0] at_pointer;
+    reg [WAYS-1:0] upper;
+
+    lookup = r_op_reg == OP_LOOKUP;
+    claimed = (out_claim_reg & {WAYS{r_claim_same_reg[0]}})
+        | (old_claim_reg & {WAYS{r_claim_same_reg[1]}})
+        | (oldest_claim_reg & {WAYS{r_claim_same_reg[2]}});
+    open = ~r_busy_reg & ~claimed & ~r_hit_reg & {WAYS{lookup}};
+    free_candidates = r_free_reg & open;
+    live_candidates = r_live_reg & open;
+    for (way_index = 0; way_index < WAYS; way_index = way_index + 1) begin
+      at_pointer[way_index] = way_index[WAY_W-1:0] >= pointer_reg;
+    end
+    upper = live_candidates & at_pointer;
+
+    r_hit_first = lowest_way(r_hit_reg);
+    r_victim_free = |free_candidates;
+    if (r_victim_free) begin
+      r_victim = lowest_way(free_candidates);
+    end else if (|upper) begin
+      r_victim = lowest_way(upper);
+    end else begin
+      r_victim = lowest_way(live_candidates);
+    end
+    r_victim_valid = |r_victim;
+    r_claim = (|r_hit_first ? r_hit_first : r_victim) & {WAYS{lookup}};
+
+    r_hit_way = encode_way(r_hit_first);
+    r_victim_way = encode_way(r_victim);
+    pointer_next = pointer_reg;
+    if (r_valid_reg & r_victim_valid & ~r_victim_free) begin
+      pointer_next = r_victim_way + 1'b1;
+    end
+
+    r_hit_entry = select_entry(r_hit_first, r_image_reg);
+    r_victim_entry = select_entry(r_victim, r_image_reg);
+    r_corrected_first = lowest_way(r_corrected_reg);
+    r_corrected_way = encode_way(r_corrected_first);
+    r_uncorrectable_way = encode_way(lowest_way(r_uncorrectable_reg));
+    r_victim_line = entry_line(r_victim_entry[`KMR_DIR_E_TAG], r_set_reg, socket_id, slice_id);
+    r_corrected_line = entry_line(r_corrected_tag_reg, r_set_reg, socket_id, slice_id);
+    for (way_index = 0; way_index < WAYS; way_index = way_index + 1) begin
+      r_entries[way_index*DATA_W+:DATA_W] = r_image_reg[way_index*DATA_W+:DATA_W]
+          & {DATA_W{~r_lost_reg[way_index]}};
+    end
+  end
+
+  // outputs
+  reg [1:0] out_op_reg;
+  reg [LINE_W-1:0] out_line_reg;
+  reg out_hit_reg;
+  reg [WAY_W-1:0] out_hit_way_reg;
+  reg [LINKS-1:0] out_sharers_reg;
+  reg out_owned_reg;
+  reg out_bcast_reg;
+  reg out_victim_valid_reg;
+  reg out_victim_free_reg;
+  reg [WAY_W-1:0] out_victim_way_reg;
+  reg [LINE_W-1:0] out_victim_line_reg;
+  reg [LINKS-1:0] out_victim_sharers_reg;
+  reg out_victim_owned_reg;
+  reg [IMAGE_W-1:0] out_entries_reg;
+  reg [WAYS-1:0] out_lost_reg;
+  reg [WAYS-1:0] out_busy_reg;
+  reg out_ce_valid_reg;
+  reg [WAY_W-1:0] out_ce_way_reg;
+  reg [LINE_W-1:0] out_ce_line_reg;
+  reg out_ue_valid_reg;
+  reg [WAY_W-1:0] out_ue_way_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      out_valid_reg <= 1'b0;
+      out_ce_valid_reg <= 1'b0;
+      out_ue_valid_reg <= 1'b0;
+      old_valid_reg <= 1'b0;
+      pointer_reg <= {WAY_W{1'b0}};
+      out_claim_reg <= {WAYS{1'b0}};
+      old_claim_reg <= {WAYS{1'b0}};
+      oldest_claim_reg <= {WAYS{1'b0}};
+    end else begin
+      out_valid_reg <= r_valid_reg;
+      out_ce_valid_reg <= r_valid_reg & |r_corrected_reg;
+      out_ue_valid_reg <= r_valid_reg & |r_uncorrectable_reg;
+      old_valid_reg <= out_valid_reg;
+      pointer_reg <= pointer_next;
+      out_claim_reg <= r_claim & {WAYS{r_valid_reg}};
+      old_claim_reg <= out_claim_reg;
+      oldest_claim_reg <= old_claim_reg;
+    end
+    out_set_reg <= r_set_reg;
+    old_set_reg <= out_set_reg;
+    out_op_reg <= r_op_reg;
+    out_line_reg <= r_line_reg;
+    out_hit_reg <= |r_hit_first;
+    out_hit_way_reg <= r_hit_way;
+    out_sharers_reg <= r_hit_entry[`KMR_DIR_E_SHARERS];
+    out_owned_reg <= r_hit_entry[`KMR_DIR_E_OWNED];
+    out_bcast_reg <= r_bcast_reg;
+    out_victim_valid_reg <= r_victim_valid;
+    out_victim_free_reg <= r_victim_free;
+    out_victim_way_reg <= r_victim_way;
+    out_victim_line_reg <= r_victim_line;
+    out_victim_sharers_reg <= r_victim_entry[`KMR_DIR_E_SHARERS];
+    out_victim_owned_reg <= r_victim_entry[`KMR_DIR_E_OWNED];
+    out_entries_reg <= r_entries;
+    out_lost_reg <= r_lost_reg;
+    out_busy_reg <= r_busy_reg;
+    out_ce_way_reg <= r_corrected_way;
+    out_ce_line_reg <= r_corrected_line;
+    out_ue_way_reg <= r_uncorrectable_way;
+  end
+
+  assign m_result_valid = out_valid_reg;
+  assign m_result_op = out_op_reg;
+  assign m_result_line = out_line_reg;
+  assign m_result_set = out_set_reg;
+  assign m_result_hit = out_hit_reg;
+  assign m_result_hit_way = out_hit_way_reg;
+  assign m_result_sharers = out_sharers_reg;
+  assign m_result_owned = out_owned_reg;
+  assign m_result_bcast = out_bcast_reg;
+  assign m_result_victim_valid = out_victim_valid_reg;
+  assign m_result_victim_free = out_victim_free_reg;
+  assign m_result_victim_way = out_victim_way_reg;
+  assign m_result_victim_line = out_victim_line_reg;
+  assign m_result_victim_sharers = out_victim_sharers_reg;
+  assign m_result_victim_owned = out_victim_owned_reg;
+  assign m_result_entries = out_entries_reg;
+  assign m_result_lost = out_lost_reg;
+  assign m_result_busy = out_busy_reg;
+  assign m_err_ce_valid = out_ce_valid_reg;
+  assign m_err_ce_way = out_ce_way_reg;
+  assign m_err_ce_line = out_ce_line_reg;
+  assign m_err_ue_valid = out_ue_valid_reg;
+  assign m_err_ue_way = out_ue_way_reg;
+
+endmodule

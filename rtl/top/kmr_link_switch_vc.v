@@ -1,0 +1,230 @@
+`include "kmr_defs.vh"
+
+module kmr_link_switch_vc #(
+    parameter WIDTH = `KMR_LMSG_W,
+    parameter ROUTE = 0,
+    parameter PAIRS = 0
+) (
+    input clk,
+    input rst,
+
+    input [`KMR_LINKS-1:0] s_down,
+
+    input [`KMR_SLICES-1:0] s_tx_valid,
+    output [`KMR_SLICES-1:0] s_tx_ready,
+    input [`KMR_SLICES*`KMR_LINK_W-1:0] s_tx_link,
+    input [`KMR_SLICES*WIDTH-1:0] s_tx_data,
+
+    output [`KMR_SLICES-1:0] m_rx_valid,
+    input [`KMR_SLICES-1:0] m_rx_ready,
+    output [`KMR_SLICES*`KMR_LINK_W-1:0] m_rx_link,
+    output [`KMR_SLICES*WIDTH-1:0] m_rx_data,
+
+    output [`KMR_LINKS-1:0] m_link_valid,
+    input [`KMR_LINKS-1:0] m_link_ready,
+    output [`KMR_LINKS*WIDTH-1:0] m_link_data,
+
+    input [`KMR_LINKS-1:0] s_link_valid,
+    output [`KMR_LINKS-1:0] s_link_ready,
+    input [`KMR_LINKS*WIDTH-1:0] s_link_data
+);
+
+  localparam SLICES = `KMR_SLICES;
+  localparam SLICE_W = `KMR_SLICE_W;
+  localparam LINKS = `KMR_LINKS;
+  localparam LINK_W = `KMR_LINK_W;
+  localparam IN_W = SLICE_W + WIDTH;
+  localparam OUT_W = LINK_W + WIDTH;
+  localparam TAG_W = `KMR_TAG_W;
+
+  // routes by line hash, message tag and data header tag
+  localparam ROUTE_LINE = 0;
+  localparam ROUTE_MESSAGE = 1;
+
+  // pair boundaries from the data header at the bottom of a dat transfer
+  localparam BEAT_BIT = `KMR_LDAT_BEAT;
+  localparam CANCEL_BIT = `KMR_LDAT_CANCEL;
+
+  genvar link;
+  genvar slice;
+
+  wire [LINKS*SLICES-1:0] tx_taken;
+
+  // transmit, one merge of the four slices per link
+  generate
+    for (link = 0; link < LINKS; link = link + 1) begin : g_tx
+      localparam [LINK_W-1:0] THIS_LINK = link;
+
+      reg  [SLICES-1:0] request;
+      reg  [SLICES-1:0] first;
+      reg  [SLICES-1:0] last;
+      wire [SLICES-1:0] ready;
+
+      always @* begin : b_request
+        integer source;
+
+        for (source = 0; source < SLICES; source = source + 1) begin
+          request[source] = s_tx_valid[source] & (s_tx_link[source*LINK_W+:LINK_W] == THIS_LINK);
+          first[source] = ~s_tx_data[source*WIDTH+BEAT_BIT] & ~s_tx_data[source*WIDTH+CANCEL_BIT];
+          last[source] = s_tx_data[source*WIDTH+BEAT_BIT];
+        end
+      end
+
+      kmr_link_switch_merge #(
+          .N(SLICES),
+          .WIDTH(WIDTH),
+          .PAIRS(PAIRS)
+      ) u_merge (
+          .clk(clk),
+          .rst(rst),
+          .s_valid(request),
+          .s_ready(ready),
+          .s_data(s_tx_data),
+          .s_first(first),
+          .s_last(last),
+          .s_unlock({SLICES{s_down[link]}}),
+          .m_valid(m_link_valid[link]),
+          .m_ready(m_link_ready[link]),
+          .m_data(m_link_data[link*WIDTH+:WIDTH])
+      );
+
+      assign tx_taken[link*SLICES+:SLICES] = ready & request;
+    end
+  endgenerate
+
+  // each slice asks one link at a time, so at most one merge grants it
+  reg [SLICES-1:0] tx_ready;
+
+  always @* begin : b_tx_ready
+    integer source;
+    integer target;
+
+    for (source = 0; source < SLICES; source = source + 1) begin
+      tx_ready[source] = 1'b0;
+      for (target = 0; target < LINKS; target = target + 1) begin
+        tx_ready[source] = tx_ready[source] | tx_taken[target*SLICES+source];
+      end
+    end
+  end
+
+  assign s_tx_ready = tx_ready;
+
+  // receive, a registered stage per link that routes
+  wire [LINKS-1:0] in_valid;
+  wire [LINKS-1:0] in_ready;
+  wire [LINKS*IN_W-1:0] in_data;
+
+  generate
+    for (link = 0; link < LINKS; link = link + 1) begin : g_rx_in
+      wire [  WIDTH-1:0] data;
+      wire [SLICE_W-1:0] route;
+
+      assign data = s_link_data[link*WIDTH+:WIDTH];
+      if (ROUTE == ROUTE_LINE) begin : g_line
+        assign route = `KMR_SLICE_OF(data);
+      end else if (ROUTE == ROUTE_MESSAGE) begin : g_message
+        wire [TAG_W-1:0] tag;
+        wire unused_entry;
+        assign tag = data[`KMR_LMSG_TAG];
+        assign route = tag[TAG_W-1-:SLICE_W];
+        assign unused_entry = ^tag[TAG_W-SLICE_W-1:0];
+      end else begin : g_header
+        wire [TAG_W-1:0] tag;
+        wire unused_entry;
+        assign tag = data[`KMR_LDAT_TAG];
+        assign route = tag[TAG_W-1-:SLICE_W];
+        assign unused_entry = ^tag[TAG_W-SLICE_W-1:0];
+      end
+
+      kmr_link_switch_buffer #(
+          .WIDTH(IN_W)
+      ) u_in (
+          .clk(clk),
+          .rst(rst),
+          .s_valid(s_link_valid[link]),
+          .s_ready(s_link_ready[link]),
+          .s_data({route, data}),
+          .m_valid(in_valid[link]),
+          .m_ready(in_ready[link]),
+          .m_data(in_data[link*IN_W+:IN_W])
+      );
+    end
+  endgenerate
+
+  // receive, one merge of the three links per slice that drops messages of a down link
+  wire [SLICES*LINKS-1:0] taken;
+
+  generate
+    for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_rx
+      localparam [SLICE_W-1:0] THIS_SLICE = slice;
+
+      reg [LINKS-1:0] request;
+      reg [LINKS-1:0] first;
+      reg [LINKS-1:0] last;
+      reg [LINKS*OUT_W-1:0] candidates;
+      wire [LINKS-1:0] ready;
+      wire out_valid;
+      wire [OUT_W-1:0] out_data;
+      wire [LINK_W-1:0] out_link;
+      wire out_dropped;
+
+      always @* begin : b_request
+        integer source;
+        reg [IN_W-1:0] head;
+
+        for (source = 0; source < LINKS; source = source + 1) begin
+          head = in_data[source*IN_W+:IN_W];
+          request[source] = in_valid[source] & ~s_down[source]
+              & (head[IN_W-1-:SLICE_W] == THIS_SLICE);
+          first[source] = ~head[BEAT_BIT] & ~head[CANCEL_BIT];
+          last[source] = head[BEAT_BIT];
+          candidates[source*OUT_W+:OUT_W] = {source[LINK_W-1:0], head[WIDTH-1:0]};
+        end
+      end
+
+      kmr_link_switch_merge #(
+          .N(LINKS),
+          .WIDTH(OUT_W),
+          .PAIRS(PAIRS)
+      ) u_merge (
+          .clk(clk),
+          .rst(rst),
+          .s_valid(request),
+          .s_ready(ready),
+          .s_data(candidates),
+          .s_first(first),
+          .s_last(last),
+          .s_unlock(s_down),
+          .m_valid(out_valid),
+          .m_ready(m_rx_ready[slice] | out_dropped),
+          .m_data(out_data)
+      );
+
+      assign taken[slice*LINKS+:LINKS] = ready & request;
+      assign out_link = out_data[OUT_W-1-:LINK_W];
+      assign out_dropped = s_down[out_link];
+      assign m_rx_valid[slice] = out_valid & ~out_dropped;
+      assign m_rx_link[slice*LINK_W+:LINK_W] = out_link;
+      assign m_rx_data[slice*WIDTH+:WIDTH] = out_data[WIDTH-1:0];
+    end
+  endgenerate
+
+  // a head leaves its link stage when a slice takes it or its link is down
+  generate
+    for (link = 0; link < LINKS; link = link + 1) begin : g_rx_pop
+      reg taken_here;
+
+      always @* begin : b_taken
+        integer target;
+
+        taken_here = 1'b0;
+        for (target = 0; target < SLICES; target = target + 1) begin
+          taken_here = taken_here | taken[target*LINKS+link];
+        end
+      end
+
+      assign in_ready[link] = taken_here | s_down[link];
+    end
+  endgenerate
+
+endmodule
