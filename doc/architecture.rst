@@ -273,9 +273,12 @@ escalations of its own slice and the writebacks of its own writeback buffer. A h
 keeps one chain per line in arrival order, and only the head of a chain is active. Sixty entries serve
 requests, and four are kept for the back-invalidation of directory victims.
 
-The directory is read by a pipeline of its own, one access per cycle and slice, with the same per-way
-forwarding and same-set hold as the snoop filter lookup. Each way is a separate macro, so a write
-changes one way without a read-modify-write. A transaction that must grant a line to another socket
+The directory is read by a pipeline of its own, one access per cycle and slice, with a fixed latency
+of seven cycles. An access sees every update accepted up to three cycles after its own, and the
+repairs of every older access. It needs no same-set hold, because a way handed out as a victim by one
+of the three results before it is masked from its own victim choice. Each way is two 2,048 x 37
+single-port arrays split on the top set bit, so a write changes one way without a read-modify-write
+and a staged write can drain into the half that the lookup is not reading. A transaction that must grant a line to another socket
 and finds no entry allocates one, choosing an invalid way or a non-busy valid way that is not the
 broadcast way. A valid victim is back-invalidated in a reserved entry, which sends SnpInv to its
 sharers, writes any dirty data to memory and frees the way, and the transaction waits for that way.

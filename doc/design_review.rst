@@ -82,7 +82,7 @@ yet. ``make model`` runs the Murphi models.
        acknowledges flits that never arrived.
      - high
      - ACK and credits are cumulative, filled in at every transmission and taken from every good flit.
-     - ``make formal`` replay exactly-once (planned) and dv/unit/link test outstanding_limit (planned)
+     - ``make formal`` proof kmr_link_deliver (bounded, depth 34) and dv/unit/link test replay_limit
    * - A11
      - Completions and responses take lookup slots, so request lookups reach at most 0.5 per port
        and cycle against 0.9.
@@ -108,7 +108,7 @@ yet. ``make model`` runs the Murphi models.
        carries 0.43 lines per cycle.
      - medium
      - Two message slots in a data flit and five in a control flit.
-     - dv/unit/link test bidir_throughput (planned)
+     - dv/unit/link tests dat_rate and clean
    * - A15
      - A slice data buffer in two single-port macros gives two accesses per cycle, short of two writes
        and two reads.
