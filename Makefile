@@ -85,3 +85,5 @@ ci:
 
 clean:
 	rm -rf build
+
+include syn/syn.mk

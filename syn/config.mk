@@ -1,0 +1,38 @@
+export PLATFORM = asap7
+export DESIGN_NAME = $(UNIT)
+
+# repository root, from the location of this file
+KMR_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
+KMR_LIST := $(KMR_ROOT)/rtl/$(DESIGN_NAME).f
+
+# sources of the unit's build without the simulation models of the macros
+export VERILOG_FILES = $(addprefix $(KMR_ROOT)/,$(shell grep -v -x -e '-f rtl/macros.f' -e '+incdir+.*' $(KMR_LIST)))
+export VERILOG_INCLUDE_DIRS = $(patsubst +incdir+%,$(KMR_ROOT)/%,$(shell grep -x '+incdir+.*' $(KMR_LIST)))
+export SDC_FILE = $(KMR_ROOT)/syn/constraint.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE =
+
+# every macro that the ram wrappers can place, black boxes given by their lef and liberty
+KMR_MACROS := $(basename $(notdir $(shell cat $(KMR_ROOT)/rtl/macros.f)))
+export ADDITIONAL_LEFS = $(foreach macro,$(KMR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(KMR_MACROS),$(LIB_DIR)/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# the macro liberty files have a single corner, so they serve both
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# the units have thousands of port bits (5,132 in kmr_mem), placed two tracks apart on M4 and M5,
+# so the core is sized for the pins rather than the cells
+export CORE_UTILIZATION ?= 20
+export CORE_ASPECT_RATIO ?= 1
+export CORE_MARGIN ?= 2
+export PLACE_DENSITY ?= 0.60
+export MACRO_PLACE_HALO = 2 2
+
+# the reset is constrained once placement has buffered it
+export PRE_CTS_TCL = $(KMR_ROOT)/syn/reset.tcl
