@@ -1,8 +1,9 @@
 SYN_UNITS := $(basename $(notdir $(wildcard rtl/kmr_*.f)))
-PNR_UNITS := kmr_mem
+PNR_UNITS := kmr_ras kmr_mem
 UNIT ?=
 
-# $(call orfs,unit,work folder,timing stage,targets) runs the stock flow on one unit
+# $(call orfs,unit,work folder,timing stage,targets) runs the stock flow on one unit. Each unit's
+# folder is cleared first, because the flow does not track its settings.
 orfs = TMPDIR=/tmp KMR_STAGE=$(3) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=syn/config.mk UNIT=$(1) WORK_HOME=$(CURDIR)/$(2) $(4)
 
@@ -18,7 +19,7 @@ elapsed = seconds=$$(( $$(date +%s) - $(1) )); printf '%dm%02ds' $$((seconds / 6
 .PHONY: synth pnr
 synth:
 	@status=0; for unit in $(or $(UNIT),$(SYN_UNITS)); do \
-	  dir=build/syn/$$unit; mkdir -p $$dir; rm -f $$dir/timing.rpt; start=$$(date +%s); \
+	  dir=build/syn/$$unit; rm -rf $$dir; mkdir -p $$dir; start=$$(date +%s); \
 	  if $(call orfs,$$unit,$$dir,synth,synth run RUN_SCRIPT=syn/timing.tcl) >$$dir/flow.log 2>&1 \
 	    && line=$$($(call figures,$$dir/timing.rpt,setup.WC setup.BC hold.WC hold.BC cells macros)); then \
 	    verdict=PASS; grep -qE 'setup\.(WC|BC) -' $$dir/timing.rpt && verdict=FAIL; \
@@ -34,7 +35,7 @@ synth:
 
 pnr:
 	@status=0; for unit in $(or $(UNIT),$(PNR_UNITS)); do \
-	  dir=build/pnr/$$unit; mkdir -p $$dir; rm -f $$dir/timing.rpt; start=$$(date +%s); \
+	  dir=build/pnr/$$unit; rm -rf $$dir; mkdir -p $$dir; start=$$(date +%s); \
 	  logs=$$dir/logs/asap7/$$unit/base; \
 	  if $(call orfs,$$unit,$$dir,final,finish run RUN_SCRIPT=syn/timing.tcl) >$$dir/flow.log 2>&1 \
 	    && drc=$$(grep -oE '"detailedroute__route__drc_errors": *[0-9]+' $$logs/5_2_route.json | grep -oE '[0-9]+$$') \

@@ -76,7 +76,7 @@ Every figure comes from the make target named beside it, at the seed in the test
 | memory adapter line rate per port | 0.5 read and 0.5 write lines per cycle | 0.500 and 0.500 | `make test UNITS=mem` (test rate) |
 | data buffer beats per cycle | 2 writes and 2 reads | 1.998 writes, 2.000 reads | `make test UNITS=dbuf` (test rate) |
 | snoop filter array lookups per cycle | 1 | 1.000 | `make test UNITS=set_array` (test rate) |
-| worst setup slack after synthesis at 1,876 ps, slow corner | 0 or more | kmr_link +1,009 ps, kmr_mem +1,138 ps, kmr_port +763 ps, kmr_set_array +885 ps | `make synth UNIT=<unit>` |
+| worst setup slack after synthesis at 1,876 ps, slow corner | 0 or more | kmr_link +1,024 ps, kmr_mem +1,138 ps, kmr_port +763 ps, kmr_ras +708 ps, kmr_set_array +702 ps | `make synth UNIT=<unit>` |
 
 Hold slack after synthesis is with ideal clocks and no wires, so it is not reported here.
 
@@ -122,5 +122,7 @@ weakness found while the units were built.
 | the set array error-injection test reaches the macro models by instance name | it stops compiling if the RAM wrapper picks another macro |
 | mutants m003 and m011 are waived | both are argued equivalent from the code, not proved with eqy |
 | the data buffer defaults to 224 lines where the architecture counts 192 | the slice sets the size when it is built |
-| synthesis has timed only kmr_link, kmr_mem, kmr_port and kmr_set_array, and no unit has completed `make pnr` | the flow was set up in the same landing |
+| `make synth` fails on kmr_dbuf | the 16-slot write staging of `kmr_dbuf_copy` is 4,112 bits, which Yosys infers as a memory that the flow refuses; it must be written as separate registers |
+| no unit has completed `make pnr` | kmr_mem reached global routing with positive setup and hold slack at both corners on estimated wires, and detailed routing ran out of memory at 11.8 GB; kmr_link, kmr_port and kmr_set_array exceed 40,000 cells and need reduced sizes, not yet chosen |
+| the RAM wrapper keeps arrays of 4,096 bits or fewer in flops | the 64 x 64 RSP receive buffer of the link layer is 4,180 flops although a register-file macro fits it |
 | testbench files of the link layer are not formatted by Verible | the formatter stops on a macro token in `tb_link.sv` |
