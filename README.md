@@ -45,8 +45,7 @@ request travels through a bridge and no system test runs.
 | `rtl/` | Verilog-2005 RTL, one module per file, with `rtl/kmr_*.f` file lists (one per build) and `rtl/include/kmr_defs.vh` |
 | `rtl/macros/` | simulation models of the ASAP7 SRAM macros, which synthesis treats as black boxes |
 | `dv/` | unit testbenches (`dv/unit/`), bound assertion checkers (`dv/checkers/`), the C reference model (`dv/ref/`), system models (`dv/models/`), test inputs (`dv/tests/cases/`) and the mutant table (`dv/mutants/`) |
-| `doc/` | `interface.rst` (ports, messages, registers and races), `architecture.rst`, `design_review.rst`, `model_checking.rst` |
-| `model/` | Murphi models of the protocol and of the slice pipeline |
+| `doc/` | `interface.rst` (ports, messages, registers and races), `architecture.rst`, `design_review.rst` |
 | `formal/` | SymbiYosys proofs |
 | `syn/` | synthesis and layout configuration for the OpenROAD flow with ASAP7 |
 | `sw/kmr_regs.h` | register header for software |
@@ -95,7 +94,7 @@ packages. It runs these targets and ends with a line `N passed, M failed`.
 | `make test` | every unit test in `dv/unit/*/tests` (and system tests in `dv/sys/`), on fixed seeds, from random initial state, with assertions on; `make test UNITS="link port"` runs a subset |
 | `make mutants` | the rows of `dv/mutants/mutants.tsv` for the units in `dv/mutants/enabled` |
 
-Outside CI: `make model` runs the Murphi models with rumur, `make formal` runs the SymbiYosys proofs,
+Outside CI: `make model` runs the Murphi models in `model/` with rumur (none is in the repository yet, so it fails), `make formal` runs the SymbiYosys proofs,
 and `make synth` and `make pnr` run the OpenROAD flow (see `syn/`).
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, rumur and the OpenROAD
