@@ -108,7 +108,7 @@ weakness found while the units were built.
 | issue | reason |
 | --- | --- |
 | `kmr_top`, the engine decision and transaction table, the home tracker, the remote tracker, the writeback buffer and the snoop handler are not built | the RTL of the protocol's decision waits for the Murphi models, which do not pass yet |
-| `make model` does not pass | the two Murphi models are being cut down to finish within five minutes and are not in the repository yet |
+| `make model` does not pass | the two Murphi models did not yet finish within five minutes, so they are not in the repository |
 | no system test exists and no request travels through a bridge | there is no top level |
 | the 14-cycle forward, the 90% lookup rate per port, the 4,000-cycle bound and the system-level error tests are not measured | they need the top level |
 | the link proof `make formal` (kmr_link_deliver) is bounded at depth 34 | it leaves out initialization, retrain, the SNP, RSP and DAT channels, backpressure and the real CRC, which the link testbench covers in simulation |
