@@ -124,4 +124,5 @@ weakness found while the units were built.
 | `make synth` fails on kmr_dbuf | the 16-slot write staging of `kmr_dbuf_copy` is 4,112 bits, which Yosys infers as a memory that the flow refuses; it must be written as separate registers |
 | no unit has completed `make pnr` | kmr_mem reached global routing with positive setup and hold slack at both corners on estimated wires, and detailed routing ran out of memory at 11.8 GB; kmr_link, kmr_port and kmr_set_array exceed 40,000 cells and need reduced sizes, not yet chosen |
 | the RAM wrapper keeps arrays of 4,096 bits or fewer in flops | the 64 x 64 RSP receive buffer of the link layer is 4,180 flops although a register-file macro fits it |
+| `kmr_ram_sp` and `kmr_ram_1r1w` repeat the same constant functions that choose a macro | found by a duplicate search before landing and not yet moved into one shared file |
 | testbench files of the link layer are not formatted by Verible | the formatter stops on a macro token in `tb_link.sv` |
