@@ -1,0 +1,183 @@
+module kmr_sf_lookup_chk #(
+    parameter int CLUSTERS = 4,
+    parameter int SET_W = 11,
+    parameter int BANK_W = 3,
+    parameter int COUNT_W = 5,
+    parameter int WAYS = 20,
+    parameter int WAY_W = 5
+) (
+    input logic clk,
+    input logic rst,
+    input logic init_done,
+
+    input logic s_snp_valid,
+    input logic s_snp_ready,
+    input logic s_req_valid,
+    input logic s_req_ready,
+    input logic s_upd_valid,
+    input logic s_upd_ready,
+
+    input logic c_valid_reg,
+    input logic [SET_W-1:0] c_set_reg,
+    input logic issue,
+    input logic r_valid_reg,
+    input logic [SET_W-1:0] r_set_reg,
+    input logic e_valid_reg,
+    input logic [SET_W-1:0] e_set_reg,
+    input logic f_valid_reg,
+    input logic t_valid_reg,
+    input logic d_valid_reg,
+    input logic [SET_W-1:0] d_set_reg,
+    input logic b_valid_reg,
+    input logic [2:0] inflight_reg,
+
+    input logic [CLUSTERS-1:0] array_valid,
+    input logic [CLUSTERS-1:0] update_read_valid,
+    input logic [CLUSTERS*SET_W-1:0] update_read_set,
+    input logic [CLUSTERS-1:0] update_result_valid,
+    input logic [CLUSTERS*COUNT_W-1:0] free_count,
+
+    input logic [CLUSTERS*WAYS-1:0] forward_corrected,
+    input logic [CLUSTERS*WAYS-1:0] forward_uncorrectable,
+    input logic [CLUSTERS*WAYS-1:0] forward_bad,
+    input logic [CLUSTERS*WAYS-1:0] t_bad_reg,
+    input logic [CLUSTERS*WAYS-1:0] hit_ways,
+    input logic [CLUSTERS*WAYS-1:0] busy,
+    input logic [CLUSTERS-1:0] compare_victim_valid,
+    input logic [CLUSTERS-1:0] compare_victim_free,
+    input logic [CLUSTERS*WAY_W-1:0] compare_victim_way
+);
+
+  // no transfer before the initialization sweep has ended
+  a_snoop_after_init :
+  assert property (@(posedge clk) s_snp_ready |-> init_done && !rst);
+  a_request_after_init :
+  assert property (@(posedge clk) s_req_ready |-> init_done && !rst);
+  a_update_after_init :
+  assert property (@(posedge clk) s_upd_ready |-> init_done && !rst);
+
+  // a lookup never issues directly behind one or two of the same set
+  a_hold_one :
+  assert property (@(posedge clk) disable iff (rst) issue && r_valid_reg |-> c_set_reg != r_set_reg);
+  a_hold_two :
+  assert property (@(posedge clk) disable iff (rst) issue && e_valid_reg |-> c_set_reg != e_set_reg);
+  a_records_apart :
+  assert property (@(posedge clk) disable iff (rst)
+      d_valid_reg ##1 d_valid_reg |-> d_set_reg != $past(
+      d_set_reg
+  ));
+  a_records_two_apart :
+  assert property (@(posedge clk) disable iff (rst)
+      d_valid_reg ##2 d_valid_reg |-> d_set_reg != $past(
+      d_set_reg, 2
+  ));
+
+  // fixed latency of the arrays
+  a_array_in_forward :
+  assert property (@(posedge clk) disable iff (rst) array_valid == {CLUSTERS{f_valid_reg}});
+  genvar cluster;
+  generate
+    for (cluster = 0; cluster < CLUSTERS; cluster++) begin : g_cluster
+      a_update_latency :
+      assert property (@(posedge clk) disable iff (rst)
+          update_read_valid[cluster] |-> ##3 update_result_valid[cluster]);
+      a_update_issued :
+      assert property (@(posedge clk) disable iff (rst) update_result_valid[cluster] |-> $past(
+          update_read_valid[cluster], 3
+      ));
+      a_update_bank :
+      assert property (@(posedge clk) disable iff (rst) update_read_valid[cluster] && issue |->
+          update_read_set[cluster*SET_W+:BANK_W] != c_set_reg[BANK_W-1:0]);
+
+      // forward stage flags
+      a_flags_exclusive :
+      assert property (@(posedge clk) disable iff (rst) f_valid_reg |->
+          (forward_corrected[cluster*WAYS+:WAYS] & forward_uncorrectable[cluster*WAYS+:WAYS]) == 0);
+      a_uncorrectable_is_bad :
+      assert property (@(posedge clk) disable iff (rst) f_valid_reg |->
+          (forward_uncorrectable[cluster*WAYS+:WAYS] & ~forward_bad[cluster*WAYS+:WAYS]) == 0);
+
+      // compare stage: one way per line, and a victim that is neither busy nor lost
+      a_one_hit :
+      assert property (@(posedge clk) disable iff (rst) t_valid_reg |-> $onehot0(
+          hit_ways[cluster*WAYS+:WAYS]
+      ));
+      a_victim_range :
+      assert property (@(posedge clk) disable iff (rst) t_valid_reg && compare_victim_valid[cluster]
+          |-> int'(compare_victim_way[cluster*WAY_W+:WAY_W]) < WAYS);
+      a_victim_not_busy :
+      assert property (@(posedge clk) disable iff (rst) t_valid_reg && compare_victim_valid[cluster]
+          |-> !busy[cluster*WAYS+compare_victim_way[cluster*WAY_W+:WAY_W]]);
+      a_victim_correctable :
+      assert property (@(posedge clk) disable iff (rst) t_valid_reg && compare_victim_valid[cluster]
+          |-> !t_bad_reg[cluster*WAYS+compare_victim_way[cluster*WAY_W+:WAY_W]]);
+
+      // room for the write of every lookup between issue and build
+      a_room :
+      assert property (@(posedge clk) disable iff (rst)
+          int'(free_count[cluster*COUNT_W+:COUNT_W]) >= int'(inflight_reg));
+    end
+  endgenerate
+
+  a_inflight :
+  assert property (@(posedge clk) disable iff (rst) int'(inflight_reg) == $countones(
+      {r_valid_reg, e_valid_reg, f_valid_reg, t_valid_reg, d_valid_reg, b_valid_reg}
+  ));
+
+  c_hold :
+  cover property (@(posedge clk) disable iff (rst) c_valid_reg && init_done && !issue);
+  c_same_set_three_apart :
+  cover property (@(posedge clk) disable iff (rst)
+      d_valid_reg ##3 d_valid_reg && d_set_reg == $past(
+      d_set_reg, 3
+  ));
+
+endmodule
+
+bind kmr_sf_lookup kmr_sf_lookup_chk #(
+    .CLUSTERS(4),
+    .SET_W(11),
+    .BANK_W(3),
+    .COUNT_W($clog2(QUEUE_DEPTH + 1)),
+    .WAYS(20),
+    .WAY_W(5)
+) u_kmr_sf_lookup_chk (
+    .clk(clk),
+    .rst(rst),
+    .init_done(init_done),
+    .s_snp_valid(s_snp_valid),
+    .s_snp_ready(s_snp_ready),
+    .s_req_valid(s_req_valid),
+    .s_req_ready(s_req_ready),
+    .s_upd_valid(s_upd_valid),
+    .s_upd_ready(s_upd_ready),
+    .c_valid_reg(c_valid_reg),
+    .c_set_reg(c_set_reg),
+    .issue(issue),
+    .r_valid_reg(r_valid_reg),
+    .r_set_reg(r_set_reg),
+    .e_valid_reg(e_valid_reg),
+    .e_set_reg(e_set_reg),
+    .f_valid_reg(f_valid_reg),
+    .t_valid_reg(t_valid_reg),
+    .d_valid_reg(d_valid_reg),
+    .d_set_reg(d_set_reg),
+    .b_valid_reg(b_valid_reg),
+    .inflight_reg(inflight_reg),
+    .array_valid(array_valid),
+    .update_read_valid(update_read_valid),
+    .update_read_set(update_read_set),
+    .update_result_valid(update_result_valid),
+    .free_count(u_update.free_count),
+    .forward_corrected(forward_corrected),
+    .forward_uncorrectable(forward_uncorrectable),
+    .forward_bad(forward_bad),
+    .t_bad_reg(t_bad_reg),
+    .hit_ways({
+      g_cluster[3].hit_ways, g_cluster[2].hit_ways, g_cluster[1].hit_ways, g_cluster[0].hit_ways
+    }),
+    .busy({g_cluster[3].busy, g_cluster[2].busy, g_cluster[1].busy, g_cluster[0].busy}),
+    .compare_victim_valid(compare_victim_valid),
+    .compare_victim_free(compare_victim_free),
+    .compare_victim_way(compare_victim_way)
+);

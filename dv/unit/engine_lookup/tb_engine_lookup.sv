@@ -1,0 +1,1629 @@
+`include "kmr_defs.vh"
+
+module tb_engine_lookup;
+
+  localparam int SLICE = 2;
+  localparam int CLUSTERS = `KMR_CLUSTERS;
+  localparam int WAYS = `KMR_SF_WAYS;
+  localparam int WAY_W = `KMR_SF_WAY_W;
+  localparam int DATA_W = `KMR_SF_DATA_W;
+  localparam int ENTRY_W = `KMR_SF_ENTRY_W;
+  localparam int SETS = `KMR_SF_SLICE_SETS;
+  localparam int SET_W = `KMR_SF_SET_W;
+  localparam int BANKS = `KMR_SF_BANKS;
+  localparam int ENTRIES = `KMR_LTT_ENTRIES;
+  localparam int INDEX_W = $clog2(ENTRIES);
+  localparam int LINE_W = `KMR_LINE_W;
+  localparam int CORES = `KMR_CORES;
+  localparam int REQ_FIRST = 0;
+  localparam int SNP_FIRST = `KMR_LTT_REQ_ENTRIES;
+  localparam int EVICT_FIRST = `KMR_LTT_REQ_ENTRIES + `KMR_LTT_SNP_ENTRIES;
+  localparam int SWEEP = SETS / BANKS;
+  localparam longint WATCHDOG_CYCLES = 3000000;
+
+  localparam int KIND_SNOOP = 0;
+  localparam int KIND_REQUEST = 1;
+  localparam int KIND_SCRUB = 2;
+
+  localparam int ERR_NONE = 0;
+  localparam int ERR_CE = 1;
+  localparam int ERR_UE = 2;
+
+  // order of model items that become visible to the same forward-stage cycle
+  localparam int ORDER_INJECT = 0;
+  localparam int ORDER_EVENT = 1;
+  localparam int ORDER_DIRECT = 2;
+  localparam int ORDER_BUILD = 3;
+
+  typedef logic [DATA_W-1:0] entry_t;
+  typedef logic [LINE_W-1:0] line_t;
+
+  // dut
+  logic clk;
+  logic rst;
+  logic [23:0] cfg_scrub_interval;
+  logic init_done;
+  logic snp_valid;
+  logic snp_ready;
+  line_t snp_line;
+  logic [INDEX_W-1:0] snp_index;
+  logic req_valid;
+  logic req_ready;
+  line_t req_line;
+  logic [INDEX_W-1:0] req_index;
+  logic req_insert;
+  logic dir_scrub_valid;
+  logic [`KMR_DIR_SET_W-1:0] dir_scrub_set;
+  logic remove_valid;
+  logic [INDEX_W-1:0] remove_index;
+  logic wake_valid;
+  logic [INDEX_W-1:0] wake_index;
+  logic busy_query_valid;
+  logic [SET_W-1:0] busy_query_set;
+  logic [CLUSTERS*WAYS-1:0] busy_ways;
+  logic rec_valid;
+  logic [1:0] rec_kind;
+  logic [INDEX_W-1:0] rec_index;
+  line_t rec_line;
+  logic [SET_W-1:0] rec_set;
+  logic rec_cam_hit;
+  logic [INDEX_W-1:0] rec_cam_pred;
+  logic [CLUSTERS-1:0] rec_hit;
+  logic [CLUSTERS*WAY_W-1:0] rec_hit_way;
+  logic [CLUSTERS*CORES-1:0] rec_presence;
+  logic [CLUSTERS*2-1:0] rec_state;
+  logic [CLUSTERS-1:0] rec_bcast_valid;
+  logic [CLUSTERS*WAY_W-1:0] rec_bcast_way;
+  logic [CLUSTERS*8-1:0] rec_bcast_count;
+  logic [CLUSTERS-1:0] rec_victim_valid;
+  logic [CLUSTERS-1:0] rec_victim_free;
+  logic [CLUSTERS*WAY_W-1:0] rec_victim_way;
+  logic [CLUSTERS*LINE_W-1:0] rec_victim_line;
+  logic [CLUSTERS*CORES-1:0] rec_victim_presence;
+  logic [CLUSTERS*2-1:0] rec_victim_state;
+  logic [CLUSTERS*WAYS-1:0] rec_corrected;
+  logic [CLUSTERS*WAYS-1:0] rec_uncorrectable;
+  logic [CLUSTERS-1:0] dec_write_valid;
+  logic [CLUSTERS*WAY_W-1:0] dec_write_way;
+  logic [CLUSTERS*DATA_W-1:0] dec_write_mask;
+  logic [CLUSTERS*DATA_W-1:0] dec_write_value;
+  logic [CLUSTERS-1:0] dec_hold_valid;
+  logic [CLUSTERS*WAY_W-1:0] dec_hold_way;
+  logic dec_evict_valid;
+  logic [1:0] dec_evict_cluster;
+  logic [INDEX_W-1:0] dec_evict_index;
+  logic upd_valid;
+  logic upd_ready;
+  logic [1:0] upd_cluster;
+  logic [SET_W-1:0] upd_set;
+  logic [WAY_W-1:0] upd_way;
+  entry_t upd_mask;
+  entry_t upd_value;
+  logic [CLUSTERS-1:0] err_valid;
+  logic [CLUSTERS*SET_W-1:0] err_set;
+  logic [CLUSTERS*WAYS-1:0] err_corrected;
+  logic [CLUSTERS*WAYS-1:0] err_uncorrectable;
+
+  kmr_sf_lookup #(
+      .SLICE(SLICE)
+  ) dut (
+      .clk(clk),
+      .rst(rst),
+      .cfg_scrub_interval(cfg_scrub_interval),
+      .m_init_done(init_done),
+      .s_snp_valid(snp_valid),
+      .s_snp_ready(snp_ready),
+      .s_snp_line(snp_line),
+      .s_snp_index(snp_index),
+      .s_req_valid(req_valid),
+      .s_req_ready(req_ready),
+      .s_req_line(req_line),
+      .s_req_index(req_index),
+      .s_req_insert(req_insert),
+      .m_dir_scrub_valid(dir_scrub_valid),
+      .m_dir_scrub_set(dir_scrub_set),
+      .s_remove_valid(remove_valid),
+      .s_remove_index(remove_index),
+      .m_wake_valid(wake_valid),
+      .m_wake_index(wake_index),
+      .m_busy_query_valid(busy_query_valid),
+      .m_busy_query_set(busy_query_set),
+      .s_busy_ways(busy_ways),
+      .m_rec_valid(rec_valid),
+      .m_rec_kind(rec_kind),
+      .m_rec_index(rec_index),
+      .m_rec_line(rec_line),
+      .m_rec_set(rec_set),
+      .m_rec_cam_hit(rec_cam_hit),
+      .m_rec_cam_pred(rec_cam_pred),
+      .m_rec_hit(rec_hit),
+      .m_rec_hit_way(rec_hit_way),
+      .m_rec_presence(rec_presence),
+      .m_rec_state(rec_state),
+      .m_rec_bcast_valid(rec_bcast_valid),
+      .m_rec_bcast_way(rec_bcast_way),
+      .m_rec_bcast_count(rec_bcast_count),
+      .m_rec_victim_valid(rec_victim_valid),
+      .m_rec_victim_free(rec_victim_free),
+      .m_rec_victim_way(rec_victim_way),
+      .m_rec_victim_line(rec_victim_line),
+      .m_rec_victim_presence(rec_victim_presence),
+      .m_rec_victim_state(rec_victim_state),
+      .m_rec_corrected(rec_corrected),
+      .m_rec_uncorrectable(rec_uncorrectable),
+      .s_dec_write_valid(dec_write_valid),
+      .s_dec_write_way(dec_write_way),
+      .s_dec_write_mask(dec_write_mask),
+      .s_dec_write_value(dec_write_value),
+      .s_dec_hold_valid(dec_hold_valid),
+      .s_dec_hold_way(dec_hold_way),
+      .s_dec_evict_valid(dec_evict_valid),
+      .s_dec_evict_cluster(dec_evict_cluster),
+      .s_dec_evict_index(dec_evict_index),
+      .s_upd_valid(upd_valid),
+      .s_upd_ready(upd_ready),
+      .s_upd_cluster(upd_cluster),
+      .s_upd_set(upd_set),
+      .s_upd_way(upd_way),
+      .s_upd_mask(upd_mask),
+      .s_upd_value(upd_value),
+      .m_err_valid(err_valid),
+      .m_err_set(err_set),
+      .m_err_corrected(err_corrected),
+      .m_err_uncorrectable(err_uncorrectable)
+  );
+
+  initial clk = 0;
+  always #2 clk = ~clk;
+
+  // test state
+  string mode;
+  int seed;
+  longint cycle = 0;
+  longint cycles_limit;
+  int issue_percent;
+  int snoop_percent;
+  int direct_percent;
+  int inject_period;
+  int hot_percent;
+  longint records_seen;
+  longint rr_count;
+
+  task automatic fail(input string reason);
+    $display("TEST FAILED: cycle %0d: %s", cycle, reason);
+    $fatal(1);
+  endtask
+
+  // lines
+  function automatic line_t line_of(input logic [26:0] tag, input int set);
+    line_t line;
+    line = {tag, 13'b0};
+    line[12:2] = SET_W'(set) ^ line[23:13] ^ line[34:24];
+    line[1:0] = 2'(SLICE) ^ `KMR_SLICE_OF(line);
+    return line;
+  endfunction
+
+  function automatic int set_of(input line_t line);
+    return int'(`KMR_SF_SET_OF(line));
+  endfunction
+
+  function automatic logic [26:0] tag_of(input line_t line);
+    return line[39:13];
+  endfunction
+
+  // tags of test lines are never zero, the tag of a scrub lookup
+  function automatic logic [26:0] random_tag();
+    return 27'($urandom_range(32'h7ff_ffff)) | 27'h100;
+  endfunction
+
+  // a few sets hold many more lines than ways, so victims, evictions and holds meet on them
+  int hot_sets[4];
+  line_t hot_lines[4][48];
+
+  function automatic line_t pick_line();
+    if ($urandom_range(99) < hot_percent) begin
+      int hot;
+      hot = $urandom_range(3);
+      return hot_lines[hot][$urandom_range(47)];
+    end
+    return line_of(random_tag(), $urandom_range(SETS - 1));
+  endfunction
+
+  // snoop filter model
+  entry_t model_value[int];
+  int model_err[int];
+  longint last_touch[int];
+  int injected[int];
+  int injections_placed;
+  int injections_reported;
+
+  function automatic int key_of(input int cluster, input int set, input int way);
+    return (cluster * SETS + set) * WAYS + way;
+  endfunction
+
+  function automatic entry_t value_at(input int key);
+    return model_value.exists(key) ? model_value[key] : '0;
+  endfunction
+
+  function automatic int err_at(input int key);
+    return model_err.exists(key) ? model_err[key] : ERR_NONE;
+  endfunction
+
+  function automatic bit bad_at(input int key);
+    return err_at(key) == ERR_UE || &value_at(key);
+  endfunction
+
+  function automatic void model_write(input int key, input entry_t mask, input entry_t value);
+    entry_t current;
+    current = value_at(key);
+    if (&mask) begin
+      model_value[key] = value;
+      model_err[key]   = ERR_NONE;
+    end else if (!bad_at(key) && current[36:35] != 2'd0) begin
+      model_value[key] = current & ~mask | value & mask;
+      model_err[key]   = ERR_NONE;
+    end
+  endfunction
+
+  typedef struct {
+    longint visible;
+    int order;
+    longint serial;
+    int kind;
+    int cluster;
+    int set;
+    int way;
+    entry_t mask;
+    entry_t value;
+    int err_class;
+    logic [WAYS-1:0] corrected;
+  } item_t;
+
+  localparam int ITEM_WRITE = 0;
+  localparam int ITEM_EVENT = 1;
+  localparam int ITEM_INJECT = 2;
+
+  item_t pending[$];
+  longint item_serial;
+
+  function automatic bit item_before(input item_t a, input item_t b);
+    if (a.visible != b.visible) return a.visible < b.visible;
+    if (a.order != b.order) return a.order < b.order;
+    return a.serial < b.serial;
+  endfunction
+
+  function automatic void add_item(input item_t item);
+    int position;
+    item.serial = item_serial++;
+    position = pending.size();
+    while (position > 0 && item_before(item, pending[position-1])) position--;
+    pending.insert(position, item);
+  endfunction
+
+  function automatic void add_write(input longint visible, input int order, input int cluster,
+                                    input int set, input int way, input entry_t mask,
+                                    input entry_t value);
+    item_t item;
+    item = '{default: 0};
+    item.visible = visible;
+    item.order = order;
+    item.kind = ITEM_WRITE;
+    item.cluster = cluster;
+    item.set = set;
+    item.way = way;
+    item.mask = mask;
+    item.value = value;
+    add_item(item);
+    last_touch[cluster*SETS+set] = cycle;
+  endfunction
+
+  // history of every model change per entry, printed when a record differs
+  string history[int][$];
+
+  function automatic void note(input int key, input string text);
+    history[key].push_back($sformatf("cycle %0d: %s", cycle, text));
+    if (history[key].size() > 12) void'(history[key].pop_front());
+  endfunction
+
+  // everything visible to a lookup whose forward stage is in the given cycle
+  function automatic void apply_items(input longint forward_cycle);
+    while (pending.size() > 0 && pending[0].visible <= forward_cycle) begin
+      item_t item;
+      item = pending.pop_front();
+      case (item.kind)
+        ITEM_WRITE: begin
+          model_write(key_of(item.cluster, item.set, item.way), item.mask, item.value);
+          note(key_of(item.cluster, item.set, item.way), $sformatf(
+               "write visible %0d order %0d mask %h value %h, now %h",
+               item.visible,
+               item.order,
+               item.mask,
+               item.value,
+               value_at(
+                   key_of(item.cluster, item.set, item.way)
+               )
+               ));
+        end
+        ITEM_INJECT: begin
+          model_err[key_of(item.cluster, item.set, item.way)] = item.err_class;
+          note(key_of(item.cluster, item.set, item.way), $sformatf("error %0d", item.err_class));
+        end
+        default: begin
+          for (int way = 0; way < WAYS; way++) begin
+            int key;
+            key = key_of(item.cluster, item.set, way);
+            if (item.corrected[way] && err_at(key) == ERR_CE) model_err[key] = ERR_NONE;
+          end
+        end
+      endcase
+    end
+  endfunction
+
+  // transaction table stand-in
+  typedef enum int {
+    FREE,
+    IN_FLIGHT,
+    WAITING,
+    WOKEN,
+    ACTIVE
+  } phase_t;
+
+  typedef struct {
+    int cluster;
+    int set;
+    int way;
+    longint decided;
+  } hold_t;
+
+  phase_t phase[ENTRIES];
+  int kind_of[ENTRIES];
+  line_t entry_line[ENTRIES];
+  bit entry_inserting[ENTRIES];
+  bit woken_early[ENTRIES];
+  int requester[ENTRIES];
+  longint ends_at[ENTRIES];
+  longint removed_at[ENTRIES];
+  hold_t holds[ENTRIES][$];
+  int life;
+  int remove_percent;
+
+  function automatic int free_index(input int first, input int count);
+    int start;
+    start = $urandom_range(count - 1);
+    for (int step = 0; step < count; step++) begin
+      int index;
+      index = first + (start + step) % count;
+      if (phase[index] == FREE && removed_at[index] < cycle) return index;
+    end
+    return -1;
+  endfunction
+
+  // an eviction goes ahead only of lookups still in flight that insert a new entry
+  function automatic bit line_settled(input line_t line);
+    for (int index = 0; index < ENTRIES; index++) begin
+      if (phase[index] != FREE && entry_line[index] == line
+          && !(phase[index] == IN_FLIGHT && entry_inserting[index]))
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic bit line_in_flight(input line_t line);
+    for (int index = 0; index < ENTRIES; index++) begin
+      if (phase[index] == IN_FLIGHT && entry_inserting[index] && entry_line[index] == line)
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  // ways held by entries in the given set, decided within the given cycles
+  function automatic logic [CLUSTERS*WAYS-1:0] held_ways(input int set, input longint from,
+                                                         input longint to);
+    logic [CLUSTERS*WAYS-1:0] busy;
+    busy = '0;
+    for (int index = 0; index < ENTRIES; index++) begin
+      foreach (holds[index][hold]) begin
+        if (holds[index][hold].set == set && holds[index][hold].decided >= from
+            && holds[index][hold].decided <= to)
+          busy[holds[index][hold].cluster*WAYS+holds[index][hold].way] = 1;
+      end
+    end
+    return busy;
+  endfunction
+
+  // cam model, run five cycles behind so that the search of each cycle is known
+  int chain[line_t][$];
+  int removal_log[longint];
+  int head_log_index[longint];
+  line_t head_log_line[longint];
+  longint wake_seen[longint];
+
+  typedef struct {
+    int kind;
+    int index;
+    line_t line;
+    int set;
+    bit insert;
+  } lookup_t;
+
+  lookup_t accepted_lookups[$];
+
+  function automatic int chain_position(input line_t line, input int index);
+    if (!chain.exists(line)) return -1;
+    foreach (chain[line][position]) if (chain[line][position] == index) return position;
+    return -1;
+  endfunction
+
+  // one cycle of the cam: search, eviction entry and removal together, the wake one cycle later
+  task automatic cam_step(input longint at, input bit searched, input lookup_t lookup,
+                          output bit hit, output int pred);
+    int removed;
+    line_t removed_line;
+    bit removed_head;
+    longint wake_expected;
+    longint wake_got;
+
+    hit  = 0;
+    pred = -1;
+    if (searched) begin
+      hit  = chain.exists(lookup.line) && chain[lookup.line].size() > 0;
+      pred = hit ? chain[lookup.line][$] : -1;
+      if (head_log_index.exists(at) && head_log_line[at] == lookup.line) begin
+        if (!hit) pred = head_log_index[at];
+        hit = 1;
+      end
+    end
+
+    removed = removal_log.exists(at) ? removal_log[at] : -1;
+    removed_head = 0;
+    if (removed >= 0) begin
+      removed_line = entry_line_at_removal[at];
+      removed_head = chain_position(removed_line, removed) == 0;
+    end
+    if (head_log_index.exists(at)) begin
+      if (!chain.exists(head_log_line[at])) chain[head_log_line[at]] = {};
+      chain[head_log_line[at]].push_front(head_log_index[at]);
+    end
+    if (searched && lookup.insert) begin
+      if (!chain.exists(lookup.line)) chain[lookup.line] = {};
+      chain[lookup.line].push_back(lookup.index);
+    end
+    wake_expected = -1;
+    if (removed >= 0) begin
+      int position;
+      position = chain_position(removed_line, removed);
+      if (position < 0) fail($sformatf("model: entry %0d removed but not chained", removed));
+      chain[removed_line].delete(position);
+      if (removed_head && chain[removed_line].size() > 0) wake_expected = chain[removed_line][0];
+      if (chain[removed_line].size() == 0) chain.delete(removed_line);
+    end
+
+    wake_got = wake_seen.exists(at + 1) ? wake_seen[at+1] : -1;
+    if (wake_got != wake_expected)
+      fail($sformatf(
+           "cam wake after cycle %0d: index %0d, expected %0d", at, wake_got, wake_expected));
+    if (wake_expected >= 0) wakes_checked++;
+    wake_seen.delete(at + 1);
+    removal_log.delete(at);
+    entry_line_at_removal.delete(at);
+    head_log_index.delete(at);
+    head_log_line.delete(at);
+  endtask
+
+  line_t entry_line_at_removal[longint];
+  int wakes_checked;
+
+  // record check
+  logic [CLUSTERS*WAYS-1:0] busy_expected[longint];
+
+  function automatic int lowest(input logic [WAYS-1:0] vector);
+    for (int way = 0; way < WAYS; way++) if (vector[way]) return way;
+    return -1;
+  endfunction
+
+  task automatic check_record(input lookup_t lookup, input logic [CLUSTERS*WAYS-1:0] busy,
+                              input int pointer);
+    logic [26:0] tag;
+    tag = lookup.kind == KIND_SCRUB ? '0 : tag_of(lookup.line);
+    if (int'(rec_kind) != lookup.kind || rec_set != SET_W'(lookup.set)
+        || lookup.kind != KIND_SCRUB && (rec_line != lookup.line || int'(rec_index) != lookup.index))
+      fail($sformatf(
+           "record kind %0d set %0h line %h index %0d, expected kind %0d set %0h line %h index %0d",
+           rec_kind,
+           rec_set,
+           rec_line,
+           rec_index,
+           lookup.kind,
+           lookup.set,
+           lookup.line,
+           lookup.index
+           ));
+    for (int cluster = 0; cluster < CLUSTERS; cluster++) begin
+      logic [WAYS-1:0] hit;
+      logic [WAYS-1:0] bcast;
+      logic [WAYS-1:0] free;
+      logic [WAYS-1:0] candidate;
+      logic [WAYS-1:0] corrected;
+      logic [WAYS-1:0] bad;
+      int hit_way;
+      int bcast_way;
+      int victim;
+      for (int way = 0; way < WAYS; way++) begin
+        int key;
+        entry_t value;
+        logic busy_way;
+        key = key_of(cluster, lookup.set, way);
+        value = value_at(key);
+        bad[way] = bad_at(key);
+        corrected[way] = err_at(key) == ERR_CE;
+        busy_way = busy[cluster*WAYS+way];
+        hit[way] = !bad[way] && (value[36:35] == 1 || value[36:35] == 2) && value[26:0] == tag;
+        bcast[way] = !bad[way] && value[36:35] == 3;
+        free[way] = !bad[way] && !busy_way && value[36:35] == 0;
+        candidate[way] = !bad[way] && !busy_way && (value[36:35] == 1 || value[36:35] == 2);
+      end
+      if ($countones(hit) > 1) fail($sformatf("model: line found twice in cluster %0d", cluster));
+      hit_way = lowest(hit);
+      bcast_way = lowest(bcast);
+      victim = lowest(free);
+      if (victim < 0) begin
+        for (int step = 0; step < WAYS; step++) begin
+          if (candidate[(pointer+step)%WAYS]) begin
+            victim = (pointer + step) % WAYS;
+            break;
+          end
+        end
+      end
+      if (rec_corrected[cluster*WAYS+:WAYS] != corrected
+          || rec_uncorrectable[cluster*WAYS+:WAYS] != bad)
+        fail($sformatf(
+             "cluster %0d set %0h: flags ce %h bad %h, expected ce %h bad %h",
+             cluster,
+             lookup.set,
+             rec_corrected[cluster*WAYS+:WAYS],
+             rec_uncorrectable[cluster*WAYS+:WAYS],
+             corrected,
+             bad
+             ));
+      if (rec_hit[cluster] != (hit_way >= 0)) hit_mismatch(cluster, lookup, hit_way);
+      if (hit_way >= 0) begin
+        entry_t value;
+        value = value_at(key_of(cluster, lookup.set, hit_way));
+        if (int'(rec_hit_way[cluster*WAY_W+:WAY_W]) != hit_way
+            || rec_presence[cluster*CORES+:CORES] != value[34:27]
+            || rec_state[cluster*2+:2] != value[36:35])
+          hit_mismatch(cluster, lookup, hit_way);
+      end
+      if (rec_bcast_valid[cluster] != (bcast_way >= 0)
+          || bcast_way >= 0 && (int'(rec_bcast_way[cluster*WAY_W+:WAY_W]) != bcast_way
+          || rec_bcast_count[cluster*8+:8] != value_at(
+              key_of(cluster, lookup.set, bcast_way)
+          ) [7:0]))
+        fail($sformatf(
+             "cluster %0d set %0h: broadcast way %0b %0d, expected %0d",
+             cluster,
+             lookup.set,
+             rec_bcast_valid[cluster],
+             rec_bcast_way[cluster*WAY_W+:WAY_W],
+             bcast_way
+             ));
+      if (rec_victim_valid[cluster] != (victim >= 0)
+          || victim >= 0 && (int'(rec_victim_way[cluster*WAY_W+:WAY_W]) != victim
+          || rec_victim_free[cluster] != (free != 0)))
+        dump_set(cluster, lookup.set);
+      if (rec_victim_valid[cluster] != (victim >= 0)
+          || victim >= 0 && (int'(rec_victim_way[cluster*WAY_W+:WAY_W]) != victim
+          || rec_victim_free[cluster] != (free != 0)))
+        fail($sformatf(
+             "cluster %0d set %0h: victim %0b way %0d free %0b, expected way %0d (busy %h pointer %0d)",
+             cluster,
+             lookup.set,
+             rec_victim_valid[cluster],
+             rec_victim_way[cluster*WAY_W+:WAY_W],
+             rec_victim_free[cluster],
+             victim,
+             busy[cluster*WAYS+:WAYS],
+             pointer
+             ));
+      if (victim >= 0) begin
+        entry_t value;
+        value = value_at(key_of(cluster, lookup.set, victim));
+        if (rec_victim_presence[cluster*CORES+:CORES] != value[34:27]
+            || rec_victim_state[cluster*2+:2] != value[36:35]
+            || !rec_victim_free[cluster]
+            && rec_victim_line[cluster*LINE_W+:LINE_W] != line_of(
+                value[26:0], lookup.set
+            ))
+          fail(
+              $sformatf(
+              "cluster %0d set %0h victim way %0d: entry fields differ", cluster, lookup.set, victim
+              ));
+      end
+    end
+  endtask
+
+  function automatic void dump_set(input int cluster, input int set);
+    for (int way = 0; way < WAYS; way++) begin
+      int key;
+      key = key_of(cluster, set, way);
+      $display("  model cluster %0d set %0h way %0d: state %0d presence %h tag %h err %0d",
+               cluster, set, way, value_at(key) [36:35], value_at(key) [34:27], value_at(key
+               ) [26:0], err_at(key));
+      if (history.exists(key)) foreach (history[key][line]) $display("    %s", history[key][line]);
+    end
+  endfunction
+
+  task automatic hit_mismatch(input int cluster, input lookup_t lookup, input int hit_way);
+    fail($sformatf(
+         "cluster %0d set %0h line %h: hit %0b way %0d presence %h state %0d, expected way %0d",
+         cluster,
+         lookup.set,
+         lookup.line,
+         rec_hit[cluster],
+         rec_hit_way[cluster*WAY_W+:WAY_W],
+         rec_presence[cluster*CORES+:CORES],
+         rec_state[cluster*2+:2],
+         hit_way
+         ));
+  endtask
+
+  // decision stand-in
+  int evictions;
+  int allocations;
+  int chained_seen;
+  int evict_fixups;
+
+  function automatic entry_t presence_write(output entry_t mask);
+    entry_t value;
+    mask = '0;
+    value = '0;
+    mask[34:27] = '1;
+    value[34:27] = 8'($urandom_range(255)) | 8'(1 << $urandom_range(7));
+    if ($urandom_range(3) == 0) begin
+      mask[36:35]  = '1;
+      value[36:35] = 2'(1 + $urandom_range(1));
+    end
+    return value;
+  endfunction
+
+  task automatic set_write(input int cluster, input int way, input entry_t mask,
+                           input entry_t value, input int set);
+    dec_write_valid[cluster] = 1;
+    dec_write_way[cluster*WAY_W+:WAY_W] = WAY_W'(way);
+    dec_write_mask[cluster*DATA_W+:DATA_W] = mask;
+    dec_write_value[cluster*DATA_W+:DATA_W] = value;
+    add_write(cycle + 1, ORDER_BUILD, cluster, set, way, mask, value);
+  endtask
+
+  task automatic set_hold(input int index, input int cluster, input int way, input int set);
+    holds[index].push_back('{cluster, set, way, cycle});
+    dec_hold_valid[cluster] = 1;
+    dec_hold_way[cluster*WAY_W+:WAY_W] = WAY_W'(way);
+  endtask
+
+  task automatic decide(input lookup_t lookup, input bit chained);
+    int index;
+    index = lookup.index;
+    if (lookup.kind == KIND_SCRUB) return;
+
+    // a new request behind an active line waits for its wake
+    if (lookup.kind == KIND_REQUEST && lookup.insert && chained) begin
+      chained_seen++;
+      if (woken_early[index]) phase[index] = WOKEN;
+      else phase[index] = WAITING;
+      woken_early[index] = 0;
+      return;
+    end
+    woken_early[index] = 0;
+    phase[index] = ACTIVE;
+    ends_at[index] = cycle + 8 + $urandom_range(life);
+
+    for (int cluster = 0; cluster < CLUSTERS; cluster++) begin
+      entry_t mask;
+      entry_t value;
+      if (rec_hit[cluster]) begin
+        int way;
+        way = rec_hit_way[cluster*WAY_W+:WAY_W];
+        set_hold(index, cluster, way, lookup.set);
+        if (lookup.kind == KIND_SNOOP) begin
+          if ($urandom_range(1) == 0) begin
+            mask = '0;
+            value = '0;
+            mask[36:27] = '1;
+            value[36:27] = $urandom_range(1) ? 10'd0 : {2'd1, rec_presence[cluster*CORES+:CORES]};
+            set_write(cluster, way, mask, value, lookup.set);
+          end
+        end else if ($urandom_range(2) != 0) begin
+          value = presence_write(mask);
+          set_write(cluster, way, mask, value, lookup.set);
+        end
+      end else if (lookup.kind == KIND_REQUEST && cluster == requester[index]
+                   && rec_victim_valid[cluster]) begin
+        int way;
+        int evict_index;
+        line_t victim_line;
+        way = rec_victim_way[cluster*WAY_W+:WAY_W];
+        victim_line = rec_victim_line[cluster*LINE_W+:LINE_W];
+        evict_index = -1;
+        if (!rec_victim_free[cluster] && !line_settled(victim_line))
+          evict_index = free_index(EVICT_FIRST, ENTRIES - EVICT_FIRST);
+        if (rec_victim_free[cluster] || evict_index >= 0) begin
+          mask  = '1;
+          value = {2'(1 + $urandom_range(1)), 8'(1 << $urandom_range(7)), tag_of(lookup.line)};
+          set_write(cluster, way, mask, value, lookup.set);
+          set_hold(index, cluster, way, lookup.set);
+          allocations++;
+          if (evict_index >= 0) begin
+            if (line_in_flight(victim_line)) evict_fixups++;
+            dec_evict_valid = 1;
+            dec_evict_cluster = 2'(cluster);
+            dec_evict_index = INDEX_W'(evict_index);
+            phase[evict_index] = ACTIVE;
+            kind_of[evict_index] = KIND_SNOOP;
+            entry_line[evict_index] = victim_line;
+            ends_at[evict_index] = cycle + 10 + $urandom_range(life);
+            head_log_index[cycle+1] = evict_index;
+            head_log_line[cycle+1] = victim_line;
+            evictions++;
+          end
+        end
+      end else if (rec_uncorrectable[cluster*WAYS+:WAYS] != 0 && $urandom_range(3) == 0) begin
+        // a lost entry rewritten as free, as the decision does once its lines are covered
+        int way;
+        way = lowest(rec_uncorrectable[cluster*WAYS+:WAYS]);
+        if (!held_ways(lookup.set, 0, cycle) [cluster*WAYS+way]) begin
+          set_write(cluster, way, '1, '0, lookup.set);
+          lost_rewrites++;
+        end
+      end
+    end
+  endtask
+
+  int lost_rewrites;
+
+  // error injection through the macro storage
+  localparam int MACRO_SIZE = 256;
+  localparam int MACRO_COLUMNS = (WAYS * ENTRY_W + MACRO_SIZE - 1) / MACRO_SIZE;
+
+  event inject_event;
+  int flip_count;
+  int flip_cluster;
+  int flip_bank;
+  int flip_row;
+  int flip_column[2];
+  int flip_bit[2];
+
+  for (genvar cluster = 0; cluster < CLUSTERS; cluster++) begin : g_inject_cluster
+    for (genvar bank = 0; bank < BANKS; bank++) begin : g_inject_bank
+      for (genvar column = 0; column < MACRO_COLUMNS; column++) begin : g_inject_column
+        always @(inject_event) begin
+          for (int flip = 0; flip < flip_count; flip++) begin
+            if (flip_cluster == cluster && flip_bank == bank && flip_column[flip] == column) begin
+              dut.g_cluster[cluster].u_array.g_bank[bank].u_ram.g_macros.g_row[0].g_column[column]
+                  .g_256x256.u_macro.memory[flip_row][flip_bit[flip]] =
+                  ~dut.g_cluster[cluster].u_array.g_bank[bank].u_ram.g_macros.g_row[0]
+                  .g_column[column].g_256x256.u_macro.memory[flip_row][flip_bit[flip]];
+            end
+          end
+        end
+      end
+    end
+  end
+
+  logic [BANKS-1:0] bank_pending[CLUSTERS];
+  assign bank_pending[0] = dut.g_cluster[0].bank_pending;
+  assign bank_pending[1] = dut.g_cluster[1].bank_pending;
+  assign bank_pending[2] = dut.g_cluster[2].bank_pending;
+  assign bank_pending[3] = dut.g_cluster[3].bank_pending;
+
+  // one or two flips in one stored entry of a set that no write has touched for a while, so that
+  // no staged or queued write can overwrite them
+  bit inject_placed;
+
+  task automatic try_inject(input int cluster, input int set, input int count,
+                            input int chosen_way = -1);
+    int way;
+    int first;
+    int key;
+    item_t item;
+    inject_placed = 0;
+    if (last_touch.exists(cluster * SETS + set) && last_touch[cluster*SETS+set] > cycle - 120)
+      return;
+    if (bank_pending[cluster][set%BANKS]) return;
+    way = chosen_way >= 0 ? chosen_way : $urandom_range(WAYS - 1);
+    key = key_of(cluster, set, way);
+    if (err_at(key) != ERR_NONE || injected.exists(key) || &value_at(key)) return;
+    first = $urandom_range(ENTRY_W - 1);
+    flip_count = count;
+    flip_cluster = cluster;
+    flip_bank = set % BANKS;
+    flip_row = set / BANKS;
+    for (int flip = 0; flip < count; flip++) begin
+      int line_bit;
+      line_bit = way * ENTRY_W + (first + flip * (1 + $urandom_range(ENTRY_W - 2))) % ENTRY_W;
+      flip_column[flip] = line_bit / MACRO_SIZE;
+      flip_bit[flip] = line_bit % MACRO_SIZE;
+    end
+    ->inject_event;
+    inject_placed = 1;
+    injected[key] = count;
+    injections_placed++;
+    if (count == 1) single_flips++;
+    item = '{default: 0};
+    item.visible = cycle + 3;
+    item.order = ORDER_INJECT;
+    item.kind = ITEM_INJECT;
+    item.cluster = cluster;
+    item.set = set;
+    item.way = way;
+    item.err_class = count == 1 ? ERR_CE : ERR_UE;
+    add_item(item);
+  endtask
+
+  int single_flips;
+
+  // per-cycle work: results at the falling edge, then the inputs of the next rising edge
+  bit busy_query_seen;
+  int busy_query_seen_set;
+  bit busy_due;
+  int busy_due_set;
+  int scrub_counter;
+  longint request_lookups;
+
+  task automatic reset_model();
+    model_value.delete();
+    history.delete();
+    model_err.delete();
+    last_touch.delete();
+    injected.delete();
+    pending.delete();
+    chain.delete();
+    removal_log.delete();
+    entry_line_at_removal.delete();
+    head_log_index.delete();
+    head_log_line.delete();
+    wake_seen.delete();
+    accepted_lookups.delete();
+    busy_expected.delete();
+    for (int index = 0; index < ENTRIES; index++) begin
+      phase[index] = FREE;
+      woken_early[index] = 0;
+      holds[index].delete();
+      removed_at[index] = -1;
+    end
+    rr_count = 0;
+    scrub_counter = 0;
+    directory_scrubs.delete();
+    busy_query_seen = 0;
+    busy_due = 0;
+  endtask
+
+  int directory_scrubs[$];
+
+  task automatic observe();
+    lookup_t lookup;
+    bit searched;
+    bit hit;
+    int pred;
+
+    if (wake_valid) begin
+      int index;
+      index = wake_index;
+      wake_seen[cycle] = index;
+      if (phase[index] == WAITING) phase[index] = WOKEN;
+      else if (phase[index] == IN_FLIGHT) woken_early[index] = 1;
+    end
+
+    // the directory set of each scrub step, in walk order
+    if (dir_scrub_valid) begin
+      if (directory_scrubs.size() == 0) fail("directory scrub without a scrub step");
+      if (int'(dir_scrub_set) != directory_scrubs.pop_front())
+        fail($sformatf("directory scrub of set %0h out of walk order", dir_scrub_set));
+    end
+
+    // error reports of the update path
+    for (int cluster = 0; cluster < CLUSTERS; cluster++) begin
+      if (err_valid[cluster]) begin
+        item_t item;
+        int set;
+        set = err_set[cluster*SET_W+:SET_W];
+        for (int way = 0; way < WAYS; way++) begin
+          int key;
+          key = key_of(cluster, set, way);
+          if (err_corrected[cluster*WAYS+way] || err_uncorrectable[cluster*WAYS+way]) begin
+            if (!injected.exists(key))
+              fail($sformatf(
+                   "error report for cluster %0d set %0h way %0d without an injection",
+                   cluster,
+                   set,
+                   way
+                   ));
+            if (err_uncorrectable[cluster*WAYS+way] != (injected[key] == 2)
+                || err_corrected[cluster*WAYS+way] != (injected[key] == 1))
+              fail($sformatf(
+                   "error report for cluster %0d set %0h way %0d has the wrong class",
+                   cluster,
+                   set,
+                   way
+                   ));
+            injected.delete(key);
+            injections_reported++;
+          end
+        end
+        item = '{default: 0};
+        item.visible = cycle;
+        item.order = ORDER_EVENT;
+        item.kind = ITEM_EVENT;
+        item.cluster = cluster;
+        item.set = set;
+        item.corrected = err_corrected[cluster*WAYS+:WAYS];
+        add_item(item);
+        last_touch[cluster*SETS+set] = cycle;
+      end
+    end
+
+    // model contents seen by the forward stage of this cycle's record
+    apply_items(cycle - 2);
+
+    // record of the lookup issued five cycles ago
+    dec_write_valid = '0;
+    dec_hold_valid = '0;
+    dec_evict_valid = 0;
+    searched = 0;
+    if (rec_valid) begin
+      int pointer;
+      if (accepted_lookups.size() == 0) fail("record without a lookup");
+      lookup = accepted_lookups.pop_front();
+      if (!busy_expected.exists(cycle)) fail("no busy vector was driven for this record");
+      pointer = int'(rr_count % WAYS);
+      rr_count++;
+      records_seen++;
+      check_record(lookup, busy_expected[cycle], pointer);
+      busy_expected.delete(cycle);
+      searched = lookup.kind != KIND_SCRUB;
+      for (int cluster = 0; cluster < CLUSTERS; cluster++) begin
+        if ((rec_corrected[cluster*WAYS+:WAYS] | rec_uncorrectable[cluster*WAYS+:WAYS]) != 0)
+          last_touch[cluster*SETS+lookup.set] = cycle;
+      end
+    end
+
+    // cam model up to the search of this record
+    cam_step(cycle - 5, searched, lookup, hit, pred);
+    if (searched) begin
+      // an eviction entry written while the lookup was between search and forward goes ahead of it
+      for (longint at = cycle - 4; at <= cycle - 2; at++) begin
+        if (head_log_index.exists(
+                at
+            ) && head_log_line[at] == lookup.line && lookup.insert && !hit) begin
+          hit  = 1;
+          pred = head_log_index[at];
+        end
+      end
+      if (rec_cam_hit != hit || hit && int'(rec_cam_pred) != pred)
+        fail($sformatf(
+             "cam result for line %h index %0d: hit %0b pred %0d, expected hit %0b pred %0d",
+             lookup.line,
+             lookup.index,
+             rec_cam_hit,
+             rec_cam_pred,
+             hit,
+             pred
+             ));
+    end
+    if (rec_valid) decide(lookup, hit);
+
+    if (busy_query_valid) begin
+      busy_query_seen = 1;
+      busy_query_seen_set = busy_query_set;
+    end else begin
+      busy_query_seen = 0;
+    end
+  endtask
+
+  // inputs for the coming rising edge
+  task automatic drive(input bit new_lookups);
+    int remove_pick;
+    remove_valid = 0;
+    snp_valid = 0;
+    req_valid = 0;
+    upd_valid = 0;
+
+    // busy ways for the compare stage of this cycle: holds decided three or more cycles ago; the
+    // slice adds the one decided two cycles ago
+    if (busy_due) begin
+      busy_ways = held_ways(busy_due_set, 0, cycle - 3);
+      busy_expected[cycle+1] = busy_ways | held_ways(busy_due_set, cycle - 2, cycle - 2);
+    end else begin
+      busy_ways = '0;
+    end
+    busy_due = busy_query_seen;
+    busy_due_set = busy_query_seen_set;
+
+    // removal of one entry that has run its course, never on a line whose eviction entry is
+    // written in this cycle
+    remove_pick = -1;
+    for (int step = 0; step < ENTRIES; step++) begin
+      int index;
+      index = (int'(cycle) + step) % ENTRIES;
+      if (phase[index] == ACTIVE && ends_at[index] <= cycle && !(head_log_index.exists(
+              cycle
+          ) && head_log_line[cycle] == entry_line[index])) begin
+        remove_pick = index;
+        break;
+      end
+    end
+    if (remove_pick >= 0 && $urandom_range(99) < remove_percent) begin
+      remove_valid = 1;
+      remove_index = INDEX_W'(remove_pick);
+      removal_log[cycle] = remove_pick;
+      entry_line_at_removal[cycle] = entry_line[remove_pick];
+      holds[remove_pick].delete();
+      phase[remove_pick] = FREE;
+      removed_at[remove_pick] = cycle;
+    end
+
+    // directed race inputs, offered until taken
+    if (race_write_due) begin
+      upd_valid = 1;
+      upd_cluster = 2'(race_cluster);
+      upd_set = SET_W'(race_set);
+      upd_way = WAY_W'(race_way);
+      upd_mask = race_mask;
+      upd_value = race_value;
+    end
+    if (race_lookup_due) begin
+      int index;
+      index = free_index(REQ_FIRST, SNP_FIRST - REQ_FIRST);
+      req_valid = 1;
+      req_index = INDEX_W'(index);
+      req_line = race_line;
+      req_insert = 1;
+    end
+
+    if (!new_lookups || race_lookup_due) return;
+
+    if ($urandom_range(99) < snoop_percent) begin
+      int index;
+      index = free_index(SNP_FIRST, EVICT_FIRST - SNP_FIRST);
+      if (index >= 0) begin
+        snp_valid = 1;
+        snp_index = INDEX_W'(index);
+        snp_line  = pick_line();
+      end
+    end
+
+    // a woken request repeats its lookup, otherwise a new one
+    if ($urandom_range(99) < issue_percent) begin
+      int woken;
+      woken = -1;
+      for (int index = REQ_FIRST; index < SNP_FIRST; index++) begin
+        if (phase[index] == WOKEN) begin
+          woken = index;
+          break;
+        end
+      end
+      if (woken >= 0 && $urandom_range(1) == 0) begin
+        req_valid  = 1;
+        req_index  = INDEX_W'(woken);
+        req_line   = entry_line[woken];
+        req_insert = 0;
+      end else begin
+        int index;
+        index = free_index(REQ_FIRST, SNP_FIRST - REQ_FIRST);
+        if (index >= 0) begin
+          req_valid  = 1;
+          req_index  = INDEX_W'(index);
+          req_line   = pick_line();
+          req_insert = 1;
+        end
+      end
+    end
+
+    // completions and fills write the ways of active entries
+    if (!race_write_due && $urandom_range(99) < direct_percent) begin
+      int index;
+      index = $urandom_range(ENTRIES - 1);
+      if (phase[index] == ACTIVE && holds[index].size() > 0) begin
+        hold_t  hold;
+        entry_t mask;
+        entry_t value;
+        hold = holds[index][$urandom_range(holds[index].size()-1)];
+        if ($urandom_range(29) == 0) begin
+          mask  = '1;
+          value = {2'd3, 8'd0, 19'd0, 8'(1 + $urandom_range(3))};
+        end else begin
+          value = presence_write(mask);
+        end
+        upd_valid = 1;
+        upd_cluster = 2'(hold.cluster);
+        upd_set = SET_W'(hold.set);
+        upd_way = WAY_W'(hold.way);
+        upd_mask = mask;
+        upd_value = value;
+      end
+    end
+  endtask
+
+  // handshakes of this cycle, once the inputs have settled
+  task automatic settle();
+    #1;
+    if (snp_valid && snp_ready) begin
+      int index;
+      index = snp_index;
+      phase[index] = IN_FLIGHT;
+      kind_of[index] = KIND_SNOOP;
+      entry_line[index] = snp_line;
+      entry_inserting[index] = 1;
+      accepted_lookups.push_back('{KIND_SNOOP, index, snp_line, set_of(snp_line), 1});
+    end else if (dut.scrub_valid && dut.scrub_accept) begin
+      accepted_lookups.push_back('{KIND_SCRUB, 0, '0, scrub_counter % SETS, 0});
+      directory_scrubs.push_back(scrub_counter % (1 << `KMR_DIR_SET_W));
+      scrub_counter++;
+    end else if (req_valid && req_ready) begin
+      int index;
+      index = req_index;
+      if (req_insert) begin
+        kind_of[index] = KIND_REQUEST;
+        entry_line[index] = req_line;
+        requester[index] = $urandom_range(CLUSTERS - 1);
+      end
+      entry_inserting[index] = req_insert;
+      phase[index] = IN_FLIGHT;
+      accepted_lookups.push_back('{KIND_REQUEST, index, req_line, set_of(req_line), req_insert});
+      request_lookups++;
+    end
+    if (upd_valid && upd_ready) begin
+      add_write(cycle + 1, ORDER_DIRECT, upd_cluster, upd_set, upd_way, upd_mask, upd_value);
+      race_write_due = 0;
+    end
+    if (req_valid && req_ready && race_lookup_due) race_lookup_due = 0;
+  endtask
+
+  // the per-cycle work runs in one process, so that it is compiled once
+  bit engine_on;
+  bit allow_new;
+  bit inject_on;
+  bit inject_request;
+  int inject_request_count;
+
+  // one directed race: a completion write and a lookup of the same entry in one cycle
+  int race_cluster;
+  int race_set;
+  int race_way;
+  bit race_write_due;
+  bit race_lookup_due;
+  entry_t race_mask;
+  entry_t race_value;
+  line_t race_line;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  initial begin : engine
+    engine_on = 0;
+    inject_request = 0;
+    race_way = -1;
+    race_write_due = 0;
+    race_lookup_due = 0;
+    forever begin
+      @(negedge clk);
+      if (engine_on && !rst) begin
+        observe();
+        if (inject_request) begin
+          if (race_way >= 0) try_inject(race_cluster, race_set, inject_request_count, race_way);
+          else
+            try_inject($urandom_range(CLUSTERS - 1), $urandom_range(SETS - 1),
+                       inject_request_count);
+          inject_request = 0;
+        end else if (inject_on && inject_period > 0 && $urandom_range(inject_period - 1) == 0) begin
+          int set;
+          set = $urandom_range(1) ? hot_sets[$urandom_range(3)] : $urandom_range(SETS - 1);
+          try_inject($urandom_range(CLUSTERS - 1), set, 1 + $urandom_range(1));
+        end
+        drive(allow_new);
+        settle();
+      end
+    end
+  end
+
+  // configuration changes land between rising edges
+  task automatic set_scrub(input int interval);
+    @(negedge clk);
+    cfg_scrub_interval = 24'(interval);
+  endtask
+
+  task automatic run(input longint count, input bit new_lookups, input bit inject);
+    allow_new = new_lookups;
+    inject_on = inject;
+    engine_on = 1;
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic drain();
+    int limit;
+    allow_new = 0;
+    inject_on = 0;
+    limit = 0;
+    while (accepted_lookups.size() > 0 || pending.size() > 0) begin
+      @(posedge clk);
+      if (++limit > 2000) fail("lookups did not drain");
+    end
+    repeat (20) @(posedge clk);
+  endtask
+
+  // every injected error not yet reported is found by the scrubber
+  task automatic collect_errors();
+    int limit;
+    allow_new = 0;
+    inject_on = 0;
+    set_scrub(2);
+    limit = 0;
+    while (injected.size() > 0) begin
+      @(posedge clk);
+      if (++limit > 4096 * 8)
+        fail($sformatf("%0d injected errors never reported", injected.size()));
+    end
+  endtask
+
+  task automatic do_reset(input int length);
+    @(negedge clk);
+    engine_on = 0;
+    rst = 1;
+    repeat (length) begin
+      @(negedge clk);
+      // inputs toggle during reset and must be ignored
+      snp_valid = 1'($urandom_range(1));
+      req_valid = 1'($urandom_range(1));
+      upd_valid = 1'($urandom_range(1));
+      remove_valid = 1'($urandom_range(1));
+      snp_line = pick_line();
+      req_line = pick_line();
+    end
+    @(negedge clk);
+    rst = 0;
+    snp_valid = 0;
+    req_valid = 0;
+    upd_valid = 0;
+    remove_valid = 0;
+    dec_write_valid = '0;
+    dec_hold_valid = '0;
+    dec_evict_valid = 0;
+    reset_model();
+  endtask
+
+  // the sweep ends within its bound, and a request offered all along is taken in the first cycle
+  // after it
+  task automatic wait_init();
+    int waited;
+    int index;
+    waited = 0;
+    index = free_index(REQ_FIRST, SNP_FIRST - REQ_FIRST);
+    req_index = INDEX_W'(index);
+    req_line = pick_line();
+    req_insert = 1;
+    req_valid = 1;
+    busy_ways = '0;
+    forever begin
+      #1;
+      if (init_done) break;
+      if (req_ready || snp_ready || upd_ready) fail("a port took a transfer during the sweep");
+      @(negedge clk);
+      if (++waited > SWEEP + 4) fail($sformatf("sweep longer than %0d cycles", SWEEP + 4));
+    end
+    if (!req_ready) fail("request not taken in the first cycle after the sweep");
+    kind_of[index] = KIND_REQUEST;
+    entry_line[index] = req_line;
+    entry_inserting[index] = 1;
+    requester[index] = $urandom_range(CLUSTERS - 1);
+    phase[index] = IN_FLIGHT;
+    accepted_lookups.push_back('{KIND_REQUEST, index, req_line, set_of(req_line), 1});
+    request_lookups++;
+    first_accesses++;
+    allow_new = 0;
+    inject_on = 0;
+    engine_on = 1;
+  endtask
+
+  int first_accesses;
+
+  // reasons a lookup waits at issue, counted for the rate measurement only
+  longint stall_hold;
+  longint stall_image;
+  longint stall_room;
+  longint offered_idle;
+
+  always @(negedge clk) begin
+    if (!rst && dut.c_valid_reg && dut.init_done && !dut.issue) begin
+      if (dut.r_valid_reg && dut.r_set_reg == dut.c_set_reg
+          || dut.e_valid_reg && dut.e_set_reg == dut.c_set_reg)
+        stall_hold++;
+      else if (dut.update_hold) stall_image++;
+      else if (!dut.issue_room) stall_room++;
+    end
+    if (!rst && engine_on && allow_new && !req_valid) offered_idle++;
+  end
+
+  // optional trace of one set's path through the update queue of one cluster
+  int debug_set;
+  int debug_cluster;
+
+  for (genvar cluster = 0; cluster < CLUSTERS; cluster++) begin : g_debug
+    always @(negedge clk) begin
+      if (debug_set >= 0 && debug_cluster == cluster) begin
+        if (dut.u_update.g_cluster[cluster].u_queue.s_build_valid
+            && dut.u_update.g_cluster[cluster].u_queue.s_build_set == SET_W'(debug_set))
+          $display(
+              "debug %0d: build push way %0d mask %h value %h merges %b alloc %h",
+              cycle,
+              dut.u_update.g_cluster[cluster].u_queue.s_build_way,
+              dut.u_update.g_cluster[cluster].u_queue.s_build_mask,
+              dut.u_update.g_cluster[cluster].u_queue.s_build_value,
+              dut.u_update.g_cluster[cluster].u_queue.build_match,
+              dut.u_update.g_cluster[cluster].u_queue.build_alloc
+          );
+        if (dut.u_update.g_cluster[cluster].u_queue.s_direct_valid
+            && dut.u_update.g_cluster[cluster].u_queue.s_direct_set == SET_W'(debug_set))
+          $display(
+              "debug %0d: direct push way %0d mask %h value %h merges %b alloc %h",
+              cycle,
+              dut.u_update.g_cluster[cluster].u_queue.s_direct_way,
+              dut.u_update.g_cluster[cluster].u_queue.s_direct_mask,
+              dut.u_update.g_cluster[cluster].u_queue.s_direct_value,
+              dut.u_update.g_cluster[cluster].u_queue.direct_match,
+              dut.u_update.g_cluster[cluster].u_queue.direct_alloc
+          );
+        if (dut.u_update.g_cluster[cluster].u_queue.pick_valid_reg
+            && dut.u_update.g_cluster[cluster].u_queue.pick_set_reg == SET_W'(debug_set))
+          $display(
+              "debug %0d: picked, read %b", cycle, dut.u_update.g_cluster[cluster].u_queue.read_go
+          );
+        if (dut.u_update.g_cluster[cluster].u_queue.merge_valid_reg
+            && dut.u_update.g_cluster[cluster].u_queue.merge_set_reg == SET_W'(debug_set))
+          $display(
+              "debug %0d: merge batch %h hit %h image %h",
+              cycle,
+              dut.u_update.g_cluster[cluster].u_queue.merge_batch,
+              dut.u_update.g_cluster[cluster].u_queue.merge_hit,
+              dut.u_update.g_cluster[cluster].u_queue.merged_data
+          );
+        if (dut.u_update.g_cluster[cluster].u_queue.m_write_valid
+            && dut.u_update.g_cluster[cluster].u_queue.m_write_set == SET_W'(debug_set))
+          $display(
+              "debug %0d: write offered, ready %b",
+              cycle,
+              dut.u_update.g_cluster[cluster].u_queue.s_write_ready
+          );
+        for (int slot = 0; slot < 16; slot++) begin
+          if (dut.u_update.g_cluster[cluster].u_queue.slot_valid_reg[slot]
+              && dut.u_update.g_cluster[cluster].u_queue.slot_set_reg[slot] == SET_W'(debug_set))
+            $display(
+                "debug %0d: slot %0d way %0d mask %h value %h batch %b blocked %b id %0d",
+                cycle,
+                slot,
+                dut.u_update.g_cluster[cluster].u_queue.slot_way_reg[slot],
+                dut.u_update.g_cluster[cluster].u_queue.slot_mask_reg[slot],
+                dut.u_update.g_cluster[cluster].u_queue.slot_value_reg[slot],
+                dut.u_update.g_cluster[cluster].u_queue.slot_batch_reg[slot],
+                dut.u_update.g_cluster[cluster].u_queue.slot_blocked_reg[slot],
+                dut.u_update.g_cluster[cluster].u_queue.slot_id_reg[slot]
+            );
+        end
+      end
+    end
+  end
+
+  // an error in an entry meets a partial completion write to it and a lookup of its line: a
+  // double flip must drop the write, a single flip must take it and clear the flag
+  int race_rounds;
+
+  task automatic race(input int rounds);
+    int placed;
+    placed = 0;
+    for (int round = 0; round < rounds * 20 && placed < rounds; round++) begin
+      int hot;
+      int cluster;
+      int way;
+      hot = $urandom_range(3);
+      cluster = $urandom_range(CLUSTERS - 1);
+      way = -1;
+      for (int step = 0; step < WAYS; step++) begin
+        int candidate;
+        entry_t value;
+        candidate = (round + step) % WAYS;
+        value = value_at(key_of(cluster, hot_sets[hot], candidate));
+        if ((value[36:35] == 1 || value[36:35] == 2) && err_at(
+                key_of(cluster, hot_sets[hot], candidate)
+            ) == ERR_NONE) begin
+          way = candidate;
+          break;
+        end
+      end
+      if (way < 0) continue;
+      race_cluster = cluster;
+      race_set = hot_sets[hot];
+      race_way = way;
+      inject_request_count = 1 + (placed % 2);
+      inject_request = 1;
+      run(2, 0, 0);
+      race_way = -1;
+      if (!inject_placed) begin
+        run(40, 0, 0);
+        continue;
+      end
+      placed++;
+      run(4, 0, 0);
+      race_line = line_of(value_at(key_of(cluster, race_set, way)) [26:0], race_set);
+      race_mask = '0;
+      race_mask[34:27] = '1;
+      race_value = '0;
+      race_value[34:27] = 8'(1 << $urandom_range(7));
+      race_way = way;
+      race_write_due = 1;
+      race_lookup_due = 1;
+      run(1, 1, 0);
+      while (race_write_due || race_lookup_due) run(1, 1, 0);
+      race_way = -1;
+      run(140, 0, 0);
+    end
+    race_rounds = placed;
+  endtask
+
+  // main
+  initial begin
+    longint start_cycle;
+    longint start_lookups;
+    real rate;
+    if (!$value$plusargs("mode=%s", mode)) mode = "random";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("cycles=%d", cycles_limit)) cycles_limit = 20000;
+    if (!$value$plusargs("debug_set=%h", debug_set)) debug_set = -1;
+    if (!$value$plusargs("debug_cluster=%d", debug_cluster)) debug_cluster = 0;
+    void'($urandom(seed));
+    issue_percent = 70;
+    snoop_percent = 20;
+    direct_percent = 40;
+    inject_period = 0;
+    hot_percent = 50;
+    life = 60;
+    remove_percent = 75;
+    cfg_scrub_interval = 0;
+    first_accesses = 0;
+    for (int hot = 0; hot < 4; hot++) begin
+      hot_sets[hot] = $urandom_range(SETS - 1);
+      // the second hot set shares the bank of the first
+      if (hot == 1)
+        hot_sets[hot] = (hot_sets[0] + BANKS * (1 + $urandom_range(SETS / BANKS - 2))) % SETS;
+      for (int line = 0; line < 48; line++) begin
+        hot_lines[hot][line] = line_of(random_tag(), hot_sets[hot]);
+      end
+    end
+
+    records_seen = 0;
+    snp_valid = 0;
+    req_valid = 0;
+    upd_valid = 0;
+    remove_valid = 0;
+    busy_ways = '0;
+    dec_write_valid = '0;
+    dec_hold_valid = '0;
+    dec_evict_valid = 0;
+    reset_model();
+    rst = 1;
+    do_reset(5);
+    wait_init();
+
+    case (mode)
+      "random": begin
+        inject_period = 400;
+        set_scrub(64);
+        run(cycles_limit, 1, 1);
+        drain();
+        collect_errors();
+      end
+      "alias": begin
+        hot_percent   = 100;
+        snoop_percent = 30;
+        run(cycles_limit, 1, 0);
+        drain();
+        if (evict_fixups == 0) fail("no eviction went ahead of a lookup in flight");
+      end
+      "ecc": begin
+        hot_percent   = 80;
+        inject_period = 30;
+        set_scrub(16);
+        run(cycles_limit, 1, 1);
+        drain();
+        collect_errors();
+        if (single_flips < 10 || injections_placed - single_flips < 10)
+          fail($sformatf(
+               "only %0d single and %0d double flips placed",
+               single_flips,
+               injections_placed - single_flips
+               ));
+      end
+      "scrub": begin
+        // the scrubber alone finds errors in sets that no lookup reads
+        run(200, 0, 0);
+        for (int count = 0; count < 60; count++) begin
+          inject_request_count = 1 + $urandom_range(1);
+          inject_request = 1;
+          run(3, 0, 0);
+        end
+        set_scrub(3);
+        run(4096 * 4 + 200, 0, 0);
+        if (injected.size() > 0)
+          fail($sformatf("scrub walk left %0d errors unreported", injected.size()));
+        if (injections_placed < 40) fail($sformatf("only %0d errors injected", injections_placed));
+      end
+      "reset": begin
+        inject_period = 300;
+        set_scrub(32);
+        for (int round = 0; round < 4; round++) begin
+          run(cycles_limit / 4, 1, 1);
+          do_reset(1 + $urandom_range(6));
+          wait_init();
+        end
+        run(2000, 1, 1);
+        drain();
+        if (first_accesses != 5) fail("a first access after a sweep was not made");
+      end
+      "race": begin
+        hot_percent = 100;
+        run(cycles_limit, 1, 0);
+        drain();
+        run(130, 0, 0);
+        race(40);
+        drain();
+        collect_errors();
+        if (race_rounds < 30) fail($sformatf("only %0d races placed", race_rounds));
+      end
+      "rate": begin
+        // conflict-free: fresh random lines offered in every cycle, entries end soon
+        issue_percent = 100;
+        snoop_percent = 0;
+        direct_percent = 100;
+        hot_percent = 0;
+        life = 16;
+        remove_percent = 100;
+        run(2000, 1, 0);
+        stall_hold = 0;
+        stall_image = 0;
+        stall_room = 0;
+        offered_idle = 0;
+        start_cycle = cycle;
+        start_lookups = request_lookups;
+        run(cycles_limit, 1, 0);
+        rate = real'(request_lookups - start_lookups) / real'(cycle - start_cycle);
+        $display("MEASURED engine_lookup_rate %0.3f", rate);
+        $display(
+            "issue stalls per cycle: same set %0.4f, image write %0.4f, queue room %0.4f; no request offered %0.4f",
+            real'(stall_hold) / real'(cycle - start_cycle),
+            real'(stall_image) / real'(cycle - start_cycle),
+            real'(stall_room) / real'(cycle - start_cycle),
+            real'(offered_idle) / real'(cycle - start_cycle));
+        drain();
+        if (rate < 0.9) fail($sformatf("lookup rate %0.3f below the specification's 0.9", rate));
+      end
+      default: fail($sformatf("unknown mode %s", mode));
+    endcase
+
+    $display("records %0d allocations %0d evictions %0d (%0d ahead of lookups in flight)",
+             records_seen, allocations, evictions, evict_fixups);
+    $display("chained %0d wakes %0d lost entries rewritten %0d", chained_seen, wakes_checked,
+             lost_rewrites);
+    $display("errors injected %0d (%0d single) reported %0d", injections_placed, single_flips,
+             injections_reported);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (cycle > WATCHDOG_CYCLES) begin
+        $display("TEST FAILED: watchdog after %0d cycles", cycle);
+        $fatal(1);
+      end
+    end
+  end
+
+endmodule

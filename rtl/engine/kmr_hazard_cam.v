@@ -1,0 +1,225 @@
+`include "kmr_defs.vh"
+
+module kmr_hazard_cam #(
+    parameter ENTRIES = `KMR_LTT_ENTRIES,
+    parameter LINE_W  = `KMR_LINE_W
+) (
+    input clk,
+    input rst,
+
+    input s_search_valid,
+    input [LINE_W-1:0] s_search_line,
+    input s_search_insert,
+    input [$clog2(ENTRIES)-1:0] s_search_index,
+    output m_search_hit,
+    output [$clog2(ENTRIES)-1:0] m_search_pred,
+
+    input s_head_valid,
+    input [LINE_W-1:0] s_head_line,
+    input [$clog2(ENTRIES)-1:0] s_head_index,
+
+    input s_remove_valid,
+    input [$clog2(ENTRIES)-1:0] s_remove_index,
+
+    output m_wake_valid,
+    output [$clog2(ENTRIES)-1:0] m_wake_index
+);
+
+  localparam INDEX_W = $clog2(ENTRIES);
+
+  function [INDEX_W-1:0] encode;
+    input [ENTRIES-1:0] one_hot;
+    integer entry;
+    begin
+      encode = {INDEX_W{1'b0}};
+      for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+        if (one_hot[entry]) begin
+          encode = encode | entry[INDEX_W-1:0];
+        end
+      end
+    end
+  endfunction
+
+  // entry state
+  reg [ENTRIES-1:0] valid_reg;
+  reg [ENTRIES-1:0] valid_next;
+  reg [ENTRIES-1:0] has_prev_reg;
+  reg [ENTRIES-1:0] has_prev_next;
+  reg [ENTRIES-1:0] tail_reg;
+  reg [ENTRIES-1:0] tail_next;
+  reg [LINE_W-1:0] line_reg[0:ENTRIES-1];
+  reg [LINE_W-1:0] line_next[0:ENTRIES-1];
+  reg [INDEX_W-1:0] prev_reg[0:ENTRIES-1];
+  reg [INDEX_W-1:0] prev_next[0:ENTRIES-1];
+  reg [INDEX_W-1:0] succ_reg[0:ENTRIES-1];
+  reg [INDEX_W-1:0] succ_next[0:ENTRIES-1];
+  reg wake_valid_reg;
+  reg wake_valid_next;
+  reg [INDEX_W-1:0] wake_index_reg;
+  reg [INDEX_W-1:0] wake_index_next;
+
+  // parallel compare
+  reg [ENTRIES-1:0] search_match;
+  reg [ENTRIES-1:0] head_match;
+
+  always @* begin : b_compare
+    integer entry;
+
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+      search_match[entry] = valid_reg[entry] & (line_reg[entry] == s_search_line);
+      head_match[entry]   = valid_reg[entry] & (line_reg[entry] == s_head_line);
+    end
+  end
+
+  wire search_hit;
+  wire [ENTRIES-1:0] tail_one_hot;
+  wire [INDEX_W-1:0] tail_index;
+  wire head_found;
+  wire [INDEX_W-1:0] head_index;
+
+  assign search_hit   = |search_match;
+  assign tail_one_hot = search_match & tail_reg;
+  assign tail_index   = encode(tail_one_hot);
+  assign head_found   = |head_match;
+  assign head_index   = encode(head_match & ~has_prev_reg);
+
+  // removed entry
+  wire removed_has_prev;
+  wire removed_tail;
+  wire [INDEX_W-1:0] removed_prev;
+  wire [INDEX_W-1:0] removed_succ;
+
+  assign removed_has_prev = has_prev_reg[s_remove_index];
+  assign removed_tail = tail_reg[s_remove_index];
+  assign removed_prev = prev_reg[s_remove_index];
+  assign removed_succ = succ_reg[s_remove_index];
+
+  // cases that meet in one cycle
+  wire insert;
+  wire remove;
+  wire head_insert;
+  wire same_line;
+  wire behind_head_insert;
+  wire behind_removed;
+  wire insert_is_head;
+
+  assign insert = s_search_valid & s_search_insert;
+  assign remove = s_remove_valid;
+  assign head_insert = s_head_valid;
+  assign same_line = s_head_line == s_search_line;
+
+  // a new line whose eviction entry is written in the same cycle goes behind it
+  assign behind_head_insert = insert & head_insert & same_line & ~search_hit;
+
+  // an entry that chains behind a tail ending in the same cycle takes the tail's place
+  assign behind_removed = insert & search_hit & remove & (tail_index == s_remove_index);
+  assign insert_is_head = ~search_hit & ~behind_head_insert | behind_removed & ~removed_has_prev;
+
+  assign m_search_hit = s_search_valid & (search_hit | head_insert & same_line);
+  assign m_search_pred = search_hit ? tail_index : s_head_index;
+
+  always @* begin : b_next
+    integer entry;
+
+    valid_next = valid_reg;
+    has_prev_next = has_prev_reg;
+    tail_next = tail_reg;
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+      line_next[entry] = line_reg[entry];
+      prev_next[entry] = prev_reg[entry];
+      succ_next[entry] = succ_reg[entry];
+    end
+    wake_valid_next = 1'b0;
+    wake_index_next = removed_tail ? s_search_index : removed_succ;
+
+    // tail of the searched line
+    if (insert & search_hit & ~behind_removed) begin
+      for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+        if (tail_one_hot[entry]) begin
+          succ_next[entry] = s_search_index;
+          tail_next[entry] = 1'b0;
+        end
+      end
+    end
+
+    // head of the evicted line
+    if (head_insert & head_found) begin
+      for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+        if (head_match[entry] & ~has_prev_reg[entry]) begin
+          has_prev_next[entry] = 1'b1;
+          prev_next[entry] = s_head_index;
+        end
+      end
+    end
+
+    // unlink the removed entry
+    if (remove) begin
+      valid_next[s_remove_index] = 1'b0;
+      if (!removed_has_prev) begin
+        if (!removed_tail) begin
+          has_prev_next[removed_succ] = 1'b0;
+          wake_valid_next = 1'b1;
+        end else if (behind_removed) begin
+          wake_valid_next = 1'b1;
+        end
+      end else if (!removed_tail) begin
+        succ_next[removed_prev] = removed_succ;
+        prev_next[removed_succ] = removed_prev;
+      end else if (behind_removed) begin
+        succ_next[removed_prev] = s_search_index;
+      end else begin
+        tail_next[removed_prev] = 1'b1;
+      end
+    end
+
+    // new tail
+    if (insert) begin
+      valid_next[s_search_index] = 1'b1;
+      line_next[s_search_index] = s_search_line;
+      has_prev_next[s_search_index] = ~insert_is_head;
+      tail_next[s_search_index] = 1'b1;
+      if (behind_head_insert) begin
+        prev_next[s_search_index] = s_head_index;
+      end else if (behind_removed) begin
+        prev_next[s_search_index] = removed_prev;
+      end else begin
+        prev_next[s_search_index] = tail_index;
+      end
+    end
+
+    // new head
+    if (head_insert) begin
+      valid_next[s_head_index] = 1'b1;
+      line_next[s_head_index] = s_head_line;
+      has_prev_next[s_head_index] = 1'b0;
+      tail_next[s_head_index] = ~head_found & ~behind_head_insert;
+      succ_next[s_head_index] = head_found ? head_index : s_search_index;
+    end
+  end
+
+  always @(posedge clk) begin : b_regs
+    integer entry;
+
+    if (rst) begin
+      valid_reg <= {ENTRIES{1'b0}};
+      has_prev_reg <= {ENTRIES{1'b0}};
+      tail_reg <= {ENTRIES{1'b0}};
+      wake_valid_reg <= 1'b0;
+    end else begin
+      valid_reg <= valid_next;
+      has_prev_reg <= has_prev_next;
+      tail_reg <= tail_next;
+      wake_valid_reg <= wake_valid_next;
+    end
+    wake_index_reg <= wake_index_next;
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+      line_reg[entry] <= line_next[entry];
+      prev_reg[entry] <= prev_next[entry];
+      succ_reg[entry] <= succ_next[entry];
+    end
+  end
+
+  assign m_wake_valid = wake_valid_reg;
+  assign m_wake_index = wake_index_reg;
+
+endmodule

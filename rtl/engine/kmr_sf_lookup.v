@@ -1,0 +1,730 @@
+`include "kmr_defs.vh"
+
+module kmr_sf_lookup #(
+    parameter SLICE       = 0,
+    parameter QUEUE_DEPTH = 16,
+    parameter IMAGES      = 4
+) (
+    input clk,
+    input rst,
+
+    input [23:0] cfg_scrub_interval,
+    output m_init_done,
+
+    input s_snp_valid,
+    output s_snp_ready,
+    input [`KMR_LINE_W-1:0] s_snp_line,
+    input [$clog2(`KMR_LTT_ENTRIES)-1:0] s_snp_index,
+
+    input s_req_valid,
+    output s_req_ready,
+    input [`KMR_LINE_W-1:0] s_req_line,
+    input [$clog2(`KMR_LTT_ENTRIES)-1:0] s_req_index,
+    input s_req_insert,
+
+    output m_dir_scrub_valid,
+    output [`KMR_DIR_SET_W-1:0] m_dir_scrub_set,
+
+    input s_remove_valid,
+    input [$clog2(`KMR_LTT_ENTRIES)-1:0] s_remove_index,
+    output m_wake_valid,
+    output [$clog2(`KMR_LTT_ENTRIES)-1:0] m_wake_index,
+
+    output m_busy_query_valid,
+    output [`KMR_SF_SET_W-1:0] m_busy_query_set,
+    input [`KMR_CLUSTERS*`KMR_SF_WAYS-1:0] s_busy_ways,
+
+    output m_rec_valid,
+    output [1:0] m_rec_kind,
+    output [$clog2(`KMR_LTT_ENTRIES)-1:0] m_rec_index,
+    output [`KMR_LINE_W-1:0] m_rec_line,
+    output [`KMR_SF_SET_W-1:0] m_rec_set,
+    output m_rec_cam_hit,
+    output [$clog2(`KMR_LTT_ENTRIES)-1:0] m_rec_cam_pred,
+    output [`KMR_CLUSTERS-1:0] m_rec_hit,
+    output [`KMR_CLUSTERS*`KMR_SF_WAY_W-1:0] m_rec_hit_way,
+    output [`KMR_CLUSTERS*`KMR_CORES-1:0] m_rec_presence,
+    output [`KMR_CLUSTERS*`KMR_SF_ST_W-1:0] m_rec_state,
+    output [`KMR_CLUSTERS-1:0] m_rec_bcast_valid,
+    output [`KMR_CLUSTERS*`KMR_SF_WAY_W-1:0] m_rec_bcast_way,
+    output [`KMR_CLUSTERS*8-1:0] m_rec_bcast_count,
+    output [`KMR_CLUSTERS-1:0] m_rec_victim_valid,
+    output [`KMR_CLUSTERS-1:0] m_rec_victim_free,
+    output [`KMR_CLUSTERS*`KMR_SF_WAY_W-1:0] m_rec_victim_way,
+    output [`KMR_CLUSTERS*`KMR_LINE_W-1:0] m_rec_victim_line,
+    output [`KMR_CLUSTERS*`KMR_CORES-1:0] m_rec_victim_presence,
+    output [`KMR_CLUSTERS*`KMR_SF_ST_W-1:0] m_rec_victim_state,
+    output [`KMR_CLUSTERS*`KMR_SF_WAYS-1:0] m_rec_corrected,
+    output [`KMR_CLUSTERS*`KMR_SF_WAYS-1:0] m_rec_uncorrectable,
+
+    input [`KMR_CLUSTERS-1:0] s_dec_write_valid,
+    input [`KMR_CLUSTERS*`KMR_SF_WAY_W-1:0] s_dec_write_way,
+    input [`KMR_CLUSTERS*`KMR_SF_DATA_W-1:0] s_dec_write_mask,
+    input [`KMR_CLUSTERS*`KMR_SF_DATA_W-1:0] s_dec_write_value,
+    input [`KMR_CLUSTERS-1:0] s_dec_hold_valid,
+    input [`KMR_CLUSTERS*`KMR_SF_WAY_W-1:0] s_dec_hold_way,
+    input s_dec_evict_valid,
+    input [`KMR_CLUSTER_W-1:0] s_dec_evict_cluster,
+    input [$clog2(`KMR_LTT_ENTRIES)-1:0] s_dec_evict_index,
+
+    input s_upd_valid,
+    output s_upd_ready,
+    input [`KMR_CLUSTER_W-1:0] s_upd_cluster,
+    input [`KMR_SF_SET_W-1:0] s_upd_set,
+    input [`KMR_SF_WAY_W-1:0] s_upd_way,
+    input [`KMR_SF_DATA_W-1:0] s_upd_mask,
+    input [`KMR_SF_DATA_W-1:0] s_upd_value,
+
+    output [`KMR_CLUSTERS-1:0] m_err_valid,
+    output [`KMR_CLUSTERS*`KMR_SF_SET_W-1:0] m_err_set,
+    output [`KMR_CLUSTERS*`KMR_SF_WAYS-1:0] m_err_corrected,
+    output [`KMR_CLUSTERS*`KMR_SF_WAYS-1:0] m_err_uncorrectable
+);
+
+  localparam CLUSTERS = `KMR_CLUSTERS;
+  localparam WAYS = `KMR_SF_WAYS;
+  localparam WAY_W = `KMR_SF_WAY_W;
+  localparam DATA_W = `KMR_SF_DATA_W;
+  localparam SETS = `KMR_SF_SLICE_SETS;
+  localparam SET_W = `KMR_SF_SET_W;
+  localparam BANKS = `KMR_SF_BANKS;
+  localparam ENTRIES = `KMR_LTT_ENTRIES;
+  localparam INDEX_W = $clog2(ENTRIES);
+  localparam LINE_W = `KMR_LINE_W;
+  localparam TAG_W = `KMR_SF_TAG_W;
+  localparam CORES = `KMR_CORES;
+  localparam STATE_W = `KMR_SF_ST_W;
+  localparam LINE_DATA_W = WAYS * DATA_W;
+  localparam SCRUB_W = `KMR_DIR_SET_W;
+
+  // lookups from issue to build, each of which may queue one write per cluster
+  localparam STAGES = 6;
+  localparam INFLIGHT_W = $clog2(STAGES + 1);
+
+  localparam [1:0] KIND_SNOOP = 2'd0;
+  localparam [1:0] KIND_REQUEST = 2'd1;
+  localparam [1:0] KIND_SCRUB = 2'd2;
+  localparam [1:0] SLICE_ID = SLICE;
+
+  // line of a snoop filter entry from its tag, set and this slice
+  function [LINE_W-1:0] line_of;
+    input [TAG_W-1:0] tag;
+    input [SET_W-1:0] set;
+    reg [LINE_W-1:0] line;
+    begin
+      line = {tag, set ^ tag[10:0] ^ tag[21:11], 2'b00};
+      line[1:0] = SLICE_ID ^ `KMR_SLICE_OF(line);
+      line_of = line;
+    end
+  endfunction
+
+  function [INFLIGHT_W-1:0] ones;
+    input [STAGES-1:0] vector;
+    integer stage;
+    begin
+      ones = {INFLIGHT_W{1'b0}};
+      for (stage = 0; stage < STAGES; stage = stage + 1) begin
+        ones = ones + {{(INFLIGHT_W - 1) {1'b0}}, vector[stage]};
+      end
+    end
+  endfunction
+
+  // stage registers, each stage holds one lookup
+  reg c_valid_reg;
+  reg [1:0] c_kind_reg;
+  reg [INDEX_W-1:0] c_index_reg;
+  reg [LINE_W-1:0] c_line_reg;
+  reg [SET_W-1:0] c_set_reg;
+  reg c_insert_reg;
+  reg [SCRUB_W-1:0] c_scrub_reg;
+
+  reg r_valid_reg;
+  reg [1:0] r_kind_reg;
+  reg [INDEX_W-1:0] r_index_reg;
+  reg [LINE_W-1:0] r_line_reg;
+  reg [SET_W-1:0] r_set_reg;
+  reg r_insert_reg;
+  reg r_cam_hit_reg;
+  reg [INDEX_W-1:0] r_cam_pred_reg;
+
+  reg e_valid_reg;
+  reg [1:0] e_kind_reg;
+  reg [INDEX_W-1:0] e_index_reg;
+  reg [LINE_W-1:0] e_line_reg;
+  reg [SET_W-1:0] e_set_reg;
+  reg e_insert_reg;
+  reg e_cam_hit_reg;
+  reg [INDEX_W-1:0] e_cam_pred_reg;
+
+  reg f_valid_reg;
+  reg [1:0] f_kind_reg;
+  reg [INDEX_W-1:0] f_index_reg;
+  reg [LINE_W-1:0] f_line_reg;
+  reg [SET_W-1:0] f_set_reg;
+  reg f_insert_reg;
+  reg f_cam_hit_reg;
+  reg [INDEX_W-1:0] f_cam_pred_reg;
+  reg f_build_match_reg;
+
+  reg t_valid_reg;
+  reg [1:0] t_kind_reg;
+  reg [INDEX_W-1:0] t_index_reg;
+  reg [LINE_W-1:0] t_line_reg;
+  reg [SET_W-1:0] t_set_reg;
+  reg t_cam_hit_reg;
+  reg [INDEX_W-1:0] t_cam_pred_reg;
+  reg t_hold_match_reg;
+  reg [CLUSTERS*LINE_DATA_W-1:0] t_data_reg;
+  reg [CLUSTERS*WAYS-1:0] t_corrected_reg;
+  reg [CLUSTERS*WAYS-1:0] t_uncorrectable_reg;
+  reg [CLUSTERS*WAYS-1:0] t_bad_reg;
+
+  reg d_valid_reg;
+  reg [1:0] d_kind_reg;
+  reg [INDEX_W-1:0] d_index_reg;
+  reg [LINE_W-1:0] d_line_reg;
+  reg [SET_W-1:0] d_set_reg;
+  reg d_cam_hit_reg;
+  reg [INDEX_W-1:0] d_cam_pred_reg;
+  reg [CLUSTERS-1:0] d_hit_reg;
+  reg [CLUSTERS*WAY_W-1:0] d_hit_way_reg;
+  reg [CLUSTERS*CORES-1:0] d_presence_reg;
+  reg [CLUSTERS*STATE_W-1:0] d_state_reg;
+  reg [CLUSTERS-1:0] d_bcast_valid_reg;
+  reg [CLUSTERS*WAY_W-1:0] d_bcast_way_reg;
+  reg [CLUSTERS*8-1:0] d_bcast_count_reg;
+  reg [CLUSTERS-1:0] d_victim_valid_reg;
+  reg [CLUSTERS-1:0] d_victim_free_reg;
+  reg [CLUSTERS*WAY_W-1:0] d_victim_way_reg;
+  reg [CLUSTERS*TAG_W-1:0] d_victim_tag_reg;
+  reg [CLUSTERS*CORES-1:0] d_victim_presence_reg;
+  reg [CLUSTERS*STATE_W-1:0] d_victim_state_reg;
+  reg [CLUSTERS*WAYS-1:0] d_corrected_reg;
+  reg [CLUSTERS*WAYS-1:0] d_uncorrectable_reg;
+  reg [CLUSTERS*WAYS-1:0] d_bad_reg;
+
+  reg b_valid_reg;
+  reg [SET_W-1:0] b_set_reg;
+  reg [CLUSTERS-1:0] b_write_valid_reg;
+  reg [CLUSTERS*WAY_W-1:0] b_write_way_reg;
+  reg [CLUSTERS*WAYS-1:0] b_write_way_hot_reg;
+  reg [CLUSTERS*DATA_W-1:0] b_write_mask_reg;
+  reg [CLUSTERS*DATA_W-1:0] b_write_value_reg;
+  reg [CLUSTERS-1:0] b_hold_valid_reg;
+  reg [CLUSTERS*WAYS-1:0] b_hold_way_hot_reg;
+  reg b_evict_valid_reg;
+  reg [INDEX_W-1:0] b_evict_index_reg;
+  reg [LINE_W-1:0] b_evict_line_reg;
+
+  reg [CLUSTERS-1:0] held_valid_reg;
+  reg [CLUSTERS*WAYS-1:0] held_way_hot_reg;
+
+  reg [INFLIGHT_W-1:0] inflight_reg;
+  reg [WAY_W-1:0] rr_pointer_reg;
+  reg [WAYS-1:0] rr_mask_reg;
+
+  // arrays
+  wire [CLUSTERS-1:0] array_init_done;
+  wire [CLUSTERS*LINE_DATA_W-1:0] array_data;
+  wire [CLUSTERS*WAYS-1:0] array_corrected;
+  wire [CLUSTERS*WAYS-1:0] array_uncorrectable;
+  wire [CLUSTERS-1:0] array_valid;
+  wire init_done;
+
+  assign init_done   = &array_init_done;
+  assign m_init_done = init_done;
+
+  // A lookup waits at issue while one of the same set is in one of the two stages ahead, or while
+  // an image of its set waits for its write.
+  wire update_hold;
+  wire issue_room;
+  wire hold;
+  wire issue;
+  wire c_ready;
+  wire scrub_valid;
+  wire scrub_accept;
+  wire [SCRUB_W-1:0] scrub_index;
+
+  assign hold = r_valid_reg & (r_set_reg == c_set_reg) | e_valid_reg & (e_set_reg == c_set_reg)
+      | update_hold;
+  assign issue = c_valid_reg & init_done & issue_room & ~hold;
+  assign c_ready = init_done & (~c_valid_reg | issue);
+
+  // sources, snoops first, then the scrubber, then requests
+  assign s_snp_ready = c_ready;
+  assign scrub_accept = c_ready & ~s_snp_valid;
+  assign s_req_ready = c_ready & ~s_snp_valid & ~scrub_valid;
+
+  kmr_scrub #(
+      .INDEX_W   (SCRUB_W),
+      .INTERVAL_W(24)
+  ) u_scrub (
+      .clk(clk),
+      .rst(rst),
+      .s_enable(init_done),
+      .cfg_scrub_interval(cfg_scrub_interval),
+      .m_valid(scrub_valid),
+      .m_ready(scrub_accept),
+      .m_index(scrub_index)
+  );
+
+  always @(posedge clk) begin
+    if (rst) begin
+      c_valid_reg <= 1'b0;
+    end else if (c_ready) begin
+      c_valid_reg <= s_snp_valid | scrub_valid | s_req_valid;
+    end
+    if (c_ready) begin
+      if (s_snp_valid) begin
+        c_kind_reg   <= KIND_SNOOP;
+        c_index_reg  <= s_snp_index;
+        c_line_reg   <= s_snp_line;
+        c_set_reg    <= `KMR_SF_SET_OF(s_snp_line);
+        c_insert_reg <= 1'b1;
+      end else if (scrub_valid) begin
+        c_kind_reg   <= KIND_SCRUB;
+        c_index_reg  <= {INDEX_W{1'b0}};
+        c_line_reg   <= {LINE_W{1'b0}};
+        c_set_reg    <= scrub_index[SET_W-1:0];
+        c_insert_reg <= 1'b0;
+      end else begin
+        c_kind_reg   <= KIND_REQUEST;
+        c_index_reg  <= s_req_index;
+        c_line_reg   <= s_req_line;
+        c_set_reg    <= `KMR_SF_SET_OF(s_req_line);
+        c_insert_reg <= s_req_insert;
+      end
+      c_scrub_reg <= scrub_index;
+    end
+  end
+
+  assign m_dir_scrub_valid = issue & (c_kind_reg == KIND_SCRUB);
+  assign m_dir_scrub_set   = c_scrub_reg;
+
+  // hazard cam, searched at issue and given eviction entries by the build stage
+  wire cam_hit;
+  wire [INDEX_W-1:0] cam_pred;
+  wire search;
+  wire head_insert;
+
+  assign search = issue & (c_kind_reg != KIND_SCRUB);
+  assign head_insert = b_valid_reg & b_evict_valid_reg;
+
+  kmr_hazard_cam #(
+      .ENTRIES(ENTRIES),
+      .LINE_W (LINE_W)
+  ) u_cam (
+      .clk(clk),
+      .rst(rst),
+      .s_search_valid(search),
+      .s_search_line(c_line_reg),
+      .s_search_insert(c_insert_reg),
+      .s_search_index(c_index_reg),
+      .m_search_hit(cam_hit),
+      .m_search_pred(cam_pred),
+      .s_head_valid(head_insert),
+      .s_head_line(b_evict_line_reg),
+      .s_head_index(b_evict_index_reg),
+      .s_remove_valid(s_remove_valid),
+      .s_remove_index(s_remove_index),
+      .m_wake_valid(m_wake_valid),
+      .m_wake_index(m_wake_index)
+  );
+
+  // a lookup that found no chain and was first on the evicted line now waits behind the eviction
+  wire r_behind_evict;
+  wire e_behind_evict;
+  wire f_behind_evict;
+
+  assign r_behind_evict = head_insert & r_insert_reg & ~r_cam_hit_reg
+      & (r_line_reg == b_evict_line_reg);
+  assign e_behind_evict = head_insert & e_insert_reg & ~e_cam_hit_reg
+      & (e_line_reg == b_evict_line_reg);
+  assign f_behind_evict = head_insert & f_insert_reg & ~f_cam_hit_reg
+      & (f_line_reg == b_evict_line_reg);
+
+  // lookup stage moves
+  always @(posedge clk) begin
+    if (rst) begin
+      r_valid_reg <= 1'b0;
+      e_valid_reg <= 1'b0;
+      f_valid_reg <= 1'b0;
+      t_valid_reg <= 1'b0;
+      f_build_match_reg <= 1'b0;
+      t_hold_match_reg <= 1'b0;
+      inflight_reg <= {INFLIGHT_W{1'b0}};
+    end else begin
+      r_valid_reg <= issue;
+      e_valid_reg <= r_valid_reg;
+      f_valid_reg <= e_valid_reg;
+      t_valid_reg <= f_valid_reg;
+      f_build_match_reg <= e_valid_reg & d_valid_reg & (d_set_reg == e_set_reg);
+      t_hold_match_reg <= f_valid_reg & b_valid_reg & (b_set_reg == f_set_reg);
+      inflight_reg <= ones(
+          {issue, r_valid_reg, e_valid_reg, f_valid_reg, t_valid_reg, d_valid_reg}
+      );
+    end
+
+    r_kind_reg <= c_kind_reg;
+    r_index_reg <= c_index_reg;
+    r_line_reg <= c_line_reg;
+    r_set_reg <= c_set_reg;
+    r_insert_reg <= c_insert_reg;
+    r_cam_hit_reg <= cam_hit;
+    r_cam_pred_reg <= cam_pred;
+
+    e_kind_reg <= r_kind_reg;
+    e_index_reg <= r_index_reg;
+    e_line_reg <= r_line_reg;
+    e_set_reg <= r_set_reg;
+    e_insert_reg <= r_insert_reg;
+    e_cam_hit_reg <= r_cam_hit_reg | r_behind_evict;
+    e_cam_pred_reg <= r_behind_evict ? b_evict_index_reg : r_cam_pred_reg;
+
+    f_kind_reg <= e_kind_reg;
+    f_index_reg <= e_index_reg;
+    f_line_reg <= e_line_reg;
+    f_set_reg <= e_set_reg;
+    f_insert_reg <= e_insert_reg;
+    f_cam_hit_reg <= e_cam_hit_reg | e_behind_evict;
+    f_cam_pred_reg <= e_behind_evict ? b_evict_index_reg : e_cam_pred_reg;
+
+    t_kind_reg <= f_kind_reg;
+    t_index_reg <= f_index_reg;
+    t_line_reg <= f_line_reg;
+    t_set_reg <= f_set_reg;
+    t_cam_hit_reg <= f_cam_hit_reg | f_behind_evict;
+    t_cam_pred_reg <= f_behind_evict ? b_evict_index_reg : f_cam_pred_reg;
+  end
+
+  // update path
+  wire [CLUSTERS*WAYS-1:0] queue_valid;
+  wire [CLUSTERS*LINE_DATA_W-1:0] queue_mask;
+  wire [CLUSTERS*LINE_DATA_W-1:0] queue_value;
+  wire [CLUSTERS-1:0] image_valid;
+  wire [CLUSTERS*LINE_DATA_W-1:0] image_data;
+  wire [CLUSTERS*WAYS-1:0] image_bad;
+  wire [CLUSTERS-1:0] update_read_valid;
+  wire [CLUSTERS*SET_W-1:0] update_read_set;
+  wire [CLUSTERS-1:0] update_result_valid;
+  wire [CLUSTERS*LINE_DATA_W-1:0] update_result_data;
+  wire [CLUSTERS*WAYS-1:0] update_result_corrected;
+  wire [CLUSTERS*WAYS-1:0] update_result_uncorrectable;
+  wire [CLUSTERS-1:0] write_valid;
+  wire [CLUSTERS-1:0] write_ready;
+  wire [CLUSTERS*SET_W-1:0] write_set;
+  wire [CLUSTERS*LINE_DATA_W-1:0] write_data;
+
+  kmr_sf_update #(
+      .CLUSTERS(CLUSTERS),
+      .WAYS    (WAYS),
+      .DATA_W  (DATA_W),
+      .SETS    (SETS),
+      .BANKS   (BANKS),
+      .DEPTH   (QUEUE_DEPTH),
+      .IMAGES  (IMAGES),
+      .STAGES  (STAGES)
+  ) u_update (
+      .clk(clk),
+      .rst(rst),
+      .s_init_done(init_done),
+      .s_inflight(inflight_reg),
+      .m_issue_room(issue_room),
+      .s_build_valid(b_write_valid_reg & {CLUSTERS{b_valid_reg}}),
+      .s_build_set(b_set_reg),
+      .s_build_way(b_write_way_reg),
+      .s_build_mask(b_write_mask_reg),
+      .s_build_value(b_write_value_reg),
+      .s_direct_valid(s_upd_valid),
+      .s_direct_ready(s_upd_ready),
+      .s_direct_cluster(s_upd_cluster),
+      .s_direct_set(s_upd_set),
+      .s_direct_way(s_upd_way),
+      .s_direct_mask(s_upd_mask),
+      .s_direct_value(s_upd_value),
+      .s_issue_valid(c_valid_reg),
+      .s_issue_set(c_set_reg),
+      .m_issue_hold(update_hold),
+      .s_read_stage_valid(r_valid_reg),
+      .s_read_stage_set(r_set_reg),
+      .s_ecc_stage_valid(e_valid_reg),
+      .s_ecc_stage_set(e_set_reg),
+      .m_fwd_valid(queue_valid),
+      .m_fwd_mask(queue_mask),
+      .m_fwd_value(queue_value),
+      .m_image_valid(image_valid),
+      .m_image_data(image_data),
+      .m_image_bad(image_bad),
+      .m_read_valid(update_read_valid),
+      .m_read_set(update_read_set),
+      .s_read_data(update_result_data),
+      .s_read_corrected(update_result_corrected),
+      .s_read_uncorrectable(update_result_uncorrectable),
+      .m_write_valid(write_valid),
+      .s_write_ready(write_ready),
+      .m_write_set(write_set),
+      .m_write_data(write_data),
+      .m_error_valid(m_err_valid),
+      .m_error_set(m_err_set),
+      .m_error_corrected(m_err_corrected),
+      .m_error_uncorrectable(m_err_uncorrectable)
+  );
+
+  // set array, forward stage and compare stage of each cluster
+  wire [CLUSTERS*LINE_DATA_W-1:0] forward_data;
+  wire [CLUSTERS*WAYS-1:0] forward_corrected;
+  wire [CLUSTERS*WAYS-1:0] forward_uncorrectable;
+  wire [CLUSTERS*WAYS-1:0] forward_bad;
+  wire [CLUSTERS-1:0] compare_hit;
+  wire [CLUSTERS*WAY_W-1:0] compare_hit_way;
+  wire [CLUSTERS*CORES-1:0] compare_presence;
+  wire [CLUSTERS*STATE_W-1:0] compare_state;
+  wire [CLUSTERS-1:0] compare_bcast_valid;
+  wire [CLUSTERS*WAY_W-1:0] compare_bcast_way;
+  wire [CLUSTERS*8-1:0] compare_bcast_count;
+  wire [CLUSTERS-1:0] compare_victim_valid;
+  wire [CLUSTERS-1:0] compare_victim_free;
+  wire [CLUSTERS*WAY_W-1:0] compare_victim_way;
+  wire [CLUSTERS*TAG_W-1:0] compare_victim_tag;
+  wire [CLUSTERS*CORES-1:0] compare_victim_presence;
+  wire [CLUSTERS*STATE_W-1:0] compare_victim_state;
+
+  genvar cluster;
+  generate
+    for (cluster = 0; cluster < CLUSTERS; cluster = cluster + 1) begin : g_cluster
+      wire [ WAYS-1:0] build_hit;
+      wire [ WAYS-1:0] busy;
+      wire [ WAYS-1:0] hit_ways;
+      wire [BANKS-1:0] bank_pending;
+
+      kmr_set_array #(
+          .WAYS  (WAYS),
+          .DATA_W(DATA_W),
+          .SETS  (SETS),
+          .BANKS (BANKS)
+      ) u_array (
+          .clk(clk),
+          .rst(rst),
+          .m_init_done(array_init_done[cluster]),
+          .s_lookup_valid(issue),
+          .s_lookup_set(c_set_reg),
+          .m_lookup_valid(array_valid[cluster]),
+          .m_lookup_data(array_data[cluster*LINE_DATA_W+:LINE_DATA_W]),
+          .m_lookup_corrected(array_corrected[cluster*WAYS+:WAYS]),
+          .m_lookup_uncorrectable(array_uncorrectable[cluster*WAYS+:WAYS]),
+          .s_update_valid(update_read_valid[cluster]),
+          .s_update_set(update_read_set[cluster*SET_W+:SET_W]),
+          .m_update_valid(update_result_valid[cluster]),
+          .m_update_data(update_result_data[cluster*LINE_DATA_W+:LINE_DATA_W]),
+          .m_update_corrected(update_result_corrected[cluster*WAYS+:WAYS]),
+          .m_update_uncorrectable(update_result_uncorrectable[cluster*WAYS+:WAYS]),
+          .s_write_valid(write_valid[cluster]),
+          .s_write_ready(write_ready[cluster]),
+          .s_write_set(write_set[cluster*SET_W+:SET_W]),
+          .s_write_data(write_data[cluster*LINE_DATA_W+:LINE_DATA_W]),
+          .m_bank_pending(bank_pending)
+      );
+
+      // the write of the build stage applies when its lookup had the same set
+      assign build_hit = b_write_way_hot_reg[cluster*WAYS+:WAYS]
+          & {WAYS{f_build_match_reg & b_valid_reg & b_write_valid_reg[cluster]}};
+
+      kmr_sf_forward #(
+          .WAYS  (WAYS),
+          .DATA_W(DATA_W)
+      ) u_forward (
+          .s_array_data(array_data[cluster*LINE_DATA_W+:LINE_DATA_W]),
+          .s_array_corrected(array_corrected[cluster*WAYS+:WAYS]),
+          .s_array_uncorrectable(array_uncorrectable[cluster*WAYS+:WAYS]),
+          .s_image_valid(image_valid[cluster]),
+          .s_image_data(image_data[cluster*LINE_DATA_W+:LINE_DATA_W]),
+          .s_image_bad(image_bad[cluster*WAYS+:WAYS]),
+          .s_queue_valid(queue_valid[cluster*WAYS+:WAYS]),
+          .s_queue_mask(queue_mask[cluster*LINE_DATA_W+:LINE_DATA_W]),
+          .s_queue_value(queue_value[cluster*LINE_DATA_W+:LINE_DATA_W]),
+          .s_build_hit(build_hit),
+          .s_build_mask(b_write_mask_reg[cluster*DATA_W+:DATA_W]),
+          .s_build_value(b_write_value_reg[cluster*DATA_W+:DATA_W]),
+          .m_data(forward_data[cluster*LINE_DATA_W+:LINE_DATA_W]),
+          .m_corrected(forward_corrected[cluster*WAYS+:WAYS]),
+          .m_uncorrectable(forward_uncorrectable[cluster*WAYS+:WAYS]),
+          .m_bad(forward_bad[cluster*WAYS+:WAYS])
+      );
+
+      // ways held by the operation whose build stage was one cycle ago are not yet in the input
+      assign busy = s_busy_ways[cluster*WAYS+:WAYS] | held_way_hot_reg[cluster*WAYS+:WAYS]
+          & {WAYS{t_hold_match_reg & held_valid_reg[cluster]}};
+
+      kmr_sf_compare #(
+          .WAYS  (WAYS),
+          .DATA_W(DATA_W)
+      ) u_compare (
+          .s_data(t_data_reg[cluster*LINE_DATA_W+:LINE_DATA_W]),
+          .s_bad(t_bad_reg[cluster*WAYS+:WAYS]),
+          .s_tag(t_line_reg[LINE_W-1:LINE_W-TAG_W]),
+          .s_busy(busy),
+          .s_rr_mask(rr_mask_reg),
+          .m_hit_ways(hit_ways),
+          .m_hit(compare_hit[cluster]),
+          .m_hit_way(compare_hit_way[cluster*WAY_W+:WAY_W]),
+          .m_hit_presence(compare_presence[cluster*CORES+:CORES]),
+          .m_hit_state(compare_state[cluster*STATE_W+:STATE_W]),
+          .m_bcast_valid(compare_bcast_valid[cluster]),
+          .m_bcast_way(compare_bcast_way[cluster*WAY_W+:WAY_W]),
+          .m_bcast_count(compare_bcast_count[cluster*8+:8]),
+          .m_victim_valid(compare_victim_valid[cluster]),
+          .m_victim_free(compare_victim_free[cluster]),
+          .m_victim_way(compare_victim_way[cluster*WAY_W+:WAY_W]),
+          .m_victim_tag(compare_victim_tag[cluster*TAG_W+:TAG_W]),
+          .m_victim_presence(compare_victim_presence[cluster*CORES+:CORES]),
+          .m_victim_state(compare_victim_state[cluster*STATE_W+:STATE_W])
+      );
+
+      assign m_rec_victim_line[cluster*LINE_W+:LINE_W] = line_of(
+          d_victim_tag_reg[cluster*TAG_W+:TAG_W], d_set_reg
+      );
+
+      wire unused_compare;
+      assign unused_compare = ^{hit_ways, bank_pending};
+    end
+  endgenerate
+
+  // forward stage into the compare stage
+  always @(posedge clk) begin
+    t_data_reg <= forward_data;
+    t_corrected_reg <= forward_corrected;
+    t_uncorrectable_reg <= forward_uncorrectable;
+    t_bad_reg <= forward_bad;
+  end
+
+  // victim pointer steps once per lookup
+  always @(posedge clk) begin
+    if (rst) begin
+      rr_pointer_reg <= {WAY_W{1'b0}};
+      rr_mask_reg <= {WAYS{1'b1}};
+    end else if (t_valid_reg) begin
+      if (rr_pointer_reg == WAYS - 1) begin
+        rr_pointer_reg <= {WAY_W{1'b0}};
+        rr_mask_reg <= {WAYS{1'b1}};
+      end else begin
+        rr_pointer_reg <= rr_pointer_reg + 1'b1;
+        rr_mask_reg <= rr_mask_reg << 1;
+      end
+    end
+  end
+
+  // record for the decision
+  always @(posedge clk) begin
+    if (rst) begin
+      d_valid_reg <= 1'b0;
+    end else begin
+      d_valid_reg <= t_valid_reg;
+    end
+    d_kind_reg <= t_kind_reg;
+    d_index_reg <= t_index_reg;
+    d_line_reg <= t_line_reg;
+    d_set_reg <= t_set_reg;
+    d_cam_hit_reg <= t_cam_hit_reg;
+    d_cam_pred_reg <= t_cam_pred_reg;
+    d_hit_reg <= compare_hit;
+    d_hit_way_reg <= compare_hit_way;
+    d_presence_reg <= compare_presence;
+    d_state_reg <= compare_state;
+    d_bcast_valid_reg <= compare_bcast_valid;
+    d_bcast_way_reg <= compare_bcast_way;
+    d_bcast_count_reg <= compare_bcast_count;
+    d_victim_valid_reg <= compare_victim_valid;
+    d_victim_free_reg <= compare_victim_free;
+    d_victim_way_reg <= compare_victim_way;
+    d_victim_tag_reg <= compare_victim_tag;
+    d_victim_presence_reg <= compare_victim_presence;
+    d_victim_state_reg <= compare_victim_state;
+    d_corrected_reg <= t_corrected_reg;
+    d_uncorrectable_reg <= t_uncorrectable_reg;
+    d_bad_reg <= t_bad_reg;
+  end
+
+  assign m_busy_query_valid = f_valid_reg;
+  assign m_busy_query_set = f_set_reg;
+
+  assign m_rec_valid = d_valid_reg;
+  assign m_rec_kind = d_kind_reg;
+  assign m_rec_index = d_index_reg;
+  assign m_rec_line = d_line_reg;
+  assign m_rec_set = d_set_reg;
+  assign m_rec_cam_hit = d_cam_hit_reg;
+  assign m_rec_cam_pred = d_cam_pred_reg;
+  assign m_rec_hit = d_hit_reg;
+  assign m_rec_hit_way = d_hit_way_reg;
+  assign m_rec_presence = d_presence_reg;
+  assign m_rec_state = d_state_reg;
+  assign m_rec_bcast_valid = d_bcast_valid_reg;
+  assign m_rec_bcast_way = d_bcast_way_reg;
+  assign m_rec_bcast_count = d_bcast_count_reg;
+  assign m_rec_victim_valid = d_victim_valid_reg;
+  assign m_rec_victim_free = d_victim_free_reg;
+  assign m_rec_victim_way = d_victim_way_reg;
+  assign m_rec_victim_presence = d_victim_presence_reg;
+  assign m_rec_victim_state = d_victim_state_reg;
+  assign m_rec_corrected = d_corrected_reg;
+  assign m_rec_uncorrectable = d_bad_reg;
+
+  // build stage writes
+  // A cluster where the lookup saw an error and the decision writes nothing gets a write of
+  // nothing, so that the update path rewrites the set.
+  reg [CLUSTERS-1:0] build_write_valid;
+  reg [CLUSTERS*WAY_W-1:0] build_write_way;
+  reg [CLUSTERS*WAYS-1:0] build_write_way_hot;
+  reg [CLUSTERS*DATA_W-1:0] build_write_mask;
+  reg [CLUSTERS*DATA_W-1:0] build_write_value;
+  reg [CLUSTERS*WAYS-1:0] build_hold_way_hot;
+
+  always @* begin : b_build
+    integer index;
+    reg touch;
+
+    for (index = 0; index < CLUSTERS; index = index + 1) begin
+      touch = |(d_corrected_reg[index*WAYS+:WAYS] | d_uncorrectable_reg[index*WAYS+:WAYS]);
+      build_write_valid[index] = s_dec_write_valid[index] | touch;
+      if (s_dec_write_valid[index]) begin
+        build_write_way[index*WAY_W+:WAY_W]    = s_dec_write_way[index*WAY_W+:WAY_W];
+        build_write_mask[index*DATA_W+:DATA_W] = s_dec_write_mask[index*DATA_W+:DATA_W];
+        build_write_value[index*DATA_W+:DATA_W] = s_dec_write_value[index*DATA_W+:DATA_W];
+      end else begin
+        build_write_way[index*WAY_W+:WAY_W]     = {WAY_W{1'b0}};
+        build_write_mask[index*DATA_W+:DATA_W]  = {DATA_W{1'b0}};
+        build_write_value[index*DATA_W+:DATA_W] = {DATA_W{1'b0}};
+      end
+      build_write_way_hot[index*WAYS+:WAYS] = {{(WAYS - 1) {1'b0}}, 1'b1}
+          << build_write_way[index*WAY_W+:WAY_W];
+      build_hold_way_hot[index*WAYS+:WAYS] = {{(WAYS - 1) {1'b0}}, 1'b1}
+          << s_dec_hold_way[index*WAY_W+:WAY_W];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      b_valid_reg <= 1'b0;
+      held_valid_reg <= {CLUSTERS{1'b0}};
+    end else begin
+      b_valid_reg <= d_valid_reg;
+      held_valid_reg <= b_hold_valid_reg & {CLUSTERS{b_valid_reg}};
+    end
+    b_set_reg <= d_set_reg;
+    b_write_valid_reg <= build_write_valid;
+    b_write_way_reg <= build_write_way;
+    b_write_way_hot_reg <= build_write_way_hot;
+    b_write_mask_reg <= build_write_mask;
+    b_write_value_reg <= build_write_value;
+    b_hold_valid_reg <= s_dec_hold_valid;
+    b_hold_way_hot_reg <= build_hold_way_hot;
+    b_evict_valid_reg <= s_dec_evict_valid;
+    b_evict_index_reg <= s_dec_evict_index;
+    b_evict_line_reg <= m_rec_victim_line[s_dec_evict_cluster*LINE_W+:LINE_W];
+    held_way_hot_reg <= b_hold_way_hot_reg;
+  end
+
+  wire unused_stage;
+  assign unused_stage = ^{array_valid, update_result_valid};
+
+endmodule

@@ -1,0 +1,155 @@
+`include "kmr_defs.vh"
+
+module kmr_sf_update #(
+    parameter CLUSTERS = `KMR_CLUSTERS,
+    parameter WAYS     = `KMR_SF_WAYS,
+    parameter DATA_W   = `KMR_SF_DATA_W,
+    parameter SETS     = `KMR_SF_SLICE_SETS,
+    parameter BANKS    = `KMR_SF_BANKS,
+    parameter DEPTH    = 16,
+    parameter IMAGES   = 4,
+    parameter STAGES   = 6
+) (
+    input clk,
+    input rst,
+    input s_init_done,
+
+    input [$clog2(STAGES+1)-1:0] s_inflight,
+    output m_issue_room,
+
+    input [CLUSTERS-1:0] s_build_valid,
+    input [$clog2(SETS)-1:0] s_build_set,
+    input [CLUSTERS*$clog2(WAYS)-1:0] s_build_way,
+    input [CLUSTERS*DATA_W-1:0] s_build_mask,
+    input [CLUSTERS*DATA_W-1:0] s_build_value,
+
+    input s_direct_valid,
+    output s_direct_ready,
+    input [$clog2(CLUSTERS)-1:0] s_direct_cluster,
+    input [$clog2(SETS)-1:0] s_direct_set,
+    input [$clog2(WAYS)-1:0] s_direct_way,
+    input [DATA_W-1:0] s_direct_mask,
+    input [DATA_W-1:0] s_direct_value,
+
+    input s_issue_valid,
+    input [$clog2(SETS)-1:0] s_issue_set,
+    output m_issue_hold,
+    input s_read_stage_valid,
+    input [$clog2(SETS)-1:0] s_read_stage_set,
+    input s_ecc_stage_valid,
+    input [$clog2(SETS)-1:0] s_ecc_stage_set,
+
+    output [CLUSTERS*WAYS-1:0] m_fwd_valid,
+    output [CLUSTERS*WAYS*DATA_W-1:0] m_fwd_mask,
+    output [CLUSTERS*WAYS*DATA_W-1:0] m_fwd_value,
+    output [CLUSTERS-1:0] m_image_valid,
+    output [CLUSTERS*WAYS*DATA_W-1:0] m_image_data,
+    output [CLUSTERS*WAYS-1:0] m_image_bad,
+
+    output [CLUSTERS-1:0] m_read_valid,
+    output [CLUSTERS*$clog2(SETS)-1:0] m_read_set,
+    input [CLUSTERS*WAYS*DATA_W-1:0] s_read_data,
+    input [CLUSTERS*WAYS-1:0] s_read_corrected,
+    input [CLUSTERS*WAYS-1:0] s_read_uncorrectable,
+
+    output [CLUSTERS-1:0] m_write_valid,
+    input [CLUSTERS-1:0] s_write_ready,
+    output [CLUSTERS*$clog2(SETS)-1:0] m_write_set,
+    output [CLUSTERS*WAYS*DATA_W-1:0] m_write_data,
+
+    output [CLUSTERS-1:0] m_error_valid,
+    output [CLUSTERS*$clog2(SETS)-1:0] m_error_set,
+    output [CLUSTERS*WAYS-1:0] m_error_corrected,
+    output [CLUSTERS*WAYS-1:0] m_error_uncorrectable
+);
+
+  localparam SET_W = $clog2(SETS);
+  localparam WAY_W = $clog2(WAYS);
+  localparam COUNT_W = $clog2(DEPTH + 1);
+  localparam INFLIGHT_W = $clog2(STAGES + 1);
+  localparam LINE_DATA_W = WAYS * DATA_W;
+  localparam [COUNT_W:0] TWO = 2;
+
+  // every lookup between issue and build may push one write per cluster, and the issue and the
+  // direct port may each add one more in a cycle
+  wire [CLUSTERS*COUNT_W-1:0] free_count;
+  wire [CLUSTERS-1:0] room;
+  wire [CLUSTERS-1:0] issue_hold;
+  wire [CLUSTERS-1:0] direct_push;
+  wire [COUNT_W:0] needed;
+  wire direct_conflict;
+
+  assign needed = {{(COUNT_W + 1 - INFLIGHT_W) {1'b0}}, s_inflight} + TWO;
+
+  genvar cluster;
+  generate
+    for (cluster = 0; cluster < CLUSTERS; cluster = cluster + 1) begin : g_room
+      assign room[cluster] = {1'b0, free_count[cluster*COUNT_W+:COUNT_W]} >= needed;
+    end
+  endgenerate
+
+  assign m_issue_room = &room;
+
+  // a direct write waits while the build stage writes the same way, so one slot takes one write
+  assign direct_conflict = s_build_valid[s_direct_cluster] & (s_build_set == s_direct_set)
+      & (s_build_way[s_direct_cluster*WAY_W+:WAY_W] == s_direct_way);
+  assign s_direct_ready = s_init_done & room[s_direct_cluster] & ~direct_conflict;
+  assign m_issue_hold = |issue_hold;
+
+  generate
+    for (cluster = 0; cluster < CLUSTERS; cluster = cluster + 1) begin : g_cluster
+      assign direct_push[cluster] = s_direct_valid & s_direct_ready & (s_direct_cluster == cluster);
+
+      kmr_sf_update_queue #(
+          .WAYS  (WAYS),
+          .DATA_W(DATA_W),
+          .SETS  (SETS),
+          .BANKS (BANKS),
+          .DEPTH (DEPTH),
+          .IMAGES(IMAGES)
+      ) u_queue (
+          .clk(clk),
+          .rst(rst),
+          .s_init_done(s_init_done),
+          .s_build_valid(s_build_valid[cluster]),
+          .s_build_set(s_build_set),
+          .s_build_way(s_build_way[cluster*WAY_W+:WAY_W]),
+          .s_build_mask(s_build_mask[cluster*DATA_W+:DATA_W]),
+          .s_build_value(s_build_value[cluster*DATA_W+:DATA_W]),
+          .s_direct_valid(direct_push[cluster]),
+          .s_direct_set(s_direct_set),
+          .s_direct_way(s_direct_way),
+          .s_direct_mask(s_direct_mask),
+          .s_direct_value(s_direct_value),
+          .m_free_count(free_count[cluster*COUNT_W+:COUNT_W]),
+          .s_issue_valid(s_issue_valid),
+          .s_issue_set(s_issue_set),
+          .m_issue_hold(issue_hold[cluster]),
+          .s_read_stage_valid(s_read_stage_valid),
+          .s_read_stage_set(s_read_stage_set),
+          .s_ecc_stage_valid(s_ecc_stage_valid),
+          .s_ecc_stage_set(s_ecc_stage_set),
+          .m_fwd_valid(m_fwd_valid[cluster*WAYS+:WAYS]),
+          .m_fwd_mask(m_fwd_mask[cluster*LINE_DATA_W+:LINE_DATA_W]),
+          .m_fwd_value(m_fwd_value[cluster*LINE_DATA_W+:LINE_DATA_W]),
+          .m_image_valid(m_image_valid[cluster]),
+          .m_image_data(m_image_data[cluster*LINE_DATA_W+:LINE_DATA_W]),
+          .m_image_bad(m_image_bad[cluster*WAYS+:WAYS]),
+          .m_read_valid(m_read_valid[cluster]),
+          .m_read_set(m_read_set[cluster*SET_W+:SET_W]),
+          .s_read_data(s_read_data[cluster*LINE_DATA_W+:LINE_DATA_W]),
+          .s_read_corrected(s_read_corrected[cluster*WAYS+:WAYS]),
+          .s_read_uncorrectable(s_read_uncorrectable[cluster*WAYS+:WAYS]),
+          .m_write_valid(m_write_valid[cluster]),
+          .s_write_ready(s_write_ready[cluster]),
+          .m_write_set(m_write_set[cluster*SET_W+:SET_W]),
+          .m_write_data(m_write_data[cluster*LINE_DATA_W+:LINE_DATA_W]),
+          .m_error_valid(m_error_valid[cluster]),
+          .m_error_set(m_error_set[cluster*SET_W+:SET_W]),
+          .m_error_corrected(m_error_corrected[cluster*WAYS+:WAYS]),
+          .m_error_uncorrectable(m_error_uncorrectable[cluster*WAYS+:WAYS])
+      );
+    end
+  endgenerate
+
+endmodule

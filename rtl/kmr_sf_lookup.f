@@ -1,0 +1,15 @@
++incdir+rtl/include
+-f rtl/macros.f
+rtl/common/kmr_ram_sp.v
+rtl/common/kmr_secded_enc.v
+rtl/common/kmr_secded_dec.v
+rtl/common/kmr_rr_arb.v
+rtl/sf/kmr_set_array_read.v
+rtl/sf/kmr_set_array.v
+rtl/engine/kmr_hazard_cam.v
+rtl/engine/kmr_scrub.v
+rtl/engine/kmr_sf_forward.v
+rtl/engine/kmr_sf_compare.v
+rtl/engine/kmr_sf_update_queue.v
+rtl/engine/kmr_sf_update.v
+rtl/engine/kmr_sf_lookup.v
