@@ -100,6 +100,9 @@
 `define KMR_LTT_EVICT_ENTRIES 16
 `define KMR_LTT_ENTRIES 96
 `define KMR_DBUF_LINES 192
+`define KMR_DBUF_ENGINE_LINES 96
+`define KMR_DBUF_HOME_LINES 64
+`define KMR_DBUF_WB_LINES 32
 `define KMR_ENTRY_W 6
 `define KMR_TAG_W 8
 
@@ -227,6 +230,9 @@
 `define KMR_VC_SNP 2'd1
 `define KMR_VC_RSP 2'd2
 `define KMR_VC_DAT 2'd3
+
+// link number of a slice's own loopback between its remote side and its home tracker
+`define KMR_LINK_LOCAL 2'd3
 
 // link data header, one per data flit, for one beat of a DAT message
 `define KMR_LDAT_HDR_W 26
