@@ -72,7 +72,7 @@ formal:
 	@$(if $(PROOFS),,$(call nothing,no formal/*/*.sby proof to run))
 	@$(foreach p,$(PROOFS),\
 	$(call check,sby $(p),build/formal/$(basename $(notdir $(p))).log,\
-	timeout 1800 sby -f -d build/formal/$(basename $(notdir $(p))) $(p));)
+	timeout 1800 sby -f --prefix build/formal/$(basename $(notdir $(p))) $(p));)
 	@$(call summary,$(TALLY))
 
 # every target runs even when an earlier one fails, and one that stops without a result counts as failed
