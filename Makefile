@@ -60,7 +60,7 @@ model:
 	@$(if $(MODELS),,$(call nothing,no model/*.m to check))
 	@$(foreach m,$(MODELS),\
 	$(call check,rumur $(m),build/model/$(m).log,\
-	rumur --output build/model/$(m).c model/$(m).m && cc -O2 -mcx16 -o build/model/$(m) build/model/$(m).c -lpthread \
+	rumur --threads 4 --output build/model/$(m).c model/$(m).m && cc -O2 -mcx16 -o build/model/$(m) build/model/$(m).c -lpthread \
 	&& timeout 300 build/model/$(m) && grep -q 'No error found' build/model/$(m).log \
 	&& ! grep -qiE 'deadlock|violat|failed|error trace' build/model/$(m).log);)
 	@$(call summary,$(TALLY))

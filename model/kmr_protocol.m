@@ -1,17 +1,16 @@
 const
-  CLUSTERS: 1;
+  CLUSTERS: 2;
   CORES: 2;
-  WAYS: 1;
   DEPTH: 3;
   ACTIVE_LIMIT: 2;
+  HOME: 0;
+  REMOTE: 1;
 
 type
-  -- a line is named by its home socket
-  Socket: scalarset(2);
+  -- one line, homed at socket HOME
+  Socket: 0..1;
   Cluster: scalarset(CLUSTERS);
   Core: scalarset(CORES);
-  Way: 1..WAYS;
-  WayIndex: 0..WAYS;
   Slot: 0..DEPTH-1;
   Count: 0..16;
 
@@ -32,14 +31,10 @@ type
                   LocalWriteBack, DirectoryEvict};
   HomePhase: enum {HomeSnooping, HomeWaitData, HomeWaitAck, HomeWaitMemory};
 
+  -- fresh is the data value: the latest version or an older one
   Copy: record
     state: CacheState;
     fresh: boolean;
-  end;
-
-  Request: record
-    kind: RequestKind;
-    line: Socket;
   end;
 
   SnoopMessage: record
@@ -65,8 +60,8 @@ type
     fresh: boolean;
   end;
 
+  -- an undefined state is a free way
   Entry: record
-    tag: Socket;
     present: array[Core] of boolean;
     state: SocketState;
   end;
@@ -87,7 +82,6 @@ type
 
   SnoopOp: record
     kind: SnoopKind;
-    dirty: boolean;
     fresh: boolean;
   end;
 
@@ -95,7 +89,6 @@ type
     cluster: Cluster;
     present: array[Core] of boolean;
     state: SocketState;
-    dirty: boolean;
     fresh: boolean;
   end;
 
@@ -107,7 +100,6 @@ type
   Message: record
     kind: LinkKind;
     state: SocketState;
-    dirty: boolean;
     fresh: boolean;
     cancelled: boolean;
   end;
@@ -120,129 +112,112 @@ type
 
 var
   -- cores
-  cache: array[Socket] of array[Cluster] of array[Core] of array[Socket] of Copy;
-  open: array[Socket] of array[Cluster] of array[Core] of Request;
+  cache: array[Socket] of array[Cluster] of array[Core] of Copy;
+  open: array[Socket] of array[Cluster] of array[Core] of RequestKind;
 
   -- cluster port channels
-  reqChan: array[Socket] of array[Cluster] of array[Core] of Request;
-  snpChan: array[Socket] of array[Cluster] of array[Core] of array[Socket] of SnoopMessage;
-  downChan: array[Socket] of array[Cluster] of array[Core] of array[Socket] of DownMessage;
-  upChan: array[Socket] of array[Cluster] of array[Core] of array[Socket] of UpMessage;
-  wbChan: array[Socket] of array[Cluster] of array[Core] of array[Socket] of WbDataMessage;
+  reqChan: array[Socket] of array[Cluster] of array[Core] of RequestKind;
+  snpChan: array[Socket] of array[Cluster] of array[Core] of SnoopMessage;
+  downChan: array[Socket] of array[Cluster] of array[Core] of DownMessage;
+  upChan: array[Socket] of array[Cluster] of array[Core] of UpMessage;
+  wbChan: array[Socket] of array[Cluster] of array[Core] of WbDataMessage;
 
   -- engine slice
-  filter: array[Socket] of array[Cluster] of array[Way] of Entry;
-  trans: array[Socket] of array[Socket] of Transaction;
-  snoop: array[Socket] of array[Socket] of SnoopOp;
-  evict: array[Socket] of array[Socket] of Eviction;
-  wbBuf: array[Socket] of array[Socket] of Buffer;
+  filter: array[Socket] of array[Cluster] of Entry;
+  trans: array[Socket] of Transaction;
+  snoop: array[Socket] of SnoopOp;
+  evict: array[Socket] of Eviction;
+  wbBuf: array[Socket] of Buffer;
 
   -- socket link, indexed by sender
   link: array[Socket] of array[Channel] of array[Slot] of Message;
 
-  -- home side, indexed by line
-  homeEsc: array[Socket] of RequestKind;
-  homeSnp: array[Socket] of SnoopKind;
-  home: array[Socket] of HomeOp;
-  dir: array[Socket] of DirState;
-  memory: array[Socket] of boolean;
-  memWrite: array[Socket] of boolean;
+  -- home
+  homeEsc: RequestKind;
+  homeSnp: SnoopKind;
+  home: HomeOp;
+  dir: DirState;
+  memory: boolean;
+  memWrite: boolean;
   draining: boolean;
 
 -- lookups
 
 function other(s: Socket): Socket;
-var r: Socket;
 begin
-  for t: Socket do
-    if t != s then r := t; endif;
-  endfor;
-  return r;
+  if s = HOME then return REMOTE; else return HOME; endif;
 end;
 
-function wayOf(s: Socket; c: Cluster; l: Socket): WayIndex;
+function hasEntry(s: Socket; c: Cluster): boolean;
 begin
-  for w: Way do
-    if !isundefined(filter[s][c][w].tag) & filter[s][c][w].tag = l then
-      return w;
-    endif;
-  endfor;
-  return 0;
+  return !isundefined(filter[s][c].state);
 end;
 
-function present(s: Socket; c: Cluster; k: Core; l: Socket): boolean;
-var w: WayIndex;
+function present(s: Socket; c: Cluster; k: Core): boolean;
 begin
-  w := wayOf(s, c, l);
-  return w != 0 & filter[s][c][w].present[k];
+  return hasEntry(s, c) & filter[s][c].present[k];
 end;
 
-function clusterHolders(s: Socket; c: Cluster; l: Socket): Count;
+function clusterHolders(s: Socket; c: Cluster): Count;
 var n: Count;
 begin
   n := 0;
   for k: Core do
-    if present(s, c, k, l) then n := n + 1; endif;
+    if present(s, c, k) then n := n + 1; endif;
   endfor;
   return n;
 end;
 
-function holders(s: Socket; l: Socket): Count;
+function holders(s: Socket): Count;
 var n: Count;
 begin
   n := 0;
   for c: Cluster do
-    n := n + clusterHolders(s, c, l);
+    n := n + clusterHolders(s, c);
   endfor;
   return n;
 end;
 
-function socketState(s: Socket; l: Socket): SocketState;
-var w: WayIndex;
+function socketState(s: Socket): SocketState;
 begin
   for c: Cluster do
-    w := wayOf(s, c, l);
-    if w != 0 then return filter[s][c][w].state; endif;
+    if hasEntry(s, c) then return filter[s][c].state; endif;
   endfor;
   return SocketI;
 end;
 
-function pendingSnoops(s: Socket; l: Socket): boolean;
+function pendingSnoops(s: Socket): boolean;
 begin
   return exists c: Cluster do exists k: Core do
-           !isundefined(snpChan[s][c][k][l].kind) | !isundefined(upChan[s][c][k][l].kind)
+           !isundefined(snpChan[s][c][k].kind) | !isundefined(upChan[s][c][k].kind)
          endexists endexists;
 end;
 
-function lineIdle(s: Socket; l: Socket): boolean;
+function lineIdle(s: Socket): boolean;
 begin
-  return isundefined(trans[s][l].kind) & isundefined(snoop[s][l].kind)
-         & isundefined(evict[s][l].cluster);
+  return isundefined(trans[s].kind) & isundefined(snoop[s].kind)
+         & isundefined(evict[s].cluster);
 end;
 
-function canAllocate(s: Socket; c: Cluster; l: Socket): boolean;
+function queued(s: Socket): boolean;
 begin
-  return wayOf(s, c, l) != 0
-         | (exists w: Way do isundefined(filter[s][c][w].tag) endexists)
-         | (exists w: Way do lineIdle(s, filter[s][c][w].tag) endexists);
+  return exists c: Cluster do exists k: Core do !isundefined(reqChan[s][c][k]) endexists endexists;
 end;
 
 -- the request that owns an empty entry while it waits for its fill
-function keeps(s: Socket; c: Cluster; l: Socket): boolean;
+function keeps(s: Socket; c: Cluster): boolean;
 begin
-  return !isundefined(trans[s][l].kind)
-         & (trans[s][l].kind = ReadShared | trans[s][l].kind = ReadUnique)
-         & trans[s][l].cluster = c;
+  return !isundefined(trans[s].kind)
+         & (trans[s].kind = ReadShared | trans[s].kind = ReadUnique)
+         & trans[s].cluster = c;
 end;
 
-function lineOf(sender: Socket; kind: LinkKind): Socket;
+function remoteReadWaiting(): boolean;
 begin
-  switch kind
-  case LinkSnpShared, LinkSnpUnique, LinkSnpInv, LinkWbGo, LinkData:
-    return sender;
-  else
-    return other(sender);
-  endswitch;
+  return exists i: Slot do
+           !isundefined(link[REMOTE][VcReq][i].kind)
+           & (link[REMOTE][VcReq][i].kind = RdShared | link[REMOTE][VcReq][i].kind = RdUnique)
+         endexists;
 end;
 
 -- operations in flight anywhere: core requests, the tails of engine transactions
@@ -252,39 +227,37 @@ function active(): Count;
 var n: Count;
 begin
   n := 0;
-  for s: Socket do for c: Cluster do for k: Core do
-    if !isundefined(open[s][c][k].kind) then n := n + 1; endif;
-  endfor; endfor; endfor;
-  for s: Socket do for l: Socket do
-    if !isundefined(trans[s][l].kind)
-       & (isundefined(open[s][trans[s][l].cluster][trans[s][l].core].kind)
-          | open[s][trans[s][l].cluster][trans[s][l].core].line != l) then
+  for s: Socket do
+    for c: Cluster do for k: Core do
+      if !isundefined(open[s][c][k]) then n := n + 1; endif;
+    endfor; endfor;
+    if !isundefined(trans[s].kind)
+       & (isundefined(open[s][trans[s].cluster][trans[s].core])
+          | !isundefined(reqChan[s][trans[s].cluster][trans[s].core])) then
       n := n + 1;
     endif;
-    if !isundefined(evict[s][l].cluster) then n := n + 1; endif;
-    if !isundefined(wbBuf[s][l].taken) then n := n + 1; endif;
-  endfor; endfor;
-  for l: Socket do
-    if !isundefined(home[l].kind) then n := n + 1; endif;
+    if !isundefined(evict[s].cluster) then n := n + 1; endif;
+    if !isundefined(wbBuf[s].taken) then n := n + 1; endif;
   endfor;
-  for a: Socket do for i: Slot do
-    if !isundefined(link[a][VcReq][i].kind) & link[a][VcReq][i].kind = LinkEvict then
+  if !isundefined(home.kind) then n := n + 1; endif;
+  for i: Slot do
+    if !isundefined(link[REMOTE][VcReq][i].kind) & link[REMOTE][VcReq][i].kind = LinkEvict then
       n := n + 1;
     endif;
-  endfor; endfor;
+  endfor;
   return n;
 end;
 
-function releasing(s: Socket; c: Cluster; k: Core; l: Socket): boolean;
+function releasing(s: Socket; c: Cluster; k: Core): boolean;
 begin
-  return !isundefined(downChan[s][c][k][l].kind)
-         & (downChan[s][c][k][l].kind = WbGo
-            | (downChan[s][c][k][l].kind = Comp & open[s][c][k].kind = Evict));
+  return !isundefined(downChan[s][c][k].kind)
+         & (downChan[s][c][k].kind = WbGo
+            | (downChan[s][c][k].kind = Comp & open[s][c][k] = Evict));
 end;
 
-function holds(s: Socket; c: Cluster; k: Core; l: Socket): boolean;
+function holds(s: Socket; c: Cluster; k: Core): boolean;
 begin
-  return cache[s][c][k][l].state != Invalid & !releasing(s, c, k, l);
+  return cache[s][c][k].state != Invalid & !releasing(s, c, k);
 end;
 
 -- channel helpers
@@ -318,112 +291,106 @@ begin
   enqueue(sender, v, m);
 end;
 
-procedure sendSnoop(s: Socket; c: Cluster; k: Core; l: Socket; kind: SnoopKind);
+procedure sendSnoop(s: Socket; c: Cluster; k: Core; kind: SnoopKind);
 begin
-  assert isundefined(snpChan[s][c][k][l].kind) "two snoops for one line at one core";
-  undefine snpChan[s][c][k][l];
-  snpChan[s][c][k][l].kind := kind;
+  assert isundefined(snpChan[s][c][k].kind) "two snoops for one line at one core";
+  undefine snpChan[s][c][k];
+  snpChan[s][c][k].kind := kind;
 end;
 
-procedure sendForward(s: Socket; c: Cluster; k: Core; l: Socket; kind: SnoopKind; requester: Core);
+procedure sendForward(s: Socket; c: Cluster; k: Core; kind: SnoopKind; requester: Core);
 begin
-  sendSnoop(s, c, k, l, kind);
-  snpChan[s][c][k][l].target := requester;
+  sendSnoop(s, c, k, kind);
+  snpChan[s][c][k].target := requester;
 end;
 
-procedure sendDown(s: Socket; c: Cluster; k: Core; l: Socket; kind: DownKind);
+procedure sendDown(s: Socket; c: Cluster; k: Core; kind: DownKind);
 begin
-  assert isundefined(downChan[s][c][k][l].kind) "two responses for one line at one core";
-  undefine downChan[s][c][k][l];
-  downChan[s][c][k][l].kind := kind;
+  assert isundefined(downChan[s][c][k].kind) "two responses for one line at one core";
+  undefine downChan[s][c][k];
+  downChan[s][c][k].kind := kind;
 end;
 
-procedure sendFill(s: Socket; c: Cluster; k: Core; l: Socket; state: CacheState; fresh: boolean);
+procedure sendFill(s: Socket; c: Cluster; k: Core; state: CacheState; fresh: boolean);
 begin
-  sendDown(s, c, k, l, Fill);
-  downChan[s][c][k][l].state := state;
-  downChan[s][c][k][l].fresh := fresh;
+  sendDown(s, c, k, Fill);
+  downChan[s][c][k].state := state;
+  downChan[s][c][k].fresh := fresh;
 end;
 
-procedure respond(s: Socket; c: Cluster; k: Core; l: Socket; kind: UpKind; state: CacheState);
+procedure respond(s: Socket; c: Cluster; k: Core; kind: UpKind; state: CacheState);
 begin
-  assert isundefined(upChan[s][c][k][l].kind) "two snoop responses for one line at one core";
-  undefine upChan[s][c][k][l];
-  upChan[s][c][k][l].kind := kind;
-  upChan[s][c][k][l].state := state;
+  assert isundefined(upChan[s][c][k].kind) "two snoop responses for one line at one core";
+  undefine upChan[s][c][k];
+  upChan[s][c][k].kind := kind;
+  upChan[s][c][k].state := state;
 end;
 
-procedure respondData(s: Socket; c: Cluster; k: Core; l: Socket; state: CacheState);
+procedure respondData(s: Socket; c: Cluster; k: Core; state: CacheState);
 begin
-  respond(s, c, k, l, SnpRespData, state);
-  upChan[s][c][k][l].dirty := cache[s][c][k][l].state = Modified;
-  upChan[s][c][k][l].fresh := cache[s][c][k][l].fresh;
+  respond(s, c, k, SnpRespData, state);
+  upChan[s][c][k].dirty := cache[s][c][k].state = Modified;
+  upChan[s][c][k].fresh := cache[s][c][k].fresh;
 end;
 
-procedure dropCopy(s: Socket; c: Cluster; k: Core; l: Socket);
+procedure dropCopy(s: Socket; c: Cluster; k: Core);
 begin
-  undefine cache[s][c][k][l];
-  cache[s][c][k][l].state := Invalid;
+  undefine cache[s][c][k];
+  cache[s][c][k].state := Invalid;
 end;
 
 -- snoop filter updates
 
-procedure setPresent(s: Socket; c: Cluster; k: Core; l: Socket; value: boolean);
-var w: WayIndex;
+procedure setPresent(s: Socket; c: Cluster; k: Core; value: boolean);
 begin
-  w := wayOf(s, c, l);
-  assert w != 0 "presence update without an entry";
-  filter[s][c][w].present[k] := value;
+  assert hasEntry(s, c) "presence update without an entry";
+  filter[s][c].present[k] := value;
 end;
 
-procedure freeEmpty(s: Socket; l: Socket);
-var w: WayIndex;
+procedure freeEmpty(s: Socket);
 begin
   for c: Cluster do
-    w := wayOf(s, c, l);
-    if w != 0 & !keeps(s, c, l)
-       & !(exists k: Core do filter[s][c][w].present[k] endexists) then
-      undefine filter[s][c][w];
+    if hasEntry(s, c) & !keeps(s, c)
+       & !(exists k: Core do filter[s][c].present[k] endexists) then
+      undefine filter[s][c];
     endif;
   endfor;
 end;
 
-procedure setSocketState(s: Socket; l: Socket; state: SocketState);
-var w: WayIndex;
+procedure setSocketState(s: Socket; state: SocketState);
 begin
   for c: Cluster do
-    w := wayOf(s, c, l);
-    if w != 0 then filter[s][c][w].state := state; endif;
+    if hasEntry(s, c) then filter[s][c].state := state; endif;
   endfor;
 end;
 
-procedure startEviction(s: Socket; c: Cluster; w: Way);
-var v: Socket;
+-- the way goes to a line of another set, so the entry is gone at once
+procedure startEviction(s: Socket; c: Cluster);
 begin
-  v := filter[s][c][w].tag;
-  assert lineIdle(s, v) "victim with an active transaction";
-  undefine evict[s][v];
-  evict[s][v].cluster := c;
-  evict[s][v].present := filter[s][c][w].present;
-  evict[s][v].state := filter[s][c][w].state;
+  assert lineIdle(s) "victim with an active transaction";
+  undefine evict[s];
+  evict[s].cluster := c;
+  evict[s].present := filter[s][c].present;
+  evict[s].state := filter[s][c].state;
   for k: Core do
-    if filter[s][c][w].present[k] then sendSnoop(s, c, k, v, SnpInv); endif;
+    if filter[s][c].present[k] then sendSnoop(s, c, k, SnpInv); endif;
   endfor;
-  assert pendingSnoops(s, v) "victim entry without holders";
+  undefine filter[s][c];
+  assert pendingSnoops(s) "victim entry without holders";
 end;
 
-procedure finishEviction(s: Socket; v: Socket);
+procedure finishEviction(s: Socket);
 var e: Eviction;
 begin
-  e := evict[s][v];
-  undefine evict[s][v];
-  if holders(s, v) = 0 then
+  e := evict[s];
+  undefine evict[s];
+  if holders(s) = 0 then
     if !isundefined(e.fresh) then
-      assert isundefined(wbBuf[s][v].taken) "writeback buffer already holds the line";
-      wbBuf[s][v].fresh := e.fresh;
-      wbBuf[s][v].taken := false;
-      if v != s then send(s, VcReq, LinkWriteBack); endif;
-    elsif v != s then
+      assert isundefined(wbBuf[s].taken) "writeback buffer already holds the line";
+      wbBuf[s].fresh := e.fresh;
+      wbBuf[s].taken := false;
+      if s != HOME then send(s, VcReq, LinkWriteBack); endif;
+    elsif s != HOME then
       send(s, VcReq, LinkEvict);
     endif;
   else
@@ -431,45 +398,31 @@ begin
   endif;
 end;
 
-procedure allocate(s: Socket; c: Cluster; l: Socket);
-var w: WayIndex;
-    state: SocketState;
+procedure allocate(s: Socket; c: Cluster);
+var state: SocketState;
 begin
-  if wayOf(s, c, l) = 0 then
-    state := socketState(s, l);
-    w := 0;
-    for x: Way do
-      if w = 0 & isundefined(filter[s][c][x].tag) then w := x; endif;
-    endfor;
-    if w = 0 then
-      for x: Way do
-        if w = 0 & lineIdle(s, filter[s][c][x].tag) then w := x; endif;
-      endfor;
-      assert w != 0 "allocation without a free or idle way";
-      startEviction(s, c, w);
-    endif;
-    undefine filter[s][c][w];
-    filter[s][c][w].tag := l;
-    for k: Core do filter[s][c][w].present[k] := false; endfor;
-    filter[s][c][w].state := state;
+  if !hasEntry(s, c) then
+    state := socketState(s);
+    filter[s][c].state := state;
+    for k: Core do filter[s][c].present[k] := false; endfor;
   endif;
 end;
 
 -- invalidate every holder except one core
-procedure invalidateOthers(s: Socket; l: Socket; c: Cluster; k: Core);
+procedure invalidateOthers(s: Socket; c: Cluster; k: Core);
 begin
   for x: Cluster do for y: Core do
-    if present(s, x, y, l) & !(x = c & y = k) then sendSnoop(s, x, y, l, SnpInv); endif;
+    if present(s, x, y) & !(x = c & y = k) then sendSnoop(s, x, y, SnpInv); endif;
   endfor; endfor;
 end;
 
 -- engine transactions
 
-procedure deliverFill(s: Socket; l: Socket);
+procedure deliverFill(s: Socket);
 begin
-  alias t: trans[s][l] do
-    setPresent(s, t.cluster, t.core, l, true);
-    sendFill(s, t.cluster, t.core, l, t.fill, t.fresh);
+  alias t: trans[s] do
+    setPresent(s, t.cluster, t.core, true);
+    sendFill(s, t.cluster, t.core, t.fill, t.fresh);
     undefine t.fill;
     undefine t.fresh;
     undefine t.dirty;
@@ -477,336 +430,334 @@ begin
   endalias;
 end;
 
-procedure grantArrived(s: Socket; l: Socket; state: SocketState; fresh: boolean);
+procedure grantArrived(s: Socket; state: SocketState; fresh: boolean);
 begin
-  alias t: trans[s][l] do
+  alias t: trans[s] do
     assert !isundefined(t.kind) & t.phase = Escalated "grant without an escalated request";
-    setSocketState(s, l, state);
+    setSocketState(s, state);
     if t.kind = ReadShared then
-      if state = SocketO & holders(s, l) = 0 then t.fill := Exclusive; else t.fill := Shared; endif;
+      if state = SocketO then t.fill := Exclusive; else t.fill := Shared; endif;
     else
       assert state = SocketO "unique request granted shared";
       t.fill := Exclusive;
     endif;
     t.fresh := fresh;
     t.dirty := false;
-    if pendingSnoops(s, l) then
+    if pendingSnoops(s) then
       t.phase := Granted;
     else
-      deliverFill(s, l);
+      deliverFill(s);
     endif;
   endalias;
 end;
 
 -- home tracker
 
-procedure writeMemory(l: Socket; fresh: boolean);
+procedure writeMemory(fresh: boolean);
 begin
-  assert isundefined(memWrite[l]) "two memory writes of one line";
-  memWrite[l] := fresh;
+  assert isundefined(memWrite) "two memory writes of one line";
+  memWrite := fresh;
 end;
 
-procedure homeFinish(l: Socket);
+procedure homeFinish();
 begin
-  if isundefined(memWrite[l]) then
-    undefine home[l];
+  if isundefined(memWrite) then
+    undefine home;
   else
-    home[l].phase := HomeWaitMemory;
+    home.phase := HomeWaitMemory;
   endif;
 end;
 
 -- a local grant reaches the slice at once
-procedure homeLocalGrant(l: Socket; state: SocketState; fresh: boolean);
+procedure homeLocalGrant(state: SocketState; fresh: boolean);
 begin
-  home[l].phase := HomeWaitAck;
-  grantArrived(l, l, state, fresh);
+  home.phase := HomeWaitAck;
+  grantArrived(HOME, state, fresh);
 end;
 
-procedure homeRemoteGrant(l: Socket; state: SocketState; fresh: boolean);
+procedure homeRemoteGrant(state: SocketState; fresh: boolean);
 var m: Message;
 begin
   undefine m;
   m.kind := LinkData;
   m.state := state;
   m.fresh := fresh;
-  enqueue(l, VcDat, m);
-  home[l].phase := HomeWaitAck;
+  enqueue(HOME, VcDat, m);
+  home.phase := HomeWaitAck;
 end;
 
 -- answer from the remote socket to a home snoop
-procedure homeRemoteSnoopDone(l: Socket; state: SocketState; dirty: boolean; fresh: boolean);
+procedure homeRemoteSnoopDone(state: SocketState; dirty: boolean; fresh: boolean);
 var data: boolean;
 begin
-  assert !isundefined(home[l].kind) & home[l].phase = HomeSnooping
-         & (home[l].kind = LocalRead | home[l].kind = LocalUnique | home[l].kind = DirectoryEvict)
+  assert !isundefined(home.kind) & home.phase = HomeSnooping
+         & (home.kind = LocalRead | home.kind = LocalUnique | home.kind = DirectoryEvict)
          "unexpected snoop response at the home";
   if dirty then
     data := fresh;
-    writeMemory(l, fresh);
+    writeMemory(fresh);
   else
-    data := memory[l];
+    data := memory;
   endif;
-  switch home[l].kind
+  switch home.kind
   case LocalRead:
     if state = SocketS then
-      dir[l] := DirShared;
-      homeLocalGrant(l, SocketS, data);
+      dir := DirShared;
+      homeLocalGrant(SocketS, data);
     else
-      dir[l] := DirNone;
-      homeLocalGrant(l, SocketO, data);
+      dir := DirNone;
+      homeLocalGrant(SocketO, data);
     endif;
   case LocalUnique:
     assert state = SocketI "remote copy survived an invalidation";
-    dir[l] := DirNone;
-    homeLocalGrant(l, SocketO, data);
+    dir := DirNone;
+    homeLocalGrant(SocketO, data);
   case DirectoryEvict:
     assert state = SocketI "remote copy survived a back-invalidation";
-    dir[l] := DirNone;
-    homeFinish(l);
+    dir := DirNone;
+    homeFinish();
   endswitch;
 end;
 
 -- answer from the home socket's own clusters to a remote request
-procedure homeLocalSnoopDone(l: Socket; state: SocketState; dirty: boolean; fresh: boolean);
+procedure homeLocalSnoopDone(state: SocketState; dirty: boolean; fresh: boolean);
 var data: boolean;
 begin
-  assert !isundefined(home[l].kind) & home[l].phase = HomeSnooping
-         & (home[l].kind = RemoteRead | home[l].kind = RemoteUnique)
+  assert !isundefined(home.kind) & home.phase = HomeSnooping
+         & (home.kind = RemoteRead | home.kind = RemoteUnique)
          "unexpected local snoop response";
   if dirty then
     data := fresh;
-    writeMemory(l, fresh);
+    writeMemory(fresh);
   else
-    data := memory[l];
+    data := memory;
   endif;
-  if home[l].kind = RemoteRead & state = SocketS then
-    dir[l] := DirShared;
-    homeRemoteGrant(l, SocketS, data);
+  if home.kind = RemoteRead & state = SocketS then
+    dir := DirShared;
+    homeRemoteGrant(SocketS, data);
   else
-    assert home[l].kind = RemoteRead | state = SocketI "local copy survived an invalidation";
-    dir[l] := DirOwned;
-    homeRemoteGrant(l, SocketO, data);
+    assert home.kind = RemoteRead | state = SocketI "local copy survived an invalidation";
+    dir := DirOwned;
+    homeRemoteGrant(SocketO, data);
   endif;
 end;
 
-procedure homeAckArrived(l: Socket; remote: boolean);
+procedure homeAckArrived(remote: boolean);
 begin
-  assert !isundefined(home[l].kind) & home[l].phase = HomeWaitAck "unexpected CompAck";
+  assert !isundefined(home.kind) & home.phase = HomeWaitAck "unexpected CompAck";
   if remote then
-    assert home[l].kind = RemoteRead | home[l].kind = RemoteUnique "CompAck from the wrong side";
+    assert home.kind = RemoteRead | home.kind = RemoteUnique "CompAck from the wrong side";
   else
-    assert home[l].kind = LocalRead | home[l].kind = LocalUnique "CompAck from the wrong side";
+    assert home.kind = LocalRead | home.kind = LocalUnique "CompAck from the wrong side";
   endif;
-  homeFinish(l);
+  homeFinish();
 end;
 
-procedure escalate(s: Socket; l: Socket; kind: RequestKind);
+-- a ReadShared with requests queued behind it asks for ownership
+procedure escalate(s: Socket; kind: RequestKind);
+var unique: boolean;
 begin
-  trans[s][l].phase := Escalated;
-  trans[s][l].escalated := true;
-  if l = s then
-    assert isundefined(homeEsc[l]) "two escalations of one home line";
-    homeEsc[l] := kind;
-  elsif kind = ReadShared then
-    send(s, VcReq, RdShared);
-  else
+  trans[s].phase := Escalated;
+  trans[s].escalated := true;
+  unique := kind = ReadUnique | queued(s);
+  if s = HOME then
+    assert isundefined(homeEsc) "two escalations of one home line";
+    if unique then homeEsc := ReadUnique; else homeEsc := ReadShared; endif;
+  elsif unique then
     send(s, VcReq, RdUnique);
+  else
+    send(s, VcReq, RdShared);
   endif;
 end;
 
-procedure forwardUnique(s: Socket; l: Socket);
+procedure forwardUnique(s: Socket);
 begin
-  alias t: trans[s][l] do
-    setPresent(s, t.cluster, t.core, l, true);
-    sendForward(s, t.cluster, t.target, l, SnpFwdUnique, t.core);
+  alias t: trans[s] do
+    setPresent(s, t.cluster, t.core, true);
+    sendForward(s, t.cluster, t.target, SnpFwdUnique, t.core);
     t.acked := false;
     t.phase := Forwarding;
   endalias;
 end;
 
-procedure grantDataless(s: Socket; l: Socket);
+procedure grantDataless(s: Socket);
 begin
-  alias t: trans[s][l] do
-    sendDown(s, t.cluster, t.core, l, Comp);
-    downChan[s][t.cluster][t.core][l].state := Exclusive;
+  alias t: trans[s] do
+    sendDown(s, t.cluster, t.core, Comp);
+    downChan[s][t.cluster][t.core].state := Exclusive;
     t.phase := Acking;
   endalias;
 end;
 
-procedure endTransaction(s: Socket; l: Socket);
+procedure endTransaction(s: Socket);
 begin
-  if trans[s][l].escalated then
-    if l = s then
-      homeAckArrived(l, false);
+  if trans[s].escalated then
+    if s = HOME then
+      homeAckArrived(false);
     else
       send(s, VcRsp, LinkCompAck);
     endif;
   endif;
-  undefine trans[s][l];
-  freeEmpty(s, l);
+  undefine trans[s];
+  freeEmpty(s);
 end;
 
 procedure lookup(s: Socket; c: Cluster; k: Core; hc: Cluster; hk: Core);
-var r: Request;
-    l: Socket;
+var r: RequestKind;
 begin
   r := reqChan[s][c][k];
   undefine reqChan[s][c][k];
-  l := r.line;
 
-  switch r.kind
+  switch r
   case Evict:
-    if present(s, c, k, l) then
-      setPresent(s, c, k, l, false);
-      freeEmpty(s, l);
-      if holders(s, l) = 0 & l != s then send(s, VcReq, LinkEvict); endif;
+    if present(s, c, k) then
+      setPresent(s, c, k, false);
+      freeEmpty(s);
+      if holders(s) = 0 & s != HOME then send(s, VcReq, LinkEvict); endif;
     endif;
-    sendDown(s, c, k, l, Comp);
+    sendDown(s, c, k, Comp);
 
   case WriteBack:
-    undefine trans[s][l];
-    trans[s][l].kind := WriteBack;
-    trans[s][l].cluster := c;
-    trans[s][l].core := k;
-    trans[s][l].phase := WaitingData;
-    trans[s][l].escalated := false;
-    trans[s][l].live := present(s, c, k, l);
-    if present(s, c, k, l) then
-      setPresent(s, c, k, l, false);
-      freeEmpty(s, l);
-      assert holders(s, l) = 0 "writeback of a line that other cores hold";
+    undefine trans[s];
+    trans[s].kind := WriteBack;
+    trans[s].cluster := c;
+    trans[s].core := k;
+    trans[s].phase := WaitingData;
+    trans[s].escalated := false;
+    trans[s].live := present(s, c, k);
+    if present(s, c, k) then
+      setPresent(s, c, k, false);
+      freeEmpty(s);
+      assert holders(s) = 0 "writeback of a line that other cores hold";
     endif;
-    sendDown(s, c, k, l, WbGo);
+    sendDown(s, c, k, WbGo);
 
   case ReadShared, ReadUnique:
-    assert r.kind = ReadUnique | !present(s, c, k, l) "read of a line the core holds";
-    undefine trans[s][l];
-    trans[s][l].kind := r.kind;
-    trans[s][l].cluster := c;
-    trans[s][l].core := k;
-    trans[s][l].escalated := false;
+    assert r = ReadUnique | !present(s, c, k) "read of a line the core holds";
+    undefine trans[s];
+    trans[s].kind := r;
+    trans[s].cluster := c;
+    trans[s].core := k;
+    trans[s].escalated := false;
 
-    if r.kind = ReadShared then
-      if clusterHolders(s, c, l) > 0 then
-        setPresent(s, c, k, l, true);
-        sendForward(s, c, hk, l, SnpFwdShared, k);
-        trans[s][l].target := hk;
-        trans[s][l].acked := false;
-        trans[s][l].phase := Forwarding;
-      elsif holders(s, l) > 0 then
-        allocate(s, c, l);
-        sendSnoop(s, hc, hk, l, SnpShared);
-        trans[s][l].phase := Collecting;
+    if r = ReadShared then
+      if clusterHolders(s, c) > 0 then
+        setPresent(s, c, k, true);
+        sendForward(s, c, hk, SnpFwdShared, k);
+        trans[s].target := hk;
+        trans[s].acked := false;
+        trans[s].phase := Forwarding;
+      elsif holders(s) > 0 then
+        allocate(s, c);
+        sendSnoop(s, hc, hk, SnpShared);
+        trans[s].phase := Collecting;
       else
-        allocate(s, c, l);
-        escalate(s, l, ReadShared);
+        allocate(s, c);
+        escalate(s, ReadShared);
       endif;
 
-    elsif socketState(s, l) = SocketO then
-      if present(s, c, k, l) then
-        invalidateOthers(s, l, c, k);
-        trans[s][l].phase := Invalidating;
-        if !pendingSnoops(s, l) then grantDataless(s, l); endif;
-      elsif clusterHolders(s, c, l) > 0 then
-        invalidateOthers(s, l, c, hk);
-        trans[s][l].target := hk;
-        trans[s][l].phase := Invalidating;
-        if !pendingSnoops(s, l) then forwardUnique(s, l); endif;
+    elsif socketState(s) = SocketO then
+      if present(s, c, k) then
+        invalidateOthers(s, c, k);
+        trans[s].phase := Invalidating;
+        if !pendingSnoops(s) then grantDataless(s); endif;
+      elsif clusterHolders(s, c) > 0 then
+        invalidateOthers(s, c, hk);
+        trans[s].target := hk;
+        trans[s].phase := Invalidating;
+        if !pendingSnoops(s) then forwardUnique(s); endif;
       else
-        allocate(s, c, l);
-        invalidateOthers(s, l, hc, hk);
-        sendSnoop(s, hc, hk, l, SnpUnique);
-        trans[s][l].phase := Collecting;
+        allocate(s, c);
+        invalidateOthers(s, hc, hk);
+        sendSnoop(s, hc, hk, SnpUnique);
+        trans[s].phase := Collecting;
       endif;
 
     else
-      allocate(s, c, l);
-      invalidateOthers(s, l, c, k);
-      escalate(s, l, ReadUnique);
+      allocate(s, c);
+      invalidateOthers(s, c, k);
+      escalate(s, ReadUnique);
     endif;
   endswitch;
 end;
 
 -- the holder choice is canonical (the requester itself) where the decision needs none
 function acceptable(s: Socket; c: Cluster; k: Core; hc: Cluster; hk: Core): boolean;
-var l: Socket;
-    canonical: boolean;
+var canonical: boolean;
 begin
-  l := reqChan[s][c][k].line;
   canonical := hc = c & hk = k;
-  switch reqChan[s][c][k].kind
+  switch reqChan[s][c][k]
   case Evict, WriteBack:
     return canonical;
   case ReadShared:
-    if clusterHolders(s, c, l) > 0 then
-      return hc = c & hk != k & present(s, c, hk, l);
-    elsif holders(s, l) > 0 then
-      return present(s, hc, hk, l) & canAllocate(s, c, l);
+    if clusterHolders(s, c) > 0 then
+      return hc = c & hk != k & present(s, c, hk);
+    elsif holders(s) > 0 then
+      return present(s, hc, hk);
     else
-      return canonical & canAllocate(s, c, l);
+      return canonical;
     endif;
   case ReadUnique:
-    if socketState(s, l) = SocketO then
-      if present(s, c, k, l) then
+    if socketState(s) = SocketO then
+      if present(s, c, k) then
         return canonical;
-      elsif clusterHolders(s, c, l) > 0 then
-        return hc = c & present(s, c, hk, l);
+      elsif clusterHolders(s, c) > 0 then
+        return hc = c & present(s, c, hk);
       else
-        return present(s, hc, hk, l) & canAllocate(s, c, l);
+        return present(s, hc, hk);
       endif;
     else
-      return canonical & canAllocate(s, c, l);
+      return canonical;
     endif;
   endswitch;
 end;
 
 -- home snoops at the socket
 
-function snoopWaiting(s: Socket; l: Socket): boolean;
+function snoopWaiting(s: Socket): boolean;
 begin
-  if l = s then
-    return !isundefined(homeSnp[l]);
+  if s = HOME then
+    return !isundefined(homeSnp);
   else
-    return !isundefined(link[l][VcSnp][0].kind);
+    return !isundefined(link[HOME][VcSnp][0].kind);
   endif;
 end;
 
 -- a snoop passes an escalated request, never a local-only phase
-function passable(s: Socket; l: Socket): boolean;
+function passable(s: Socket): boolean;
 begin
-  return isundefined(snoop[s][l].kind) & isundefined(evict[s][l].cluster)
-         & (isundefined(trans[s][l].kind)
-            | (trans[s][l].phase = Escalated & !pendingSnoops(s, l)));
+  return isundefined(snoop[s].kind) & isundefined(evict[s].cluster)
+         & (isundefined(trans[s].kind)
+            | (trans[s].phase = Escalated & !pendingSnoops(s)));
 end;
 
-procedure finishSnoop(s: Socket; l: Socket);
+procedure finishSnoop(s: Socket);
 var op: SnoopOp;
     state: SocketState;
     m: Message;
 begin
-  op := snoop[s][l];
-  undefine snoop[s][l];
-  if holders(s, l) > 0 then
+  op := snoop[s];
+  undefine snoop[s];
+  if holders(s) > 0 then
     assert op.kind = SnpShared "copies left after an invalidating snoop";
     state := SocketS;
   else
     state := SocketI;
   endif;
-  setSocketState(s, l, state);
-  freeEmpty(s, l);
+  setSocketState(s, state);
+  freeEmpty(s);
 
-  if l = s then
+  if s = HOME then
     if isundefined(op.fresh) then
-      homeLocalSnoopDone(l, state, false, false);
+      homeLocalSnoopDone(state, false, false);
     else
-      homeLocalSnoopDone(l, state, true, op.fresh);
+      homeLocalSnoopDone(state, true, op.fresh);
     endif;
   else
     undefine m;
     m.state := state;
     if !isundefined(op.fresh) then
       m.kind := LinkSnpRespData;
-      m.dirty := true;
       m.fresh := op.fresh;
       enqueue(s, VcDat, m);
     else
@@ -816,85 +767,82 @@ begin
   endif;
 end;
 
-procedure startSnoop(s: Socket; l: Socket; kind: SnoopKind);
+procedure startSnoop(s: Socket; kind: SnoopKind);
 begin
-  undefine snoop[s][l];
-  snoop[s][l].kind := kind;
-  if !isundefined(wbBuf[s][l].taken) & !wbBuf[s][l].taken then
-    assert holders(s, l) = 0 "writeback buffer and cached copies together";
-    snoop[s][l].dirty := true;
-    snoop[s][l].fresh := wbBuf[s][l].fresh;
-    wbBuf[s][l].taken := true;
-    undefine wbBuf[s][l].fresh;
+  undefine snoop[s];
+  snoop[s].kind := kind;
+  if !isundefined(wbBuf[s].taken) & !wbBuf[s].taken then
+    assert holders(s) = 0 "writeback buffer and cached copies together";
+    snoop[s].fresh := wbBuf[s].fresh;
+    wbBuf[s].taken := true;
+    undefine wbBuf[s].fresh;
   endif;
   if kind = SnpShared then
-    if socketState(s, l) = SocketO & holders(s, l) = 1 then
+    if socketState(s) = SocketO & holders(s) = 1 then
       for c: Cluster do for k: Core do
-        if present(s, c, k, l) then sendSnoop(s, c, k, l, SnpShared); endif;
+        if present(s, c, k) then sendSnoop(s, c, k, SnpShared); endif;
       endfor; endfor;
     endif;
   else
     for c: Cluster do for k: Core do
-      if present(s, c, k, l) then sendSnoop(s, c, k, l, kind); endif;
+      if present(s, c, k) then sendSnoop(s, c, k, SnpInv); endif;
     endfor; endfor;
   endif;
-  if !pendingSnoops(s, l) then finishSnoop(s, l); endif;
+  if !pendingSnoops(s) then finishSnoop(s); endif;
 end;
 
 -- responses from cores
 
-procedure engineResponse(s: Socket; c: Cluster; k: Core; l: Socket);
+procedure engineResponse(s: Socket; c: Cluster; k: Core);
 var m: UpMessage;
 begin
-  m := upChan[s][c][k][l];
-  undefine upChan[s][c][k][l];
+  m := upChan[s][c][k];
+  undefine upChan[s][c][k];
 
-  if !isundefined(evict[s][l].cluster) then
-    alias e: evict[s][l] do
+  if !isundefined(evict[s].cluster) then
+    alias e: evict[s] do
       assert e.cluster = c & e.present[k] "eviction response from a core it did not snoop";
       assert m.kind != SnpRespFwded & m.state = Invalid "eviction response keeps the line";
       e.present[k] := false;
       if m.kind = SnpRespData & m.dirty then
         assert isundefined(e.fresh) "two dirty copies in an eviction";
-        e.dirty := true;
         e.fresh := m.fresh;
       endif;
-      if !pendingSnoops(s, l) then finishEviction(s, l); endif;
+      if !pendingSnoops(s) then finishEviction(s); endif;
     endalias;
 
-  elsif !isundefined(snoop[s][l].kind) then
-    alias op: snoop[s][l] do
-      assert m.kind != SnpRespFwded & present(s, c, k, l) "snoop response from a core not tracked";
-      if m.state = Invalid then setPresent(s, c, k, l, false); endif;
+  elsif !isundefined(snoop[s].kind) then
+    alias op: snoop[s] do
+      assert m.kind != SnpRespFwded & present(s, c, k) "snoop response from a core not tracked";
+      if m.state = Invalid then setPresent(s, c, k, false); endif;
       if m.kind = SnpRespData & m.dirty then
         assert isundefined(op.fresh) "two dirty copies in a home snoop";
-        op.dirty := true;
         op.fresh := m.fresh;
       endif;
-      if !pendingSnoops(s, l) then finishSnoop(s, l); endif;
+      if !pendingSnoops(s) then finishSnoop(s); endif;
     endalias;
 
   else
-    alias t: trans[s][l] do
+    alias t: trans[s] do
       assert !isundefined(t.kind) "snoop response without an operation";
       switch t.phase
       case Forwarding:
         assert m.kind = SnpRespFwded & c = t.cluster & k = t.target "unexpected forward response";
-        if m.state = Invalid then setPresent(s, c, k, l, false); endif;
-        if t.acked & !pendingSnoops(s, l) then endTransaction(s, l); endif;
+        if m.state = Invalid then setPresent(s, c, k, false); endif;
+        if t.acked & !pendingSnoops(s) then endTransaction(s); endif;
 
       case Invalidating:
         assert m.kind != SnpRespFwded & m.state = Invalid & !(m.kind = SnpRespData & m.dirty)
                "unexpected invalidation response";
-        setPresent(s, c, k, l, false);
-        freeEmpty(s, l);
-        if !pendingSnoops(s, l) then
-          if isundefined(t.target) then grantDataless(s, l); else forwardUnique(s, l); endif;
+        setPresent(s, c, k, false);
+        freeEmpty(s);
+        if !pendingSnoops(s) then
+          if isundefined(t.target) then grantDataless(s); else forwardUnique(s); endif;
         endif;
 
       case Collecting:
         assert m.kind != SnpRespFwded "unexpected forward response";
-        if m.state = Invalid then setPresent(s, c, k, l, false); endif;
+        if m.state = Invalid then setPresent(s, c, k, false); endif;
         if m.kind = SnpRespData then
           if m.dirty then
             assert isundefined(t.dirty) | !t.dirty "two dirty copies for one read";
@@ -905,8 +853,8 @@ begin
             t.fresh := m.fresh;
           endif;
         endif;
-        freeEmpty(s, l);
-        if !pendingSnoops(s, l) then
+        freeEmpty(s);
+        if !pendingSnoops(s) then
           assert !isundefined(t.fresh) "read served without data";
           if t.dirty then
             t.fill := Modified;
@@ -915,15 +863,15 @@ begin
           else
             t.fill := Exclusive;
           endif;
-          deliverFill(s, l);
+          deliverFill(s);
         endif;
 
       case Escalated, Granted:
         assert m.kind != SnpRespFwded & m.state = Invalid & !(m.kind = SnpRespData & m.dirty)
                "unexpected invalidation response";
-        setPresent(s, c, k, l, false);
-        freeEmpty(s, l);
-        if t.phase = Granted & !pendingSnoops(s, l) then deliverFill(s, l); endif;
+        setPresent(s, c, k, false);
+        freeEmpty(s);
+        if t.phase = Granted & !pendingSnoops(s) then deliverFill(s); endif;
 
       else
         error "snoop response in a phase that sent no snoop";
@@ -934,283 +882,277 @@ end;
 
 -- store bookkeeping
 
-procedure markStale(l: Socket);
+procedure markStale();
 begin
-  for s: Socket do for c: Cluster do for k: Core do
-    if cache[s][c][k][l].state != Invalid then cache[s][c][k][l].fresh := false; endif;
-    if !isundefined(downChan[s][c][k][l].fresh) then downChan[s][c][k][l].fresh := false; endif;
-    if !isundefined(upChan[s][c][k][l].fresh) then upChan[s][c][k][l].fresh := false; endif;
-    if !isundefined(wbChan[s][c][k][l].fresh) then wbChan[s][c][k][l].fresh := false; endif;
-  endfor; endfor; endfor;
   for s: Socket do
-    if !isundefined(trans[s][l].fresh) then trans[s][l].fresh := false; endif;
-    if !isundefined(snoop[s][l].fresh) then snoop[s][l].fresh := false; endif;
-    if !isundefined(evict[s][l].fresh) then evict[s][l].fresh := false; endif;
-    if !isundefined(wbBuf[s][l].fresh) then wbBuf[s][l].fresh := false; endif;
+    for c: Cluster do for k: Core do
+      if cache[s][c][k].state != Invalid then cache[s][c][k].fresh := false; endif;
+      if !isundefined(downChan[s][c][k].fresh) then downChan[s][c][k].fresh := false; endif;
+      if !isundefined(upChan[s][c][k].fresh) then upChan[s][c][k].fresh := false; endif;
+      if !isundefined(wbChan[s][c][k].fresh) then wbChan[s][c][k].fresh := false; endif;
+    endfor; endfor;
+    if !isundefined(trans[s].fresh) then trans[s].fresh := false; endif;
+    if !isundefined(snoop[s].fresh) then snoop[s].fresh := false; endif;
+    if !isundefined(evict[s].fresh) then evict[s].fresh := false; endif;
+    if !isundefined(wbBuf[s].fresh) then wbBuf[s].fresh := false; endif;
+    for v: Channel do for i: Slot do
+      if !isundefined(link[s][v][i].fresh) then link[s][v][i].fresh := false; endif;
+    endfor; endfor;
   endfor;
-  for a: Socket do for v: Channel do for i: Slot do
-    if !isundefined(link[a][v][i].fresh) & lineOf(a, link[a][v][i].kind) = l then
-      link[a][v][i].fresh := false;
-    endif;
-  endfor; endfor; endfor;
-  memory[l] := false;
-  if !isundefined(memWrite[l]) then memWrite[l] := false; endif;
+  memory := false;
+  if !isundefined(memWrite) then memWrite := false; endif;
 end;
 
--- dirty copies of a line: exactly one, holding the latest value, unless memory has it
-function dirtyOk(l: Socket): boolean;
+-- dirty copies: exactly one, holding the latest value, unless memory has it
+function dirtyOk(): boolean;
 var n: Count;
     stale: Count;
 begin
   n := 0;
   stale := 0;
-  for s: Socket do for c: Cluster do for k: Core do
-    if cache[s][c][k][l].state = Modified then
-      n := n + 1;
-      if !cache[s][c][k][l].fresh then stale := stale + 1; endif;
-    endif;
-    if !isundefined(downChan[s][c][k][l].kind) & downChan[s][c][k][l].kind = Fill
-       & downChan[s][c][k][l].state = Modified then
-      n := n + 1;
-      if !downChan[s][c][k][l].fresh then stale := stale + 1; endif;
-    endif;
-    if !isundefined(upChan[s][c][k][l].dirty) & upChan[s][c][k][l].dirty then
-      n := n + 1;
-      if !upChan[s][c][k][l].fresh then stale := stale + 1; endif;
-    endif;
-    if !isundefined(wbChan[s][c][k][l].cancelled) & !wbChan[s][c][k][l].cancelled then
-      n := n + 1;
-      if !wbChan[s][c][k][l].fresh then stale := stale + 1; endif;
-    endif;
-  endfor; endfor; endfor;
   for s: Socket do
-    if !isundefined(trans[s][l].dirty) & trans[s][l].dirty then
+    for c: Cluster do for k: Core do
+      if cache[s][c][k].state = Modified then
+        n := n + 1;
+        if !cache[s][c][k].fresh then stale := stale + 1; endif;
+      endif;
+      if !isundefined(downChan[s][c][k].kind) & downChan[s][c][k].kind = Fill
+         & downChan[s][c][k].state = Modified then
+        n := n + 1;
+        if !downChan[s][c][k].fresh then stale := stale + 1; endif;
+      endif;
+      if !isundefined(upChan[s][c][k].dirty) & upChan[s][c][k].dirty then
+        n := n + 1;
+        if !upChan[s][c][k].fresh then stale := stale + 1; endif;
+      endif;
+      if !isundefined(wbChan[s][c][k].cancelled) & !wbChan[s][c][k].cancelled then
+        n := n + 1;
+        if !wbChan[s][c][k].fresh then stale := stale + 1; endif;
+      endif;
+    endfor; endfor;
+    if !isundefined(trans[s].dirty) & trans[s].dirty then
       n := n + 1;
-      if !trans[s][l].fresh then stale := stale + 1; endif;
+      if !trans[s].fresh then stale := stale + 1; endif;
     endif;
-    if !isundefined(snoop[s][l].fresh) then
+    if !isundefined(snoop[s].fresh) then
       n := n + 1;
-      if !snoop[s][l].fresh then stale := stale + 1; endif;
+      if !snoop[s].fresh then stale := stale + 1; endif;
     endif;
-    if !isundefined(evict[s][l].fresh) then
+    if !isundefined(evict[s].fresh) then
       n := n + 1;
-      if !evict[s][l].fresh then stale := stale + 1; endif;
+      if !evict[s].fresh then stale := stale + 1; endif;
     endif;
-    if !isundefined(wbBuf[s][l].fresh) then
+    if !isundefined(wbBuf[s].fresh) then
       n := n + 1;
-      if !wbBuf[s][l].fresh then stale := stale + 1; endif;
+      if !wbBuf[s].fresh then stale := stale + 1; endif;
     endif;
   endfor;
-  for a: Socket do for i: Slot do
-    if !isundefined(link[a][VcDat][i].kind) & link[a][VcDat][i].kind != LinkData
-       & a != l
-       & ((link[a][VcDat][i].kind = LinkSnpRespData & link[a][VcDat][i].dirty)
-          | (link[a][VcDat][i].kind = LinkWbData & !link[a][VcDat][i].cancelled)) then
-      n := n + 1;
-      if !link[a][VcDat][i].fresh then stale := stale + 1; endif;
-    endif;
-  endfor; endfor;
-  return stale = 0
-         & (n = 1 | (n = 0 & (memory[l] | (!isundefined(memWrite[l]) & memWrite[l]))));
+  for i: Slot do
+    alias m: link[REMOTE][VcDat][i] do
+      if !isundefined(m.kind)
+         & (m.kind = LinkSnpRespData | (m.kind = LinkWbData & !m.cancelled)) then
+        n := n + 1;
+        if !m.fresh then stale := stale + 1; endif;
+      endif;
+    endalias;
+  endfor;
+  return stale = 0 & (n = 1 | (n = 0 & (memory | (!isundefined(memWrite) & memWrite))));
 end;
 
 -- core behaviour
 
-procedure coreSnoop(s: Socket; c: Cluster; k: Core; l: Socket);
+procedure coreSnoop(s: Socket; c: Cluster; k: Core);
 var m: SnoopMessage;
     state: CacheState;
 begin
-  m := snpChan[s][c][k][l];
-  undefine snpChan[s][c][k][l];
-  state := cache[s][c][k][l].state;
+  m := snpChan[s][c][k];
+  undefine snpChan[s][c][k];
+  state := cache[s][c][k].state;
   assert state != Invalid "snoop to a core without the line";
   switch m.kind
   case SnpShared:
     if state = Modified then
-      respondData(s, c, k, l, Invalid);
-      dropCopy(s, c, k, l);
+      respondData(s, c, k, Invalid);
+      dropCopy(s, c, k);
     else
-      respondData(s, c, k, l, Shared);
-      cache[s][c][k][l].state := Shared;
+      respondData(s, c, k, Shared);
+      cache[s][c][k].state := Shared;
     endif;
   case SnpUnique:
-    respondData(s, c, k, l, Invalid);
-    dropCopy(s, c, k, l);
+    respondData(s, c, k, Invalid);
+    dropCopy(s, c, k);
   case SnpInv:
     if state = Modified then
-      respondData(s, c, k, l, Invalid);
+      respondData(s, c, k, Invalid);
     else
-      respond(s, c, k, l, SnpResp, Invalid);
+      respond(s, c, k, SnpResp, Invalid);
     endif;
-    dropCopy(s, c, k, l);
+    dropCopy(s, c, k);
   case SnpFwdShared:
     if state = Modified then
-      sendFill(s, c, m.target, l, Modified, cache[s][c][k][l].fresh);
-      respond(s, c, k, l, SnpRespFwded, Invalid);
-      dropCopy(s, c, k, l);
+      sendFill(s, c, m.target, Modified, cache[s][c][k].fresh);
+      respond(s, c, k, SnpRespFwded, Invalid);
+      dropCopy(s, c, k);
     else
-      sendFill(s, c, m.target, l, Shared, cache[s][c][k][l].fresh);
-      respond(s, c, k, l, SnpRespFwded, Shared);
-      cache[s][c][k][l].state := Shared;
+      sendFill(s, c, m.target, Shared, cache[s][c][k].fresh);
+      respond(s, c, k, SnpRespFwded, Shared);
+      cache[s][c][k].state := Shared;
     endif;
   case SnpFwdUnique:
     if state = Modified then
-      sendFill(s, c, m.target, l, Modified, cache[s][c][k][l].fresh);
+      sendFill(s, c, m.target, Modified, cache[s][c][k].fresh);
     else
-      sendFill(s, c, m.target, l, Exclusive, cache[s][c][k][l].fresh);
+      sendFill(s, c, m.target, Exclusive, cache[s][c][k].fresh);
     endif;
-    respond(s, c, k, l, SnpRespFwded, Invalid);
-    dropCopy(s, c, k, l);
+    respond(s, c, k, SnpRespFwded, Invalid);
+    dropCopy(s, c, k);
   endswitch;
 end;
 
 -- the core's CompAck reaches the slice at once
-procedure engineAck(s: Socket; c: Cluster; k: Core; l: Socket);
+procedure engineAck(s: Socket; c: Cluster; k: Core);
 begin
-  alias t: trans[s][l] do
+  alias t: trans[s] do
     assert !isundefined(t.kind) & t.cluster = c & t.core = k
            & (t.phase = Acking | t.phase = Forwarding) "unexpected CompAck";
     if t.phase = Forwarding then
       t.acked := true;
-      if !pendingSnoops(s, l) then endTransaction(s, l); endif;
+      if !pendingSnoops(s) then endTransaction(s); endif;
     else
-      endTransaction(s, l);
+      endTransaction(s);
     endif;
   endalias;
 end;
 
-procedure coreDown(s: Socket; c: Cluster; k: Core; l: Socket);
+procedure coreDown(s: Socket; c: Cluster; k: Core);
 var m: DownMessage;
     state: CacheState;
 begin
-  m := downChan[s][c][k][l];
-  undefine downChan[s][c][k][l];
+  m := downChan[s][c][k];
+  undefine downChan[s][c][k];
   alias r: open[s][c][k] do
-    assert !isundefined(r.kind) & r.line = l "response without a request";
+    assert !isundefined(r) "response without a request";
     switch m.kind
     case Fill:
-      assert r.kind = ReadShared | r.kind = ReadUnique "fill without a read";
-      cache[s][c][k][l].state := m.state;
-      cache[s][c][k][l].fresh := m.fresh;
+      assert r = ReadShared | r = ReadUnique "fill without a read";
+      cache[s][c][k].state := m.state;
+      cache[s][c][k].fresh := m.fresh;
       undefine r;
-      engineAck(s, c, k, l);
+      engineAck(s, c, k);
     case Comp:
-      if r.kind = Evict then
-        dropCopy(s, c, k, l);
+      if r = Evict then
+        dropCopy(s, c, k);
         undefine r;
       else
-        assert r.kind = ReadUnique & cache[s][c][k][l].state = Shared
+        assert r = ReadUnique & cache[s][c][k].state = Shared
                "dataless grant to a core without the line";
-        cache[s][c][k][l].state := Exclusive;
+        cache[s][c][k].state := Exclusive;
         undefine r;
-        engineAck(s, c, k, l);
+        engineAck(s, c, k);
       endif;
     case WbGo:
-      assert r.kind = WriteBack "WbGo without a writeback";
-      state := cache[s][c][k][l].state;
+      assert r = WriteBack "WbGo without a writeback";
+      state := cache[s][c][k].state;
       assert state = Modified | state = Invalid "writeback of a line that was downgraded";
-      undefine wbChan[s][c][k][l];
-      wbChan[s][c][k][l].cancelled := state = Invalid;
-      if state = Modified then wbChan[s][c][k][l].fresh := cache[s][c][k][l].fresh; endif;
-      dropCopy(s, c, k, l);
+      undefine wbChan[s][c][k];
+      wbChan[s][c][k].cancelled := state = Invalid;
+      if state = Modified then wbChan[s][c][k].fresh := cache[s][c][k].fresh; endif;
+      dropCopy(s, c, k);
       undefine r;
     endswitch;
   endalias;
 end;
 
-ruleset s: Socket; c: Cluster; k: Core; l: Socket do
+procedure issue(s: Socket; c: Cluster; k: Core; kind: RequestKind);
+begin
+  open[s][c][k] := kind;
+  reqChan[s][c][k] := kind;
+end;
+
+ruleset s: Socket; c: Cluster; k: Core do
 
   rule "core ReadShared"
-    !draining & isundefined(open[s][c][k].kind) & cache[s][c][k][l].state = Invalid
+    !draining & isundefined(open[s][c][k]) & cache[s][c][k].state = Invalid
     & active() < ACTIVE_LIMIT
   ==>
   begin
-    open[s][c][k].kind := ReadShared;
-    open[s][c][k].line := l;
-    reqChan[s][c][k] := open[s][c][k];
+    issue(s, c, k, ReadShared);
   endrule;
 
   rule "core ReadUnique"
-    !draining & isundefined(open[s][c][k].kind)
-    & (cache[s][c][k][l].state = Invalid | cache[s][c][k][l].state = Shared)
+    !draining & isundefined(open[s][c][k])
+    & (cache[s][c][k].state = Invalid | cache[s][c][k].state = Shared)
     & active() < ACTIVE_LIMIT
   ==>
   begin
-    open[s][c][k].kind := ReadUnique;
-    open[s][c][k].line := l;
-    reqChan[s][c][k] := open[s][c][k];
+    issue(s, c, k, ReadUnique);
   endrule;
 
   rule "core WriteBack"
-    !draining & isundefined(open[s][c][k].kind) & cache[s][c][k][l].state = Modified
+    !draining & isundefined(open[s][c][k]) & cache[s][c][k].state = Modified
     & active() < ACTIVE_LIMIT
   ==>
   begin
-    open[s][c][k].kind := WriteBack;
-    open[s][c][k].line := l;
-    reqChan[s][c][k] := open[s][c][k];
+    issue(s, c, k, WriteBack);
   endrule;
 
   rule "core Evict"
-    !draining & isundefined(open[s][c][k].kind)
-    & (cache[s][c][k][l].state = Shared | cache[s][c][k][l].state = Exclusive)
+    !draining & isundefined(open[s][c][k])
+    & (cache[s][c][k].state = Shared | cache[s][c][k].state = Exclusive)
     & active() < ACTIVE_LIMIT
   ==>
   begin
-    open[s][c][k].kind := Evict;
-    open[s][c][k].line := l;
-    reqChan[s][c][k] := open[s][c][k];
+    issue(s, c, k, Evict);
   endrule;
 
   -- a store is a read-modify-write of part of the line
   rule "core store"
-    cache[s][c][k][l].state = Exclusive
-    & !(!isundefined(open[s][c][k].kind) & open[s][c][k].line = l)
+    cache[s][c][k].state = Exclusive & isundefined(open[s][c][k])
   ==>
   begin
-    assert cache[s][c][k][l].fresh "store merged into stale data";
-    markStale(l);
-    cache[s][c][k][l].state := Modified;
-    cache[s][c][k][l].fresh := true;
+    assert cache[s][c][k].fresh "store merged into stale data";
+    markStale();
+    cache[s][c][k].state := Modified;
+    cache[s][c][k].fresh := true;
   endrule;
 
   rule "core snoop"
-    !isundefined(snpChan[s][c][k][l].kind)
+    !isundefined(snpChan[s][c][k].kind)
   ==>
   begin
-    coreSnoop(s, c, k, l);
+    coreSnoop(s, c, k);
   endrule;
 
   rule "core response"
-    !isundefined(downChan[s][c][k][l].kind)
+    !isundefined(downChan[s][c][k].kind)
   ==>
   begin
-    coreDown(s, c, k, l);
+    coreDown(s, c, k);
   endrule;
 
   rule "engine snoop response"
-    !isundefined(upChan[s][c][k][l].kind)
+    !isundefined(upChan[s][c][k].kind)
   ==>
   begin
-    engineResponse(s, c, k, l);
+    engineResponse(s, c, k);
   endrule;
 
   rule "engine writeback data"
-    !isundefined(wbChan[s][c][k][l].cancelled)
+    !isundefined(wbChan[s][c][k].cancelled)
   ==>
   var m: WbDataMessage;
   begin
-    m := wbChan[s][c][k][l];
-    undefine wbChan[s][c][k][l];
-    alias t: trans[s][l] do
+    m := wbChan[s][c][k];
+    undefine wbChan[s][c][k];
+    alias t: trans[s] do
       assert !isundefined(t.kind) & t.kind = WriteBack & t.cluster = c & t.core = k
              & t.phase = WaitingData "unexpected writeback data";
       if t.live then
         assert !m.cancelled "writeback data cancelled while the core was tracked";
-        assert isundefined(wbBuf[s][l].taken) "writeback buffer already holds the line";
-        wbBuf[s][l].fresh := m.fresh;
-        wbBuf[s][l].taken := false;
-        if l != s then send(s, VcReq, LinkWriteBack); endif;
+        assert isundefined(wbBuf[s].taken) "writeback buffer already holds the line";
+        wbBuf[s].fresh := m.fresh;
+        wbBuf[s].taken := false;
+        if s != HOME then send(s, VcReq, LinkWriteBack); endif;
       else
         assert m.cancelled "writeback data after a snoop had taken the line";
       endif;
@@ -1222,33 +1164,42 @@ endruleset;
 
 ruleset s: Socket; c: Cluster; k: Core; hc: Cluster; hk: Core do
   rule "engine lookup"
-    !isundefined(reqChan[s][c][k].kind) & lineIdle(s, reqChan[s][c][k].line)
-    & acceptable(s, c, k, hc, hk)
+    !isundefined(reqChan[s][c][k]) & lineIdle(s) & acceptable(s, c, k, hc, hk)
   ==>
   begin
     lookup(s, c, k, hc, hk);
   endrule;
 endruleset;
 
-ruleset s: Socket; l: Socket do
+ruleset s: Socket; c: Cluster do
+  -- the entry is the victim of an allocation for a line of another set
+  rule "engine snoop filter eviction"
+    !draining & hasEntry(s, c) & lineIdle(s) & active() < ACTIVE_LIMIT
+  ==>
+  begin
+    startEviction(s, c);
+  endrule;
+endruleset;
+
+ruleset s: Socket do
   rule "engine home snoop"
-    snoopWaiting(s, l) & passable(s, l)
+    snoopWaiting(s) & passable(s)
   ==>
   var kind: SnoopKind;
   begin
-    if l = s then
-      kind := homeSnp[l];
-      undefine homeSnp[l];
+    if s = HOME then
+      kind := homeSnp;
+      undefine homeSnp;
     else
-      switch link[l][VcSnp][0].kind
+      switch link[HOME][VcSnp][0].kind
       case LinkSnpShared: kind := SnpShared;
       case LinkSnpUnique: kind := SnpUnique;
       case LinkSnpInv: kind := SnpInv;
       else error "request on the snoop channel";
       endswitch;
-      dequeue(l, VcSnp);
+      dequeue(HOME, VcSnp);
     endif;
-    startSnoop(s, l, kind);
+    startSnoop(s, kind);
   endrule;
 endruleset;
 
@@ -1260,27 +1211,28 @@ ruleset a: Socket do
     !isundefined(link[a][VcRsp][0].kind)
   ==>
   var m: Message;
-      b: Socket;
       d: Message;
   begin
     m := link[a][VcRsp][0];
     dequeue(a, VcRsp);
-    b := other(a);
     switch m.kind
     case LinkWbGo:
-      alias w: wbBuf[b][a] do
+      assert a = HOME "WbGo from the requester";
+      alias w: wbBuf[REMOTE] do
         assert !isundefined(w.taken) "WbGo without a socket writeback";
         undefine d;
         d.kind := LinkWbData;
         d.cancelled := w.taken;
         if !w.taken then d.fresh := w.fresh; endif;
-        enqueue(b, VcDat, d);
+        enqueue(REMOTE, VcDat, d);
         undefine w;
       endalias;
     case LinkCompAck:
-      homeAckArrived(b, true);
+      assert a = REMOTE "CompAck from the home";
+      homeAckArrived(true);
     case LinkSnpResp:
-      homeRemoteSnoopDone(b, m.state, false, false);
+      assert a = REMOTE "snoop response from the home";
+      homeRemoteSnoopDone(m.state, false, false);
     else
       error "unexpected message on the response channel";
     endswitch;
@@ -1290,151 +1242,138 @@ ruleset a: Socket do
     !isundefined(link[a][VcDat][0].kind)
   ==>
   var m: Message;
-      b: Socket;
   begin
     m := link[a][VcDat][0];
     dequeue(a, VcDat);
-    b := other(a);
     switch m.kind
     case LinkData:
-      grantArrived(b, a, m.state, m.fresh);
+      assert a = HOME "grant from the requester";
+      grantArrived(REMOTE, m.state, m.fresh);
     case LinkSnpRespData:
-      homeRemoteSnoopDone(b, m.state, true, m.fresh);
+      assert a = REMOTE "snoop data from the home";
+      homeRemoteSnoopDone(m.state, true, m.fresh);
     case LinkWbData:
-      assert !isundefined(home[b].kind) & home[b].kind = RemoteWriteBack
-             & home[b].phase = HomeWaitData "unexpected writeback data at the home";
-      if dir[b] = DirOwned then
+      assert a = REMOTE & !isundefined(home.kind) & home.kind = RemoteWriteBack
+             & home.phase = HomeWaitData "unexpected writeback data at the home";
+      if dir = DirOwned then
         assert !m.cancelled "owner's writeback data cancelled";
-        writeMemory(b, m.fresh);
-        dir[b] := DirNone;
+        writeMemory(m.fresh);
+        dir := DirNone;
       else
         assert m.cancelled "live writeback data from a socket that is not the owner";
       endif;
-      homeFinish(b);
+      homeFinish();
     else
       error "unexpected message on the data channel";
     endswitch;
   endrule;
 
-  rule "home remote request"
-    !isundefined(link[a][VcReq][0].kind) & isundefined(home[other(a)].kind)
-  ==>
-  var m: Message;
-      l: Socket;
-  begin
-    m := link[a][VcReq][0];
-    dequeue(a, VcReq);
-    l := other(a);
-    switch m.kind
-    case RdShared:
-      assert dir[l] = DirNone "read from a socket the directory lists";
-      home[l].kind := RemoteRead;
-      home[l].phase := HomeSnooping;
-      assert isundefined(homeSnp[l]) "two local snoops";
-      homeSnp[l] := SnpShared;
-    case RdUnique:
-      assert dir[l] != DirOwned "unique read from the owner";
-      home[l].kind := RemoteUnique;
-      home[l].phase := HomeSnooping;
-      assert isundefined(homeSnp[l]) "two local snoops";
-      homeSnp[l] := SnpUnique;
-    case LinkWriteBack:
-      home[l].kind := RemoteWriteBack;
-      home[l].phase := HomeWaitData;
-      send(l, VcRsp, LinkWbGo);
-    case LinkEvict:
-      dir[l] := DirNone;
+endruleset;
+
+-- home tracker
+
+-- a RdShared that finds a request of the other socket waiting is served as RdUnique
+rule "home remote request"
+  !isundefined(link[REMOTE][VcReq][0].kind) & isundefined(home.kind)
+==>
+var m: Message;
+begin
+  m := link[REMOTE][VcReq][0];
+  dequeue(REMOTE, VcReq);
+  switch m.kind
+  case RdShared, RdUnique:
+    if m.kind = RdShared then
+      assert dir = DirNone "read from a socket the directory lists";
     else
-      error "unexpected message on the request channel";
+      assert dir != DirOwned "unique read from the owner";
+    endif;
+    home.phase := HomeSnooping;
+    assert isundefined(homeSnp) "two local snoops";
+    if m.kind = RdShared & isundefined(homeEsc) then
+      home.kind := RemoteRead;
+      homeSnp := SnpShared;
+    else
+      home.kind := RemoteUnique;
+      homeSnp := SnpUnique;
+    endif;
+  case LinkWriteBack:
+    home.kind := RemoteWriteBack;
+    home.phase := HomeWaitData;
+    send(HOME, VcRsp, LinkWbGo);
+  case LinkEvict:
+    dir := DirNone;
+  else
+    error "unexpected message on the request channel";
+  endswitch;
+endrule;
+
+-- a local writeback reaches the home before any later local request of its line
+rule "home local request"
+  !isundefined(homeEsc) & isundefined(home.kind) & isundefined(wbBuf[HOME].taken)
+==>
+var kind: RequestKind;
+begin
+  kind := homeEsc;
+  undefine homeEsc;
+  home.phase := HomeSnooping;
+  if kind = ReadShared & !remoteReadWaiting() then
+    home.kind := LocalRead;
+    switch dir
+    case DirOwned: send(HOME, VcSnp, LinkSnpShared);
+    case DirShared: homeLocalGrant(SocketS, memory);
+    case DirNone: homeLocalGrant(SocketO, memory);
     endswitch;
-  endrule;
+  else
+    home.kind := LocalUnique;
+    switch dir
+    case DirOwned: send(HOME, VcSnp, LinkSnpUnique);
+    case DirShared: send(HOME, VcSnp, LinkSnpInv);
+    case DirNone: homeLocalGrant(SocketO, memory);
+    endswitch;
+  endif;
+endrule;
 
-endruleset;
+rule "home local writeback"
+  !isundefined(wbBuf[HOME].taken) & isundefined(home.kind)
+==>
+begin
+  if !wbBuf[HOME].taken then
+    assert dir = DirNone "local writeback while a remote socket holds the line";
+    home.kind := LocalWriteBack;
+    home.phase := HomeWaitMemory;
+    writeMemory(wbBuf[HOME].fresh);
+  endif;
+  undefine wbBuf[HOME];
+endrule;
 
--- home side, by line
+-- a capacity eviction of the directory entry
+rule "home directory eviction"
+  !draining & dir != DirNone & isundefined(home.kind) & active() < ACTIVE_LIMIT
+==>
+begin
+  home.kind := DirectoryEvict;
+  home.phase := HomeSnooping;
+  send(HOME, VcSnp, LinkSnpInv);
+endrule;
 
-ruleset l: Socket do
-
-  -- a local writeback reached the home before any later local request of its line
-  rule "home local request"
-    !isundefined(homeEsc[l]) & isundefined(home[l].kind) & isundefined(wbBuf[l][l].taken)
-  ==>
-  var kind: RequestKind;
-  begin
-    kind := homeEsc[l];
-    undefine homeEsc[l];
-    home[l].phase := HomeSnooping;
-    if kind = ReadShared then
-      home[l].kind := LocalRead;
-      switch dir[l]
-      case DirOwned: send(l, VcSnp, LinkSnpShared);
-      case DirShared: homeLocalGrant(l, SocketS, memory[l]);
-      case DirNone: homeLocalGrant(l, SocketO, memory[l]);
-      endswitch;
-    else
-      home[l].kind := LocalUnique;
-      switch dir[l]
-      case DirOwned: send(l, VcSnp, LinkSnpUnique);
-      case DirShared: send(l, VcSnp, LinkSnpInv);
-      case DirNone: homeLocalGrant(l, SocketO, memory[l]);
-      endswitch;
-    endif;
-  endrule;
-
-  rule "home local writeback"
-    !isundefined(wbBuf[l][l].taken) & isundefined(home[l].kind)
-  ==>
-  begin
-    if !wbBuf[l][l].taken then
-      assert dir[l] = DirNone "local writeback while a remote socket holds the line";
-      home[l].kind := LocalWriteBack;
-      home[l].phase := HomeWaitMemory;
-      writeMemory(l, wbBuf[l][l].fresh);
-    endif;
-    undefine wbBuf[l][l];
-  endrule;
-
-  -- a capacity eviction, taken while the other socket works on the line
-  rule "home directory eviction"
-    !draining & dir[l] != DirNone & isundefined(home[l].kind) & active() < ACTIVE_LIMIT
-    & !isundefined(trans[other(l)][l].kind)
-  ==>
-  begin
-    home[l].kind := DirectoryEvict;
-    home[l].phase := HomeSnooping;
-    send(l, VcSnp, LinkSnpInv);
-  endrule;
-
-  -- the write response retires a tracker that waits only for it
-  rule "memory write response"
-    !isundefined(memWrite[l])
-  ==>
-  begin
-    memory[l] := memWrite[l];
-    undefine memWrite[l];
-    if !isundefined(home[l].kind) & home[l].phase = HomeWaitMemory then
-      undefine home[l];
-    endif;
-  endrule;
-
-endruleset;
-
--- startstate
+-- the write response retires a tracker that waits only for it
+rule "memory write response"
+  !isundefined(memWrite)
+==>
+begin
+  memory := memWrite;
+  undefine memWrite;
+  if !isundefined(home.kind) & home.phase = HomeWaitMemory then
+    undefine home;
+  endif;
+endrule;
 
 startstate "reset"
 begin
-  for s: Socket do
-    for c: Cluster do
-      for k: Core do
-        for l: Socket do
-          undefine cache[s][c][k][l];
-          cache[s][c][k][l].state := Invalid;
-        endfor;
-      endfor;
-    endfor;
-    memory[s] := true;
-    dir[s] := DirNone;
-  endfor;
+  undefine cache;
+  for s: Socket do for c: Cluster do for k: Core do
+    cache[s][c][k].state := Invalid;
+  endfor; endfor; endfor;
   undefine open;
   undefine reqChan;
   undefine snpChan;
@@ -1451,6 +1390,8 @@ begin
   undefine homeSnp;
   undefine home;
   undefine memWrite;
+  memory := true;
+  dir := DirNone;
   draining := false;
 endstartstate;
 
@@ -1458,100 +1399,75 @@ endstartstate;
 
 function quiet(): boolean;
 begin
-  return (forall s: Socket do forall c: Cluster do forall k: Core do
-            isundefined(open[s][c][k].kind) & isundefined(reqChan[s][c][k].kind)
-            & forall l: Socket do
-                isundefined(snpChan[s][c][k][l].kind) & isundefined(downChan[s][c][k][l].kind)
-                & isundefined(upChan[s][c][k][l].kind)
-                & isundefined(wbChan[s][c][k][l].cancelled)
-              endforall
-          endforall endforall endforall)
-       & (forall s: Socket do forall l: Socket do
-            lineIdle(s, l) & isundefined(wbBuf[s][l].taken)
-          endforall endforall)
-       & (forall a: Socket do forall v: Channel do isundefined(link[a][v][0].kind) endforall endforall)
-       & (forall l: Socket do
-            isundefined(home[l].kind) & isundefined(homeEsc[l]) & isundefined(homeSnp[l])
-            & isundefined(memWrite[l])
-          endforall);
+  return (forall s: Socket do
+            lineIdle(s) & isundefined(wbBuf[s].taken)
+            & (forall v: Channel do isundefined(link[s][v][0].kind) endforall)
+            & forall c: Cluster do forall k: Core do
+                isundefined(open[s][c][k]) & isundefined(reqChan[s][c][k])
+                & isundefined(snpChan[s][c][k].kind) & isundefined(downChan[s][c][k].kind)
+                & isundefined(upChan[s][c][k].kind) & isundefined(wbChan[s][c][k].cancelled)
+              endforall endforall
+          endforall)
+       & isundefined(home.kind) & isundefined(homeEsc) & isundefined(homeSnp)
+       & isundefined(memWrite);
 end;
 
-function ownsInSocket(s: Socket; l: Socket): boolean;
+function ownsInSocket(s: Socket): boolean;
 begin
-  return (exists c: Cluster do
-            wayOf(s, c, l) != 0 & filter[s][c][wayOf(s, c, l)].state = SocketO
-          endexists)
-         | (!isundefined(evict[s][l].cluster) & evict[s][l].state = SocketO);
+  return (exists c: Cluster do hasEntry(s, c) & filter[s][c].state = SocketO endexists)
+         | (!isundefined(evict[s].cluster) & evict[s].state = SocketO);
 end;
 
-function agrees(s: Socket; l: Socket): boolean;
-var seen: boolean;
-    state: SocketState;
-    w: WayIndex;
+function agrees(s: Socket): boolean;
 begin
-  seen := false;
-  for c: Cluster do
-    w := wayOf(s, c, l);
-    if w != 0 then
-      if seen & filter[s][c][w].state != state then return false; endif;
-      seen := true;
-      state := filter[s][c][w].state;
-    endif;
-  endfor;
-  return true;
+  return forall c: Cluster do forall d: Cluster do
+           !(hasEntry(s, c) & hasEntry(s, d)) | filter[s][c].state = filter[s][d].state
+         endforall endforall;
 end;
 
--- one pass over every copy of each line, with one message per property
+-- one pass over every copy, with one message per property
 function coherent(): boolean;
 var readers: Count;
     writers: Count;
     holding: boolean;
-    w: WayIndex;
 begin
-  for l: Socket do
-    readers := 0;
-    writers := 0;
-    for s: Socket do
-      holding := false;
-      for c: Cluster do
-        w := wayOf(s, c, l);
-        for k: Core do
-          if holds(s, c, k, l) then
-            readers := readers + 1;
-            holding := true;
-            assert cache[s][c][k][l].fresh "every readable copy holds the latest value";
-            assert (w != 0 & filter[s][c][w].present[k])
-                   | (!isundefined(evict[s][l].cluster) & evict[s][l].cluster = c
-                      & evict[s][l].present[k])
-                   "every cached copy is covered by its snoop filter";
-            if cache[s][c][k][l].state = Exclusive | cache[s][c][k][l].state = Modified then
-              writers := writers + 1;
-              assert ownsInSocket(s, l) "E and M only in a socket that holds O";
-            endif;
-          endif;
-          if w != 0 & filter[s][c][w].present[k] then
-            assert cache[s][c][k][l].state != Invalid
-                   | !isundefined(upChan[s][c][k][l].kind)
-                   | (!isundefined(trans[s][l].kind) & trans[s][l].cluster = c
-                      & trans[s][l].core = k
-                      & (trans[s][l].phase = Forwarding | trans[s][l].phase = Acking))
-                   "every presence bit names a copy, a response in flight or a fill in progress";
-          endif;
-        endfor;
-      endfor;
-      assert agrees(s, l) "socket-level state agrees across the snoop filters";
-      if s != l then
-        assert !holding | dir[l] != DirNone "every remote socket holding a line is in the directory";
-        assert !(ownsInSocket(s, l) | (!isundefined(wbBuf[s][l].taken) & !wbBuf[s][l].taken))
-               | dir[l] = DirOwned "a remote owner is the directory's owner";
-      else
-        assert !ownsInSocket(l, l) | dir[l] = DirNone
-               "the home holds O only while no remote socket holds the line";
+  readers := 0;
+  writers := 0;
+  for s: Socket do
+    holding := false;
+    for c: Cluster do for k: Core do
+      if holds(s, c, k) then
+        readers := readers + 1;
+        holding := true;
+        assert cache[s][c][k].fresh "every readable copy holds the latest value";
+        assert present(s, c, k)
+               | (!isundefined(evict[s].cluster) & evict[s].cluster = c & evict[s].present[k])
+               "every cached copy is covered by its snoop filter";
+        if cache[s][c][k].state = Exclusive | cache[s][c][k].state = Modified then
+          writers := writers + 1;
+          assert ownsInSocket(s) "E and M only in a socket that holds O";
+        endif;
       endif;
-    endfor;
-    assert writers = 0 | readers = 1 "single writer or multiple readers";
-    assert dirtyOk(l) "dirty data has one holder and the latest value is never lost";
+      if present(s, c, k) then
+        assert cache[s][c][k].state != Invalid
+               | !isundefined(upChan[s][c][k].kind)
+               | (!isundefined(trans[s].kind) & trans[s].cluster = c & trans[s].core = k
+                  & (trans[s].phase = Forwarding | trans[s].phase = Acking))
+               "every presence bit names a copy, a response in flight or a fill in progress";
+      endif;
+    endfor; endfor;
+    assert agrees(s) "socket-level state agrees across the snoop filters";
+    if s = REMOTE then
+      assert !holding | dir != DirNone "every remote socket holding the line is in the directory";
+      assert !(ownsInSocket(s) | (!isundefined(wbBuf[s].taken) & !wbBuf[s].taken))
+             | dir = DirOwned "a remote owner is the directory's owner";
+    else
+      assert !ownsInSocket(s) | dir = DirNone
+             "the home holds O only while no remote socket holds the line";
+    endif;
   endfor;
+  assert writers = 0 | readers = 1 "single writer or multiple readers";
+  assert dirtyOk() "dirty data has one holder and the latest value is never lost";
   return true;
 end;
 
