@@ -1,7 +1,8 @@
 const
   STAGES: 6;
   CHAIN: 4;
-  UPDATES: 1;
+  UPDATES: 2;
+  ERRORS: 2;
 
 type
   Line: scalarset(3);
@@ -10,6 +11,7 @@ type
   Stage: 1..STAGES;
   Position: 0..CHAIN-1;
   Depth: 0..UPDATES;
+  Lost: 0..ERRORS;
 
   RequestKind: enum {Read, Evict};
   -- Queued: in the port's request table, Waiting: chained, Ready: woken
@@ -62,7 +64,8 @@ var
   set: array[Way] of Entry;
   updates: Depth;
   holds: array[Core] of array[Line] of boolean;
-  errorSeen: boolean;
+  -- lost lines counted by the broadcast way, zero when the set has none
+  lostCount: Lost;
   draining: boolean;
   -- set within one cycle when an operation that holds a way ends, clear between cycles
   released: boolean;
@@ -221,11 +224,16 @@ begin
   return exists w: Way do !isundefined(set[w].broadcast) endexists;
 end;
 
-procedure releaseBroadcast();
+-- a broadcast that finds a lost line lowers the count, and the way is freed at zero
+procedure lowerBroadcast();
 begin
-  for w: Way do
-    if !isundefined(set[w].broadcast) then undefine set[w]; endif;
-  endfor;
+  assert lostCount > 0 "broadcast count below zero";
+  lostCount := lostCount - 1;
+  if lostCount = 0 then
+    for w: Way do
+      if !isundefined(set[w].broadcast) then undefine set[w]; endif;
+    endfor;
+  endif;
 end;
 
 -- a victim line must have no operation, nor be under CAM search this cycle
@@ -369,7 +377,7 @@ begin
   released := true;
   x := snoop.line;
   if !isundefined(snoop.sweep) then
-    if exists k: Core do holds[k][x] endexists then releaseBroadcast(); endif;
+    if exists k: Core do holds[k][x] endexists then lowerBroadcast(); endif;
     for k: Core do holds[k][x] := false; endfor;
   endif;
   for k: Core do
@@ -391,7 +399,7 @@ var x: Line;
 begin
   released := true;
   x := request[k].line;
-  if exists j: Core do holds[j][x] endexists then releaseBroadcast(); endif;
+  if exists j: Core do holds[j][x] endexists then lowerBroadcast(); endif;
   for j: Core do holds[j][x] := false; endfor;
   if request[k].kind = Evict then
     removeAt(x, 0);
@@ -441,7 +449,11 @@ begin
     endif;
   endif;
 
-  bankBusy := !isundefined(pipe[2].snoop) | (!isundefined(pipe[6].snoop) & pipe[6].writes);
+  bankBusy := !isundefined(pipe[2].snoop);
+  if !isundefined(pipe[6].snoop) & pipe[6].writes then
+    assert updates < UPDATES "update path overflow";
+    updates := updates + 1;
+  endif;
 
   if !isundefined(pipe[5].snoop) then
     if pipe[5].snoop then
@@ -508,8 +520,9 @@ begin
 
   undefine released;
 
-  -- next operation, snoops first
-  chosen := false;
+  -- a lookup enters only when no other lookup of the set is past its CAM search and no write
+  -- of the set waits in the update path
+  chosen := exists i: Stage do !isundefined(pipe[i].snoop) endexists | updates > 0;
   if !isundefined(snoop.state) & (snoop.state = SnoopQueued | snoop.state = SnoopReady) then
     pipe[1].snoop := true;
     pipe[1].writes := false;
@@ -532,6 +545,16 @@ begin
          | (exists i: Stage do !isundefined(pipe[i].snoop) endexists)
          | updates > 0
          | (exists x: Line do !isundefined(evict[x].pending) endexists);
+end;
+
+-- a completion write is taken only while a slot stays free for the lookup in flight, as the
+-- update path reserves one per lookup between issue and write back
+function room(): boolean;
+begin
+  if exists i: Stage do !isundefined(pipe[i].snoop) endexists then
+    return updates + 1 < UPDATES;
+  endif;
+  return updates < UPDATES;
 end;
 
 -- the victim choice ranges over the idle ways only
@@ -563,8 +586,8 @@ begin
   undefine chain;
   undefine set;
   updates := 0;
+  lostCount := 0;
   for k: Core do for x: Line do holds[k][x] := false; endfor; endfor;
-  errorSeen := false;
   draining := false;
   undefine released;
 endstartstate;
@@ -627,7 +650,7 @@ ruleset pick: Core; choice: Way do
   -- a grant cannot pass a home snoop of its line, which the home sent first
   ruleset k: Core do
     rule "cycle, request completes"
-      updates < UPDATES & !isundefined(request[k].kind)
+      room() & !isundefined(request[k].kind)
       & (request[k].state = Local
          | (request[k].state = Escalated
             & !(!isundefined(snoop.state) & snoop.line = request[k].line)))
@@ -655,25 +678,27 @@ ruleset pick: Core; choice: Way do
     endrule;
   endruleset;
 
-  -- one uncorrectable error per run, in the entry of a line with no operation
+  -- uncorrectable errors while fewer than two lines are lost, in entries of lines with no
+  -- operation; a lost entry becomes the broadcast way, or is freed and counted by the one the set
+  -- has
   ruleset w: Way do
     rule "cycle, uncorrectable error"
-      !errorSeen & !isundefined(set[w].tag) & chainLength(set[w].tag) = 0
+      lostCount < ERRORS & !isundefined(set[w].tag) & chainLength(set[w].tag) = 0
       & choiceValid(choice)
     ==>
     begin
       clock(choice);
       if !isundefined(set[w].tag) & chainLength(set[w].tag) = 0 then
         undefine set[w];
-        set[w].broadcast := true;
-        errorSeen := true;
+        if !broadcastWay() then set[w].broadcast := true; endif;
+        lostCount := lostCount + 1;
       endif;
       advance(pick);
     endrule;
   endruleset;
 
   rule "cycle, snoop completes"
-    updates < UPDATES & !isundefined(snoop.state) & snoop.state = SnoopActive & choiceValid(choice)
+    room() & !isundefined(snoop.state) & snoop.state = SnoopActive & choiceValid(choice)
   ==>
   begin
     clock(choice);
@@ -693,6 +718,32 @@ invariant "every held line is tracked by the set or an eviction"
     holds[k][x] -> (present(k, x) | (!isundefined(evict[x].pending) & evict[x].present[k])
                     | (broadcastWay() & !wayOf(x)))
   endforall endforall;
+
+-- every line that only the broadcast way covers is one of its count
+function untracked(): 0..3;
+var n: 0..3;
+begin
+  n := 0;
+  for x: Line do
+    if exists k: Core do
+         holds[k][x] & !present(k, x) & !(!isundefined(evict[x].pending) & evict[x].present[k])
+       endexists then
+      n := n + 1;
+    endif;
+  endfor;
+  return n;
+end;
+
+invariant "lost lines within the broadcast count"
+  untracked() <= lostCount & (broadcastWay() = (lostCount > 0));
+
+-- a line has at most one way, so this also keeps two active requests off one way
+invariant "an active request keeps the way of its own line"
+  forall k: Core do
+    (!isundefined(request[k].kind)
+     & (request[k].state = Local | request[k].state = Escalated))
+    -> wayOf(request[k].line)
+  endforall;
 
 -- arrivals stop at any time and resume only once everything has finished, so an
 -- operation that cannot finish without later arrivals leaves a state whose only

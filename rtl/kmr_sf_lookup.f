@@ -8,7 +8,6 @@ rtl/sf/kmr_set_array_read.v
 rtl/sf/kmr_set_array.v
 rtl/engine/kmr_hazard_cam.v
 rtl/engine/kmr_scrub.v
-rtl/engine/kmr_sf_forward.v
 rtl/engine/kmr_sf_compare.v
 rtl/engine/kmr_sf_update_queue.v
 rtl/engine/kmr_sf_update.v

@@ -1,6 +1,7 @@
 module kmr_hazard_cam_chk #(
     parameter int ENTRIES = 96,
-    parameter int LINE_W  = 40
+    parameter int LINE_W  = 40,
+    parameter int PROBES  = 1
 ) (
     input logic clk,
     input logic rst,
@@ -18,6 +19,8 @@ module kmr_hazard_cam_chk #(
     input logic [$clog2(ENTRIES)-1:0] s_remove_index,
     input logic m_wake_valid,
     input logic [$clog2(ENTRIES)-1:0] m_wake_index,
+    input logic [PROBES*LINE_W-1:0] s_probe_line,
+    input logic [PROBES-1:0] m_probe_hit,
 
     input logic [ENTRIES-1:0] valid_reg,
     input logic [ENTRIES-1:0] has_prev_reg,
@@ -204,11 +207,29 @@ module kmr_hazard_cam_chk #(
   cover property (@(posedge clk) disable iff (rst)
       s_remove_valid && has_prev_reg[s_remove_index] && !tail_reg[s_remove_index]);
 
+
+  // a probe hits exactly when an active entry holds its line
+  logic [PROBES-1:0] probe_found;
+
+  always_comb begin
+    for (int probe = 0; probe < PROBES; probe++) begin
+      probe_found[probe] = 0;
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        if (valid_reg[entry] && line_reg[entry] == s_probe_line[probe*LINE_W+:LINE_W])
+          probe_found[probe] = 1;
+      end
+    end
+  end
+
+  a_probe :
+  assert property (@(posedge clk) disable iff (rst) m_probe_hit == probe_found);
+
 endmodule
 
 bind kmr_hazard_cam kmr_hazard_cam_chk #(
     .ENTRIES(ENTRIES),
-    .LINE_W (LINE_W)
+    .LINE_W (LINE_W),
+    .PROBES (PROBES)
 ) u_kmr_hazard_cam_chk (
     .clk(clk),
     .rst(rst),
@@ -225,6 +246,8 @@ bind kmr_hazard_cam kmr_hazard_cam_chk #(
     .s_remove_index(s_remove_index),
     .m_wake_valid(m_wake_valid),
     .m_wake_index(m_wake_index),
+    .s_probe_line(s_probe_line),
+    .m_probe_hit(m_probe_hit),
     .valid_reg(valid_reg),
     .has_prev_reg(has_prev_reg),
     .tail_reg(tail_reg),

@@ -25,10 +25,14 @@ module kmr_sf_lookup_chk #(
     input logic e_valid_reg,
     input logic [SET_W-1:0] e_set_reg,
     input logic f_valid_reg,
+    input logic [SET_W-1:0] f_set_reg,
     input logic t_valid_reg,
+    input logic [SET_W-1:0] t_set_reg,
     input logic d_valid_reg,
     input logic [SET_W-1:0] d_set_reg,
     input logic b_valid_reg,
+    input logic [SET_W-1:0] b_set_reg,
+    input logic update_hold,
     input logic [2:0] inflight_reg,
 
     input logic [CLUSTERS-1:0] array_valid,
@@ -37,15 +41,17 @@ module kmr_sf_lookup_chk #(
     input logic [CLUSTERS-1:0] update_result_valid,
     input logic [CLUSTERS*COUNT_W-1:0] free_count,
 
-    input logic [CLUSTERS*WAYS-1:0] forward_corrected,
-    input logic [CLUSTERS*WAYS-1:0] forward_uncorrectable,
-    input logic [CLUSTERS*WAYS-1:0] forward_bad,
-    input logic [CLUSTERS*WAYS-1:0] t_bad_reg,
+    input logic [CLUSTERS*WAYS-1:0] t_corrected_reg,
+    input logic [CLUSTERS*WAYS-1:0] t_uncorrectable_reg,
     input logic [CLUSTERS*WAYS-1:0] hit_ways,
     input logic [CLUSTERS*WAYS-1:0] busy,
     input logic [CLUSTERS-1:0] compare_victim_valid,
     input logic [CLUSTERS-1:0] compare_victim_free,
-    input logic [CLUSTERS*WAY_W-1:0] compare_victim_way
+    input logic [CLUSTERS*WAY_W-1:0] compare_victim_way,
+    input logic m_rec_valid,
+    input logic [CLUSTERS-1:0] m_rec_victim_valid,
+    input logic [CLUSTERS-1:0] m_rec_victim_free,
+    input logic [CLUSTERS-1:0] victim_locked
 );
 
   // no transfer before the initialization sweep has ended
@@ -56,20 +62,31 @@ module kmr_sf_lookup_chk #(
   a_update_after_init :
   assert property (@(posedge clk) s_upd_ready |-> init_done && !rst);
 
-  // a lookup never issues directly behind one or two of the same set
-  a_hold_one :
+  // a lookup never issues while one of its set is between read and build, or while its set has
+  // a write in the update path
+  a_hold_read :
   assert property (@(posedge clk) disable iff (rst) issue && r_valid_reg |-> c_set_reg != r_set_reg);
-  a_hold_two :
+  a_hold_ecc :
   assert property (@(posedge clk) disable iff (rst) issue && e_valid_reg |-> c_set_reg != e_set_reg);
+  a_hold_forward :
+  assert property (@(posedge clk) disable iff (rst) issue && f_valid_reg |-> c_set_reg != f_set_reg);
+  a_hold_compare :
+  assert property (@(posedge clk) disable iff (rst) issue && t_valid_reg |-> c_set_reg != t_set_reg);
+  a_hold_decision :
+  assert property (@(posedge clk) disable iff (rst) issue && d_valid_reg |-> c_set_reg != d_set_reg);
+  a_hold_build :
+  assert property (@(posedge clk) disable iff (rst) issue && b_valid_reg |-> c_set_reg != b_set_reg);
+  a_hold_update :
+  assert property (@(posedge clk) disable iff (rst) issue |-> !update_hold);
   a_records_apart :
   assert property (@(posedge clk) disable iff (rst)
       d_valid_reg ##1 d_valid_reg |-> d_set_reg != $past(
       d_set_reg
   ));
-  a_records_two_apart :
+  a_records_six_apart :
   assert property (@(posedge clk) disable iff (rst)
-      d_valid_reg ##2 d_valid_reg |-> d_set_reg != $past(
-      d_set_reg, 2
+      d_valid_reg ##6 d_valid_reg |-> d_set_reg != $past(
+      d_set_reg, 6
   ));
 
   // fixed latency of the arrays
@@ -89,13 +106,10 @@ module kmr_sf_lookup_chk #(
       assert property (@(posedge clk) disable iff (rst) update_read_valid[cluster] && issue |->
           update_read_set[cluster*SET_W+:BANK_W] != c_set_reg[BANK_W-1:0]);
 
-      // forward stage flags
+      // compare stage flags
       a_flags_exclusive :
-      assert property (@(posedge clk) disable iff (rst) f_valid_reg |->
-          (forward_corrected[cluster*WAYS+:WAYS] & forward_uncorrectable[cluster*WAYS+:WAYS]) == 0);
-      a_uncorrectable_is_bad :
-      assert property (@(posedge clk) disable iff (rst) f_valid_reg |->
-          (forward_uncorrectable[cluster*WAYS+:WAYS] & ~forward_bad[cluster*WAYS+:WAYS]) == 0);
+      assert property (@(posedge clk) disable iff (rst) t_valid_reg |->
+          (t_corrected_reg[cluster*WAYS+:WAYS] & t_uncorrectable_reg[cluster*WAYS+:WAYS]) == 0);
 
       // compare stage: one way per line, and a victim that is neither busy nor lost
       a_one_hit :
@@ -110,7 +124,13 @@ module kmr_sf_lookup_chk #(
           |-> !busy[cluster*WAYS+compare_victim_way[cluster*WAY_W+:WAY_W]]);
       a_victim_correctable :
       assert property (@(posedge clk) disable iff (rst) t_valid_reg && compare_victim_valid[cluster]
-          |-> !t_bad_reg[cluster*WAYS+compare_victim_way[cluster*WAY_W+:WAY_W]]);
+          |-> !t_uncorrectable_reg[cluster*WAYS+compare_victim_way[cluster*WAY_W+:WAY_W]]);
+
+      // a victim that holds a line is never the line of an operation in the CAM
+      a_victim_not_locked :
+      assert property (@(posedge clk) disable iff (rst)
+          m_rec_valid && m_rec_victim_valid[cluster] && !m_rec_victim_free[cluster]
+          |-> !victim_locked[cluster]);
 
       // room for the write of every lookup between issue and build
       a_room :
@@ -126,11 +146,16 @@ module kmr_sf_lookup_chk #(
 
   c_hold :
   cover property (@(posedge clk) disable iff (rst) c_valid_reg && init_done && !issue);
-  c_same_set_three_apart :
+  c_same_set_seven_apart :
   cover property (@(posedge clk) disable iff (rst)
-      d_valid_reg ##3 d_valid_reg && d_set_reg == $past(
-      d_set_reg, 3
+      d_valid_reg ##7 d_valid_reg && d_set_reg == $past(
+      d_set_reg, 7
   ));
+  c_update_hold :
+  cover property (@(posedge clk) disable iff (rst) c_valid_reg && update_hold);
+  c_victim_locked :
+  cover property (@(posedge clk) disable iff (rst)
+      m_rec_valid && (victim_locked & ~m_rec_victim_free) != 0);
 
 endmodule
 
@@ -159,25 +184,31 @@ bind kmr_sf_lookup kmr_sf_lookup_chk #(
     .e_valid_reg(e_valid_reg),
     .e_set_reg(e_set_reg),
     .f_valid_reg(f_valid_reg),
+    .f_set_reg(f_set_reg),
     .t_valid_reg(t_valid_reg),
+    .t_set_reg(t_set_reg),
     .d_valid_reg(d_valid_reg),
     .d_set_reg(d_set_reg),
     .b_valid_reg(b_valid_reg),
+    .b_set_reg(b_set_reg),
+    .update_hold(update_hold),
     .inflight_reg(inflight_reg),
     .array_valid(array_valid),
     .update_read_valid(update_read_valid),
     .update_read_set(update_read_set),
     .update_result_valid(update_result_valid),
     .free_count(u_update.free_count),
-    .forward_corrected(forward_corrected),
-    .forward_uncorrectable(forward_uncorrectable),
-    .forward_bad(forward_bad),
-    .t_bad_reg(t_bad_reg),
+    .t_corrected_reg(t_corrected_reg),
+    .t_uncorrectable_reg(t_uncorrectable_reg),
     .hit_ways({
       g_cluster[3].hit_ways, g_cluster[2].hit_ways, g_cluster[1].hit_ways, g_cluster[0].hit_ways
     }),
     .busy({g_cluster[3].busy, g_cluster[2].busy, g_cluster[1].busy, g_cluster[0].busy}),
     .compare_victim_valid(compare_victim_valid),
     .compare_victim_free(compare_victim_free),
-    .compare_victim_way(compare_victim_way)
+    .compare_victim_way(compare_victim_way),
+    .m_rec_valid(m_rec_valid),
+    .m_rec_victim_valid(m_rec_victim_valid),
+    .m_rec_victim_free(m_rec_victim_free),
+    .victim_locked(victim_locked)
 );

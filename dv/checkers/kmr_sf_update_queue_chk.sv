@@ -3,67 +3,43 @@ module kmr_sf_update_queue_chk #(
     parameter int DATA_W = 37,
     parameter int SETS   = 2048,
     parameter int BANKS  = 8,
-    parameter int DEPTH  = 16,
-    parameter int IMAGES = 4
+    parameter int DEPTH  = 16
 ) (
     input logic clk,
     input logic rst,
 
     input logic s_build_valid,
-    input logic [$clog2(SETS)-1:0] s_build_set,
     input logic [$clog2(WAYS)-1:0] s_build_way,
     input logic [DATA_W-1:0] s_build_mask,
     input logic s_direct_valid,
-    input logic [$clog2(SETS)-1:0] s_direct_set,
     input logic [$clog2(WAYS)-1:0] s_direct_way,
     input logic [DATA_W-1:0] s_direct_mask,
     input logic [$clog2(DEPTH+1)-1:0] m_free_count,
-    input logic s_issue_valid,
-    input logic [$clog2(SETS)-1:0] s_issue_set,
-    input logic s_read_stage_valid,
-    input logic [$clog2(SETS)-1:0] s_read_stage_set,
-    input logic s_ecc_stage_valid,
-    input logic [$clog2(SETS)-1:0] s_ecc_stage_set,
+    input logic s_lookup_valid,
+    input logic [$clog2(BANKS)-1:0] s_lookup_bank,
     input logic m_read_valid,
     input logic [$clog2(SETS)-1:0] m_read_set,
     input logic m_write_valid,
     input logic s_write_ready,
-    input logic [$clog2(SETS)-1:0] m_write_set,
+    input logic [WAYS*DATA_W-1:0] m_write_data,
 
     input logic [DEPTH-1:0] slot_valid_reg,
-    input logic [DEPTH-1:0] slot_batch_reg,
-    input logic [DEPTH-1:0] slot_blocked_reg,
-    input logic [DEPTH-1:0] slot_forward_reg,
+    input logic [DEPTH-1:0] slot_wait_reg,
+    input logic [DEPTH-1:0] slot_tail_reg,
+    input logic [DEPTH-1:0] slot_flight_reg,
     input logic [$clog2(SETS)-1:0] slot_set_reg[DEPTH],
-    input logic [$clog2(WAYS)-1:0] slot_way_reg[DEPTH],
-    input logic [WAYS-1:0] slot_way_hot_reg[DEPTH],
-    input logic [DEPTH-1:0] frozen,
-    input logic build_merges,
-    input logic direct_merges,
     input logic [DEPTH-1:0] build_alloc,
     input logic [DEPTH-1:0] direct_alloc,
-    input logic pick_valid_reg,
-    input logic [$clog2(SETS)-1:0] pick_set_reg,
-    input logic first_valid_reg,
-    input logic [$clog2(SETS)-1:0] first_set_reg,
-    input logic second_valid_reg,
-    input logic [$clog2(SETS)-1:0] second_set_reg,
     input logic merge_valid_reg,
-    input logic [$clog2(SETS)-1:0] merge_set_reg,
-    input logic [IMAGES-1:0] image_valid_reg,
-    input logic [IMAGES-1:0] image_forward_reg,
-    input logic [$clog2(SETS)-1:0] image_set_reg[IMAGES],
-    input logic [IMAGES-1:0] image_alloc
+    input logic [$clog2(DEPTH)-1:0] merge_slot_reg,
+    input logic count_write,
+    input logic [WAYS-1:0] lost,
+    input logic [WAYS-1:0] bcast
 );
 
-  localparam int SET_W = $clog2(SETS);
   localparam int BANK_W = $clog2(BANKS);
-  localparam int STAGES = 4;
 
   // pushes
-  a_pushes_differ :
-  assert property (@(posedge clk) disable iff (rst) s_build_valid && s_direct_valid |->
-      !(s_build_set == s_direct_set && s_build_way == s_direct_way));
   a_way_range :
   assert property (@(posedge clk) disable iff (rst)
       (!s_build_valid || int'(s_build_way) < WAYS) && (!s_direct_valid || int'(s_direct_way) < WAYS));
@@ -73,14 +49,16 @@ module kmr_sf_update_queue_chk #(
   a_state_mask_direct :
   assert property (@(posedge clk) disable iff (rst)
       s_direct_valid |-> s_direct_mask[DATA_W-1] == s_direct_mask[DATA_W-2]);
+  a_tag_whole_build :
+  assert property (@(posedge clk) disable iff (rst)
+      s_build_valid |-> s_build_mask[DATA_W-11:0] == 0 || &s_build_mask[DATA_W-11:0]);
+  a_tag_whole_direct :
+  assert property (@(posedge clk) disable iff (rst)
+      s_direct_valid |-> s_direct_mask[DATA_W-11:0] == 0 || &s_direct_mask[DATA_W-11:0]);
   a_build_slot :
-  assert property (@(posedge clk) disable iff (rst) s_build_valid && !build_merges |-> $onehot(
-      build_alloc
-  ));
+  assert property (@(posedge clk) disable iff (rst) s_build_valid |-> $onehot(build_alloc));
   a_direct_slot :
-  assert property (@(posedge clk) disable iff (rst) s_direct_valid && !direct_merges |-> $onehot(
-      direct_alloc
-  ));
+  assert property (@(posedge clk) disable iff (rst) s_direct_valid |-> $onehot(direct_alloc));
   a_allocs_differ :
   assert property (@(posedge clk) disable iff (rst) (build_alloc & direct_alloc) == 0);
   a_free_count :
@@ -88,87 +66,68 @@ module kmr_sf_update_queue_chk #(
       slot_valid_reg
   ));
 
-  // one pending write per set and way outside a frozen batch, so forwarding finds one slot
-  logic duplicate;
-  logic [WAYS-1:0] forward_ways;
-  logic forward_twice;
+  // per set, one slot may go and one slot is the tail, so writes of a set leave in order
+  logic two_ready;
+  logic two_tails;
 
   always_comb begin
-    duplicate = 0;
-    forward_twice = 0;
-    forward_ways = '0;
+    two_ready = 0;
+    two_tails = 0;
     for (int slot = 0; slot < DEPTH; slot++) begin
       for (int other = slot + 1; other < DEPTH; other++) begin
-        if (slot_valid_reg[slot] && slot_valid_reg[other] && !frozen[slot] && !frozen[other]
-            && slot_set_reg[slot] == slot_set_reg[other] && slot_way_reg[slot] == slot_way_reg[other])
-          duplicate = 1;
-      end
-      if (slot_forward_reg[slot]) begin
-        if ((forward_ways & slot_way_hot_reg[slot]) != 0) forward_twice = 1;
-        forward_ways = forward_ways | slot_way_hot_reg[slot];
+        if (slot_valid_reg[slot] && slot_valid_reg[other] && slot_set_reg[slot] == slot_set_reg[other])
+        begin
+          if (!slot_wait_reg[slot] && !slot_wait_reg[other]) two_ready = 1;
+          if (slot_tail_reg[slot] && slot_tail_reg[other]) two_tails = 1;
+        end
       end
     end
   end
 
-  a_one_slot_per_way :
-  assert property (@(posedge clk) disable iff (rst) !duplicate);
-  a_one_forward_per_way :
-  assert property (@(posedge clk) disable iff (rst) !forward_twice);
-  a_way_hot :
+  a_one_ready_per_set :
+  assert property (@(posedge clk) disable iff (rst) !two_ready);
+  a_one_tail_per_set :
+  assert property (@(posedge clk) disable iff (rst) !two_tails);
+  a_flight_valid :
+  assert property (@(posedge clk) disable iff (rst) (slot_flight_reg & ~slot_valid_reg) == 0);
+  a_flight_not_waiting :
+  assert property (@(posedge clk) disable iff (rst) (slot_flight_reg & slot_wait_reg) == 0);
+  a_merge_slot :
   assert property (@(posedge clk) disable iff (rst)
-      slot_valid_reg[0] |-> slot_way_hot_reg[0] == (WAYS'(1) << slot_way_reg[0]));
-  a_batch_or_blocked :
-  assert property (@(posedge clk) disable iff (rst) (slot_batch_reg & slot_blocked_reg) == 0);
+      merge_valid_reg |-> slot_valid_reg[merge_slot_reg] && slot_flight_reg[merge_slot_reg]);
 
-  // at most one read-modify-write per set from its pick until its image is written
-  logic [SET_W-1:0] flight_set[STAGES+IMAGES];
-  logic [STAGES+IMAGES-1:0] flight_valid;
-  logic flight_twice;
-
-  always_comb begin
-    flight_valid = {
-      image_valid_reg, merge_valid_reg, second_valid_reg, first_valid_reg, pick_valid_reg
-    };
-    flight_set[0] = pick_set_reg;
-    flight_set[1] = first_set_reg;
-    flight_set[2] = second_set_reg;
-    flight_set[3] = merge_set_reg;
-    for (int image = 0; image < IMAGES; image++) flight_set[STAGES+image] = image_set_reg[image];
-    flight_twice = 0;
-    for (int one = 0; one < STAGES + IMAGES; one++) begin
-      for (int two = one + 1; two < STAGES + IMAGES; two++) begin
-        if (flight_valid[one] && flight_valid[two] && flight_set[one] == flight_set[two])
-          flight_twice = 1;
-      end
-    end
-  end
-
-  a_one_flight_per_set :
-  assert property (@(posedge clk) disable iff (rst) !flight_twice);
-  a_image_room :
-  assert property (@(posedge clk) disable iff (rst) merge_valid_reg |-> $onehot(image_alloc));
-  a_one_image_forward :
-  assert property (@(posedge clk) disable iff (rst) $onehot0(image_forward_reg));
-
-  // the bank rule and the write window
+  // the bank rule and the array latency
   a_read_other_bank :
-  assert property (@(posedge clk) disable iff (rst) m_read_valid && s_issue_valid |->
-      m_read_set[BANK_W-1:0] != s_issue_set[BANK_W-1:0]);
+  assert property (@(posedge clk) disable iff (rst) m_read_valid && s_lookup_valid |->
+      m_read_set[BANK_W-1:0] != s_lookup_bank);
   a_read_latency :
   assert property (@(posedge clk) disable iff (rst) m_read_valid |-> ##3 merge_valid_reg);
-  a_write_window :
-  assert property (@(posedge clk) disable iff (rst) m_write_valid |->
-      !(s_read_stage_valid && s_read_stage_set == m_write_set)
-      && !(s_ecc_stage_valid && s_ecc_stage_set == m_write_set));
+  a_write_from_merge :
+  assert property (@(posedge clk) disable iff (rst) m_write_valid == merge_valid_reg);
 
-  c_merge_in_batch :
-  cover property (@(posedge clk) disable iff (rst) build_merges && s_build_valid);
+  // a written set has at most one broadcast way
+  logic [WAYS-1:0] written_bcast;
+
+  always_comb begin
+    for (int way = 0; way < WAYS; way++)
+      written_bcast[way] = m_write_data[way*DATA_W+DATA_W-2+:2] == 2'd3;
+  end
+
+  a_one_broadcast_way :
+  assert property (@(posedge clk) disable iff (rst) m_write_valid |-> $onehot0(written_bcast));
+
+  c_wait :
+  cover property (@(posedge clk) disable iff (rst) slot_wait_reg != 0);
   c_two_pushes :
   cover property (@(posedge clk) disable iff (rst) s_build_valid && s_direct_valid);
-  c_blocked :
-  cover property (@(posedge clk) disable iff (rst) slot_blocked_reg != 0);
-  c_write_wait :
-  cover property (@(posedge clk) disable iff (rst) image_valid_reg != 0 && !m_write_valid);
+  c_replay :
+  cover property (@(posedge clk) disable iff (rst) merge_valid_reg && !s_write_ready);
+  c_count_write :
+  cover property (@(posedge clk) disable iff (rst) merge_valid_reg && count_write && bcast != 0);
+  c_two_lost :
+  cover property (@(posedge clk) disable iff (rst) merge_valid_reg && $countones(lost) > 1);
+  c_lost_beside_broadcast :
+  cover property (@(posedge clk) disable iff (rst) merge_valid_reg && lost != 0 && bcast != 0);
   c_full :
   cover property (@(posedge clk) disable iff (rst) m_free_count < 4);
 
@@ -179,53 +138,34 @@ bind kmr_sf_update_queue kmr_sf_update_queue_chk #(
     .DATA_W(DATA_W),
     .SETS  (SETS),
     .BANKS (BANKS),
-    .DEPTH (DEPTH),
-    .IMAGES(IMAGES)
+    .DEPTH (DEPTH)
 ) u_kmr_sf_update_queue_chk (
     .clk(clk),
     .rst(rst),
     .s_build_valid(s_build_valid),
-    .s_build_set(s_build_set),
     .s_build_way(s_build_way),
     .s_build_mask(s_build_mask),
     .s_direct_valid(s_direct_valid),
-    .s_direct_set(s_direct_set),
     .s_direct_way(s_direct_way),
     .s_direct_mask(s_direct_mask),
     .m_free_count(m_free_count),
-    .s_issue_valid(s_issue_valid),
-    .s_issue_set(s_issue_set),
-    .s_read_stage_valid(s_read_stage_valid),
-    .s_read_stage_set(s_read_stage_set),
-    .s_ecc_stage_valid(s_ecc_stage_valid),
-    .s_ecc_stage_set(s_ecc_stage_set),
+    .s_lookup_valid(s_lookup_valid),
+    .s_lookup_bank(s_lookup_bank),
     .m_read_valid(m_read_valid),
     .m_read_set(m_read_set),
     .m_write_valid(m_write_valid),
     .s_write_ready(s_write_ready),
-    .m_write_set(m_write_set),
+    .m_write_data(m_write_data),
     .slot_valid_reg(slot_valid_reg),
-    .slot_batch_reg(slot_batch_reg),
-    .slot_blocked_reg(slot_blocked_reg),
-    .slot_forward_reg(slot_forward_reg),
+    .slot_wait_reg(slot_wait_reg),
+    .slot_tail_reg(slot_tail_reg),
+    .slot_flight_reg(slot_flight_reg),
     .slot_set_reg(slot_set_reg),
-    .slot_way_reg(slot_way_reg),
-    .slot_way_hot_reg(slot_way_hot_reg),
-    .frozen(frozen),
-    .build_merges(build_merges),
-    .direct_merges(direct_merges),
     .build_alloc(build_alloc),
     .direct_alloc(direct_alloc),
-    .pick_valid_reg(pick_valid_reg),
-    .pick_set_reg(pick_set_reg),
-    .first_valid_reg(first_valid_reg),
-    .first_set_reg(first_set_reg),
-    .second_valid_reg(second_valid_reg),
-    .second_set_reg(second_set_reg),
     .merge_valid_reg(merge_valid_reg),
-    .merge_set_reg(merge_set_reg),
-    .image_valid_reg(image_valid_reg),
-    .image_forward_reg(image_forward_reg),
-    .image_set_reg(image_set_reg),
-    .image_alloc(image_alloc)
+    .merge_slot_reg(merge_slot_reg),
+    .count_write(count_write),
+    .lost(lost),
+    .bcast(bcast)
 );

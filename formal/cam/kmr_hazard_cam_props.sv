@@ -1,6 +1,7 @@
 module kmr_hazard_cam_props #(
     parameter int ENTRIES = 4,
-    parameter int LINE_W  = 4
+    parameter int LINE_W  = 4,
+    parameter int PROBES  = 1
 ) (
     input logic clk,
     input logic rst,
@@ -18,6 +19,8 @@ module kmr_hazard_cam_props #(
     input logic [$clog2(ENTRIES)-1:0] s_remove_index,
     input logic m_wake_valid,
     input logic [$clog2(ENTRIES)-1:0] m_wake_index,
+    input logic [PROBES*LINE_W-1:0] s_probe_line,
+    input logic [PROBES-1:0] m_probe_hit,
 
     input logic [ENTRIES-1:0] valid_reg,
     input logic [ENTRIES-1:0] has_prev_reg,
@@ -168,11 +171,27 @@ module kmr_hazard_cam_props #(
     end
   end
 
+
+  // a probe hits exactly when an active entry holds its line
+  always @* begin
+    if (!rst) begin
+      for (int probe = 0; probe < PROBES; probe++) begin
+        logic found;
+        found = 0;
+        for (int entry = 0; entry < ENTRIES; entry++) begin
+          if (valid_reg[entry] && line_reg[entry] == s_probe_line[probe*LINE_W+:LINE_W]) found = 1;
+        end
+        assert (m_probe_hit[probe] == found);
+      end
+    end
+  end
+
 endmodule
 
 bind kmr_hazard_cam kmr_hazard_cam_props #(
     .ENTRIES(ENTRIES),
-    .LINE_W (LINE_W)
+    .LINE_W (LINE_W),
+    .PROBES (PROBES)
 ) u_props (
     .clk(clk),
     .rst(rst),
@@ -189,6 +208,8 @@ bind kmr_hazard_cam kmr_hazard_cam_props #(
     .s_remove_index(s_remove_index),
     .m_wake_valid(m_wake_valid),
     .m_wake_index(m_wake_index),
+    .s_probe_line(s_probe_line),
+    .m_probe_hit(m_probe_hit),
     .valid_reg(valid_reg),
     .has_prev_reg(has_prev_reg),
     .tail_reg(tail_reg),

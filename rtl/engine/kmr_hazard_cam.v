@@ -2,7 +2,8 @@
 
 module kmr_hazard_cam #(
     parameter ENTRIES = `KMR_LTT_ENTRIES,
-    parameter LINE_W  = `KMR_LINE_W
+    parameter LINE_W  = `KMR_LINE_W,
+    parameter PROBES  = 1
 ) (
     input clk,
     input rst,
@@ -22,7 +23,10 @@ module kmr_hazard_cam #(
     input [$clog2(ENTRIES)-1:0] s_remove_index,
 
     output m_wake_valid,
-    output [$clog2(ENTRIES)-1:0] m_wake_index
+    output [$clog2(ENTRIES)-1:0] m_wake_index,
+
+    input [PROBES*LINE_W-1:0] s_probe_line,
+    output [PROBES-1:0] m_probe_hit
 );
 
   localparam INDEX_W = $clog2(ENTRIES);
@@ -70,6 +74,25 @@ module kmr_hazard_cam #(
       head_match[entry]   = valid_reg[entry] & (line_reg[entry] == s_head_line);
     end
   end
+
+  // probes ask whether a line has any entry
+  genvar probe;
+  generate
+    for (probe = 0; probe < PROBES; probe = probe + 1) begin : g_probe
+      reg [ENTRIES-1:0] probe_match;
+
+      always @* begin : b_probe
+        integer entry;
+
+        for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+          probe_match[entry] = valid_reg[entry]
+              & (line_reg[entry] == s_probe_line[probe*LINE_W+:LINE_W]);
+        end
+      end
+
+      assign m_probe_hit[probe] = |probe_match;
+    end
+  endgenerate
 
   wire search_hit;
   wire [ENTRIES-1:0] tail_one_hot;

@@ -2,8 +2,7 @@
 
 module kmr_sf_lookup #(
     parameter SLICE       = 0,
-    parameter QUEUE_DEPTH = 16,
-    parameter IMAGES      = 4
+    parameter QUEUE_DEPTH = 12
 ) (
     input clk,
     input rst,
@@ -152,7 +151,6 @@ module kmr_sf_lookup #(
   reg [INDEX_W-1:0] e_index_reg;
   reg [LINE_W-1:0] e_line_reg;
   reg [SET_W-1:0] e_set_reg;
-  reg e_insert_reg;
   reg e_cam_hit_reg;
   reg [INDEX_W-1:0] e_cam_pred_reg;
 
@@ -161,10 +159,8 @@ module kmr_sf_lookup #(
   reg [INDEX_W-1:0] f_index_reg;
   reg [LINE_W-1:0] f_line_reg;
   reg [SET_W-1:0] f_set_reg;
-  reg f_insert_reg;
   reg f_cam_hit_reg;
   reg [INDEX_W-1:0] f_cam_pred_reg;
-  reg f_build_match_reg;
 
   reg t_valid_reg;
   reg [1:0] t_kind_reg;
@@ -173,11 +169,9 @@ module kmr_sf_lookup #(
   reg [SET_W-1:0] t_set_reg;
   reg t_cam_hit_reg;
   reg [INDEX_W-1:0] t_cam_pred_reg;
-  reg t_hold_match_reg;
   reg [CLUSTERS*LINE_DATA_W-1:0] t_data_reg;
   reg [CLUSTERS*WAYS-1:0] t_corrected_reg;
   reg [CLUSTERS*WAYS-1:0] t_uncorrectable_reg;
-  reg [CLUSTERS*WAYS-1:0] t_bad_reg;
 
   reg d_valid_reg;
   reg [1:0] d_kind_reg;
@@ -201,23 +195,16 @@ module kmr_sf_lookup #(
   reg [CLUSTERS*STATE_W-1:0] d_victim_state_reg;
   reg [CLUSTERS*WAYS-1:0] d_corrected_reg;
   reg [CLUSTERS*WAYS-1:0] d_uncorrectable_reg;
-  reg [CLUSTERS*WAYS-1:0] d_bad_reg;
 
   reg b_valid_reg;
   reg [SET_W-1:0] b_set_reg;
   reg [CLUSTERS-1:0] b_write_valid_reg;
   reg [CLUSTERS*WAY_W-1:0] b_write_way_reg;
-  reg [CLUSTERS*WAYS-1:0] b_write_way_hot_reg;
   reg [CLUSTERS*DATA_W-1:0] b_write_mask_reg;
   reg [CLUSTERS*DATA_W-1:0] b_write_value_reg;
-  reg [CLUSTERS-1:0] b_hold_valid_reg;
-  reg [CLUSTERS*WAYS-1:0] b_hold_way_hot_reg;
   reg b_evict_valid_reg;
   reg [INDEX_W-1:0] b_evict_index_reg;
   reg [LINE_W-1:0] b_evict_line_reg;
-
-  reg [CLUSTERS-1:0] held_valid_reg;
-  reg [CLUSTERS*WAYS-1:0] held_way_hot_reg;
 
   reg [INFLIGHT_W-1:0] inflight_reg;
   reg [WAY_W-1:0] rr_pointer_reg;
@@ -234,9 +221,10 @@ module kmr_sf_lookup #(
   assign init_done   = &array_init_done;
   assign m_init_done = init_done;
 
-  // A lookup waits at issue while one of the same set is in one of the two stages ahead, or while
-  // an image of its set waits for its write.
+  // A lookup waits at issue while one of the same set is between read and build, or while the
+  // update path holds a write of its set, so that the array read gives it current entries.
   wire update_hold;
+  wire same_set;
   wire issue_room;
   wire hold;
   wire issue;
@@ -245,8 +233,10 @@ module kmr_sf_lookup #(
   wire scrub_accept;
   wire [SCRUB_W-1:0] scrub_index;
 
-  assign hold = r_valid_reg & (r_set_reg == c_set_reg) | e_valid_reg & (e_set_reg == c_set_reg)
-      | update_hold;
+  assign same_set = r_valid_reg & (r_set_reg == c_set_reg) | e_valid_reg & (e_set_reg == c_set_reg)
+      | f_valid_reg & (f_set_reg == c_set_reg) | t_valid_reg & (t_set_reg == c_set_reg)
+      | d_valid_reg & (d_set_reg == c_set_reg) | b_valid_reg & (b_set_reg == c_set_reg);
+  assign hold = same_set | update_hold;
   assign issue = c_valid_reg & init_done & issue_room & ~hold;
   assign c_ready = init_done & (~c_valid_reg | issue);
 
@@ -301,7 +291,10 @@ module kmr_sf_lookup #(
   assign m_dir_scrub_valid = issue & (c_kind_reg == KIND_SCRUB);
   assign m_dir_scrub_set   = c_scrub_reg;
 
-  // hazard cam, searched at issue and given eviction entries by the build stage
+  // hazard cam, searched at issue, probed with the victims of the record and given eviction
+  // entries by the build stage
+  wire [CLUSTERS*LINE_W-1:0] victim_line;
+  wire [CLUSTERS-1:0] victim_locked;
   wire cam_hit;
   wire [INDEX_W-1:0] cam_pred;
   wire search;
@@ -312,7 +305,8 @@ module kmr_sf_lookup #(
 
   kmr_hazard_cam #(
       .ENTRIES(ENTRIES),
-      .LINE_W (LINE_W)
+      .LINE_W (LINE_W),
+      .PROBES (CLUSTERS)
   ) u_cam (
       .clk(clk),
       .rst(rst),
@@ -328,38 +322,31 @@ module kmr_sf_lookup #(
       .s_remove_valid(s_remove_valid),
       .s_remove_index(s_remove_index),
       .m_wake_valid(m_wake_valid),
-      .m_wake_index(m_wake_index)
+      .m_wake_index(m_wake_index),
+      .s_probe_line(victim_line),
+      .m_probe_hit(victim_locked)
   );
 
-  // a lookup that found no chain and was first on the evicted line now waits behind the eviction
+  // A new line searched in the cycle of the victim check is not yet in the CAM, so it waits
+  // behind the eviction entry written a cycle later. Lines searched earlier lock their entries.
   wire r_behind_evict;
-  wire e_behind_evict;
-  wire f_behind_evict;
 
   assign r_behind_evict = head_insert & r_insert_reg & ~r_cam_hit_reg
       & (r_line_reg == b_evict_line_reg);
-  assign e_behind_evict = head_insert & e_insert_reg & ~e_cam_hit_reg
-      & (e_line_reg == b_evict_line_reg);
-  assign f_behind_evict = head_insert & f_insert_reg & ~f_cam_hit_reg
-      & (f_line_reg == b_evict_line_reg);
 
   // lookup stage moves
   always @(posedge clk) begin
     if (rst) begin
-      r_valid_reg <= 1'b0;
-      e_valid_reg <= 1'b0;
-      f_valid_reg <= 1'b0;
-      t_valid_reg <= 1'b0;
-      f_build_match_reg <= 1'b0;
-      t_hold_match_reg <= 1'b0;
+      r_valid_reg  <= 1'b0;
+      e_valid_reg  <= 1'b0;
+      f_valid_reg  <= 1'b0;
+      t_valid_reg  <= 1'b0;
       inflight_reg <= {INFLIGHT_W{1'b0}};
     end else begin
       r_valid_reg <= issue;
       e_valid_reg <= r_valid_reg;
       f_valid_reg <= e_valid_reg;
       t_valid_reg <= f_valid_reg;
-      f_build_match_reg <= e_valid_reg & d_valid_reg & (d_set_reg == e_set_reg);
-      t_hold_match_reg <= f_valid_reg & b_valid_reg & (b_set_reg == f_set_reg);
       inflight_reg <= ones(
           {issue, r_valid_reg, e_valid_reg, f_valid_reg, t_valid_reg, d_valid_reg}
       );
@@ -377,7 +364,6 @@ module kmr_sf_lookup #(
     e_index_reg <= r_index_reg;
     e_line_reg <= r_line_reg;
     e_set_reg <= r_set_reg;
-    e_insert_reg <= r_insert_reg;
     e_cam_hit_reg <= r_cam_hit_reg | r_behind_evict;
     e_cam_pred_reg <= r_behind_evict ? b_evict_index_reg : r_cam_pred_reg;
 
@@ -385,25 +371,18 @@ module kmr_sf_lookup #(
     f_index_reg <= e_index_reg;
     f_line_reg <= e_line_reg;
     f_set_reg <= e_set_reg;
-    f_insert_reg <= e_insert_reg;
-    f_cam_hit_reg <= e_cam_hit_reg | e_behind_evict;
-    f_cam_pred_reg <= e_behind_evict ? b_evict_index_reg : e_cam_pred_reg;
+    f_cam_hit_reg <= e_cam_hit_reg;
+    f_cam_pred_reg <= e_cam_pred_reg;
 
     t_kind_reg <= f_kind_reg;
     t_index_reg <= f_index_reg;
     t_line_reg <= f_line_reg;
     t_set_reg <= f_set_reg;
-    t_cam_hit_reg <= f_cam_hit_reg | f_behind_evict;
-    t_cam_pred_reg <= f_behind_evict ? b_evict_index_reg : f_cam_pred_reg;
+    t_cam_hit_reg <= f_cam_hit_reg;
+    t_cam_pred_reg <= f_cam_pred_reg;
   end
 
   // update path
-  wire [CLUSTERS*WAYS-1:0] queue_valid;
-  wire [CLUSTERS*LINE_DATA_W-1:0] queue_mask;
-  wire [CLUSTERS*LINE_DATA_W-1:0] queue_value;
-  wire [CLUSTERS-1:0] image_valid;
-  wire [CLUSTERS*LINE_DATA_W-1:0] image_data;
-  wire [CLUSTERS*WAYS-1:0] image_bad;
   wire [CLUSTERS-1:0] update_read_valid;
   wire [CLUSTERS*SET_W-1:0] update_read_set;
   wire [CLUSTERS-1:0] update_result_valid;
@@ -422,7 +401,6 @@ module kmr_sf_lookup #(
       .SETS    (SETS),
       .BANKS   (BANKS),
       .DEPTH   (QUEUE_DEPTH),
-      .IMAGES  (IMAGES),
       .STAGES  (STAGES)
   ) u_update (
       .clk(clk),
@@ -442,19 +420,14 @@ module kmr_sf_lookup #(
       .s_direct_way(s_upd_way),
       .s_direct_mask(s_upd_mask),
       .s_direct_value(s_upd_value),
+      .s_lookup_issue(issue),
       .s_issue_valid(c_valid_reg),
       .s_issue_set(c_set_reg),
-      .m_issue_hold(update_hold),
+      .m_issue_pending(update_hold),
       .s_read_stage_valid(r_valid_reg),
       .s_read_stage_set(r_set_reg),
       .s_ecc_stage_valid(e_valid_reg),
       .s_ecc_stage_set(e_set_reg),
-      .m_fwd_valid(queue_valid),
-      .m_fwd_mask(queue_mask),
-      .m_fwd_value(queue_value),
-      .m_image_valid(image_valid),
-      .m_image_data(image_data),
-      .m_image_bad(image_bad),
       .m_read_valid(update_read_valid),
       .m_read_set(update_read_set),
       .s_read_data(update_result_data),
@@ -470,11 +443,7 @@ module kmr_sf_lookup #(
       .m_error_uncorrectable(m_err_uncorrectable)
   );
 
-  // set array, forward stage and compare stage of each cluster
-  wire [CLUSTERS*LINE_DATA_W-1:0] forward_data;
-  wire [CLUSTERS*WAYS-1:0] forward_corrected;
-  wire [CLUSTERS*WAYS-1:0] forward_uncorrectable;
-  wire [CLUSTERS*WAYS-1:0] forward_bad;
+  // set array and compare stage of each cluster
   wire [CLUSTERS-1:0] compare_hit;
   wire [CLUSTERS*WAY_W-1:0] compare_hit_way;
   wire [CLUSTERS*CORES-1:0] compare_presence;
@@ -492,7 +461,6 @@ module kmr_sf_lookup #(
   genvar cluster;
   generate
     for (cluster = 0; cluster < CLUSTERS; cluster = cluster + 1) begin : g_cluster
-      wire [ WAYS-1:0] build_hit;
       wire [ WAYS-1:0] busy;
       wire [ WAYS-1:0] hit_ways;
       wire [BANKS-1:0] bank_pending;
@@ -525,42 +493,14 @@ module kmr_sf_lookup #(
           .m_bank_pending(bank_pending)
       );
 
-      // the write of the build stage applies when its lookup had the same set
-      assign build_hit = b_write_way_hot_reg[cluster*WAYS+:WAYS]
-          & {WAYS{f_build_match_reg & b_valid_reg & b_write_valid_reg[cluster]}};
-
-      kmr_sf_forward #(
-          .WAYS  (WAYS),
-          .DATA_W(DATA_W)
-      ) u_forward (
-          .s_array_data(array_data[cluster*LINE_DATA_W+:LINE_DATA_W]),
-          .s_array_corrected(array_corrected[cluster*WAYS+:WAYS]),
-          .s_array_uncorrectable(array_uncorrectable[cluster*WAYS+:WAYS]),
-          .s_image_valid(image_valid[cluster]),
-          .s_image_data(image_data[cluster*LINE_DATA_W+:LINE_DATA_W]),
-          .s_image_bad(image_bad[cluster*WAYS+:WAYS]),
-          .s_queue_valid(queue_valid[cluster*WAYS+:WAYS]),
-          .s_queue_mask(queue_mask[cluster*LINE_DATA_W+:LINE_DATA_W]),
-          .s_queue_value(queue_value[cluster*LINE_DATA_W+:LINE_DATA_W]),
-          .s_build_hit(build_hit),
-          .s_build_mask(b_write_mask_reg[cluster*DATA_W+:DATA_W]),
-          .s_build_value(b_write_value_reg[cluster*DATA_W+:DATA_W]),
-          .m_data(forward_data[cluster*LINE_DATA_W+:LINE_DATA_W]),
-          .m_corrected(forward_corrected[cluster*WAYS+:WAYS]),
-          .m_uncorrectable(forward_uncorrectable[cluster*WAYS+:WAYS]),
-          .m_bad(forward_bad[cluster*WAYS+:WAYS])
-      );
-
-      // ways held by the operation whose build stage was one cycle ago are not yet in the input
-      assign busy = s_busy_ways[cluster*WAYS+:WAYS] | held_way_hot_reg[cluster*WAYS+:WAYS]
-          & {WAYS{t_hold_match_reg & held_valid_reg[cluster]}};
+      assign busy = s_busy_ways[cluster*WAYS+:WAYS];
 
       kmr_sf_compare #(
           .WAYS  (WAYS),
           .DATA_W(DATA_W)
       ) u_compare (
           .s_data(t_data_reg[cluster*LINE_DATA_W+:LINE_DATA_W]),
-          .s_bad(t_bad_reg[cluster*WAYS+:WAYS]),
+          .s_bad(t_uncorrectable_reg[cluster*WAYS+:WAYS]),
           .s_tag(t_line_reg[LINE_W-1:LINE_W-TAG_W]),
           .s_busy(busy),
           .s_rr_mask(rr_mask_reg),
@@ -580,7 +520,7 @@ module kmr_sf_lookup #(
           .m_victim_state(compare_victim_state[cluster*STATE_W+:STATE_W])
       );
 
-      assign m_rec_victim_line[cluster*LINE_W+:LINE_W] = line_of(
+      assign victim_line[cluster*LINE_W+:LINE_W] = line_of(
           d_victim_tag_reg[cluster*TAG_W+:TAG_W], d_set_reg
       );
 
@@ -589,12 +529,11 @@ module kmr_sf_lookup #(
     end
   endgenerate
 
-  // forward stage into the compare stage
+  // array read into the compare stage
   always @(posedge clk) begin
-    t_data_reg <= forward_data;
-    t_corrected_reg <= forward_corrected;
-    t_uncorrectable_reg <= forward_uncorrectable;
-    t_bad_reg <= forward_bad;
+    t_data_reg <= array_data;
+    t_corrected_reg <= array_corrected;
+    t_uncorrectable_reg <= array_uncorrectable;
   end
 
   // victim pointer steps once per lookup
@@ -641,7 +580,6 @@ module kmr_sf_lookup #(
     d_victim_state_reg <= compare_victim_state;
     d_corrected_reg <= t_corrected_reg;
     d_uncorrectable_reg <= t_uncorrectable_reg;
-    d_bad_reg <= t_bad_reg;
   end
 
   assign m_busy_query_valid = f_valid_reg;
@@ -661,23 +599,22 @@ module kmr_sf_lookup #(
   assign m_rec_bcast_valid = d_bcast_valid_reg;
   assign m_rec_bcast_way = d_bcast_way_reg;
   assign m_rec_bcast_count = d_bcast_count_reg;
-  assign m_rec_victim_valid = d_victim_valid_reg;
+  assign m_rec_victim_valid = d_victim_valid_reg & (d_victim_free_reg | ~victim_locked);
   assign m_rec_victim_free = d_victim_free_reg;
   assign m_rec_victim_way = d_victim_way_reg;
+  assign m_rec_victim_line = victim_line;
   assign m_rec_victim_presence = d_victim_presence_reg;
   assign m_rec_victim_state = d_victim_state_reg;
   assign m_rec_corrected = d_corrected_reg;
-  assign m_rec_uncorrectable = d_bad_reg;
+  assign m_rec_uncorrectable = d_uncorrectable_reg;
 
   // build stage writes
   // A cluster where the lookup saw an error and the decision writes nothing gets a write of
   // nothing, so that the update path rewrites the set.
   reg [CLUSTERS-1:0] build_write_valid;
   reg [CLUSTERS*WAY_W-1:0] build_write_way;
-  reg [CLUSTERS*WAYS-1:0] build_write_way_hot;
   reg [CLUSTERS*DATA_W-1:0] build_write_mask;
   reg [CLUSTERS*DATA_W-1:0] build_write_value;
-  reg [CLUSTERS*WAYS-1:0] build_hold_way_hot;
 
   always @* begin : b_build
     integer index;
@@ -695,36 +632,28 @@ module kmr_sf_lookup #(
         build_write_mask[index*DATA_W+:DATA_W]  = {DATA_W{1'b0}};
         build_write_value[index*DATA_W+:DATA_W] = {DATA_W{1'b0}};
       end
-      build_write_way_hot[index*WAYS+:WAYS] = {{(WAYS - 1) {1'b0}}, 1'b1}
-          << build_write_way[index*WAY_W+:WAY_W];
-      build_hold_way_hot[index*WAYS+:WAYS] = {{(WAYS - 1) {1'b0}}, 1'b1}
-          << s_dec_hold_way[index*WAY_W+:WAY_W];
     end
   end
 
   always @(posedge clk) begin
     if (rst) begin
       b_valid_reg <= 1'b0;
-      held_valid_reg <= {CLUSTERS{1'b0}};
     end else begin
       b_valid_reg <= d_valid_reg;
-      held_valid_reg <= b_hold_valid_reg & {CLUSTERS{b_valid_reg}};
     end
     b_set_reg <= d_set_reg;
     b_write_valid_reg <= build_write_valid;
     b_write_way_reg <= build_write_way;
-    b_write_way_hot_reg <= build_write_way_hot;
     b_write_mask_reg <= build_write_mask;
     b_write_value_reg <= build_write_value;
-    b_hold_valid_reg <= s_dec_hold_valid;
-    b_hold_way_hot_reg <= build_hold_way_hot;
     b_evict_valid_reg <= s_dec_evict_valid;
     b_evict_index_reg <= s_dec_evict_index;
-    b_evict_line_reg <= m_rec_victim_line[s_dec_evict_cluster*LINE_W+:LINE_W];
-    held_way_hot_reg <= b_hold_way_hot_reg;
+    b_evict_line_reg <= victim_line[s_dec_evict_cluster*LINE_W+:LINE_W];
   end
 
+  // The same-set spacing gives the transaction table time to show every hold in s_busy_ways, so
+  // the hold of the build stage is not needed here.
   wire unused_stage;
-  assign unused_stage = ^{array_valid, update_result_valid};
+  assign unused_stage = ^{array_valid, update_result_valid, s_dec_hold_valid, s_dec_hold_way};
 
 endmodule

@@ -6,8 +6,7 @@ module kmr_sf_update #(
     parameter DATA_W   = `KMR_SF_DATA_W,
     parameter SETS     = `KMR_SF_SLICE_SETS,
     parameter BANKS    = `KMR_SF_BANKS,
-    parameter DEPTH    = 16,
-    parameter IMAGES   = 4,
+    parameter DEPTH    = 12,
     parameter STAGES   = 6
 ) (
     input clk,
@@ -31,20 +30,14 @@ module kmr_sf_update #(
     input [DATA_W-1:0] s_direct_mask,
     input [DATA_W-1:0] s_direct_value,
 
+    input s_lookup_issue,
     input s_issue_valid,
     input [$clog2(SETS)-1:0] s_issue_set,
-    output m_issue_hold,
+    output m_issue_pending,
     input s_read_stage_valid,
     input [$clog2(SETS)-1:0] s_read_stage_set,
     input s_ecc_stage_valid,
     input [$clog2(SETS)-1:0] s_ecc_stage_set,
-
-    output [CLUSTERS*WAYS-1:0] m_fwd_valid,
-    output [CLUSTERS*WAYS*DATA_W-1:0] m_fwd_mask,
-    output [CLUSTERS*WAYS*DATA_W-1:0] m_fwd_value,
-    output [CLUSTERS-1:0] m_image_valid,
-    output [CLUSTERS*WAYS*DATA_W-1:0] m_image_data,
-    output [CLUSTERS*WAYS-1:0] m_image_bad,
 
     output [CLUSTERS-1:0] m_read_valid,
     output [CLUSTERS*$clog2(SETS)-1:0] m_read_set,
@@ -65,6 +58,7 @@ module kmr_sf_update #(
 
   localparam SET_W = $clog2(SETS);
   localparam WAY_W = $clog2(WAYS);
+  localparam BANK_W = $clog2(BANKS);
   localparam COUNT_W = $clog2(DEPTH + 1);
   localparam INFLIGHT_W = $clog2(STAGES + 1);
   localparam LINE_DATA_W = WAYS * DATA_W;
@@ -74,10 +68,10 @@ module kmr_sf_update #(
   // direct port may each add one more in a cycle
   wire [CLUSTERS*COUNT_W-1:0] free_count;
   wire [CLUSTERS-1:0] room;
-  wire [CLUSTERS-1:0] issue_hold;
+  wire [CLUSTERS-1:0] pending;
   wire [CLUSTERS-1:0] direct_push;
   wire [COUNT_W:0] needed;
-  wire direct_conflict;
+  wire direct_blocked;
 
   assign needed = {{(COUNT_W + 1 - INFLIGHT_W) {1'b0}}, s_inflight} + TWO;
 
@@ -89,12 +83,14 @@ module kmr_sf_update #(
   endgenerate
 
   assign m_issue_room = &room;
+  assign m_issue_pending = |pending;
 
-  // a direct write waits while the build stage writes the same way, so one slot takes one write
-  assign direct_conflict = s_build_valid[s_direct_cluster] & (s_build_set == s_direct_set)
-      & (s_build_way[s_direct_cluster*WAY_W+:WAY_W] == s_direct_way);
-  assign s_direct_ready = s_init_done & room[s_direct_cluster] & ~direct_conflict;
-  assign m_issue_hold = |issue_hold;
+  // A direct write waits while a lookup of its set is between issue and its forward stage, so
+  // that every lookup sees exactly the direct writes taken before its forward stage.
+  assign direct_blocked = s_issue_valid & (s_issue_set == s_direct_set)
+      | s_read_stage_valid & (s_read_stage_set == s_direct_set)
+      | s_ecc_stage_valid & (s_ecc_stage_set == s_direct_set);
+  assign s_direct_ready = s_init_done & room[s_direct_cluster] & ~direct_blocked;
 
   generate
     for (cluster = 0; cluster < CLUSTERS; cluster = cluster + 1) begin : g_cluster
@@ -105,8 +101,7 @@ module kmr_sf_update #(
           .DATA_W(DATA_W),
           .SETS  (SETS),
           .BANKS (BANKS),
-          .DEPTH (DEPTH),
-          .IMAGES(IMAGES)
+          .DEPTH (DEPTH)
       ) u_queue (
           .clk(clk),
           .rst(rst),
@@ -122,19 +117,10 @@ module kmr_sf_update #(
           .s_direct_mask(s_direct_mask),
           .s_direct_value(s_direct_value),
           .m_free_count(free_count[cluster*COUNT_W+:COUNT_W]),
-          .s_issue_valid(s_issue_valid),
-          .s_issue_set(s_issue_set),
-          .m_issue_hold(issue_hold[cluster]),
-          .s_read_stage_valid(s_read_stage_valid),
-          .s_read_stage_set(s_read_stage_set),
-          .s_ecc_stage_valid(s_ecc_stage_valid),
-          .s_ecc_stage_set(s_ecc_stage_set),
-          .m_fwd_valid(m_fwd_valid[cluster*WAYS+:WAYS]),
-          .m_fwd_mask(m_fwd_mask[cluster*LINE_DATA_W+:LINE_DATA_W]),
-          .m_fwd_value(m_fwd_value[cluster*LINE_DATA_W+:LINE_DATA_W]),
-          .m_image_valid(m_image_valid[cluster]),
-          .m_image_data(m_image_data[cluster*LINE_DATA_W+:LINE_DATA_W]),
-          .m_image_bad(m_image_bad[cluster*WAYS+:WAYS]),
+          .s_probe_set(s_issue_set),
+          .m_probe_pending(pending[cluster]),
+          .s_lookup_valid(s_lookup_issue),
+          .s_lookup_bank(s_issue_set[BANK_W-1:0]),
           .m_read_valid(m_read_valid[cluster]),
           .m_read_set(m_read_set[cluster*SET_W+:SET_W]),
           .s_read_data(s_read_data[cluster*LINE_DATA_W+:LINE_DATA_W]),

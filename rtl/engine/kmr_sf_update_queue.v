@@ -5,8 +5,7 @@ module kmr_sf_update_queue #(
     parameter DATA_W = `KMR_SF_DATA_W,
     parameter SETS   = `KMR_SF_SLICE_SETS,
     parameter BANKS  = `KMR_SF_BANKS,
-    parameter DEPTH  = 16,
-    parameter IMAGES = 4
+    parameter DEPTH  = 12
 ) (
     input clk,
     input rst,
@@ -26,20 +25,11 @@ module kmr_sf_update_queue #(
 
     output [$clog2(DEPTH+1)-1:0] m_free_count,
 
-    input s_issue_valid,
-    input [$clog2(SETS)-1:0] s_issue_set,
-    output m_issue_hold,
-    input s_read_stage_valid,
-    input [$clog2(SETS)-1:0] s_read_stage_set,
-    input s_ecc_stage_valid,
-    input [$clog2(SETS)-1:0] s_ecc_stage_set,
+    input [$clog2(SETS)-1:0] s_probe_set,
+    output m_probe_pending,
 
-    output [WAYS-1:0] m_fwd_valid,
-    output [WAYS*DATA_W-1:0] m_fwd_mask,
-    output [WAYS*DATA_W-1:0] m_fwd_value,
-    output m_image_valid,
-    output [WAYS*DATA_W-1:0] m_image_data,
-    output [WAYS-1:0] m_image_bad,
+    input s_lookup_valid,
+    input [$clog2(BANKS)-1:0] s_lookup_bank,
 
     output m_read_valid,
     output [$clog2(SETS)-1:0] m_read_set,
@@ -61,37 +51,18 @@ module kmr_sf_update_queue #(
   localparam SET_W = $clog2(SETS);
   localparam WAY_W = $clog2(WAYS);
   localparam BANK_W = $clog2(BANKS);
+  localparam SLOT_W = $clog2(DEPTH);
   localparam COUNT_W = $clog2(DEPTH + 1);
-  localparam IMAGE_COUNT_W = $clog2(IMAGES + 1);
   localparam LINE_DATA_W = WAYS * DATA_W;
-  localparam ID_W = 2;
+  localparam PRESENCE_LO = DATA_W - 10;
+  localparam FIELDS_W = 10;
+  localparam STATE_HI = DATA_W - 1;
+  localparam STATE_LO = DATA_W - 2;
   localparam [1:0] STATE_INVALID = `KMR_SF_ST_INV;
-
-  // two writes of one way in order, older first
-  // A partial write lands only on a correctable valid entry. An entry of all ones is an
-  // uncorrectable entry that was written back.
-  function [2*DATA_W-1:0] compose;
-    input [DATA_W-1:0] older_mask;
-    input [DATA_W-1:0] older_value;
-    input [DATA_W-1:0] younger_mask;
-    input [DATA_W-1:0] younger_value;
-    reg [DATA_W-1:0] merged;
-    reg older_takes;
-    begin
-      merged = older_value & ~younger_mask | younger_value & younger_mask;
-      older_takes = (older_value[DATA_W-1:DATA_W-2] != STATE_INVALID) & ~(&older_value);
-      if (&younger_mask) begin
-        compose = {younger_mask, younger_value};
-      end else if (&older_mask) begin
-        compose = {older_mask, older_takes ? merged : older_value};
-      end else if ((|older_mask[DATA_W-1:DATA_W-2])
-          && older_value[DATA_W-1:DATA_W-2] == STATE_INVALID) begin
-        compose = {older_mask, older_value};
-      end else begin
-        compose = {older_mask | younger_mask, merged};
-      end
-    end
-  endfunction
+  localparam [1:0] STATE_SHARED = `KMR_SF_ST_S;
+  localparam [1:0] STATE_OWNED = `KMR_SF_ST_O;
+  localparam [1:0] STATE_BCAST = `KMR_SF_ST_BCAST;
+  localparam [7:0] COUNT_MAX = 8'd255;
 
   function [DEPTH-1:0] lowest_slot;
     input [DEPTH-1:0] vector;
@@ -106,39 +77,28 @@ module kmr_sf_update_queue #(
     end
   endfunction
 
-  function [DEPTH-1:0] highest_slot;
-    input [DEPTH-1:0] vector;
+  function [WAYS-1:0] lowest_way;
+    input [WAYS-1:0] vector;
     integer shift;
-    reg [DEPTH-1:0] above;
-    begin
-      above = vector >> 1;
-      for (shift = 1; shift < DEPTH; shift = shift * 2) begin
-        above = above | (above >> shift);
-      end
-      highest_slot = vector & ~above;
-    end
-  endfunction
-
-  function [IMAGES-1:0] lowest_image;
-    input [IMAGES-1:0] vector;
-    integer shift;
-    reg [IMAGES-1:0] below;
+    reg [WAYS-1:0] below;
     begin
       below = vector << 1;
-      for (shift = 1; shift < IMAGES; shift = shift * 2) begin
+      for (shift = 1; shift < WAYS; shift = shift * 2) begin
         below = below | (below << shift);
       end
-      lowest_image = vector & ~below;
+      lowest_way = vector & ~below;
     end
   endfunction
 
-  function [IMAGE_COUNT_W-1:0] image_count;
-    input [IMAGES-1:0] vector;
-    integer image;
+  function [SLOT_W-1:0] encode_slot;
+    input [DEPTH-1:0] one_hot;
+    integer slot;
     begin
-      image_count = {IMAGE_COUNT_W{1'b0}};
-      for (image = 0; image < IMAGES; image = image + 1) begin
-        image_count = image_count + {{(IMAGE_COUNT_W - 1) {1'b0}}, vector[image]};
+      encode_slot = {SLOT_W{1'b0}};
+      for (slot = 0; slot < DEPTH; slot = slot + 1) begin
+        if (one_hot[slot]) begin
+          encode_slot = encode_slot | slot[SLOT_W-1:0];
+        end
       end
     end
   endfunction
@@ -154,132 +114,99 @@ module kmr_sf_update_queue #(
     end
   endfunction
 
-  // queue slots
+  // A mask is kept as one bit for the tag, one per presence bit and one for the state, because
+  // the tag is only ever written whole.
+  function [FIELDS_W-1:0] fields_of;
+    input [DATA_W-1:0] mask;
+    begin
+      fields_of = {mask[STATE_HI], mask[STATE_LO-1:PRESENCE_LO], mask[0]};
+    end
+  endfunction
+
+  function [DATA_W-1:0] mask_of;
+    input [FIELDS_W-1:0] fields;
+    begin
+      mask_of = {{2{fields[FIELDS_W-1]}}, fields[FIELDS_W-2:1], {PRESENCE_LO{fields[0]}}};
+    end
+  endfunction
+
+  // number of set bits, 3 standing for three or more, summed in a tree of 32 leaves
+  function [1:0] lost_class;
+    input [WAYS-1:0] vector;
+    integer node;
+    reg [127:0] tree;
+    reg [2:0] sum;
+    begin
+      tree = {128{1'b0}};
+      for (node = 0; node < WAYS; node = node + 1) begin
+        tree[2*(32+node)+:2] = {1'b0, vector[node]};
+      end
+      for (node = 31; node >= 1; node = node - 1) begin
+        sum = {1'b0, tree[4*node+:2]} + {1'b0, tree[4*node+2+:2]};
+        tree[2*node+:2] = sum > 3'd3 ? 2'd3 : sum[1:0];
+      end
+      lost_class = tree[3:2];
+    end
+  endfunction
+
+  // slots, each kept until its set is written back
   reg [DEPTH-1:0] slot_valid_reg;
   reg [DEPTH-1:0] slot_valid_next;
-  reg [DEPTH-1:0] slot_batch_reg;
-  reg [DEPTH-1:0] slot_batch_next;
-  reg [DEPTH-1:0] slot_blocked_reg;
-  reg [DEPTH-1:0] slot_blocked_next;
-  reg [DEPTH-1:0] slot_forward_reg;
-  reg [DEPTH-1:0] slot_forward_next;
-  reg [ID_W-1:0] slot_id_reg[0:DEPTH-1];
-  reg [ID_W-1:0] slot_id_next[0:DEPTH-1];
+  reg [DEPTH-1:0] slot_wait_reg;
+  reg [DEPTH-1:0] slot_wait_next;
+  reg [DEPTH-1:0] slot_tail_reg;
+  reg [DEPTH-1:0] slot_tail_next;
+  reg [DEPTH-1:0] slot_flight_reg;
+  reg [DEPTH-1:0] slot_flight_next;
+  reg [SLOT_W-1:0] slot_pred_reg[0:DEPTH-1];
+  reg [SLOT_W-1:0] slot_pred_next[0:DEPTH-1];
   reg [SET_W-1:0] slot_set_reg[0:DEPTH-1];
-  reg [SET_W-1:0] slot_set_next[0:DEPTH-1];
   reg [WAY_W-1:0] slot_way_reg[0:DEPTH-1];
-  reg [WAY_W-1:0] slot_way_next[0:DEPTH-1];
-  reg [WAYS-1:0] slot_way_hot_reg[0:DEPTH-1];
-  reg [WAYS-1:0] slot_way_hot_next[0:DEPTH-1];
-  reg [DATA_W-1:0] slot_mask_reg[0:DEPTH-1];
-  reg [DATA_W-1:0] slot_mask_next[0:DEPTH-1];
+  reg [FIELDS_W-1:0] slot_fields_reg[0:DEPTH-1];
   reg [DATA_W-1:0] slot_value_reg[0:DEPTH-1];
-  reg [DATA_W-1:0] slot_value_next[0:DEPTH-1];
   reg [COUNT_W-1:0] free_count_reg;
 
-  // read-modify-write stages: picked, read issued, two array cycles, merge
+  // read-modify-write: picked, read issued, two array cycles, merge
   reg pick_valid_reg;
+  reg [SLOT_W-1:0] pick_slot_reg;
   reg [SET_W-1:0] pick_set_reg;
-  reg [ID_W-1:0] pick_id_reg;
-  reg [ID_W-1:0] next_id_reg;
   reg first_valid_reg;
-  reg [SET_W-1:0] first_set_reg;
-  reg [ID_W-1:0] first_id_reg;
+  reg [SLOT_W-1:0] first_slot_reg;
   reg second_valid_reg;
-  reg [SET_W-1:0] second_set_reg;
-  reg [ID_W-1:0] second_id_reg;
+  reg [SLOT_W-1:0] second_slot_reg;
   reg merge_valid_reg;
+  reg [SLOT_W-1:0] merge_slot_reg;
   reg [SET_W-1:0] merge_set_reg;
-  reg [ID_W-1:0] merge_id_reg;
+  reg [WAY_W-1:0] merge_way_reg;
+  reg [FIELDS_W-1:0] merge_fields_reg;
+  reg [DATA_W-1:0] merge_value_reg;
 
-  // set images from the merge until their write is accepted
-  reg [IMAGES-1:0] image_valid_reg;
-  reg [IMAGES-1:0] image_forward_reg;
-  reg [SET_W-1:0] image_set_reg[0:IMAGES-1];
-  reg [LINE_DATA_W-1:0] image_data_reg[0:IMAGES-1];
-  reg [WAYS-1:0] image_bad_reg[0:IMAGES-1];
+  // sets with a write still queued or in flight
+  reg [DEPTH-1:0] probe_match;
 
-  // error report
-  reg error_valid_reg;
-  reg [SET_W-1:0] error_set_reg;
-  reg [WAYS-1:0] error_corrected_reg;
-  reg [WAYS-1:0] error_uncorrectable_reg;
-
-  // image write, first one clear of the lookups in the two stages behind the issue
-  reg [IMAGES-1:0] writable;
-  reg [IMAGES-1:0] issue_conflict;
-  wire [IMAGES-1:0] write_one_hot;
-  wire [IMAGES-1:0] write_done;
-  reg [SET_W-1:0] write_set;
-  reg [LINE_DATA_W-1:0] write_data;
-
-  always @* begin : b_write_select
-    integer image;
-
-    for (image = 0; image < IMAGES; image = image + 1) begin
-      writable[image] = image_valid_reg[image]
-          & ~(s_read_stage_valid & (image_set_reg[image] == s_read_stage_set))
-          & ~(s_ecc_stage_valid & (image_set_reg[image] == s_ecc_stage_set));
-      issue_conflict[image] = image_valid_reg[image] & (image_set_reg[image] == s_issue_set);
-    end
-  end
-
-  assign write_one_hot = lowest_image(writable);
-  assign write_done = write_one_hot & {IMAGES{s_write_ready}};
-
-  always @* begin : b_write_mux
-    integer image;
-
-    write_set  = {SET_W{1'b0}};
-    write_data = {LINE_DATA_W{1'b0}};
-    for (image = 0; image < IMAGES; image = image + 1) begin
-      write_set  = write_set | (image_set_reg[image] & {SET_W{write_one_hot[image]}});
-      write_data = write_data | (image_data_reg[image] & {LINE_DATA_W{write_one_hot[image]}});
-    end
-  end
-
-  assign m_write_valid = |writable;
-  assign m_write_set   = write_set;
-  assign m_write_data  = write_data;
-  assign m_issue_hold  = s_issue_valid & (|issue_conflict);
-
-  // fair pick of a set with no read-modify-write in flight
-  reg [DEPTH-1:0] eligible;
-  wire pick_room;
-  wire pick_go;
-  wire pick_any;
-  wire [DEPTH-1:0] pick_grant;
-  wire [$clog2(DEPTH)-1:0] pick_index;
-  wire read_go;
-  wire [IMAGE_COUNT_W-1:0] images_busy;
-
-  always @* begin : b_eligible
+  always @* begin : b_probe
     integer slot;
 
     for (slot = 0; slot < DEPTH; slot = slot + 1) begin
-      eligible[slot] = slot_valid_reg[slot] & ~slot_batch_reg[slot] & ~slot_blocked_reg[slot]
-          & ~(pick_valid_reg & (slot_set_reg[slot] == pick_set_reg));
+      probe_match[slot] = slot_valid_reg[slot] & (slot_set_reg[slot] == s_probe_set);
     end
   end
 
-  // every read-modify-write in flight holds an image slot from its pick
-  assign images_busy = image_count(
-      image_valid_reg
-  ) + image_count(
-      {{(IMAGES - 1) {1'b0}}, pick_valid_reg}
-  ) + image_count(
-      {{(IMAGES - 1) {1'b0}}, first_valid_reg}
-  ) + image_count(
-      {{(IMAGES - 1) {1'b0}}, second_valid_reg}
-  ) + image_count(
-      {{(IMAGES - 1) {1'b0}}, merge_valid_reg}
-  );
+  assign m_probe_pending = |probe_match;
 
-  // the read waits for a bank other than the one the lookup issue may use
-  assign read_go = pick_valid_reg
-      & ~(s_issue_valid & (pick_set_reg[BANK_W-1:0] == s_issue_set[BANK_W-1:0]));
-  assign pick_room = s_init_done & (~pick_valid_reg | read_go) & (images_busy < IMAGES);
-  assign pick_go = pick_room & pick_any;
+  // pick among slots whose older writes of the same set are done
+  wire [DEPTH-1:0] eligible;
+  wire read_go;
+  wire pick_room;
+  wire pick_any;
+  wire [DEPTH-1:0] pick_grant;
+  wire [SLOT_W-1:0] pick_index;
+
+  assign eligible = slot_valid_reg & ~slot_wait_reg & ~slot_flight_reg;
+
+  // the read takes a bank other than the one the lookup may issue to
+  assign read_go = pick_valid_reg & ~(s_lookup_valid & (pick_set_reg[BANK_W-1:0] == s_lookup_bank));
+  assign pick_room = s_init_done & (~pick_valid_reg | read_go);
 
   kmr_rr_arb #(
       .N(DEPTH)
@@ -296,211 +223,227 @@ module kmr_sf_update_queue #(
   assign m_read_valid = read_go;
   assign m_read_set   = pick_set_reg;
 
-  // merge of the batch of the read set, one slot per way at most
-  reg [DEPTH-1:0] merge_batch;
-  reg [WAYS-1:0] merge_hit;
+  always @(posedge clk) begin
+    if (rst) begin
+      pick_valid_reg   <= 1'b0;
+      first_valid_reg  <= 1'b0;
+      second_valid_reg <= 1'b0;
+      merge_valid_reg  <= 1'b0;
+    end else begin
+      if (pick_room) begin
+        pick_valid_reg <= pick_any;
+      end
+      first_valid_reg  <= read_go;
+      second_valid_reg <= first_valid_reg;
+      merge_valid_reg  <= second_valid_reg;
+    end
+    if (pick_room) begin
+      pick_slot_reg <= pick_index;
+      pick_set_reg  <= slot_set_reg[pick_index];
+    end
+    first_slot_reg <= pick_slot_reg;
+    second_slot_reg <= first_slot_reg;
+    merge_slot_reg <= second_slot_reg;
+    merge_set_reg <= slot_set_reg[second_slot_reg];
+    merge_way_reg <= slot_way_reg[second_slot_reg];
+    merge_fields_reg <= slot_fields_reg[second_slot_reg];
+    merge_value_reg <= slot_value_reg[second_slot_reg];
+  end
+
+  // merge of one write into the read set
+  wire [SET_W-1:0] merge_set;
+  wire [WAY_W-1:0] merge_way;
+  wire [DATA_W-1:0] merge_mask;
+  wire [DATA_W-1:0] merge_value;
+  wire [WAYS-1:0] merge_way_hot;
+  wire full_write;
+  wire count_write;
+
+  assign merge_set = merge_set_reg;
+  assign merge_way = merge_way_reg;
+  assign merge_mask = mask_of(merge_fields_reg);
+  assign merge_value = merge_value_reg;
+  assign merge_way_hot = {{(WAYS - 1) {1'b0}}, 1'b1} << merge_way;
+  assign full_write = &merge_fields_reg;
+
+  // a write of no bits with the broadcast state lowers the count of the set's broadcast way
+  assign count_write = ~(|merge_fields_reg) & (merge_value[STATE_HI:STATE_LO] == STATE_BCAST);
+
+  reg [  WAYS-1:0] lost;
+  reg [  WAYS-1:0] bcast;
+  reg [DATA_W-1:0] target;
+
+  always @* begin : b_classify
+    integer way;
+    reg [DATA_W-1:0] entry;
+
+    target = {DATA_W{1'b0}};
+    for (way = 0; way < WAYS; way = way + 1) begin
+      entry = s_read_data[way*DATA_W+:DATA_W];
+      lost[way] = s_read_uncorrectable[way] & ~(merge_way_hot[way] & full_write);
+      bcast[way] = ~s_read_uncorrectable[way] & (entry[STATE_HI:STATE_LO] == STATE_BCAST);
+      target = target | (entry & {DATA_W{merge_way_hot[way]}});
+    end
+  end
+
+  // a set has at most one broadcast way, so its count is selected without a priority
+  reg [7:0] old_count;
+
+  always @* begin : b_old_count
+    integer way;
+
+    old_count = 8'd0;
+    for (way = 0; way < WAYS; way = way + 1) begin
+      old_count = old_count | (s_read_data[way*DATA_W+:8] & {8{bcast[way]}});
+    end
+  end
+
+  // A partial write lands only on a readable entry in state S or O.
+  wire target_valid;
+  wire write_lands;
+  wire [DATA_W-1:0] written;
+
+  assign target_valid = ~s_read_uncorrectable[merge_way]
+      & ((target[STATE_HI:STATE_LO] == STATE_SHARED) | (target[STATE_HI:STATE_LO] == STATE_OWNED));
+  assign write_lands = (|merge_fields_reg) & (full_write | target_valid);
+  assign written = target & ~merge_mask | merge_value & merge_mask;
+
+  // Lost entries are counted by the broadcast way. Without one, the lowest lost way becomes it.
+  // Three or more lost ways in one rewrite take the count to 255, which keeps the count a bound
+  // and the adder short.
+  wire [WAYS-1:0] new_bcast;
+  wire [WAYS-1:0] bcast_way;
+  wire [1:0] lost_few;
+  wire lost_many;
+  wire lowered;
+  wire saturated;
+  wire [7:0] final_count;
+  wire bcast_kept;
+
+  assign new_bcast = lowest_way(lost) & {WAYS{~(|bcast)}};
+  assign bcast_way = bcast | new_bcast;
+  assign lost_few = lost_class(lost);
+  assign lost_many = lost_few == 2'd3;
+  assign lowered = count_write & (|bcast) & (old_count != 8'd0);
+  assign saturated = (old_count == COUNT_MAX) | lost_many
+      | (old_count == COUNT_MAX - 8'd1) & (lost_few != 2'd0)
+      | (old_count == COUNT_MAX - 8'd2) & (lost_few == 2'd2);
+
+  // the count moves by the lost ways less one for a count write, from -1 to +2
+  assign final_count = saturated ? COUNT_MAX
+      : (lost_few == 2'd2) & ~lowered ? old_count + 8'd2
+      : (lost_few == 2'd2) | (lost_few == 2'd1) & ~lowered ? old_count + 8'd1
+      : (lost_few == 2'd1) | ~lowered ? old_count
+      : old_count - 8'd1;
+  assign bcast_kept = ~(lowered & (lost_few == 2'd0) & (old_count == 8'd1));
+
   reg [LINE_DATA_W-1:0] merged_data;
-  reg [WAYS-1:0] merged_bad;
 
   always @* begin : b_merge
-    integer slot;
     integer way;
-    reg [DATA_W-1:0] base;
-    reg [DATA_W-1:0] mask;
-    reg [DATA_W-1:0] value;
-    reg [DATA_W-1:0] written;
-    reg written_marked;
-    reg base_marked;
-    reg changes;
+    reg [DATA_W-1:0] bcast_entry;
 
-    for (slot = 0; slot < DEPTH; slot = slot + 1) begin
-      merge_batch[slot] = merge_valid_reg & slot_valid_reg[slot] & slot_batch_reg[slot]
-          & (slot_id_reg[slot] == merge_id_reg);
-    end
+    bcast_entry = {DATA_W{1'b0}};
+    bcast_entry[STATE_HI:STATE_LO] = bcast_kept ? STATE_BCAST : STATE_INVALID;
+    bcast_entry[7:0] = final_count;
     for (way = 0; way < WAYS; way = way + 1) begin
-      merge_hit[way] = 1'b0;
-      mask = {DATA_W{1'b0}};
-      value = {DATA_W{1'b0}};
-      for (slot = 0; slot < DEPTH; slot = slot + 1) begin
-        if (merge_batch[slot] & slot_way_hot_reg[slot][way]) begin
-          merge_hit[way] = 1'b1;
-          mask = mask | slot_mask_reg[slot];
-          value = value | slot_value_reg[slot];
-        end
-      end
-
-      // an uncorrectable way that the batch does not replace is written back marked
-      base = s_read_data[way*DATA_W+:DATA_W];
-      written = base & ~mask | value & mask;
-      written_marked = &written;
-      base_marked = &base;
-      changes = merge_hit[way] & ((&mask) | ~s_read_uncorrectable[way] & ~base_marked
-          & (base[DATA_W-1:DATA_W-2] != STATE_INVALID));
-      if (changes) begin
+      if (merge_way_hot[way] & write_lands) begin
         merged_data[way*DATA_W+:DATA_W] = written;
-        merged_bad[way] = written_marked;
-      end else if (s_read_uncorrectable[way]) begin
-        merged_data[way*DATA_W+:DATA_W] = {DATA_W{1'b1}};
-        merged_bad[way] = 1'b1;
+      end else if (bcast_way[way]) begin
+        merged_data[way*DATA_W+:DATA_W] = bcast_entry;
+      end else if (lost[way]) begin
+        merged_data[way*DATA_W+:DATA_W] = {DATA_W{1'b0}};
       end else begin
-        merged_data[way*DATA_W+:DATA_W] = base;
-        merged_bad[way] = base_marked;
+        merged_data[way*DATA_W+:DATA_W] = s_read_data[way*DATA_W+:DATA_W];
       end
     end
   end
 
-  // image slot for the merge
-  wire [IMAGES-1:0] image_alloc;
+  // A write the set array does not take is read and merged again.
+  wire written_back;
+  wire [DEPTH-1:0] merge_slot_hot;
 
-  assign image_alloc = lowest_image(~image_valid_reg) & {IMAGES{merge_valid_reg}};
+  assign m_write_valid = merge_valid_reg;
+  assign m_write_set = merge_set;
+  assign m_write_data = merged_data;
+  assign written_back = merge_valid_reg & s_write_ready;
+  assign merge_slot_hot = {{(DEPTH - 1) {1'b0}}, 1'b1} << merge_slot_reg;
 
-  // a push merges into the slot of its set and way, or takes a free slot
-  reg [DEPTH-1:0] build_match;
-  reg [DEPTH-1:0] direct_match;
-  reg [DEPTH-1:0] frozen;
-  wire build_merges;
-  wire direct_merges;
+  // pushes take the lowest and highest free slots and chain behind the tail of their set
+  wire [DEPTH-1:0] free_slots;
   wire [DEPTH-1:0] build_alloc;
   wire [DEPTH-1:0] direct_alloc;
+  wire [SLOT_W-1:0] build_slot;
+  reg [DEPTH-1:0] build_tail;
+  reg [DEPTH-1:0] direct_tail;
+  wire same_push_set;
 
-  always @* begin : b_push_match
+  assign free_slots = ~slot_valid_reg;
+  assign build_alloc = lowest_slot(free_slots) & {DEPTH{s_build_valid}};
+  assign direct_alloc = lowest_slot(free_slots & ~build_alloc) & {DEPTH{s_direct_valid}};
+  assign build_slot = encode_slot(build_alloc);
+  assign same_push_set = s_build_valid & (s_build_set == s_direct_set);
+
+  always @* begin : b_tails
     integer slot;
 
     for (slot = 0; slot < DEPTH; slot = slot + 1) begin
-      // the batch taken by this cycle's merge is frozen
-      frozen[slot] = merge_batch[slot];
-      build_match[slot] = s_build_valid & slot_valid_reg[slot] & ~frozen[slot]
-          & (slot_set_reg[slot] == s_build_set) & (slot_way_reg[slot] == s_build_way);
-      direct_match[slot] = s_direct_valid & slot_valid_reg[slot] & ~frozen[slot]
-          & (slot_set_reg[slot] == s_direct_set) & (slot_way_reg[slot] == s_direct_way);
+      build_tail[slot] = s_build_valid & slot_valid_reg[slot] & slot_tail_reg[slot]
+          & (slot_set_reg[slot] == s_build_set) & ~(written_back & merge_slot_hot[slot]);
+      direct_tail[slot] = s_direct_valid & slot_valid_reg[slot] & slot_tail_reg[slot]
+          & (slot_set_reg[slot] == s_direct_set) & ~(written_back & merge_slot_hot[slot]);
     end
   end
 
-  assign build_merges  = |build_match;
-  assign direct_merges = |direct_match;
-  assign build_alloc   = lowest_slot(~slot_valid_reg) & {DEPTH{s_build_valid & ~build_merges}};
-  assign direct_alloc  = highest_slot(~slot_valid_reg) & {DEPTH{s_direct_valid & ~direct_merges}};
+  // older write of the same set for each push
+  wire [SLOT_W-1:0] build_pred;
+  wire [SLOT_W-1:0] direct_pred;
 
-  // status of a new slot from the read-modify-write of its set, if one is in flight
-  function [ID_W+1:0] new_status;
-    input [SET_W-1:0] set;
-    input [IMAGES-1:0] done;
-    integer image;
-    reg blocked;
-    begin
-      blocked = merge_valid_reg & (merge_set_reg == set);
-      for (image = 0; image < IMAGES; image = image + 1) begin
-        blocked = blocked | image_valid_reg[image] & ~done[image] & (image_set_reg[image] == set);
-      end
-      if (pick_valid_reg & (pick_set_reg == set)) begin
-        new_status = {1'b1, 1'b0, pick_id_reg};
-      end else if (first_valid_reg & (first_set_reg == set)) begin
-        new_status = {1'b1, 1'b0, first_id_reg};
-      end else if (second_valid_reg & (second_set_reg == set)) begin
-        new_status = {1'b1, 1'b0, second_id_reg};
-      end else begin
-        new_status = {1'b0, blocked, {ID_W{1'b0}}};
-      end
-    end
-  endfunction
-
-  wire [ID_W+1:0] build_status;
-  wire [ID_W+1:0] direct_status;
-  wire [WAYS-1:0] build_way_hot;
-  wire [WAYS-1:0] direct_way_hot;
-
-  assign build_status   = new_status(s_build_set, write_done);
-  assign direct_status  = new_status(s_direct_set, write_done);
-  assign build_way_hot  = {{(WAYS - 1) {1'b0}}, 1'b1} << s_build_way;
-  assign direct_way_hot = {{(WAYS - 1) {1'b0}}, 1'b1} << s_direct_way;
-
-  // slot next state
-  wire ecc_build;
-  wire ecc_direct;
-  reg [SET_W-1:0] written_set;
-  reg written_valid;
-
-  assign ecc_build  = s_ecc_stage_set == s_build_set;
-  assign ecc_direct = s_ecc_stage_set == s_direct_set;
-
-  always @* begin : b_written
-    integer image;
-
-    written_valid = |write_done;
-    written_set   = {SET_W{1'b0}};
-    for (image = 0; image < IMAGES; image = image + 1) begin
-      written_set = written_set | (image_set_reg[image] & {SET_W{write_done[image]}});
-    end
-  end
+  assign build_pred  = encode_slot(build_tail);
+  assign direct_pred = encode_slot(direct_tail);
 
   always @* begin : b_slot_next
     integer slot;
-    reg [2*DATA_W-1:0] build_merged;
-    reg [2*DATA_W-1:0] direct_merged;
 
     for (slot = 0; slot < DEPTH; slot = slot + 1) begin
-      build_merged =
-          compose(slot_mask_reg[slot], slot_value_reg[slot], s_build_mask, s_build_value);
-      direct_merged =
-          compose(slot_mask_reg[slot], slot_value_reg[slot], s_direct_mask, s_direct_value);
-      slot_valid_next[slot] = slot_valid_reg[slot] & ~frozen[slot];
-      slot_batch_next[slot] = slot_batch_reg[slot];
-      slot_blocked_next[slot] = slot_blocked_reg[slot];
-      slot_id_next[slot] = slot_id_reg[slot];
-      slot_set_next[slot] = slot_set_reg[slot];
-      slot_way_next[slot] = slot_way_reg[slot];
-      slot_way_hot_next[slot] = slot_way_hot_reg[slot];
-      slot_mask_next[slot] = slot_mask_reg[slot];
-      slot_value_next[slot] = slot_value_reg[slot];
-      slot_forward_next[slot] = s_ecc_stage_valid & slot_valid_reg[slot] & ~frozen[slot]
-          & (slot_set_reg[slot] == s_ecc_stage_set);
+      slot_valid_next[slot]  = slot_valid_reg[slot];
+      slot_wait_next[slot]   = slot_wait_reg[slot];
+      slot_tail_next[slot]   = slot_tail_reg[slot];
+      slot_flight_next[slot] = slot_flight_reg[slot];
+      slot_pred_next[slot]   = slot_pred_reg[slot];
 
-      // the picked set joins its batch while the read is pending
-      if (pick_valid_reg & (slot_set_reg[slot] == pick_set_reg) & ~slot_batch_reg[slot]) begin
-        slot_batch_next[slot] = 1'b1;
-        slot_id_next[slot] = pick_id_reg;
+      if (pick_room & pick_any & pick_grant[slot]) begin
+        slot_flight_next[slot] = 1'b1;
       end
 
-      // a written image releases the slots that waited for it
-      if (written_valid & (slot_set_reg[slot] == written_set)) begin
-        slot_blocked_next[slot] = 1'b0;
+      // the written slot leaves and releases the next write of its set
+      if (merge_valid_reg & merge_slot_hot[slot]) begin
+        slot_flight_next[slot] = 1'b0;
+        if (s_write_ready) begin
+          slot_valid_next[slot] = 1'b0;
+        end
+      end
+      if (written_back & slot_wait_reg[slot] & (slot_pred_reg[slot] == merge_slot_reg)) begin
+        slot_wait_next[slot] = 1'b0;
       end
 
-      if (build_match[slot]) begin
-        {slot_mask_next[slot], slot_value_next[slot]} = build_merged;
-      end
-      if (direct_match[slot]) begin
-        {slot_mask_next[slot], slot_value_next[slot]} = direct_merged;
+      if (build_tail[slot] | direct_tail[slot]) begin
+        slot_tail_next[slot] = 1'b0;
       end
 
       if (build_alloc[slot]) begin
-        slot_valid_next[slot] = 1'b1;
-        slot_batch_next[slot] = build_status[ID_W+1];
-        slot_blocked_next[slot] = build_status[ID_W];
-        slot_id_next[slot] = build_status[ID_W-1:0];
-        slot_set_next[slot] = s_build_set;
-        slot_way_next[slot] = s_build_way;
-        slot_way_hot_next[slot] = build_way_hot;
-        slot_mask_next[slot] = s_build_mask;
-        slot_value_next[slot] = s_build_value;
-        slot_forward_next[slot] = s_ecc_stage_valid & ecc_build;
+        slot_valid_next[slot]  = 1'b1;
+        slot_wait_next[slot]   = |build_tail;
+        slot_tail_next[slot]   = ~(s_direct_valid & same_push_set);
+        slot_flight_next[slot] = 1'b0;
+        slot_pred_next[slot]   = build_pred;
       end
       if (direct_alloc[slot]) begin
-        slot_valid_next[slot] = 1'b1;
-        slot_batch_next[slot] = direct_status[ID_W+1];
-        slot_blocked_next[slot] = direct_status[ID_W];
-        slot_id_next[slot] = direct_status[ID_W-1:0];
-        slot_set_next[slot] = s_direct_set;
-        slot_way_next[slot] = s_direct_way;
-        slot_way_hot_next[slot] = direct_way_hot;
-        slot_mask_next[slot] = s_direct_mask;
-        slot_value_next[slot] = s_direct_value;
-        slot_forward_next[slot] = s_ecc_stage_valid & ecc_direct;
-      end
-
-      if (~slot_valid_next[slot]) begin
-        slot_batch_next[slot]   = 1'b0;
-        slot_blocked_next[slot] = 1'b0;
+        slot_valid_next[slot]  = 1'b1;
+        slot_wait_next[slot]   = same_push_set | (|direct_tail);
+        slot_tail_next[slot]   = 1'b1;
+        slot_flight_next[slot] = 1'b0;
+        slot_pred_next[slot]   = same_push_set ? build_slot : direct_pred;
       end
     end
   end
@@ -509,115 +452,50 @@ module kmr_sf_update_queue #(
     integer slot;
 
     if (rst) begin
-      slot_valid_reg   <= {DEPTH{1'b0}};
-      slot_batch_reg   <= {DEPTH{1'b0}};
-      slot_blocked_reg <= {DEPTH{1'b0}};
-      slot_forward_reg <= {DEPTH{1'b0}};
-      free_count_reg   <= DEPTH[COUNT_W-1:0];
+      slot_valid_reg  <= {DEPTH{1'b0}};
+      slot_wait_reg   <= {DEPTH{1'b0}};
+      slot_tail_reg   <= {DEPTH{1'b0}};
+      slot_flight_reg <= {DEPTH{1'b0}};
+      free_count_reg  <= DEPTH[COUNT_W-1:0];
     end else begin
-      slot_valid_reg   <= slot_valid_next;
-      slot_batch_reg   <= slot_batch_next;
-      slot_blocked_reg <= slot_blocked_next;
-      slot_forward_reg <= slot_forward_next;
-      free_count_reg   <= slot_count(~slot_valid_next);
+      slot_valid_reg  <= slot_valid_next;
+      slot_wait_reg   <= slot_wait_next;
+      slot_tail_reg   <= slot_tail_next;
+      slot_flight_reg <= slot_flight_next;
+      free_count_reg  <= slot_count(~slot_valid_next);
     end
     for (slot = 0; slot < DEPTH; slot = slot + 1) begin
-      slot_id_reg[slot] <= slot_id_next[slot];
-      slot_set_reg[slot] <= slot_set_next[slot];
-      slot_way_reg[slot] <= slot_way_next[slot];
-      slot_way_hot_reg[slot] <= slot_way_hot_next[slot];
-      slot_mask_reg[slot] <= slot_mask_next[slot];
-      slot_value_reg[slot] <= slot_value_next[slot];
+      slot_pred_reg[slot] <= slot_pred_next[slot];
+      if (build_alloc[slot]) begin
+        slot_set_reg[slot] <= s_build_set;
+        slot_way_reg[slot] <= s_build_way;
+        slot_fields_reg[slot] <= fields_of(s_build_mask);
+        slot_value_reg[slot] <= s_build_value;
+      end
+      if (direct_alloc[slot]) begin
+        slot_set_reg[slot] <= s_direct_set;
+        slot_way_reg[slot] <= s_direct_way;
+        slot_fields_reg[slot] <= fields_of(s_direct_mask);
+        slot_value_reg[slot] <= s_direct_value;
+      end
     end
   end
 
   assign m_free_count = free_count_reg;
 
-  // read-modify-write stage registers
-  reg [SET_W-1:0] pick_set;
+  // errors are reported once, by the merge whose write is taken
+  reg error_valid_reg;
+  reg [SET_W-1:0] error_set_reg;
+  reg [WAYS-1:0] error_corrected_reg;
+  reg [WAYS-1:0] error_uncorrectable_reg;
 
-  always @* begin : b_pick_set
-    integer slot;
-
-    pick_set = {SET_W{1'b0}};
-    for (slot = 0; slot < DEPTH; slot = slot + 1) begin
-      pick_set = pick_set | (slot_set_reg[slot] & {SET_W{pick_grant[slot]}});
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst) begin
-      pick_valid_reg <= 1'b0;
-      first_valid_reg <= 1'b0;
-      second_valid_reg <= 1'b0;
-      merge_valid_reg <= 1'b0;
-      next_id_reg <= {ID_W{1'b0}};
-    end else begin
-      if (pick_go) begin
-        pick_valid_reg <= 1'b1;
-        next_id_reg <= next_id_reg + 1'b1;
-      end else if (read_go) begin
-        pick_valid_reg <= 1'b0;
-      end
-      first_valid_reg  <= read_go;
-      second_valid_reg <= first_valid_reg;
-      merge_valid_reg  <= second_valid_reg;
-    end
-    if (pick_go) begin
-      pick_set_reg <= pick_set;
-      pick_id_reg  <= next_id_reg;
-    end
-    first_set_reg  <= pick_set_reg;
-    first_id_reg   <= pick_id_reg;
-    second_set_reg <= first_set_reg;
-    second_id_reg  <= first_id_reg;
-    merge_set_reg  <= second_set_reg;
-    merge_id_reg   <= second_id_reg;
-  end
-
-  // images
-  reg [IMAGES-1:0] image_forward_next;
-
-  always @* begin : b_image_forward
-    integer image;
-
-    for (image = 0; image < IMAGES; image = image + 1) begin
-      if (image_alloc[image]) begin
-        image_forward_next[image] = s_ecc_stage_valid & (merge_set_reg == s_ecc_stage_set);
-      end else begin
-        image_forward_next[image] = s_ecc_stage_valid & image_valid_reg[image] & ~write_done[image]
-            & (image_set_reg[image] == s_ecc_stage_set);
-      end
-    end
-  end
-
-  always @(posedge clk) begin : b_image_regs
-    integer image;
-
-    if (rst) begin
-      image_valid_reg   <= {IMAGES{1'b0}};
-      image_forward_reg <= {IMAGES{1'b0}};
-    end else begin
-      image_valid_reg   <= (image_valid_reg & ~write_done) | image_alloc;
-      image_forward_reg <= image_forward_next;
-    end
-    for (image = 0; image < IMAGES; image = image + 1) begin
-      if (image_alloc[image]) begin
-        image_set_reg[image]  <= merge_set_reg;
-        image_data_reg[image] <= merged_data;
-        image_bad_reg[image]  <= merged_bad;
-      end
-    end
-  end
-
-  // errors seen by the merge read, reported once the corrected set is staged for writing
   always @(posedge clk) begin
     if (rst) begin
       error_valid_reg <= 1'b0;
     end else begin
-      error_valid_reg <= merge_valid_reg & (|s_read_corrected | (|s_read_uncorrectable));
+      error_valid_reg <= written_back & (|s_read_corrected | (|s_read_uncorrectable));
     end
-    error_set_reg <= merge_set_reg;
+    error_set_reg <= merge_set;
     error_corrected_reg <= s_read_corrected;
     error_uncorrectable_reg <= s_read_uncorrectable;
   end
@@ -626,48 +504,5 @@ module kmr_sf_update_queue #(
   assign m_error_set = error_set_reg;
   assign m_error_corrected = error_corrected_reg;
   assign m_error_uncorrectable = error_uncorrectable_reg;
-
-  wire unused_pick_index;
-  assign unused_pick_index = ^pick_index;
-
-  // forwarding for the lookup in its forward stage
-  reg [WAYS-1:0] forward_valid;
-  reg [LINE_DATA_W-1:0] forward_mask;
-  reg [LINE_DATA_W-1:0] forward_value;
-  reg [LINE_DATA_W-1:0] forward_image;
-  reg [WAYS-1:0] forward_bad;
-
-  always @* begin : b_forward
-    integer slot;
-    integer way;
-    integer image;
-
-    for (way = 0; way < WAYS; way = way + 1) begin
-      forward_valid[way] = 1'b0;
-      forward_mask[way*DATA_W+:DATA_W] = {DATA_W{1'b0}};
-      forward_value[way*DATA_W+:DATA_W] = {DATA_W{1'b0}};
-      for (slot = 0; slot < DEPTH; slot = slot + 1) begin
-        if (slot_forward_reg[slot] & slot_way_hot_reg[slot][way]) begin
-          forward_valid[way] = 1'b1;
-          forward_mask[way*DATA_W+:DATA_W] = forward_mask[way*DATA_W+:DATA_W] | slot_mask_reg[slot];
-          forward_value[way*DATA_W+:DATA_W] =
-              forward_value[way*DATA_W+:DATA_W] | slot_value_reg[slot];
-        end
-      end
-    end
-    forward_image = {LINE_DATA_W{1'b0}};
-    forward_bad   = {WAYS{1'b0}};
-    for (image = 0; image < IMAGES; image = image + 1) begin
-      forward_image = forward_image | (image_data_reg[image] & {LINE_DATA_W{image_forward_reg[image]}});
-      forward_bad = forward_bad | (image_bad_reg[image] & {WAYS{image_forward_reg[image]}});
-    end
-  end
-
-  assign m_fwd_valid   = forward_valid;
-  assign m_fwd_mask    = forward_mask;
-  assign m_fwd_value   = forward_value;
-  assign m_image_valid = |image_forward_reg;
-  assign m_image_data  = forward_image;
-  assign m_image_bad   = forward_bad;
 
 endmodule

@@ -250,18 +250,79 @@ module tb_engine_lookup;
   endfunction
 
   function automatic bit bad_at(input int key);
-    return err_at(key) == ERR_UE || &value_at(key);
+    return err_at(key) == ERR_UE;
   endfunction
 
-  function automatic void model_write(input int key, input entry_t mask, input entry_t value);
+  // one write of the update path: the lost entries of the set join its broadcast way, then the
+  // write lands (a partial one only on a readable entry in S or O), and a count write lowers the
+  // count of a broadcast way that was there before
+  int lost_converted;
+  int count_releases;
+
+  function automatic void model_write(input int cluster, input int set, input int way,
+                                      input entry_t mask, input entry_t value);
+    int key;
+    int bcast_way;
+    int first_lost;
+    int lost_count;
+    int count;
+    bit had_bcast;
     entry_t current;
+    bcast_way = -1;
+    first_lost = -1;
+    lost_count = 0;
+    for (int other = 0; other < WAYS; other++) begin
+      int other_key;
+      entry_t other_value;
+      other_key = key_of(cluster, set, other);
+      other_value = value_at(other_key);
+      if (bad_at(other_key) && !(other == way && &mask)) begin
+        lost_count++;
+        if (first_lost < 0) first_lost = other;
+      end else if (!bad_at(other_key) && other_value[36:35] == 2'd3 && bcast_way < 0) begin
+        bcast_way = other;
+      end
+    end
+    for (int other = 0; other < WAYS; other++) begin
+      if (err_at(key_of(cluster, set, other)) == ERR_CE) model_err[key_of(cluster, set, other)] = ERR_NONE;
+    end
+    had_bcast = bcast_way >= 0;
+    count = had_bcast ? int'(value_at(key_of(cluster, set, bcast_way)) [7:0]) : 0;
+    if (lost_count > 0) begin
+      for (int other = 0; other < WAYS; other++) begin
+        int other_key;
+        other_key = key_of(cluster, set, other);
+        if (bad_at(other_key) && !(other == way && &mask)) begin
+          model_value[other_key] = '0;
+          model_err[other_key] = ERR_NONE;
+          lost_converted++;
+          note(other_key, "lost, joins the broadcast way");
+        end
+      end
+      if (!had_bcast) bcast_way = first_lost;
+      // three or more lost ways in one rewrite saturate the count
+      count = count == 255 || lost_count >= 3 || count + lost_count >= 255 ? 255 : count + lost_count;
+    end
+    if (mask == '0 && value[36:35] == 2'd3 && had_bcast && count != 255 && count != 0) count--;
+    if (bcast_way >= 0) begin
+      entry_t entry;
+      entry = '0;
+      if (count != 0) begin
+        entry[36:35] = 2'd3;
+        entry[7:0] = 8'(count);
+      end else begin
+        count_releases++;
+      end
+      model_value[key_of(cluster, set, bcast_way)] = entry;
+    end
+    key = key_of(cluster, set, way);
     current = value_at(key);
     if (&mask) begin
       model_value[key] = value;
       model_err[key]   = ERR_NONE;
-    end else if (!bad_at(key) && current[36:35] != 2'd0) begin
+    end else if (mask != '0 && !bad_at(key) && (current[36:35] == 2'd1 || current[36:35] == 2'd2))
+    begin
       model_value[key] = current & ~mask | value & mask;
-      model_err[key]   = ERR_NONE;
     end
   endfunction
 
@@ -332,7 +393,7 @@ module tb_engine_lookup;
       item = pending.pop_front();
       case (item.kind)
         ITEM_WRITE: begin
-          model_write(key_of(item.cluster, item.set, item.way), item.mask, item.value);
+          model_write(item.cluster, item.set, item.way, item.mask, item.value);
           note(key_of(item.cluster, item.set, item.way), $sformatf(
                "write visible %0d order %0d mask %h value %h, now %h",
                item.visible,
@@ -447,6 +508,17 @@ module tb_engine_lookup;
   } lookup_t;
 
   lookup_t accepted_lookups[$];
+
+  // first record cycle whose victim check sees the entry in the cam
+  longint cam_from[ENTRIES];
+  int victims_locked;
+
+  function automatic bit line_locked(input line_t line, input longint at);
+    for (int index = 0; index < ENTRIES; index++) begin
+      if (phase[index] != FREE && entry_line[index] == line && cam_from[index] <= at) return 1;
+    end
+    return 0;
+  endfunction
 
   function automatic int chain_position(input line_t line, input int index);
     if (!chain.exists(line)) return -1;
@@ -607,6 +679,13 @@ module tb_engine_lookup;
              rec_bcast_way[cluster*WAY_W+:WAY_W],
              bcast_way
              ));
+      // a victim whose line has an operation in the cam is refused
+      if (victim >= 0 && free == 0 && line_locked(
+              line_of(value_at(key_of(cluster, lookup.set, victim)) [26:0], lookup.set), cycle
+          )) begin
+        victim = -1;
+        victims_locked++;
+      end
       if (rec_victim_valid[cluster] != (victim >= 0)
           || victim >= 0 && (int'(rec_victim_way[cluster*WAY_W+:WAY_W]) != victim
           || rec_victim_free[cluster] != (free != 0)))
@@ -718,6 +797,21 @@ module tb_engine_lookup;
     phase[index] = ACTIVE;
     ends_at[index] = cycle + 8 + $urandom_range(life);
 
+    // directed lookups keep what they saw, and a parked request holds nothing
+    if (lookup.kind == KIND_REQUEST && action[index] != ACT_RANDOM) begin
+      directed_seen[index] = 1;
+      directed_victim_valid[index] = rec_victim_valid;
+      directed_victim_way[index] = rec_victim_way;
+      directed_bcast_valid[index] = rec_bcast_valid;
+      directed_bcast_way[index] = rec_bcast_way;
+      directed_bcast_count[index] = rec_bcast_count;
+      directed_bad[index] = rec_uncorrectable;
+      if (action[index] == ACT_PARK) begin
+        ends_at[index] = WATCHDOG_CYCLES;
+        return;
+      end
+    end
+
     for (int cluster = 0; cluster < CLUSTERS; cluster++) begin
       entry_t mask;
       entry_t value;
@@ -761,25 +855,42 @@ module tb_engine_lookup;
             phase[evict_index] = ACTIVE;
             kind_of[evict_index] = KIND_SNOOP;
             entry_line[evict_index] = victim_line;
-            ends_at[evict_index] = cycle + 10 + $urandom_range(life);
+            ends_at[evict_index] = evictions_kept ? WATCHDOG_CYCLES : cycle + 10 + $urandom_range(life);
+            action[evict_index] = ACT_RANDOM;
+            last_evict_index = evict_index;
             head_log_index[cycle+1] = evict_index;
+            cam_from[evict_index] = cycle + 2;
             head_log_line[cycle+1] = victim_line;
             evictions++;
           end
         end
-      end else if (rec_uncorrectable[cluster*WAYS+:WAYS] != 0 && $urandom_range(3) == 0) begin
-        // a lost entry rewritten as free, as the decision does once its lines are covered
-        int way;
-        way = lowest(rec_uncorrectable[cluster*WAYS+:WAYS]);
-        if (!held_ways(lookup.set, 0, cycle) [cluster*WAYS+way]) begin
-          set_write(cluster, way, '1, '0, lookup.set);
-          lost_rewrites++;
-        end
       end
     end
+    if (lookup.kind == KIND_REQUEST && action[index] == ACT_KEEP) ends_at[index] = WATCHDOG_CYCLES;
+    if (lookup.kind == KIND_REQUEST && action[index] == ACT_END) ends_at[index] = cycle + 4;
   endtask
 
-  int lost_rewrites;
+  // directed lookups: one request offered at a time, with the decision the test chooses
+  localparam int ACT_RANDOM = 0;
+  localparam int ACT_KEEP = 1;
+  localparam int ACT_END = 2;
+  localparam int ACT_PARK = 3;
+
+  int action[ENTRIES];
+  bit directed_seen[ENTRIES];
+  logic [CLUSTERS-1:0] directed_victim_valid[ENTRIES];
+  logic [CLUSTERS*WAY_W-1:0] directed_victim_way[ENTRIES];
+  logic [CLUSTERS-1:0] directed_bcast_valid[ENTRIES];
+  logic [CLUSTERS*WAY_W-1:0] directed_bcast_way[ENTRIES];
+  logic [CLUSTERS*8-1:0] directed_bcast_count[ENTRIES];
+  logic [CLUSTERS*WAYS-1:0] directed_bad[ENTRIES];
+  bit evictions_kept;
+  int last_evict_index;
+  bit directed_due;
+  int directed_index;
+  line_t directed_line;
+  bit directed_insert;
+  int directed_requester;
 
   // error injection through the macro storage
   localparam int MACRO_SIZE = 256;
@@ -830,6 +941,7 @@ module tb_engine_lookup;
     if (last_touch.exists(cluster * SETS + set) && last_touch[cluster*SETS+set] > cycle - 120)
       return;
     if (bank_pending[cluster][set%BANKS]) return;
+    foreach (accepted_lookups[position]) if (accepted_lookups[position].set == set) return;
     way = chosen_way >= 0 ? chosen_way : $urandom_range(WAYS - 1);
     key = key_of(cluster, set, way);
     if (err_at(key) != ERR_NONE || injected.exists(key) || &value_at(key)) return;
@@ -850,7 +962,8 @@ module tb_engine_lookup;
     injections_placed++;
     if (count == 1) single_flips++;
     item = '{default: 0};
-    item.visible = cycle + 3;
+    // no lookup of the set is in flight, so the error comes ahead of every later write of the set
+    item.visible = cycle;
     item.order = ORDER_INJECT;
     item.kind = ITEM_INJECT;
     item.cluster = cluster;
@@ -887,6 +1000,7 @@ module tb_engine_lookup;
     busy_expected.delete();
     for (int index = 0; index < ENTRIES; index++) begin
       phase[index] = FREE;
+      action[index] = ACT_RANDOM;
       woken_early[index] = 0;
       holds[index].delete();
       removed_at[index] = -1;
@@ -905,6 +1019,8 @@ module tb_engine_lookup;
     bit searched;
     bit hit;
     int pred;
+
+    if (dut.search && dut.c_insert_reg) cam_from[dut.c_index_reg] = cycle + 1;
 
     if (wake_valid) begin
       int index;
@@ -1010,7 +1126,15 @@ module tb_engine_lookup;
              pred
              ));
     end
-    if (rec_valid) decide(lookup, hit);
+    if (rec_valid) begin
+      decide(lookup, hit);
+      // a cluster whose entries showed an error gets a write of nothing, so its set is rewritten
+      for (int cluster = 0; cluster < CLUSTERS; cluster++) begin
+        if (!dec_write_valid[cluster]
+            && (rec_corrected[cluster*WAYS+:WAYS] | rec_uncorrectable[cluster*WAYS+:WAYS]) != 0)
+          add_write(cycle + 1, ORDER_BUILD, cluster, lookup.set, 0, '0, '0);
+      end
+    end
 
     if (busy_query_valid) begin
       busy_query_seen = 1;
@@ -1080,7 +1204,14 @@ module tb_engine_lookup;
       req_insert = 1;
     end
 
-    if (!new_lookups || race_lookup_due) return;
+    if (directed_due && !race_lookup_due) begin
+      req_valid  = 1;
+      req_index  = INDEX_W'(directed_index);
+      req_line   = directed_line;
+      req_insert = directed_insert;
+    end
+
+    if (!new_lookups || race_lookup_due || directed_due) return;
 
     if ($urandom_range(99) < snoop_percent) begin
       int index;
@@ -1129,8 +1260,9 @@ module tb_engine_lookup;
         entry_t value;
         hold = holds[index][$urandom_range(holds[index].size()-1)];
         if ($urandom_range(29) == 0) begin
-          mask  = '1;
-          value = {2'd3, 8'd0, 19'd0, 8'(1 + $urandom_range(3))};
+          mask  = '0;
+          value = '0;
+          value[36:35] = 2'd3;
         end else begin
           value = presence_write(mask);
         end
@@ -1151,6 +1283,7 @@ module tb_engine_lookup;
       int index;
       index = snp_index;
       phase[index] = IN_FLIGHT;
+      cam_from[index] = WATCHDOG_CYCLES;
       kind_of[index] = KIND_SNOOP;
       entry_line[index] = snp_line;
       entry_inserting[index] = 1;
@@ -1163,6 +1296,7 @@ module tb_engine_lookup;
       int index;
       index = req_index;
       if (req_insert) begin
+        cam_from[index] = WATCHDOG_CYCLES;
         kind_of[index] = KIND_REQUEST;
         entry_line[index] = req_line;
         requester[index] = $urandom_range(CLUSTERS - 1);
@@ -1177,6 +1311,13 @@ module tb_engine_lookup;
       race_write_due = 0;
     end
     if (req_valid && req_ready && race_lookup_due) race_lookup_due = 0;
+    if (req_valid && req_ready && directed_due) begin
+      requester[directed_index] = directed_requester;
+      directed_due = 0;
+    end else if (req_valid && req_ready && req_insert) begin
+      action[req_index] = ACT_RANDOM;
+    end
+    if (snp_valid && snp_ready) action[snp_index] = ACT_RANDOM;
   endtask
 
   // the per-cycle work runs in one process, so that it is compiled once
@@ -1311,6 +1452,7 @@ module tb_engine_lookup;
     end
     if (!req_ready) fail("request not taken in the first cycle after the sweep");
     kind_of[index] = KIND_REQUEST;
+    cam_from[index] = WATCHDOG_CYCLES;
     entry_line[index] = req_line;
     entry_inserting[index] = 1;
     requester[index] = $urandom_range(CLUSTERS - 1);
@@ -1333,82 +1475,11 @@ module tb_engine_lookup;
 
   always @(negedge clk) begin
     if (!rst && dut.c_valid_reg && dut.init_done && !dut.issue) begin
-      if (dut.r_valid_reg && dut.r_set_reg == dut.c_set_reg
-          || dut.e_valid_reg && dut.e_set_reg == dut.c_set_reg)
-        stall_hold++;
+      if (dut.same_set) stall_hold++;
       else if (dut.update_hold) stall_image++;
       else if (!dut.issue_room) stall_room++;
     end
     if (!rst && engine_on && allow_new && !req_valid) offered_idle++;
-  end
-
-  // optional trace of one set's path through the update queue of one cluster
-  int debug_set;
-  int debug_cluster;
-
-  for (genvar cluster = 0; cluster < CLUSTERS; cluster++) begin : g_debug
-    always @(negedge clk) begin
-      if (debug_set >= 0 && debug_cluster == cluster) begin
-        if (dut.u_update.g_cluster[cluster].u_queue.s_build_valid
-            && dut.u_update.g_cluster[cluster].u_queue.s_build_set == SET_W'(debug_set))
-          $display(
-              "debug %0d: build push way %0d mask %h value %h merges %b alloc %h",
-              cycle,
-              dut.u_update.g_cluster[cluster].u_queue.s_build_way,
-              dut.u_update.g_cluster[cluster].u_queue.s_build_mask,
-              dut.u_update.g_cluster[cluster].u_queue.s_build_value,
-              dut.u_update.g_cluster[cluster].u_queue.build_match,
-              dut.u_update.g_cluster[cluster].u_queue.build_alloc
-          );
-        if (dut.u_update.g_cluster[cluster].u_queue.s_direct_valid
-            && dut.u_update.g_cluster[cluster].u_queue.s_direct_set == SET_W'(debug_set))
-          $display(
-              "debug %0d: direct push way %0d mask %h value %h merges %b alloc %h",
-              cycle,
-              dut.u_update.g_cluster[cluster].u_queue.s_direct_way,
-              dut.u_update.g_cluster[cluster].u_queue.s_direct_mask,
-              dut.u_update.g_cluster[cluster].u_queue.s_direct_value,
-              dut.u_update.g_cluster[cluster].u_queue.direct_match,
-              dut.u_update.g_cluster[cluster].u_queue.direct_alloc
-          );
-        if (dut.u_update.g_cluster[cluster].u_queue.pick_valid_reg
-            && dut.u_update.g_cluster[cluster].u_queue.pick_set_reg == SET_W'(debug_set))
-          $display(
-              "debug %0d: picked, read %b", cycle, dut.u_update.g_cluster[cluster].u_queue.read_go
-          );
-        if (dut.u_update.g_cluster[cluster].u_queue.merge_valid_reg
-            && dut.u_update.g_cluster[cluster].u_queue.merge_set_reg == SET_W'(debug_set))
-          $display(
-              "debug %0d: merge batch %h hit %h image %h",
-              cycle,
-              dut.u_update.g_cluster[cluster].u_queue.merge_batch,
-              dut.u_update.g_cluster[cluster].u_queue.merge_hit,
-              dut.u_update.g_cluster[cluster].u_queue.merged_data
-          );
-        if (dut.u_update.g_cluster[cluster].u_queue.m_write_valid
-            && dut.u_update.g_cluster[cluster].u_queue.m_write_set == SET_W'(debug_set))
-          $display(
-              "debug %0d: write offered, ready %b",
-              cycle,
-              dut.u_update.g_cluster[cluster].u_queue.s_write_ready
-          );
-        for (int slot = 0; slot < 16; slot++) begin
-          if (dut.u_update.g_cluster[cluster].u_queue.slot_valid_reg[slot]
-              && dut.u_update.g_cluster[cluster].u_queue.slot_set_reg[slot] == SET_W'(debug_set))
-            $display(
-                "debug %0d: slot %0d way %0d mask %h value %h batch %b blocked %b id %0d",
-                cycle,
-                slot,
-                dut.u_update.g_cluster[cluster].u_queue.slot_way_reg[slot],
-                dut.u_update.g_cluster[cluster].u_queue.slot_mask_reg[slot],
-                dut.u_update.g_cluster[cluster].u_queue.slot_value_reg[slot],
-                dut.u_update.g_cluster[cluster].u_queue.slot_batch_reg[slot],
-                dut.u_update.g_cluster[cluster].u_queue.slot_blocked_reg[slot],
-                dut.u_update.g_cluster[cluster].u_queue.slot_id_reg[slot]
-            );
-        end
-      end
-    end
   end
 
   // an error in an entry meets a partial completion write to it and a lookup of its line: a
@@ -1467,6 +1538,247 @@ module tb_engine_lookup;
     race_rounds = placed;
   endtask
 
+  // directed steps
+  task automatic offer(input int index, input line_t line, input bit insert, input int cluster,
+                       input int act);
+    int waited;
+    action[index] = act;
+    directed_seen[index] = 0;
+    directed_index = index;
+    directed_line = line;
+    directed_insert = insert;
+    directed_requester = cluster;
+    directed_due = 1;
+    waited = 0;
+    while (directed_due || !directed_seen[index]) begin
+      run(1, 0, 0);
+      if (++waited > 400) fail($sformatf("directed lookup of entry %0d never recorded", index));
+    end
+  endtask
+
+  task automatic finish_entry(input int index);
+    int waited;
+    ends_at[index] = cycle;
+    waited = 0;
+    while (phase[index] != FREE) begin
+      run(1, 0, 0);
+      if (++waited > 400) fail($sformatf("entry %0d never removed", index));
+    end
+    // the model takes writes a few cycles after their decision
+    run(4, 0, 0);
+  endtask
+
+  function automatic int entries_in_use();
+    int count;
+    count = 0;
+    for (int index = 0; index < ENTRIES; index++) if (phase[index] != FREE) count++;
+    return count;
+  endfunction
+
+  // the first access after the sweep has ended, so the directed entries start from an empty table
+  task automatic quiet();
+    int waited;
+    waited = 0;
+    drain();
+    for (int index = 0; index < ENTRIES; index++) begin
+      if (phase[index] == ACTIVE) ends_at[index] = cycle;
+    end
+    while (entries_in_use() > 0) begin
+      run(1, 0, 0);
+      if (++waited > 2000) fail("entries did not end before the directed steps");
+    end
+    run(20, 0, 0);
+  endtask
+
+  // a double flip in one way, placed once no write of the set is near
+  task automatic inject_lost(input int cluster, input int set, input int way);
+    int tries;
+    tries = 0;
+    if (way < 0) fail("no way to place an error in");
+    do begin
+      race_cluster = cluster;
+      race_set = set;
+      race_way = way;
+      inject_request_count = 2;
+      inject_request = 1;
+      run(1, 0, 0);
+      race_way = -1;
+      if (!inject_placed) run(20, 0, 0);
+      if (++tries > 20) fail($sformatf("no error placed in cluster %0d set %0h way %0d", cluster, set, way));
+    end while (!inject_placed);
+  endtask
+
+  task automatic count_write(input int cluster, input int set);
+    race_cluster = cluster;
+    race_set = set;
+    race_way = 0;
+    race_mask = '0;
+    race_value = '0;
+    race_value[36:35] = 2'd3;
+    race_write_due = 1;
+    while (race_write_due) run(1, 0, 0);
+    race_way = -1;
+  endtask
+
+  // way of the lowest valid entry of a set in the model
+  function automatic int model_way_of(input int cluster, input int set, input line_t line);
+    for (int way = 0; way < WAYS; way++) begin
+      entry_t value;
+      value = value_at(key_of(cluster, set, way));
+      if ((value[36:35] == 1 || value[36:35] == 2) && value[26:0] == tag_of(line)) return way;
+    end
+    return -1;
+  endfunction
+
+  // every way of the set but one held by a kept request of the cluster, the last one by line
+  // last, whose request ends
+  int next_directed;
+
+  task automatic fill_set(input int cluster, input int set, input line_t last);
+    for (int way = 0; way < WAYS - 1; way++) begin
+      offer(next_directed, line_of(random_tag(), set), 1, cluster, ACT_KEEP);
+      next_directed++;
+    end
+    offer(next_directed, last, 1, cluster, ACT_END);
+    finish_entry(next_directed);
+    next_directed++;
+  endtask
+
+  task automatic victim_parked();
+    int set;
+    int way;
+    line_t parked;
+    line_t fresh;
+    set = hot_sets[0];
+    parked = line_of(random_tag(), set);
+    fresh = line_of(random_tag(), set);
+    next_directed = 0;
+    fill_set(0, set, parked);
+    way = model_way_of(0, set, parked);
+    if (way < 0) fail("the parked line has no entry");
+
+    // the request of the line parks in another cluster, then a new line needs the set
+    offer(next_directed, parked, 1, 1, ACT_PARK);
+    offer(next_directed + 1, fresh, 1, 0, ACT_PARK);
+    if (directed_victim_valid[next_directed+1][0])
+      fail("the entry of a line whose request is parked was chosen as victim");
+
+    // once the parked request ends, its entry is the victim of the repeated lookup
+    finish_entry(next_directed);
+    offer(next_directed + 1, fresh, 0, 0, ACT_PARK);
+    if (!directed_victim_valid[next_directed+1][0]
+        || int'(directed_victim_way[next_directed+1][0+:WAY_W]) != way)
+      fail("the entry of the ended request was not the victim");
+  endtask
+
+  task automatic victim_evicting();
+    int set;
+    int way;
+    line_t shared;
+    line_t first;
+    line_t second;
+    set = hot_sets[0];
+    shared = line_of(random_tag(), set);
+    first = line_of(random_tag(), set);
+    second = line_of(random_tag(), set);
+    next_directed = 0;
+    fill_set(0, set, shared);
+    fill_set(2, set, shared);
+    way = model_way_of(2, set, shared);
+    if (way < 0 || model_way_of(0, set, shared) < 0) fail("the shared line has not two entries");
+
+    // the eviction of the line from cluster 0 is in its back-invalidation when cluster 2 needs a way
+    evictions_kept = 1;
+    last_evict_index = -1;
+    offer(next_directed, first, 1, 0, ACT_KEEP);
+    if (last_evict_index < 0 || entry_line[last_evict_index] != shared)
+      fail("the shared line was not evicted from cluster 0");
+    offer(next_directed + 1, second, 1, 2, ACT_PARK);
+    if (directed_victim_valid[next_directed+1][2])
+      fail("the entry of a line under eviction was chosen as victim");
+
+    finish_entry(last_evict_index);
+    evictions_kept = 0;
+    offer(next_directed + 1, second, 0, 2, ACT_PARK);
+    if (!directed_victim_valid[next_directed+1][2]
+        || int'(directed_victim_way[next_directed+1][2*WAY_W+:WAY_W]) != way)
+      fail("the entry of the ended eviction was not the victim");
+  endtask
+
+  // lines lost while a broadcast snoop of the set lowers the count
+  task automatic count_race();
+    int set;
+    line_t lines[3];
+    set = hot_sets[1];
+    next_directed = 0;
+    for (int line = 0; line < 3; line++) begin
+      lines[line] = line_of(random_tag(), set);
+      offer(next_directed, lines[line], 1, 0, ACT_END);
+      finish_entry(next_directed);
+    end
+    run(130, 0, 0);
+    inject_lost(0, set, model_way_of(0, set, lines[0]));
+    offer(next_directed, line_of(random_tag(), set), 1, 3, ACT_END);
+    finish_entry(next_directed);
+    offer(next_directed, line_of(random_tag(), set), 1, 3, ACT_END);
+    if (!directed_bcast_valid[next_directed][0] || directed_bcast_count[next_directed][7:0] != 1)
+      fail("the first lost line did not make a broadcast way with count 1");
+    finish_entry(next_directed);
+
+    // two more lines lost within a few cycles while the count is lowered
+    run(130, 0, 0);
+    inject_lost(0, set, model_way_of(0, set, lines[1]));
+    inject_lost(0, set, model_way_of(0, set, lines[2]));
+    fork
+      count_write(0, set);
+      offer(next_directed, line_of(random_tag(), set), 1, 3, ACT_END);
+    join
+    finish_entry(next_directed);
+    run(40, 0, 0);
+    for (int remaining = 2; remaining >= 0; remaining--) begin
+      offer(next_directed, line_of(random_tag(), set), 1, 3, ACT_END);
+      finish_entry(next_directed);
+      if (remaining > 0 && (!directed_bcast_valid[next_directed][0]
+          || int'(directed_bcast_count[next_directed][7:0]) != remaining))
+        fail($sformatf("broadcast count %0d valid %0b, expected %0d", directed_bcast_count[
+             next_directed][7:0], directed_bcast_valid[next_directed][0], remaining));
+      if (remaining == 0 && directed_bcast_valid[next_directed][0])
+        fail("broadcast way kept after every lost line was accounted for");
+      if (remaining > 0) count_write(0, set);
+      run(40, 0, 0);
+    end
+  endtask
+
+  // two ways of a set without a broadcast way lost together
+  task automatic two_lost();
+    int set;
+    int ways[2];
+    line_t lines[2];
+    set = hot_sets[2];
+    next_directed = 0;
+    for (int line = 0; line < 2; line++) begin
+      lines[line] = line_of(random_tag(), set);
+      offer(next_directed, lines[line], 1, 1, ACT_END);
+      finish_entry(next_directed);
+      ways[line] = model_way_of(1, set, lines[line]);
+    end
+    run(130, 0, 0);
+    inject_lost(1, set, ways[0]);
+    inject_lost(1, set, ways[1]);
+    run(4, 0, 0);
+    offer(next_directed, line_of(random_tag(), set), 1, 0, ACT_END);
+    if (!directed_bad[next_directed][WAYS+ways[0]] || !directed_bad[next_directed][WAYS+ways[1]])
+      fail("the two lost ways were not reported");
+    finish_entry(next_directed);
+    run(40, 0, 0);
+    offer(next_directed, line_of(random_tag(), set), 1, 0, ACT_END);
+    if (!directed_bcast_valid[next_directed][1]
+        || int'(directed_bcast_way[next_directed][WAY_W+:WAY_W]) != (ways[0] < ways[1] ? ways[0] : ways[1])
+        || directed_bcast_count[next_directed][15:8] != 2)
+      fail("two lost ways did not make one broadcast way with count 2");
+    finish_entry(next_directed);
+  endtask
+
   // main
   initial begin
     longint start_cycle;
@@ -1475,8 +1787,6 @@ module tb_engine_lookup;
     if (!$value$plusargs("mode=%s", mode)) mode = "random";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("cycles=%d", cycles_limit)) cycles_limit = 20000;
-    if (!$value$plusargs("debug_set=%h", debug_set)) debug_set = -1;
-    if (!$value$plusargs("debug_cluster=%d", debug_cluster)) debug_cluster = 0;
     void'($urandom(seed));
     issue_percent = 70;
     snoop_percent = 20;
@@ -1595,7 +1905,7 @@ module tb_engine_lookup;
         rate = real'(request_lookups - start_lookups) / real'(cycle - start_cycle);
         $display("MEASURED engine_lookup_rate %0.3f", rate);
         $display(
-            "issue stalls per cycle: same set %0.4f, image write %0.4f, queue room %0.4f; no request offered %0.4f",
+            "issue stalls per cycle: same set %0.4f, update pending %0.4f, queue room %0.4f; no request offered %0.4f",
             real'(stall_hold) / real'(cycle - start_cycle),
             real'(stall_image) / real'(cycle - start_cycle),
             real'(stall_room) / real'(cycle - start_cycle),
@@ -1603,13 +1913,36 @@ module tb_engine_lookup;
         drain();
         if (rate < 0.9) fail($sformatf("lookup rate %0.3f below the specification's 0.9", rate));
       end
+      "victim_parked": begin
+        quiet();
+        victim_parked();
+        drain();
+      end
+      "victim_evicting": begin
+        quiet();
+        victim_evicting();
+        drain();
+      end
+      "count_race": begin
+        quiet();
+        count_race();
+        drain();
+        collect_errors();
+      end
+      "two_lost": begin
+        quiet();
+        two_lost();
+        drain();
+        collect_errors();
+      end
       default: fail($sformatf("unknown mode %s", mode));
     endcase
 
     $display("records %0d allocations %0d evictions %0d (%0d ahead of lookups in flight)",
              records_seen, allocations, evictions, evict_fixups);
-    $display("chained %0d wakes %0d lost entries rewritten %0d", chained_seen, wakes_checked,
-             lost_rewrites);
+    $display("chained %0d wakes %0d lost entries %0d broadcast ways released %0d", chained_seen,
+             wakes_checked, lost_converted, count_releases);
+    $display("victims refused for a line in the cam %0d", victims_locked);
     $display("errors injected %0d (%0d single) reported %0d", injections_placed, single_flips,
              injections_reported);
     $display("TEST PASSED");
