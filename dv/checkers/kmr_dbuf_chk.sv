@@ -1,5 +1,5 @@
 module kmr_dbuf_chk #(
-    parameter int ENTRIES = 224
+    parameter int ENTRIES = 96
 ) (
     input logic clk,
     input logic rst,

@@ -1,5 +1,5 @@
 module kmr_dbuf_copy_chk #(
-    parameter int ENTRIES = 224,
+    parameter int ENTRIES = 96,
     parameter int BANKS   = 4,
     parameter int STAGE   = 16
 ) (
@@ -10,7 +10,7 @@ module kmr_dbuf_copy_chk #(
     input logic [$clog2(BANKS)-1:0] read_bank,
     input logic m_stage_ready,
     input logic [STAGE-1:0] stage_valid,
-    input logic [$clog2(ENTRIES):0] stage_address[STAGE],
+    input logic [STAGE*($clog2(ENTRIES)+1)-1:0] stage_address,
     input logic [STAGE-1:0] lowest_free,
     input logic [STAGE-1:0] highest_free,
     input logic [STAGE-1:0] drained
@@ -53,13 +53,13 @@ module kmr_dbuf_copy_chk #(
       a_drain_not_read :
       assert property (@(posedge clk) disable iff (rst)
           drained[slot] |-> !(s_read_valid
-              && stage_address[slot][BANK_W-1:0] == read_bank));
+              && stage_address[slot*ADDRESS_W+:BANK_W] == read_bank));
 
       for (other = slot + 1; other < STAGE; other++) begin : g_pair
         a_beat_staged_once :
         assert property (@(posedge clk) disable iff (rst)
             !(stage_valid[slot] && stage_valid[other]
-              && stage_address[slot] == stage_address[other]));
+              && stage_address[slot*ADDRESS_W+:ADDRESS_W] == stage_address[other*ADDRESS_W+:ADDRESS_W]));
       end
     end
   endgenerate
@@ -78,7 +78,7 @@ bind kmr_dbuf_copy kmr_dbuf_copy_chk #(
     .read_bank(read_bank),
     .m_stage_ready(m_stage_ready),
     .stage_valid(stage_valid_reg),
-    .stage_address(stage_address_reg),
+    .stage_address(stage_addresses),
     .lowest_free(lowest_free_reg),
     .highest_free(highest_free_reg),
     .drained(drained)

@@ -1,11 +1,9 @@
 `include "kmr_defs.vh"
 
 module kmr_dbuf #(
-    parameter ENTRIES = `KMR_RT_ENTRIES + `KMR_WB_ENTRIES + `KMR_HT_ENTRIES +
-    `KMR_SH_ENTRIES
-    + `KMR_LTT_REQ_ENTRIES,
-    parameter BANKS = 4,
-    parameter STAGE = 16
+    parameter ENTRIES = `KMR_DBUF_ENGINE_LINES,
+    parameter BANKS   = 4,
+    parameter STAGE   = 16
 ) (
     input clk,
     input rst,

@@ -1,7 +1,7 @@
 `include "kmr_defs.vh"
 
 module kmr_dbuf_copy #(
-    parameter ENTRIES = 224,
+    parameter ENTRIES = `KMR_DBUF_ENGINE_LINES,
     parameter BANKS   = 4,
     parameter STAGE   = 16
 ) (
@@ -93,8 +93,8 @@ module kmr_dbuf_copy #(
   // staging
   reg [STAGE-1:0] stage_valid_reg;
   reg [STAGE-1:0] stage_valid_next;
-  reg [ADDRESS_W-1:0] stage_address_reg[0:STAGE-1];
-  reg [WORD_W-1:0] stage_word_reg[0:STAGE-1];
+  wire [STAGE*ADDRESS_W-1:0] stage_addresses;
+  wire [STAGE*WORD_W-1:0] stage_words;
   reg stage_ready_reg;
   reg stage_ready_next;
 
@@ -117,13 +117,30 @@ module kmr_dbuf_copy #(
   assign allocate_first  = lowest_free_reg & {STAGE{keep_first}};
   assign allocate_second = highest_free_reg & {STAGE{s_write_valid[1]}};
 
-  // a new write replaces the staged copy of its beat
+  // one register pair per slot, so no array of staged words is inferred as a memory
   genvar slot;
   generate
     for (slot = 0; slot < STAGE; slot = slot + 1) begin : g_slot
+      reg [ADDRESS_W-1:0] address_reg;
+      reg [WORD_W-1:0] word_reg;
+
+      always @(posedge clk) begin
+        if (allocate_second[slot]) begin
+          address_reg <= write_address[1];
+          word_reg <= write_word[1];
+        end else if (allocate_first[slot]) begin
+          address_reg <= write_address[0];
+          word_reg <= write_word[0];
+        end
+      end
+
+      assign stage_addresses[slot*ADDRESS_W+:ADDRESS_W] = address_reg;
+      assign stage_words[slot*WORD_W+:WORD_W] = word_reg;
+
+      // a new write replaces the staged copy of its beat
       assign supersede[slot] = stage_valid_reg[slot]
-          & ((s_write_valid[0] & (stage_address_reg[slot] == write_address[0]))
-          | (s_write_valid[1] & (stage_address_reg[slot] == write_address[1])));
+          & ((s_write_valid[0] & (address_reg == write_address[0]))
+          | (s_write_valid[1] & (address_reg == write_address[1])));
     end
   endgenerate
 
@@ -149,7 +166,7 @@ module kmr_dbuf_copy #(
     for (bank_index = 0; bank_index < BANKS; bank_index = bank_index + 1) begin
       for (index = 0; index < STAGE; index = index + 1) begin
         in_bank_after[index] = (stage_valid_reg[index] & ~drained[index] & ~supersede[index]
-            & (stage_address_reg[index][BANK_W-1:0] == bank_index[BANK_W-1:0]))
+            & (stage_addresses[index*ADDRESS_W+:BANK_W] == bank_index[BANK_W-1:0]))
             | (lowest_free_reg[index] & s_write_valid[0] & (write_address[0][BANK_W-1:0] == bank_index[BANK_W-1:0]))
             | (allocate_second[index] & (write_address[1][BANK_W-1:0] == bank_index[BANK_W-1:0]));
       end
@@ -158,9 +175,7 @@ module kmr_dbuf_copy #(
   end
 
   // ready is set in reset because staging is empty then, and the parent masks it during reset
-  always @(posedge clk) begin : b_stage_regs
-    integer index;
-
+  always @(posedge clk) begin
     if (rst) begin
       stage_valid_reg <= {STAGE{1'b0}};
       pick_reg <= {BANKS * STAGE{1'b0}};
@@ -173,16 +188,6 @@ module kmr_dbuf_copy #(
       lowest_free_reg <= lowest_free_next;
       highest_free_reg <= highest_free_next;
       stage_ready_reg <= stage_ready_next;
-    end
-    for (index = 0; index < STAGE; index = index + 1) begin
-      if (allocate_first[index]) begin
-        stage_address_reg[index] <= write_address[0];
-        stage_word_reg[index] <= write_word[0];
-      end
-      if (allocate_second[index]) begin
-        stage_address_reg[index] <= write_address[1];
-        stage_word_reg[index] <= write_word[1];
-      end
     end
   end
 
@@ -209,8 +214,9 @@ module kmr_dbuf_copy #(
         drain_row  = {ROW_W{1'b0}};
         drain_word = {WORD_W{1'b0}};
         for (index = 0; index < STAGE; index = index + 1) begin
-          drain_row = drain_row | (stage_address_reg[index][ADDRESS_W-1:BANK_W] & {ROW_W{pick[index]}});
-          drain_word = drain_word | (stage_word_reg[index] & {WORD_W{pick[index]}});
+          drain_row = drain_row
+              | (stage_addresses[index*ADDRESS_W+BANK_W+:ROW_W] & {ROW_W{pick[index]}});
+          drain_word = drain_word | (stage_words[index*WORD_W+:WORD_W] & {WORD_W{pick[index]}});
         end
       end
 
@@ -259,7 +265,8 @@ module kmr_dbuf_copy #(
     integer index;
 
     for (index = 0; index < STAGE; index = index + 1) begin
-      forward[index] = stage_valid_reg[index] & (stage_address_reg[index] == read_address);
+      forward[index] = stage_valid_reg[index]
+          & (stage_addresses[index*ADDRESS_W+:ADDRESS_W] == read_address);
     end
   end
 
@@ -278,7 +285,8 @@ module kmr_dbuf_copy #(
 
     forward_word = {WORD_W{1'b0}};
     for (index = 0; index < STAGE; index = index + 1) begin
-      forward_word = forward_word | (stage_word_reg[index] & {WORD_W{read_forward_reg[index]}});
+      forward_word = forward_word
+          | (stage_words[index*WORD_W+:WORD_W] & {WORD_W{read_forward_reg[index]}});
     end
     read_word = |read_forward_reg ? forward_word : bank_words[read_bank_reg*WORD_W+:WORD_W];
   end
