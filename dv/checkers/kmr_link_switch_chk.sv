@@ -6,6 +6,7 @@ module kmr_link_switch_chk (
     input logic [`KMR_LINKS-1:0] down,
     input logic [`KMR_SLICES-1:0] s2l_req_valid,
     input logic [`KMR_SLICES-1:0] s2l_req_ready,
+    input logic [`KMR_SLICES*`KMR_LINK_W-1:0] s2l_req_link,
     input logic [`KMR_SLICES-1:0] l2s_req_valid,
     input logic [`KMR_SLICES-1:0] l2s_req_ready,
     input logic [`KMR_SLICES*`KMR_LINK_W-1:0] l2s_req_link,
@@ -16,6 +17,7 @@ module kmr_link_switch_chk (
     input logic [`KMR_LINKS-1:0] s_link_req_ready,
     input logic [`KMR_SLICES-1:0] s2l_snp_valid,
     input logic [`KMR_SLICES-1:0] s2l_snp_ready,
+    input logic [`KMR_SLICES*`KMR_LINK_W-1:0] s2l_snp_link,
     input logic [`KMR_SLICES-1:0] l2s_snp_valid,
     input logic [`KMR_SLICES-1:0] l2s_snp_ready,
     input logic [`KMR_SLICES*`KMR_LINK_W-1:0] l2s_snp_link,
@@ -26,6 +28,7 @@ module kmr_link_switch_chk (
     input logic [`KMR_LINKS-1:0] s_link_snp_ready,
     input logic [`KMR_SLICES-1:0] s2l_rsp_valid,
     input logic [`KMR_SLICES-1:0] s2l_rsp_ready,
+    input logic [`KMR_SLICES*`KMR_LINK_W-1:0] s2l_rsp_link,
     input logic [`KMR_SLICES-1:0] l2s_rsp_valid,
     input logic [`KMR_SLICES-1:0] l2s_rsp_ready,
     input logic [`KMR_SLICES*`KMR_LINK_W-1:0] l2s_rsp_link,
@@ -99,6 +102,20 @@ module kmr_link_switch_chk (
       assign dat_hdr  = l2s_dat_hdr[slice*HDR_W+:HDR_W];
       assign tx_hdr   = s2l_dat_hdr[slice*HDR_W+:HDR_W];
       assign tx_link  = s2l_dat_link[slice*LINK_W+:LINK_W];
+
+      // the slices keep their own loopback link, which never reaches the switch
+      a_req_not_local :
+      assert property (@(posedge clk) disable iff (rst)
+          s2l_req_valid[slice] |-> s2l_req_link[slice*LINK_W+:LINK_W] != `KMR_LINK_LOCAL);
+      a_snp_not_local :
+      assert property (@(posedge clk) disable iff (rst)
+          s2l_snp_valid[slice] |-> s2l_snp_link[slice*LINK_W+:LINK_W] != `KMR_LINK_LOCAL);
+      a_rsp_not_local :
+      assert property (@(posedge clk) disable iff (rst)
+          s2l_rsp_valid[slice] |-> s2l_rsp_link[slice*LINK_W+:LINK_W] != `KMR_LINK_LOCAL);
+      a_dat_not_local :
+      assert property (@(posedge clk) disable iff (rst)
+          s2l_dat_valid[slice] |-> tx_link != `KMR_LINK_LOCAL);
 
       // routing
       a_req_routed :
@@ -261,6 +278,7 @@ bind kmr_link_switch kmr_link_switch_chk u_kmr_link_switch_chk (
     .down(l2s_link_down),
     .s2l_req_valid(s2l_req_valid),
     .s2l_req_ready(s2l_req_ready),
+    .s2l_req_link(s2l_req_link),
     .l2s_req_valid(l2s_req_valid),
     .l2s_req_ready(l2s_req_ready),
     .l2s_req_link(l2s_req_link),
@@ -271,6 +289,7 @@ bind kmr_link_switch kmr_link_switch_chk u_kmr_link_switch_chk (
     .s_link_req_ready(s_link_req_ready),
     .s2l_snp_valid(s2l_snp_valid),
     .s2l_snp_ready(s2l_snp_ready),
+    .s2l_snp_link(s2l_snp_link),
     .l2s_snp_valid(l2s_snp_valid),
     .l2s_snp_ready(l2s_snp_ready),
     .l2s_snp_link(l2s_snp_link),
@@ -281,6 +300,7 @@ bind kmr_link_switch kmr_link_switch_chk u_kmr_link_switch_chk (
     .s_link_snp_ready(s_link_snp_ready),
     .s2l_rsp_valid(s2l_rsp_valid),
     .s2l_rsp_ready(s2l_rsp_ready),
+    .s2l_rsp_link(s2l_rsp_link),
     .l2s_rsp_valid(l2s_rsp_valid),
     .l2s_rsp_ready(l2s_rsp_ready),
     .l2s_rsp_link(l2s_rsp_link),

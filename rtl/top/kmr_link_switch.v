@@ -106,11 +106,12 @@ module kmr_link_switch (
 
   assign l2s_link_down = down_reg;
 
-  // requests and snoops by line
+  // requests and snoops by line, requests held per slice because a home tracker may be full
   kmr_link_switch_vc #(
-      .WIDTH(`KMR_LMSG_W),
-      .ROUTE(ROUTE_LINE),
-      .PAIRS(0)
+      .WIDTH (`KMR_LMSG_W),
+      .ROUTE (ROUTE_LINE),
+      .PAIRS (0),
+      .QUEUES(1)
   ) u_req (
       .clk(clk),
       .rst(rst),

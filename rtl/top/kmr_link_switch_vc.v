@@ -1,9 +1,10 @@
 `include "kmr_defs.vh"
 
 module kmr_link_switch_vc #(
-    parameter WIDTH = `KMR_LMSG_W,
-    parameter ROUTE = 0,
-    parameter PAIRS = 0
+    parameter WIDTH  = `KMR_LMSG_W,
+    parameter ROUTE  = 0,
+    parameter PAIRS  = 0,
+    parameter QUEUES = 0
 ) (
     input clk,
     input rst,
@@ -114,6 +115,11 @@ module kmr_link_switch_vc #(
   wire [LINKS-1:0] in_ready;
   wire [LINKS*IN_W-1:0] in_data;
 
+  // the heads offered to each slice, per link and slice
+  wire [LINKS*SLICES-1:0] head_valid;
+  wire [LINKS*SLICES-1:0] head_ready;
+  wire [LINKS*SLICES*WIDTH-1:0] head_data;
+
   generate
     for (link = 0; link < LINKS; link = link + 1) begin : g_rx_in
       wire [  WIDTH-1:0] data;
@@ -148,16 +154,45 @@ module kmr_link_switch_vc #(
           .m_ready(in_ready[link]),
           .m_data(in_data[link*IN_W+:IN_W])
       );
+
+      if (QUEUES != 0) begin : g_queues
+        wire queue_ready;
+
+        // one queue per slice, so a slice that holds back leaves the others flowing
+        kmr_link_switch_queue #(
+            .WIDTH(WIDTH)
+        ) u_queue (
+            .clk(clk),
+            .rst(rst),
+            .s_down(s_down[link]),
+            .s_valid(in_valid[link]),
+            .s_ready(queue_ready),
+            .s_slice(in_data[link*IN_W+WIDTH+:SLICE_W]),
+            .s_data(in_data[link*IN_W+:WIDTH]),
+            .m_valid(head_valid[link*SLICES+:SLICES]),
+            .m_ready(head_ready[link*SLICES+:SLICES]),
+            .m_data(head_data[link*SLICES*WIDTH+:SLICES*WIDTH])
+        );
+
+        assign in_ready[link] = queue_ready | s_down[link];
+      end else begin : g_shared
+        // the stage head goes to its slice and leaves when taken or when its link is down
+        for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_slice
+          localparam [SLICE_W-1:0] THIS_SLICE = slice;
+
+          assign head_valid[link*SLICES+slice] = in_valid[link]
+              & (in_data[link*IN_W+WIDTH+:SLICE_W] == THIS_SLICE);
+          assign head_data[(link*SLICES+slice)*WIDTH+:WIDTH] = in_data[link*IN_W+:WIDTH];
+        end
+
+        assign in_ready[link] = |head_ready[link*SLICES+:SLICES] | s_down[link];
+      end
     end
   endgenerate
 
   // receive, one merge of the three links per slice that drops messages of a down link
-  wire [SLICES*LINKS-1:0] taken;
-
   generate
     for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_rx
-      localparam [SLICE_W-1:0] THIS_SLICE = slice;
-
       reg [LINKS-1:0] request;
       reg [LINKS-1:0] first;
       reg [LINKS-1:0] last;
@@ -170,15 +205,14 @@ module kmr_link_switch_vc #(
 
       always @* begin : b_request
         integer source;
-        reg [IN_W-1:0] head;
+        reg [WIDTH-1:0] head;
 
         for (source = 0; source < LINKS; source = source + 1) begin
-          head = in_data[source*IN_W+:IN_W];
-          request[source] = in_valid[source] & ~s_down[source]
-              & (head[IN_W-1-:SLICE_W] == THIS_SLICE);
+          head = head_data[(source*SLICES+slice)*WIDTH+:WIDTH];
+          request[source] = head_valid[source*SLICES+slice] & ~s_down[source];
           first[source] = ~head[BEAT_BIT] & ~head[CANCEL_BIT];
           last[source] = head[BEAT_BIT];
-          candidates[source*OUT_W+:OUT_W] = {source[LINK_W-1:0], head[WIDTH-1:0]};
+          candidates[source*OUT_W+:OUT_W] = {source[LINK_W-1:0], head};
         end
       end
 
@@ -200,30 +234,15 @@ module kmr_link_switch_vc #(
           .m_data(out_data)
       );
 
-      assign taken[slice*LINKS+:LINKS] = ready & request;
+      for (link = 0; link < LINKS; link = link + 1) begin : g_taken
+        assign head_ready[link*SLICES+slice] = ready[link] & request[link];
+      end
+
       assign out_link = out_data[OUT_W-1-:LINK_W];
       assign out_dropped = s_down[out_link];
       assign m_rx_valid[slice] = out_valid & ~out_dropped;
       assign m_rx_link[slice*LINK_W+:LINK_W] = out_link;
       assign m_rx_data[slice*WIDTH+:WIDTH] = out_data[WIDTH-1:0];
-    end
-  endgenerate
-
-  // a head leaves its link stage when a slice takes it or its link is down
-  generate
-    for (link = 0; link < LINKS; link = link + 1) begin : g_rx_pop
-      reg taken_here;
-
-      always @* begin : b_taken
-        integer target;
-
-        taken_here = 1'b0;
-        for (target = 0; target < SLICES; target = target + 1) begin
-          taken_here = taken_here | taken[target*LINKS+link];
-        end
-      end
-
-      assign in_ready[link] = taken_here | s_down[link];
     end
   endgenerate
 

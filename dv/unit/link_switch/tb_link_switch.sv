@@ -19,6 +19,9 @@ module tb_link_switch;
   localparam int TAG_LSB = 40;
   localparam longint WATCHDOG = 1000000;
 
+  // requests for one slice that the switch holds per link without stopping the other slices
+  localparam int REQ_QUEUE = `KMR_LINK_REQ_CREDITS;
+
   // message payloads sit in the low bits, a dat transfer is {beat, header}
   typedef logic [PAY_W-1:0] payload_t;
 
@@ -174,6 +177,16 @@ module tb_link_switch;
   longint window_delivered[SLICES][VCS];
   longint window_sent[LINKS][VCS];
   longint next_down;
+
+  // home-full windows: one slice takes no request while the others must keep receiving theirs
+  int held_slice;
+  longint held_until;
+  longint held_quiet_from;
+  int held_budget[LINKS];
+  longint held_windows;
+  longint held_filled;
+  longint held_offered;
+  longint held_delivered;
   longint next_reset;
   bit first_cycle_after_reset;
 
@@ -286,6 +299,7 @@ module tb_link_switch;
     generating = 1;
     stalled_slice = -1;
     stalled_link = -1;
+    held_slice = -1;
     next_down = 2000 + $urandom_range(4000);
     next_reset = 3000 + $urandom_range(3000);
     clear_all();
@@ -391,6 +405,10 @@ module tb_link_switch;
           end
           taken_by_slice[vc]++;
           window_delivered[slice][vc]++;
+          if (vc == REQ && held_slice >= 0) begin
+            if (slice == held_slice) fail("a request reached the slice that holds them back");
+            held_delivered++;
+          end
           if (vc == DAT && rx_data[vc][slice][BEAT_BIT]) pairs_in++;
         end
       end
@@ -442,6 +460,60 @@ module tb_link_switch;
           fail("link transfer not taken in the first cycle after reset");
         if (asked != 0 || in_valid[vc][link]) first_cycle_checks++;
       end
+    end
+  endtask
+
+  // the slice that a new link message goes to
+  function automatic int link_target(input int vc, input int link);
+    int target;
+    if (mode == "rate") return link;
+    if (vc != REQ || held_slice < 0) return $urandom_range(SLICES - 1);
+    if (held_budget[link] > 0 && $urandom_range(99) < 40) begin
+      held_budget[link]--;
+      held_offered++;
+      if (held_budget[link] == 0) held_filled++;
+      return held_slice;
+    end
+    target = $urandom_range(SLICES - 2);
+    return target >= held_slice ? target + 1 : target;
+  endfunction
+
+  // a window opens with every link allowed as many requests for the held slice as fit its queue,
+  // and closes once the other slices have had time to take every request sent to them
+  task automatic home_full_window(input longint now);
+    if (held_slice < 0) begin
+      if (now < 500 || $urandom_range(499) != 0) return;
+      held_slice = $urandom_range(SLICES - 1);
+      held_until = now + 1500 + $urandom_range(1500);
+      held_quiet_from = held_until - 150;
+      held_delivered = 0;
+      for (int link = 0; link < LINKS; link++) begin
+        held_budget[link] = REQ_QUEUE - to_slice[link][REQ][held_slice].size();
+        if (held_budget[link] < 0) held_budget[link] = 0;
+      end
+    end else if (now >= held_until) begin
+      for (int link = 0; link < LINKS; link++) begin
+        for (int slice = 0; slice < SLICES; slice++) begin
+          if (slice != held_slice && to_slice[link][REQ][slice].size() != 0) begin
+            fail($sformatf(
+                 "%0d requests from link %0d for slice %0d waited behind slice %0d, whose home was full",
+                 to_slice[link][REQ][slice].size(),
+                 link,
+                 slice,
+                 held_slice
+                 ));
+          end
+        end
+      end
+      if (held_delivered < 100) begin
+        fail($sformatf(
+             "only %0d requests delivered while slice %0d held its requests",
+             held_delivered,
+             held_slice
+             ));
+      end
+      held_windows++;
+      held_slice = -1;
     end
   endtask
 
@@ -498,12 +570,14 @@ module tb_link_switch;
       end
     end
 
+    if (mode == "home_full" && generating) home_full_window(now);
+
     // consumers: requests may wait, responses and data always drain soon
     for (int vc = 0; vc < VCS; vc++) begin
       logic [SLICES-1:0] slice_ready;
       logic [ LINKS-1:0] link_ready;
       for (int slice = 0; slice < SLICES; slice++) begin
-        stalling = vc == REQ && slice == stalled_slice;
+        stalling = vc == REQ && (slice == stalled_slice || slice == held_slice);
         slice_ready[slice] = !stalling &&
             (!generating || mode == "rate" || $urandom_range(99) < (vc >= RSP ? 90 : 70));
       end
@@ -572,8 +646,11 @@ module tb_link_switch;
             in_valid[vc][link] <= 1'b1;
             in_data[vc][link]  <= data;
           end
-        end else if (generating && (mode == "rate" || $urandom_range(99) < 50)) begin
-          payload_t data = link_message(vc, mode == "rate" ? link : $urandom_range(SLICES - 1));
+        end else if (generating && !(vc == REQ && held_slice >= 0 && now >= held_quiet_from)
+                     && (mode == "rate" || $urandom_range(
+                99
+            ) < 50)) begin
+          payload_t data = link_message(vc, link_target(vc, link));
           if (vc == DAT) begin
             data[BEAT_BIT] = 1'b0;
             data[CANCEL_BIT] = $urandom_range(99) < 15;
@@ -596,6 +673,7 @@ module tb_link_switch;
     generating = 0;
     stalled_slice = -1;
     stalled_link = -1;
+    held_slice = -1;
     repeat (400) @(posedge clk);
     for (int source = 0; source < SLICES; source++) begin
       for (int vc = 0; vc < VCS; vc++) begin
@@ -648,6 +726,12 @@ module tb_link_switch;
         if (link_rate < 0.99 || slice_rate < 0.99)
           fail("a channel ran below one transfer per cycle");
       end
+    end
+    if (mode == "home_full") begin
+      $display(
+          "tb_link_switch: %0d home-full windows, %0d requests for the held slices, %0d queues filled",
+          held_windows, held_offered, held_filled);
+      if (held_windows < 3 || held_filled == 0) fail("too few home-full windows");
     end
     if (mode == "down" && downs == 0) fail("no link went down");
     if (mode == "reset" && resets == 0) fail("no reset");
