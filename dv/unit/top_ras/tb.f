@@ -1,0 +1,8 @@
+--timescale 1ns/1ps
++incdir+rtl/include
+rtl/top/kmr_top_ras_merge.v
+rtl/top/kmr_top_events.v
+rtl/top/kmr_top_contain.v
+dv/checkers/kmr_top_ras_merge_chk.sv
+dv/unit/top_ras/tb_top_ras.sv
+--top-module tb_top_ras

@@ -1,0 +1,414 @@
+`include "kmr_defs.vh"
+
+module tb_top_ras;
+
+  localparam int SLICES = `KMR_SLICES;
+  localparam int CLUSTERS = `KMR_CLUSTERS;
+  localparam int LINKS = `KMR_LINKS;
+  localparam int CLASSES = `KMR_ERR_CLASSES;
+  localparam int LINE_W = `KMR_LINE_W;
+  localparam int SET_W = `KMR_SF_SET_W;
+  localparam int INFO_W = 29;
+  localparam int INIT_LIMIT = `KMR_LINK_INIT_TIMEOUT;
+
+  // LOG_INFO fields as the register table gives them
+  localparam int INFO_SLICE = 0;
+  localparam int INFO_CLUSTER = 2;
+  localparam int INFO_LINK = 7;
+  localparam int INFO_SET = 14;
+  localparam int INFO_DETAIL = 26;
+
+  logic   clk = 1'b0;
+  logic   rst;
+  longint cycle;
+  string  mode;
+
+  always #2 clk = ~clk;
+
+  // event sources
+  logic [SLICES*CLUSTERS-1:0] sf_ce;
+  logic [SLICES*CLUSTERS-1:0] sf_ue;
+  logic [SLICES*CLUSTERS*SET_W-1:0] sf_set;
+  logic [SLICES-1:0] dir_ce;
+  logic [SLICES-1:0] dir_ue;
+  logic [SLICES*LINE_W-1:0] dir_line;
+  logic [SLICES-1:0] slice_protocol;
+  logic [CLUSTERS-1:0] port_protocol;
+  logic [LINKS-1:0] link_crc;
+  logic [LINKS-1:0] link_replay;
+  logic [LINKS-1:0] link_retrain;
+  logic [LINKS-1:0] link_down_event;
+  logic [LINKS-1:0] link_contain_event;
+  logic mem_valid;
+  logic [LINE_W-1:0] mem_line;
+  logic [INFO_W-1:0] mem_info;
+  logic poison_valid;
+  logic [LINE_W-1:0] poison_line;
+  logic [INFO_W-1:0] poison_info;
+  logic [CLASSES-1:0] evt_valid;
+  logic [CLASSES*LINE_W-1:0] evt_line;
+  logic [CLASSES*INFO_W-1:0] evt_info;
+
+  kmr_top_events #(
+      .INFO_W(INFO_W)
+  ) u_events (
+      .clk(clk),
+      .rst(rst),
+      .s_sf_ce(sf_ce),
+      .s_sf_ue(sf_ue),
+      .s_sf_set(sf_set),
+      .s_dir_ce(dir_ce),
+      .s_dir_ue(dir_ue),
+      .s_dir_line(dir_line),
+      .s_slice_protocol(slice_protocol),
+      .s_port_protocol(port_protocol),
+      .s_link_crc(link_crc),
+      .s_link_replay(link_replay),
+      .s_link_retrain(link_retrain),
+      .s_link_down(link_down_event),
+      .s_link_contain(link_contain_event),
+      .s_mem_valid(mem_valid),
+      .s_mem_line(mem_line),
+      .s_mem_info(mem_info),
+      .s_poison_valid(poison_valid),
+      .s_poison_line(poison_line),
+      .s_poison_info(poison_info),
+      .m_evt_valid(evt_valid),
+      .m_evt_line(evt_line),
+      .m_evt_info(evt_info)
+  );
+
+  // containment
+  logic sweep_done;
+  logic [LINKS-1:0] link_enable;
+  logic [LINKS-1:0] layer_up;
+  logic [LINKS-1:0] layer_down;
+  logic [LINKS-1:0] contain;
+  logic [LINKS-1:0] slice_link_up;
+  logic [LINKS-1:0] contained;
+  logic [LINKS-1:0] by_init;
+  logic [LINKS-1:0] evt_down;
+  logic [LINKS-1:0] evt_contain;
+
+  kmr_top_contain u_contain (
+      .clk(clk),
+      .rst(rst),
+      .sweep_done(sweep_done),
+      .cfg_link_enable(link_enable),
+      .s_layer_up(layer_up),
+      .s_layer_down(layer_down),
+      .m_contain(contain),
+      .m_slice_link_up(slice_link_up),
+      .m_contained(contained),
+      .m_by_init(by_init),
+      .m_evt_down(evt_down),
+      .m_evt_contain(evt_contain)
+  );
+
+  task automatic fail(input string reason);
+    $display("TEST FAILED: cycle %0d: %s", cycle, reason);
+    $fatal(1);
+  endtask
+
+  // expected information word of each source, by class
+  function automatic logic [INFO_W-1:0] info_of(input int class_number, input int source,
+                                                input logic [SET_W-1:0] set,
+                                                input logic [LINE_W-1:0] line);
+    logic [INFO_W-1:0] info = '0;
+    logic [11:0] dir_set;
+    case (4'(class_number))
+      `KMR_ERR_SF_CE, `KMR_ERR_SF_UE: begin
+        info[INFO_SLICE+:2] = 2'(source / CLUSTERS);
+        info[INFO_CLUSTER+:2] = 2'(source % CLUSTERS);
+        info[INFO_SET+:12] = 12'(set);
+      end
+      `KMR_ERR_DIR_CE, `KMR_ERR_DIR_UE: begin
+        dir_set = line[13:2] ^ line[25:14] ^ line[37:26];
+        info[INFO_SLICE+:2] = 2'(source);
+        info[INFO_SET+:12] = dir_set;
+      end
+      `KMR_ERR_LINK_REPLAY: begin
+        info[INFO_LINK+:2]   = 2'(source / 2);
+        info[INFO_DETAIL+:2] = 2'(source % 2);
+      end
+      `KMR_ERR_LINK_RETRAIN, `KMR_ERR_LINK_DOWN: info[INFO_LINK+:2] = 2'(source);
+      `KMR_ERR_CONTAIN: begin
+        info[INFO_LINK+:2]   = 2'(source);
+        info[INFO_DETAIL+:2] = 2'd1;
+      end
+      `KMR_ERR_PROTOCOL: begin
+        if (source < CLUSTERS) info[INFO_CLUSTER+:2] = 2'(source);
+        else info[INFO_SLICE+:2] = 2'(source - CLUSTERS);
+      end
+      default: info = '0;
+    endcase
+    return info;
+  endfunction
+
+  // sources per class
+  function automatic int sources_of(input int class_number);
+    case (4'(class_number))
+      `KMR_ERR_SF_CE, `KMR_ERR_SF_UE: return SLICES * CLUSTERS;
+      `KMR_ERR_DIR_CE, `KMR_ERR_DIR_UE: return SLICES;
+      `KMR_ERR_LINK_REPLAY: return 2 * LINKS;
+      `KMR_ERR_LINK_RETRAIN, `KMR_ERR_LINK_DOWN, `KMR_ERR_CONTAIN: return LINKS;
+      `KMR_ERR_PROTOCOL: return CLUSTERS + SLICES;
+      `KMR_ERR_MEM, `KMR_ERR_POISON: return 1;
+      default: return 0;
+    endcase
+  endfunction
+
+  // scoreboard: every event of a class is emitted exactly once, with its information word, and the
+  // first one emitted is the lowest-numbered source of the first cycle with events of the class
+  typedef struct {
+    logic [INFO_W-1:0] info;
+    logic [LINE_W-1:0] line;
+  } record_t;
+
+  longint injected[CLASSES];
+  longint emitted[CLASSES];
+  record_t first_expected[CLASSES];
+  bit first_known[CLASSES];
+  bit first_seen[CLASSES];
+  int expected_info[CLASSES][logic [INFO_W-1:0]];
+  longint max_backlog;
+
+  // A source keeps the set and line of its oldest waiting event only, so later events of a source
+  // are matched by their source fields, and set and line are checked on the first event of a class.
+  function automatic logic [INFO_W-1:0] source_key(input int class_number,
+                                                   input logic [INFO_W-1:0] info);
+    logic [INFO_W-1:0] key = info;
+    if (class_number <= `KMR_ERR_DIR_UE) key[INFO_SET+:12] = '0;
+    return key;
+  endfunction
+
+  task automatic inject(input int class_number, input int source, input logic [INFO_W-1:0] info,
+                        input logic [LINE_W-1:0] line);
+    logic [INFO_W-1:0] key = source_key(class_number, info);
+    injected[class_number]++;
+    if (!first_known[class_number]) begin
+      first_known[class_number] = 1;
+      first_expected[class_number] = '{info, line};
+    end
+    if (expected_info[class_number].exists(key)) expected_info[class_number][key]++;
+    else expected_info[class_number][key] = 1;
+  endtask
+
+  task automatic observe();
+    for (int class_number = 0; class_number < CLASSES; class_number++) begin
+      logic [INFO_W-1:0] info;
+      logic [LINE_W-1:0] line;
+      if (!evt_valid[class_number]) continue;
+      info = evt_info[class_number*INFO_W+:INFO_W];
+      line = evt_line[class_number*LINE_W+:LINE_W];
+      emitted[class_number]++;
+      if (!first_seen[class_number]) begin
+        first_seen[class_number] = 1;
+        if (info !== first_expected[class_number].info ||
+            line !== first_expected[class_number].line) begin
+          fail($sformatf(
+               "class %0d: first event info %h line %h, expected info %h line %h",
+               class_number,
+               info,
+               line,
+               first_expected[class_number].info,
+               first_expected[class_number].line
+               ));
+        end
+      end
+      info = source_key(class_number, info);
+      if (!expected_info[class_number].exists(info) || expected_info[class_number][info] == 0)
+        fail($sformatf("class %0d: unexpected event info %h", class_number, info));
+      expected_info[class_number][info]--;
+    end
+  endtask
+
+  // one cycle of random events, rate in percent per source
+  task automatic drive_events(input int rate);
+    sf_ce = '0;
+    sf_ue = '0;
+    dir_ce = '0;
+    dir_ue = '0;
+    slice_protocol = '0;
+    port_protocol = '0;
+    link_crc = '0;
+    link_replay = '0;
+    link_retrain = '0;
+    link_down_event = '0;
+    link_contain_event = '0;
+    mem_valid = 0;
+    poison_valid = 0;
+    for (int source = 0; source < SLICES * CLUSTERS; source++) begin
+      sf_set[source*SET_W+:SET_W] = SET_W'($urandom());
+    end
+    for (int slice = 0; slice < SLICES; slice++) begin
+      dir_line[slice*LINE_W+:LINE_W] = {8'($urandom()), 32'($urandom())};
+    end
+    mem_line = {8'($urandom()), 32'($urandom())};
+    mem_info = INFO_W'($urandom());
+    poison_line = {8'($urandom()), 32'($urandom())};
+    poison_info = INFO_W'($urandom());
+
+    // lowest source of a cycle first, so the first record of a class is the lowest one
+    for (int class_number = 0; class_number < CLASSES; class_number++) begin
+      for (int source = 0; source < sources_of(class_number); source++) begin
+        logic [ SET_W-1:0] set;
+        logic [LINE_W-1:0] line;
+        if ($urandom_range(99) >= rate) continue;
+        set  = '0;
+        line = '0;
+        case (4'(class_number))
+          `KMR_ERR_SF_CE: begin
+            sf_ce[source] = 1;
+            set = sf_set[source*SET_W+:SET_W];
+          end
+          `KMR_ERR_SF_UE: begin
+            sf_ue[source] = 1;
+            set = sf_set[source*SET_W+:SET_W];
+          end
+          `KMR_ERR_DIR_CE: begin
+            dir_ce[source] = 1;
+            line = dir_line[source*LINE_W+:LINE_W];
+          end
+          `KMR_ERR_DIR_UE: begin
+            dir_ue[source] = 1;
+            line = dir_line[source*LINE_W+:LINE_W];
+          end
+          `KMR_ERR_LINK_REPLAY:
+          if (source % 2 == 0) link_crc[source/2] = 1;
+          else link_replay[source/2] = 1;
+          `KMR_ERR_LINK_RETRAIN: link_retrain[source] = 1;
+          `KMR_ERR_LINK_DOWN: link_down_event[source] = 1;
+          `KMR_ERR_CONTAIN: link_contain_event[source] = 1;
+          `KMR_ERR_PROTOCOL:
+          if (source < CLUSTERS) port_protocol[source] = 1;
+          else slice_protocol[source-CLUSTERS] = 1;
+          `KMR_ERR_MEM: begin
+            mem_valid = 1;
+            line = mem_line;
+          end
+          default: begin
+            poison_valid = 1;
+            line = poison_line;
+          end
+        endcase
+        if (class_number == `KMR_ERR_MEM) inject(class_number, source, mem_info, line);
+        else if (class_number == `KMR_ERR_POISON) inject(class_number, source, poison_info, line);
+        else inject(class_number, source, info_of(class_number, source, set, line), line);
+      end
+    end
+  endtask
+
+  task automatic events_test(input int cycles);
+    for (int step = 0; step < cycles; step++) begin
+      // bursts in which most sources fire in the same cycles, then quiet stretches
+      int rate = (step / 500) % 3 == 0 ? 60 : 2;
+      @(negedge clk);
+      observe();
+      drive_events(rate);
+      cycle++;
+    end
+    @(negedge clk);
+    observe();
+    drive_events(0);
+    for (int step = 0; step < 200000; step++) begin
+      bit busy = 0;
+      for (int class_number = 0; class_number < CLASSES; class_number++)
+      busy |= emitted[class_number] != injected[class_number];
+      if (!busy) break;
+      @(negedge clk);
+      observe();
+      cycle++;
+    end
+    for (int class_number = 0; class_number < CLASSES; class_number++) begin
+      $display("class %0d: %0d injected, %0d emitted", class_number, injected[class_number],
+               emitted[class_number]);
+      if (emitted[class_number] != injected[class_number]) fail("events lost or repeated");
+      if (class_number != `KMR_ERR_TIMEOUT && injected[class_number] == 0)
+        fail("a class had no event");
+    end
+  endtask
+
+  // containment: link 0 comes up and later fails, link 1 never comes up, link 2 is disabled first
+  // link events as the merge samples them
+  int downs[LINKS];
+  int contains[LINKS];
+
+  always @(posedge clk) begin
+    if (!rst) begin
+      for (int link = 0; link < LINKS; link++) begin
+        downs[link] += int'(evt_down[link]);
+        contains[link] += int'(evt_contain[link]);
+      end
+    end
+  end
+
+  task automatic contain_test();
+    longint sweep_cycle;
+    sweep_cycle = -1;
+    for (longint step = 0; step < INIT_LIMIT + 6000; step++) begin
+      @(negedge clk);
+      if (by_init != '0 && sweep_cycle >= 0 && step - sweep_cycle < INIT_LIMIT)
+        fail("a link was contained before the initialization limit");
+      if (step == 300) begin
+        sweep_done  = 1;
+        sweep_cycle = step;
+      end
+      if (step == 200) link_enable[2] = 0;
+      if (step == 1000) layer_up[0] = 1;
+      if (step == INIT_LIMIT + 3000) begin
+        layer_up[0]   = 0;
+        layer_down[0] = 1;
+      end
+      // a contained link layer goes down one cycle later
+      for (int link = 0; link < LINKS; link++) begin
+        if (contain[link]) begin
+          layer_down[link] = 1;
+          layer_up[link]   = 0;
+        end
+      end
+      if (step == sweep_cycle + INIT_LIMIT + 3) begin
+        if (by_init !== 3'b010) fail($sformatf("BY_INIT %b at the limit, expected 010", by_init));
+        if (contain !== 3'b110)
+          fail($sformatf("containment %b at the limit, expected 110", contain));
+      end
+      if (step > 250 && slice_link_up[2] !== 1'b1)
+        fail("a link disabled first is not shown up to the slices");
+      cycle++;
+    end
+    $display("link downs logged %p, containments logged %p, contained %b, by init %b", downs,
+             contains, contained, by_init);
+    if (downs != '{1, 1, 0} || contains != '{1, 1, 0}) fail("wrong link events");
+    if (contained !== 3'b111) fail("every link should be contained");
+    if (slice_link_up !== 3'b100) fail("slices see the wrong links up");
+  endtask
+
+  initial begin
+    cycle = 0;
+    downs = '{0, 0, 0};
+    contains = '{0, 0, 0};
+    rst = 1;
+    sweep_done = 0;
+    link_enable = '1;
+    layer_up = '0;
+    layer_down = '0;
+    for (int class_number = 0; class_number < CLASSES; class_number++) begin
+      injected[class_number] = 0;
+      emitted[class_number] = 0;
+      first_known[class_number] = 0;
+      first_seen[class_number] = 0;
+    end
+    drive_events(0);
+    if (!$value$plusargs("mode=%s", mode)) mode = "events";
+    repeat (4) @(negedge clk);
+    rst = 0;
+    case (mode)
+      "events":  events_test(20000);
+      "contain": contain_test();
+      default:   fail($sformatf("unknown mode %s", mode));
+    endcase
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

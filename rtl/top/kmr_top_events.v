@@ -1,0 +1,289 @@
+`include "kmr_defs.vh"
+
+module kmr_top_events #(
+    parameter INFO_W = 29
+) (
+    input clk,
+    input rst,
+
+    // slices, slice s at [s*W +: W], and cluster c of slice s at [(4s+c)*W +: W]
+    input [`KMR_SLICES*`KMR_CLUSTERS-1:0] s_sf_ce,
+    input [`KMR_SLICES*`KMR_CLUSTERS-1:0] s_sf_ue,
+    input [`KMR_SLICES*`KMR_CLUSTERS*`KMR_SF_SET_W-1:0] s_sf_set,
+    input [`KMR_SLICES-1:0] s_dir_ce,
+    input [`KMR_SLICES-1:0] s_dir_ue,
+    input [`KMR_SLICES*`KMR_LINE_W-1:0] s_dir_line,
+    input [`KMR_SLICES-1:0] s_slice_protocol,
+
+    // cluster ports
+    input [`KMR_CLUSTERS-1:0] s_port_protocol,
+
+    // links
+    input [`KMR_LINKS-1:0] s_link_crc,
+    input [`KMR_LINKS-1:0] s_link_replay,
+    input [`KMR_LINKS-1:0] s_link_retrain,
+    input [`KMR_LINKS-1:0] s_link_down,
+    input [`KMR_LINKS-1:0] s_link_contain,
+
+    // memory adapter, already one event per class and cycle
+    input s_mem_valid,
+    input [`KMR_LINE_W-1:0] s_mem_line,
+    input [INFO_W-1:0] s_mem_info,
+    input s_poison_valid,
+    input [`KMR_LINE_W-1:0] s_poison_line,
+    input [INFO_W-1:0] s_poison_info,
+
+    // to the RAS unit, class n at [n*W +: W]
+    output [`KMR_ERR_CLASSES-1:0] m_evt_valid,
+    output [`KMR_ERR_CLASSES*`KMR_LINE_W-1:0] m_evt_line,
+    output [`KMR_ERR_CLASSES*INFO_W-1:0] m_evt_info
+);
+
+  localparam SLICES = `KMR_SLICES;
+  localparam CLUSTERS = `KMR_CLUSTERS;
+  localparam LINKS = `KMR_LINKS;
+  localparam LINE_W = `KMR_LINE_W;
+  localparam SET_W = `KMR_SF_SET_W;
+  localparam SF_SOURCES = SLICES * CLUSTERS;
+  localparam PROTOCOL_SOURCES = CLUSTERS + SLICES;
+  localparam REPLAY_SOURCES = 2 * LINKS;
+
+  // LOG_INFO fields
+  localparam INFO_SLICE = 0;
+  localparam INFO_CLUSTER = 2;
+  localparam INFO_LINK = 7;
+  localparam INFO_SET = 14;
+  localparam INFO_SET_W = 12;
+  localparam INFO_DETAIL = 26;
+  localparam [1:0] DETAIL_DROP = 2'd0;
+  localparam [1:0] DETAIL_REPLAY = 2'd1;
+  localparam [1:0] DETAIL_LINK = 2'd1;
+
+  // directory set of each reported line
+  wire [SLICES*`KMR_DIR_SET_W-1:0] dir_sets;
+
+  genvar slice_index;
+  generate
+    for (slice_index = 0; slice_index < SLICES; slice_index = slice_index + 1) begin : g_dir_set
+      wire [LINE_W-1:0] line;
+      wire unused_line;
+
+      assign line = s_dir_line[slice_index*LINE_W+:LINE_W];
+      assign dir_sets[slice_index*`KMR_DIR_SET_W+:`KMR_DIR_SET_W] = `KMR_DIR_SET_OF(line);
+      assign unused_line = ^{line[LINE_W-1:38], line[1:0]};
+    end
+  endgenerate
+
+  // information words of every source
+  reg [SF_SOURCES*INFO_W-1:0] sf_info;
+  reg [SLICES*INFO_W-1:0] dir_info;
+  reg [PROTOCOL_SOURCES*INFO_W-1:0] protocol_info;
+  reg [REPLAY_SOURCES*INFO_W-1:0] replay_info;
+  reg [LINKS*INFO_W-1:0] link_info;
+  reg [LINKS*INFO_W-1:0] contain_info;
+  reg [REPLAY_SOURCES-1:0] replay_valid;
+
+  always @* begin : b_info
+    integer slice;
+    integer cluster;
+    integer link;
+    integer source;
+
+    sf_info = {SF_SOURCES * INFO_W{1'b0}};
+    dir_info = {SLICES * INFO_W{1'b0}};
+    protocol_info = {PROTOCOL_SOURCES * INFO_W{1'b0}};
+    replay_info = {REPLAY_SOURCES * INFO_W{1'b0}};
+    link_info = {LINKS * INFO_W{1'b0}};
+    contain_info = {LINKS * INFO_W{1'b0}};
+    replay_valid = {REPLAY_SOURCES{1'b0}};
+
+    // snoop filter, source 4s+c
+    for (slice = 0; slice < SLICES; slice = slice + 1) begin
+      for (cluster = 0; cluster < CLUSTERS; cluster = cluster + 1) begin
+        source = slice * CLUSTERS + cluster;
+        sf_info[source*INFO_W+INFO_SLICE+:2] = slice[1:0];
+        sf_info[source*INFO_W+INFO_CLUSTER+:2] = cluster[1:0];
+        sf_info[source*INFO_W+INFO_SET+:INFO_SET_W] = {
+          {(INFO_SET_W - SET_W) {1'b0}}, s_sf_set[source*SET_W+:SET_W]
+        };
+      end
+    end
+
+    // directory, source s
+    for (slice = 0; slice < SLICES; slice = slice + 1) begin
+      dir_info[slice*INFO_W+INFO_SLICE+:2] = slice[1:0];
+      dir_info[slice*INFO_W+INFO_SET+:INFO_SET_W] = dir_sets[slice*`KMR_DIR_SET_W+:`KMR_DIR_SET_W];
+    end
+
+    // protocol, ports 0 to 3 then slices 0 to 3
+    for (cluster = 0; cluster < CLUSTERS; cluster = cluster + 1) begin
+      protocol_info[cluster*INFO_W+INFO_CLUSTER+:2] = cluster[1:0];
+    end
+    for (slice = 0; slice < SLICES; slice = slice + 1) begin
+      protocol_info[(CLUSTERS+slice)*INFO_W+INFO_SLICE+:2] = slice[1:0];
+    end
+
+    // links, a drop at 2k and a replay at 2k+1
+    for (link = 0; link < LINKS; link = link + 1) begin
+      replay_valid[2*link] = s_link_crc[link];
+      replay_valid[2*link+1] = s_link_replay[link];
+      replay_info[2*link*INFO_W+INFO_LINK+:2] = link[1:0];
+      replay_info[2*link*INFO_W+INFO_DETAIL+:2] = DETAIL_DROP;
+      replay_info[(2*link+1)*INFO_W+INFO_LINK+:2] = link[1:0];
+      replay_info[(2*link+1)*INFO_W+INFO_DETAIL+:2] = DETAIL_REPLAY;
+      link_info[link*INFO_W+INFO_LINK+:2] = link[1:0];
+      contain_info[link*INFO_W+INFO_LINK+:2] = link[1:0];
+      contain_info[link*INFO_W+INFO_DETAIL+:2] = DETAIL_LINK;
+    end
+  end
+
+  // one merge per class with more than one source
+  kmr_top_ras_merge #(
+      .SOURCES(SF_SOURCES),
+      .INFO_W (INFO_W),
+      .LINE   (0)
+  ) u_sf_ce (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(s_sf_ce),
+      .s_line({SF_SOURCES * LINE_W{1'b0}}),
+      .s_info(sf_info),
+      .m_valid(m_evt_valid[`KMR_ERR_SF_CE]),
+      .m_line(m_evt_line[`KMR_ERR_SF_CE*LINE_W+:LINE_W]),
+      .m_info(m_evt_info[`KMR_ERR_SF_CE*INFO_W+:INFO_W])
+  );
+
+  kmr_top_ras_merge #(
+      .SOURCES(SF_SOURCES),
+      .INFO_W (INFO_W),
+      .LINE   (0)
+  ) u_sf_ue (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(s_sf_ue),
+      .s_line({SF_SOURCES * LINE_W{1'b0}}),
+      .s_info(sf_info),
+      .m_valid(m_evt_valid[`KMR_ERR_SF_UE]),
+      .m_line(m_evt_line[`KMR_ERR_SF_UE*LINE_W+:LINE_W]),
+      .m_info(m_evt_info[`KMR_ERR_SF_UE*INFO_W+:INFO_W])
+  );
+
+  kmr_top_ras_merge #(
+      .SOURCES(SLICES),
+      .INFO_W (INFO_W),
+      .LINE   (1)
+  ) u_dir_ce (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(s_dir_ce),
+      .s_line(s_dir_line),
+      .s_info(dir_info),
+      .m_valid(m_evt_valid[`KMR_ERR_DIR_CE]),
+      .m_line(m_evt_line[`KMR_ERR_DIR_CE*LINE_W+:LINE_W]),
+      .m_info(m_evt_info[`KMR_ERR_DIR_CE*INFO_W+:INFO_W])
+  );
+
+  kmr_top_ras_merge #(
+      .SOURCES(SLICES),
+      .INFO_W (INFO_W),
+      .LINE   (1)
+  ) u_dir_ue (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(s_dir_ue),
+      .s_line(s_dir_line),
+      .s_info(dir_info),
+      .m_valid(m_evt_valid[`KMR_ERR_DIR_UE]),
+      .m_line(m_evt_line[`KMR_ERR_DIR_UE*LINE_W+:LINE_W]),
+      .m_info(m_evt_info[`KMR_ERR_DIR_UE*INFO_W+:INFO_W])
+  );
+
+  kmr_top_ras_merge #(
+      .SOURCES(REPLAY_SOURCES),
+      .INFO_W (INFO_W),
+      .LINE   (0)
+  ) u_link_replay (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(replay_valid),
+      .s_line({REPLAY_SOURCES * LINE_W{1'b0}}),
+      .s_info(replay_info),
+      .m_valid(m_evt_valid[`KMR_ERR_LINK_REPLAY]),
+      .m_line(m_evt_line[`KMR_ERR_LINK_REPLAY*LINE_W+:LINE_W]),
+      .m_info(m_evt_info[`KMR_ERR_LINK_REPLAY*INFO_W+:INFO_W])
+  );
+
+  kmr_top_ras_merge #(
+      .SOURCES(LINKS),
+      .INFO_W (INFO_W),
+      .LINE   (0)
+  ) u_link_retrain (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(s_link_retrain),
+      .s_line({LINKS * LINE_W{1'b0}}),
+      .s_info(link_info),
+      .m_valid(m_evt_valid[`KMR_ERR_LINK_RETRAIN]),
+      .m_line(m_evt_line[`KMR_ERR_LINK_RETRAIN*LINE_W+:LINE_W]),
+      .m_info(m_evt_info[`KMR_ERR_LINK_RETRAIN*INFO_W+:INFO_W])
+  );
+
+  kmr_top_ras_merge #(
+      .SOURCES(LINKS),
+      .INFO_W (INFO_W),
+      .LINE   (0)
+  ) u_link_down (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(s_link_down),
+      .s_line({LINKS * LINE_W{1'b0}}),
+      .s_info(link_info),
+      .m_valid(m_evt_valid[`KMR_ERR_LINK_DOWN]),
+      .m_line(m_evt_line[`KMR_ERR_LINK_DOWN*LINE_W+:LINE_W]),
+      .m_info(m_evt_info[`KMR_ERR_LINK_DOWN*INFO_W+:INFO_W])
+  );
+
+  kmr_top_ras_merge #(
+      .SOURCES(PROTOCOL_SOURCES),
+      .INFO_W (INFO_W),
+      .LINE   (0)
+  ) u_protocol (
+      .clk(clk),
+      .rst(rst),
+      .s_valid({s_slice_protocol, s_port_protocol}),
+      .s_line({PROTOCOL_SOURCES * LINE_W{1'b0}}),
+      .s_info(protocol_info),
+      .m_valid(m_evt_valid[`KMR_ERR_PROTOCOL]),
+      .m_line(m_evt_line[`KMR_ERR_PROTOCOL*LINE_W+:LINE_W]),
+      .m_info(m_evt_info[`KMR_ERR_PROTOCOL*INFO_W+:INFO_W])
+  );
+
+  kmr_top_ras_merge #(
+      .SOURCES(LINKS),
+      .INFO_W (INFO_W),
+      .LINE   (0)
+  ) u_contain (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(s_link_contain),
+      .s_line({LINKS * LINE_W{1'b0}}),
+      .s_info(contain_info),
+      .m_valid(m_evt_valid[`KMR_ERR_CONTAIN]),
+      .m_line(m_evt_line[`KMR_ERR_CONTAIN*LINE_W+:LINE_W]),
+      .m_info(m_evt_info[`KMR_ERR_CONTAIN*INFO_W+:INFO_W])
+  );
+
+  // The slice units report no timeouts, so the TIMEOUT class has no source here.
+  assign m_evt_valid[`KMR_ERR_TIMEOUT] = 1'b0;
+  assign m_evt_line[`KMR_ERR_TIMEOUT*LINE_W+:LINE_W] = {LINE_W{1'b0}};
+  assign m_evt_info[`KMR_ERR_TIMEOUT*INFO_W+:INFO_W] = {INFO_W{1'b0}};
+
+  // memory and poison come merged from the memory adapter
+  assign m_evt_valid[`KMR_ERR_MEM] = s_mem_valid;
+  assign m_evt_line[`KMR_ERR_MEM*LINE_W+:LINE_W] = s_mem_line;
+  assign m_evt_info[`KMR_ERR_MEM*INFO_W+:INFO_W] = s_mem_info;
+  assign m_evt_valid[`KMR_ERR_POISON] = s_poison_valid;
+  assign m_evt_line[`KMR_ERR_POISON*LINE_W+:LINE_W] = s_poison_line;
+  assign m_evt_info[`KMR_ERR_POISON*INFO_W+:INFO_W] = s_poison_info;
+
+endmodule
