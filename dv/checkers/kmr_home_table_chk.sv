@@ -1,0 +1,104 @@
+`include "kmr_defs.vh"
+
+module kmr_home_table_chk #(
+    parameter int ENTRIES  = 64,
+    parameter int RESERVED = 4
+) (
+    input logic clk,
+    input logic rst,
+
+    input logic insert_accept,
+    input logic [ENTRIES-1:0] insert_one_hot,
+    input logic s_victim_alloc,
+    input logic m_reserved_free,
+    input logic m_victim_present,
+    input logic [ENTRIES-1:0] valid,
+    input logic [ENTRIES-1:0] active,
+    input logic [ENTRIES-1:0] open_write,
+    input logic [ENTRIES-1:0] open_ack,
+    input logic [ENTRIES-1:0] want_grant,
+    input logic [ENTRIES-1:0] want_snoop,
+    input logic [ENTRIES-1:0] want_read,
+    input logic [ENTRIES*`KMR_LINE_W-1:0] line,
+    input logic [ENTRIES*`KMR_LOP_W-1:0] op,
+    input logic s_end_take,
+    input logic [`KMR_ENTRY_W-1:0] s_end_index,
+    input logic s_grant_take,
+    input logic [`KMR_ENTRY_W-1:0] s_grant_index
+);
+
+  localparam int NORMAL = ENTRIES - RESERVED;
+  localparam int LINE_W = `KMR_LINE_W;
+
+  logic [ENTRIES-1:0] clash;
+  logic [ENTRIES-1:0] waiting_work;
+
+  // another active entry on the same line
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      clash[i] = 1'b0;
+      for (int j = 0; j < ENTRIES; j++) begin
+        if (j != i && active[j] && line[j*LINE_W+:LINE_W] == line[i*LINE_W+:LINE_W])
+          clash[i] = 1'b1;
+      end
+      waiting_work[i] = valid[i] && !active[i] && (want_grant[i] || want_snoop[i] || want_read[i]);
+    end
+  end
+
+  // one active transaction per line, and only the active one snoops, reads or grants
+  a_one_active_per_line :
+  assert property (@(posedge clk) disable iff (rst) (active & clash) == '0);
+  a_chained_idle :
+  assert property (@(posedge clk) disable iff (rst) waiting_work == '0);
+
+  // requests never take a reserved entry, victims take only reserved ones
+  a_insert_normal :
+  assert property (@(posedge clk) disable iff (rst)
+      insert_accept |-> (insert_one_hot & ~{{RESERVED{1'b0}}, {NORMAL{1'b1}}}) == '0);
+  a_victim_has_room :
+  assert property (@(posedge clk) disable iff (rst)
+      s_victim_alloc |-> m_reserved_free && !m_victim_present);
+  genvar entry;
+  generate
+    for (entry = NORMAL; entry < ENTRIES; entry++) begin : g_reserved
+      a_reserved_op :
+      assert property (@(posedge clk) disable iff (rst)
+          valid[entry] |-> op[entry*`KMR_LOP_W+:`KMR_LOP_W] == `KMR_LOP_SNP_INV);
+    end
+  endgenerate
+
+  // a line stays blocked until its CompAck and write responses
+  a_end_closed :
+  assert property (@(posedge clk) disable iff (rst)
+      s_end_take |-> !open_write[s_end_index] && !open_ack[s_end_index]);
+  a_grant_active :
+  assert property (@(posedge clk) disable iff (rst)
+      s_grant_take |-> active[s_grant_index] && !clash[s_grant_index]);
+
+endmodule
+
+bind kmr_home_table kmr_home_table_chk #(
+    .ENTRIES (ENTRIES),
+    .RESERVED(RESERVED)
+) u_kmr_home_table_chk (
+    .clk(clk),
+    .rst(rst),
+    .insert_accept(insert_accept),
+    .insert_one_hot(insert_one_hot),
+    .s_victim_alloc(s_victim_alloc),
+    .m_reserved_free(m_reserved_free),
+    .m_victim_present(m_victim_present),
+    .valid(m_valid),
+    .active(m_active),
+    .open_write(m_open_write),
+    .open_ack(m_open_ack),
+    .want_grant(m_want_grant),
+    .want_snoop(m_want_snoop),
+    .want_read(m_want_read),
+    .line(m_line),
+    .op(m_op),
+    .s_end_take(s_end_take),
+    .s_end_index(s_end_index),
+    .s_grant_take(s_grant_take),
+    .s_grant_index(s_grant_index)
+);

@@ -1,0 +1,872 @@
+`include "kmr_defs.vh"
+
+module tb_home;
+
+  localparam int SLICE = 1;
+  localparam logic [1:0] SOCKET = 2'd0;
+  localparam int AGENTS = 4;
+  localparam int REMOTES = 3;
+  localparam int TAGS = 32;
+  localparam int MAX_LINES = 96;
+  localparam int WAYS = `KMR_DIR_WAYS;
+  localparam int DATA_W = `KMR_DIR_DATA_W;
+  localparam int BOUND = 20000;
+
+  localparam int ST_I = 0;
+  localparam int ST_S = 1;
+  localparam int ST_O = 2;
+
+  localparam int PEND_NONE = 0;
+  localparam int PEND_READ = 1;
+  localparam int PEND_WB = 2;
+
+  typedef logic [`KMR_LMSG_W-1:0] msg_t;
+  typedef logic [511:0] line_data_t;
+
+  typedef struct {
+    logic [`KMR_LDAT_HDR_W-1:0] hdr;
+    logic [`KMR_BEAT_W-1:0] beat;
+  } beat_t;
+
+  typedef struct {
+    longint due;
+    msg_t   msg;
+  } timed_msg_t;
+
+  typedef struct {
+    longint due;
+    logic [`KMR_TAG_W-1:0] tag;
+    int line;
+    bit beat;
+  } mem_beat_t;
+
+  typedef struct {
+    longint due;
+    logic [`KMR_TAG_W-1:0] tag;
+    int line;
+  } mem_resp_t;
+
+  // clock, reset and run control
+  logic clk = 1'b0;
+  logic rst = 1'b1;
+  longint cycle = 0;
+  int errors = 0;
+  string mode;
+  int seed;
+  int cycles_limit;
+  int phases;
+  int request_rate;
+  int ready_rate;
+  int line_count;
+  bit generate_on;
+  bit writes_on;
+  bit local_on;
+  bit scrub_on;
+
+  always #1 clk = ~clk;
+
+  // DUT ports
+  logic [15:0] cfg_hold;
+  logic [2:0] link_up;
+  logic [2:0] link_down;
+  wire init_done;
+  wire home_open;
+  logic req_valid;
+  wire req_ready;
+  logic [1:0] req_link;
+  msg_t req_msg;
+  logic rsp_in_valid;
+  wire rsp_in_ready;
+  logic [1:0] rsp_in_link;
+  msg_t rsp_in_msg;
+  logic dat_in_valid;
+  wire dat_in_ready;
+  logic [1:0] dat_in_link;
+  logic [`KMR_LDAT_HDR_W-1:0] dat_in_hdr;
+  logic [`KMR_BEAT_W-1:0] dat_in_beat;
+  wire snp_valid;
+  logic snp_ready;
+  wire [1:0] snp_link;
+  msg_t snp_msg;
+  wire rsp_out_valid;
+  logic rsp_out_ready;
+  wire [1:0] rsp_out_link;
+  msg_t rsp_out_msg;
+  wire dat_out_valid;
+  logic dat_out_ready;
+  wire [1:0] dat_out_link;
+  wire [`KMR_LDAT_HDR_W-1:0] dat_out_hdr;
+  wire [`KMR_BEAT_W-1:0] dat_out_beat;
+  wire mem_rd_valid;
+  logic mem_rd_ready;
+  wire [7:0] mem_rd_tag;
+  wire [39:0] mem_rd_line;
+  wire mem_wr_valid;
+  logic mem_wr_ready;
+  wire [7:0] mem_wr_tag;
+  wire [39:0] mem_wr_line;
+  wire [511:0] mem_wr_data;
+  wire [1:0] mem_wr_poison;
+  logic rdata_valid;
+  logic [7:0] rdata_tag;
+  logic rdata_beat;
+  logic [255:0] rdata_data;
+  logic rdata_poison;
+  logic wresp_valid;
+  logic [7:0] wresp_tag;
+  logic scrub_valid;
+  logic [11:0] scrub_set;
+  wire err_ce;
+  wire err_ue;
+  wire [39:0] err_line;
+  wire err_protocol;
+
+  kmr_home #(
+      .SLICE(SLICE)
+  ) u_dut (
+      .clk(clk),
+      .rst(rst),
+      .socket_id(SOCKET),
+      .cfg_hold(cfg_hold),
+      .link_up(link_up),
+      .link_down(link_down),
+      .m_init_done(init_done),
+      .m_home_open(home_open),
+      .s_ln_req_valid(req_valid),
+      .s_ln_req_ready(req_ready),
+      .s_ln_req_link(req_link),
+      .s_ln_req_msg(req_msg),
+      .s_ln_rsp_valid(rsp_in_valid),
+      .s_ln_rsp_ready(rsp_in_ready),
+      .s_ln_rsp_link(rsp_in_link),
+      .s_ln_rsp_msg(rsp_in_msg),
+      .s_ln_dat_valid(dat_in_valid),
+      .s_ln_dat_ready(dat_in_ready),
+      .s_ln_dat_link(dat_in_link),
+      .s_ln_dat_hdr(dat_in_hdr),
+      .s_ln_dat_beat(dat_in_beat),
+      .m_ln_snp_valid(snp_valid),
+      .m_ln_snp_ready(snp_ready),
+      .m_ln_snp_link(snp_link),
+      .m_ln_snp_msg(snp_msg),
+      .m_ln_rsp_valid(rsp_out_valid),
+      .m_ln_rsp_ready(rsp_out_ready),
+      .m_ln_rsp_link(rsp_out_link),
+      .m_ln_rsp_msg(rsp_out_msg),
+      .m_ln_dat_valid(dat_out_valid),
+      .m_ln_dat_ready(dat_out_ready),
+      .m_ln_dat_link(dat_out_link),
+      .m_ln_dat_hdr(dat_out_hdr),
+      .m_ln_dat_beat(dat_out_beat),
+      .m_mem_rd_valid(mem_rd_valid),
+      .m_mem_rd_ready(mem_rd_ready),
+      .m_mem_rd_tag(mem_rd_tag),
+      .m_mem_rd_line(mem_rd_line),
+      .m_mem_wr_valid(mem_wr_valid),
+      .m_mem_wr_ready(mem_wr_ready),
+      .m_mem_wr_tag(mem_wr_tag),
+      .m_mem_wr_line(mem_wr_line),
+      .m_mem_wr_data(mem_wr_data),
+      .m_mem_wr_poison(mem_wr_poison),
+      .s_mem_rdata_valid(rdata_valid),
+      .s_mem_rdata_tag(rdata_tag),
+      .s_mem_rdata_beat(rdata_beat),
+      .s_mem_rdata_data(rdata_data),
+      .s_mem_rdata_poison(rdata_poison),
+      .s_mem_wresp_valid(wresp_valid),
+      .s_mem_wresp_tag(wresp_tag),
+      .s_mem_wresp_err(1'b0),
+      .s_dir_scrub_valid(scrub_valid),
+      .s_dir_scrub_set(scrub_set),
+      .m_err_dir_ce(err_ce),
+      .m_err_dir_ue(err_ue),
+      .m_err_dir_line(err_line),
+      .m_err_protocol(err_protocol)
+  );
+
+  // line pool
+  logic [39:0] lines[MAX_LINES];
+  int index_of[logic [39:0]];
+
+  function automatic logic [39:0] make_line(int dir_set);
+    logic [39:0] l;
+    logic [ 1:0] fold;
+    l = 40'({$urandom, $urandom});
+    l[39:38] = SOCKET;
+    l[13:2] = dir_set[11:0] ^ l[25:14] ^ l[37:26];
+    fold = SLICE[1:0];
+    for (int i = 1; i < 20; i++) fold ^= l[2*i+:2];
+    l[1:0] = fold;
+    return l;
+  endfunction
+
+  // models: the latest value of each line, memory and the four sockets
+  line_data_t latest[MAX_LINES];
+  line_data_t memory[MAX_LINES];
+  int writes_out[MAX_LINES];
+  logic [7:0] write_tag[MAX_LINES];
+  int window[MAX_LINES];
+  int state[AGENTS][MAX_LINES];
+  bit dirty[AGENTS][MAX_LINES];
+  line_data_t copy[AGENTS][MAX_LINES];
+  int pending[AGENTS][MAX_LINES];
+  bit cancel[AGENTS][MAX_LINES];
+  int tag_line[AGENTS][TAGS];
+  longint tag_since[AGENTS][TAGS];
+  int outstanding[AGENTS];
+  line_data_t fill[AGENTS][TAGS];
+  bit [1:0] fill_beats[AGENTS][TAGS];
+  logic [1:0] fill_state[AGENTS][TAGS];
+  logic [7:0] fill_hdr_src[AGENTS][TAGS];
+
+  msg_t req_q[AGENTS][$];
+  msg_t rsp_q[AGENTS][$];
+  beat_t dat_q[AGENTS][$];
+  timed_msg_t snoop_q[AGENTS][$];
+  timed_msg_t ack_q[AGENTS][$];
+  mem_beat_t rdata_q[$];
+  mem_resp_t wresp_q[$];
+  bit read_out[256];
+  bit write_out[256];
+  logic [DATA_W-1:0] shadow[int];
+
+  longint count_reads = 0;
+  longint count_writebacks = 0;
+  longint count_evicts = 0;
+  longint count_snoops = 0;
+  longint count_mem_reads = 0;
+  longint count_mem_writes = 0;
+  longint count_owned_grants = 0;
+  longint count_victims = 0;
+
+  function automatic void fail(string reason);
+    errors++;
+    if (errors < 20) $display("TEST FAILED: cycle %0d: %s", cycle, reason);
+  endfunction
+
+  function automatic msg_t make_msg(logic [39:0] line, logic [7:0] tag, logic [7:0] src_tag,
+                                    logic [3:0] op, logic [1:0] st, bit hit);
+    msg_t m;
+    m = '0;
+    m[`KMR_LMSG_LINE] = line;
+    m[`KMR_LMSG_TAG] = tag;
+    m[`KMR_LMSG_SRC_TAG] = src_tag;
+    m[`KMR_LMSG_OP] = op;
+    m[`KMR_LMSG_STATE] = st;
+    m[`KMR_LMSG_HIT] = hit;
+    return m;
+  endfunction
+
+  function automatic beat_t make_beat(logic [7:0] tag, logic [7:0] src_tag, logic [3:0] op,
+                                      bit cancel_bit, bit beat, logic [255:0] data);
+    beat_t b;
+    b.hdr = '0;
+    b.hdr[`KMR_LDAT_TAG] = tag;
+    b.hdr[`KMR_LDAT_SRC_TAG] = src_tag;
+    b.hdr[`KMR_LDAT_OP] = op;
+    b.hdr[`KMR_LDAT_CANCEL] = cancel_bit;
+    b.hdr[`KMR_LDAT_BEAT] = beat;
+    b.beat = data;
+    return b;
+  endfunction
+
+  function automatic int line_index(logic [39:0] line);
+    if (!index_of.exists(line)) begin
+      fail($sformatf("message for line %h outside the pool", line));
+      return 0;
+    end
+    return index_of[line];
+  endfunction
+
+  // single writer across the four sockets
+  function automatic void check_owner(int l);
+    int owners = 0;
+    int sharers = 0;
+    for (int a = 0; a < AGENTS; a++) begin
+      if (state[a][l] == ST_O) owners++;
+      if (state[a][l] == ST_S) sharers++;
+    end
+    if (owners > 1 || (owners == 1 && sharers > 0))
+      fail($sformatf("line %0d has %0d owners and %0d sharers", l, owners, sharers));
+  endfunction
+
+  function automatic int free_tag(int a);
+    for (int t = 0; t < TAGS; t++) if (tag_line[a][t] < 0) return t;
+    return -1;
+  endfunction
+
+  // a socket issues one request on a random line
+  task automatic make_request(int a);
+    int l;
+    int t;
+    int pick;
+    l = $urandom_range(line_count - 1);
+    if (pending[a][l] != PEND_NONE) return;
+    pick = $urandom_range(99);
+    case (state[a][l])
+      ST_I: begin
+        t = free_tag(a);
+        if (t < 0) return;
+        tag_line[a][t] = l;
+        tag_since[a][t] = cycle;
+        fill_beats[a][t] = 2'b00;
+        pending[a][l] = PEND_READ;
+        outstanding[a]++;
+        count_reads++;
+        req_q[a].push_back(
+            make_msg(
+            lines[l], 8'd0, 8'(t), pick < 50 ? `KMR_LOP_RD_SHARED : `KMR_LOP_RD_UNIQUE, 2'd0, 1'b0
+            ));
+      end
+      ST_S: begin
+        if (pick < 40) begin
+          t = free_tag(a);
+          if (t < 0) return;
+          tag_line[a][t] = l;
+          tag_since[a][t] = cycle;
+          fill_beats[a][t] = 2'b00;
+          pending[a][l] = PEND_READ;
+          outstanding[a]++;
+          count_reads++;
+          req_q[a].push_back(make_msg(lines[l], 8'd0, 8'(t), `KMR_LOP_RD_UNIQUE, 2'd0, 1'b0));
+        end else if (pick < 70 && writes_on) begin
+          state[a][l] = ST_I;
+          count_evicts++;
+          req_q[a].push_back(make_msg(lines[l], 8'd0, 8'd0, `KMR_LOP_EVICT, 2'd0, 1'b0));
+        end
+      end
+      default: begin
+        if (!writes_on) return;
+        if (dirty[a][l] && pick < 50) begin
+          t = free_tag(a);
+          if (t < 0) return;
+          tag_line[a][t] = l;
+          tag_since[a][t] = cycle;
+          pending[a][l] = PEND_WB;
+          cancel[a][l] = 1'b0;
+          outstanding[a]++;
+          count_writebacks++;
+          req_q[a].push_back(make_msg(lines[l], 8'd0, 8'(t), `KMR_LOP_WRITE_BACK, 2'd0, 1'b0));
+        end else if (!dirty[a][l] && pick < 30) begin
+          state[a][l] = ST_I;
+          count_evicts++;
+          req_q[a].push_back(make_msg(lines[l], 8'd0, 8'd0, `KMR_LOP_EVICT, 2'd0, 1'b0));
+        end else begin
+          copy[a][l] = {
+            $urandom,
+            $urandom,
+            $urandom,
+            $urandom,
+            $urandom,
+            $urandom,
+            $urandom,
+            $urandom,
+            $urandom,
+            $urandom,
+            $urandom,
+            $urandom,
+            $urandom,
+            $urandom,
+            $urandom,
+            $urandom
+          };
+          latest[l] = copy[a][l];
+          dirty[a][l] = 1'b1;
+        end
+      end
+    endcase
+    check_owner(l);
+  endtask
+
+  // a socket answers a home snoop from its own state
+  task automatic answer_snoop(int a, msg_t m);
+    int l;
+    logic [3:0] op;
+    logic [7:0] home_tag;
+    bit hit;
+    l = line_index(m[`KMR_LMSG_LINE]);
+    op = m[`KMR_LMSG_OP];
+    home_tag = m[`KMR_LMSG_SRC_TAG];
+    hit = state[a][l] != ST_I;
+    if (state[a][l] == ST_O && dirty[a][l]) begin
+      dat_q[a].push_back(make_beat(
+                         home_tag, 8'h11, `KMR_LOP_SNP_RESP_DATA, 1'b0, 1'b0, copy[a][l][255:0]));
+      dat_q[a].push_back(make_beat(
+                         home_tag, 8'h11, `KMR_LOP_SNP_RESP_DATA, 1'b0, 1'b1, copy[a][l][511:256]));
+      state[a][l] = ST_I;
+      dirty[a][l] = 1'b0;
+      if (pending[a][l] == PEND_WB) cancel[a][l] = 1'b1;
+    end else if (op == `KMR_LOP_SNP_SHARED && state[a][l] != ST_I) begin
+      state[a][l] = ST_S;
+      rsp_q[a].push_back(make_msg(lines[l], home_tag, 8'h11, `KMR_LOP_SNP_RESP, `KMR_LST_S, hit));
+    end else begin
+      state[a][l] = ST_I;
+      rsp_q[a].push_back(make_msg(lines[l], home_tag, 8'h11, `KMR_LOP_SNP_RESP, `KMR_LST_I, hit));
+    end
+  endtask
+
+  // a grant of two beats completes a read
+  task automatic take_grant(int a, int t);
+    int l;
+    l = tag_line[a][t];
+    if (l < 0 || pending[a][l] != PEND_READ) begin
+      fail($sformatf("Data to socket %0d tag %0d without a read", a, t));
+      return;
+    end
+    if (fill[a][t] !== latest[l]) fail($sformatf("socket %0d line %0d read stale data", a, l));
+    if (fill_state[a][t] == `KMR_LST_O) begin
+      state[a][l] = ST_O;
+      count_owned_grants++;
+    end else if (fill_state[a][t] == `KMR_LST_S) begin
+      state[a][l] = ST_S;
+    end else begin
+      fail($sformatf("socket %0d line %0d granted state %0d", a, l, fill_state[a][t]));
+    end
+    copy[a][l] = fill[a][t];
+    dirty[a][l] = 1'b0;
+    pending[a][l] = PEND_NONE;
+    window[l] = a;
+    check_owner(l);
+    ack_q[a].push_back('{cycle + $urandom_range(1, 6),
+                       make_msg(lines[l], fill_hdr_src[a][t], 8'(t), `KMR_LOP_COMP_ACK, 2'd0, 1'b0)
+                       });
+    tag_line[a][t] = -1;
+    outstanding[a]--;
+  endtask
+
+  // WbGo releases the written-back line
+  task automatic take_wbgo(int a, msg_t m);
+    int t;
+    int l;
+    t = m[`KMR_LMSG_TAG];
+    l = tag_line[a][t];
+    if (t >= TAGS || l < 0 || pending[a][l] != PEND_WB) begin
+      fail($sformatf("WbGo to socket %0d tag %0d without a WriteBack", a, t));
+      return;
+    end
+    if (cancel[a][l]) begin
+      dat_q[a].push_back(make_beat(m[`KMR_LMSG_SRC_TAG], 8'(t), `KMR_LOP_WB_DATA, 1'b1, 1'b0, '0));
+    end else begin
+      dat_q[a].push_back(
+          make_beat(m[`KMR_LMSG_SRC_TAG], 8'(t), `KMR_LOP_WB_DATA, 1'b0, 1'b0, copy[a][l][255:0]));
+      dat_q[a].push_back(
+          make_beat(m[`KMR_LMSG_SRC_TAG], 8'(t), `KMR_LOP_WB_DATA, 1'b0, 1'b1, copy[a][l][511:256]
+          ));
+      state[a][l] = ST_I;
+      dirty[a][l] = 1'b0;
+    end
+    pending[a][l]  = PEND_NONE;
+    tag_line[a][t] = -1;
+    outstanding[a]--;
+  endtask
+
+  // directory view against the sockets, taken while the home is idle
+  task automatic check_directory();
+    logic [11:0] set;
+    logic [23:0] tag;
+    logic [DATA_W-1:0] entry;
+    logic [2:0] holders;
+    logic [2:0] owners;
+    for (int l = 0; l < line_count; l++) begin
+      set   = `KMR_DIR_SET_OF(lines[l]);
+      tag   = `KMR_DIR_TAG_OF(lines[l]);
+      entry = '0;
+      for (int w = 0; w < WAYS; w++) begin
+        int key = int'(set) * WAYS + w;
+        if (shadow.exists(
+                key
+            ) && shadow[key][`KMR_DIR_E_STATE] == `KMR_DIR_ST_VALID &&
+                shadow[key][`KMR_DIR_E_TAG] == tag)
+          entry = shadow[key];
+      end
+      holders = '0;
+      owners  = '0;
+      for (int a = 0; a < REMOTES; a++) begin
+        holders[a] = state[a][l] != ST_I;
+        owners[a]  = state[a][l] == ST_O;
+      end
+      if (entry[`KMR_DIR_E_SHARERS] != holders ||
+          (entry[`KMR_DIR_E_OWNED] ? entry[`KMR_DIR_E_SHARERS] : 3'b000) != owners)
+        fail($sformatf(
+             "line %0d directory sharers %b owned %b, sockets hold %b own %b",
+             l,
+             entry[`KMR_DIR_E_SHARERS],
+             entry[`KMR_DIR_E_OWNED],
+             holders,
+             owners
+             ));
+      if (!(state[0][l] == ST_O && dirty[0][l]) && !(state[1][l] == ST_O && dirty[1][l]) &&
+          !(state[2][l] == ST_O && dirty[2][l]) && !(state[3][l] == ST_O && dirty[3][l]) &&
+          memory[l] !== latest[l])
+        fail($sformatf("line %0d memory is not the latest value with no dirty holder", l));
+    end
+  endtask
+
+  function automatic bit idle();
+    if (u_dut.u_table.m_valid != '0) return 0;
+    if (rdata_q.size() != 0 || wresp_q.size() != 0) return 0;
+    for (int a = 0; a < AGENTS; a++) begin
+      if (outstanding[a] != 0) return 0;
+      if (req_q[a].size() || rsp_q[a].size() || dat_q[a].size() || snoop_q[a].size() ||
+          ack_q[a].size())
+        return 0;
+    end
+    return !req_valid && !rsp_in_valid && !dat_in_valid && !dat_out_valid && !snp_valid &&
+        !rsp_out_valid && !mem_wr_valid && !mem_rd_valid;
+  endfunction
+
+  // home state of one line, printed at the first hang
+  function automatic void dump(int l);
+    $display("line %0d %h: window %0d writes %0d", l, lines[l], window[l], writes_out[l]);
+    for (int a = 0; a < AGENTS; a++)
+    $display(
+        "  socket %0d state %0d dirty %0d pending %0d", a, state[a][l], dirty[a][l], pending[a][l]
+    );
+    for (int e = 0; e < 64; e++)
+    if (u_dut.u_table.m_valid[e] && u_dut.u_table.m_line[e*40+:40] == lines[l])
+      $display(
+          "  entry %0d active %0d op %0d link %0d lookup %0d release %0d snoop %0d %b wbgo %0d read %0d write %0d grant %0d end %0d ack %0d",
+          e,
+          u_dut.u_table.m_active[e],
+          u_dut.u_table.m_op[e*4+:4],
+          u_dut.u_table.m_link[e*2+:2],
+          u_dut.u_table.m_want_lookup[e],
+          u_dut.u_table.m_want_release[e],
+          u_dut.u_table.m_want_snoop[e],
+          u_dut.u_table.m_snoop_mask[e*4+:4],
+          u_dut.u_table.m_want_wbgo[e],
+          u_dut.u_table.m_want_read[e],
+          u_dut.u_table.m_want_write[e],
+          u_dut.u_table.m_want_grant[e],
+          u_dut.u_table.m_want_end[e],
+          u_dut.u_table.m_open_ack[e]
+      );
+  endfunction
+
+  function automatic bit chance(int percent);
+    return $urandom_range(99) < percent;
+  endfunction
+
+  // one cycle of every model, sampled before the clock edge
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!rst) begin
+      // handshakes of the stimulus
+      if (req_valid && req_ready) req_q[req_link].pop_front();
+      if (rsp_in_valid && rsp_in_ready) begin
+        if (rsp_in_msg[`KMR_LMSG_OP] == `KMR_LOP_COMP_ACK) begin
+          automatic int l = line_index(rsp_in_msg[`KMR_LMSG_LINE]);
+          window[l] = -1;
+        end
+        rsp_q[rsp_in_link].pop_front();
+      end
+      if (dat_in_valid && dat_in_ready) dat_q[dat_in_link].pop_front();
+
+      // snoops from the home
+      if (snp_valid && snp_ready) begin
+        automatic int l = line_index(snp_msg[`KMR_LMSG_LINE]);
+        count_snoops++;
+        if (window[l] >= 0) fail($sformatf("snoop of line %0d before the CompAck", l));
+        if (writes_out[l] != 0) fail($sformatf("snoop of line %0d before a write response", l));
+        if (snp_msg[`KMR_LMSG_OP] < `KMR_LOP_SNP_SHARED || snp_msg[`KMR_LMSG_OP] > `KMR_LOP_SNP_INV)
+          fail("snoop with a bad opcode");
+        snoop_q[snp_link].push_back('{cycle + $urandom_range(1, 8), snp_msg});
+      end
+
+      // WbGo
+      if (rsp_out_valid && rsp_out_ready) begin
+        if (rsp_out_msg[`KMR_LMSG_OP] != `KMR_LOP_WB_GO) fail("home RSP other than WbGo");
+        else take_wbgo(rsp_out_link, rsp_out_msg);
+      end
+
+      // Data beats
+      if (dat_out_valid && dat_out_ready) begin
+        automatic int a = dat_out_link;
+        automatic int t = dat_out_hdr[`KMR_LDAT_TAG];
+        int l;
+        if (dat_out_hdr[`KMR_LDAT_OP] != `KMR_LOP_DATA || t >= TAGS || tag_line[a][t] < 0) begin
+          fail("home Data without a request");
+        end else begin
+          l = tag_line[a][t];
+          if (window[l] >= 0) fail($sformatf("Data for line %0d before the last CompAck", l));
+          if (writes_out[l] != 0 && write_tag[l] != dat_out_hdr[`KMR_LDAT_SRC_TAG])
+            fail($sformatf("Data for line %0d while an earlier write is open", l));
+          if (dat_out_hdr[`KMR_LDAT_BEAT]) fill[a][t][511:256] = dat_out_beat;
+          else fill[a][t][255:0] = dat_out_beat;
+          fill_state[a][t]   = dat_out_hdr[`KMR_LDAT_STATE];
+          fill_hdr_src[a][t] = dat_out_hdr[`KMR_LDAT_SRC_TAG];
+          if (fill_beats[a][t][dat_out_hdr[`KMR_LDAT_BEAT]]) fail("Data beat repeated");
+          fill_beats[a][t][dat_out_hdr[`KMR_LDAT_BEAT]] = 1'b1;
+          if (fill_beats[a][t] == 2'b11) take_grant(a, t);
+        end
+      end
+
+      // memory
+      if (mem_rd_valid && mem_rd_ready) begin
+        automatic int l = line_index(mem_rd_line);
+        automatic int latency = $urandom_range(8, 60);
+        count_mem_reads++;
+        if (writes_out[l] != 0) fail($sformatf("read of line %0d before a write response", l));
+        if (read_out[mem_rd_tag]) fail("second read on one tag");
+        read_out[mem_rd_tag] = 1'b1;
+        rdata_q.push_back('{cycle + latency, mem_rd_tag, l, 1'b0});
+        rdata_q.push_back('{cycle + latency + $urandom_range(0, 3), mem_rd_tag, l, 1'b1});
+      end
+      if (mem_wr_valid && mem_wr_ready) begin
+        automatic int l = line_index(mem_wr_line);
+        count_mem_writes++;
+        if (write_out[mem_wr_tag]) fail("second write on one tag");
+        write_out[mem_wr_tag] = 1'b1;
+        memory[l] = mem_wr_data;
+        writes_out[l]++;
+        write_tag[l] = mem_wr_tag;
+        wresp_q.push_back('{cycle + $urandom_range(4, 80), mem_wr_tag, l});
+      end
+
+      // directory shadow from the update port
+      if (u_dut.update_valid && u_dut.update_ready) begin
+        shadow[int'(u_dut.update_set)*WAYS+int'(u_dut.update_way)] = u_dut.update_entry;
+      end
+      if (u_dut.u_table.s_victim_alloc) count_victims++;
+      if (err_protocol) fail("protocol error event");
+
+      // socket behaviour
+      for (int a = 0; a < AGENTS; a++) begin
+        if (snoop_q[a].size() && snoop_q[a][0].due <= cycle) begin
+          answer_snoop(a, snoop_q[a][0].msg);
+          void'(snoop_q[a].pop_front());
+        end
+        if (ack_q[a].size() && ack_q[a][0].due <= cycle) begin
+          rsp_q[a].push_back(ack_q[a][0].msg);
+          void'(ack_q[a].pop_front());
+        end
+        if (generate_on && home_open && (a < REMOTES || local_on) && !(link_down[a%REMOTES] && a < REMOTES) &&
+            chance(
+                request_rate
+            ))
+          make_request(a);
+        for (int t = 0; t < TAGS; t++)
+        if (tag_line[a][t] >= 0 && cycle - tag_since[a][t] > BOUND) begin
+          fail($sformatf("socket %0d tag %0d open for %0d cycles", a, t, BOUND));
+          if (errors == 1) dump(tag_line[a][t]);
+          tag_since[a][t] = cycle;
+        end
+      end
+
+      // next stimulus
+      if (!req_valid || req_ready) begin
+        automatic int a = $urandom_range(AGENTS - 1);
+        req_valid <= 1'b0;
+        if (req_q[a].size() && chance(ready_rate)) begin
+          req_valid <= 1'b1;
+          req_link  <= 2'(a);
+          req_msg   <= req_q[a][0];
+        end
+      end
+      if (!rsp_in_valid || rsp_in_ready) begin
+        automatic int a = $urandom_range(AGENTS - 1);
+        rsp_in_valid <= 1'b0;
+        if (rsp_q[a].size()) begin
+          rsp_in_valid <= 1'b1;
+          rsp_in_link  <= 2'(a);
+          rsp_in_msg   <= rsp_q[a][0];
+        end
+      end
+      if (!dat_in_valid || dat_in_ready) begin
+        automatic int a = $urandom_range(AGENTS - 1);
+        dat_in_valid <= 1'b0;
+        if (dat_q[a].size()) begin
+          dat_in_valid <= 1'b1;
+          dat_in_link  <= 2'(a);
+          dat_in_hdr   <= dat_q[a][0].hdr;
+          dat_in_beat  <= dat_q[a][0].beat;
+        end
+      end
+      snp_ready <= chance(ready_rate);
+      rsp_out_ready <= chance(ready_rate);
+      dat_out_ready <= chance(ready_rate);
+      mem_rd_ready <= chance(ready_rate);
+      mem_wr_ready <= chance(ready_rate);
+
+      // memory answers, one read beat and one write response per cycle
+      rdata_valid <= 1'b0;
+      for (int i = 0; i < rdata_q.size(); i++) begin
+        if (rdata_q[i].due <= cycle) begin
+          automatic bit earlier = 0;
+          for (int j = 0; j < i; j++) if (rdata_q[j].tag == rdata_q[i].tag) earlier = 1;
+          if (!earlier) begin
+            rdata_valid <= 1'b1;
+            rdata_tag <= rdata_q[i].tag;
+            rdata_beat <= rdata_q[i].beat;
+            rdata_data <= rdata_q[i].beat ? memory[rdata_q[i].line][511:256]
+                : memory[rdata_q[i].line][255:0];
+            if (rdata_q[i].beat) read_out[rdata_q[i].tag] = 1'b0;
+            rdata_q.delete(i);
+            break;
+          end
+        end
+      end
+      wresp_valid <= 1'b0;
+      if (wresp_q.size() && wresp_q[0].due <= cycle) begin
+        wresp_valid <= 1'b1;
+        wresp_tag   <= wresp_q[0].tag;
+        writes_out[wresp_q[0].line]--;
+        write_out[wresp_q[0].tag] = 1'b0;
+        void'(wresp_q.pop_front());
+      end
+      scrub_valid <= scrub_on && chance(2);
+      scrub_set   <= 12'($urandom);
+    end else begin
+      req_valid <= 1'b0;
+      rsp_in_valid <= 1'b0;
+      dat_in_valid <= 1'b0;
+      rdata_valid <= 1'b0;
+      wresp_valid <= 1'b0;
+      scrub_valid <= 1'b0;
+    end
+  end
+
+  // a reset of the home and its sockets drops every copy, dirty data is lost
+  function automatic void reset_models();
+    for (int l = 0; l < line_count; l++) begin
+      latest[l] = memory[l];
+      writes_out[l] = 0;
+      window[l] = -1;
+      for (int a = 0; a < AGENTS; a++) begin
+        state[a][l]   = ST_I;
+        dirty[a][l]   = 1'b0;
+        pending[a][l] = PEND_NONE;
+      end
+    end
+    for (int a = 0; a < AGENTS; a++) begin
+      outstanding[a] = 0;
+      for (int t = 0; t < TAGS; t++) tag_line[a][t] = -1;
+      req_q[a].delete();
+      rsp_q[a].delete();
+      dat_q[a].delete();
+      snoop_q[a].delete();
+      ack_q[a].delete();
+    end
+    rdata_q.delete();
+    wresp_q.delete();
+    shadow.delete();
+    for (int t = 0; t < 256; t++) begin
+      read_out[t]  = 1'b0;
+      write_out[t] = 1'b0;
+    end
+  endfunction
+
+  // a read queued for the first cycle after reset
+  function automatic void first_request();
+    tag_line[0][0] = 0;
+    tag_since[0][0] = cycle;
+    fill_beats[0][0] = 2'b00;
+    pending[0][0] = PEND_READ;
+    outstanding[0] = 1;
+    req_q[0].push_back(make_msg(lines[0], 8'd0, 8'd0, `KMR_LOP_RD_UNIQUE, 2'd0, 1'b0));
+  endfunction
+
+  initial begin
+    int dir_set;
+    if (!$value$plusargs("mode=%s", mode)) mode = "mixed";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("cycles=%d", cycles_limit)) cycles_limit = 20000;
+    if (!$value$plusargs("phases=%d", phases)) phases = 4;
+    if (!$value$plusargs("rate=%d", request_rate)) request_rate = 10;
+    if (!$value$plusargs("ready=%d", ready_rate)) ready_rate = 80;
+    if (!$value$plusargs("lines=%d", line_count)) line_count = 48;
+    process::self().srandom(seed);
+    writes_on = mode != "read" && mode != "read_local";
+    local_on  = mode != "read";
+    if (mode == "reset") writes_on = 1'b1;
+    scrub_on = mode == "victim" || mode == "scrub";
+    generate_on = 1'b0;
+    if (line_count > MAX_LINES) line_count = MAX_LINES;
+
+    // victim mode puts every line of the pool in two directory sets
+    for (int l = 0; l < line_count; l++) begin
+      dir_set = mode == "victim" ? 12'h5A0 + (l % 2) : $urandom_range(4095);
+      do lines[l] = make_line(dir_set); while (index_of.exists(lines[l]));
+      index_of[lines[l]] = l;
+      latest[l] = {16{32'(l) ^ 32'hC0DE_0000}};
+      memory[l] = latest[l];
+      writes_out[l] = 0;
+      window[l] = -1;
+      for (int a = 0; a < AGENTS; a++) begin
+        state[a][l]   = ST_I;
+        dirty[a][l]   = 1'b0;
+        pending[a][l] = PEND_NONE;
+      end
+    end
+    for (int a = 0; a < AGENTS; a++) begin
+      outstanding[a] = 0;
+      for (int t = 0; t < TAGS; t++) tag_line[a][t] = -1;
+    end
+
+    cfg_hold = 16'd1;
+    link_up = 3'b000;
+    link_down = 3'b000;
+    req_valid = 1'b0;
+    rsp_in_valid = 1'b0;
+    dat_in_valid = 1'b0;
+    snp_ready = 1'b0;
+    rsp_out_ready = 1'b0;
+    dat_out_ready = 1'b0;
+    mem_rd_ready = 1'b0;
+    mem_wr_ready = 1'b0;
+    rdata_valid = 1'b0;
+    wresp_valid = 1'b0;
+    scrub_valid = 1'b0;
+    repeat (5) @(posedge clk);
+    rst <= 1'b0;
+    // with a link down the home waits for HOLD after the sweep
+    if (mode == "hold") begin
+      longint swept;
+      link_up   <= 3'b011;
+      link_down <= 3'b100;
+      wait (init_done);
+      swept = cycle;
+      wait (home_open);
+      if (cycle - swept < 4096)
+        fail($sformatf("home opened %0d cycles after the sweep", cycle - swept));
+    end else begin
+      repeat (100) @(posedge clk);
+      link_up <= 3'b111;
+      wait (home_open);
+    end
+
+    for (int phase = 0; phase < phases; phase++) begin
+      generate_on = 1'b1;
+      repeat (cycles_limit / phases) @(posedge clk);
+
+      // reset in the middle of traffic, then a request in the first cycle out of reset
+      if (mode == "reset") begin
+        rst <= 1'b1;
+        repeat (3) @(posedge clk);
+        generate_on = 1'b0;
+        repeat (2) @(posedge clk);
+        reset_models();
+        first_request();
+        rst <= 1'b0;
+        @(posedge clk);
+        wait (home_open);
+        generate_on = 1'b1;
+        repeat (cycles_limit / phases) @(posedge clk);
+      end
+      generate_on = 1'b0;
+      for (int waited = 0; waited < 2 * BOUND && !idle(); waited++) @(posedge clk);
+      if (!idle()) fail("home did not drain");
+      repeat (4) @(posedge clk);
+      check_directory();
+    end
+
+    $display(
+        "reads %0d writebacks %0d evicts %0d snoops %0d memory reads %0d writes %0d O grants %0d victims %0d",
+        count_reads, count_writebacks, count_evicts, count_snoops, count_mem_reads,
+        count_mem_writes, count_owned_grants, count_victims);
+    if (count_reads == 0) fail("no request was served");
+    if (errors == 0) $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
