@@ -37,10 +37,6 @@ module kmr_cluster_model
   localparam int LINE_W = `KMR_LINE_W;
   localparam int DATA_W = 2 * `KMR_BEAT_W;
 
-  // The HIT bit sits above the fields of the include file and is dropped while RSP up is 19 bits wide.
-  localparam int RSPU_HIT = 19;
-  localparam int RSPU_WIDE_W = 20;
-
   // core states and opcodes as integers
   localparam int CORE_I = int'(`KMR_CORE_I);
   localparam int CORE_S = int'(`KMR_CORE_S);
@@ -307,15 +303,15 @@ module kmr_cluster_model
   // message builders
   function automatic bit [`KMR_CRSPU_W-1:0] rsp_message(int op, int id, int core, int state,
                                                         bit dirty, bit cancel, bit hit);
-    bit [RSPU_WIDE_W-1:0] msg = '0;
+    bit [`KMR_CRSPU_W-1:0] msg = '0;
     msg[`KMR_CRSPU_OP] = op[`KMR_CRSPU_OP_W-1:0];
     msg[`KMR_CRSPU_ID] = id[`KMR_SNPID_W-1:0];
     msg[`KMR_CRSPU_CORE] = core[`KMR_CORE_W-1:0];
     msg[`KMR_CRSPU_STATE] = state[`KMR_CORE_ST_W-1:0];
     msg[`KMR_CRSPU_DIRTY] = dirty;
     msg[`KMR_CRSPU_CANCEL] = cancel;
-    msg[RSPU_HIT] = hit;
-    return msg[`KMR_CRSPU_W-1:0];
+    msg[`KMR_CRSPU_HIT] = hit;
+    return msg;
   endfunction
 
   function automatic void queue_rsp(bit [`KMR_CRSPU_W-1:0] msg, int reqid, int core,

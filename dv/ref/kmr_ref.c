@@ -593,6 +593,13 @@ int kmr_ref_mem_read(int socket, long long line, const uint32_t *data, int poiso
     return KMR_REF_OK;
   }
   if ((rc = decode(entry, data, &version, "memory read"))) return rc;
+
+  /* reads are issued only after the write response of every earlier write of the line, and a write
+   * is reported at its response, so memory returns the last write reported */
+  if (version != entry->mem_version && !entry->mem_poison && !entry->undefined)
+    return fail(KMR_REF_ERR_MEMORY, "memory read of line 0x%010llx returns version %llu, the last write was version %llu",
+                (unsigned long long)entry->line, (unsigned long long)version,
+                (unsigned long long)entry->mem_version);
   if (version == entry->latest || entry->undefined) return KMR_REF_OK;
   counters[KMR_REF_CNT_MEM_READS_STALE]++;
   if (!options[KMR_REF_OPT_STRICT_MEM_READ]) return KMR_REF_OK;

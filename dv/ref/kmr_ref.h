@@ -90,7 +90,8 @@ int kmr_ref_excluded_fill(int socket, int cluster, int core, long long line, int
 int kmr_ref_lose_link(int socket_a, int socket_b);
 int kmr_ref_reset_socket(int socket);
 
-/* memory events at the home's AXI ports */
+/* memory events at the home's AXI ports, a write reported when its response is given; a read is
+ * issued only after the write response of every earlier write of its line */
 int kmr_ref_mem_write(int socket, long long line, const uint32_t *data, int poison);
 int kmr_ref_mem_read(int socket, long long line, const uint32_t *data, int poison);
 

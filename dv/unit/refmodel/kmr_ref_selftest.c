@@ -367,6 +367,16 @@ static int memory_at_wrong_home(void) {
   return 0;
 }
 
+static int read_older_than_written(void) {
+  long long line = HOME1_LINE;
+  OK(kmr_ref_fill(1, 0, 0, line, KMR_REF_E, value(line, 0), 0, 0));
+  STORE(1, 0, 0, line);
+  OK(kmr_ref_writeback(1, 0, 0, line, value(line, 1), 0, 0));
+  OK(kmr_ref_mem_write(1, line, value(line, 1), 0));
+  EXPECT(kmr_ref_mem_read(1, line, value(line, 0), 0), KMR_REF_ERR_MEMORY);
+  return 0;
+}
+
 static int strict_memory_read(void) {
   long long line = HOME1_LINE;
   OK(kmr_ref_set_option(KMR_REF_OPT_STRICT_MEM_READ, 1));
@@ -533,6 +543,7 @@ static const scenario_t scenarios[] = {
     {"forward_from_exclusive_invalidates", forward_from_exclusive_invalidates},
     {"memory_at_wrong_home", memory_at_wrong_home},
     {"strict_memory_read", strict_memory_read},
+    {"read_older_than_written", read_older_than_written},
     {"unpoisoned_fill_after_lost_owner", unpoisoned_fill_after_lost_owner},
     {"spurious_poison", spurious_poison},
     {"spurious_error_fill", spurious_error_fill},

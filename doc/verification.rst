@@ -1,0 +1,223 @@
+========================
+Kenmare-SCB Verification
+========================
+
+The block is verified at two levels. The harder units have testbenches of their own under
+``dv/unit``, and the system testbench under ``dv/sys`` joins two or four ``kmr_top`` instances into a
+system that runs coherent traffic end to end. Both are written from Kenmare-SCB Interface, and every
+expected value comes from the C reference model or from the models of the testbench, never from the
+design.
+
+System testbench
+================
+
+Each socket of the system is a ``kmr_top`` with four cluster models, two AXI4 memory models and an
+APB4 driver. The links of the sockets are joined through PHY models as the section Socket link of
+Kenmare-SCB Interface wires them, so link k of socket s reaches socket ``(s + k + 1) mod 4``. The
+two-socket system joins link 0 of socket 0 with link 2 of socket 1 and clears the other links in
+LINK_ENABLE during the initialization sweep.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - model
+     - behaviour
+   * - cluster model
+     - eight MESI cores with private caches. Each core answers snoops from the state it has when the
+       snoop arrives, forwards data to another core of the cluster, does the two-phase WriteBack,
+       sends CompAck and keeps the credits of every channel. A core can be stalled (no snoop answer,
+       no CompAck or no WbData), which takes it out of the reference model.
+   * - memory model
+     - one AXI4 port with programmable latency, jitter, ready rate, read interleaving, read errors
+       and poison. It fails a read of a line issued before the write response of an earlier write of
+       that line.
+   * - PHY model
+     - a fixed latency of 8 cycles per direction, random or forced corruption of single flits, and
+       retrain control with a programmable result.
+   * - link monitor
+     - checks every flit sent against the flit format, records each new sequenced flit, checks that a
+       replay repeats its content and counts what the receiver accepts in sequence.
+
+Tests are selected with ``+test=<name>`` and run on the seed given in the ``tests`` file of their
+directory. A test passes only when it prints ``TEST PASSED``, which it does after the checks of
+Checks below.
+
+Reference model
+===============
+
+The reference model (``dv/ref``) is a transaction-level model in C, called over DPI from the cluster
+and memory models. It keeps, for every line, its coherence order as a version count and the state and
+version of every core's copy. Every store makes a new version, and line data is an encoding of the
+line address and the version, so a value identifies its place in the coherence order.
+
+The model checks each event as it happens:
+
+* a load returns the latest version (or poison on a poisoned copy),
+* a fill, a forwarded line and a dataless grant give the latest version in the state the snoop and
+  request tables of the section Requests allow,
+* a snoop answer is the transition of the section Snoops and answers, with data exactly when the
+  table gives it,
+* single writer and multiple readers hold over all cores of all sockets after every event,
+* a memory write never puts back an older version than memory already holds, and a read or write of
+  memory happens only at the line's home,
+* poison reaches a core or memory only from a declared source (an injected error, a contained core or
+  a lost link).
+
+At the end of a test every line that no core holds in M must hold its latest version in memory. A
+reset of one socket and the loss of a link are declared to the model, which then accepts the data
+loss that the section Errors, poison and containment allows.
+
+Checks
+======
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - check
+     - rule
+   * - reference model
+     - every event, as above, and the memory contents at the end
+   * - completion bound
+     - in the random, case, race and one-line tests, which keep the environment of the section
+       Performance, a request without its completion after 4,000 cycles fails the test
+   * - watchdog
+     - a test fails after ``+max_cycles`` (2,000,000 by default) and when no request completes for
+       the hang limit while anything is busy
+   * - drain
+     - at the end every cluster holds all its REQ, RSP and DAT credits, and every link has delivered
+       every new flit exactly once in sequence
+   * - registers
+     - no error class is logged and no core or link is contained unless the test allows it, and
+       ``irq`` follows IRQ_STATUS
+   * - inclusion
+     - every copy is covered by the snoop filter of its cluster and by the home's directory (below)
+   * - coherence sweep
+     - after a directed case, one unused core stores every line of the case, and the reference model
+       then requires every other copy to be gone
+
+Inclusion check
+---------------
+
+The inclusion check compares the caches of the core models with the bridge's own arrays. Checkers are
+bound to the write ports of ``kmr_set_array`` and ``kmr_dir`` and rebuild an image of each array from
+the sets and entries written there, cleared by ``rst``. The snoop filter image of a set array is taken
+whole at every set write. Its slice comes from the ``SLICE`` parameter of the enclosing
+``kmr_sf_lookup`` and its cluster from the generate index of the instance. The directory image is
+taken entry by entry from directory updates, with the slice from the ``slice_id`` input. The socket of
+both is taken from the testbench path.
+
+The check runs with the system idle, after every directed case and race sweep, every 50 operations per
+core of each random test (``+inclusion_every``) and at the end of every test. Each tracked core copy
+(socket s, cluster c, core k, line l, state) must meet these rules, with the hashes and entry layouts
+of the section Addresses of Kenmare-SCB Interface and the section Arrays and SRAM macros of
+Kenmare-SCB Architecture:
+
+* The snoop filter of cluster c, slice ``slice(l)``, set ``sf_set(l)`` has a valid way with tag
+  ``l[39:13]`` and presence bit k set, or a broadcast way with a count above zero.
+* A copy in E or M has that way in socket-level state O.
+* When l is homed at another socket h, the directory of socket h, slice ``slice(l)``, set
+  ``dir_set(l)`` has a valid entry with tag ``l[37:14]`` and the sharer bit of the link from h to s,
+  owned by s alone when the copy is in E or M, or the set has a broadcast way.
+
+A copy that no entry covers fails the test, and so does a check that cannot see all the arrays (for
+example when the design has no set array under a lookup pipeline). The test
+``two_socket/inclusion_rules`` applies the rules to made-up images without traffic and requires them
+to reject a copy without an entry, without its presence bit, in E under an entry in S, under another
+cluster's entry or under a broadcast way with a zero count, and a directory entry without the holder
+or not owned for an E copy.
+
+Test plan
+=========
+
+Cover points
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - cover point
+     - tests
+   * - ReadShared end to end across two instances, with fill, CompAck and the home's memory read
+     - ``two_socket/read_remote``
+   * - idle intra-cluster forward, SnpFwdShared and SnpFwdUnique, latency against 14 cycles
+     - ``two_socket/intra_cluster_forward``
+   * - read served by another cluster, dirty and clean
+     - ``two_socket/cross_cluster_read``, ``two_socket/read_after_store_cross_cluster``
+   * - ReadUnique with invalidations in the cluster, in other clusters and in another socket,
+       upgrade from S
+     - ``two_socket/read_unique_invalidate``, ``two_socket/upgrade_sole_sharer``,
+       ``two_socket/inval_before_forward``
+   * - WriteBack and Evict at core and socket level
+     - ``two_socket/writeback_evict``
+   * - home snoops (SnpShared, SnpUnique, SnpInv) to a socket that holds the line
+     - ``two_socket/home_snoop``
+   * - fixed-seed random traffic over 64 hot lines
+     - ``two_socket/random_hot64``, ``four_socket/random_hot64``
+   * - lines aliasing into one snoop filter set
+     - ``four_socket/random_alias``, ``two_socket/alias_set_back_to_back``,
+       ``four_socket/parked_alias_crossed``
+   * - completion bound under one-line contention
+     - ``four_socket/all_cores_one_line``, ``four_socket/one_line_mixed``
+   * - link errors and the throughput figure
+     - ``four_socket/link_errors``
+   * - array errors at one per 10,000 lookups
+     - ``four_socket/array_errors``
+   * - lookup rate
+     - ``four_socket/lookup_rate``
+   * - timeouts and containment of a stalled core
+     - ``*/stalled_core_contained``, ``two_socket/case_sys_stall_snoop_home``
+   * - reset of one bridge alone and the opening of its home
+     - ``*/lone_reset_mid_traffic``, ``four_socket/lone_reset_home_lines``
+   * - failed retrain with lines shared and owned across the link
+     - ``*/retrain_fail_shared_owned``
+
+Race classes
+------------
+
+Each race of the section Races of Kenmare-SCB Interface is covered by a directed case file
+(``case_*`` tests, described in ``dv/tests/cases``) or by a crossing sweep (``race_*`` tests). A sweep
+offers two operations on a fresh line at every offset from -40 to 40 cycles of each other after a
+setup, so the crossing moves one cycle at a time through every phase of the first operation. It
+reports how often the two requests overlapped at the ports and which was answered first, and fails
+when they never overlapped.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - race class
+     - tests
+   * - forward in flight inside a cluster when the home invalidates the socket
+     - ``race_forward_m_vs_home``, ``race_forward_e_vs_home``, ``race_forward_s_vs_home_inv``,
+       ``case_sys_forward_vs_home_inv``
+   * - cross-cluster read in flight when the home invalidates or asks for the line shared
+     - ``race_cross_cluster_vs_home``, ``race_cross_cluster_vs_home_shared``,
+       ``case_sys_two_clusters_remote``
+   * - dirty WriteBack crossing a home snoop, before WbGo, between WbGo and the data and after it
+     - ``race_writeback_vs_home_read``, ``race_writeback_vs_remote_store``,
+       ``two_socket/snoop_in_wbgo_window``, ``case_sys_dirty_wb_vs_home_snoop``,
+       ``case_model_writeback_crosses_snoop``
+   * - Evict of the socket's last copy against another socket's read
+     - ``race_evict_vs_remote_read``, ``case_sys_evict_after_snoop``
+   * - upgrade from S crossing an invalidation from the home
+     - ``race_upgrade_vs_home_inv``, ``case_sys_upgrade_vs_home_snoop``
+   * - snoop filter eviction of a line being forwarded or written back
+     - ``case_sys_sf_evict_vs_forward``, ``case_sys_home_snoop_vs_sf_evict``,
+       ``two_socket/dirty_evict_vs_snoop_full``
+   * - directory eviction while a request for the line is outstanding
+     - ``case_sys_dir_evict_vs_request``
+   * - request behind a socket WriteBack, and the memory write response before a read
+     - ``case_sys_request_behind_wb``, ``case_model_home_write_response``,
+       ``two_socket/writeback_then_read_slow_bresp``
+   * - snoop passing chained and parked requests, victims chosen in one cycle
+     - ``case_model_snoop_passes_chained``, ``case_model_victim_same_cycle_search``,
+       ``case_model_broadcast_way_release``
+
+Running
+=======
+
+``dv/bin/run two_socket four_socket`` builds both systems and runs their ``tests`` files, and
+``RUN_TESTS=<name>`` selects single tests.

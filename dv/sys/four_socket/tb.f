@@ -1,0 +1,6 @@
+--timescale 1ns/1ps
+-f rtl/kmr_top.f
+-f dv/sys/common/checkers.f
+-f dv/sys/common/tb_common.f
+dv/sys/four_socket/tb_four_socket.sv
+--top-module tb_four_socket

@@ -1,0 +1,654 @@
+`include "kmr_defs.vh"
+
+module tb_four_socket
+  import kmr_sys_pkg::*;
+  import kmr_ref_pkg::*;
+;
+
+  localparam int SOCKETS = 4;
+  localparam int PAIRS = 6;
+  localparam longint COMPLETION_LIMIT = 4000;
+  localparam real LOOKUP_LIMIT = 0.9;
+  localparam real LINK_LOSS_LIMIT = 0.05;
+  localparam real REMOTE_RATE_BUDGET = 1.3;
+  localparam int CORRUPT_ONE_IN = 1000;
+  localparam longint LOOKUPS_PER_ERROR = 10000;
+  localparam int RATE_WARMUP = 3000;
+  localparam longint RATE_WINDOW = 4000;
+  localparam int FLIT_DATA = int'(`KMR_FLIT_DATA);
+  localparam int SF_ENTRY_BITS = `KMR_SF_ENTRY_W;
+  localparam int DIR_ENTRY_BITS = `KMR_DIR_ENTRY_W;
+
+  kmr_sys_env #(.SOCKETS(SOCKETS)) u_env ();
+
+  function automatic line_t home_line(int s, int index);
+    return u_env.home_line(s, index);
+  endfunction
+
+  function automatic void fail(string text);
+    u_env.fail(text);
+  endfunction
+
+  function automatic longint worst_completion();
+    longint worst = 0;
+    for (int s = 0; s < SOCKETS; s++)
+    for (int c = 0; c < CLUSTERS; c++)
+    if (cluster_status[s][c].latency_max > worst) worst = cluster_status[s][c].latency_max;
+    return worst;
+  endfunction
+
+  function automatic longint requests_sent();
+    longint total = 0;
+    for (int s = 0; s < SOCKETS; s++)
+    for (int c = 0; c < CLUSTERS; c++) total += cluster_status[s][c].requests;
+    return total;
+  endfunction
+
+  // every core of the system issues one operation on one line in the same cycle
+  task automatic one_line_burst(line_t line, int reading_socket, bit mixed);
+    for (int s = 0; s < SOCKETS; s++)
+      for (int c = 0; c < CLUSTERS; c++)
+        for (int k = 0; k < CORES; k++) begin
+          if (!mixed) u_env.st(s, c, k, line);
+          else if (s == reading_socket || (c == 0 && k == 0)) u_env.ld(s, c, k, line);
+          else u_env.st(s, c, k, line);
+        end
+    u_env.wait_idle();
+  endtask
+
+  // every core stores to one line, once per home socket
+  task automatic all_cores_one_line();
+    longint worst;
+    u_env.all_clusters_knob(KNOB_LATENCY_LIMIT, 0);
+    u_env.start_system();
+    for (int home = 0; home < SOCKETS; home++) one_line_burst(home_line(home, 800), 0, 1'b0);
+    worst = worst_completion();
+    $display("MEASURED worst_completion %0d", worst);
+    if (worst > COMPLETION_LIMIT)
+      fail($sformatf(
+           "a request took %0d cycles to complete, the specification's bound is %0d",
+           worst,
+           COMPLETION_LIMIT
+           ));
+    u_env.finish_test();
+  endtask
+
+  // one socket reads while the three others mostly write, all on one line
+  task automatic one_line_mixed();
+    longint worst;
+    u_env.all_clusters_knob(KNOB_LATENCY_LIMIT, 0);
+    u_env.start_system();
+    for (int round = 0; round < SOCKETS; round++)
+      one_line_burst(home_line((round + 1) % SOCKETS, 810 + round), round, 1'b1);
+    worst = worst_completion();
+    $display("MEASURED worst_completion %0d", worst);
+    if (worst > COMPLETION_LIMIT)
+      fail($sformatf(
+           "a request took %0d cycles to complete, the specification's bound is %0d",
+           worst,
+           COMPLETION_LIMIT
+           ));
+    u_env.finish_test();
+  endtask
+
+  // corruption of one flit in CORRUPT_ONE_IN on every link, against clean phases of the same shape
+  task automatic set_corruption(int one_in);
+    for (int p = 0; p < PAIRS; p++)
+      for (int d = 0; d < 2; d++) u_env.u_phy.set_corrupt_rate(p, d, one_in);
+  endtask
+
+  task automatic traffic_phase(int pool_offset, int count, output longint requests,
+                               output longint cycles);
+    line_t  lines [$];
+    longint start;
+    u_env.hot_pool(lines, 64, pool_offset);
+    requests = -requests_sent();
+    start = u_env.cycle_now();
+    u_env.start_random_all(lines, count);
+    u_env.wait_idle();
+    cycles = u_env.cycle_now() - start;
+    requests += requests_sent();
+  endtask
+
+  task automatic link_errors(int count);
+    longint requests;
+    longint cycles;
+    longint clean_requests = 0;
+    longint clean_cycles = 0;
+    longint noisy_requests = 0;
+    longint noisy_cycles = 0;
+    longint corrupted = 0;
+    longint carried = 0;
+    longint replayed = 0;
+    longint second_beats = 0;
+    real clean_rate;
+    real noisy_rate;
+    real loss;
+    int replay_logs;
+
+    u_env.allowed_classes[ERR_LINK_REPLAY] = 1'b1;
+    u_env.all_clusters_knob(KNOB_LATENCY_LIMIT, 4000);
+    u_env.start_system();
+
+    // clean and corrupted phases alternate on fresh pools of the same shape
+    for (int phase = 0; phase < 4; phase++) begin
+      longint delivered[PAIRS][2];
+      set_corruption(phase % 2 == 1 ? CORRUPT_ONE_IN : 0);
+      foreach (delivered[p, d]) delivered[p][d] = link_stats[p][d].accepted;
+      traffic_phase(64 * (phase + 1), count, requests, cycles);
+      note_phase(phase, requests, cycles);
+      foreach (delivered[p, d])
+      $display(
+          "phase %0d link pair %0d direction %0d: %0.3f flits delivered per cycle",
+          phase,
+          p,
+          d,
+          real'(link_stats[p][d].accepted - delivered[p][d]) / real'(cycles)
+      );
+      if (phase % 2 == 1) begin
+        noisy_requests += requests;
+        noisy_cycles += cycles;
+      end else begin
+        clean_requests += requests;
+        clean_cycles += cycles;
+      end
+    end
+    set_corruption(0);
+    for (int p = 0; p < PAIRS; p++)
+      for (int d = 0; d < 2; d++) begin
+        corrupted += u_env.u_phy.corrupted_total(p, d);
+        carried += u_env.u_phy.carried_total(p, d);
+        replayed += link_stats[p][d].replayed;
+      end
+
+    // flits in the middle of data, forced on every link
+    for (int p = 0; p < PAIRS; p++)
+      for (int d = 0; d < 2; d++) u_env.u_phy.corrupt_next(p, d, FLIT_DATA, 1);
+    traffic_phase(64 * 5, count / 4 + 1, requests, cycles);
+    for (int p = 0; p < PAIRS; p++)
+      for (int d = 0; d < 2; d++) second_beats += u_env.u_phy.corrupted_beat[p][d][1];
+
+    clean_rate = real'(clean_requests) / real'(clean_cycles);
+    noisy_rate = real'(noisy_requests) / real'(noisy_cycles);
+    loss = 1.0 - noisy_rate / clean_rate;
+    $display(
+        "link errors: %0d of %0d flits corrupted, %0d replayed, %0d second data beats corrupted",
+        corrupted, carried, replayed, second_beats);
+    $display(
+        "MEASURED link_error_throughput_loss %0.2f%% (clean %0.4f, corrupted %0.4f requests per cycle)",
+        100.0 * loss, clean_rate, noisy_rate);
+    if (corrupted == 0) fail("the PHY corrupted no flit");
+    if (second_beats == 0) fail("no second data beat was corrupted");
+    replay_logs = 0;
+    for (int s = 0; s < SOCKETS; s++) begin
+      int count_logged;
+      u_env.log_count(s, ERR_LINK_REPLAY, count_logged);
+      replay_logs += count_logged;
+    end
+    if (replay_logs == 0) fail("corrupted flits were not logged in LINK_REPLAY");
+    if (loss > LINK_LOSS_LIMIT)
+      fail($sformatf("throughput loss %0.2f%% is above the specification's 5%%", 100.0 * loss));
+    u_env.finish_test();
+  endtask
+
+  function automatic void note_phase(int phase, longint requests, longint cycles);
+    u_env.note($sformatf(
+               "phase %0d (%s): %0d requests in %0d cycles",
+               phase,
+               phase % 2 == 1 ? "corrupted" : "clean",
+               requests,
+               cycles
+               ));
+  endfunction
+
+  // array errors armed through INJECT at one per LOOKUPS_PER_ERROR request lookups of a socket
+  int injected[SOCKETS][4];
+  int armed_count;
+  int abandoned;
+  bit injecting;
+  bit abandon;
+
+  task automatic injector(int s);
+    longint next_at = LOOKUPS_PER_ERROR;
+    bit armed = 1'b0;
+    int armed_class = 0;
+    bit [31:0] data;
+    bit [31:0] value;
+    longint lookups;
+    while (injecting || armed) begin
+      u_env.step(500);
+      if (armed) begin
+        u_env.apb_read(s, REG_INJECT, data);
+        if (!data[INJECT_ARM]) begin
+          injected[s][armed_class]++;
+          armed = 1'b0;
+          armed_count--;
+        end else if (abandon) begin
+          u_env.apb_write(s, REG_INJECT, 0);
+          armed = 1'b0;
+          armed_count--;
+          abandoned++;
+        end
+        continue;
+      end
+      if (!injecting) break;
+      lookups = 0;
+      for (int k = 0; k < CLUSTERS; k++) begin
+        u_env.apb_read(s, reg_perf_lookup(k), data);
+        lookups += longint'(data);
+      end
+      if (lookups < next_at) continue;
+      next_at += LOOKUPS_PER_ERROR;
+      value = '0;
+      value[INJECT_ARM] = 1'b1;
+      value[INJECT_TARGET] = $urandom_range(3) == 0;
+      value[INJECT_DOUBLE] = $urandom_range(3) == 0;
+      value[INJECT_SLICE_LO+:2] = 2'($urandom_range(3));
+      value[INJECT_CLUSTER_LO+:2] = 2'($urandom_range(3));
+      value[INJECT_BIT_LO+:6] =
+          6'($urandom_range(value[INJECT_TARGET] ? DIR_ENTRY_BITS - 1 : SF_ENTRY_BITS - 1));
+      armed_class = value[INJECT_TARGET] ? (value[INJECT_DOUBLE] ? ERR_DIR_UE : ERR_DIR_CE) :
+          (value[INJECT_DOUBLE] ? ERR_SF_UE : ERR_SF_CE);
+      u_env.apb_write(s, REG_INJECT, value);
+      armed = 1'b1;
+      armed_count++;
+    end
+  endtask
+
+  task automatic array_errors(int count);
+    line_t lines[$];
+    line_t aliases[$];
+    int logged;
+    int total = 0;
+    int rounds = 0;
+
+    u_env.allowed_classes[ERR_SF_CE]  = 1'b1;
+    u_env.allowed_classes[ERR_SF_UE]  = 1'b1;
+    u_env.allowed_classes[ERR_DIR_CE] = 1'b1;
+    u_env.allowed_classes[ERR_DIR_UE] = 1'b1;
+    foreach (injected[s, n]) injected[s][n] = 0;
+    armed_count = 0;
+    abandoned = 0;
+    abandon = 1'b0;
+    u_env.start_system();
+    for (int s = 0; s < SOCKETS; s++) u_env.apb_write(s, REG_PERF_CTRL, 32'h3);
+    u_env.hot_pool(lines);
+    kmr_case_reader::alias_pool(aliases, 40);
+    foreach (aliases[i]) lines.push_back(aliases[i]);
+
+    injecting = 1'b1;
+    for (int s = 0; s < SOCKETS; s++) begin
+      fork
+        automatic int socket = s;
+        injector(socket);
+      join_none
+    end
+    u_env.start_random_all(lines, count);
+    u_env.wait_idle();
+    injecting = 1'b0;
+
+    // an armed error waits for the next write to its array
+    while (rounds < 5) begin
+      u_env.step(1200);
+      if (armed_count == 0) break;
+      u_env.start_random_all(lines, 20);
+      u_env.wait_idle();
+      rounds++;
+    end
+    abandon = 1'b1;
+    wait fork;
+    if (abandoned != 0)
+      $display("%0d armed errors were never written to their array and were disarmed", abandoned);
+    u_env.coherence_sweep(lines, 0, 3, 7);
+
+    // a scrub pass reads every set, so every injected error must be in the logs
+    for (int s = 0; s < SOCKETS; s++) u_env.apb_write(s, REG_SCRUB, 1);
+    u_env.step(2 * `KMR_DIR_SLICE_SETS + 1000);
+    for (int s = 0; s < SOCKETS; s++)
+      for (int n = 0; n < 4; n++) begin
+        u_env.log_count(s, n, logged);
+        total += injected[s][n];
+        $display("socket %0d %s: %0d injected, %0d logged", s, class_name(n), injected[s][n],
+                 logged);
+        if (logged != injected[s][n])
+          fail($sformatf(
+               "socket %0d logged %0d %s errors, %0d were injected",
+               s,
+               logged,
+               class_name(
+                   n
+               ),
+               injected[s][n]
+               ));
+      end
+    $display("MEASURED array_errors_injected %0d", total);
+    if (total == 0) fail("no array error was injected");
+    u_env.finish_test();
+  endtask
+
+  // every port offers a conflict-free request each cycle: half ReadShared forwarded inside the
+  // cluster, half Evict, on lines homed at the requesting socket and spread over the four slices
+  task automatic lookup_rate(int lines_per_cluster);
+    localparam int DISTANCE = 64;
+    line_t lines[SOCKETS][CLUSTERS][$];
+    bit [31:0] cycles[SOCKETS];
+    bit [31:0] lookups[SOCKETS][CLUSTERS];
+    real worst[CLUSTERS];
+    longint target[SOCKETS][CLUSTERS];
+    bit issued;
+
+    u_env.start_system();
+    for (int s = 0; s < SOCKETS; s++)
+      for (int c = 0; c < CLUSTERS; c++)
+        for (int j = 0; j < lines_per_cluster; j++) begin
+          lines[s][c].push_back(spread_line(s, (j + c) % `KMR_SLICES, 100000 + 4096 * c + j));
+          u_env.ld(s, c, j % CORES, lines[s][c][j]);
+        end
+    u_env.wait_idle();
+
+    for (int s = 0; s < SOCKETS; s++) u_env.apb_write(s, REG_PERF_CTRL, 32'h3);
+    for (int s = 0; s < SOCKETS; s++)
+      for (int c = 0; c < CLUSTERS; c++) begin
+        target[s][c] = socket_status[s].requests[c] + 2 * lines_per_cluster;
+        for (int j = 0; j < lines_per_cluster + DISTANCE; j++) begin
+          if (j < lines_per_cluster) u_env.ld(s, c, (j + 1) % CORES, lines[s][c][j]);
+          if (j >= DISTANCE) u_env.ev(s, c, (j - DISTANCE) % CORES, lines[s][c][j-DISTANCE]);
+        end
+      end
+
+    // the window closes when every port has sent its last request
+    do begin
+      u_env.step(1);
+      issued = 1'b1;
+      for (int s = 0; s < SOCKETS; s++)
+      for (int c = 0; c < CLUSTERS; c++)
+      if (socket_status[s].requests[c] < target[s][c]) issued = 1'b0;
+    end while (!issued);
+    for (int s = 0; s < SOCKETS; s++) u_env.apb_write(s, REG_PERF_CTRL, 32'h0);
+    for (int s = 0; s < SOCKETS; s++) begin
+      u_env.apb_read(s, REG_PERF_CYCLES, cycles[s]);
+      for (int c = 0; c < CLUSTERS; c++) u_env.apb_read(s, reg_perf_lookup(c), lookups[s][c]);
+    end
+    u_env.wait_idle();
+
+    for (int c = 0; c < CLUSTERS; c++) begin
+      worst[c] = 2.0;
+      for (int s = 0; s < SOCKETS; s++) begin
+        real rate = cycles[s] == 0 ? 0.0 : real'(lookups[s][c]) / real'(cycles[s]);
+        $display("socket %0d port %0d: %0d lookups in %0d cycles (%0.3f)", s, c, lookups[s][c],
+                 cycles[s], rate);
+        if (rate < worst[c]) worst[c] = rate;
+      end
+    end
+    for (int c = 0; c < CLUSTERS; c++) $display("MEASURED lookup_rate_port%0d %0.3f", c, worst[c]);
+    for (int c = 0; c < CLUSTERS; c++)
+      if (worst[c] < LOOKUP_LIMIT)
+        fail($sformatf(
+             "port %0d made %0.3f lookups per cycle, the specification's minimum is %0.1f",
+             c,
+             worst[c],
+             LOOKUP_LIMIT
+             ));
+    u_env.finish_test();
+  endtask
+
+  // remote fills of socket 0 from the three other homes, with evictions in steady state
+  task automatic remote_line_rate(int count);
+    line_t lines[$];
+    longint fills_start;
+    longint fills_end;
+    longint window;
+    real rate;
+
+    for (int c = 0; c < CLUSTERS; c++) begin
+      u_env.cluster_knob(0, c, KNOB_ISSUE_PERCENT, 100);
+      u_env.cluster_knob(0, c, KNOB_LOAD_PERCENT, 100);
+      u_env.cluster_knob(0, c, KNOB_STORE_PERCENT, 0);
+      u_env.cluster_knob(0, c, KNOB_CAPACITY, 16);
+    end
+    u_env.start_system();
+    for (int i = 0; i < 30000; i++)
+      lines.push_back(spread_line(1 + i % 3, (i / 3) % 4, 200000 + i));
+    for (int c = 0; c < CLUSTERS; c++) u_env.start_random(0, c, lines, count);
+
+    // skip the warm-up, then count fills over the middle of the run
+    u_env.step(RATE_WARMUP);
+    fills_start = socket_fills(0);
+    window = RATE_WINDOW;
+    u_env.step(int'(RATE_WINDOW));
+    fills_end = socket_fills(0);
+    for (int c = 0; c < CLUSTERS; c++)
+      if (cluster_status[0][c].idle)
+        fail($sformatf(
+             "cluster 0.%0d ran out of traffic inside the window, +ops=%0d is too small", c, count
+             ));
+    rate = real'(fills_end - fills_start) / real'(window);
+    u_env.wait_idle();
+    $display("MEASURED remote_line_rate %0.3f (%0d fills in %0d cycles)", rate,
+             fills_end - fills_start, window);
+    $display("remote line rate %0.3f against the sizing figure of about %0.1f lines per cycle (%s)",
+             rate, REMOTE_RATE_BUDGET, rate < REMOTE_RATE_BUDGET ? "below" : "met");
+    u_env.finish_test();
+  endtask
+
+  function automatic longint socket_fills(int s);
+    longint total = 0;
+    for (int c = 0; c < CLUSTERS; c++) total += cluster_status[s][c].fills;
+    return total;
+  endfunction
+
+  // two sockets park cross-cluster reads on sets that their own escalated reads filled, while
+  // home snoops for those lines cross
+  task automatic parked_alias_crossed();
+    line_t lines[$];
+    u_env.hang_limit = 40000;
+    u_env.start_system();
+    kmr_case_reader::alias_pool(lines, 40);
+    for (int i = 0; i < 20; i++) begin
+      u_env.ld(0, 0, i % CORES, lines[i]);
+      u_env.ld(0, 1, i % CORES, lines[20+i]);
+      u_env.ld(1, 0, i % CORES, lines[20+i]);
+      u_env.ld(1, 1, i % CORES, lines[i]);
+    end
+    u_env.wait_idle();
+    for (int i = 0; i < 20; i++) begin
+      u_env.ld(0, 1, i % CORES, lines[i]);
+      u_env.ld(1, 1, i % CORES, lines[20+i]);
+      u_env.st(0, 2, i % CORES, lines[i]);
+      u_env.st(1, 2, i % CORES, lines[20+i]);
+    end
+    u_env.wait_idle();
+    u_env.coherence_sweep(lines, 3, 3, 7);
+    u_env.finish_test();
+  endtask
+
+  // After a lone reset of socket 1, its home opens only when the others can no longer hold its
+  // lines.
+  task automatic lone_reset_home_lines();
+    localparam int RESET = 1;
+    line_t owned[$];
+    line_t shared[$];
+    longint sweep_done = -1;
+    longint home_open = -1;
+    bit [31:0] data;
+    longint hold_cycles;
+
+    u_env.hold_units = 8;
+    hold_cycles = 8 * `KMR_HOLD_UNIT;
+    u_env.allowed_classes[ERR_LINK_DOWN] = 1'b1;
+    u_env.allowed_classes[ERR_CONTAIN] = 1'b1;
+    u_env.allowed_classes[ERR_POISON] = 1'b1;
+    u_env.allowed_classes[ERR_LINK_REPLAY] = 1'b1;
+    for (int s = 0; s < SOCKETS; s++)
+      u_env.contain_link_allowed[s] = s == RESET ? 3'b111 : 3'(1 << u_env.link_toward(s, RESET));
+    u_env.hang_limit = 120000;
+    u_env.all_clusters_knob(KNOB_ALLOW_ERRORS, 1);
+    u_env.all_clusters_knob(KNOB_LATENCY_LIMIT, 0);
+    u_env.start_system();
+    u_env.start_log();
+    for (int i = 0; i < 8; i++) begin
+      owned.push_back(home_line(RESET, 960 + i));
+      shared.push_back(home_line(RESET, 970 + i));
+      u_env.st(i < 4 ? 0 : 2, i % CLUSTERS, i, owned[i]);
+      u_env.ld(3, i % CLUSTERS, i, shared[i]);
+      u_env.ld(0, (i + 1) % CLUSTERS, i, shared[i]);
+    end
+    u_env.wait_idle();
+    for (int p = 0; p < PAIRS; p++)
+      if (u_env.pair_a_socket(p) == RESET || u_env.pair_b_socket(p) == RESET) link_lost[p] = 1'b1;
+    u_env.reset_socket_alone(RESET, 16);
+    for (int i = 0; i < 8; i++) begin
+      u_env.ld(RESET, i % CLUSTERS, i, owned[i]);
+      u_env.ld(RESET, (i + 2) % CLUSTERS, i, shared[i]);
+    end
+    u_env.configure_socket(RESET);
+
+    // watch the sweep end and the home open
+    while (home_open < 0) begin
+      u_env.apb_read(RESET, REG_STATUS, data);
+      if (data[STATUS_SWEEP_DONE] && sweep_done < 0) sweep_done = u_env.cycle_now();
+      if (data[STATUS_HOME_OPEN]) begin
+        home_open = u_env.cycle_now();
+        for (int i = 0; i < 8; i++)
+        for (int s = 0; s < SOCKETS; s++) begin
+          if (s == RESET) continue;
+          u_env.expect_socket_clear(s, owned[i], "home open after a lone reset");
+          u_env.expect_socket_clear(s, shared[i], "home open after a lone reset");
+        end
+      end
+      if (u_env.cycle_now() - sweep_done > 200000 && sweep_done >= 0)
+        fail("the home of the reset socket did not open");
+    end
+    if (sweep_done < 0 || home_open - sweep_done < hold_cycles - 32)
+      fail($sformatf(
+           "the reset socket's home opened %0d cycles after its sweep, HOLD is %0d",
+           home_open - sweep_done,
+           hold_cycles
+           ));
+    foreach (port_log[index]) begin
+      port_event_t entry = port_log[index];
+      if (entry.socket == RESET && entry.channel == CH_DATD && entry.cycle < home_open - 32)
+        foreach (owned[i])
+        if (entry.line == owned[i] || entry.line == shared[i])
+          fail($sformatf(
+               "line %h of the reset home was filled at cycle %0d, before the home opened at %0d",
+               entry.line,
+               entry.cycle,
+               home_open
+               ));
+    end
+    u_env.wait_idle(400000);
+    u_env.finish_test();
+  endtask
+
+  // Directed crossings of issue order at cycle level. Socket 0 holds the line, socket 1 is its home
+  // and socket 2 asks for it, each sweep moving the second operation across the first.
+  task automatic races(string which);
+    race_op_t setup[$];
+    u_env.start_system();
+    case (which)
+
+      // intra-cluster forward from M, and from E, while the home takes the line for socket 2
+      "race_forward_m_vs_home": begin
+        setup.push_back(u_env.race_op(0, 0, 0, CMD_STORE));
+        u_env.race_sweep(which, 1, 2000, setup, u_env.race_op(0, 0, 1, CMD_LOAD), u_env.race_op(
+                         2, 1, 0, CMD_STORE), -40, 40);
+      end
+      "race_forward_e_vs_home": begin
+        setup.push_back(u_env.race_op(0, 0, 0, CMD_LOAD));
+        u_env.race_sweep(which, 1, 2100, setup, u_env.race_op(0, 0, 1, CMD_STORE), u_env.race_op(
+                         2, 1, 0, CMD_STORE), -40, 40);
+      end
+
+      // intra-cluster forward from S while the home invalidates the sharing sockets
+      "race_forward_s_vs_home_inv": begin
+        setup.push_back(u_env.race_op(0, 0, 0, CMD_LOAD));
+        setup.push_back(u_env.race_op(3, 0, 0, CMD_LOAD));
+        u_env.race_sweep(which, 1, 2200, setup, u_env.race_op(0, 0, 1, CMD_LOAD), u_env.race_op(
+                         2, 1, 0, CMD_STORE), -40, 40);
+      end
+
+      // cross-cluster read through the bridge while the home invalidates or asks for the line shared
+      "race_cross_cluster_vs_home": begin
+        setup.push_back(u_env.race_op(0, 0, 0, CMD_STORE));
+        u_env.race_sweep(which, 1, 2300, setup, u_env.race_op(0, 2, 0, CMD_LOAD), u_env.race_op(
+                         2, 1, 0, CMD_STORE), -40, 40);
+      end
+      "race_cross_cluster_vs_home_shared": begin
+        setup.push_back(u_env.race_op(0, 0, 0, CMD_STORE));
+        u_env.race_sweep(which, 1, 2400, setup, u_env.race_op(0, 2, 0, CMD_LOAD), u_env.race_op(
+                         2, 1, 0, CMD_LOAD), -40, 40);
+      end
+
+      // a dirty core WriteBack, which is also the socket's WriteBack, against a home snoop from a
+      // read of the home's own core and from a store of socket 2
+      "race_writeback_vs_home_read": begin
+        setup.push_back(u_env.race_op(0, 0, 0, CMD_STORE));
+        u_env.race_sweep(which, 1, 2500, setup, u_env.race_op(0, 0, 0, CMD_EVICT), u_env.race_op(
+                         1, 1, 0, CMD_LOAD), -40, 40);
+      end
+      "race_writeback_vs_remote_store": begin
+        setup.push_back(u_env.race_op(0, 0, 0, CMD_STORE));
+        u_env.race_sweep(which, 1, 2600, setup, u_env.race_op(0, 0, 0, CMD_EVICT), u_env.race_op(
+                         2, 1, 0, CMD_STORE), -40, 40);
+      end
+
+      // an upgrade from S against the home's invalidation for another sharer's upgrade
+      "race_upgrade_vs_home_inv": begin
+        setup.push_back(u_env.race_op(0, 0, 0, CMD_LOAD));
+        setup.push_back(u_env.race_op(2, 0, 0, CMD_LOAD));
+        u_env.race_sweep(which, 1, 2800, setup, u_env.race_op(0, 0, 0, CMD_STORE), u_env.race_op(
+                         2, 0, 0, CMD_STORE), -40, 40);
+      end
+
+      // an Evict of the socket's last clean copy against a read of another socket
+      "race_evict_vs_remote_read": begin
+        setup.push_back(u_env.race_op(0, 0, 0, CMD_LOAD));
+        u_env.race_sweep(which, 1, 2900, setup, u_env.race_op(0, 0, 0, CMD_EVICT), u_env.race_op(
+                         2, 1, 0, CMD_LOAD), -40, 40);
+      end
+      default: fail($sformatf("unknown race '%s'", which));
+    endcase
+    u_env.finish_test();
+  endtask
+
+  initial begin
+    line_t lines[$];
+    string path;
+    int count;
+
+    @(posedge u_env.clk);
+    if (!$value$plusargs("ops=%d", count)) count = 200;
+    $display("test %s on four sockets", u_env.test_name);
+    case (u_env.test_name)
+      "random_hot64": begin
+        u_env.hot_pool(lines);
+        u_env.test_random(lines, count, 4000);
+      end
+      "random_alias": begin
+        kmr_case_reader::alias_pool(lines, 40);
+        u_env.test_random(lines, count, 4000);
+      end
+      "all_cores_one_line": all_cores_one_line();
+      "one_line_mixed": one_line_mixed();
+      "link_errors": link_errors(count);
+      "array_errors": array_errors(count);
+      "lookup_rate": lookup_rate(count);
+      "remote_line_rate": remote_line_rate(count);
+      "parked_alias_crossed": parked_alias_crossed();
+      "stalled_core_contained": u_env.test_stalled_core_contained();
+      "lone_reset_mid_traffic": u_env.test_lone_reset_mid_traffic(count);
+      "lone_reset_home_lines": lone_reset_home_lines();
+      "retrain_fail_shared_owned": u_env.test_retrain_fail_shared_owned(count);
+      "case": begin
+        if (!$value$plusargs("case=%s", path)) fail("+test=case without +case=<file>");
+        u_env.test_case(path);
+      end
+      default:
+      if (u_env.test_name.len() > 5 && u_env.test_name.substr(0, 4) == "race_")
+        races(u_env.test_name);
+      else fail($sformatf("unknown test '%s'", u_env.test_name));
+    endcase
+  end
+
+endmodule
