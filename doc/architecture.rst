@@ -209,7 +209,42 @@ The LTT has 64 request entries, 16 snoop entries (the snoop handler) and 16 evic
 slice, and a snoop id is ``{slice, LTT index}`` with request entries at 0 to 63, snoop entries at 64
 to 79 and eviction entries at 80 to 95. Each entry holds the line, its kind and requester, its phase,
 the way it uses in each cluster, the cores it waits for, its successor in the chain, its data buffer
-state and its timeout counter.
+state and its timeout counter. A table per port maps the request id to the request entry, so CompAck,
+WbData and their beats find their entry without a search.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - phase
+     - meaning
+   * - lookup
+     - the lookup is in the pipeline and the entry is not yet decided
+   * - retry
+     - the entry waits for a lookup slot to repeat its lookup
+   * - chained
+     - a new request behind another operation of its line, until the CAM wakes it
+   * - wait snoop
+     - a request that found a home snoop of its line in the slice, until that snoop ends
+   * - parked
+     - a request that found no free way in its set, until an operation holding a way of the set ends
+   * - snoop wait
+     - a home snoop that found a local-only or undecided operation ahead of it
+   * - active
+     - the operation runs, with its pending messages, answers, data beats and grant as flags
+
+A request that is decided while a home snoop of its line is in the slice waits for that snoop,
+whatever their order in the chain, and repeats its lookup when the snoop ends. The snoop therefore
+passes every request that has not yet taken a way or sent a snoop, which the rules above allow. A home
+snoop records, at its decision, the entries of its line that are ahead of it, and waits until none of
+them is local-only or undecided. It then repeats its lookup. A home snoop whose lookup was in flight
+when another operation of its line ended repeats its lookup too, because the tag compare may have
+missed that operation's last snoop filter writes.
+
+Answers, CompAck, WbData headers and grants change the entry directly. Each such event writes at
+most one snoop filter entry, through a four-entry queue in front of the update path. One operation ends
+per cycle, and only while that queue is empty, so the lookup of a woken successor always sees the
+writes of the operation that woke it.
 
 Snoop filter update path
 ========================
@@ -217,37 +252,84 @@ Snoop filter update path
 The snoop filter SRAM has no write mask, so every change is a read-modify-write of a whole set. All
 changes go through the update path of the slice as masked writes of one entry, each naming a cluster,
 set and way and giving a mask and a value for the 37 data bits. Allocating a way writes every bit, and
-setting or clearing presence bits or the socket-level state writes only those bits. The lookup queues
-the writes it decides in its snoop build stage. Completions, snoop answers and grants queue theirs
-directly and never take a lookup slot. The queue merges two masked writes of one way into one.
+setting or clearing presence bits or the socket-level state writes only those bits. The tag is always
+written whole. The lookup queues the writes it decides in its snoop build stage, and completions,
+snoop answers and grants queue theirs directly and never take a lookup slot.
 
-The update path reads a set, applies the queued writes of that set in order, generates the check bits
-of the changed ways and writes the set back. Ways that it does not change are written back exactly as
-read, so an error in them stays visible to the next lookup or scrub. A write that finds its own way
-uncorrectable, and does not cover every bit, is dropped, and the way joins the broadcast way of the
-set. A write that does not cover every bit is also dropped when its way is invalid. The way of an
-active operation stays busy until the operation ends, even when an uncorrectable error has freed it,
-so its later writes can only be dropped and never land on another line's entry.
+Each cluster has a queue of 12 writes. A write stays in its slot until its set has been written back,
+and a write waits for the older write of the same set, so the writes of one set reach the array in
+queue order. Every cycle a write whose set has nothing older in flight is picked by a round-robin
+arbiter, and its set is read through the update port one cycle later, in a bank other than the one
+the lookup uses in that cycle. Three cycles after the read, the write is applied to the corrected set,
+check bits are generated and the whole set is written back. A set array whose write staging is full
+does not take the set, and the write is then read and merged again. The update path reads one set per
+cycle and cluster, and one set is written at most once every five cycles.
+
+A lookup does not issue while a write of its set is queued or in flight in any cluster, or while
+another lookup of its set is between SRAM read and snoop build. A direct write to a set waits while a
+lookup of that set is in its CAM search, SRAM read or ECC stage. The array read therefore gives every
+lookup the current entries: every write queued before its CAM search, and every direct write taken
+before its tag compare stage, has reached the array. Neither a queue nor a build stage is forwarded to
+the compare stage, and a lookup needs no busy-way bits beyond those the transaction table shows.
+Lookups of one set are therefore at least seven cycles apart, and more when the earlier one writes.
+
+A lookup is issued only when every queue has room for one write of each lookup between issue and
+snoop build and for one direct write. The slot of a write holds a compressed mask of ten bits (the
+tag, the eight presence bits and the state).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - write
+     - effect on the read set
+   * - every bit
+     - the way takes the value, even when it was uncorrectable
+   * - some bits
+     - applied to a readable way in state S or O, and dropped otherwise
+   * - no bits, state value 3
+     - a count write, which lowers the count of the broadcast way that the set had when read
+   * - no bits, other value
+     - none, the set is only rewritten (used after a lookup saw an error in the set)
+
+Every read-modify-write also turns the uncorrectable ways of the set into lost lines, except a way
+that the write replaces whole. When the set has a readable broadcast way, every lost way is freed and
+the count rises by the number of lost ways. Otherwise the lowest lost way becomes the broadcast way,
+with the number of lost ways as its count, and the other lost ways are freed. Three or more lost
+ways in one rewrite take the count to 255, which keeps the count an upper bound with a two-bit
+adder input. Lost lines are added before a count write is applied, a count stays at 255 once it has
+reached it, and a broadcast way whose count falls to zero is freed. Counts therefore change only by
+increments and decrements in the order of the queue, and no update can overwrite another's count. The way of an active operation stays
+busy until the operation ends, even when an uncorrectable error has freed it, so its later partial
+writes are dropped and never land on another line's entry.
 
 The bank rule is that in every cycle the lookup reads bank ``set[2:0]`` of all four clusters and the
 update path may use any other bank of any cluster, one access per bank and cycle. Eight banks
-therefore give the update path seven accesses per cluster and cycle on average. In tag compare, a
-lookup applies to every corrected way the masked writes still pending for it, from the snoop build
-stage, the queue and the update path itself, in order, so it always decides on current entries. A
-victim therefore carries its current presence vector even when the operation that last changed it has
-already ended.
+therefore give the update path seven accesses per cluster and cycle on average. Errors found by a
+read-modify-write are reported once, in the cycle after the set array takes the set.
 
 The scrubber is a lookup source that reads set ``i`` of all four clusters and the directory set ``i``
-of its slice, for i stepping through every set, one read every SCRUB cycles. It corrects single-bit
-errors through the update path and turns uncorrectable entries into broadcast ways.
+of its slice, for i stepping through every set, one read every SCRUB cycles. A lookup that sees a
+corrected or uncorrectable entry in a cluster and writes nothing there queues a write of no bits, so
+the update path rewrites the set, correcting single-bit errors and counting lost entries.
 
 Victims, evictions and parking
 ==============================
 
 A request that needs a snoop filter entry in its own cluster allocates the way in its decision stage,
-before it escalates. It takes the lowest-numbered invalid way, and otherwise a valid way whose line
-has no active operation and which is not the broadcast way, chosen by a round-robin pointer of the
-slice. The way of every active operation is marked busy through the LTT.
+before it escalates. It takes the lowest-numbered invalid way that is not busy. Otherwise the victim
+is the first valid way at or after the round-robin pointer of the slice that is neither busy nor the
+broadcast way, and the pointer steps once per lookup. The way of every active operation is marked
+busy through the LTT. The decision stage then probes the hazard CAM with the victim's line, and a
+victim whose line has any CAM entry (a request that waits, is woken or parked, a snoop or an
+eviction) is refused, so the request finds no way and parks. A new line whose CAM search is in the
+cycle of the probe is not yet in the CAM, and it is placed behind the eviction entry that the build
+stage writes a cycle later.
+
+A parked request locks the entries of its line in the other clusters. Two requests of different
+clusters whose sets are full of each other's lines can therefore park for each other, and nothing
+wakes them unless another operation holding a way of either set ends. The pipeline model has one
+cluster and does not reach this case, which the design does not yet resolve.
 
 When the chosen way holds a line, the request also takes one of the slice's 16 eviction entries, which
 starts an eviction transaction on the victim line. The eviction sends SnpInv to every holder of the
@@ -259,7 +341,10 @@ writeback.
 
 The entry of a request that has escalated is kept while its presence vector is empty, for instance
 after a home snoop has invalidated the requester's own copy, because the grant writes the final state
-into it. A request that finds every way of its set busy, or no eviction entry free, is parked. It
+into it. A new way is written at the decision with the tag, an empty presence vector and state S, and
+the requester's CompAck writes the final entry (presence of the requester only, and S or O as
+granted). A home snoop does not free a way that another operation holds, and clears only presence bits
+in it. A request that finds every way of its set busy, or no eviction entry free, is parked. It
 keeps its LTT and CAM entries, so later requests for its line stay chained behind it. It is woken,
 oldest first, when an operation holding a way of that set ends or an eviction entry is freed, and it
 repeats its lookup. While requests are parked on a set, new requests that need a way of that set park
@@ -268,10 +353,13 @@ behind them, so the oldest parked request gets the next free way.
 Home tracker and directory
 ==========================
 
-The home tracker of a slice takes RdShared, RdUnique, WriteBack and Evict from the three links, the
-escalations of its own slice and the writebacks of its own writeback buffer. A home CAM on the line
-keeps one chain per line in arrival order, and only the head of a chain is active. Sixty entries serve
-requests, and four are kept for the back-invalidation of directory victims.
+The home tracker of a slice takes RdShared, RdUnique, WriteBack and Evict from the three links and,
+over the loopback link, the escalations of its own slice and the writebacks of its own writeback
+buffer. A request is registered, takes the lowest free entry and is searched in the home CAM, which
+holds the line of every entry. A request whose line is present is linked behind the youngest entry of
+the line and waits, so each line has one chain in arrival order and only its head is active. Sixty
+entries serve requests, and four are kept for the back-invalidation of directory victims. A RdShared
+is served as RdUnique when a read of another link was linked behind it before it became the head.
 
 The directory is read by a pipeline of its own, one access per cycle and slice, with a fixed latency
 of seven cycles. An access sees every update accepted up to three cycles after its own, and the
@@ -283,28 +371,77 @@ and finds no entry allocates one, choosing an invalid way or a non-busy valid wa
 broadcast way. A valid victim is back-invalidated in a reserved entry, which sends SnpInv to its
 sharers, writes any dirty data to memory and frees the way, and the transaction waits for that way.
 
+The head issues its directory lookup through a round-robin arbiter that also carries the release
+lookups, which lower a broadcast count. A scrub walk set waits in a register and is taken by the
+directory after at most one more lookup. The result is decided in the cycle it returns. From then on the entry holds the hit way, or the victim way
+of a remote read that misses, and reports it to the directory as busy until its own directory write
+is accepted. A valid victim is taken only when a reserved entry is free and no entry of the victim
+line is in the CAM. The reserved entry then heads the victim line's chain, so later requests for that
+line wait behind it. A victim that cannot be taken, or a set without a usable way, sends the
+transaction back to look up again.
+
 The active transaction decides as Kenmare-SCB Interface, section Home and requester protocol, gives.
 It sends snoops to other sockets over the links and snoops its own clusters through the snoop handler
 of its slice. It reads memory when no snoop brings dirty data, writes every dirty line it receives and
-sends the grant. It ends, and wakes the next transaction of the line, only when it has the CompAck and
-the write response of every write it issued.
+sends the grant. Each entry keeps its own flags for the snoops still to send, the answers awaited, the
+memory read and write, the grant, WbGo, WbData, CompAck and release lookups, and separate
+round-robin arbiters serve the snoop, WbGo, memory read, memory write, grant and end streams, so the
+transactions of many lines overlap. A transaction ends, and wakes the next transaction of the line,
+only when it has the CompAck and the write response of every write it issued. Its end writes its
+directory entry, and the successor is woken in the cycle in which the directory accepts that write,
+so the successor's lookup sees it. A reserved entry always writes its way as free, and the
+transaction that waits for the way writes its own entry only after that.
+
+The 64 line buffers of the tracker are one data buffer with two write ports, for memory read data and
+for link data, and two read ports, for grants and for memory writes. Memory read data has no ready,
+so it passes a four-beat queue that holds it while the buffer stages writes. Grants and memory writes
+are read into short output queues only when the queue has room for the whole line.
+
+The home opens when the sweep has ended and every link reports up, or once HOLD has passed with a link
+down. A link that is disabled through LINK_ENABLE must therefore be reported up to the home tracker.
 
 Remote tracker, writeback buffer and snoop handler
 ==================================================
 
-A request that escalates a line of another home takes a remote tracker entry in its slice. The entry
-sends RdShared, or RdUnique when the request is ReadUnique or when another request is chained behind
-it at the moment of sending. It receives the Data into the LTT entry's buffer, hands the grant to the
-LTT, which fills the core once its invalidations are answered, and sends CompAck to the home after the
-core's CompAck. A request that escalates a line of this socket goes to the home tracker instead. A
-slice sends its REQ messages for one home, from the remote tracker, the writeback buffer and posted
-Evicts, through one queue per link, so they leave in decision order.
+Every escalated request takes a remote tracker entry in its slice, for a line of another home and for
+a line of this socket alike. A slice has 48 entries, each bound to the LTT request entry that it
+serves. The entry sends RdShared, or RdUnique when the engine asks for it (a ReadUnique, or a
+ReadShared with requests chained behind it), with SRC_TAG ``{slice, entry}``. A line of home socket h
+goes to link k with ``(socket + k + 1) mod 4 = h``, and a line of this socket goes to link 3, the
+slice's loopback to its own home tracker, so the home tracker sees its own socket's requests as
+ordinary link messages. The two Data beats are passed on to the LTT as a grant with the state and
+error of their data header, in the order they arrive, and land in the buffer of the LTT entry, which
+fills the core once its invalidations are answered. After the core's CompAck the entry sends CompAck
+to the home, with TAG set to the SRC_TAG of the Data, and is freed.
+
+The remote side keeps one REQ queue of eight messages for each of links 0 to 2 and the loopback.
+Requests, WriteBacks and posted Evicts enter the queue of their home in the order in which the engine
+hands them over, so they leave in decision order. In one cycle a WriteBack goes ahead of an Evict and
+an Evict ahead of a request. A round-robin arbiter moves the queue heads into a two-entry output stage,
+so a full queue never holds back the engine's messages for another home. The slice has only one REQ
+stream toward the link switch, and a message for a link without REQ credit therefore holds the
+messages behind it until the credit returns.
 
 The writeback buffer takes dirty lines from core WriteBacks and from evictions when the line leaves
-the socket. An entry sends WriteBack to the home (over the link, or to the local home tracker for a
-line of this socket) and holds the data until WbGo, when it sends WbData. Its lines are searched by
-the CAM stage of the lookup, so a home snoop for a line in the buffer is answered from it, and the
-entry then sends its WbData cancelled.
+the socket. It has 32 entries and a line buffer of its own with one line per entry. Beat 0 of a line
+allocates an entry and queues WriteBack with SRC_TAG ``{slice, entry}``, and beat 1 follows into the
+same entry. The entry holds the data until WbGo, whose TAG names it, and then sends WbData with TAG set
+to the SRC_TAG of the WbGo. The CAM stage of the lookup searches the buffer by line, and an entry hits
+while its data has neither gone to a snoop nor started toward the home. A home snoop that hits is
+answered from the entry. The engine names the entry, the link and both tags, and the remote side sends
+SnpRespData with STATE I and marks the entry cancelled. Its WbData is then a single beat with CANCEL
+set and zero data. An entry is freed once its WbData has been read out of the line buffer.
+
+WbData and SnpRespData are read from the line buffer one message at a time, so the two beats of a
+message leave the remote side back to back. A Data beat or WbGo that names no waiting entry, and a
+CompAck from the engine for an entry without a grant, are taken, dropped and reported as a protocol
+error.
+
+When the link to a home is down, a new escalation for it takes an entry but sends no request, and
+every entry still waiting for Data from that home receives the missing beats as an error grant (STATE
+I, ERR set, poisoned zero data). The core's CompAck then frees the entry without a CompAck to the home.
+WriteBacks and Evicts for that home are taken and dropped, and entries that wait for its WbGo are
+freed. The TO_REQ timeout is not built in the remote side.
 
 The snoop handler takes snoops from the three links and from the home tracker of its own slice, one at
 a time per source, whenever an LTT snoop entry of the line's slice is free. Its lookups have the
@@ -312,16 +449,58 @@ highest priority. It snoops the holding cores, or answers from an eviction or th
 updates the snoop filter entries and answers with SnpResp or SnpRespData over the link or directly to
 the local home tracker.
 
+Inside a slice the engine, the remote side and the home tracker exchange link messages. On each VC
+the sending units are merged by two round-robin arbiters, one toward the link switch and one toward
+the loopback, each with its own two-entry buffer, so loopback traffic never waits for a link. On DAT
+the arbiter toward the link switch keeps a link for the unit that sent beat 0 of a message until its
+beat 1, because the link sends the two beats of a message back to back. A unit must therefore not
+start a second DAT message toward a link before the beat 1 of the first. Messages from the link switch
+and from the loopback are merged again per receiving unit, each with its own buffer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 28 30 30
+
+   * - VC
+     - sent by
+     - received by the remote side
+     - received by the home tracker or engine
+   * - REQ
+     - remote side
+     - 
+     - home tracker, every request
+   * - SNP
+     - home tracker
+     - 
+     - engine, every snoop
+   * - RSP
+     - remote side, engine, home tracker
+     - WbGo
+     - home tracker, CompAck and SnpResp
+   * - DAT
+     - remote side, engine, home tracker
+     - Data
+     - home tracker, SnpRespData and WbData
+
 Data buffers
 ============
 
-Each slice has 192 line buffers of two beats, one for each of its 96 LTT, 64 home tracker and 32
-writeback buffer entries. A beat is 256 data bits and a poison bit. The beats are kept in four banks,
-chosen by bits [1:0] of the line buffer index. Each bank is two 64x256 single-port macros (96 of their
-128 rows used), and the poison bits are kept in flops. The buffer accepts two beat writes and serves
-two beat reads per cycle. Reads have priority on a bank, and each bank has a two-entry write staging
-register that drains when the bank is free. A read of a staged beat is served from the staging
-register.
+Each slice has three line buffers, one in each unit that receives data: 96 lines in the engine for
+its LTT entries, 64 in the home tracker and 32 in the writeback buffer. A line is two beats, and a
+beat is 256 data bits and a poison bit. Each buffer accepts two beat writes and serves two beat reads
+per cycle, and a read returns its beat two cycles after it is issued.
+
+A buffer keeps two copies of its beats, one for each read port, and every write goes to both. Each
+copy has four single-port banks, selected by the beat number and bit 0 of the line index, so the two
+beats of a line never share a bank. A bank holds 48 beats in the engine's buffer, 32 in the home
+tracker's and 16 in the writeback buffer's. The data bits of the two larger sizes are placed in
+fakeram7_64x28 macros, ten per bank, and the 16-beat banks and all poison bits are kept in flops.
+
+A read has priority over a write on its bank. Writes therefore enter a write staging register of 16
+slots in each copy, shared by the four banks, and a bank takes one staged beat in every cycle in which
+its copy's read does not use it. A write of a beat that is already staged replaces the staged one, and
+a read of a staged beat is served from the staging register. Write ready falls while fewer than two
+slots are free, which happens only when writes crowd into one bank that reads keep busy.
 
 Arrays and SRAM macros
 ======================

@@ -49,8 +49,8 @@ occupies ``[k*W +: W]``, where W is the width of one instance. AXI port p occupi
      - REQ credit return, one credit per pulse
    * - ``s_cl_rsp_valid``, ``s_cl_rsp_msg``
      - in
-     - 4, 4 x 19
-     - cluster RSP up channel (width 20 once the HIT bit is added)
+     - 4, 4 x 20
+     - cluster RSP up channel
    * - ``s_cl_rsp_credit``
      - out
      - 4
@@ -298,7 +298,7 @@ SNP, bridge to cluster (64 bits):
      - OP
      - 0 SnpFwdShared, 1 SnpFwdUnique, 2 SnpShared, 3 SnpUnique, 4 SnpInv
 
-RSP up, cluster to bridge (19 bits, 20 with HIT):
+RSP up, cluster to bridge (20 bits):
 
 .. list-table::
    :header-rows: 1
@@ -326,8 +326,8 @@ RSP up, cluster to bridge (19 bits, 20 with HIT):
      - OP
      - 0 SnpResp, 1 SnpRespData, 2 SnpRespFwded, 3 CompAck, 4 WbData
    * - 19
-     - HIT (pending)
-     - in snoop answers, the core held the line when the snoop arrived
+     - HIT
+     - in snoop answers, the core held the line when the snoop arrived, zero in CompAck and WbData
 
 DAT up, cluster to bridge (268 bits):
 
@@ -798,7 +798,9 @@ A link message occupies one slot. Its fields:
      - HIT (pending)
      - in SnpResp, the socket held the line when the snoop arrived
 
-A DAT message is two beats, each in its own DATA flit with this data header:
+Every link message carries in LINE the line of its transaction, CompAck, WbGo and SnpResp included, so
+a message can be told apart by its line as well as by its tags. A DAT message is two beats, each in
+its own DATA flit with this data header:
 
 .. list-table::
    :header-rows: 1
@@ -1028,12 +1030,13 @@ is p. Every access is one line.
      - always high out of reset
 
 Each ID has at most one read and one write outstanding. The bridge accepts read data interleaved
-between IDs, with the beats of one burst in order. It never uses data from a read issued before the
-write response of an earlier write of the same line, so memory needs no ordering between its read and
-write channels. A read beat with RRESP SLVERR or DECERR is poisoned and logged in the MEM class, and a
-read beat with RUSER set is poisoned and logged in the POISON class. EXOKAY is treated as OKAY. A
-write response other than OKAY is logged in the MEM class and has no other effect. Memory has no
-timeout.
+between IDs, with the beats of one burst in order. It issues a read of a line only after the write
+response of every earlier write of that line has arrived, so memory needs no ordering between its read
+and write channels. A read that would only be used after the response is not enough, because memory
+may serve it before the write. A read beat with RRESP SLVERR or DECERR is poisoned and logged in the
+MEM class, and a read beat with RUSER set is poisoned and logged in the POISON class. EXOKAY is
+treated as OKAY. A write response other than OKAY is logged in the MEM class and has no other effect.
+Memory has no timeout.
 
 Registers
 =========
@@ -1170,17 +1173,25 @@ set for a contained link once the home has finished removing it from the directo
 LINK_ENABLE serves systems and testbenches with fewer than four sockets. Clearing bit k contains link
 k at once and sets its BY_SOFTWARE bit, and a contained link is no longer waited for by HOME_OPEN.
 Setting a bit that is clear is refused, because containment lasts until ``rst``. A testbench that
-connects only some links clears the other bits during the initialization sweep.
+connects only some links clears the other bits during the initialization sweep. Clearing a bit is a
+configuration change and not an error, so it is logged in no class (neither LINK_DOWN nor CONTAIN) and
+sets no IRQ_STATUS bit, even when the link was up and goes down. It shows only in CONTAIN_LINK
+(CONTAINED and BY_SOFTWARE) and in STATUS LINK_DOWN. The partner of a link that was up loses it as
+for any down link and logs that loss itself.
 
 TO_CORE, TO_SNOOP and TO_REQ must satisfy ``TO_CORE >= 4,000``, ``TO_SNOOP >= TO_CORE + 4,000`` and
 ``TO_REQ >= TO_SNOOP + 4,000``. A write that would break any of the three is refused, so limits are
 raised outermost first and lowered innermost first.
 
-INJECT arms one array error. ARM is cleared by the hardware when the error has been injected. The next
-entry written to the selected array (TARGET 0 the snoop filter of CLUSTER in SLICE, TARGET 1 the
-directory of SLICE) is stored with bit BIT of the entry inverted, and with bit ``BIT+1`` (modulo the
-entry width) inverted too when DOUBLE is set. A write with BIT not below the entry width (44 for the
-snoop filter, 37 for the directory) is refused.
+INJECT arms one array error. ARM is cleared by the hardware when the error has been injected. The
+error goes into the next entry whose content the bridge changes in the selected array (TARGET 0 the
+snoop filter of CLUSTER in SLICE, TARGET 1 the directory of SLICE), that is the way named by the next
+snoop filter update or directory update there, whatever its set. Ways that a read-modify-write writes
+back unchanged, the writes of the initialization sweep and the write-back of a corrected entry are not
+chosen. The chosen entry is stored with bit BIT inverted, and with bit ``BIT+1`` (modulo the entry
+width) inverted too when DOUBLE is set. Bits are numbered over the whole entry as in ``kmr_defs.vh``,
+from bit 0 of the tag up to the check bits at the top. A write with BIT not below the entry width (44
+for the snoop filter, 37 for the directory) is refused.
 
 PERF_LOOKUP k counts every snoop filter lookup made for a request of port k, first lookups and
 repeated lookups alike. CLEAR sets PERF_CYCLES and every PERF_LOOKUP to zero.
@@ -1254,10 +1265,12 @@ message from the links. The links may complete their initialization during the s
 When the sweep ends, SWEEP_DONE is set and each cluster port returns its initial credits one per
 cycle. A request sent in the first cycle in which the cluster holds a credit completes normally. The
 home tracker opens (HOME_OPEN) when every link is up or disabled through LINK_ENABLE. When a link is
-contained in any other way before that, the home opens instead once HOLD has passed since the sweep
-ended. Until the home opens, requests for lines homed by this socket wait. A link that is not up
-65,536 cycles after the sweep ends is contained (BY_INIT) as if it had gone down. Requests for lines
-of another socket wait for their link to come up, or complete with an error once it is contained.
+contained in any other way first (it went down, timed out or reached the initialization limit), the
+home opens at the later of two points instead: every link is up or contained, and HOLD has passed
+since the sweep ended. Until the home opens, requests for lines homed by this socket wait. A link that
+is not up 65,536 cycles after the sweep ends is contained (BY_INIT) as if it had gone down. Requests
+for lines of another socket wait for their link to come up, or complete with an error once it is
+contained.
 
 A socket's clusters are reset together with its bridge. The registers are accessible from the first
 cycle after ``rst`` falls, also during the sweep.
@@ -1361,9 +1374,10 @@ A reset of one bridge, with its clusters, while the other sockets run is a socke
 others. The reset bridge's links send INIT, so each partner link goes down and the partner contains
 the reset socket as for a down link. The reset bridge completes its sweep. Its links never complete
 initialization, because their partners are down, and after 65,536 cycles it contains all three
-(BY_INIT). Its home tracker opens when HOLD has passed after the sweep, by which time every other
-socket has invalidated its copies of this socket's lines. It then serves its own home lines to its own
-cores from memory, and requests for lines of other sockets complete with error fills.
+(BY_INIT). Its home tracker opens by the rule of Reset, so at the later of that containment and HOLD
+after the sweep, by which time every other socket has invalidated its copies of this socket's lines.
+It then serves its own home lines to its own cores from memory, and requests for lines of other
+sockets complete with error fills.
 
 Lines that another socket held dirty when the reset came are lost. Their memory keeps older data,
 which the reset socket cannot tell apart and does not poison. After a reset of one bridge alone, the
@@ -1380,11 +1394,17 @@ and treats what it finds in the same way.
 
 A snoop filter entry with an uncorrectable error has lost its line, so the cores of its cluster may
 hold a line that no entry covers. Each snoop filter set has at most one broadcast way (state 3), whose
-tag bits 7:0 hold a count of such lost lines, with the other tag bits and the presence vector zero. An
-uncorrectable entry becomes the broadcast way with count 1, or, when the set already has one, the
-entry is freed and the count increases by one. A broadcast way is never chosen as a victim. A count
-that reaches 255 stays at 255, and a broadcast way that is itself uncorrectable is rewritten with
-count 255, so such a way is not released before ``rst``.
+tag bits 7:0 hold a count of such lost lines, with the other tag bits and the presence vector zero.
+Lost entries are counted when the set is next rewritten, which follows at once when a lookup or the
+scrubber has seen them. When the set has a readable broadcast way, every uncorrectable way is freed
+and the count increases by the number of uncorrectable ways. Otherwise the lowest-numbered
+uncorrectable way becomes the broadcast way, with that number as its count, and the other
+uncorrectable ways are freed. Two ways of one set that become uncorrectable together therefore give
+one broadcast way with count 2, and three or more found in one rewrite set the count to 255. A way
+that is written whole in the same rewrite is not counted. A broadcast way is never chosen as a
+victim, and a count that reaches 255 stays at 255. A broadcast way
+that is itself uncorrectable cannot be told from a lost entry, so it is counted as one lost line and
+the count it held is lost.
 
 An operation on a line that misses every valid way of a set with a broadcast way treats every core of
 that cluster as a possible holder. Before it goes on, it sends SnpInv for the line to all eight cores
@@ -1394,8 +1414,9 @@ last copy and sends Evict for a line of another home, except when the operation 
 snoop, whose answer reports it. The count falls by one when a broadcast snoop receives an answer with
 HIT, and when a WriteBack of a line that no valid way covers brings data that is not cancelled. An
 Evict of such a line makes a broadcast snoop of its own, so that an Evict that lost its entry to an
-earlier snoop releases nothing. The broadcast way is freed when its count reaches zero. Each line that
-the count covers is therefore cached in no core of the cluster once it is released.
+earlier snoop releases nothing. Increases and decreases are applied in the order in which they reach
+the set, so none is lost when two meet. The broadcast way is freed when its count reaches zero. Each
+line that the count covers is therefore cached in no core of the cluster once it is released.
 
 The directory recovers in the same way, with a count in tag bits 7:0 of its broadcast way (state 3)
 that saturates in the same way. A home transaction for a line that misses every valid way of a
@@ -1427,8 +1448,9 @@ outcome wherever two operations can meet on one line or one resource.
      - Only a line with no operation in progress is chosen. A request for the line that arrives during
        the back-invalidation waits for it and then sees the line gone.
    * - a home snoop meets a snoop filter eviction of its line
-     - The snoop waits for the back-invalidation and is then answered from the eviction's data, or
-       with I when the line was clean.
+     - The snoop waits for the back-invalidation and then snoops the holders left in the other
+       clusters of the socket as usual. Dirty data found by the eviction was the socket's only copy,
+       and the snoop is answered from the eviction's data.
    * - a home snoop meets a core's WriteBack before WbGo
      - The snoop passes the WriteBack and takes the dirty line from the core. The core later sends
        its WbData cancelled and the socket sends no WriteBack.
@@ -1506,6 +1528,20 @@ Performance
        WbGo) within 4,000 cycles of being sent
    * - link errors
      - with one flit in 1,000 corrupted, throughput is at least 95% of a clean run
+
+Throughput, for the link error figure, is the number of requests completed per cycle by all cores of a
+four-socket system, from the start of a burst of fixed-seed random traffic until its last completion.
+Every core issues the same number of operations over a pool of 64 hot lines (16 homed at each socket),
+and every direction of every link corrupts one flit in 1,000 at random, flits in the middle of data
+included. The corrupted bursts are compared with clean bursts of the same shape on fresh pools in the
+same run. The number of flits that each link direction delivers per cycle is reported with it.
+
+The remote line rate is the number of fills per cycle that the cores of one socket receive for lines
+of the three other homes, counted over 4,000 cycles after a warm-up of 3,000 cycles. Every core of
+that socket issues ReadShared for lines that no core holds, spread over all homes and slices, and
+keeps at most 16 lines by Evict, while the other sockets issue nothing. The remote trackers are sized
+for about 1.3 lines per cycle, and the measured rate is reported against that figure. It is not a
+requirement of its own.
 
 The completion bound assumes an environment in which a core answers a snoop within 4 cycles, a
 forwarded line reaches its requester within 6 cycles of the snoop, a core sends CompAck within 2

@@ -31,8 +31,9 @@ Message model
 Contents
 --------
 
-Every line has a home socket, and a line is named by its home, so each socket is the home of one
-line and a requester of the other. The model holds the three state levels of the architecture.
+The model holds one line, homed at socket 0, and two sockets, each with ``CLUSTERS`` clusters of
+``CORES`` cores. Socket 0 serves its own cores through its home tracker and socket 1 reaches it over
+the link, so each socket plays one side of the protocol. The model holds the following state.
 
 .. list-table::
    :header-rows: 1
@@ -41,23 +42,34 @@ line and a requester of the other. The model holds the three state levels of the
    * - level
      - model state
    * - core
-     - MESI state and a freshness flag per line, one outstanding request per core
+     - MESI state and a data value, one outstanding request
    * - cluster
-     - snoop filter set of ``WAYS`` ways with tag, presence vector and socket-level state (I, S, O),
-       the local transaction per line, the home snoop and the eviction in progress per line, and
-       the socket writeback buffer
+     - the snoop filter entry of the line, with presence vector and socket-level state (I, S, O)
+   * - slice
+     - the local transaction, the home snoop and the snoop filter eviction of the line, and the
+       writeback buffer entry
    * - home
-     - directory entry per line (no remote holder, shared or owned by the other socket), home
-       tracker with its serialization per line, memory contents, and one open memory write
+     - directory entry (no remote holder, shared or owned by socket 1), home tracker, memory and
+       one open memory write
 
 The cluster port carries ReadShared, ReadUnique, WriteBack and Evict, the five snoops, SnpResp,
 SnpRespData, SnpRespFwded, CompAck, WbGo, WbData (possibly cancelled), Comp (the dataless grant of E
-and the completion of Evict) and fills in S, E or M. Each port channel holds one message per core
-and line, and channels are not ordered against each other. The socket link carries the link messages
-except Comp in four virtual channels, each a FIFO of three messages per direction.
+and the completion of Evict) and fills in S, E or M. Each port channel holds one message per core,
+and channels are not ordered against each other. The socket link carries the link messages except
+Comp in four virtual channels, each a FIFO of ``DEPTH`` messages per direction.
 
-Data is tracked as a freshness flag on every copy, in caches, messages, buffers and memory. A store
-marks every other copy stale, so a stale copy that is read or written back is found at once.
+The data value of every copy, in caches, messages, buffers and memory, only tells the latest version
+from an older one. A store marks every other copy as older, so an older copy that is read or written
+back is found at once.
+
+Clusters and cores are scalarsets, and rumur's symmetry reduction treats states that differ only by
+a permutation of clusters, or of cores, as one. A permutation applies to both sockets at once.
+Fields of idle messages, transactions and entries are undefined, so they do not multiply the states.
+
+The snoop filter of a cluster is one way for the line. A capacity eviction is modelled as the victim
+choice of a request for a line of another set, which may take the way whenever the line has no
+operation in progress, and the directory entry may be evicted in the same way whenever the home
+tracker is idle.
 
 Properties
 ----------
@@ -92,12 +104,16 @@ The invariant ``coherence`` is checked in every state. Its assertions are listed
    * - the home holds O only while no remote socket holds the line
      - the home socket's own O state agrees with its directory
 
-Progress is checked through the deadlock check. New requests and directory evictions may stop at
+Progress is checked through the deadlock check. New requests and evictions may stop at
 any step and resume only when no request, message, transaction or memory write is in flight. A
 transaction that cannot finish without help from later requests therefore leaves a state with no
 enabled rule. With requests stopped every rule consumes a message or moves a transaction on, so
-such a wait cannot hide in a cycle of states. rumur's liveness check states the same property
-directly, but its proof pass was on course to take ten times as long as the exploration.
+such a wait cannot hide in a cycle of states.
+
+The checks were shown to fail on four seeded faults, each found within a minute with one core per
+cluster: a home snoop that passes a core WriteBack between WbGo and its data, a home tracker that
+ends before its memory write response, a socket in O that answers SnpShared without snooping its
+single holder, and a home snoop that passes a cross-cluster read.
 
 Checked configuration
 ---------------------
@@ -109,54 +125,70 @@ Checked configuration
    * - constant or rule
      - checked value
    * - sockets and lines
-     - two sockets, two lines, each homed at one socket
+     - two sockets, one line homed at socket 0
    * - ``CLUSTERS``, ``CORES``
-     - one cluster of two cores per socket
-   * - ``WAYS``
-     - one snoop filter way per cluster, so a cluster holds one of the two lines and a read of the
-       other evicts it with back-invalidation
+     - two clusters of two cores per socket, eight cores in all
    * - ``DEPTH``
      - three messages per virtual channel and direction
    * - ``ACTIVE_LIMIT``
-     - a core issues a request, and the home starts a directory eviction, only while fewer than
-       two operations are in flight. Open core requests, engine transactions left after their core
-       has finished, evictions, socket writebacks, posted socket Evicts and home tracker
-       transactions each count, the last beside the request they serve. An issued request may
-       still wait any number of steps before its lookup, so the bound limits when operations start,
-       not how their messages interleave.
+     - a core issues a request, and a snoop filter or directory eviction starts, only while fewer
+       than two operations are in flight. Open core requests, engine transactions left after their
+       core has finished, snoop filter evictions, writeback buffer entries, posted socket Evicts and
+       the home tracker transaction each count, the last beside the request it serves. An issued
+       request may still wait any number of steps before its lookup, so the bound limits when
+       operations start, not how their messages interleave.
+   * - snoop filter eviction
+     - may start in any cluster whose entry holds the line while the line has no operation in its
+       socket
    * - directory eviction
-     - may start whenever the line is idle at the home and the other socket has a transaction of
-       the line in progress
+     - may start whenever the directory lists socket 1 and the home tracker is idle
 
-The constants allow two clusters of two cores. Larger configurations did not finish in the time
-allowed and were stopped, on a machine whose other jobs kept its load between 30 and 60.
+The same file was also run with other constants, by editing them, to reach races of more operations
+than the bound above allows. None of these runs found a violation. The runs used four threads on a
+machine shared with other jobs, whose load stayed between 10 and 22.
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 50
+   :widths: 44 18 18 20
 
    * - configuration
-     - states when stopped
-   * - two clusters of two cores, directory eviction at any idle moment, home reads and
-       directory evictions not counted in the bound
-     - 2,020,000 after 23 minutes
-   * - two clusters of one core, or one cluster of two cores, otherwise as above
-     - 4,900,000 after 48 minutes
-   * - one cluster of two cores, directory eviction as checked, home reads not counted
-     - 2,300,000 after 10 minutes
+     - states
+     - time
+     - result
+   * - two cores per cluster, ``ACTIVE_LIMIT`` 3
+     - 10,890,000
+     - 900 s
+     - stopped, no violation
+   * - one core per cluster, ``ACTIVE_LIMIT`` 3
+     - 321,278
+     - 25 s
+     - complete, no violation
+   * - one core per cluster, ``ACTIVE_LIMIT`` 4
+     - 1,369,698
+     - 102 s
+     - complete, no violation
+   * - one core per cluster, ``ACTIVE_LIMIT`` 5, ``DEPTH`` 4
+     - 3,279,358
+     - 307 s
+     - complete, no violation
 
 What the message model leaves out
 ---------------------------------
 
-* Cross-cluster forwarding, and the agreement of socket-level state between clusters, are in the
-  model but not reached in the checked configuration, which has one cluster per socket.
-* Races that need more than two operations in flight, among them B3 of the design review,
-  which needs four requests.
-* Directory capacity, except as an eviction that starts while the other socket's transaction of
-  the line is in progress.
-* A full writeback buffer or tracker. The buffer has one entry per socket and line and is
-  never full, so the variant of A4 of the design review with full trackers is not covered.
-* Errors, poison, timeouts, containment, link replay and retraining, resets, ECC and scrubbing.
+* A second line. Requests for other lines appear only as the snoop filter and directory evictions
+  that they cause, so races between two lines in one set, and the home tracker queueing of
+  different lines, are left to the pipeline model and the system tests.
+* Races that need more than two operations in flight in the checked configuration, among them the
+  fight of two clusters and a remote socket for one line, which needs three requests. The runs with
+  one core per cluster reach them.
+* A socket that is at once the home of one line and a requester of another. Socket 0 is only a
+  home and socket 1 only a requester, and the two roles would share only trackers and links, which
+  the model never fills.
+* A full writeback buffer, snoop filter set, directory set or tracker. Every way is free or holds
+  the line, so requests never park, and the variant of A4 of the design review with full trackers
+  is not covered.
+* Errors, poison, timeouts, containment, link replay and retraining, resets, ECC, scrubbing and the
+  broadcast way.
 * Delays of a CompAck from a core to its slice, and of the grants, snoops and snoop responses
   between the home tracker and the slice of its own socket. These are delivered at once.
 * Fairness. The progress check asks that everything in flight can finish, not that every request
@@ -171,7 +203,9 @@ Contents
 The model holds one snoop filter set of two ways in one cluster, three lines that alias into it,
 two cores with one request each, and one home snoop at a time. One rule firing is one clock cycle.
 The six stages are those of the architecture's budget: CAM search, SRAM read, ECC correction, tag
-compare, decision and write back.
+compare, decision and write back. A lookup enters the CAM search stage only when no other lookup of
+the set is past its CAM search and the update path holds no write of the set, which is the same-set
+hold of the slice. With one set, at most one lookup is therefore in flight.
 
 .. list-table::
    :header-rows: 1
@@ -186,22 +220,28 @@ compare, decision and write back.
        request with its state (queued in the port, chained, woken, looking up, local-only,
        escalated, parked, broadcasting)
    * - snoop filter set
-     - two ways with tag and presence vector, or a broadcast mark after an uncorrectable error
+     - two ways with tag and presence vector, or a broadcast mark, and the count of lost lines
    * - evictions
      - the presence vector of each victim under back-invalidation
    * - update path
-     - one completion write waiting for a cycle in which the lookup does not use the bank
+     - up to two writes, from completions and from decisions at write back, each leaving in a
+       cycle in which the lookup does not read the bank
    * - cores
      - a ghost of the lines each core holds
 
 The CAM search of a cycle and the decision of the same cycle both see the tables as they were at
 the start of the cycle, so a CAM entry written by one search is seen by the next cycle's search.
-The decision takes the youngest set image, from the SRAM, an older operation or the update path,
-and the model keeps that youngest image as the set's state. Snoops enter the pipeline ahead of
-requests. Completions of local-only and escalated requests, of snoops and of back-invalidations
-come from the environment at any cycle, except that a grant never passes a home snoop of its line,
-which the home sent first. One uncorrectable error may turn the entry of an idle line into a
-broadcast way.
+Because of the hold, the set a decision sees is the array's content, and the model keeps it as the
+set's state. The victim is any way whose line has no CAM entry, which leaves out the busy ways of
+active operations and the lines of waiting, parked and woken requests and of evictions. Snoops
+enter the pipeline ahead of requests. Completions of local-only and escalated requests, of snoops
+and of back-invalidations come from the environment at any cycle, except that a grant never passes
+a home snoop of its line, which the home sent first. A completion write is taken only while the
+update path keeps a slot for the lookup in flight, as the slice reserves one. While fewer than two
+lines are lost, an uncorrectable error may hit the entry of an idle line. The lost entry becomes the
+broadcast way with count 1, or is freed and adds one to the count of the set's broadcast way. A
+broadcast snoop or the broadcast of an Evict that finds its line lowers the count by one, and the
+way is freed at zero.
 
 Properties
 ----------
@@ -216,6 +256,14 @@ Properties
      - invariant
    * - every held line is tracked by the set or an eviction
      - invariant against the ghost, with a broadcast way covering every line without a valid way
+   * - lost lines within the broadcast count
+     - invariant that the lines covered only by the broadcast way are no more than its count, and
+       that the set has a broadcast way exactly while the count is above zero
+   * - an active request keeps the way of its own line
+     - invariant on local-only and escalated requests, which with one way per line keeps two
+       active operations off one way
+   * - update path overflow, broadcast count below zero
+     - assertions on the update path and on every decrement
    * - request decided out of arrival order
      - assertion that a request decides only at the head of its chain
    * - snoop decided behind another operation, or beside a local-only request
@@ -233,12 +281,15 @@ What the pipeline model leaves out
 * The forwarding network itself. Every decision takes the youngest image, as the architecture
   states, and the model checks what the tables and timing do on top of that.
 * Livelock. A request that is woken and parks again forever is not reported.
-* Single-bit errors and the scrubber, and more than one uncorrectable error per run, so the count of
-  lost lines of a broadcast way never exceeds one.
+* Single-bit errors and the scrubber, more than two lost lines at once, and an uncorrectable error
+  in the broadcast way itself.
+* The time between an error and the rewrite that counts it. The model counts a lost entry at once,
+  and the slice at the next rewrite of the set, before which no lookup of the set issues.
 * The limit on eviction entries, the round-robin victim pointer (any idle way may be the victim)
   and the oldest-first order of wake-ups.
-* The same-set hold and busy-way mask by which the slice gives a decision its youngest image. The
-  model gives every decision that image directly.
+* More than one cluster. The lines of parked requests lock their entries in other clusters, and
+  two clusters whose sets are full of each other's parked lines wait for each other. The model
+  cannot reach this case.
 
 Decided rules
 =============
@@ -273,6 +324,15 @@ The architecture leaves the following open. Each rule below is the one the model
    * - Every link grant carries data. The link Comp is left to error completions.
      - A requester socket may lose its copies to the escalation's invalidations or to a passing
        home snoop before the grant.
+   * - A socket sends RdUnique for a ReadShared when another core of the socket has sent a request
+       for the line that has not yet been decided.
+     - The model does not tell a request still in the port from one chained in the slice, so both
+       count as queued behind the escalation.
+   * - The home serves a RdShared of socket 1 as RdUnique while its own slice's escalation of the
+       line waits, and its own ReadShared escalation as ReadUnique while a RdShared or RdUnique of
+       socket 1 is anywhere in the link's REQ channel.
+     - The request of the other side is waiting at the home in both cases, and the order between
+       them is free.
    * - A socket answers a home snoop with SnpRespData only when the data is dirty.
      - Clean data is already in memory.
    * - The home writes dirty snoop data to memory and grants clean data, so a socket granted O
@@ -299,8 +359,13 @@ The architecture leaves the following open. Each rule below is the one the model
        dirty data in M, and a forwarded ReadUnique in M from M and in E otherwise.
      - As the architecture states for each case, with E only under O.
    * - The victim of an allocation is never a line with a CAM entry or the line under CAM search
-       in the same cycle.
-     - Pipeline counterexample below.
+       in the same cycle. This includes the lines of parked, waiting and woken requests and of
+       evictions, which hold no way of that cluster.
+     - Pipeline counterexample below. An eviction beside another operation of its line would
+       break the chain order of the CAM.
+   * - A lookup issues only when no other lookup of its set is between SRAM read and build and the
+       update path holds no write of its set.
+     - The decision then sees the array's content, with no forwarding of pending writes.
    * - A chained request leaves the pipeline at its CAM search and enters again when it is woken
        at the head of its chain.
      - It holds no stage while it waits, as requests never hold the pipeline.
@@ -308,9 +373,15 @@ The architecture leaves the following open. Each rule below is the one the model
        eviction) in the cycle of its park decision or later.
      - The release and the park decision of one cycle both see the tables at its start, so the
        wake-up must reach a request that parks in that cycle.
-   * - The update path writes one completion in a cycle in which neither the SRAM read nor the
-       write back of the lookup uses the bank, and a completion waits while the write is pending.
-     - Banks are single-port without a write mask.
+   * - The update path writes one queued write per read-modify-write, in a bank that the lookup
+       does not read in that cycle, and a completion write is taken only while a slot stays free
+       for every lookup in flight.
+     - Banks are single-port without a write mask. Without the reserved slot the model found the
+       queue full when a decision's write arrived.
+   * - A lost entry is freed and counted by the set's broadcast way, or becomes it, and the count
+       moves only by increments and decrements in queue order.
+     - A count written as a value could lose a concurrent change. A set has at most one broadcast
+       way.
    * - An eviction's chain entry is written by the decision that picks the victim.
      - A snoop of the victim that searches later waits for the back-invalidation.
    * - An Evict that misses every valid way of a set with a broadcast way broadcasts its line, as a
@@ -323,9 +394,12 @@ The architecture leaves the following open. Each rule below is the one the model
 Counterexamples
 ===============
 
-Every trace below was found with the rule as the architecture states it, and the rule in the
-second column removed it. The message model's traces were found with one core per socket, where
-they are shortest. Each trace is a directed case for the system testbench.
+Every trace below was found with the rule as the specification then stated it, and the rule in
+the second column removed it. The first two message model traces were found with one cluster of one
+core per socket, where they are shortest, and the third with two clusters of one core. The third was
+found by a copy of the model in which a snoop that meets an eviction is answered as the rule then
+stated, and the checked model follows the corrected rule. Each trace is a directed case for the
+system testbench.
 
 .. list-table::
    :header-rows: 1
@@ -346,6 +420,14 @@ they are shortest. Each trace is a directed case for the system testbench.
        finds no holder and answers SnpResp I. Socket 0 gets stale memory data.
      - a core WriteBack is local-only from WbGo until its data arrives (B2)
      - ``model_writeback_crosses_snoop.txt``
+   * - Message model. A core of socket 0 reads H0 alone and gets E, and a core of the other cluster
+       reads it across clusters, so both hold S under O. A RdUnique of socket 1 makes the home snoop
+       its own clusters while the snoop filter evicts the entry of the second cluster. The snoop
+       waits for the back-invalidation and is answered with I because the evicted copy was clean.
+       Socket 1 is granted O while the first cluster still holds S.
+     - a home snoop that meets a snoop filter eviction snoops the holders left in the other
+       clusters
+     - ``model_snoop_meets_shared_evict.txt``
    * - Pipeline model. Core 1 reads B and escalates, and core 0 reads B a cycle later and is
        chained. A home snoop of B waits behind the chained read, the chained read waits for the
        escalated one, and its grant waits for the snoop.
@@ -363,6 +445,12 @@ they are shortest. Each trace is a directed case for the system testbench.
      - an Evict that misses beside a broadcast way releases it only when its broadcast finds the
        line (B4)
      - ``model_broadcast_way_release.txt``
+   * - Pipeline model. Cores 1 and 0 read B and C of one set in consecutive cycles and both
+       escalate into free ways. A home snoop of A then looks the set up while both fills arrive,
+       and the two fill writes and the second allocation write overflow an update path that
+       keeps no slot for the lookups in flight.
+     - a completion write is taken only while a slot stays free for every lookup in flight
+     - ``model_update_path_room.txt``
 
 Design review cases
 ===================
@@ -381,16 +469,17 @@ counterexample or looked for in the models, with the result below.
    * - B2
      - Shown by a counterexample in the message model, fixed, and checked again.
    * - B3
-     - Not reached by the message model, whose bound holds two operations while the case needs four
-       requests. The same wait of a snoop behind a request that holds nothing deadlocked the
-       pipeline model, and the rule that snoops pass parked and chained requests is checked in both
-       models.
+     - Not reached by the message model, which has one line and never fills a set. The same wait of
+       a snoop behind a request that holds nothing deadlocked the pipeline model, and the rule that
+       snoops pass requests that have not been decided is checked in both models.
    * - B4
      - Shown by a counterexample in the pipeline model, fixed, and checked again.
    * - B5
      - Not modelled. Neither model has resets or link failure.
    * - B6
-     - Not modelled. Neither model has the latency budget.
+     - The latency is not modelled. The two rules that remove the case, RdUnique for a ReadShared
+       with requests queued behind it and O for a RdShared that finds another request waiting at
+       the home, are in the message model and checked with two clusters per socket.
 
 Directed case files
 ===================
@@ -411,12 +500,13 @@ race, and the file ends with one ``# expect:`` line.
 Results
 =======
 
-Both models pass ``make model``. The message model's figures are from that run, and the pipeline
-model's from its final version, run afterwards with the same commands. Times are those the
-verifiers report, on an eight-core machine whose other jobs kept the load average between 20 and 30,
-so they are longer than on an idle machine. The processor time of each verifier is given as well.
-Divided by the number of cores, it gives the time on an idle machine, about two minutes on two
-cores for the message model.
+Both models pass ``make model``. The message model's figures are from its verifier built with
+``rumur --threads 4`` and run alone, and the pipeline model's from its final version, run with the
+commands of ``make model``. Times are those the verifiers report, on an eight-core machine shared
+with other jobs, at a load average near 10 for the message model and between 20 and 30 for the
+pipeline model, so they are longer than on an idle machine. The processor time of each verifier is
+given as well. Divided by the number of cores, it gives the time on an idle machine, about 80 s on
+four cores for the message model.
 
 .. list-table::
    :header-rows: 1
@@ -428,16 +518,18 @@ cores for the message model.
      - time
      - processor time
    * - ``kmr_protocol``
-     - 1,496,497
-     - 5,520,694
-     - 165 s
-     - 239 s
+     - 1,847,656
+     - 7,827,710
+     - 82 s
+     - 328 s
    * - ``kmr_slice_pipeline``
-     - 719,398
-     - 6,541,773
-     - 34 s
-     - 79 s
+     - 825,732
+     - 7,972,373
+     - 216 s
+     - 201 s
 
-A state of the message model takes 101 bytes and one of the pipeline model 21 bytes. Translating
-and compiling the message model took a further five minutes under that load, and the pipeline model
-one minute.
+A state of the message model takes 83 bytes and one of the pipeline model 21 bytes. Translating
+and compiling the message model takes a further 25 s, and the pipeline model one minute. Under
+``make model``, with its default of one thread per hardware thread confined to four processors at a
+load average of 28, the same verifier took 266 s, so a heavily loaded machine can take it past the
+limit of 300 s.
