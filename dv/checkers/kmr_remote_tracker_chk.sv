@@ -1,0 +1,48 @@
+module kmr_remote_tracker_chk (
+    input logic clk,
+    input logic rst,
+    input logic [47:0] valid_reg,
+    input logic [47:0] seen0_reg,
+    input logic [47:0] seen1_reg,
+    input logic [63:0] ltt_active_reg,
+    input logic allocate,
+    input logic [5:0] free_entry,
+    input logic grant_push,
+    input logic grant_ready,
+    input logic rsp_push,
+    input logic rsp_ready
+);
+
+  // one entry per active LTT request entry
+  a_entries_match_ltt :
+  assert property (@(posedge clk) disable iff (rst) $countones(valid_reg) == $countones(ltt_active_reg));
+  a_allocate_free :
+  assert property (@(posedge clk) disable iff (rst) allocate |-> !valid_reg[free_entry]);
+
+  // the grant and CompAck stages are never pushed while full
+  a_grant_room :
+  assert property (@(posedge clk) disable iff (rst) grant_push |-> grant_ready);
+  a_rsp_room :
+  assert property (@(posedge clk) disable iff (rst) rsp_push |-> rsp_ready);
+
+  c_waiting_ack :
+  cover property (@(posedge clk) disable iff (rst) |(valid_reg & seen0_reg & seen1_reg));
+  c_full :
+  cover property (@(posedge clk) disable iff (rst) &valid_reg);
+
+endmodule
+
+bind kmr_remote_tracker kmr_remote_tracker_chk u_kmr_remote_tracker_chk (
+    .clk(clk),
+    .rst(rst),
+    .valid_reg(valid_reg),
+    .seen0_reg(seen0_reg),
+    .seen1_reg(seen1_reg),
+    .ltt_active_reg(ltt_active_reg),
+    .allocate(allocate),
+    .free_entry(free_entry),
+    .grant_push(grant_push),
+    .grant_ready(grant_ready),
+    .rsp_push(rsp_push),
+    .rsp_ready(rsp_ready)
+);

@@ -1,0 +1,226 @@
+`include "kmr_defs.vh"
+
+module kmr_remote #(
+    parameter SLICE = 0
+) (
+    input clk,
+    input rst,
+    input [`KMR_SOCKET_W-1:0] socket_id,
+    input [`KMR_LINKS-1:0] link_down,
+
+    // engine side, mirror of kmr_engine
+    input s_esc_valid,
+    output s_esc_ready,
+    input [`KMR_ENTRY_W-1:0] s_esc_index,
+    input [`KMR_LINE_W-1:0] s_esc_line,
+    input s_esc_unique,
+    output m_grant_valid,
+    input m_grant_ready,
+    output [`KMR_ENTRY_W-1:0] m_grant_index,
+    output [1:0] m_grant_state,
+    output m_grant_err,
+    output m_grant_beat,
+    output [`KMR_BEAT_W-1:0] m_grant_data,
+    output m_grant_poison,
+    input s_ack_valid,
+    output s_ack_ready,
+    input [`KMR_ENTRY_W-1:0] s_ack_index,
+    input s_wb_valid,
+    output s_wb_ready,
+    input [`KMR_LINE_W-1:0] s_wb_line,
+    input s_wb_beat,
+    input [`KMR_BEAT_W-1:0] s_wb_data,
+    input s_wb_poison,
+    input s_evict_valid,
+    output s_evict_ready,
+    input [`KMR_LINE_W-1:0] s_evict_line,
+    input [`KMR_LINE_W-1:0] s_wbq_line,
+    output m_wbq_hit,
+    output [$clog2(`KMR_WB_ENTRIES)-1:0] m_wbq_index,
+    input s_wbsnp_valid,
+    output s_wbsnp_ready,
+    input [$clog2(`KMR_WB_ENTRIES)-1:0] s_wbsnp_index,
+    input [`KMR_LINK_W-1:0] s_wbsnp_link,
+    input [`KMR_TAG_W-1:0] s_wbsnp_tag,
+    input [`KMR_TAG_W-1:0] s_wbsnp_src_tag,
+
+    // link side out: RdShared, RdUnique, WriteBack, Evict; CompAck; WbData and SnpRespData
+    output m_ln_req_valid,
+    input m_ln_req_ready,
+    output [`KMR_LINK_W-1:0] m_ln_req_link,
+    output [`KMR_LMSG_W-1:0] m_ln_req_msg,
+    output m_ln_rsp_valid,
+    input m_ln_rsp_ready,
+    output [`KMR_LINK_W-1:0] m_ln_rsp_link,
+    output [`KMR_LMSG_W-1:0] m_ln_rsp_msg,
+    output m_ln_dat_valid,
+    input m_ln_dat_ready,
+    output [`KMR_LINK_W-1:0] m_ln_dat_link,
+    output [`KMR_LDAT_HDR_W-1:0] m_ln_dat_hdr,
+    output [`KMR_BEAT_W-1:0] m_ln_dat_beat,
+    // link side in: WbGo on RSP, Data on DAT
+    input s_ln_rsp_valid,
+    output s_ln_rsp_ready,
+    input [`KMR_LINK_W-1:0] s_ln_rsp_link,
+    input [`KMR_LMSG_W-1:0] s_ln_rsp_msg,
+    input s_ln_dat_valid,
+    output s_ln_dat_ready,
+    input [`KMR_LINK_W-1:0] s_ln_dat_link,
+    input [`KMR_LDAT_HDR_W-1:0] s_ln_dat_hdr,
+    input [`KMR_BEAT_W-1:0] s_ln_dat_beat,
+
+    output m_err_protocol
+);
+
+  localparam LINK_W = `KMR_LINK_W;
+  localparam MSG_W = `KMR_LMSG_W;
+
+  // link toward the home of a line, the loopback for this socket's own lines
+  function [LINK_W-1:0] home_link;
+    input [`KMR_SOCKET_W-1:0] home;
+    input [`KMR_SOCKET_W-1:0] socket;
+    begin
+      home_link = home == socket ? `KMR_LINK_LOCAL : home - socket - 1'b1;
+    end
+  endfunction
+
+  wire [LINK_W-1:0] esc_link;
+  wire [LINK_W-1:0] wb_link;
+  wire [LINK_W-1:0] evict_link;
+
+  assign esc_link = home_link(s_esc_line[`KMR_LINE_HOME], socket_id);
+  assign wb_link = home_link(s_wb_line[`KMR_LINE_HOME], socket_id);
+  assign evict_link = home_link(s_evict_line[`KMR_LINE_HOME], socket_id);
+
+  // remote tracker
+  wire esc_req_valid;
+  wire esc_req_ready;
+  wire [LINK_W-1:0] esc_req_link;
+  wire [MSG_W-1:0] esc_req_msg;
+  wire tracker_error;
+
+  kmr_remote_tracker #(
+      .SLICE(SLICE)
+  ) u_tracker (
+      .clk(clk),
+      .rst(rst),
+      .link_down(link_down),
+      .s_esc_valid(s_esc_valid),
+      .s_esc_ready(s_esc_ready),
+      .s_esc_index(s_esc_index),
+      .s_esc_line(s_esc_line),
+      .s_esc_unique(s_esc_unique),
+      .s_esc_link(esc_link),
+      .m_req_valid(esc_req_valid),
+      .m_req_ready(esc_req_ready),
+      .m_req_link(esc_req_link),
+      .m_req_msg(esc_req_msg),
+      .s_dat_valid(s_ln_dat_valid),
+      .s_dat_ready(s_ln_dat_ready),
+      .s_dat_link(s_ln_dat_link),
+      .s_dat_hdr(s_ln_dat_hdr),
+      .s_dat_beat(s_ln_dat_beat),
+      .m_grant_valid(m_grant_valid),
+      .m_grant_ready(m_grant_ready),
+      .m_grant_index(m_grant_index),
+      .m_grant_state(m_grant_state),
+      .m_grant_err(m_grant_err),
+      .m_grant_beat(m_grant_beat),
+      .m_grant_data(m_grant_data),
+      .m_grant_poison(m_grant_poison),
+      .s_ack_valid(s_ack_valid),
+      .s_ack_ready(s_ack_ready),
+      .s_ack_index(s_ack_index),
+      .m_rsp_valid(m_ln_rsp_valid),
+      .m_rsp_ready(m_ln_rsp_ready),
+      .m_rsp_link(m_ln_rsp_link),
+      .m_rsp_msg(m_ln_rsp_msg),
+      .m_err_protocol(tracker_error)
+  );
+
+  // writeback buffer
+  wire wb_req_valid;
+  wire wb_req_ready;
+  wire [LINK_W-1:0] wb_req_link;
+  wire [MSG_W-1:0] wb_req_msg;
+  wire wb_error;
+
+  kmr_remote_wb #(
+      .SLICE(SLICE)
+  ) u_wb (
+      .clk(clk),
+      .rst(rst),
+      .link_down(link_down),
+      .s_wb_valid(s_wb_valid),
+      .s_wb_ready(s_wb_ready),
+      .s_wb_line(s_wb_line),
+      .s_wb_link(wb_link),
+      .s_wb_beat(s_wb_beat),
+      .s_wb_data(s_wb_data),
+      .s_wb_poison(s_wb_poison),
+      .m_req_valid(wb_req_valid),
+      .m_req_ready(wb_req_ready),
+      .m_req_link(wb_req_link),
+      .m_req_msg(wb_req_msg),
+      .s_wbq_line(s_wbq_line),
+      .m_wbq_hit(m_wbq_hit),
+      .m_wbq_index(m_wbq_index),
+      .s_wbsnp_valid(s_wbsnp_valid),
+      .s_wbsnp_ready(s_wbsnp_ready),
+      .s_wbsnp_index(s_wbsnp_index),
+      .s_wbsnp_link(s_wbsnp_link),
+      .s_wbsnp_tag(s_wbsnp_tag),
+      .s_wbsnp_src_tag(s_wbsnp_src_tag),
+      .s_rsp_valid(s_ln_rsp_valid),
+      .s_rsp_ready(s_ln_rsp_ready),
+      .s_rsp_link(s_ln_rsp_link),
+      .s_rsp_msg(s_ln_rsp_msg),
+      .m_dat_valid(m_ln_dat_valid),
+      .m_dat_ready(m_ln_dat_ready),
+      .m_dat_link(m_ln_dat_link),
+      .m_dat_hdr(m_ln_dat_hdr),
+      .m_dat_beat(m_ln_dat_beat),
+      .m_err_protocol(wb_error)
+  );
+
+  // posted Evict, dropped when its home is behind a down link
+  wire evict_link_down;
+  wire evict_req_valid;
+  wire evict_req_ready;
+  reg [MSG_W-1:0] evict_msg;
+
+  assign evict_link_down = (evict_link != `KMR_LINK_LOCAL) & link_down[evict_link];
+  assign evict_req_valid = s_evict_valid & ~evict_link_down;
+  assign s_evict_ready   = ~rst & (evict_link_down | evict_req_ready);
+
+  always @* begin
+    evict_msg = {MSG_W{1'b0}};
+    evict_msg[`KMR_LMSG_LINE] = s_evict_line;
+    evict_msg[`KMR_LMSG_OP] = `KMR_LOP_EVICT;
+  end
+
+  // one queue per home
+  kmr_remote_reqq u_reqq (
+      .clk(clk),
+      .rst(rst),
+      .s_wb_valid(wb_req_valid),
+      .s_wb_ready(wb_req_ready),
+      .s_wb_link(wb_req_link),
+      .s_wb_msg(wb_req_msg),
+      .s_evict_valid(evict_req_valid),
+      .s_evict_ready(evict_req_ready),
+      .s_evict_link(evict_link),
+      .s_evict_msg(evict_msg),
+      .s_esc_valid(esc_req_valid),
+      .s_esc_ready(esc_req_ready),
+      .s_esc_link(esc_req_link),
+      .s_esc_msg(esc_req_msg),
+      .m_valid(m_ln_req_valid),
+      .m_ready(m_ln_req_ready),
+      .m_link(m_ln_req_link),
+      .m_msg(m_ln_req_msg)
+  );
+
+  assign m_err_protocol = tracker_error | wb_error;
+
+endmodule

@@ -1,0 +1,324 @@
+`include "kmr_defs.vh"
+
+module kmr_remote_tracker #(
+    parameter SLICE = 0
+) (
+    input clk,
+    input rst,
+    input [`KMR_LINKS-1:0] link_down,
+
+    // escalation, the destination link is worked out by the caller
+    input s_esc_valid,
+    output s_esc_ready,
+    input [`KMR_ENTRY_W-1:0] s_esc_index,
+    input [`KMR_LINE_W-1:0] s_esc_line,
+    input s_esc_unique,
+    input [`KMR_LINK_W-1:0] s_esc_link,
+
+    // request message toward the per-home queues
+    output m_req_valid,
+    input m_req_ready,
+    output [`KMR_LINK_W-1:0] m_req_link,
+    output [`KMR_LMSG_W-1:0] m_req_msg,
+
+    // data from the home
+    input s_dat_valid,
+    output s_dat_ready,
+    input [`KMR_LINK_W-1:0] s_dat_link,
+    input [`KMR_LDAT_HDR_W-1:0] s_dat_hdr,
+    input [`KMR_BEAT_W-1:0] s_dat_beat,
+
+    output m_grant_valid,
+    input m_grant_ready,
+    output [`KMR_ENTRY_W-1:0] m_grant_index,
+    output [1:0] m_grant_state,
+    output m_grant_err,
+    output m_grant_beat,
+    output [`KMR_BEAT_W-1:0] m_grant_data,
+    output m_grant_poison,
+
+    input s_ack_valid,
+    output s_ack_ready,
+    input [`KMR_ENTRY_W-1:0] s_ack_index,
+
+    // CompAck toward the home
+    output m_rsp_valid,
+    input m_rsp_ready,
+    output [`KMR_LINK_W-1:0] m_rsp_link,
+    output [`KMR_LMSG_W-1:0] m_rsp_msg,
+
+    output m_err_protocol
+);
+
+  localparam ENTRIES = `KMR_RT_ENTRIES;
+  localparam ENTRY_W = `KMR_ENTRY_W;
+  localparam LTT_ENTRIES = `KMR_LTT_REQ_ENTRIES;
+  localparam LINE_W = `KMR_LINE_W;
+  localparam LINK_W = `KMR_LINK_W;
+  localparam TAG_W = `KMR_TAG_W;
+  localparam MSG_W = `KMR_LMSG_W;
+  localparam BEAT_W = `KMR_BEAT_W;
+  localparam GRANT_W = ENTRY_W + 2 + 1 + 1 + BEAT_W + 1;
+  localparam [`KMR_SLICE_W-1:0] SLICE_ID = SLICE;
+  localparam [ENTRY_W-1:0] LAST_ENTRY = ENTRIES - 1;
+
+  function [ENTRY_W-1:0] lowest_index;
+    input [ENTRIES-1:0] vector;
+    integer index;
+    begin
+      lowest_index = {ENTRY_W{1'b0}};
+      for (index = ENTRIES - 1; index >= 0; index = index - 1) begin
+        if (vector[index]) begin
+          lowest_index = index[ENTRY_W-1:0];
+        end
+      end
+    end
+  endfunction
+
+  // entry state
+  reg [ENTRIES-1:0] valid_reg;
+  reg [ENTRIES-1:0] valid_next;
+  reg [ENTRIES-1:0] seen0_reg;
+  reg [ENTRIES-1:0] seen0_next;
+  reg [ENTRIES-1:0] seen1_reg;
+  reg [ENTRIES-1:0] seen1_next;
+  reg [LTT_ENTRIES-1:0] ltt_active_reg;
+  reg [LTT_ENTRIES-1:0] ltt_active_next;
+  reg [ENTRY_W-1:0] ltt_reg[0:ENTRIES-1];
+  reg [LINE_W-1:0] line_reg[0:ENTRIES-1];
+  reg [LINK_W-1:0] link_reg[0:ENTRIES-1];
+  reg [TAG_W-1:0] home_tag_reg[0:ENTRIES-1];
+  reg [ENTRY_W-1:0] entry_of_ltt_reg[0:LTT_ENTRIES-1];
+  reg error_reg;
+
+  // allocation
+  wire any_free;
+  wire [ENTRY_W-1:0] free_entry;
+  wire esc_link_down;
+  wire allocate;
+
+  assign any_free = |(~valid_reg);
+  assign free_entry = lowest_index(~valid_reg);
+  assign esc_link_down = (s_esc_link != `KMR_LINK_LOCAL) & link_down[s_esc_link];
+
+  // a home behind a down link gets no request, the entry completes with an error grant
+  assign m_req_valid = s_esc_valid & any_free & ~esc_link_down & ~rst;
+  assign s_esc_ready = any_free & (esc_link_down | m_req_ready) & ~rst;
+  assign allocate = s_esc_valid & s_esc_ready;
+  assign m_req_link = s_esc_link;
+
+  reg [MSG_W-1:0] req_msg;
+
+  always @* begin
+    req_msg = {MSG_W{1'b0}};
+    req_msg[`KMR_LMSG_LINE] = s_esc_line;
+    req_msg[`KMR_LMSG_SRC_TAG] = {SLICE_ID, free_entry};
+    req_msg[`KMR_LMSG_OP] = s_esc_unique ? `KMR_LOP_RD_UNIQUE : `KMR_LOP_RD_SHARED;
+  end
+
+  assign m_req_msg = req_msg;
+
+  // data beats from the link or loopback
+  wire [TAG_W-1:0] dat_tag;
+  wire dat_known;
+  wire [ENTRY_W-1:0] dat_entry;
+  wire dat_is_data;
+  wire dat_beat;
+  wire dat_good;
+  wire dat_dropped;
+  wire grant_ready;
+
+  assign dat_tag = s_dat_hdr[`KMR_LDAT_TAG];
+  assign dat_known = (dat_tag[TAG_W-1:ENTRY_W] == SLICE_ID) & (dat_tag[ENTRY_W-1:0] <= LAST_ENTRY);
+  assign dat_entry = dat_known ? dat_tag[ENTRY_W-1:0] : {ENTRY_W{1'b0}};
+  assign dat_is_data = s_dat_hdr[`KMR_LDAT_OP] == `KMR_LOP_DATA;
+  assign dat_beat = s_dat_hdr[`KMR_LDAT_BEAT];
+  assign dat_good = dat_is_data & dat_known & valid_reg[dat_entry]
+      & ~(dat_beat ? seen1_reg[dat_entry] : seen0_reg[dat_entry]) & ~dat_dropped;
+
+  // beats from a down link are dropped without a report, they may still be on their way
+  assign dat_dropped = (s_dat_link != `KMR_LINK_LOCAL) & link_down[s_dat_link];
+
+  // a bad beat is taken and dropped, so the channel keeps draining
+  assign s_dat_ready = ~rst & (grant_ready | ~dat_good);
+
+  // error grants for entries whose home link is down
+  reg [ENTRIES-1:0] failing;
+  wire [ENTRY_W-1:0] fail_entry;
+  wire fail_push;
+
+  always @* begin : b_failing
+    integer entry;
+
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+      failing[entry] = valid_reg[entry] & ~(seen0_reg[entry] & seen1_reg[entry])
+          & (link_reg[entry] != `KMR_LINK_LOCAL) & link_down[link_reg[entry]];
+    end
+  end
+
+  assign fail_entry = lowest_index(failing);
+  assign fail_push  = |failing & ~s_dat_valid & grant_ready;
+
+  // grant stage
+  wire dat_push;
+  reg grant_push;
+  reg [GRANT_W-1:0] grant_data;
+
+  assign dat_push = s_dat_valid & s_dat_ready & dat_good;
+
+  always @* begin
+    grant_push = dat_push | fail_push;
+    if (dat_push) begin
+      grant_data = {
+        ltt_reg[dat_entry],
+        s_dat_hdr[`KMR_LDAT_STATE],
+        s_dat_hdr[`KMR_LDAT_ERR],
+        dat_beat,
+        s_dat_beat,
+        s_dat_hdr[`KMR_LDAT_POISON]
+      };
+    end else begin
+      grant_data = {
+        ltt_reg[fail_entry], `KMR_LST_I, 1'b1, seen0_reg[fail_entry], {BEAT_W{1'b0}}, 1'b1
+      };
+    end
+  end
+
+  wire [1:0] unused_grant_count;
+  wire unused_grant_full;
+  wire unused_grant_empty;
+
+  kmr_fifo #(
+      .WIDTH(GRANT_W),
+      .DEPTH(2)
+  ) u_grant (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(grant_push),
+      .s_ready(grant_ready),
+      .s_data(grant_data),
+      .m_valid(m_grant_valid),
+      .m_ready(m_grant_ready),
+      .m_data({
+        m_grant_index, m_grant_state, m_grant_err, m_grant_beat, m_grant_data, m_grant_poison
+      }),
+      .count(unused_grant_count),
+      .full(unused_grant_full),
+      .empty(unused_grant_empty)
+  );
+
+  // core CompAck, then CompAck home unless the home link went down
+  wire [ENTRY_W-1:0] ack_entry;
+  wire ack_good;
+  wire ack_take;
+  wire ack_link_down;
+  wire rsp_ready;
+  wire rsp_push;
+  reg [MSG_W-1:0] rsp_msg;
+
+  assign ack_entry = entry_of_ltt_reg[s_ack_index];
+  assign ack_good = ltt_active_reg[s_ack_index] & seen0_reg[ack_entry] & seen1_reg[ack_entry];
+  assign ack_link_down = (link_reg[ack_entry] != `KMR_LINK_LOCAL) & link_down[link_reg[ack_entry]];
+  assign s_ack_ready = ~rst & rsp_ready;
+  assign ack_take = s_ack_valid & s_ack_ready;
+  assign rsp_push = ack_take & ack_good & ~ack_link_down;
+
+  always @* begin
+    rsp_msg = {MSG_W{1'b0}};
+    rsp_msg[`KMR_LMSG_LINE] = line_reg[ack_entry];
+    rsp_msg[`KMR_LMSG_TAG] = home_tag_reg[ack_entry];
+    rsp_msg[`KMR_LMSG_SRC_TAG] = {SLICE_ID, ack_entry};
+    rsp_msg[`KMR_LMSG_OP] = `KMR_LOP_COMP_ACK;
+  end
+
+  wire [2:0] unused_rsp_count;
+  wire unused_rsp_full;
+  wire unused_rsp_empty;
+
+  kmr_fifo #(
+      .WIDTH(LINK_W + MSG_W),
+      .DEPTH(4)
+  ) u_rsp (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(rsp_push),
+      .s_ready(rsp_ready),
+      .s_data({link_reg[ack_entry], rsp_msg}),
+      .m_valid(m_rsp_valid),
+      .m_ready(m_rsp_ready),
+      .m_data({m_rsp_link, m_rsp_msg}),
+      .count(unused_rsp_count),
+      .full(unused_rsp_full),
+      .empty(unused_rsp_empty)
+  );
+
+  // state update
+  wire [ENTRY_W-1:0] seen_entry;
+  wire seen_beat;
+
+  assign seen_entry = dat_push ? dat_entry : fail_entry;
+  assign seen_beat  = dat_push ? dat_beat : seen0_reg[fail_entry];
+
+  always @* begin
+    valid_next = valid_reg;
+    seen0_next = seen0_reg;
+    seen1_next = seen1_reg;
+    ltt_active_next = ltt_active_reg;
+
+    if (grant_push) begin
+      if (seen_beat) begin
+        seen1_next[seen_entry] = 1'b1;
+      end else begin
+        seen0_next[seen_entry] = 1'b1;
+      end
+    end
+
+    if (ack_take & ack_good) begin
+      valid_next[ack_entry] = 1'b0;
+      ltt_active_next[s_ack_index] = 1'b0;
+    end
+
+    if (allocate) begin
+      valid_next[free_entry] = 1'b1;
+      seen0_next[free_entry] = 1'b0;
+      seen1_next[free_entry] = 1'b0;
+      ltt_active_next[s_esc_index] = 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      valid_reg <= {ENTRIES{1'b0}};
+      seen0_reg <= {ENTRIES{1'b0}};
+      seen1_reg <= {ENTRIES{1'b0}};
+      ltt_active_reg <= {LTT_ENTRIES{1'b0}};
+      error_reg <= 1'b0;
+    end else begin
+      valid_reg <= valid_next;
+      seen0_reg <= seen0_next;
+      seen1_reg <= seen1_next;
+      ltt_active_reg <= ltt_active_next;
+      error_reg <= (s_dat_valid & s_dat_ready & ~dat_good & ~dat_dropped) | (ack_take & ~ack_good)
+          | (allocate & ltt_active_reg[s_esc_index]);
+    end
+  end
+
+  // entry fields
+  always @(posedge clk) begin
+    if (allocate) begin
+      ltt_reg[free_entry] <= s_esc_index;
+      line_reg[free_entry] <= s_esc_line;
+      link_reg[free_entry] <= s_esc_link;
+      entry_of_ltt_reg[s_esc_index] <= free_entry;
+    end
+    if (dat_push) begin
+      home_tag_reg[dat_entry] <= s_dat_hdr[`KMR_LDAT_SRC_TAG];
+    end
+  end
+
+  assign m_err_protocol = error_reg;
+
+  wire unused_cancel;
+  assign unused_cancel = s_dat_hdr[`KMR_LDAT_CANCEL];
+
+endmodule

@@ -1,0 +1,467 @@
+`include "kmr_defs.vh"
+
+module kmr_remote_wb #(
+    parameter SLICE = 0
+) (
+    input clk,
+    input rst,
+    input [`KMR_LINKS-1:0] link_down,
+
+    // dirty lines from the engine, the destination link is worked out by the caller
+    input s_wb_valid,
+    output s_wb_ready,
+    input [`KMR_LINE_W-1:0] s_wb_line,
+    input [`KMR_LINK_W-1:0] s_wb_link,
+    input s_wb_beat,
+    input [`KMR_BEAT_W-1:0] s_wb_data,
+    input s_wb_poison,
+
+    // WriteBack toward the per-home queues
+    output m_req_valid,
+    input m_req_ready,
+    output [`KMR_LINK_W-1:0] m_req_link,
+    output [`KMR_LMSG_W-1:0] m_req_msg,
+
+    input [`KMR_LINE_W-1:0] s_wbq_line,
+    output m_wbq_hit,
+    output [$clog2(`KMR_WB_ENTRIES)-1:0] m_wbq_index,
+
+    input s_wbsnp_valid,
+    output s_wbsnp_ready,
+    input [$clog2(`KMR_WB_ENTRIES)-1:0] s_wbsnp_index,
+    input [`KMR_LINK_W-1:0] s_wbsnp_link,
+    input [`KMR_TAG_W-1:0] s_wbsnp_tag,
+    input [`KMR_TAG_W-1:0] s_wbsnp_src_tag,
+
+    // WbGo from the home
+    input s_rsp_valid,
+    output s_rsp_ready,
+    input [`KMR_LINK_W-1:0] s_rsp_link,
+    input [`KMR_LMSG_W-1:0] s_rsp_msg,
+
+    // WbData and SnpRespData beats
+    output m_dat_valid,
+    input m_dat_ready,
+    output [`KMR_LINK_W-1:0] m_dat_link,
+    output [`KMR_LDAT_HDR_W-1:0] m_dat_hdr,
+    output [`KMR_BEAT_W-1:0] m_dat_beat,
+
+    output m_err_protocol
+);
+
+  localparam ENTRIES = `KMR_WB_ENTRIES;
+  localparam INDEX_W = $clog2(ENTRIES);
+  localparam ENTRY_W = `KMR_ENTRY_W;
+  localparam LINE_W = `KMR_LINE_W;
+  localparam LINK_W = `KMR_LINK_W;
+  localparam TAG_W = `KMR_TAG_W;
+  localparam MSG_W = `KMR_LMSG_W;
+  localparam HDR_W = `KMR_LDAT_HDR_W;
+  localparam BEAT_W = `KMR_BEAT_W;
+  localparam [`KMR_SLICE_W-1:0] SLICE_ID = SLICE;
+  localparam OUT_DEPTH = 4;
+  localparam COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam [COUNT_W:0] OUT_SLOTS = OUT_DEPTH;
+  // link, header, zero the data, end of a WriteBack entry, end of a snoop answer, entry
+  localparam PENDING_W = LINK_W + HDR_W + 3 + INDEX_W;
+
+  function [INDEX_W-1:0] lowest_index;
+    input [ENTRIES-1:0] vector;
+    integer index;
+    begin
+      lowest_index = {INDEX_W{1'b0}};
+      for (index = ENTRIES - 1; index >= 0; index = index - 1) begin
+        if (vector[index]) begin
+          lowest_index = index[INDEX_W-1:0];
+        end
+      end
+    end
+  endfunction
+
+  // entry state
+  reg [ENTRIES-1:0] valid_reg;
+  reg [ENTRIES-1:0] valid_next;
+  reg [ENTRIES-1:0] full_reg;
+  reg [ENTRIES-1:0] full_next;
+  reg [ENTRIES-1:0] go_reg;
+  reg [ENTRIES-1:0] go_next;
+  reg [ENTRIES-1:0] cancelled_reg;
+  reg [ENTRIES-1:0] cancelled_next;
+  reg [ENTRIES-1:0] snooping_reg;
+  reg [ENTRIES-1:0] snooping_next;
+  reg [ENTRIES-1:0] launched_reg;
+  reg [ENTRIES-1:0] launched_next;
+  reg [LINE_W-1:0] line_reg[0:ENTRIES-1];
+  reg [LINK_W-1:0] link_reg[0:ENTRIES-1];
+  reg [TAG_W-1:0] home_tag_reg[0:ENTRIES-1];
+  reg [INDEX_W-1:0] open_entry_reg;
+  reg drop_reg;
+  reg drop_next;
+  reg error_reg;
+
+  // line intake, beat 0 allocates and beat 1 follows into the same entry
+  wire any_free;
+  wire [INDEX_W-1:0] free_entry;
+  wire wb_link_down;
+  wire write_ready;
+  wire intake;
+  wire allocate;
+  wire write_beat;
+
+  assign any_free = |(~valid_reg);
+  assign free_entry = lowest_index(~valid_reg);
+  assign wb_link_down = (s_wb_link != `KMR_LINK_LOCAL) & link_down[s_wb_link];
+
+  // a line for a home behind a down link is taken and dropped
+  assign m_req_valid = s_wb_valid & ~s_wb_beat & any_free & write_ready & ~wb_link_down & ~rst;
+  assign s_wb_ready = ~rst & (s_wb_beat ? (drop_reg | write_ready)
+      : (wb_link_down | (any_free & write_ready & m_req_ready)));
+  assign intake = s_wb_valid & s_wb_ready;
+  assign allocate = intake & ~s_wb_beat & ~wb_link_down;
+  assign write_beat = intake & (s_wb_beat ? ~drop_reg : ~wb_link_down);
+  assign m_req_link = s_wb_link;
+
+  reg [MSG_W-1:0] req_msg;
+
+  always @* begin
+    req_msg = {MSG_W{1'b0}};
+    req_msg[`KMR_LMSG_LINE] = s_wb_line;
+    req_msg[`KMR_LMSG_SRC_TAG] = {SLICE_ID, {(ENTRY_W - INDEX_W) {1'b0}}, free_entry};
+    req_msg[`KMR_LMSG_OP] = `KMR_LOP_WRITE_BACK;
+  end
+
+  assign m_req_msg = req_msg;
+
+  // search by line, entries whose data has neither gone to a snoop nor started home
+  reg [ENTRIES-1:0] search_hit;
+
+  always @* begin : b_search
+    integer entry;
+
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+      search_hit[entry] = valid_reg[entry] & ~cancelled_reg[entry] & ~launched_reg[entry]
+          & (line_reg[entry] == s_wbq_line);
+    end
+  end
+
+  assign m_wbq_hit   = |search_hit;
+  assign m_wbq_index = lowest_index(search_hit);
+
+  // WbGo
+  wire [TAG_W-1:0] go_tag;
+  wire [INDEX_W-1:0] go_entry;
+  wire go_good;
+  wire go_dropped;
+  wire go_take;
+
+  assign go_tag = s_rsp_msg[`KMR_LMSG_TAG];
+  assign go_entry = go_tag[INDEX_W-1:0];
+  assign go_good = (s_rsp_msg[`KMR_LMSG_OP] == `KMR_LOP_WB_GO)
+      & (go_tag[TAG_W-1:INDEX_W] == {SLICE_ID, {(ENTRY_W - INDEX_W) {1'b0}}})
+      & valid_reg[go_entry] & ~go_reg[go_entry] & ~go_dropped;
+  assign s_rsp_ready = ~rst;
+
+  // a WbGo from a down link is dropped without a report, its entry may be gone already
+  assign go_dropped = (s_rsp_link != `KMR_LINK_LOCAL) & link_down[s_rsp_link];
+  assign go_take = s_rsp_valid & s_rsp_ready;
+
+  // beat sequencer, one job of one or two beats at a time
+  reg job_valid_reg;
+  reg job_valid_next;
+  reg [INDEX_W-1:0] job_entry_reg;
+  reg [INDEX_W-1:0] job_entry_next;
+  reg [LINK_W-1:0] job_link_reg;
+  reg [LINK_W-1:0] job_link_next;
+  reg [HDR_W-1:0] job_hdr_reg;
+  reg [HDR_W-1:0] job_hdr_next;
+  reg job_beat_reg;
+  reg job_beat_next;
+  reg job_single_reg;
+  reg job_single_next;
+  reg job_writeback_reg;
+  reg job_writeback_next;
+
+  wire [ENTRIES-1:0] launchable;
+  wire [INDEX_W-1:0] launch_entry;
+  wire room;
+  wire issue;
+  wire issue_last;
+  wire job_free;
+  wire snoop_load;
+  wire launch_load;
+  wire [COUNT_W-1:0] out_count;
+  wire [COUNT_W-1:0] pending_count;
+
+  assign launchable = valid_reg & full_reg & go_reg & ~launched_reg & ~snooping_reg;
+  assign launch_entry = lowest_index(launchable);
+
+  assign room = {1'b0, out_count} + {1'b0, pending_count} < OUT_SLOTS;
+  assign issue = job_valid_reg & room;
+  assign issue_last = issue & (job_single_reg | job_beat_reg);
+  assign job_free = ~job_valid_reg | issue_last;
+
+  // snoop answers first, they hold a home transaction
+  assign s_wbsnp_ready = ~rst & job_free & (full_reg[s_wbsnp_index] | ~valid_reg[s_wbsnp_index]);
+  assign snoop_load = s_wbsnp_valid & s_wbsnp_ready;
+  assign launch_load = job_free & ~snoop_load & |launchable & ~rst;
+
+  always @* begin
+    job_valid_next = job_valid_reg & ~issue_last;
+    job_entry_next = job_entry_reg;
+    job_link_next = job_link_reg;
+    job_hdr_next = job_hdr_reg;
+    job_beat_next = job_beat_reg | issue;
+    job_single_next = job_single_reg;
+    job_writeback_next = job_writeback_reg;
+
+    if (snoop_load) begin
+      job_valid_next = 1'b1;
+      job_entry_next = s_wbsnp_index;
+      job_link_next = s_wbsnp_link;
+      job_hdr_next = {HDR_W{1'b0}};
+      job_hdr_next[`KMR_LDAT_TAG] = s_wbsnp_tag;
+      job_hdr_next[`KMR_LDAT_SRC_TAG] = s_wbsnp_src_tag;
+      job_hdr_next[`KMR_LDAT_OP] = `KMR_LOP_SNP_RESP_DATA;
+      job_hdr_next[`KMR_LDAT_STATE] = `KMR_LST_I;
+      job_beat_next = 1'b0;
+      job_single_next = 1'b0;
+      job_writeback_next = 1'b0;
+    end else if (launch_load) begin
+      job_valid_next = 1'b1;
+      job_entry_next = launch_entry;
+      job_link_next = link_reg[launch_entry];
+      job_hdr_next = {HDR_W{1'b0}};
+      job_hdr_next[`KMR_LDAT_TAG] = home_tag_reg[launch_entry];
+      job_hdr_next[`KMR_LDAT_SRC_TAG] = {SLICE_ID, {(ENTRY_W - INDEX_W) {1'b0}}, launch_entry};
+      job_hdr_next[`KMR_LDAT_OP] = `KMR_LOP_WB_DATA;
+      job_hdr_next[`KMR_LDAT_CANCEL] = cancelled_reg[launch_entry];
+      job_beat_next = 1'b0;
+      job_single_next = cancelled_reg[launch_entry];
+      job_writeback_next = 1'b1;
+    end
+  end
+
+  // line buffer reads return in order, so each read pushes its header and the data joins it
+  wire [1:0] read_valid;
+  wire [2*BEAT_W-1:0] read_data;
+  wire [1:0] read_poison;
+  wire write_stage_ready;
+  reg [HDR_W-1:0] issue_hdr;
+
+  always @* begin
+    issue_hdr = job_hdr_reg;
+    issue_hdr[`KMR_LDAT_BEAT] = job_beat_reg;
+  end
+
+  assign write_ready = write_stage_ready;
+
+  kmr_dbuf #(
+      .ENTRIES(ENTRIES)
+  ) u_dbuf (
+      .clk(clk),
+      .rst(rst),
+      .s_write_valid({1'b0, write_beat}),
+      .s_write_ready(write_stage_ready),
+      .s_write_entry({{INDEX_W{1'b0}}, s_wb_beat ? open_entry_reg : free_entry}),
+      .s_write_beat({1'b0, s_wb_beat}),
+      .s_write_data({{BEAT_W{1'b0}}, s_wb_data}),
+      .s_write_poison({1'b0, s_wb_poison}),
+      .s_read_valid({1'b0, issue}),
+      .s_read_entry({{INDEX_W{1'b0}}, job_entry_reg}),
+      .s_read_beat({1'b0, job_beat_reg}),
+      .m_read_valid(read_valid),
+      .m_read_data(read_data),
+      .m_read_poison(read_poison)
+  );
+
+  wire pending_valid;
+  wire unused_pending_ready;
+  wire [PENDING_W-1:0] pending_data;
+  wire pending_zero;
+  wire pending_writeback_end;
+  wire pending_snoop_end;
+  wire [INDEX_W-1:0] pending_entry;
+  wire [LINK_W-1:0] pending_link;
+  wire [HDR_W-1:0] pending_hdr;
+  wire unused_pending_full;
+  wire unused_pending_empty;
+
+  kmr_fifo #(
+      .WIDTH(PENDING_W),
+      .DEPTH(OUT_DEPTH)
+  ) u_pending (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(issue),
+      .s_ready(unused_pending_ready),
+      .s_data({
+        job_link_reg,
+        issue_hdr,
+        job_single_reg,
+        job_writeback_reg & issue_last,
+        ~job_writeback_reg & issue_last,
+        job_entry_reg
+      }),
+      .m_valid(pending_valid),
+      .m_ready(read_valid[0]),
+      .m_data(pending_data),
+      .count(pending_count),
+      .full(unused_pending_full),
+      .empty(unused_pending_empty)
+  );
+
+  assign {pending_link, pending_hdr, pending_zero, pending_writeback_end, pending_snoop_end,
+      pending_entry} = pending_data;
+
+  reg [HDR_W-1:0] out_hdr;
+
+  always @* begin
+    out_hdr = pending_hdr;
+    out_hdr[`KMR_LDAT_POISON] = read_poison[0] & ~pending_zero;
+  end
+
+  wire unused_out_ready;
+  wire unused_out_full;
+  wire unused_out_empty;
+
+  kmr_fifo #(
+      .WIDTH(LINK_W + HDR_W + BEAT_W),
+      .DEPTH(OUT_DEPTH)
+  ) u_out (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(read_valid[0]),
+      .s_ready(unused_out_ready),
+      .s_data({pending_link, out_hdr, read_data[BEAT_W-1:0] & {BEAT_W{~pending_zero}}}),
+      .m_valid(m_dat_valid),
+      .m_ready(m_dat_ready),
+      .m_data({m_dat_link, m_dat_hdr, m_dat_beat}),
+      .count(out_count),
+      .full(unused_out_full),
+      .empty(unused_out_empty)
+  );
+
+  // lines for a home behind a down link are dropped before WbGo
+  wire [ENTRIES-1:0] dropping;
+
+  genvar slot;
+  generate
+    for (slot = 0; slot < ENTRIES; slot = slot + 1) begin : g_drop
+      assign dropping[slot] = valid_reg[slot] & full_reg[slot] & ~go_reg[slot]
+          & ~launched_reg[slot] & ~snooping_reg[slot]
+          & (link_reg[slot] != `KMR_LINK_LOCAL) & link_down[link_reg[slot]];
+    end
+  endgenerate
+
+  // state update
+  wire retire;
+  wire snoop_done;
+
+  assign retire = read_valid[0] & pending_writeback_end;
+  assign snoop_done = read_valid[0] & pending_snoop_end;
+
+  always @* begin
+    valid_next = valid_reg & ~dropping;
+    full_next = full_reg;
+    go_next = go_reg;
+    cancelled_next = cancelled_reg;
+    snooping_next = snooping_reg;
+    launched_next = launched_reg;
+    drop_next = drop_reg;
+
+    if (intake & ~s_wb_beat) begin
+      drop_next = wb_link_down;
+    end
+    if (write_beat & s_wb_beat) begin
+      full_next[open_entry_reg] = 1'b1;
+    end
+    if (go_take & go_good) begin
+      go_next[go_entry] = 1'b1;
+    end
+    if (snoop_load) begin
+      cancelled_next[s_wbsnp_index] = 1'b1;
+      snooping_next[s_wbsnp_index]  = 1'b1;
+    end
+    if (launch_load) begin
+      launched_next[launch_entry] = 1'b1;
+    end
+    if (snoop_done) begin
+      snooping_next[pending_entry] = 1'b0;
+    end
+    if (retire) begin
+      valid_next[pending_entry] = 1'b0;
+    end
+
+    if (allocate) begin
+      valid_next[free_entry] = 1'b1;
+      full_next[free_entry] = 1'b0;
+      go_next[free_entry] = 1'b0;
+      cancelled_next[free_entry] = 1'b0;
+      snooping_next[free_entry] = 1'b0;
+      launched_next[free_entry] = 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      valid_reg <= {ENTRIES{1'b0}};
+      full_reg <= {ENTRIES{1'b0}};
+      go_reg <= {ENTRIES{1'b0}};
+      cancelled_reg <= {ENTRIES{1'b0}};
+      snooping_reg <= {ENTRIES{1'b0}};
+      launched_reg <= {ENTRIES{1'b0}};
+      drop_reg <= 1'b0;
+      job_valid_reg <= 1'b0;
+      job_beat_reg <= 1'b0;
+      job_single_reg <= 1'b0;
+      job_writeback_reg <= 1'b0;
+      error_reg <= 1'b0;
+    end else begin
+      valid_reg <= valid_next;
+      full_reg <= full_next;
+      go_reg <= go_next;
+      cancelled_reg <= cancelled_next;
+      snooping_reg <= snooping_next;
+      launched_reg <= launched_next;
+      drop_reg <= drop_next;
+      job_valid_reg <= job_valid_next;
+      job_beat_reg <= job_beat_next;
+      job_single_reg <= job_single_next;
+      job_writeback_reg <= job_writeback_next;
+      error_reg <= (go_take & ~go_good & ~go_dropped)
+          | (snoop_load & (~valid_reg[s_wbsnp_index] | cancelled_reg[s_wbsnp_index]
+          | launched_reg[s_wbsnp_index]));
+    end
+  end
+
+  // entry fields
+  always @(posedge clk) begin
+    job_entry_reg <= job_entry_next;
+    job_link_reg  <= job_link_next;
+    job_hdr_reg   <= job_hdr_next;
+    if (allocate) begin
+      line_reg[free_entry] <= s_wb_line;
+      link_reg[free_entry] <= s_wb_link;
+      open_entry_reg <= free_entry;
+    end
+    if (go_take & go_good) begin
+      home_tag_reg[go_entry] <= s_rsp_msg[`KMR_LMSG_SRC_TAG];
+    end
+  end
+
+  assign m_err_protocol = error_reg;
+
+  // second line buffer ports and the rest of WbGo are not needed
+  wire unused_inputs;
+  assign unused_inputs = ^{
+    read_valid[1],
+    read_data[2*BEAT_W-1:BEAT_W],
+    read_poison[1],
+    pending_valid,
+    s_rsp_msg[`KMR_LMSG_LINE],
+    s_rsp_msg[`KMR_LMSG_HIT],
+    s_rsp_msg[`KMR_LMSG_ERR],
+    s_rsp_msg[`KMR_LMSG_STATE]
+  };
+
+endmodule
