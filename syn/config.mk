@@ -5,9 +5,14 @@ export DESIGN_NAME = $(UNIT)
 KMR_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
 KMR_LIST := $(KMR_ROOT)/rtl/$(DESIGN_NAME).f
 
-# sources of the unit's build without the simulation models of the macros
-export VERILOG_FILES = $(addprefix $(KMR_ROOT)/,$(shell grep -v -x -e '-f rtl/macros.f' -e '+incdir+.*' $(KMR_LIST)))
-export VERILOG_INCLUDE_DIRS = $(patsubst +incdir+%,$(KMR_ROOT)/%,$(shell grep -x '+incdir+.*' $(KMR_LIST)))
+# entries of the unit's list with nested -f lists opened in place and repeats dropped, leaving out
+# the simulation models of the macros
+KMR_ENTRIES := $(shell cd $(KMR_ROOT) && open_list() { while read -r entry list; do \
+  if [ "$$entry" != -f ]; then echo "$$entry"; elif [ "$$list" != rtl/macros.f ]; then open_list <"$$list"; fi; \
+  done; } && open_list <$(KMR_LIST) | awk 'NF && !seen[$$0]++')
+
+export VERILOG_FILES = $(addprefix $(KMR_ROOT)/,$(filter-out +incdir+%,$(KMR_ENTRIES)))
+export VERILOG_INCLUDE_DIRS = $(patsubst +incdir+%,$(KMR_ROOT)/%,$(filter +incdir+%,$(KMR_ENTRIES)))
 export SDC_FILE = $(KMR_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
