@@ -1,0 +1,89 @@
+module kmr_engine_chk (
+    input logic clk,
+    input logic rst,
+    input logic m_init_done,
+    input logic [3:0] m_cl_snp_valid,
+    input logic [3:0] m_cl_snp_ready,
+    input logic [4*64-1:0] m_cl_snp_msg,
+    input logic [3:0] m_cl_rsp_valid,
+    input logic [3:0] m_cl_rsp_ready,
+    input logic [4*14-1:0] m_cl_rsp_msg,
+    input logic [3:0] m_cl_dat_valid,
+    input logic [3:0] m_cl_dat_ready,
+    input logic [4*270-1:0] m_cl_dat_msg,
+    input logic [3:0] s_cl_req_valid,
+    input logic [3:0] s_cl_req_ready,
+    input logic m_esc_valid,
+    input logic m_esc_ready,
+    input logic [5:0] m_esc_index,
+    input logic [39:0] m_esc_line,
+    input logic m_ack_valid,
+    input logic m_ack_ready,
+    input logic [5:0] m_ack_index,
+    input logic m_wb_valid,
+    input logic m_wb_ready,
+    input logic m_wb_beat,
+    input logic [39:0] m_wb_line,
+    input logic m_evict_valid,
+    input logic m_evict_ready,
+    input logic [39:0] m_evict_line,
+    input logic m_ln_rsp_valid,
+    input logic m_ln_rsp_ready,
+    input logic [63:0] m_ln_rsp_msg,
+    input logic m_ln_dat_valid,
+    input logic m_ln_dat_ready,
+    input logic [25:0] m_ln_dat_hdr,
+    input logic m_wbsnp_valid,
+    input logic m_wbsnp_ready,
+    input logic [4:0] m_wbsnp_index
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (rst);
+
+  // streams hold their fields while stalled
+  genvar port;
+  generate
+    for (port = 0; port < 4; port++) begin : g_port
+      a_snp_stable :
+      assert property (m_cl_snp_valid[port] && !m_cl_snp_ready[port]
+          |=> m_cl_snp_valid[port] && $stable(m_cl_snp_msg[port*64+:64]));
+      a_rsp_stable :
+      assert property (m_cl_rsp_valid[port] && !m_cl_rsp_ready[port]
+          |=> m_cl_rsp_valid[port] && $stable(m_cl_rsp_msg[port*14+:14]));
+      a_dat_stable :
+      assert property (m_cl_dat_valid[port] && !m_cl_dat_ready[port]
+          |=> m_cl_dat_valid[port] && $stable(m_cl_dat_msg[port*270+:270]));
+      a_no_request_before_init :
+      assert property (!m_init_done |-> !s_cl_req_ready[port]);
+      a_snoop_own_slice :
+      assert property (m_cl_snp_valid[port] |-> m_cl_snp_msg[port*64+47-:7] < 7'd80);
+    end
+  endgenerate
+
+  a_esc_stable :
+  assert property (m_esc_valid && !m_esc_ready |=> m_esc_valid && $stable({m_esc_index, m_esc_line}));
+  a_ack_stable :
+  assert property (m_ack_valid && !m_ack_ready |=> m_ack_valid && $stable(m_ack_index));
+  a_evict_stable :
+  assert property (m_evict_valid && !m_evict_ready |=> m_evict_valid && $stable(m_evict_line));
+  a_ln_rsp_stable :
+  assert property (m_ln_rsp_valid && !m_ln_rsp_ready |=> m_ln_rsp_valid && $stable(m_ln_rsp_msg));
+  a_ln_dat_stable :
+  assert property (m_ln_dat_valid && !m_ln_dat_ready |=> m_ln_dat_valid && $stable(m_ln_dat_hdr));
+  a_wbsnp_stable :
+  assert property (m_wbsnp_valid && !m_wbsnp_ready |=> m_wbsnp_valid && $stable(m_wbsnp_index));
+  a_wb_stable :
+  assert property (m_wb_valid && !m_wb_ready |=> m_wb_valid && $stable({m_wb_beat, m_wb_line}));
+
+  // the two beats of a writeback leave back to back and in order
+  a_wb_back_to_back :
+  assert property (m_wb_valid && m_wb_ready && !m_wb_beat
+      |=> m_wb_valid && m_wb_beat && $stable(m_wb_line));
+  a_wb_beat1_follows :
+  assert property (m_wb_valid && m_wb_beat |-> $past(m_wb_valid && !m_wb_beat || m_wb_valid && m_wb_beat && !m_wb_ready));
+
+endmodule
+
+bind kmr_engine kmr_engine_chk u_kmr_engine_chk (.*);

@@ -1,0 +1,1022 @@
+`include "kmr_defs.vh"
+
+module tb_engine;
+
+  localparam int CLUSTERS = `KMR_CLUSTERS;
+  localparam int CORES = `KMR_CORES;
+  localparam int LINE_W = `KMR_LINE_W;
+  localparam int BEAT_W = `KMR_BEAT_W;
+  localparam int MAX_LINES = 64;
+  localparam int WB_SLOTS = 32;
+
+  localparam int CI = 0;
+  localparam int CS = 1;
+  localparam int CE = 2;
+  localparam int CM = 3;
+
+  localparam int RS = 0;
+  localparam int RU = 1;
+  localparam int WB = 2;
+  localparam int EV = 3;
+
+  localparam int LST_I = 0;
+  localparam int LST_S = 1;
+  localparam int LST_O = 2;
+
+  logic clk = 0;
+  logic rst = 1;
+  always #1 clk = ~clk;
+
+  // ports
+  logic [CLUSTERS-1:0] req_valid;
+  logic [CLUSTERS-1:0] req_ready;
+  logic [CLUSTERS*`KMR_CREQ_W-1:0] req_msg;
+  logic [CLUSTERS-1:0] rspu_valid;
+  logic [CLUSTERS-1:0] rspu_ready;
+  logic [CLUSTERS*`KMR_CRSPU_W-1:0] rspu_msg;
+  logic [CLUSTERS-1:0] datu_valid;
+  logic [CLUSTERS-1:0] datu_ready;
+  logic [CLUSTERS*`KMR_CDATU_W-1:0] datu_msg;
+  logic [CLUSTERS-1:0] snp_valid;
+  logic [CLUSTERS-1:0] snp_ready;
+  logic [CLUSTERS*`KMR_CSNP_W-1:0] snp_msg;
+  logic [CLUSTERS-1:0] rspd_valid;
+  logic [CLUSTERS-1:0] rspd_ready;
+  logic [CLUSTERS*`KMR_CRSPD_W-1:0] rspd_msg;
+  logic [CLUSTERS-1:0] datd_valid;
+  logic [CLUSTERS-1:0] datd_ready;
+  logic [CLUSTERS*`KMR_CDATD_W-1:0] datd_msg;
+  logic [CLUSTERS-1:0] done_valid;
+  logic [CLUSTERS*`KMR_REQID_W-1:0] done_reqid;
+  logic hsnp_valid;
+  logic hsnp_ready;
+  logic [1:0] hsnp_link;
+  logic [63:0] hsnp_msg;
+  logic lrsp_valid;
+  logic lrsp_ready;
+  logic [1:0] lrsp_link;
+  logic [63:0] lrsp_msg;
+  logic ldat_valid;
+  logic ldat_ready;
+  logic [1:0] ldat_link;
+  logic [`KMR_LDAT_HDR_W-1:0] ldat_hdr;
+  logic [BEAT_W-1:0] ldat_beat;
+  logic esc_valid;
+  logic esc_ready;
+  logic [5:0] esc_index;
+  logic [LINE_W-1:0] esc_line;
+  logic esc_unique;
+  logic grant_valid;
+  logic grant_ready;
+  logic [5:0] grant_index;
+  logic [1:0] grant_state;
+  logic grant_err;
+  logic grant_beat;
+  logic [BEAT_W-1:0] grant_data;
+  logic grant_poison;
+  logic ack_valid;
+  logic ack_ready;
+  logic [5:0] ack_index;
+  logic wb_valid;
+  logic wb_ready;
+  logic [LINE_W-1:0] wb_line;
+  logic wb_beat;
+  logic [BEAT_W-1:0] wb_data;
+  logic wb_poison;
+  logic evict_valid;
+  logic evict_ready;
+  logic [LINE_W-1:0] evict_line;
+  logic [LINE_W-1:0] wbq_line;
+  logic wbq_hit;
+  logic [4:0] wbq_index;
+  logic wbsnp_valid;
+  logic wbsnp_ready;
+  logic [4:0] wbsnp_index;
+  logic [1:0] wbsnp_link;
+  logic [7:0] wbsnp_tag;
+  logic [7:0] wbsnp_src_tag;
+  logic init_done;
+  logic dir_scrub_valid;
+  logic [11:0] dir_scrub_set;
+  logic [CLUSTERS-1:0] err_ce;
+  logic [CLUSTERS-1:0] err_ue;
+  logic [CLUSTERS*11-1:0] err_set;
+  logic err_protocol;
+  logic [CLUSTERS-1:0] perf_lookup;
+
+  kmr_engine #(
+      .SLICE(0)
+  ) dut (
+      .clk(clk),
+      .rst(rst),
+      .socket_id(2'd0),
+      .cfg_scrub_interval(24'd1024),
+      .link_down(3'b000),
+      .m_init_done(init_done),
+      .s_cl_req_valid(req_valid),
+      .s_cl_req_ready(req_ready),
+      .s_cl_req_msg(req_msg),
+      .s_cl_rsp_valid(rspu_valid),
+      .s_cl_rsp_ready(rspu_ready),
+      .s_cl_rsp_msg(rspu_msg),
+      .s_cl_dat_valid(datu_valid),
+      .s_cl_dat_ready(datu_ready),
+      .s_cl_dat_msg(datu_msg),
+      .m_cl_snp_valid(snp_valid),
+      .m_cl_snp_ready(snp_ready),
+      .m_cl_snp_msg(snp_msg),
+      .m_cl_rsp_valid(rspd_valid),
+      .m_cl_rsp_ready(rspd_ready),
+      .m_cl_rsp_msg(rspd_msg),
+      .m_cl_dat_valid(datd_valid),
+      .m_cl_dat_ready(datd_ready),
+      .m_cl_dat_msg(datd_msg),
+      .m_cl_done_valid(done_valid),
+      .m_cl_done_reqid(done_reqid),
+      .s_ln_snp_valid(hsnp_valid),
+      .s_ln_snp_ready(hsnp_ready),
+      .s_ln_snp_link(hsnp_link),
+      .s_ln_snp_msg(hsnp_msg),
+      .m_ln_rsp_valid(lrsp_valid),
+      .m_ln_rsp_ready(lrsp_ready),
+      .m_ln_rsp_link(lrsp_link),
+      .m_ln_rsp_msg(lrsp_msg),
+      .m_ln_dat_valid(ldat_valid),
+      .m_ln_dat_ready(ldat_ready),
+      .m_ln_dat_link(ldat_link),
+      .m_ln_dat_hdr(ldat_hdr),
+      .m_ln_dat_beat(ldat_beat),
+      .m_esc_valid(esc_valid),
+      .m_esc_ready(esc_ready),
+      .m_esc_index(esc_index),
+      .m_esc_line(esc_line),
+      .m_esc_unique(esc_unique),
+      .s_grant_valid(grant_valid),
+      .s_grant_ready(grant_ready),
+      .s_grant_index(grant_index),
+      .s_grant_state(grant_state),
+      .s_grant_err(grant_err),
+      .s_grant_beat(grant_beat),
+      .s_grant_data(grant_data),
+      .s_grant_poison(grant_poison),
+      .m_ack_valid(ack_valid),
+      .m_ack_ready(ack_ready),
+      .m_ack_index(ack_index),
+      .m_wb_valid(wb_valid),
+      .m_wb_ready(wb_ready),
+      .m_wb_line(wb_line),
+      .m_wb_beat(wb_beat),
+      .m_wb_data(wb_data),
+      .m_wb_poison(wb_poison),
+      .m_evict_valid(evict_valid),
+      .m_evict_ready(evict_ready),
+      .m_evict_line(evict_line),
+      .m_wbq_line(wbq_line),
+      .s_wbq_hit(wbq_hit),
+      .s_wbq_index(wbq_index),
+      .m_wbsnp_valid(wbsnp_valid),
+      .m_wbsnp_ready(wbsnp_ready),
+      .m_wbsnp_index(wbsnp_index),
+      .m_wbsnp_link(wbsnp_link),
+      .m_wbsnp_tag(wbsnp_tag),
+      .m_wbsnp_src_tag(wbsnp_src_tag),
+      .m_dir_scrub_valid(dir_scrub_valid),
+      .m_dir_scrub_set(dir_scrub_set),
+      .m_err_sf_ce(err_ce),
+      .m_err_sf_ue(err_ue),
+      .m_err_sf_set(err_set),
+      .m_err_protocol(err_protocol),
+      .m_perf_lookup(perf_lookup)
+  );
+
+  // knobs
+  int seed;
+  int ops_total;
+  int pool;
+  int snoop_rate;
+  int ready_rate;
+  int own_home_rate;
+  string mode;
+  longint cycle;
+  int errors;
+  int trace;
+
+  task automatic fail(string text);
+    errors++;
+    $display("TEST FAILED at cycle %0d: %s", cycle, text);
+    if (errors > 5) $finish;
+  endtask
+
+  // lines of slice 0 and their latest value
+  logic [LINE_W-1:0] lines[MAX_LINES];
+  longint latest[MAX_LINES];
+  longint memory[MAX_LINES];
+  int socket_state[MAX_LINES];
+  int line_of[logic [LINE_W-1:0]];
+  longint version;
+
+  function automatic logic [LINE_W-1:0] make_line(int home);
+    logic [LINE_W-1:0] l;
+    logic [1:0] slice;
+    l = {$urandom, $urandom};
+    l[39:38] = home[1:0];
+    l[1:0] = 2'b00;
+    slice = `KMR_SLICE_OF(l);
+    l[1:0] = slice;
+    return l;
+  endfunction
+
+  function automatic logic [511:0] line_data(longint value);
+    return {8{value}};
+  endfunction
+
+  // core model
+  typedef struct {
+    bit active;
+    int op;
+    int line;
+    int reqid;
+    int phase;
+    bit [1:0] beats;
+    logic [511:0] data;
+    int fill_state;
+    bit cancel;
+    bit filled;
+    longint issued;
+    longint sent_at;
+    bit done_early;
+  } request_t;
+
+  int state[CLUSTERS][CORES][MAX_LINES];
+  longint value[CLUSTERS][CORES][MAX_LINES];
+  request_t request[CLUSTERS][CORES];
+  bit snoop_out[CLUSTERS][CORES][MAX_LINES];
+  int reqid_next[CLUSTERS];
+  int ops_issued;
+  int ops_done;
+  longint idle_after[CLUSTERS][CORES];
+
+  typedef struct {
+    logic [`KMR_CREQ_W-1:0] msg;
+    longint due;
+  } req_item_t;
+  typedef struct {
+    logic [`KMR_CRSPU_W-1:0] msg;
+    longint due;
+    int core;
+    int line;
+  } rsp_item_t;
+  typedef struct {
+    logic [`KMR_CDATU_W-1:0] msg;
+    longint due;
+  } dat_item_t;
+  typedef struct {
+    int core;
+    int state;
+    logic [511:0] data;
+    longint due;
+  } fwd_item_t;
+
+  req_item_t req_q[CLUSTERS][$];
+  rsp_item_t rsp_q[CLUSTERS][$];
+  dat_item_t dat_q[CLUSTERS][$];
+  fwd_item_t fwd_q[CLUSTERS][$];
+
+  // statistics
+  int count_forward;
+  int count_cross;
+  int count_escalate;
+  int count_home_snoop;
+  int count_wb;
+  int count_evict;
+  int count_dataless;
+  longint latency_measured;
+
+  // remote side
+  typedef struct {
+    int index;
+    int line;
+    bit wants_unique;
+    longint due;
+  } esc_item_t;
+  typedef struct {
+    bit active;
+    int op;
+    int tag;
+    int link;
+    bit [1:0] beats;
+  } home_snoop_t;
+  typedef struct {
+    bit valid;
+    logic [LINE_W-1:0] line;
+    longint expires;
+  } wb_slot_t;
+
+  esc_item_t esc_q[$];
+  bit line_busy[MAX_LINES];
+  int esc_line_of[64];
+  bit esc_out[MAX_LINES];
+  home_snoop_t home_snoop[MAX_LINES];
+  int grant_beat_q[$];
+  int grant_index_q[$];
+  int grant_line_q[$];
+  int grant_state_q[$];
+  wb_slot_t wb_slot[WB_SLOTS];
+  int wb_expect_beat;
+  int wb_last_beat0_line;
+  int acks;
+  bit evict_pending[MAX_LINES];
+
+  always_comb begin
+    wbq_hit = 1'b0;
+    wbq_index = 5'd0;
+    for (int slot = 0; slot < WB_SLOTS; slot++) begin
+      if (wb_slot[slot].valid && wb_slot[slot].line == wbq_line) begin
+        wbq_hit = 1'b1;
+        wbq_index = 5'(slot);
+      end
+    end
+  end
+
+  function automatic int holders_of(int li, output int exclusive, output int shared);
+    exclusive = 0;
+    shared = 0;
+    for (int c = 0; c < CLUSTERS; c++) begin
+      for (int k = 0; k < CORES; k++) begin
+        if (state[c][k][li] == CE || state[c][k][li] == CM) exclusive++;
+        if (state[c][k][li] == CS) shared++;
+      end
+    end
+    return exclusive + shared;
+  endfunction
+
+  // single writer, multiple readers, and the socket covered by the home
+  task automatic check_lines();
+    int exclusive;
+    int shared;
+    int total;
+    for (int li = 0; li < pool; li++) begin
+      total = holders_of(li, exclusive, shared);
+      if (evict_pending[li] && total == 0) begin
+        evict_pending[li] = 0;
+        socket_state[li] = LST_I;
+      end
+      if (exclusive > 1 || exclusive == 1 && shared > 0)
+        fail($sformatf("line %0d: %0d exclusive and %0d shared holders", li, exclusive, shared));
+      if (exclusive > 0 && socket_state[li] != LST_O)
+        fail($sformatf("line %0d held E or M while the socket holds %0d", li, socket_state[li]));
+      if (total > 0 && socket_state[li] == LST_I)
+        fail($sformatf("line %0d cached while the home lists the socket as I", li));
+    end
+  endtask
+
+  // new core operations
+  task automatic start_operation(int c, int k);
+    int li;
+    int op;
+    int st;
+    logic [`KMR_CREQ_W-1:0] msg;
+    li = $urandom_range(pool - 1);
+    st = state[c][k][li];
+    case (st)
+      CI: op = ($urandom_range(1)) ? RU : RS;
+      CS: op = ($urandom_range(2) == 0) ? EV : RU;
+      CE: begin
+        if ($urandom_range(1)) begin
+          state[c][k][li] = CM;
+          version++;
+          value[c][k][li] = version;
+          latest[li] = version;
+          return;
+        end
+        op = EV;
+      end
+      default: begin
+        if ($urandom_range(1)) begin
+          version++;
+          value[c][k][li] = version;
+          latest[li] = version;
+          return;
+        end
+        op = WB;
+      end
+    endcase
+    request[c][k] = '{default: 0};
+    request[c][k].active = 1;
+    request[c][k].op = op;
+    request[c][k].line = li;
+    request[c][k].reqid = k + 8 * reqid_next[c];
+    request[c][k].issued = cycle;
+    reqid_next[c] = (reqid_next[c] + 1) % 8;
+    msg = '0;
+    msg[`KMR_CREQ_LINE] = lines[li];
+    msg[`KMR_CREQ_REQID] = 6'(request[c][k].reqid);
+    msg[`KMR_CREQ_CORE] = 3'(k);
+    msg[`KMR_CREQ_OP] = 2'(op);
+    req_q[c].push_back('{msg, cycle});
+    ops_issued++;
+  endtask
+
+  function automatic int core_of_reqid(int c, int reqid);
+    for (int k = 0; k < CORES; k++) begin
+      if (request[c][k].active && request[c][k].reqid == reqid) return k;
+    end
+    return -1;
+  endfunction
+
+  task automatic send_rsp(int c, int op, int id, int k, int st, bit dirty, bit cancel, bit hit,
+                          int delay);
+    logic [`KMR_CRSPU_W-1:0] msg;
+    msg = '0;
+    msg[`KMR_CRSPU_ID] = 9'(id);
+    msg[`KMR_CRSPU_CORE] = 3'(k);
+    msg[`KMR_CRSPU_STATE] = 2'(st);
+    msg[`KMR_CRSPU_DIRTY] = dirty;
+    msg[`KMR_CRSPU_CANCEL] = cancel;
+    msg[`KMR_CRSPU_OP] = 3'(op);
+    msg[`KMR_CRSPU_HIT] = hit;
+    rsp_q[c].push_back('{msg, cycle + delay, k, 0});
+  endtask
+
+  task automatic send_data(int c, int id, bit wb, logic [511:0] data, int delay);
+    logic [`KMR_CDATU_W-1:0] msg;
+    for (int beat = 0; beat < 2; beat++) begin
+      msg = '0;
+      msg[`KMR_CDATU_DATA] = data[beat*256+:256];
+      msg[`KMR_CDATU_BEAT] = 1'(beat);
+      msg[`KMR_CDATU_ID] = 9'(id);
+      msg[`KMR_CDATU_WB] = wb;
+      dat_q[c].push_back('{msg, cycle + delay});
+    end
+  endtask
+
+  // a read completes with its line
+  task automatic fill_done(int c, int k, int st, logic [511:0] data, bit error);
+    int li;
+    li = request[c][k].line;
+    if (trace) $display("%0d FILL %0d.%0d state %0d line %0d err %0d", cycle, c, k, st, li, error);
+    if (!request[c][k].active || request[c][k].op > RU)
+      fail($sformatf("core %0d.%0d filled without a read", c, k));
+    if (request[c][k].filled) fail($sformatf("core %0d.%0d filled twice", c, k));
+    request[c][k].filled = 1;
+    if (error) begin
+      state[c][k][li] = CI;
+    end else begin
+      if (data !== line_data(latest[li]))
+        fail($sformatf("core %0d.%0d line %0d read %0h, latest %0h", c, k, li, data[63:0],
+                       latest[li]));
+      if (request[c][k].op == RU && !(st == CE || st == CM))
+        fail($sformatf("core %0d.%0d ReadUnique filled in %0d", c, k, st));
+      state[c][k][li] = st;
+      value[c][k][li] = data[63:0];
+      if (request[c][k].op == RU) begin
+        version++;
+        state[c][k][li] = CM;
+        value[c][k][li] = version;
+        latest[li] = version;
+      end
+    end
+    send_rsp(c, `KMR_OP_COMP_ACK, request[c][k].reqid, k, 0, 0, 0, 0, $urandom_range(2, 1));
+    request[c][k].phase = 2;
+  endtask
+
+  // a snoop arrives at a core
+  task automatic snoop_arrives(int c, logic [`KMR_CSNP_W-1:0] msg);
+    int k;
+    int li;
+    int op;
+    int st;
+    int snpid;
+    int rk;
+    int delay;
+    logic [511:0] data;
+    k = msg[`KMR_CSNP_CORE];
+    op = msg[`KMR_CSNP_OP];
+    snpid = msg[`KMR_CSNP_SNPID];
+    rk = msg[`KMR_CSNP_REQ_CORE];
+    if (!line_of.exists(msg[`KMR_CSNP_LINE])) begin
+      fail($sformatf("snoop for an unknown line %0h", msg[`KMR_CSNP_LINE]));
+      return;
+    end
+    li = line_of[msg[`KMR_CSNP_LINE]];
+    if (trace) $display("%0d SNP %0d.%0d op %0d line %0d id %0d state %0d for %0d", cycle, c, k,
+                        op, li, snpid, state[c][k][li], rk);
+    if (snpid[8:7] != 0) fail("snoop id of another slice");
+    if (snoop_out[c][k][li]) fail($sformatf("second snoop for line %0d at core %0d.%0d", li, c, k));
+    if (request[c][k].active && request[c][k].line == li && request[c][k].filled
+        && request[c][k].phase == 2)
+      fail($sformatf("snoop overtook the CompAck of core %0d.%0d", c, k));
+    st = state[c][k][li];
+    data = line_data(value[c][k][li]);
+    delay = $urandom_range(4, 1);
+    if (st == CI && op != `KMR_OP_SNP_INV)
+      fail($sformatf("snoop %0d to core %0d.%0d that does not hold line %0d", op, c, k, li));
+    case (op)
+      `KMR_OP_SNP_FWD_SHARED, `KMR_OP_SNP_FWD_UNIQUE: begin
+        int given;
+        if (op == `KMR_OP_SNP_FWD_SHARED) begin
+          given = (st == CM) ? CM : CS;
+          state[c][k][li] = (st == CM) ? CI : CS;
+        end else begin
+          given = (st == CM) ? CM : CE;
+          state[c][k][li] = CI;
+        end
+        if (request[c][rk].active && request[c][rk].line == li && st != CI)
+          fwd_q[c].push_back('{rk, given, data, cycle + delay + 1});
+        else if (st != CI) fail("forward to a core without a read");
+        if (request[c][k].active && request[c][k].op == WB && request[c][k].line == li
+            && state[c][k][li] == CI)
+          request[c][k].cancel = 1;
+        send_rsp(c, st == CI ? `KMR_OP_SNP_RESP : `KMR_OP_SNP_RESP_FWDED, snpid, k,
+                 state[c][k][li], 0, 0, st != CI, delay);
+        count_forward++;
+      end
+      `KMR_OP_SNP_SHARED, `KMR_OP_SNP_UNIQUE: begin
+        state[c][k][li] = (op == `KMR_OP_SNP_SHARED && st != CM) ? CS : CI;
+        if (st == CI) begin
+          send_rsp(c, `KMR_OP_SNP_RESP, snpid, k, CI, 0, 0, 0, delay);
+        end else begin
+          send_rsp(c, `KMR_OP_SNP_RESP_DATA, snpid, k, state[c][k][li], st == CM, 0, 1, delay);
+          send_data(c, snpid, 0, data, delay + $urandom_range(2));
+        end
+      end
+      default: begin
+        state[c][k][li] = CI;
+        if (st == CM) begin
+          send_rsp(c, `KMR_OP_SNP_RESP_DATA, snpid, k, CI, 1, 0, 1, delay);
+          send_data(c, snpid, 0, data, delay + $urandom_range(2));
+        end else begin
+          send_rsp(c, `KMR_OP_SNP_RESP, snpid, k, CI, 0, 0, st != CI, delay);
+        end
+      end
+    endcase
+    if (request[c][k].active && request[c][k].op == WB && request[c][k].line == li
+        && state[c][k][li] == CI)
+      request[c][k].cancel = 1;
+    snoop_out[c][k][li] = 1;
+  endtask
+
+  // completions and fills from the bridge
+  task automatic completion(int c, logic [`KMR_CRSPD_W-1:0] msg);
+    int k;
+    int li;
+    k = core_of_reqid(c, msg[`KMR_CRSPD_REQID]);
+    if (k < 0 || k != msg[`KMR_CRSPD_CORE]) begin
+      fail($sformatf("completion for no request, port %0d id %0d", c, msg[`KMR_CRSPD_REQID]));
+      return;
+    end
+    li = request[c][k].line;
+    if (trace) $display("%0d RSPD %0d.%0d op %0d state %0d line %0d", cycle, c, k,
+                        msg[`KMR_CRSPD_OP], msg[`KMR_CRSPD_STATE], li);
+    if (msg[`KMR_CRSPD_OP] == `KMR_OP_WB_GO) begin
+      if (request[c][k].op != WB || request[c][k].phase != 0) fail("WbGo without a WriteBack");
+      if (request[c][k].cancel || state[c][k][li] != CM) begin
+        send_rsp(c, `KMR_OP_WB_DATA, request[c][k].reqid, k, 0, 0, 1, 0, 1);
+      end else begin
+        send_rsp(c, `KMR_OP_WB_DATA, request[c][k].reqid, k, 0, 0, 0, 0, 1);
+        send_data(c, request[c][k].reqid, 1, line_data(value[c][k][li]), $urandom_range(3));
+        count_wb++;
+      end
+      state[c][k][li] = CI;
+      request[c][k].phase = 2;
+    end else if (request[c][k].op == EV) begin
+      if (msg[`KMR_CRSPD_STATE] != CI) fail("Comp of an Evict with a state");
+      state[c][k][li] = CI;
+      request[c][k].phase = 3;
+      count_evict++;
+      if (request[c][k].done_early) done_arrives(c, request[c][k].reqid);
+    end else if (request[c][k].op == RU) begin
+      if (msg[`KMR_CRSPD_STATE] != CE || state[c][k][li] != CS)
+        fail($sformatf("dataless Comp in %0d to core %0d.%0d in %0d", msg[`KMR_CRSPD_STATE], c,
+                       k, state[c][k][li]));
+      count_dataless++;
+      fill_done(c, k, CE, line_data(value[c][k][li]), 0);
+    end else begin
+      fail("Comp for a ReadShared");
+    end
+  endtask
+
+  task automatic fill_beat(int c, logic [`KMR_CDATD_W-1:0] msg);
+    int k;
+    int beat;
+    k = core_of_reqid(c, msg[`KMR_CDATD_REQID]);
+    if (k < 0 || k != msg[`KMR_CDATD_CORE]) begin
+      fail($sformatf("fill for no request, port %0d id %0d", c, msg[`KMR_CDATD_REQID]));
+      return;
+    end
+    beat = msg[`KMR_CDATD_BEAT];
+    if (beat == 1 && !request[c][k].beats[0]) fail("fill beat 1 before beat 0");
+    if (request[c][k].beats[beat]) fail("fill beat twice");
+    request[c][k].beats[beat] = 1;
+    request[c][k].data[beat*256+:256] = msg[`KMR_CDATD_DATA];
+    if (request[c][k].beats == 2'b11)
+      fill_done(c, k, msg[`KMR_CDATD_STATE], request[c][k].data, msg[`KMR_CDATD_ERR]);
+  endtask
+
+  task automatic done_arrives(int c, int reqid);
+    int k;
+    k = core_of_reqid(c, reqid);
+    if (k < 0) begin
+      fail($sformatf("done for no request, port %0d id %0d", c, reqid));
+      return;
+    end
+    if (request[c][k].op == EV && request[c][k].phase == 0) begin
+      request[c][k].done_early = 1;
+      return;
+    end
+    if (request[c][k].phase != 3)
+      fail($sformatf("done before the last message of core %0d.%0d (phase %0d)", c, k,
+                     request[c][k].phase));
+    request[c][k].active = 0;
+    ops_done++;
+    idle_after[c][k] = cycle + $urandom_range(6);
+  endtask
+
+  // remote side
+  task automatic home_snoop_start();
+    int li;
+    int op;
+    logic [63:0] msg;
+    li = $urandom_range(pool - 1);
+    if (line_busy[li] || home_snoop[li].active) return;
+    op = $urandom_range(2);
+    msg = '0;
+    msg[`KMR_LMSG_LINE] = lines[li];
+    msg[`KMR_LMSG_SRC_TAG] = 8'(li);
+    msg[`KMR_LMSG_OP] = op == 0 ? `KMR_LOP_SNP_SHARED : op == 1 ? `KMR_LOP_SNP_UNIQUE
+        : `KMR_LOP_SNP_INV;
+    home_snoop[li] = '{1, op, li, $urandom_range(3), 2'b00};
+    line_busy[li] = 1;
+    if (trace) $display("%0d HOME SNOOP line %0d op %0d", cycle, li, op);
+    hsnp_msg <= msg;
+    hsnp_link <= 2'(home_snoop[li].link);
+    hsnp_valid <= 1;
+    count_home_snoop++;
+  endtask
+
+  task automatic home_snoop_end(int li, int kept, bit with_data);
+    int exclusive;
+    int shared;
+    int total;
+    total = holders_of(li, exclusive, shared);
+    if (trace) $display("%0d HOME SNOOP END line %0d op %0d kept %0d data %0d", cycle, li,
+                        home_snoop[li].op, kept, with_data);
+    if (home_snoop[li].op != 0 && total != 0)
+      fail($sformatf("line %0d still cached after SnpUnique or SnpInv", li));
+    if (exclusive != 0) fail($sformatf("line %0d held E or M after a home snoop", li));
+    if (kept == LST_S && home_snoop[li].op != 0) fail("socket kept S after an invalidation");
+    if (kept == LST_I && total != 0) fail($sformatf("line %0d answered I while cached", li));
+    socket_state[li] = (socket_state[li] == LST_I) ? LST_I : kept;
+    home_snoop[li].active = 0;
+    line_busy[li] = 0;
+  endtask
+
+  // stream state driven toward the engine
+  bit hsnp_pending;
+
+  task automatic cycle_step();
+    // handshakes of the cycle that ended
+    for (int c = 0; c < CLUSTERS; c++) begin
+      if (req_valid[c] && req_ready[c]) begin
+        int k;
+        k = req_q[c][0].msg[`KMR_CREQ_CORE];
+        if (trace) $display("%0d REQ %0d.%0d op %0d line %0d id %0d", cycle, c, k,
+                            req_q[c][0].msg[`KMR_CREQ_OP], line_of[req_q[c][0].msg[39:0]],
+                            req_q[c][0].msg[`KMR_CREQ_REQID]);
+        request[c][k].sent_at = cycle - 1;
+        if (mode == "latency" && request[c][k].op == RS) latency_measured = -(cycle - 1);
+        void'(req_q[c].pop_front());
+      end
+      if (rspu_valid[c] && rspu_ready[c]) begin
+        rsp_item_t item;
+        int k;
+        item = rsp_q[c].pop_front();
+        k = item.core;
+        if (trace) $display("%0d RSPU %0d.%0d op %0d id %0d state %0d dirty %0d", cycle, c, k,
+                            item.msg[`KMR_CRSPU_OP], item.msg[`KMR_CRSPU_ID],
+                            item.msg[`KMR_CRSPU_STATE], item.msg[`KMR_CRSPU_DIRTY]);
+        if (item.msg[`KMR_CRSPU_OP] <= `KMR_OP_SNP_RESP_FWDED) snoop_out[c][k] = '{default: 0};
+        if (item.msg[`KMR_CRSPU_OP] == `KMR_OP_COMP_ACK) request[c][k].phase = 3;
+      end
+      if (datu_valid[c] && datu_ready[c]) void'(dat_q[c].pop_front());
+      if (snp_valid[c] && snp_ready[c]) begin
+        if (mode == "latency" && latency_measured < 0) latency_measured += cycle - 1;
+        snoop_arrives(c, snp_msg[c*`KMR_CSNP_W+:`KMR_CSNP_W]);
+      end
+      if (rspd_valid[c] && rspd_ready[c]) completion(c, rspd_msg[c*`KMR_CRSPD_W+:`KMR_CRSPD_W]);
+      if (datd_valid[c] && datd_ready[c]) fill_beat(c, datd_msg[c*`KMR_CDATD_W+:`KMR_CDATD_W]);
+      if (done_valid[c]) done_arrives(c, done_reqid[c*6+:6]);
+    end
+
+    // WbData phases: the request is complete once the header and its beats have left
+    for (int c = 0; c < CLUSTERS; c++) begin
+      for (int k = 0; k < CORES; k++) begin
+        if (request[c][k].active && request[c][k].op == WB && request[c][k].phase == 2) begin
+          bit pending;
+          pending = 0;
+          foreach (rsp_q[c][i]) if (rsp_q[c][i].core == k) pending = 1;
+          foreach (dat_q[c][i])
+            if (dat_q[c][i].msg[`KMR_CDATU_WB] && dat_q[c][i].msg[263:258] == request[c][k].reqid)
+              pending = 1;
+          if (!pending) request[c][k].phase = 3;
+        end
+      end
+    end
+
+    // forwarded data inside the clusters
+    for (int c = 0; c < CLUSTERS; c++) begin
+      while (fwd_q[c].size() > 0 && fwd_q[c][0].due <= cycle) begin
+        fwd_item_t item;
+        item = fwd_q[c].pop_front();
+        fill_done(c, item.core, item.state, item.data, 0);
+      end
+    end
+
+    // remote side handshakes
+    if (hsnp_valid && hsnp_ready) hsnp_valid <= 0;
+    if (esc_valid && esc_ready) begin
+      int li;
+      li = line_of.exists(esc_line) ? line_of[esc_line] : -1;
+      if (li < 0) fail("escalation of an unknown line");
+      else begin
+        if (esc_out[li]) fail($sformatf("second escalation of line %0d", li));
+        esc_out[li] = 1;
+        if (trace) $display("%0d ESC index %0d line %0d unique %0d", cycle, esc_index, li, esc_unique);
+        esc_line_of[esc_index] = li;
+        esc_q.push_back('{esc_index, li, esc_unique, cycle + $urandom_range(40, 8)});
+        count_escalate++;
+      end
+    end
+    if (grant_valid && grant_ready) begin
+      void'(grant_beat_q.pop_front());
+      void'(grant_index_q.pop_front());
+      void'(grant_line_q.pop_front());
+      void'(grant_state_q.pop_front());
+    end
+    if (ack_valid && ack_ready) begin
+      int li;
+      li = esc_line_of[ack_index];
+      if (!line_busy[li] || !esc_out[li]) fail("m_ack without a grant");
+      line_busy[li] = 0;
+      esc_out[li] = 0;
+      acks++;
+    end
+    if (wb_valid && wb_ready) begin
+      int li;
+      li = line_of[wb_line];
+      if (wb_beat != 1'(wb_expect_beat)) fail("m_wb beats out of order");
+      if (wb_beat == 0) begin
+        wb_last_beat0_line = li;
+        if (wb_data !== line_data(latest[li])[255:0]) fail("m_wb data is not the latest");
+      end else begin
+        if (wb_last_beat0_line != li) fail("m_wb beat 1 of another line");
+        memory[li] = latest[li];
+        socket_state[li] = LST_I;
+        for (int slot = 0; slot < WB_SLOTS; slot++) begin
+          if (!wb_slot[slot].valid) begin
+            wb_slot[slot] = '{1, lines[li], cycle + 60};
+            break;
+          end
+        end
+      end
+      wb_expect_beat = 1 - wb_expect_beat;
+    end else if (wb_expect_beat == 1) begin
+      fail("m_wb beats not back to back");
+    end
+    if (evict_valid && evict_ready) begin
+      int li;
+      li = line_of[evict_line];
+      evict_pending[li] = 1;
+    end
+    if (wbsnp_valid && wbsnp_ready) begin
+      int li;
+      li = wbsnp_tag;
+      if (!home_snoop[li].active) fail("m_wbsnp without a snoop");
+      else home_snoop_end(li, LST_I, 1);
+    end
+    if (lrsp_valid && lrsp_ready) begin
+      int li;
+      li = lrsp_msg[`KMR_LMSG_TAG];
+      if (!home_snoop[li].active || lrsp_msg[`KMR_LMSG_LINE] != lines[li]) fail("SnpResp without a snoop");
+      else if (lrsp_link != 2'(home_snoop[li].link)) fail("SnpResp on another link");
+      else home_snoop_end(li, lrsp_msg[`KMR_LMSG_STATE], 0);
+    end
+    if (ldat_valid && ldat_ready) begin
+      int li;
+      int beat;
+      li = ldat_hdr[`KMR_LDAT_TAG];
+      beat = ldat_hdr[`KMR_LDAT_BEAT];
+      if (!home_snoop[li].active) fail("SnpRespData without a snoop");
+      else begin
+        if (ldat_beat !== line_data(latest[li])[beat*256+:256])
+          fail($sformatf("SnpRespData of line %0d is not the latest", li));
+        home_snoop[li].beats[beat] = 1;
+        if (home_snoop[li].beats == 2'b11) begin
+          memory[li] = latest[li];
+          home_snoop_end(li, LST_I, 1);
+        end
+      end
+    end
+    for (int slot = 0; slot < WB_SLOTS; slot++)
+      if (wb_slot[slot].valid && wb_slot[slot].expires < cycle) wb_slot[slot].valid = 0;
+
+    // grants
+    if (grant_beat_q.size() == 0) begin
+      foreach (esc_q[i]) begin
+        if (esc_q[i].due <= cycle && !line_busy[esc_q[i].line]) begin
+          int li;
+          int st;
+          li = esc_q[i].line;
+          st = (esc_q[i].wants_unique || $urandom_range(1)) ? LST_O : LST_S;
+          line_busy[li] = 1;
+          socket_state[li] = st;
+          evict_pending[li] = 0;
+          if (trace) $display("%0d GRANT line %0d state %0d", cycle, li, st);
+          // the home has finished the socket's writeback of the line before it grants it again
+          for (int slot = 0; slot < WB_SLOTS; slot++)
+            if (wb_slot[slot].valid && wb_slot[slot].line == lines[li]) wb_slot[slot].valid = 0;
+          for (int beat = 0; beat < 2; beat++) begin
+            grant_beat_q.push_back(beat);
+            grant_index_q.push_back(esc_q[i].index);
+            grant_line_q.push_back(li);
+            grant_state_q.push_back(st);
+          end
+          esc_q.delete(i);
+          break;
+        end
+      end
+    end
+
+    // home snoops
+    if (!hsnp_valid && snoop_rate > 0 && $urandom_range(999) < snoop_rate) home_snoop_start();
+
+    // new operations
+    if (ops_issued < ops_total) begin
+      for (int c = 0; c < CLUSTERS; c++) begin
+        for (int k = 0; k < CORES; k++) begin
+          if (!request[c][k].active && idle_after[c][k] <= cycle && ops_issued < ops_total
+              && $urandom_range(99) < 20) begin
+            if (mode != "latency") start_operation(c, k);
+          end
+        end
+      end
+    end
+
+    check_lines();
+  endtask
+
+  // decisions, for tracing only
+  always @(posedge clk) begin
+    if (trace && dut.u_ltt.decide)
+      $display("%0d DECIDE entry %0d line %0d phase %0d cluster %0d core %0d op %0d snoop %h spec %0d.%0d op %0d esc %0d presence %h state %h hit %b cam %0d first %0d",
+               cycle, dut.u_ltt.s_rec_index,
+               line_of.exists(dut.u_ltt.s_rec_line) ? line_of[dut.u_ltt.s_rec_line] : -1,
+               dut.u_ltt.d_phase, dut.u_ltt.u_decide.s_cluster, dut.u_ltt.u_decide.s_core,
+               dut.u_ltt.u_decide.s_op, dut.u_ltt.d_snoop, dut.u_ltt.d_spec_cluster,
+               dut.u_ltt.d_spec_core, dut.u_ltt.d_spec_op, dut.u_ltt.d_escalated,
+               dut.u_ltt.s_rec_presence, dut.u_ltt.s_rec_state, dut.u_ltt.s_rec_hit,
+               dut.u_ltt.s_rec_cam_hit, dut.u_ltt.u_decide.s_first);
+  end
+
+  // drive
+  always @(posedge clk) begin
+    if (!rst && init_done) begin
+      cycle_step();
+      for (int c = 0; c < CLUSTERS; c++) begin
+        req_valid[c] <= req_q[c].size() > 0 && req_q[c][0].due <= cycle;
+        if (req_q[c].size() > 0) req_msg[c*`KMR_CREQ_W+:`KMR_CREQ_W] <= req_q[c][0].msg;
+        rspu_valid[c] <= rsp_q[c].size() > 0 && rsp_q[c][0].due <= cycle;
+        if (rsp_q[c].size() > 0) rspu_msg[c*`KMR_CRSPU_W+:`KMR_CRSPU_W] <= rsp_q[c][0].msg;
+        datu_valid[c] <= dat_q[c].size() > 0 && dat_q[c][0].due <= cycle;
+        if (dat_q[c].size() > 0) datu_msg[c*`KMR_CDATU_W+:`KMR_CDATU_W] <= dat_q[c][0].msg;
+        snp_ready[c] <= $urandom_range(99) < ready_rate;
+        rspd_ready[c] <= $urandom_range(99) < ready_rate;
+        datd_ready[c] <= $urandom_range(99) < ready_rate;
+      end
+      grant_valid <= grant_beat_q.size() > 0;
+      if (grant_beat_q.size() > 0) begin
+        grant_index <= 6'(grant_index_q[0]);
+        grant_beat <= 1'(grant_beat_q[0]);
+        grant_state <= 2'(grant_state_q[0]);
+        grant_data <= line_data(memory[grant_line_q[0]])[grant_beat_q[0]*256+:256];
+        grant_err <= 0;
+        grant_poison <= 0;
+      end
+      esc_ready <= $urandom_range(99) < ready_rate;
+      ack_ready <= $urandom_range(99) < ready_rate;
+      wb_ready <= wb_expect_beat == 1 || $urandom_range(99) < ready_rate;
+      evict_ready <= $urandom_range(99) < ready_rate;
+      wbsnp_ready <= $urandom_range(99) < ready_rate;
+      lrsp_ready <= $urandom_range(99) < ready_rate;
+      ldat_ready <= $urandom_range(99) < ready_rate;
+      cycle++;
+    end
+  end
+
+  // the intra-cluster forward, measured from the request on the port to the snoop on the port
+  task automatic latency_test();
+    int li;
+    li = 0;
+    // core 0 of cluster 1 takes the line in M
+    request[1][0] = '{default: 0};
+    request[1][0].active = 1;
+    request[1][0].op = RU;
+    request[1][0].line = li;
+    request[1][0].reqid = 0;
+    req_q[1].push_back('{{2'(RU), 3'd0, 6'd0, lines[li]}, cycle});
+    ops_issued++;
+    wait (ops_done == 1);
+    repeat (50) @(posedge clk);
+    latency_measured = 0;
+    request[1][3] = '{default: 0};
+    request[1][3].active = 1;
+    request[1][3].op = RS;
+    request[1][3].line = li;
+    request[1][3].reqid = 3;
+    req_q[1].push_back('{{2'(RS), 3'd3, 6'd3, lines[li]}, cycle});
+    ops_issued++;
+    wait (ops_done == 2);
+    repeat (20) @(posedge clk);
+    $display("idle intra-cluster forward: %0d cycles from s_cl_req_valid to m_cl_snp_valid",
+             latency_measured);
+    if (latency_measured <= 0 || latency_measured > 11)
+      fail($sformatf("forward latency %0d cycles exceeds the engine's share of 11",
+                     latency_measured));
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("ops=%d", ops_total)) ops_total = 2000;
+    if (!$value$plusargs("lines=%d", pool)) pool = 16;
+    if (!$value$plusargs("snoop_rate=%d", snoop_rate)) snoop_rate = 20;
+    if (!$value$plusargs("ready=%d", ready_rate)) ready_rate = 80;
+    if (!$value$plusargs("own_home=%d", own_home_rate)) own_home_rate = 30;
+    if (!$value$plusargs("mode=%s", mode)) mode = "random";
+    if (!$value$plusargs("trace=%d", trace)) trace = 0;
+    void'($urandom(seed));
+    errors = 0;
+    cycle = 0;
+    version = 0;
+    for (int li = 0; li < MAX_LINES; li++) begin
+      lines[li] = make_line($urandom_range(99) < own_home_rate ? 0 : $urandom_range(3, 1));
+      while (line_of.exists(lines[li])) lines[li] = make_line($urandom_range(3, 1));
+      line_of[lines[li]] = li;
+      version++;
+      latest[li] = version;
+      memory[li] = version;
+      socket_state[li] = LST_I;
+    end
+    foreach (state[c, k, li]) state[c][k][li] = CI;
+    req_valid = '0;
+    rspu_valid = '0;
+    datu_valid = '0;
+    hsnp_valid = 0;
+    grant_valid = 0;
+    snp_ready = '0;
+    rspd_ready = '0;
+    datd_ready = '0;
+    esc_ready = 0;
+    ack_ready = 0;
+    wb_ready = 0;
+    evict_ready = 0;
+    wbsnp_ready = 0;
+    lrsp_ready = 0;
+    ldat_ready = 0;
+    wb_expect_beat = 0;
+    if (mode == "latency") begin
+      ready_rate = 100;
+      snoop_rate = 0;
+    end
+    repeat (5) @(posedge clk);
+    rst <= 0;
+    wait (init_done);
+    if (mode == "latency") begin
+      latency_test();
+    end else begin
+      fork
+        begin
+          wait (ops_issued >= ops_total);
+          snoop_rate = 0;
+          wait (ops_done >= ops_issued && !hsnp_valid);
+          repeat (300) @(posedge clk);
+        end
+        begin
+          repeat (400 * ops_total + 20000) @(posedge clk);
+          fail($sformatf("hang: %0d of %0d operations done", ops_done, ops_issued));
+        end
+      join_any
+    end
+    foreach (request[c, k])
+      if (request[c][k].active && cycle - request[c][k].issued > 4000)
+        fail($sformatf("request of core %0d.%0d open for %0d cycles", c, k,
+                       cycle - request[c][k].issued));
+    for (int li = 0; li < pool; li++)
+      if (home_snoop[li].active) fail($sformatf("home snoop of line %0d unanswered", li));
+    $display("ops %0d forwards %0d escalations %0d acks %0d home snoops %0d writebacks %0d evicts %0d dataless %0d cycles %0d",
+             ops_done, count_forward, count_escalate, acks, count_home_snoop, count_wb,
+             count_evict, count_dataless, cycle);
+    if (errors == 0) $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,776 @@
+`include "kmr_defs.vh"
+
+module kmr_engine #(
+    parameter SLICE = 0
+) (
+    input clk,
+    input rst,
+    input [`KMR_SOCKET_W-1:0] socket_id,
+    input [23:0] cfg_scrub_interval,
+    input [`KMR_LINKS-1:0] link_down,
+    output m_init_done,
+
+    input [`KMR_CLUSTERS-1:0] s_cl_req_valid,
+    output [`KMR_CLUSTERS-1:0] s_cl_req_ready,
+    input [`KMR_CLUSTERS*`KMR_CREQ_W-1:0] s_cl_req_msg,
+    input [`KMR_CLUSTERS-1:0] s_cl_rsp_valid,
+    output [`KMR_CLUSTERS-1:0] s_cl_rsp_ready,
+    input [`KMR_CLUSTERS*`KMR_CRSPU_W-1:0] s_cl_rsp_msg,
+    input [`KMR_CLUSTERS-1:0] s_cl_dat_valid,
+    output [`KMR_CLUSTERS-1:0] s_cl_dat_ready,
+    input [`KMR_CLUSTERS*`KMR_CDATU_W-1:0] s_cl_dat_msg,
+    output [`KMR_CLUSTERS-1:0] m_cl_snp_valid,
+    input [`KMR_CLUSTERS-1:0] m_cl_snp_ready,
+    output [`KMR_CLUSTERS*`KMR_CSNP_W-1:0] m_cl_snp_msg,
+    output [`KMR_CLUSTERS-1:0] m_cl_rsp_valid,
+    input [`KMR_CLUSTERS-1:0] m_cl_rsp_ready,
+    output [`KMR_CLUSTERS*`KMR_CRSPD_W-1:0] m_cl_rsp_msg,
+    output [`KMR_CLUSTERS-1:0] m_cl_dat_valid,
+    input [`KMR_CLUSTERS-1:0] m_cl_dat_ready,
+    output [`KMR_CLUSTERS*`KMR_CDATD_W-1:0] m_cl_dat_msg,
+    output [`KMR_CLUSTERS-1:0] m_cl_done_valid,
+    output [`KMR_CLUSTERS*`KMR_REQID_W-1:0] m_cl_done_reqid,
+
+    input s_ln_snp_valid,
+    output s_ln_snp_ready,
+    input [`KMR_LINK_W-1:0] s_ln_snp_link,
+    input [`KMR_LMSG_W-1:0] s_ln_snp_msg,
+    output m_ln_rsp_valid,
+    input m_ln_rsp_ready,
+    output [`KMR_LINK_W-1:0] m_ln_rsp_link,
+    output [`KMR_LMSG_W-1:0] m_ln_rsp_msg,
+    output m_ln_dat_valid,
+    input m_ln_dat_ready,
+    output [`KMR_LINK_W-1:0] m_ln_dat_link,
+    output [`KMR_LDAT_HDR_W-1:0] m_ln_dat_hdr,
+    output [`KMR_BEAT_W-1:0] m_ln_dat_beat,
+
+    output m_esc_valid,
+    input m_esc_ready,
+    output [`KMR_ENTRY_W-1:0] m_esc_index,
+    output [`KMR_LINE_W-1:0] m_esc_line,
+    output m_esc_unique,
+    input s_grant_valid,
+    output s_grant_ready,
+    input [`KMR_ENTRY_W-1:0] s_grant_index,
+    input [1:0] s_grant_state,
+    input s_grant_err,
+    input s_grant_beat,
+    input [`KMR_BEAT_W-1:0] s_grant_data,
+    input s_grant_poison,
+    output m_ack_valid,
+    input m_ack_ready,
+    output [`KMR_ENTRY_W-1:0] m_ack_index,
+    output m_wb_valid,
+    input m_wb_ready,
+    output [`KMR_LINE_W-1:0] m_wb_line,
+    output m_wb_beat,
+    output [`KMR_BEAT_W-1:0] m_wb_data,
+    output m_wb_poison,
+    output m_evict_valid,
+    input m_evict_ready,
+    output [`KMR_LINE_W-1:0] m_evict_line,
+    output [`KMR_LINE_W-1:0] m_wbq_line,
+    input s_wbq_hit,
+    input [$clog2(`KMR_WB_ENTRIES)-1:0] s_wbq_index,
+    output m_wbsnp_valid,
+    input m_wbsnp_ready,
+    output [$clog2(`KMR_WB_ENTRIES)-1:0] m_wbsnp_index,
+    output [`KMR_LINK_W-1:0] m_wbsnp_link,
+    output [`KMR_TAG_W-1:0] m_wbsnp_tag,
+    output [`KMR_TAG_W-1:0] m_wbsnp_src_tag,
+
+    output m_dir_scrub_valid,
+    output [`KMR_DIR_SET_W-1:0] m_dir_scrub_set,
+
+    output [`KMR_CLUSTERS-1:0] m_err_sf_ce,
+    output [`KMR_CLUSTERS-1:0] m_err_sf_ue,
+    output [`KMR_CLUSTERS*`KMR_SF_SET_W-1:0] m_err_sf_set,
+    output m_err_protocol,
+    output [`KMR_CLUSTERS-1:0] m_perf_lookup
+);
+
+  localparam CLUSTERS = `KMR_CLUSTERS;
+  localparam ENTRIES = `KMR_LTT_ENTRIES;
+  localparam INDEX_W = $clog2(ENTRIES);
+  localparam REQUESTS = `KMR_LTT_REQ_ENTRIES;
+  localparam WAYS = `KMR_SF_WAYS;
+  localparam WAY_W = `KMR_SF_WAY_W;
+  localparam DATA_W = `KMR_SF_DATA_W;
+  localparam CORES = `KMR_CORES;
+  localparam LINE_W = `KMR_LINE_W;
+  localparam BEAT_W = `KMR_BEAT_W;
+  localparam UPD_W = `KMR_CLUSTER_W + `KMR_SF_SET_W + WAY_W + 2 * DATA_W;
+  localparam OUT_DEPTH = 4;
+  localparam COUNT_W = $clog2(OUT_DEPTH + 1);
+
+  wire init_done;
+  wire free_snoop_valid;
+  wire [INDEX_W-1:0] free_snoop_index;
+
+  // lookup path
+  wire snp_lookup_valid;
+  wire snp_lookup_ready;
+  wire req_lookup_valid;
+  wire req_lookup_ready;
+  wire [LINE_W-1:0] req_lookup_line;
+  wire [INDEX_W-1:0] req_lookup_index;
+  wire req_lookup_insert;
+  wire remove_valid;
+  wire [INDEX_W-1:0] remove_index;
+  wire wake_valid;
+  wire [INDEX_W-1:0] wake_index;
+  wire busy_query_valid;
+  wire [`KMR_SF_SET_W-1:0] busy_query_set;
+  wire [CLUSTERS*WAYS-1:0] busy_ways;
+  wire rec_valid;
+  wire [1:0] rec_kind;
+  wire [INDEX_W-1:0] rec_index;
+  wire [LINE_W-1:0] rec_line;
+  wire [`KMR_SF_SET_W-1:0] rec_set;
+  wire rec_cam_hit;
+  wire [INDEX_W-1:0] rec_cam_pred;
+  wire [CLUSTERS-1:0] rec_hit;
+  wire [CLUSTERS*WAY_W-1:0] rec_hit_way;
+  wire [CLUSTERS*CORES-1:0] rec_presence;
+  wire [CLUSTERS*`KMR_SF_ST_W-1:0] rec_state;
+  wire [CLUSTERS-1:0] rec_bcast_valid;
+  wire [CLUSTERS*WAY_W-1:0] rec_bcast_way;
+  wire [CLUSTERS*8-1:0] rec_bcast_count;
+  wire [CLUSTERS-1:0] rec_victim_valid;
+  wire [CLUSTERS-1:0] rec_victim_free;
+  wire [CLUSTERS*WAY_W-1:0] rec_victim_way;
+  wire [CLUSTERS*LINE_W-1:0] rec_victim_line;
+  wire [CLUSTERS*CORES-1:0] rec_victim_presence;
+  wire [CLUSTERS*`KMR_SF_ST_W-1:0] rec_victim_state;
+  wire [CLUSTERS*WAYS-1:0] rec_corrected;
+  wire [CLUSTERS*WAYS-1:0] rec_uncorrectable;
+  wire [CLUSTERS-1:0] dec_write_valid;
+  wire [CLUSTERS*WAY_W-1:0] dec_write_way;
+  wire [CLUSTERS*DATA_W-1:0] dec_write_mask;
+  wire [CLUSTERS*DATA_W-1:0] dec_write_value;
+  wire [CLUSTERS-1:0] dec_hold_valid;
+  wire [CLUSTERS*WAY_W-1:0] dec_hold_way;
+  wire upd_valid;
+  wire upd_ready;
+  wire [UPD_W-1:0] upd_data;
+  wire [CLUSTERS-1:0] err_valid;
+  wire [CLUSTERS*`KMR_SF_SET_W-1:0] err_set;
+  wire [CLUSTERS*WAYS-1:0] err_corrected;
+  wire [CLUSTERS*WAYS-1:0] err_uncorrectable;
+
+  kmr_sf_lookup #(
+      .SLICE(SLICE)
+  ) u_lookup (
+      .clk(clk),
+      .rst(rst),
+      .cfg_scrub_interval(cfg_scrub_interval),
+      .m_init_done(init_done),
+      .s_snp_valid(snp_lookup_valid),
+      .s_snp_ready(snp_lookup_ready),
+      .s_snp_line(s_ln_snp_msg[`KMR_LMSG_LINE]),
+      .s_snp_index(free_snoop_index),
+      .s_req_valid(req_lookup_valid),
+      .s_req_ready(req_lookup_ready),
+      .s_req_line(req_lookup_line),
+      .s_req_index(req_lookup_index),
+      .s_req_insert(req_lookup_insert),
+      .m_dir_scrub_valid(m_dir_scrub_valid),
+      .m_dir_scrub_set(m_dir_scrub_set),
+      .s_remove_valid(remove_valid),
+      .s_remove_index(remove_index),
+      .m_wake_valid(wake_valid),
+      .m_wake_index(wake_index),
+      .m_busy_query_valid(busy_query_valid),
+      .m_busy_query_set(busy_query_set),
+      .s_busy_ways(busy_ways),
+      .m_rec_valid(rec_valid),
+      .m_rec_kind(rec_kind),
+      .m_rec_index(rec_index),
+      .m_rec_line(rec_line),
+      .m_rec_set(rec_set),
+      .m_rec_cam_hit(rec_cam_hit),
+      .m_rec_cam_pred(rec_cam_pred),
+      .m_rec_hit(rec_hit),
+      .m_rec_hit_way(rec_hit_way),
+      .m_rec_presence(rec_presence),
+      .m_rec_state(rec_state),
+      .m_rec_bcast_valid(rec_bcast_valid),
+      .m_rec_bcast_way(rec_bcast_way),
+      .m_rec_bcast_count(rec_bcast_count),
+      .m_rec_victim_valid(rec_victim_valid),
+      .m_rec_victim_free(rec_victim_free),
+      .m_rec_victim_way(rec_victim_way),
+      .m_rec_victim_line(rec_victim_line),
+      .m_rec_victim_presence(rec_victim_presence),
+      .m_rec_victim_state(rec_victim_state),
+      .m_rec_corrected(rec_corrected),
+      .m_rec_uncorrectable(rec_uncorrectable),
+      .s_dec_write_valid(dec_write_valid),
+      .s_dec_write_way(dec_write_way),
+      .s_dec_write_mask(dec_write_mask),
+      .s_dec_write_value(dec_write_value),
+      .s_dec_hold_valid(dec_hold_valid),
+      .s_dec_hold_way(dec_hold_way),
+      .s_dec_evict_valid(1'b0),
+      .s_dec_evict_cluster({`KMR_CLUSTER_W{1'b0}}),
+      .s_dec_evict_index({INDEX_W{1'b0}}),
+      .s_upd_valid(upd_valid),
+      .s_upd_ready(upd_ready),
+      .s_upd_cluster(upd_data[UPD_W-1-:`KMR_CLUSTER_W]),
+      .s_upd_set(upd_data[2*DATA_W+WAY_W+:`KMR_SF_SET_W]),
+      .s_upd_way(upd_data[2*DATA_W+:WAY_W]),
+      .s_upd_mask(upd_data[DATA_W+:DATA_W]),
+      .s_upd_value(upd_data[0+:DATA_W]),
+      .m_err_valid(err_valid),
+      .m_err_set(err_set),
+      .m_err_corrected(err_corrected),
+      .m_err_uncorrectable(err_uncorrectable)
+  );
+
+  assign m_init_done = init_done;
+
+  // request and snoop ingress
+  wire free_request_valid;
+  wire [INDEX_W-1:0] free_request_index;
+  wire retry_valid;
+  wire [INDEX_W-1:0] retry_index;
+  wire [LINE_W-1:0] retry_line;
+  wire [`KMR_CLUSTER_W-1:0] retry_cluster;
+  wire retry_taken;
+  wire new_any;
+  wire [CLUSTERS-1:0] new_grant;
+  wire [`KMR_CLUSTER_W-1:0] new_cluster;
+  wire [`KMR_CREQ_W-1:0] new_msg;
+  wire new_taken;
+  wire snoop_op_ok;
+  wire snoop_taken;
+  wire snoop_bad;
+
+  kmr_rr_arb #(
+      .N(CLUSTERS)
+  ) u_req_arb (
+      .clk(clk),
+      .rst(rst),
+      .s_request(s_cl_req_valid & {CLUSTERS{~retry_valid & free_request_valid}}),
+      .s_accept(new_taken),
+      .m_valid(new_any),
+      .m_grant(new_grant),
+      .m_index(new_cluster)
+  );
+
+  assign new_msg = s_cl_req_msg[new_cluster*`KMR_CREQ_W+:`KMR_CREQ_W];
+  assign req_lookup_valid = retry_valid | new_any;
+  assign req_lookup_line = retry_valid ? retry_line : new_msg[`KMR_CREQ_LINE];
+  assign req_lookup_index = retry_valid ? retry_index : free_request_index;
+  assign req_lookup_insert = ~retry_valid;
+  assign retry_taken = retry_valid & req_lookup_ready;
+  assign new_taken = ~retry_valid & new_any & req_lookup_ready;
+  assign s_cl_req_ready = new_grant & {CLUSTERS{new_taken}};
+
+  assign snoop_op_ok = (s_ln_snp_msg[`KMR_LMSG_OP] == `KMR_LOP_SNP_SHARED)
+      | (s_ln_snp_msg[`KMR_LMSG_OP] == `KMR_LOP_SNP_UNIQUE)
+      | (s_ln_snp_msg[`KMR_LMSG_OP] == `KMR_LOP_SNP_INV);
+  assign snp_lookup_valid = s_ln_snp_valid & free_snoop_valid & snoop_op_ok;
+  assign s_ln_snp_ready = init_done & (snoop_op_ok ? snp_lookup_ready & free_snoop_valid : 1'b1);
+  assign snoop_taken = snp_lookup_valid & snp_lookup_ready;
+  assign snoop_bad = s_ln_snp_valid & s_ln_snp_ready & ~snoop_op_ok;
+
+  // lookups per port
+  reg [CLUSTERS-1:0] perf_lookup_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      perf_lookup_reg <= {CLUSTERS{1'b0}};
+    end else begin
+      perf_lookup_reg <= new_grant & {CLUSTERS{new_taken}}
+          | {{(CLUSTERS - 1) {1'b0}}, retry_taken & (retry_index < REQUESTS)} << retry_cluster;
+    end
+  end
+
+  assign m_perf_lookup = perf_lookup_reg;
+
+  // writeback buffer search for snoops
+  reg wbq_pending_reg;
+  reg [INDEX_W-1:0] wbq_entry_reg;
+  reg [LINE_W-1:0] wbq_line_reg;
+  wire snoop_retry;
+
+  assign snoop_retry = retry_taken & (retry_index >= REQUESTS);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      wbq_pending_reg <= 1'b0;
+    end else begin
+      wbq_pending_reg <= snoop_taken | snoop_retry;
+    end
+    if (snoop_taken) begin
+      wbq_entry_reg <= free_snoop_index;
+      wbq_line_reg  <= s_ln_snp_msg[`KMR_LMSG_LINE];
+    end else if (snoop_retry) begin
+      wbq_entry_reg <= retry_index;
+      wbq_line_reg  <= retry_line;
+    end
+  end
+
+  assign m_wbq_line = wbq_line_reg;
+
+  // RSP up, one per cycle
+  wire rsp_any;
+  wire [CLUSTERS-1:0] rsp_grant;
+  wire [`KMR_CLUSTER_W-1:0] rsp_cluster;
+  wire rsp_ready;
+  wire rsp_error;
+  wire ltt_rsp_ready;
+
+  kmr_rr_arb #(
+      .N(CLUSTERS)
+  ) u_rsp_arb (
+      .clk(clk),
+      .rst(rst),
+      .s_request(s_cl_rsp_valid & {CLUSTERS{init_done}}),
+      .s_accept(rsp_any & rsp_ready),
+      .m_valid(rsp_any),
+      .m_grant(rsp_grant),
+      .m_index(rsp_cluster)
+  );
+
+  assign s_cl_rsp_ready = rsp_grant & {CLUSTERS{rsp_any & rsp_ready}};
+
+  // DAT up and grant beats into the line buffers
+  wire dat_any;
+  wire [CLUSTERS-1:0] dat_grant;
+  wire [`KMR_CLUSTER_W-1:0] dat_cluster;
+  wire [`KMR_CDATU_W-1:0] dat_msg;
+  wire [INDEX_W-1:0] map_index;
+  wire [INDEX_W-1:0] dat_entry;
+  wire write_ready;
+  wire dat_taken;
+  wire grant_taken;
+
+  kmr_rr_arb #(
+      .N(CLUSTERS)
+  ) u_dat_arb (
+      .clk(clk),
+      .rst(rst),
+      .s_request(s_cl_dat_valid & {CLUSTERS{init_done}}),
+      .s_accept(dat_taken),
+      .m_valid(dat_any),
+      .m_grant(dat_grant),
+      .m_index(dat_cluster)
+  );
+
+  assign dat_msg = s_cl_dat_msg[dat_cluster*`KMR_CDATU_W+:`KMR_CDATU_W];
+  assign dat_entry = dat_msg[`KMR_CDATU_WB] ? map_index : dat_msg[258+:INDEX_W];
+  assign dat_taken = dat_any & write_ready;
+  assign s_cl_dat_ready = dat_grant & {CLUSTERS{dat_taken}};
+  assign grant_taken = s_grant_valid & write_ready;
+  assign s_grant_ready = write_ready;
+
+  // line buffers
+  wire [1:0] read_valid;
+  wire [2*INDEX_W-1:0] read_entry;
+  wire [1:0] read_beat;
+  wire [1:0] read_result_valid;
+  wire [2*BEAT_W-1:0] read_data;
+  wire [1:0] read_poison;
+
+  kmr_dbuf #(
+      .ENTRIES(ENTRIES)
+  ) u_dbuf (
+      .clk(clk),
+      .rst(rst),
+      .s_write_valid({grant_taken, dat_taken}),
+      .s_write_ready(write_ready),
+      .s_write_entry({{1'b0, s_grant_index}, dat_entry}),
+      .s_write_beat({s_grant_beat, dat_msg[`KMR_CDATU_BEAT]}),
+      .s_write_data({s_grant_data, dat_msg[`KMR_CDATU_DATA]}),
+      .s_write_poison({s_grant_poison, dat_msg[`KMR_CDATU_POISON]}),
+      .s_read_valid(read_valid),
+      .s_read_entry(read_entry),
+      .s_read_beat(read_beat),
+      .m_read_valid(read_result_valid),
+      .m_read_data(read_data),
+      .m_read_poison(read_poison)
+  );
+
+  // snoop filter writes of events
+  wire ltt_upd_valid;
+  wire [`KMR_CLUSTER_W-1:0] ltt_upd_cluster;
+  wire [`KMR_SF_SET_W-1:0] ltt_upd_set;
+  wire [WAY_W-1:0] ltt_upd_way;
+  wire [DATA_W-1:0] ltt_upd_mask;
+  wire [DATA_W-1:0] ltt_upd_value;
+  wire upd_space;
+  wire upd_empty;
+  wire [2:0] upd_count;
+  wire upd_full;
+
+  kmr_fifo #(
+      .WIDTH(UPD_W),
+      .DEPTH(4)
+  ) u_upd_fifo (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(ltt_upd_valid),
+      .s_ready(upd_space),
+      .s_data({ltt_upd_cluster, ltt_upd_set, ltt_upd_way, ltt_upd_mask, ltt_upd_value}),
+      .m_valid(upd_valid),
+      .m_ready(upd_ready),
+      .m_data(upd_data),
+      .count(upd_count),
+      .full(upd_full),
+      .empty(upd_empty)
+  );
+
+  assign rsp_ready = upd_space;
+
+  // data egress
+  wire [CLUSTERS-1:0] fill_space;
+  wire fill_read_valid;
+  wire [INDEX_W-1:0] fill_read_index;
+  wire fill_read_beat;
+  wire [`KMR_CLUSTER_W-1:0] fill_read_cluster;
+  wire [`KMR_CDATD_W-1:0] fill_read_header;
+  wire ldat_space;
+  wire wb_space;
+  wire out_read_valid;
+  wire [INDEX_W-1:0] out_read_index;
+  wire out_read_beat;
+  wire out_read_wb;
+  wire [`KMR_LINK_W-1:0] out_read_link;
+  wire [`KMR_LDAT_HDR_W-1:0] out_read_header;
+  wire [LINE_W-1:0] out_read_line;
+
+  kmr_ltt #(
+      .SLICE(SLICE)
+  ) u_ltt (
+      .clk(clk),
+      .rst(rst),
+      .socket_id(socket_id),
+      .m_free_request_valid(free_request_valid),
+      .m_free_request_index(free_request_index),
+      .m_free_snoop_valid(free_snoop_valid),
+      .m_free_snoop_index(free_snoop_index),
+      .s_new_valid(new_taken),
+      .s_new_index(free_request_index),
+      .s_new_cluster(new_cluster),
+      .s_new_msg(new_msg),
+      .s_snoop_valid(snoop_taken),
+      .s_snoop_index(free_snoop_index),
+      .s_snoop_link(s_ln_snp_link),
+      .s_snoop_msg(s_ln_snp_msg),
+      .m_retry_valid(retry_valid),
+      .m_retry_index(retry_index),
+      .m_retry_line(retry_line),
+      .m_retry_cluster(retry_cluster),
+      .s_retry_taken(retry_taken),
+      .s_wake_valid(wake_valid),
+      .s_wake_index(wake_index),
+      .m_remove_valid(remove_valid),
+      .m_remove_index(remove_index),
+      .s_busy_query_valid(busy_query_valid),
+      .s_busy_query_set(busy_query_set),
+      .m_busy_ways(busy_ways),
+      .s_rec_valid(rec_valid),
+      .s_rec_kind(rec_kind),
+      .s_rec_index(rec_index),
+      .s_rec_line(rec_line),
+      .s_rec_cam_hit(rec_cam_hit),
+      .s_rec_cam_pred(rec_cam_pred),
+      .s_rec_hit(rec_hit),
+      .s_rec_hit_way(rec_hit_way),
+      .s_rec_presence(rec_presence),
+      .s_rec_state(rec_state),
+      .s_rec_victim_valid(rec_victim_valid),
+      .s_rec_victim_free(rec_victim_free),
+      .s_rec_victim_way(rec_victim_way),
+      .m_dec_write_valid(dec_write_valid),
+      .m_dec_write_way(dec_write_way),
+      .m_dec_write_mask(dec_write_mask),
+      .m_dec_write_value(dec_write_value),
+      .m_dec_hold_valid(dec_hold_valid),
+      .m_dec_hold_way(dec_hold_way),
+      .s_wbq_valid(wbq_pending_reg),
+      .s_wbq_entry(wbq_entry_reg),
+      .s_wbq_hit(s_wbq_hit),
+      .s_wbq_index(s_wbq_index),
+      .s_rsp_valid(rsp_any),
+      .s_rsp_ready(ltt_rsp_ready),
+      .s_rsp_cluster(rsp_cluster),
+      .s_rsp_msg(s_cl_rsp_msg[rsp_cluster*`KMR_CRSPU_W+:`KMR_CRSPU_W]),
+      .m_rsp_error(rsp_error),
+      .s_map_cluster(dat_cluster),
+      .s_map_reqid(dat_msg[258+:`KMR_REQID_W]),
+      .m_map_index(map_index),
+      .s_beat_valid(dat_taken),
+      .s_beat_index(dat_entry),
+      .s_beat_number(dat_msg[`KMR_CDATU_BEAT]),
+      .s_grant_valid(grant_taken),
+      .s_grant_index(s_grant_index),
+      .s_grant_state(s_grant_state),
+      .s_grant_err(s_grant_err),
+      .s_grant_beat(s_grant_beat),
+      .m_upd_valid(ltt_upd_valid),
+      .s_upd_space(upd_space),
+      .s_upd_idle(upd_empty),
+      .m_upd_cluster(ltt_upd_cluster),
+      .m_upd_set(ltt_upd_set),
+      .m_upd_way(ltt_upd_way),
+      .m_upd_mask(ltt_upd_mask),
+      .m_upd_value(ltt_upd_value),
+      .m_cl_snp_valid(m_cl_snp_valid),
+      .m_cl_snp_ready(m_cl_snp_ready),
+      .m_cl_snp_msg(m_cl_snp_msg),
+      .m_cl_rsp_valid(m_cl_rsp_valid),
+      .m_cl_rsp_ready(m_cl_rsp_ready),
+      .m_cl_rsp_msg(m_cl_rsp_msg),
+      .m_cl_done_valid(m_cl_done_valid),
+      .m_cl_done_reqid(m_cl_done_reqid),
+      .m_ln_rsp_valid(m_ln_rsp_valid),
+      .m_ln_rsp_ready(m_ln_rsp_ready),
+      .m_ln_rsp_link(m_ln_rsp_link),
+      .m_ln_rsp_msg(m_ln_rsp_msg),
+      .m_esc_valid(m_esc_valid),
+      .m_esc_ready(m_esc_ready),
+      .m_esc_index(m_esc_index),
+      .m_esc_line(m_esc_line),
+      .m_esc_unique(m_esc_unique),
+      .m_ack_valid(m_ack_valid),
+      .m_ack_ready(m_ack_ready),
+      .m_ack_index(m_ack_index),
+      .m_evict_valid(m_evict_valid),
+      .m_evict_ready(m_evict_ready),
+      .m_evict_line(m_evict_line),
+      .m_wbsnp_valid(m_wbsnp_valid),
+      .m_wbsnp_ready(m_wbsnp_ready),
+      .m_wbsnp_index(m_wbsnp_index),
+      .m_wbsnp_link(m_wbsnp_link),
+      .m_wbsnp_tag(m_wbsnp_tag),
+      .m_wbsnp_src_tag(m_wbsnp_src_tag),
+      .s_fill_space(fill_space),
+      .m_fill_read_valid(fill_read_valid),
+      .m_fill_read_index(fill_read_index),
+      .m_fill_read_beat(fill_read_beat),
+      .m_fill_read_cluster(fill_read_cluster),
+      .m_fill_read_header(fill_read_header),
+      .s_ldat_space(ldat_space),
+      .s_wb_space(wb_space),
+      .m_out_read_valid(out_read_valid),
+      .m_out_read_index(out_read_index),
+      .m_out_read_beat(out_read_beat),
+      .m_out_read_wb(out_read_wb),
+      .m_out_read_link(out_read_link),
+      .m_out_read_header(out_read_header),
+      .m_out_read_line(out_read_line)
+  );
+
+  assign read_valid = {out_read_valid, fill_read_valid};
+  assign read_entry = {out_read_index, fill_read_index};
+  assign read_beat  = {out_read_beat, fill_read_beat};
+
+  // reads in flight, two cycles to the data
+  reg [1:0] fill_stage_valid_reg;
+  reg [2*`KMR_CLUSTER_W-1:0] fill_stage_cluster_reg;
+  reg [2*`KMR_CDATD_W-1:0] fill_stage_header_reg;
+  reg [1:0] out_stage_valid_reg;
+  reg [1:0] out_stage_wb_reg;
+  reg [2*`KMR_LINK_W-1:0] out_stage_link_reg;
+  reg [2*`KMR_LDAT_HDR_W-1:0] out_stage_header_reg;
+  reg [2*LINE_W-1:0] out_stage_line_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      fill_stage_valid_reg <= 2'b00;
+      out_stage_valid_reg  <= 2'b00;
+    end else begin
+      fill_stage_valid_reg <= {fill_stage_valid_reg[0], fill_read_valid};
+      out_stage_valid_reg  <= {out_stage_valid_reg[0], out_read_valid};
+    end
+    fill_stage_cluster_reg <= {fill_stage_cluster_reg[0+:`KMR_CLUSTER_W], fill_read_cluster};
+    fill_stage_header_reg <= {fill_stage_header_reg[0+:`KMR_CDATD_W], fill_read_header};
+    out_stage_wb_reg <= {out_stage_wb_reg[0], out_read_wb};
+    out_stage_link_reg <= {out_stage_link_reg[0+:`KMR_LINK_W], out_read_link};
+    out_stage_header_reg <= {out_stage_header_reg[0+:`KMR_LDAT_HDR_W], out_read_header};
+    out_stage_line_reg <= {out_stage_line_reg[0+:LINE_W], out_read_line};
+  end
+
+  // fill queues of the four ports
+  wire [`KMR_CLUSTER_W-1:0] fill_done_cluster;
+  wire [  `KMR_CDATD_W-1:0] fill_done_header;
+  wire [  `KMR_CDATD_W-1:0] fill_done_msg;
+
+  assign fill_done_cluster = fill_stage_cluster_reg[`KMR_CLUSTER_W+:`KMR_CLUSTER_W];
+  assign fill_done_header = fill_stage_header_reg[`KMR_CDATD_W+:`KMR_CDATD_W];
+  assign fill_done_msg = {
+    fill_done_header[`KMR_CDATD_W-1:BEAT_W+1],
+    fill_done_header[BEAT_W] | read_poison[0],
+    read_data[0+:BEAT_W]
+  };
+
+  genvar port;
+  generate
+    for (port = 0; port < CLUSTERS; port = port + 1) begin : g_fill
+      wire [COUNT_W-1:0] count;
+      wire [COUNT_W-1:0] inflight;
+      wire push;
+      wire unused_fifo;
+      wire full;
+      wire empty;
+      wire unused_fifo_state;
+
+      assign push = fill_stage_valid_reg[1] & (fill_done_cluster == port);
+      assign inflight = {{(COUNT_W - 1) {1'b0}}, fill_stage_valid_reg[0]
+          & (fill_stage_cluster_reg[0+:`KMR_CLUSTER_W] == port)}
+          + {{(COUNT_W - 1) {1'b0}}, push};
+      assign fill_space[port] = count + inflight < OUT_DEPTH;
+
+      kmr_fifo #(
+          .WIDTH(`KMR_CDATD_W),
+          .DEPTH(OUT_DEPTH)
+      ) u_fill_fifo (
+          .clk(clk),
+          .rst(rst),
+          .s_valid(push),
+          .s_ready(unused_fifo),
+          .s_data(fill_done_msg),
+          .m_valid(m_cl_dat_valid[port]),
+          .m_ready(m_cl_dat_ready[port]),
+          .m_data(m_cl_dat_msg[port*`KMR_CDATD_W+:`KMR_CDATD_W]),
+          .count(count),
+          .full(full),
+          .empty(empty)
+      );
+
+      assign unused_fifo_state = ^{unused_fifo, full, empty};
+    end
+  endgenerate
+
+  // SnpRespData and writeback queues
+  wire out_push;
+  wire ldat_push;
+  wire wb_push;
+  wire [`KMR_LDAT_HDR_W-1:0] out_done_header;
+  wire [COUNT_W-1:0] ldat_count;
+  wire [COUNT_W-1:0] wb_count;
+  wire [COUNT_W-1:0] ldat_inflight;
+  wire [COUNT_W-1:0] wb_inflight;
+  wire ldat_fifo_valid;
+  wire wb_fifo_valid;
+  wire [`KMR_LINK_W+`KMR_LDAT_HDR_W+BEAT_W-1:0] ldat_fifo_data;
+  wire [LINE_W+2+BEAT_W-1:0] wb_fifo_data;
+  wire unused_ldat_ready;
+  wire ldat_full;
+  wire ldat_empty;
+  wire wb_full;
+  wire wb_empty;
+  wire unused_wb_ready;
+
+  assign out_push = out_stage_valid_reg[1];
+  assign ldat_push = out_push & ~out_stage_wb_reg[1];
+  assign wb_push = out_push & out_stage_wb_reg[1];
+  assign out_done_header = {
+    read_poison[1], out_stage_header_reg[`KMR_LDAT_HDR_W+:`KMR_LDAT_HDR_W-1]
+  };
+  assign ldat_inflight = {{(COUNT_W - 1) {1'b0}}, out_stage_valid_reg[0] & ~out_stage_wb_reg[0]}
+      + {{(COUNT_W - 1) {1'b0}}, ldat_push};
+  assign wb_inflight = {{(COUNT_W - 1) {1'b0}}, out_stage_valid_reg[0] & out_stage_wb_reg[0]}
+      + {{(COUNT_W - 1) {1'b0}}, wb_push};
+  assign ldat_space = ldat_count + ldat_inflight < OUT_DEPTH;
+  assign wb_space = wb_count + wb_inflight + 1'b1 < OUT_DEPTH;
+
+  kmr_fifo #(
+      .WIDTH(`KMR_LINK_W + `KMR_LDAT_HDR_W + BEAT_W),
+      .DEPTH(OUT_DEPTH)
+  ) u_ldat_fifo (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(ldat_push),
+      .s_ready(unused_ldat_ready),
+      .s_data({
+        out_stage_link_reg[`KMR_LINK_W+:`KMR_LINK_W], out_done_header, read_data[BEAT_W+:BEAT_W]
+      }),
+      .m_valid(ldat_fifo_valid),
+      .m_ready(m_ln_dat_ready),
+      .m_data(ldat_fifo_data),
+      .count(ldat_count),
+      .full(ldat_full),
+      .empty(ldat_empty)
+  );
+
+  assign m_ln_dat_valid = ldat_fifo_valid;
+  assign m_ln_dat_link  = ldat_fifo_data[`KMR_LDAT_HDR_W+BEAT_W+:`KMR_LINK_W];
+  assign m_ln_dat_hdr   = ldat_fifo_data[BEAT_W+:`KMR_LDAT_HDR_W];
+  assign m_ln_dat_beat  = ldat_fifo_data[0+:BEAT_W];
+
+  kmr_fifo #(
+      .WIDTH(LINE_W + 2 + BEAT_W),
+      .DEPTH(OUT_DEPTH)
+  ) u_wb_fifo (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(wb_push),
+      .s_ready(unused_wb_ready),
+      .s_data({
+        out_stage_line_reg[LINE_W+:LINE_W],
+        out_stage_header_reg[`KMR_LDAT_HDR_W+24],
+        read_poison[1],
+        read_data[BEAT_W+:BEAT_W]
+      }),
+      .m_valid(wb_fifo_valid),
+      .m_ready(m_wb_ready & m_wb_valid),
+      .m_data(wb_fifo_data),
+      .count(wb_count),
+      .full(wb_full),
+      .empty(wb_empty)
+  );
+
+  // beat 0 waits in the queue until beat 1 is behind it
+  assign m_wb_valid  = wb_fifo_valid & (wb_fifo_data[BEAT_W+1] | (wb_count > 1));
+  assign m_wb_line   = wb_fifo_data[BEAT_W+2+:LINE_W];
+  assign m_wb_beat   = wb_fifo_data[BEAT_W+1];
+  assign m_wb_poison = wb_fifo_data[BEAT_W];
+  assign m_wb_data   = wb_fifo_data[0+:BEAT_W];
+
+  // errors
+  genvar error_port;
+  generate
+    for (error_port = 0; error_port < CLUSTERS; error_port = error_port + 1) begin : g_error
+      assign m_err_sf_ce[error_port] = err_valid[error_port]
+          & |err_corrected[error_port*WAYS+:WAYS];
+      assign m_err_sf_ue[error_port] = err_valid[error_port]
+          & |err_uncorrectable[error_port*WAYS+:WAYS];
+    end
+  endgenerate
+
+  assign m_err_sf_set   = err_set;
+  assign m_err_protocol = rsp_error | snoop_bad;
+
+  wire unused_engine;
+  assign unused_engine = ^{
+    link_down,
+    rec_set,
+    rec_bcast_valid,
+    rec_bcast_way,
+    rec_bcast_count,
+    rec_victim_line,
+    rec_victim_presence,
+    rec_victim_state,
+    rec_corrected,
+    rec_uncorrectable,
+    read_result_valid,
+    unused_ldat_ready,
+    unused_wb_ready,
+    out_stage_header_reg[0+:`KMR_LDAT_HDR_W],
+    out_stage_header_reg[2*`KMR_LDAT_HDR_W-1],
+    dat_msg[266:265],
+    upd_count,
+    upd_full,
+    ltt_rsp_ready,
+    ldat_full,
+    ldat_empty,
+    wb_full,
+    wb_empty
+  };
+
+endmodule

@@ -1,0 +1,460 @@
+`include "kmr_defs.vh"
+
+module kmr_engine_decide #(
+    parameter ENTRIES = `KMR_LTT_ENTRIES
+) (
+    input [`KMR_SOCKET_W-1:0] socket_id,
+
+    // lookup record
+    input s_rec_valid,
+    input [1:0] s_rec_kind,
+    input [$clog2(ENTRIES)-1:0] s_rec_index,
+    input [`KMR_LINE_W-1:0] s_rec_line,
+    input s_rec_cam_hit,
+    input [`KMR_CLUSTERS-1:0] s_rec_hit,
+    input [`KMR_CLUSTERS*`KMR_SF_WAY_W-1:0] s_rec_hit_way,
+    input [`KMR_CLUSTERS*`KMR_CORES-1:0] s_rec_presence,
+    input [`KMR_CLUSTERS*`KMR_SF_ST_W-1:0] s_rec_state,
+    input [`KMR_CLUSTERS-1:0] s_rec_victim_valid,
+    input [`KMR_CLUSTERS-1:0] s_rec_victim_free,
+    input [`KMR_CLUSTERS*`KMR_SF_WAY_W-1:0] s_rec_victim_way,
+
+    // entry of the record and the other entries of its line
+    input s_first,
+    input s_stale,
+    input [`KMR_CLUSTER_W-1:0] s_cluster,
+    input [`KMR_CORE_W-1:0] s_core,
+    input [`KMR_CREQ_OP_W-1:0] s_op,
+    input [`KMR_LOP_W-1:0] s_lop,
+    input s_wbq_hit,
+    input [ENTRIES-1:0] s_line_match,
+    input [ENTRIES-1:0] s_blocking,
+    input [`KMR_CLUSTERS*`KMR_SF_WAYS-1:0] s_busy_ways,
+
+    // snoop filter writes of the build stage
+    output [`KMR_CLUSTERS-1:0] m_write_valid,
+    output [`KMR_CLUSTERS*`KMR_SF_WAY_W-1:0] m_write_way,
+    output [`KMR_CLUSTERS*`KMR_SF_DATA_W-1:0] m_write_mask,
+    output [`KMR_CLUSTERS*`KMR_SF_DATA_W-1:0] m_write_value,
+    output [`KMR_CLUSTERS-1:0] m_hold_valid,
+
+    // new entry state
+    output m_decide,
+    output m_successor,
+    output [2:0] m_phase,
+    output [3:0] m_waitsnp_index,
+    output [ENTRIES-1:0] m_ahead,
+    output [`KMR_CLUSTERS-1:0] m_hold,
+    output [`KMR_CLUSTERS*`KMR_SF_WAY_W-1:0] m_way,
+    output [`KMR_CLUSTERS*`KMR_CORES-1:0] m_presence,
+    output [`KMR_CLUSTERS-1:0] m_busy,
+    output [`KMR_CLUSTERS*`KMR_CORES-1:0] m_snoop,
+    output [`KMR_CLUSTER_W-1:0] m_spec_cluster,
+    output [`KMR_CORE_W-1:0] m_spec_core,
+    output [`KMR_CSNP_OP_W-1:0] m_spec_op,
+    output m_fwd_after,
+    output m_escalated,
+    output m_fill_need,
+    output m_data_need,
+    output [`KMR_CORE_ST_W-1:0] m_fill_state,
+    output m_rsp_pend,
+    output m_rsp_after_wait,
+    output [`KMR_CRSPD_OP_W-1:0] m_rsp_op,
+    output [`KMR_CORE_ST_W-1:0] m_rsp_state,
+    output m_ack_wait,
+    output m_done_pend,
+    output m_wb_wait,
+    output m_present,
+    output m_evict_pend,
+    output m_answer_now,
+    output m_answer_after,
+    output [1:0] m_answer_state,
+    output m_answer_hit,
+    output m_wbsnp_pend
+);
+
+  localparam CLUSTERS = `KMR_CLUSTERS;
+  localparam CORES = `KMR_CORES;
+  localparam WAYS = `KMR_SF_WAYS;
+  localparam WAY_W = `KMR_SF_WAY_W;
+  localparam DATA_W = `KMR_SF_DATA_W;
+  localparam HOLDERS = CLUSTERS * CORES;
+  localparam REQUESTS = `KMR_LTT_REQ_ENTRIES;
+  localparam SNOOPS = `KMR_LTT_SNP_ENTRIES;
+
+  localparam [1:0] KIND_SCRUB = 2'd2;
+
+  localparam [2:0] PHASE_RETRY = 3'd2;
+  localparam [2:0] PHASE_CHAINED = 3'd3;
+  localparam [2:0] PHASE_WAIT_SNOOP = 3'd4;
+  localparam [2:0] PHASE_PARKED = 3'd5;
+  localparam [2:0] PHASE_SNOOP_WAIT = 3'd6;
+  localparam [2:0] PHASE_ACTIVE = 3'd7;
+
+  localparam [DATA_W-1:0] MASK_ALL = {DATA_W{1'b1}};
+  localparam [DATA_W-1:0] MASK_STATE = {2'b11, {(DATA_W - 2) {1'b0}}};
+
+  function [HOLDERS-1:0] lowest;
+    input [HOLDERS-1:0] vector;
+    integer shift;
+    reg [HOLDERS-1:0] below;
+    begin
+      below = vector << 1;
+      for (shift = 1; shift < HOLDERS; shift = shift * 2) begin
+        below = below | (below << shift);
+      end
+      lowest = vector & ~below;
+    end
+  endfunction
+
+  function [4:0] encode;
+    input [HOLDERS-1:0] one_hot;
+    integer bit_index;
+    begin
+      encode = 5'd0;
+      for (bit_index = 0; bit_index < HOLDERS; bit_index = bit_index + 1) begin
+        if (one_hot[bit_index]) begin
+          encode = encode | bit_index[4:0];
+        end
+      end
+    end
+  endfunction
+
+  // holders of the line in the socket
+  reg [HOLDERS-1:0] holders;
+  reg [CLUSTERS-1:0] owned;
+  reg [CLUSTERS-1:0] way_busy;
+  integer cluster;
+
+  always @* begin
+    for (cluster = 0; cluster < CLUSTERS; cluster = cluster + 1) begin
+      holders[cluster*CORES+:CORES] = s_rec_presence[cluster*CORES+:CORES]
+          & {CORES{s_rec_hit[cluster]}};
+      owned[cluster] = s_rec_hit[cluster] & |s_rec_presence[cluster*CORES+:CORES]
+          & (s_rec_state[cluster*2+:2] == `KMR_SF_ST_O);
+      way_busy[cluster] = s_busy_ways[cluster*WAYS+{27'd0, s_rec_hit_way[cluster*WAY_W+:WAY_W]}];
+    end
+  end
+
+  wire socket_owned;
+  wire [HOLDERS-1:0] requester_bit;
+  wire [HOLDERS-1:0] others;
+  wire [HOLDERS-1:0] cluster_mask;
+  wire [HOLDERS-1:0] others_local;
+  wire [HOLDERS-1:0] local_target;
+  wire [HOLDERS-1:0] remote_target;
+  wire [HOLDERS-1:0] any_target;
+  wire [CORES-1:0] own_presence;
+  wire requester_holds;
+  wire own_hit;
+  wire allocate_ok;
+  wire [WAY_W-1:0] own_way;
+  wire remote_home;
+  wire single_holder;
+
+  assign socket_owned = |owned;
+  assign requester_bit = {{(HOLDERS - 1) {1'b0}}, 1'b1} << {s_cluster, s_core};
+  assign cluster_mask = {{(HOLDERS - CORES) {1'b0}}, {CORES{1'b1}}} << {s_cluster, 3'b000};
+  assign others = holders & ~requester_bit;
+  assign others_local = others & cluster_mask;
+  assign local_target = lowest(others_local);
+  assign remote_target = lowest(others);
+  assign any_target = lowest(holders);
+  assign own_presence = holders[s_cluster*CORES+:CORES];
+  assign requester_holds = |(holders & requester_bit);
+  assign own_hit = s_rec_hit[s_cluster];
+  assign allocate_ok = own_hit | s_rec_victim_valid[s_cluster] & s_rec_victim_free[s_cluster];
+  assign own_way = own_hit ? s_rec_hit_way[s_cluster*WAY_W+:WAY_W]
+      : s_rec_victim_way[s_cluster*WAY_W+:WAY_W];
+  assign remote_home = s_rec_line[`KMR_LINE_HOME] != socket_id;
+  assign single_holder = ~|(holders & (holders - 1'b1));
+
+  // operations already on the line
+  wire is_request;
+  wire is_snoop;
+  wire [SNOOPS-1:0] snoop_on_line;
+  wire [ENTRIES-1:0] ahead;
+  wire blocked;
+
+  assign is_request = s_rec_valid & (s_rec_kind != KIND_SCRUB) & (s_rec_index < REQUESTS);
+  assign is_snoop = s_rec_valid & (s_rec_kind != KIND_SCRUB) & (s_rec_index >= REQUESTS)
+      & (s_rec_index < REQUESTS + SNOOPS);
+  assign snoop_on_line = s_line_match[REQUESTS+:SNOOPS];
+  assign ahead = s_line_match & ~({{(ENTRIES - SNOOPS) {1'b0}}, {SNOOPS{1'b1}}} << REQUESTS);
+  assign blocked = |(ahead & s_blocking);
+
+  reg [3:0] snoop_index;
+  integer snoop;
+
+  always @* begin
+    snoop_index = 4'd0;
+    for (snoop = SNOOPS - 1; snoop >= 0; snoop = snoop - 1) begin
+      if (snoop_on_line[snoop]) begin
+        snoop_index = snoop[3:0];
+      end
+    end
+  end
+
+  // decision
+  reg [2:0] phase;
+  reg [CLUSTERS-1:0] hold;
+  reg [CLUSTERS*WAY_W-1:0] way;
+  reg [HOLDERS-1:0] snoop_targets;
+  reg [HOLDERS-1:0] spec;
+  reg [`KMR_CSNP_OP_W-1:0] spec_op;
+  reg fwd_after;
+  reg escalated;
+  reg fill_need;
+  reg data_need;
+  reg [`KMR_CORE_ST_W-1:0] fill_state;
+  reg rsp_pend;
+  reg rsp_after_wait;
+  reg [`KMR_CRSPD_OP_W-1:0] rsp_op;
+  reg [`KMR_CORE_ST_W-1:0] rsp_state;
+  reg ack_wait;
+  reg done_pend;
+  reg wb_wait;
+  reg evict_pend;
+  reg answer_now;
+  reg answer_after;
+  reg [1:0] answer_state;
+  reg answer_hit;
+  reg wbsnp_pend;
+  reg successor;
+  reg allocate;
+  reg [CLUSTERS-1:0] write_valid;
+  reg [CLUSTERS*WAY_W-1:0] write_way;
+  reg [CLUSTERS*DATA_W-1:0] write_mask;
+  reg [CLUSTERS*DATA_W-1:0] write_value;
+
+  integer write_cluster;
+
+  always @* begin
+    write_cluster = 0;
+    phase = PHASE_ACTIVE;
+    hold = s_rec_hit;
+    way = s_rec_hit_way;
+    snoop_targets = {HOLDERS{1'b0}};
+    spec = {HOLDERS{1'b0}};
+    spec_op = `KMR_OP_SNP_INV;
+    fwd_after = 1'b0;
+    escalated = 1'b0;
+    fill_need = 1'b0;
+    data_need = 1'b0;
+    fill_state = `KMR_CORE_S;
+    rsp_pend = 1'b0;
+    rsp_after_wait = 1'b0;
+    rsp_op = `KMR_OP_COMP;
+    rsp_state = `KMR_CORE_I;
+    ack_wait = 1'b0;
+    done_pend = 1'b0;
+    wb_wait = 1'b0;
+    evict_pend = 1'b0;
+    answer_now = 1'b0;
+    answer_after = 1'b0;
+    answer_state = `KMR_LST_I;
+    answer_hit = 1'b0;
+    wbsnp_pend = 1'b0;
+    successor = 1'b0;
+    allocate = 1'b0;
+    write_valid = {CLUSTERS{1'b0}};
+    write_way = {CLUSTERS * WAY_W{1'b0}};
+    write_mask = {CLUSTERS * DATA_W{1'b0}};
+    write_value = {CLUSTERS * DATA_W{1'b0}};
+
+    if (is_request) begin
+      if (s_first & s_rec_cam_hit) begin
+        phase = PHASE_CHAINED;
+        successor = 1'b1;
+        hold = {CLUSTERS{1'b0}};
+      end else if (|snoop_on_line) begin
+        phase = PHASE_WAIT_SNOOP;
+        hold  = {CLUSTERS{1'b0}};
+      end else begin
+        case (s_op)
+          `KMR_OP_READ_SHARED: begin
+            ack_wait = 1'b1;
+            if (|others_local) begin
+              spec = local_target;
+              spec_op = `KMR_OP_SNP_FWD_SHARED;
+              snoop_targets = local_target;
+            end else if (|others) begin
+              allocate = 1'b1;
+              spec = remote_target;
+              spec_op = `KMR_OP_SNP_SHARED;
+              snoop_targets = remote_target;
+              fill_need = 1'b1;
+              data_need = 1'b1;
+              fill_state = `KMR_CORE_S;
+            end else begin
+              allocate  = 1'b1;
+              escalated = 1'b1;
+              fill_need = 1'b1;
+            end
+          end
+          `KMR_OP_READ_UNIQUE: begin
+            ack_wait   = 1'b1;
+            fill_state = `KMR_CORE_E;
+            if (socket_owned & requester_holds) begin
+              snoop_targets = others;
+              rsp_after_wait = 1'b1;
+              rsp_state = `KMR_CORE_E;
+            end else if (socket_owned & |others_local) begin
+              spec = local_target;
+              spec_op = `KMR_OP_SNP_FWD_UNIQUE;
+              snoop_targets = others & ~local_target;
+              fwd_after = 1'b1;
+            end else if (socket_owned & |others) begin
+              allocate = 1'b1;
+              spec = remote_target;
+              spec_op = `KMR_OP_SNP_UNIQUE;
+              snoop_targets = others;
+              fill_need = 1'b1;
+              data_need = 1'b1;
+            end else begin
+              allocate = 1'b1;
+              escalated = 1'b1;
+              snoop_targets = others;
+              fill_need = 1'b1;
+            end
+          end
+          `KMR_OP_WRITE_BACK: begin
+            rsp_pend = 1'b1;
+            rsp_op   = `KMR_OP_WB_GO;
+            wb_wait  = 1'b1;
+          end
+          default: begin
+            rsp_pend   = 1'b1;
+            done_pend  = 1'b1;
+            evict_pend = requester_holds & ~|others & remote_home;
+            if (requester_holds) begin
+              write_valid[s_cluster] = 1'b1;
+              write_way[s_cluster*WAY_W+:WAY_W] = own_way;
+              if (own_presence == requester_bit[s_cluster*CORES+:CORES]) begin
+                write_mask[s_cluster*DATA_W+:DATA_W] = MASK_ALL;
+              end else begin
+                write_mask[s_cluster*DATA_W+:DATA_W] = {
+                  {(DATA_W - 35) {1'b0}}, requester_bit[s_cluster*CORES+:CORES], 27'd0
+                };
+              end
+            end
+          end
+        endcase
+        if (allocate) begin
+          if (!allocate_ok) begin
+            phase = PHASE_PARKED;
+            hold = {CLUSTERS{1'b0}};
+            snoop_targets = {HOLDERS{1'b0}};
+            escalated = 1'b0;
+            fill_need = 1'b0;
+            ack_wait = 1'b0;
+          end else begin
+            hold[s_cluster] = 1'b1;
+            way[s_cluster*WAY_W+:WAY_W] = own_way;
+            if (!own_hit) begin
+              write_valid[s_cluster] = 1'b1;
+              write_way[s_cluster*WAY_W+:WAY_W] = own_way;
+              write_mask[s_cluster*DATA_W+:DATA_W] = MASK_ALL;
+              write_value[s_cluster*DATA_W+:DATA_W] = {
+                socket_owned ? `KMR_SF_ST_O : `KMR_SF_ST_S,
+                {CORES{1'b0}},
+                s_rec_line[`KMR_LINE_W-1:`KMR_LINE_W-`KMR_SF_TAG_W]
+              };
+            end
+          end
+        end
+      end
+    end
+
+    if (is_snoop) begin
+      if (s_stale) begin
+        phase = PHASE_RETRY;
+        hold  = {CLUSTERS{1'b0}};
+      end else if (blocked) begin
+        phase = PHASE_SNOOP_WAIT;
+        hold  = {CLUSTERS{1'b0}};
+      end else if (s_wbq_hit) begin
+        wbsnp_pend = 1'b1;
+      end else if (~|holders) begin
+        answer_now = 1'b1;
+      end else if (s_lop == `KMR_LOP_SNP_SHARED) begin
+        answer_hit   = 1'b1;
+        answer_state = `KMR_LST_S;
+        if (!socket_owned) begin
+          answer_now = 1'b1;
+        end else if (single_holder) begin
+          spec = any_target;
+          spec_op = `KMR_OP_SNP_SHARED;
+          snoop_targets = any_target;
+          answer_after = 1'b1;
+        end else begin
+          answer_now = 1'b1;
+          for (write_cluster = 0; write_cluster < CLUSTERS; write_cluster = write_cluster + 1) begin
+            if (|holders[write_cluster*CORES+:CORES]) begin
+              write_valid[write_cluster] = 1'b1;
+              write_way[write_cluster*WAY_W+:WAY_W] = s_rec_hit_way[write_cluster*WAY_W+:WAY_W];
+              write_mask[write_cluster*DATA_W+:DATA_W] = MASK_STATE;
+              write_value[write_cluster*DATA_W+:DATA_W] = {`KMR_SF_ST_S, {(DATA_W - 2) {1'b0}}};
+            end
+          end
+        end
+      end else begin
+        answer_hit = 1'b1;
+        snoop_targets = holders;
+        answer_after = 1'b1;
+      end
+      hold = (blocked | s_stale) ? {CLUSTERS{1'b0}} : s_rec_hit & ~way_busy;
+    end
+
+    if (!(is_request | is_snoop)) begin
+      hold = {CLUSTERS{1'b0}};
+    end
+  end
+
+  wire [4:0] spec_index;
+
+  assign spec_index = encode(spec);
+
+  assign m_write_valid = write_valid;
+  assign m_write_way = write_way;
+  assign m_write_mask = write_mask;
+  assign m_write_value = write_value;
+  assign m_hold_valid = hold;
+
+  assign m_decide = is_request | is_snoop;
+  assign m_successor = is_request & successor;
+  assign m_phase = phase;
+  assign m_waitsnp_index = snoop_index;
+  assign m_ahead = ahead;
+  assign m_hold = hold;
+  assign m_way = way;
+  assign m_presence = holders;
+  assign m_busy = way_busy;
+  assign m_snoop = snoop_targets;
+  assign m_spec_cluster = spec_index[4:3];
+  assign m_spec_core = spec_index[2:0];
+  assign m_spec_op = spec_op;
+  assign m_fwd_after = fwd_after;
+  assign m_escalated = escalated;
+  assign m_fill_need = fill_need;
+  assign m_data_need = data_need;
+  assign m_fill_state = fill_state;
+  assign m_rsp_pend = rsp_pend;
+  assign m_rsp_after_wait = rsp_after_wait;
+  assign m_rsp_op = rsp_op;
+  assign m_rsp_state = rsp_state;
+  assign m_ack_wait = ack_wait;
+  assign m_done_pend = done_pend;
+  assign m_wb_wait = wb_wait;
+  assign m_present = requester_holds;
+  assign m_evict_pend = evict_pend;
+  assign m_answer_now = answer_now;
+  assign m_answer_after = answer_after;
+  assign m_answer_state = answer_state;
+  assign m_answer_hit = answer_hit;
+  assign m_wbsnp_pend = wbsnp_pend;
+
+  wire unused_decide;
+  assign unused_decide = ^s_rec_line[12:0];
+
+endmodule

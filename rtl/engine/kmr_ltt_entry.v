@@ -1,0 +1,696 @@
+`include "kmr_defs.vh"
+
+module kmr_ltt_entry #(
+    parameter SNOOP   = 0,
+    parameter ENTRIES = `KMR_LTT_ENTRIES
+) (
+    input clk,
+    input rst,
+
+    // allocation and lookup issue
+    input s_alloc,
+    input [`KMR_LINE_W-1:0] s_alloc_line,
+    input [`KMR_CLUSTER_W-1:0] s_alloc_cluster,
+    input [`KMR_CORE_W-1:0] s_alloc_core,
+    input [`KMR_REQID_W-1:0] s_alloc_reqid,
+    input [`KMR_CREQ_OP_W-1:0] s_alloc_op,
+    input [`KMR_LINK_W-1:0] s_alloc_link,
+    input [`KMR_TAG_W-1:0] s_alloc_src_tag,
+    input [`KMR_LOP_W-1:0] s_alloc_lop,
+    input s_issue,
+
+    // wake sources
+    input s_wake,
+    input s_successor,
+    input s_snoop_end_valid,
+    input [3:0] s_snoop_end_index,
+    input s_set_free_valid,
+    input [`KMR_SF_SET_W-1:0] s_set_free_set,
+    input [ENTRIES-1:0] s_blocking,
+    input [ENTRIES-1:0] s_ended,
+    input s_line_end_valid,
+    input [`KMR_LINE_W-1:0] s_line_end_line,
+
+    // decision
+    input s_decide,
+    input [2:0] d_phase,
+    input [3:0] d_waitsnp_index,
+    input [ENTRIES-1:0] d_ahead,
+    input [`KMR_CLUSTERS-1:0] d_hold,
+    input [`KMR_CLUSTERS*`KMR_SF_WAY_W-1:0] d_way,
+    input [`KMR_CLUSTERS*`KMR_CORES-1:0] d_presence,
+    input [`KMR_CLUSTERS-1:0] d_busy,
+    input [`KMR_CLUSTERS*`KMR_CORES-1:0] d_snoop,
+    input [`KMR_CLUSTER_W-1:0] d_spec_cluster,
+    input [`KMR_CORE_W-1:0] d_spec_core,
+    input [`KMR_CSNP_OP_W-1:0] d_spec_op,
+    input d_fwd_after,
+    input d_escalated,
+    input d_fill_need,
+    input d_data_need,
+    input [`KMR_CORE_ST_W-1:0] d_fill_state,
+    input d_rsp_pend,
+    input d_rsp_after_wait,
+    input [`KMR_CRSPD_OP_W-1:0] d_rsp_op,
+    input [`KMR_CORE_ST_W-1:0] d_rsp_state,
+    input d_ack_wait,
+    input d_done_pend,
+    input d_wb_wait,
+    input d_present,
+    input d_evict_pend,
+    input d_answer_now,
+    input d_answer_after,
+    input [1:0] d_answer_state,
+    input d_answer_hit,
+    input d_wbsnp_pend,
+
+    // writeback buffer search result of a snoop
+    input s_wbq_valid,
+    input s_wbq_hit,
+    input [$clog2(`KMR_WB_ENTRIES)-1:0] s_wbq_index,
+
+    // events
+    input s_answer,
+    input [`KMR_CLUSTER_W-1:0] s_answer_cluster,
+    input [`KMR_CORE_W-1:0] s_answer_core,
+    input [`KMR_CRSPU_OP_W-1:0] s_answer_op,
+    input [`KMR_CORE_ST_W-1:0] s_answer_state,
+    input s_answer_dirty,
+    input s_compack,
+    input s_wbhdr,
+    input s_wbhdr_cancel,
+    input s_beat,
+    input s_beat_index,
+    input s_grant,
+    input s_grant_beat,
+    input [1:0] s_grant_state,
+    input s_grant_err,
+
+    // sends
+    input [`KMR_CLUSTERS-1:0] s_snp_sent,
+    input [`KMR_CLUSTERS*`KMR_CORE_W-1:0] s_snp_sent_core,
+    input s_rsp_sent,
+    input s_fill_sent,
+    input s_mwb_sent,
+    input s_ldat_sent,
+    input s_lrsp_sent,
+    input s_esc_sent,
+    input s_ack_sent,
+    input s_evict_sent,
+    input s_wbsnp_sent,
+    input s_done_sent,
+    input s_end,
+
+    // state
+    output m_valid,
+    output [2:0] m_phase,
+    output m_first,
+    output m_stale,
+    output m_woken,
+    output [`KMR_LINE_W-1:0] m_line,
+    output [`KMR_SF_SET_W-1:0] m_set,
+    output [`KMR_CLUSTER_W-1:0] m_cluster,
+    output [`KMR_CORE_W-1:0] m_core,
+    output [`KMR_REQID_W-1:0] m_reqid,
+    output [`KMR_CREQ_OP_W-1:0] m_op,
+    output [`KMR_LINK_W-1:0] m_link,
+    output [`KMR_TAG_W-1:0] m_src_tag,
+    output [`KMR_LOP_W-1:0] m_lop,
+    output m_wbq_hit,
+    output [$clog2(`KMR_WB_ENTRIES)-1:0] m_wbq_index,
+    output [`KMR_CLUSTERS-1:0] m_hold,
+    output [`KMR_CLUSTERS*`KMR_SF_WAY_W-1:0] m_way,
+    output [`KMR_CLUSTERS*`KMR_CORES-1:0] m_presence,
+    output [`KMR_CLUSTERS-1:0] m_busy,
+    output [`KMR_CLUSTERS*`KMR_CORES-1:0] m_snoop,
+    output [`KMR_CLUSTER_W-1:0] m_spec_cluster,
+    output [`KMR_CORE_W-1:0] m_spec_core,
+    output [`KMR_CSNP_OP_W-1:0] m_spec_op,
+    output m_blocking,
+    output m_end_ready,
+    output m_retry,
+    output m_rsp_pend,
+    output [`KMR_CRSPD_OP_W-1:0] m_rsp_op,
+    output [`KMR_CORE_ST_W-1:0] m_rsp_state,
+    output m_fill_ready,
+    output m_fill_beat,
+    output [`KMR_CORE_ST_W-1:0] m_fill_state,
+    output m_fill_err,
+    output m_escalated,
+    output m_esc_pend,
+    output m_unique,
+    output [1:0] m_grant_state,
+    output m_grant_err,
+    output m_ack_pend,
+    output m_evict_pend,
+    output m_done_pend,
+    output m_mwb_ready,
+    output m_mwb_beat,
+    output m_present,
+    output m_lrsp_pend,
+    output m_ldat_ready,
+    output m_ldat_beat,
+    output [1:0] m_answer_state,
+    output m_answer_hit,
+    output m_wbsnp_pend
+);
+
+  localparam CLUSTERS = `KMR_CLUSTERS;
+  localparam CORES = `KMR_CORES;
+  localparam WAY_W = `KMR_SF_WAY_W;
+  localparam HOLDERS = CLUSTERS * CORES;
+
+  localparam [2:0] PHASE_FREE = 3'd0;
+  localparam [2:0] PHASE_LOOKUP = 3'd1;
+  localparam [2:0] PHASE_RETRY = 3'd2;
+  localparam [2:0] PHASE_CHAINED = 3'd3;
+  localparam [2:0] PHASE_WAIT_SNOOP = 3'd4;
+  localparam [2:0] PHASE_PARKED = 3'd5;
+  localparam [2:0] PHASE_SNOOP_WAIT = 3'd6;
+  localparam [2:0] PHASE_ACTIVE = 3'd7;
+
+  reg [2:0] phase_reg;
+  reg [2:0] phase_next;
+  reg first_reg;
+  reg first_next;
+  reg woken_reg;
+  reg woken_next;
+  reg successor_reg;
+  reg successor_next;
+  reg stale_reg;
+  reg stale_next;
+  reg [3:0] waitsnp_index_reg;
+  reg [3:0] waitsnp_index_next;
+  reg [ENTRIES-1:0] ahead_reg;
+  reg [ENTRIES-1:0] ahead_next;
+
+  reg [`KMR_LINE_W-1:0] line_reg;
+  reg [`KMR_CLUSTER_W-1:0] cluster_reg;
+  reg [`KMR_CORE_W-1:0] core_reg;
+  reg [`KMR_REQID_W-1:0] reqid_reg;
+  reg [`KMR_CREQ_OP_W-1:0] op_reg;
+  reg [`KMR_LINK_W-1:0] link_reg;
+  reg [`KMR_TAG_W-1:0] src_tag_reg;
+  reg [`KMR_LOP_W-1:0] lop_reg;
+  reg wbq_hit_reg;
+  reg [$clog2(`KMR_WB_ENTRIES)-1:0] wbq_index_reg;
+
+  reg [CLUSTERS-1:0] hold_reg;
+  reg [CLUSTERS-1:0] hold_next;
+  reg [CLUSTERS*WAY_W-1:0] way_reg;
+  reg [HOLDERS-1:0] presence_reg;
+  reg [HOLDERS-1:0] presence_next;
+  reg [CLUSTERS-1:0] busy_reg;
+  reg [HOLDERS-1:0] snoop_reg;
+  reg [HOLDERS-1:0] snoop_next;
+  reg [HOLDERS-1:0] wait_reg;
+  reg [HOLDERS-1:0] wait_next;
+  reg [`KMR_CLUSTER_W-1:0] spec_cluster_reg;
+  reg [`KMR_CORE_W-1:0] spec_core_reg;
+  reg [`KMR_CSNP_OP_W-1:0] spec_op_reg;
+  reg fwd_after_reg;
+  reg fwd_after_next;
+
+  reg escalated_reg;
+  reg esc_pend_reg;
+  reg esc_pend_next;
+  reg [1:0] grant_beats_reg;
+  reg [1:0] grant_beats_next;
+  reg [1:0] grant_state_reg;
+  reg [1:0] grant_state_next;
+  reg grant_err_reg;
+  reg grant_err_next;
+  reg [1:0] data_beats_reg;
+  reg [1:0] data_beats_next;
+  reg data_expected_reg;
+  reg data_expected_next;
+  reg dirty_reg;
+  reg dirty_next;
+  reg data_need_reg;
+  reg fill_need_reg;
+  reg fill_need_next;
+  reg [1:0] fill_sent_reg;
+  reg [1:0] fill_sent_next;
+  reg [`KMR_CORE_ST_W-1:0] fill_state_reg;
+  reg fill_err_reg;
+  reg fill_err_next;
+  reg rsp_pend_reg;
+  reg rsp_pend_next;
+  reg rsp_after_wait_reg;
+  reg rsp_after_wait_next;
+  reg [`KMR_CRSPD_OP_W-1:0] rsp_op_reg;
+  reg [`KMR_CORE_ST_W-1:0] rsp_state_reg;
+  reg ack_wait_reg;
+  reg ack_wait_next;
+  reg ack_pend_reg;
+  reg ack_pend_next;
+  reg done_pend_reg;
+  reg done_pend_next;
+  reg wb_wait_reg;
+  reg wb_wait_next;
+  reg wb_header_reg;
+  reg wb_header_next;
+  reg wb_cancel_reg;
+  reg wb_cancel_next;
+  reg present_reg;
+  reg mwb_pend_reg;
+  reg mwb_pend_next;
+  reg [1:0] mwb_sent_reg;
+  reg [1:0] mwb_sent_next;
+  reg evict_pend_reg;
+  reg evict_pend_next;
+  reg answer_after_reg;
+  reg answer_after_next;
+  reg lrsp_pend_reg;
+  reg lrsp_pend_next;
+  reg ldat_pend_reg;
+  reg ldat_pend_next;
+  reg [1:0] ldat_sent_reg;
+  reg [1:0] ldat_sent_next;
+  reg [1:0] answer_state_reg;
+  reg [1:0] answer_state_next;
+  reg answer_hit_reg;
+  reg wbsnp_pend_reg;
+  reg wbsnp_pend_next;
+
+  wire quiet;
+  wire [HOLDERS-1:0] answer_bit;
+  wire [HOLDERS-1:0] spec_bit;
+  wire [HOLDERS-1:0] sent_bits;
+  wire data_in;
+  wire grant_in;
+  wire local_only;
+
+  assign answer_bit = {{(HOLDERS - 1) {1'b0}}, 1'b1} << {s_answer_cluster, s_answer_core};
+  assign spec_bit   = {{(HOLDERS - 1) {1'b0}}, 1'b1} << {spec_cluster_reg, spec_core_reg};
+
+  genvar cluster;
+  generate
+    for (cluster = 0; cluster < CLUSTERS; cluster = cluster + 1) begin : g_sent
+      assign sent_bits[cluster*CORES+:CORES] = {{(CORES - 1) {1'b0}}, s_snp_sent[cluster]}
+          << s_snp_sent_core[cluster*`KMR_CORE_W+:`KMR_CORE_W];
+    end
+  endgenerate
+
+  // every snoop sent and answered, and any data that an answer announced has landed
+  assign quiet = ~|snoop_reg & ~|wait_reg & (~data_expected_reg | &data_beats_reg);
+  assign data_in = ~data_need_reg | fill_err_reg | &data_beats_reg;
+  assign grant_in = &grant_beats_reg;
+
+  always @* begin
+    phase_next = phase_reg;
+    first_next = first_reg;
+    woken_next = woken_reg;
+    successor_next = successor_reg;
+    stale_next = stale_reg;
+    waitsnp_index_next = waitsnp_index_reg;
+    ahead_next = ahead_reg & ~s_ended;
+    hold_next = hold_reg;
+    presence_next = presence_reg;
+    snoop_next = snoop_reg & ~sent_bits;
+    wait_next = wait_reg;
+    fwd_after_next = fwd_after_reg;
+    esc_pend_next = esc_pend_reg & ~s_esc_sent;
+    grant_beats_next = grant_beats_reg;
+    grant_state_next = grant_state_reg;
+    grant_err_next = grant_err_reg;
+    data_beats_next = data_beats_reg;
+    data_expected_next = data_expected_reg;
+    dirty_next = dirty_reg;
+    fill_need_next = fill_need_reg;
+    fill_sent_next = fill_sent_reg;
+    fill_err_next = fill_err_reg;
+    rsp_pend_next = rsp_pend_reg & ~s_rsp_sent;
+    rsp_after_wait_next = rsp_after_wait_reg;
+    ack_wait_next = ack_wait_reg;
+    ack_pend_next = ack_pend_reg & ~s_ack_sent;
+    done_pend_next = done_pend_reg & ~s_done_sent;
+    wb_wait_next = wb_wait_reg;
+    wb_header_next = wb_header_reg;
+    wb_cancel_next = wb_cancel_reg;
+    mwb_pend_next = mwb_pend_reg;
+    mwb_sent_next = mwb_sent_reg;
+    evict_pend_next = evict_pend_reg & ~s_evict_sent;
+    answer_after_next = answer_after_reg;
+    lrsp_pend_next = lrsp_pend_reg & ~s_lrsp_sent;
+    ldat_pend_next = ldat_pend_reg;
+    ldat_sent_next = ldat_sent_reg;
+    answer_state_next = answer_state_reg;
+    wbsnp_pend_next = wbsnp_pend_reg & ~s_wbsnp_sent;
+
+    // waiting phases
+    if (s_wake) begin
+      woken_next = 1'b1;
+    end
+    if (s_successor) begin
+      successor_next = 1'b1;
+    end
+    // an operation of the line that ends under a home snoop's lookup may have changed its entries
+    if ((phase_reg == PHASE_LOOKUP) & s_line_end_valid & (s_line_end_line == line_reg)) begin
+      stale_next = 1'b1;
+    end
+    case (phase_reg)
+      PHASE_RETRY: begin
+        if (s_issue) begin
+          phase_next = PHASE_LOOKUP;
+          stale_next = 1'b0;
+        end
+      end
+      PHASE_CHAINED: begin
+        if (s_wake | woken_reg) begin
+          phase_next = PHASE_RETRY;
+        end
+      end
+      PHASE_WAIT_SNOOP: begin
+        if (s_snoop_end_valid & (s_snoop_end_index == waitsnp_index_reg)) begin
+          phase_next = PHASE_RETRY;
+        end
+      end
+      PHASE_PARKED: begin
+        if (s_set_free_valid & (s_set_free_set == m_set)) begin
+          phase_next = PHASE_RETRY;
+        end
+      end
+      PHASE_SNOOP_WAIT: begin
+        if (~|(ahead_reg & s_blocking)) begin
+          phase_next = PHASE_RETRY;
+        end
+      end
+      default: begin
+      end
+    endcase
+
+    // snoop answers, completions and data
+    if (s_answer) begin
+      wait_next = wait_next & ~answer_bit;
+      if (s_answer_state == `KMR_CORE_I) begin
+        presence_next = presence_next & ~answer_bit;
+      end
+      if (s_answer_op == `KMR_OP_SNP_RESP_DATA) begin
+        data_expected_next = 1'b1;
+        dirty_next = dirty_reg | s_answer_dirty;
+      end
+      // a data or forwarding target that answers without data leaves the read without its line
+      if ((SNOOP == 0) & (answer_bit == spec_bit) & (spec_op_reg != `KMR_OP_SNP_INV)
+          & (s_answer_op == `KMR_OP_SNP_RESP)) begin
+        fill_err_next  = 1'b1;
+        fill_need_next = 1'b1;
+      end
+    end
+    if (s_beat) begin
+      data_beats_next[s_beat_index] = 1'b1;
+    end
+    if (s_grant) begin
+      grant_beats_next[s_grant_beat] = 1'b1;
+      grant_state_next = s_grant_state;
+      grant_err_next = s_grant_err;
+    end
+    if (s_compack) begin
+      ack_wait_next  = 1'b0;
+      ack_pend_next  = escalated_reg;
+      done_pend_next = 1'b1;
+    end
+    if (s_wbhdr) begin
+      wb_header_next = 1'b1;
+      wb_cancel_next = s_wbhdr_cancel;
+    end
+
+    // second phase after the invalidations
+    if (fwd_after_reg & ~|snoop_reg & ~|wait_reg) begin
+      fwd_after_next = 1'b0;
+      snoop_next = snoop_next | spec_bit;
+      wait_next = wait_next | spec_bit;
+    end
+    if (rsp_after_wait_reg & ~|snoop_reg & ~|wait_reg) begin
+      rsp_after_wait_next = 1'b0;
+      rsp_pend_next = 1'b1;
+    end
+
+    // fill beats
+    if (s_fill_sent) begin
+      fill_sent_next[fill_sent_reg[0]] = 1'b1;
+      if (fill_sent_reg[0]) begin
+        fill_need_next = 1'b0;
+      end
+    end
+
+    // core writeback data
+    if (wb_wait_reg & wb_header_reg & (wb_cancel_reg | &data_beats_reg)) begin
+      wb_wait_next   = 1'b0;
+      mwb_pend_next  = ~wb_cancel_reg;
+      done_pend_next = 1'b1;
+    end
+    if (s_mwb_sent) begin
+      mwb_sent_next[mwb_sent_reg[0]] = 1'b1;
+      if (mwb_sent_reg[0]) begin
+        mwb_pend_next = 1'b0;
+      end
+    end
+
+    // home snoop answer once the cluster snoops are done
+    if (answer_after_reg & quiet) begin
+      answer_after_next = 1'b0;
+      if (dirty_reg) begin
+        ldat_pend_next = 1'b1;
+        answer_state_next = `KMR_LST_I;
+      end else begin
+        lrsp_pend_next = 1'b1;
+      end
+    end
+    if (s_ldat_sent) begin
+      ldat_sent_next[ldat_sent_reg[0]] = 1'b1;
+      if (ldat_sent_reg[0]) begin
+        ldat_pend_next = 1'b0;
+      end
+    end
+
+    // decision
+    if (s_decide) begin
+      phase_next = d_phase;
+      first_next = 1'b0;
+      waitsnp_index_next = d_waitsnp_index;
+      ahead_next = d_ahead;
+      if (d_phase == PHASE_CHAINED & (woken_reg | s_wake)) begin
+        phase_next = PHASE_RETRY;
+      end
+      if (d_phase == PHASE_ACTIVE) begin
+        hold_next = d_hold;
+        presence_next = d_presence;
+        snoop_next = d_snoop;
+        wait_next = d_snoop;
+        fwd_after_next = d_fwd_after;
+        esc_pend_next = d_escalated;
+        grant_beats_next = 2'b00;
+        data_beats_next = 2'b00;
+        data_expected_next = 1'b0;
+        dirty_next = 1'b0;
+        fill_need_next = d_fill_need;
+        fill_sent_next = 2'b00;
+        fill_err_next = 1'b0;
+        rsp_pend_next = d_rsp_pend;
+        rsp_after_wait_next = d_rsp_after_wait;
+        ack_wait_next = d_ack_wait;
+        ack_pend_next = 1'b0;
+        done_pend_next = d_done_pend;
+        wb_wait_next = d_wb_wait;
+        wb_header_next = 1'b0;
+        wb_cancel_next = 1'b0;
+        mwb_pend_next = 1'b0;
+        mwb_sent_next = 2'b00;
+        evict_pend_next = d_evict_pend;
+        answer_after_next = d_answer_after;
+        lrsp_pend_next = d_answer_now;
+        ldat_pend_next = 1'b0;
+        ldat_sent_next = 2'b00;
+        answer_state_next = d_answer_state;
+        wbsnp_pend_next = d_wbsnp_pend;
+      end
+    end
+
+    // lookup issue and allocation
+    if (s_alloc) begin
+      phase_next = PHASE_LOOKUP;
+      stale_next = 1'b0;
+      first_next = 1'b1;
+      woken_next = 1'b0;
+      successor_next = 1'b0;
+      hold_next = {CLUSTERS{1'b0}};
+    end
+
+    if (s_end) begin
+      phase_next = PHASE_FREE;
+      hold_next  = {CLUSTERS{1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      phase_reg <= PHASE_FREE;
+      first_reg <= 1'b0;
+      woken_reg <= 1'b0;
+      successor_reg <= 1'b0;
+      stale_reg <= 1'b0;
+      hold_reg <= {CLUSTERS{1'b0}};
+      snoop_reg <= {HOLDERS{1'b0}};
+      wait_reg <= {HOLDERS{1'b0}};
+      fwd_after_reg <= 1'b0;
+      esc_pend_reg <= 1'b0;
+      grant_beats_reg <= 2'b00;
+      data_beats_reg <= 2'b00;
+      data_expected_reg <= 1'b0;
+      fill_need_reg <= 1'b0;
+      fill_sent_reg <= 2'b00;
+      rsp_pend_reg <= 1'b0;
+      rsp_after_wait_reg <= 1'b0;
+      ack_wait_reg <= 1'b0;
+      ack_pend_reg <= 1'b0;
+      done_pend_reg <= 1'b0;
+      wb_wait_reg <= 1'b0;
+      wb_header_reg <= 1'b0;
+      mwb_pend_reg <= 1'b0;
+      mwb_sent_reg <= 2'b00;
+      evict_pend_reg <= 1'b0;
+      answer_after_reg <= 1'b0;
+      lrsp_pend_reg <= 1'b0;
+      ldat_pend_reg <= 1'b0;
+      ldat_sent_reg <= 2'b00;
+      wbsnp_pend_reg <= 1'b0;
+      wbq_hit_reg <= 1'b0;
+    end else begin
+      phase_reg <= phase_next;
+      first_reg <= first_next;
+      woken_reg <= woken_next;
+      successor_reg <= successor_next;
+      stale_reg <= stale_next;
+      hold_reg <= hold_next;
+      snoop_reg <= snoop_next;
+      wait_reg <= wait_next;
+      fwd_after_reg <= fwd_after_next;
+      esc_pend_reg <= esc_pend_next;
+      grant_beats_reg <= grant_beats_next;
+      data_beats_reg <= data_beats_next;
+      data_expected_reg <= data_expected_next;
+      fill_need_reg <= fill_need_next;
+      fill_sent_reg <= fill_sent_next;
+      rsp_pend_reg <= rsp_pend_next;
+      rsp_after_wait_reg <= rsp_after_wait_next;
+      ack_wait_reg <= ack_wait_next;
+      ack_pend_reg <= ack_pend_next;
+      done_pend_reg <= done_pend_next;
+      wb_wait_reg <= wb_wait_next;
+      wb_header_reg <= wb_header_next;
+      mwb_pend_reg <= mwb_pend_next;
+      mwb_sent_reg <= mwb_sent_next;
+      evict_pend_reg <= evict_pend_next;
+      answer_after_reg <= answer_after_next;
+      lrsp_pend_reg <= lrsp_pend_next;
+      ldat_pend_reg <= ldat_pend_next;
+      ldat_sent_reg <= ldat_sent_next;
+      wbsnp_pend_reg <= wbsnp_pend_next;
+      if (s_alloc) begin
+        wbq_hit_reg <= 1'b0;
+      end else if (s_wbq_valid) begin
+        wbq_hit_reg <= s_wbq_hit;
+      end
+    end
+
+    waitsnp_index_reg <= waitsnp_index_next;
+    ahead_reg <= ahead_next;
+    presence_reg <= presence_next;
+    grant_state_reg <= grant_state_next;
+    grant_err_reg <= grant_err_next;
+    dirty_reg <= dirty_next;
+    fill_err_reg <= fill_err_next;
+    wb_cancel_reg <= wb_cancel_next;
+    answer_state_reg <= answer_state_next;
+    if (s_wbq_valid) begin
+      wbq_index_reg <= s_wbq_index;
+    end
+    if (s_alloc) begin
+      line_reg <= s_alloc_line;
+      cluster_reg <= s_alloc_cluster;
+      core_reg <= s_alloc_core;
+      reqid_reg <= s_alloc_reqid;
+      op_reg <= s_alloc_op;
+      link_reg <= s_alloc_link;
+      src_tag_reg <= s_alloc_src_tag;
+      lop_reg <= s_alloc_lop;
+    end
+    if (s_decide & (d_phase == PHASE_ACTIVE)) begin
+      way_reg <= d_way;
+      busy_reg <= d_busy;
+      spec_cluster_reg <= d_spec_cluster;
+      spec_core_reg <= d_spec_core;
+      spec_op_reg <= d_spec_op;
+      escalated_reg <= d_escalated;
+      data_need_reg <= d_data_need;
+      fill_state_reg <= d_fill_state;
+      rsp_op_reg <= d_rsp_op;
+      rsp_state_reg <= d_rsp_state;
+      present_reg <= d_present;
+      answer_hit_reg <= d_answer_hit;
+    end
+  end
+
+  // local-only phases, which a home snoop waits for
+  assign local_only = SNOOP ? 1'b0 : ~escalated_reg | ~quiet | fwd_after_reg | grant_in;
+
+  assign m_valid = phase_reg != PHASE_FREE;
+  assign m_phase = phase_reg;
+  assign m_first = first_reg;
+  assign m_stale = (SNOOP != 0) & stale_reg;
+  assign m_woken = woken_reg;
+  assign m_line = line_reg;
+  assign m_set = `KMR_SF_SET_OF(line_reg);
+  assign m_cluster = cluster_reg;
+  assign m_core = core_reg;
+  assign m_reqid = reqid_reg;
+  assign m_op = op_reg;
+  assign m_link = link_reg;
+  assign m_src_tag = src_tag_reg;
+  assign m_lop = lop_reg;
+  assign m_wbq_hit = wbq_hit_reg;
+  assign m_wbq_index = wbq_index_reg;
+  assign m_hold = hold_reg;
+  assign m_way = way_reg;
+  assign m_presence = presence_reg;
+  assign m_busy = busy_reg;
+  assign m_snoop = snoop_reg;
+  assign m_spec_cluster = spec_cluster_reg;
+  assign m_spec_core = spec_core_reg;
+  assign m_spec_op = spec_op_reg;
+  assign m_retry = phase_reg == PHASE_RETRY;
+  assign m_blocking = (phase_reg == PHASE_LOOKUP) | (phase_reg == PHASE_RETRY)
+      | (phase_reg == PHASE_ACTIVE) & local_only;
+  assign m_end_ready = (phase_reg == PHASE_ACTIVE) & quiet & ~fwd_after_reg & ~esc_pend_reg
+      & ~(escalated_reg & ~grant_in) & ~fill_need_reg & ~rsp_pend_reg & ~rsp_after_wait_reg
+      & ~ack_wait_reg & ~ack_pend_reg & ~done_pend_reg & ~wb_wait_reg & ~mwb_pend_reg
+      & ~evict_pend_reg & ~answer_after_reg & ~lrsp_pend_reg & ~ldat_pend_reg & ~wbsnp_pend_reg;
+  assign m_rsp_pend = rsp_pend_reg;
+  assign m_rsp_op = rsp_op_reg;
+  assign m_rsp_state = rsp_state_reg;
+  assign m_fill_ready = fill_need_reg & quiet & ~fwd_after_reg
+      & (escalated_reg ? grant_in : data_in);
+  assign m_fill_beat = fill_sent_reg[0];
+  assign m_fill_state = escalated_reg ? (grant_state_reg == `KMR_LST_O ? `KMR_CORE_E : `KMR_CORE_S)
+      : dirty_reg ? `KMR_CORE_M : fill_state_reg;
+  assign m_fill_err = escalated_reg ? grant_err_reg : fill_err_reg;
+  assign m_escalated = escalated_reg;
+  assign m_esc_pend = esc_pend_reg;
+  assign m_unique = (op_reg == `KMR_OP_READ_UNIQUE) | successor_reg;
+  assign m_grant_state = grant_state_reg;
+  assign m_grant_err = grant_err_reg;
+  assign m_ack_pend = ack_pend_reg;
+  assign m_evict_pend = evict_pend_reg;
+  assign m_done_pend = done_pend_reg;
+  assign m_mwb_ready = mwb_pend_reg;
+  assign m_mwb_beat = mwb_sent_reg[0];
+  assign m_present = present_reg;
+  assign m_lrsp_pend = lrsp_pend_reg;
+  assign m_ldat_ready = ldat_pend_reg;
+  assign m_ldat_beat = ldat_sent_reg[0];
+  assign m_answer_state = answer_state_reg;
+  assign m_answer_hit = answer_hit_reg;
+  assign m_wbsnp_pend = wbsnp_pend_reg;
+
+endmodule
