@@ -1,0 +1,37 @@
++incdir+rtl/include
+-f rtl/macros.f
+rtl/common/kmr_ram_sp.v
+rtl/common/kmr_secded_enc.v
+rtl/common/kmr_secded_dec.v
+rtl/common/kmr_rr_arb.v
+rtl/common/kmr_fifo.v
+rtl/sf/kmr_set_array_read.v
+rtl/sf/kmr_set_array.v
+rtl/engine/kmr_hazard_cam.v
+rtl/engine/kmr_scrub.v
+rtl/engine/kmr_sf_compare.v
+rtl/engine/kmr_sf_update_queue.v
+rtl/engine/kmr_sf_update.v
+rtl/engine/kmr_sf_lookup.v
+rtl/engine/kmr_dbuf_copy.v
+rtl/engine/kmr_dbuf.v
+rtl/engine/kmr_ltt_entry.v
+rtl/engine/kmr_engine_decide.v
+rtl/engine/kmr_ltt.v
+rtl/engine/kmr_engine.v
+rtl/dir/kmr_dir_write.v
+rtl/dir/kmr_dir_resolve.v
+rtl/dir/kmr_dir.v
+rtl/home/kmr_home_decide.v
+rtl/home/kmr_home_table.v
+rtl/home/kmr_home_issue.v
+rtl/home/kmr_home_data.v
+rtl/home/kmr_home.v
+rtl/remote/kmr_remote_reqq.v
+rtl/remote/kmr_remote_tracker.v
+rtl/remote/kmr_remote_wb.v
+rtl/remote/kmr_remote.v
+rtl/top/kmr_link_switch_buffer.v
+rtl/slice/kmr_slice_out.v
+rtl/slice/kmr_slice_in.v
+rtl/slice/kmr_slice.v
