@@ -1,0 +1,154 @@
+`include "kmr_defs.vh"
+
+module kmr_top_chk (
+    input logic clk,
+    input logic rst,
+
+    // cluster ports
+    input logic [`KMR_CLUSTERS-1:0] s_cl_req_credit,
+    input logic [`KMR_CLUSTERS-1:0] s_cl_rsp_credit,
+    input logic [`KMR_CLUSTERS-1:0] s_cl_dat_credit,
+    input logic [`KMR_CLUSTERS-1:0] m_cl_snp_valid,
+    input logic [`KMR_CLUSTERS-1:0] m_cl_rsp_valid,
+    input logic [`KMR_CLUSTERS-1:0] m_cl_dat_valid,
+
+    // links
+    input logic [`KMR_LINKS-1:0] m_phy_tx_valid,
+    input logic [`KMR_LINKS-1:0] m_phy_retrain_req,
+    input logic [`KMR_LINKS-1:0] rx_req_valid,
+    input logic [`KMR_LINKS-1:0] rx_req_ready,
+    input logic [`KMR_LINKS-1:0] rx_snp_valid,
+    input logic [`KMR_LINKS-1:0] rx_snp_ready,
+    input logic [`KMR_LINKS-1:0] rx_rsp_valid,
+    input logic [`KMR_LINKS-1:0] rx_rsp_ready,
+    input logic [`KMR_LINKS-1:0] rx_dat_valid,
+    input logic [`KMR_LINKS-1:0] rx_dat_ready,
+    input logic [`KMR_LINKS-1:0] layer_up,
+    input logic [`KMR_LINKS-1:0] layer_down,
+    input logic [`KMR_LINKS-1:0] cfg_link_enable,
+    input logic [`KMR_LINKS-1:0] contained_by_init,
+    input logic [`KMR_LINKS-1:0] link_contain,
+
+    // memory
+    input logic [`KMR_AXI_PORTS-1:0] m_axi_awvalid,
+    input logic [`KMR_AXI_PORTS-1:0] m_axi_wvalid,
+    input logic [`KMR_AXI_PORTS-1:0] m_axi_arvalid,
+    input logic [`KMR_AXI_PORTS-1:0] m_axi_bready,
+    input logic [`KMR_AXI_PORTS-1:0] m_axi_rready,
+
+    // registers
+    input logic s_apb_pready,
+    input logic irq,
+
+    input logic sweep_done
+);
+
+  localparam int SWEEP_LIMIT = 4096;
+  localparam int INIT_LIMIT = `KMR_LINK_INIT_TIMEOUT;
+
+  // every port is idle in reset
+  a_no_credit_in_reset :
+  assert property (@(posedge clk) rst |->
+      s_cl_req_credit == '0 && s_cl_rsp_credit == '0 && s_cl_dat_credit == '0);
+  a_no_cluster_valid_in_reset :
+  assert property (@(posedge clk) rst |->
+      m_cl_snp_valid == '0 && m_cl_rsp_valid == '0 && m_cl_dat_valid == '0);
+  a_no_flit_in_reset :
+  assert property (@(posedge clk) rst |-> m_phy_tx_valid == '0 && m_phy_retrain_req == '0);
+  a_no_axi_in_reset :
+  assert property (@(posedge clk) rst |->
+      m_axi_awvalid == '0 && m_axi_wvalid == '0 && m_axi_arvalid == '0
+      && m_axi_bready == '0 && m_axi_rready == '0);
+  a_apb_held_in_reset :
+  assert property (@(posedge clk) rst |-> !s_apb_pready && !irq);
+  a_not_initialized_in_reset :
+  assert property (@(posedge clk) rst |-> !sweep_done);
+
+  // the registers answer from the first cycle after reset
+  a_apb_ready_after_reset :
+  assert property (@(posedge clk) !rst |-> s_apb_pready);
+
+  // nothing passes a cluster port, memory or a link receiver before the sweep ends
+  a_no_credit_before_sweep :
+  assert property (@(posedge clk) !sweep_done |->
+      s_cl_req_credit == '0 && s_cl_rsp_credit == '0 && s_cl_dat_credit == '0);
+  a_no_cluster_valid_before_sweep :
+  assert property (@(posedge clk) !sweep_done |->
+      m_cl_snp_valid == '0 && m_cl_rsp_valid == '0 && m_cl_dat_valid == '0);
+  a_no_axi_before_sweep :
+  assert property (@(posedge clk) !sweep_done |->
+      m_axi_awvalid == '0 && m_axi_wvalid == '0 && m_axi_arvalid == '0);
+  a_no_link_message_before_sweep :
+  assert property (@(posedge clk) !sweep_done |->
+      (rx_req_valid & rx_req_ready) == '0 && (rx_snp_valid & rx_snp_ready) == '0
+      && (rx_rsp_valid & rx_rsp_ready) == '0 && (rx_dat_valid & rx_dat_ready) == '0);
+
+  // the sweep ends within its limit and stays ended until reset
+  int unsigned since_reset;
+  int unsigned since_sweep;
+  logic [`KMR_LINKS-1:0] ever_up;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      since_reset <= 0;
+      since_sweep <= 0;
+      ever_up <= '0;
+    end else begin
+      if (since_reset <= SWEEP_LIMIT) since_reset <= since_reset + 1;
+      if (sweep_done && since_sweep <= INIT_LIMIT + 4) since_sweep <= since_sweep + 1;
+      ever_up <= ever_up | layer_up;
+    end
+  end
+
+  a_sweep_in_time :
+  assert property (@(posedge clk) disable iff (rst) since_reset >= SWEEP_LIMIT |-> sweep_done);
+  a_sweep_stays :
+  assert property (@(posedge clk) disable iff (rst) sweep_done |=> sweep_done);
+
+  // a link that is neither up nor down at the initialization limit is contained and goes down
+  a_init_limit :
+  assert property (@(posedge clk) disable iff (rst)
+      since_sweep == INIT_LIMIT + 4 |-> (ever_up | layer_down | ~cfg_link_enable) == '1);
+  a_by_init_only_late :
+  assert property (@(posedge clk) disable iff (rst)
+      contained_by_init != '0 |-> since_sweep >= INIT_LIMIT);
+  a_by_init_never_up :
+  assert property (@(posedge clk) disable iff (rst) (contained_by_init & ever_up) == '0);
+  a_contain_held :
+  assert property (@(posedge clk) disable iff (rst) ($past(link_contain) & ~link_contain) == '0);
+
+endmodule
+
+bind kmr_top kmr_top_chk u_kmr_top_chk (
+    .clk(clk),
+    .rst(rst),
+    .s_cl_req_credit(s_cl_req_credit),
+    .s_cl_rsp_credit(s_cl_rsp_credit),
+    .s_cl_dat_credit(s_cl_dat_credit),
+    .m_cl_snp_valid(m_cl_snp_valid),
+    .m_cl_rsp_valid(m_cl_rsp_valid),
+    .m_cl_dat_valid(m_cl_dat_valid),
+    .m_phy_tx_valid(m_phy_tx_valid),
+    .m_phy_retrain_req(m_phy_retrain_req),
+    .rx_req_valid(rx_req_valid),
+    .rx_req_ready(rx_req_ready),
+    .rx_snp_valid(rx_snp_valid),
+    .rx_snp_ready(rx_snp_ready),
+    .rx_rsp_valid(rx_rsp_valid),
+    .rx_rsp_ready(rx_rsp_ready),
+    .rx_dat_valid(rx_dat_valid),
+    .rx_dat_ready(rx_dat_ready),
+    .layer_up(layer_up),
+    .layer_down(layer_down),
+    .cfg_link_enable(cfg_link_enable),
+    .contained_by_init(contained_by_init),
+    .link_contain(link_contain),
+    .m_axi_awvalid(m_axi_awvalid),
+    .m_axi_wvalid(m_axi_wvalid),
+    .m_axi_arvalid(m_axi_arvalid),
+    .m_axi_bready(m_axi_bready),
+    .m_axi_rready(m_axi_rready),
+    .s_apb_pready(s_apb_pready),
+    .irq(irq),
+    .sweep_done(sweep_done)
+);
