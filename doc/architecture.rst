@@ -157,14 +157,18 @@ repeated requests, and new requests. A new request is taken only when an LTT req
      - the decision of Kenmare-SCB Interface, section Requests, victim choice, snoop targets
    * - 9
      - snoop build
-     - snoop messages built, LTT written, snoop filter updates queued
+     - LTT entry written with its pending snoops, snoop filter updates queued, each port's snoop
+       picker chooses an entry and registers the message
    * - 10
      - port egress
      - SNP arbitration among the slices and the output register
 
 An idle intra-cluster forward therefore issues its snoop 10 cycles after its request was on the port,
 against the limit of 14. The four spare cycles leave room for a split of the decision or of the egress
-arbitration if timing closure needs one.
+arbitration if timing closure needs one. The decision is combinational on the lookup record, and the
+snoop message leaves the slice from the register of its port's picker. The engine's own testbench
+measures 8 cycles from the request offered to the slice to the snoop at the slice output, because the
+lookup as built has a separate forwarding stage ahead of tag compare.
 
 A CAM entry is written in the CAM search stage, so the search of the next lookup already sees it. A
 lookup whose set is the same as that of the lookup one stage ahead of it is held for one cycle before
