@@ -5,7 +5,7 @@ Kenmare-SCB Design Review
 The architecture was reviewed twice before design work, by working concrete cases through it. Each row
 below is a failing case that a review showed, with the fix now in Kenmare-SCB Interface and
 Kenmare-SCB Architecture, and the test or run that covers it. A test marked planned does not exist
-yet. ``make model`` runs the Murphi models.
+yet, and one marked not yet passing exists but has not passed against the design. ``make model`` runs the Murphi models.
 
 .. list-table::
    :header-rows: 1
@@ -22,61 +22,63 @@ yet. ``make model`` runs the Murphi models.
      - high
      - SnpShared takes M to I with the data, and a read served from dirty data is granted M, so dirty
        data has one holder.
-     - ``make model`` and dv/sys/two_socket test read_after_store_cross_cluster (planned)
+     - ``make model`` and dv/sys/two_socket test read_after_store_cross_cluster (not yet passing)
    * - A2
      - A core holds S in a socket that owns the line and is its only holder. Its ReadUnique must
        return data that nobody can supply, and it hangs.
      - high
      - Such a ReadUnique gets a dataless Comp granting E once every other holder is invalidated.
-     - ``make model`` and dv/sys/two_socket test upgrade_sole_sharer (planned)
+     - ``make model`` and dv/sys/two_socket test upgrade_sole_sharer (not yet passing)
    * - A3
      - ReadUnique with sharers in two clusters. The forward reaches its target while the SnpInv to
        the other cluster waits for a credit, and the other core reads the old value after the store.
      - high
      - Forwarding snoops, fills and grants in E or M go out only after every invalidation has been
        answered.
-     - ``make model`` and dv/unit/engine test inval_before_forward (planned)
+     - ``make model`` and dv/sys/two_socket test inval_before_forward (not yet passing)
    * - A4
      - An eviction holding the socket's last dirty copy waits for a tracker entry, a home snoop waits
        for the eviction, the home waits for the snoop and the entry waits for the home.
      - high
      - A snoop waits only for the back-invalidation and is answered from the eviction's buffer, and
        the eviction hands its data to the writeback buffer.
-     - ``make model`` and dv/sys/two_socket test dirty_evict_vs_snoop_full (planned)
+     - ``make model`` and dv/sys/two_socket test dirty_evict_vs_snoop_full (not yet passing)
    * - A5
      - Two requests for one full set enter one cycle apart and pick the same victim, losing a tag. A
        snoop one cycle behind a request misses the request's CAM entry.
      - high
      - CAM entries are visible to the next search, and a lookup one stage behind another of its set is
        held one cycle and takes the committed ways by forwarding.
-     - dv/unit/engine test alias_set_back_to_back (planned)
+     - dv/unit/engine_lookup tests alias, alias_2 and race (same-set lookups now wait for the older
+       one's writes), and dv/sys/two_socket test alias_set_back_to_back (not yet passing)
    * - A6
      - A broadcast way whose line is evicted by its holder is never freed, broadcast ways fill a set
        and requests park for good. Broadcasting on every lookup also invalidates the forwarding core.
      - high
      - Broadcast only on a miss of every valid way, one broadcast way per set with a count, release
        when the count reaches zero, dirty data found goes home.
-     - dv/unit/engine test ue_alias_set (planned)
+     - dv/unit/engine_lookup tests count_race and two_lost for the count, and dv/unit/engine test
+       ue_alias_set (planned, the engine does not yet act on broadcast ways)
    * - A7
      - A link goes down while the lost socket holds lines of this home. A later ReadUnique either
        grants M while the lost socket still reads, or fails forever, and directory sets fill up.
      - high
      - Both ends walk their arrays. The home cleans the directory and poisons owned lines after HOLD.
-     - dv/sys/four_socket test retrain_fail_shared_owned (planned)
+     - dv/sys/four_socket test retrain_fail_shared_owned (not yet passing)
    * - A8
      - One bridge is reset in mid-traffic. Its partners replay into it, it advertises full credits,
        and its cleared directory serves stale memory while a partner holds M.
      - high
      - Clusters reset with the bridge, links initialize, INIT while up takes the link down, and the
        partners contain the reset socket until a system reset.
-     - dv/sys/four_socket test lone_reset_mid_traffic (planned)
+     - dv/sys/four_socket test lone_reset_mid_traffic (not yet passing)
    * - A9
      - A core stalls on a snoop. The requesting socket's tracker times out first and contains the
        healthy home, which then contains the stalled core's socket.
      - high
      - Only entries waiting directly on a core or a link time out, limits are nested 4,000 cycles
        apart and checked by the RAS unit, and inner timeouts answer outward with an error.
-     - dv/sys/four_socket test stalled_core_contained (planned)
+     - dv/sys/four_socket test stalled_core_contained (not yet passing)
    * - A10
      - Acknowledgements stored in replayed flits are stale, and after a sequence wrap a stale value
        acknowledges flits that never arrived.
@@ -89,20 +91,21 @@ yet. ``make model`` runs the Murphi models.
      - high
      - Completions go to an update path on banks the lookup does not use, eight banks per cluster
        and slice. The measurement names its mix.
-     - dv/sys/four_socket test lookup_rate (planned)
+     - dv/unit/engine_lookup test rate (0.939 lookups per cycle for one slice), and
+       dv/sys/four_socket test lookup_rate (not yet passing)
    * - A12
      - Socket writebacks and Evicts share the remote tracker, which then sustains 0.85 to 1.0 lines
        per cycle instead of 1.3.
      - high
      - A writeback buffer of 32 lines per slice, and Evicts posted without an entry.
-     - dv/sys/four_socket test remote_line_rate (planned)
+     - dv/sys/four_socket test remote_line_rate (not yet passing)
    * - A13
      - All 128 cores store to one line, each socket visit serves two or three stores, and the last
        store waits over 6,000 cycles.
      - high
      - A home snoop waits for the local operations queued before it, so a socket in O serves its whole
        queue per visit.
-     - dv/sys/four_socket test all_cores_one_line (planned)
+     - dv/sys/four_socket test all_cores_one_line (not yet passing)
    * - A14
      - Reads in both directions of a link need more message slots than a data flit has, and the link
        carries 0.43 lines per cycle.
@@ -114,27 +117,30 @@ yet. ``make model`` runs the Murphi models.
        and two reads.
      - low
      - Four banks with write staging.
-     - dv/sys/two_socket test fill_writeback_throughput (planned)
+     - dv/unit/dbuf test rate (two writes and two reads per cycle) and dv/sys/two_socket test
+       fill_writeback_throughput (not yet passing)
    * - B1
      - A WriteBack and a read of another socket meet at the home. The line is released before the
        memory write response, and the memory serves the read with the old data.
      - high
      - The home keeps a line blocked until the write response of every write it issued for the line.
-     - ``make model`` and dv/sys/two_socket test writeback_then_read_slow_bresp (planned)
+     - ``make model``, dv/unit/home tests mixed, contend and victim_contend (the testbench fails a read
+       or snoop of a line whose write response is outstanding), and dv/sys/two_socket test
+       writeback_then_read_slow_bresp (not yet passing)
    * - B2
      - A home snoop arrives between WbGo and the WbData of the socket's last dirty copy, finds no
        holder and answers I, and the store is lost.
      - high
      - A core WriteBack is local-only from WbGo until its data arrives, so the snoop waits and takes
        the data.
-     - ``make model`` and dv/unit/engine test snoop_in_wbgo_window (planned)
+     - ``make model`` and dv/sys/two_socket test snoop_in_wbgo_window (not yet passing)
    * - B3
      - Two sockets park cross-cluster reads on sets that their own escalated reads fill, and the home
        snoops that would free the ways wait behind the parked reads in both sockets.
      - high
      - A request is local-only only while it holds its way and eviction entry, and snoops pass
        parked requests.
-     - ``make model`` and dv/sys/four_socket test parked_alias_crossed (planned)
+     - ``make model`` and dv/sys/four_socket test parked_alias_crossed (not yet passing)
    * - B4
      - An Evict whose entry an earlier snoop removed misses every valid way and releases the broadcast
        way, leaving a modified line untracked.
@@ -149,7 +155,7 @@ yet. ``make model`` runs the Murphi models.
      - high
      - The home tracker opens only when every link is up or HOLD after the sweep. The home memory of
        a socket reset alone is undefined until software rewrites it.
-     - dv/sys/four_socket test lone_reset_home_lines (planned)
+     - dv/sys/four_socket test lone_reset_home_lines (not yet passing)
    * - B6
      - All 128 cores request one line, one socket reading and three mostly writing. Each writing
        socket is granted S first and needs a second visit, which takes 4,317 cycles at 150 per visit
@@ -158,4 +164,54 @@ yet. ``make model`` runs the Murphi models.
      - The home grants O to a RdShared when other requests wait, and a socket sends RdUnique for a
        ReadShared with requests queued behind it. The mix then takes 4 visits. Recomputed at 115
        cycles per visit and 25 per hand-off, any burst completes within 3,920 cycles.
-     - dv/sys/four_socket test one_line_mixed (planned)
+     - dv/sys/four_socket test one_line_mixed (not yet passing)
+   * - C1
+     - A victim way is chosen while its line has a parked or woken request or an eviction in its
+       back-invalidation phase, so two operations act on one way.
+     - high
+     - Victim choice refuses a way whose line has any entry in the hazard CAM, and the request parks.
+     - dv/unit/engine_lookup tests victim_parked and victim_evicting
+   * - C2
+     - Two uncorrectable entries of one set are found while a broadcast snoop of that set ends. The
+       count of lost lines is written as an absolute value and one loss is forgotten.
+     - high
+     - The count moves by increments and decrements applied in order through the update path.
+     - dv/unit/engine_lookup test count_race
+   * - C3
+     - Two ways of one set become uncorrectable, and each is rewritten as a broadcast way.
+     - medium
+     - The update path keeps one broadcast way per set and frees further lost ways into its count.
+     - dv/unit/engine_lookup test two_lost
+   * - C4
+     - The update queue forwards pending writes per way to every lookup and costs about 69,000 cells
+       per cluster.
+     - medium
+     - A lookup of a set with a pending write waits for it, and the queue holds 12 writes per
+       cluster. The update path of a slice synthesizes to 38,298 cells.
+     - ``make synth UNIT=kmr_sf_update`` and dv/unit/engine_lookup test rate
+   * - C5
+     - A slice whose home tracker is full holds the request queue of a link, and requests of that
+       link for the other slices wait.
+     - medium
+     - The link switch keeps a request queue per link and slice. A slice that holds 32 requests of one
+       link still stops that link, because the link returns its credit when the switch takes a
+       message.
+     - dv/unit/link_switch tests home_full and home_full_2
+   * - C6
+     - A link whose partner never comes up stays in initialization for ever, and requests to that
+       socket never complete.
+     - medium
+     - After the initialization limit the link is contained and goes down, and the event is logged.
+     - dv/unit/top_ras test contain (the top level with real links is not yet tested)
+   * - C7
+     - Two requests whose snoop filter sets are full of each other's parked lines wait for ever,
+       because a parked request keeps its line's entries from being chosen as victims.
+     - high
+     - None yet. An eviction that may go ahead of parked requests is the likely fix.
+     - none (open)
+   * - C8
+     - The broadcast way of a set becomes uncorrectable and its count is lost, so the lines it covered
+       are no longer covered by any entry.
+     - high
+     - None yet. Recognising the broadcast pattern in the raw bits is the likely fix.
+     - none (open)
