@@ -7,9 +7,10 @@ remote trackers, three CRC-protected socket links and two AXI4 memory ports. The
 on one 533 MHz clock, and the testbench is SystemVerilog with a C reference model over DPI, run in
 Verilator 5.052.
 
-The block is not complete. The units listed as built below exist with their own tests. The coherence
-engine decision, the home and remote trackers and the top level `kmr_top` do not exist yet, so no
-request travels through a bridge and no system test runs.
+The block is not complete. Every unit of the top level `kmr_top` exists and passes lint and
+elaboration, and each unit passes its own tests except two engine tests, but the system testbench has
+not yet run against `kmr_top`, so no request has yet been shown to travel end to end through two
+bridges. The features and checks still missing are listed under Known issues.
 
 ```
              cluster 0..3 (REQ, SNP, RSP, DAT, credited)
@@ -21,10 +22,10 @@ request travels through a bridge and no system test runs.
    +-------------+-------------+-------------+-------------+
    | slice 0     | slice 1     | slice 2     | slice 3     |
    |  hazard CAM, lookup pipeline over 4 snoop filters      |   kmr_sf_lookup, kmr_set_array
-   |  decision, transaction table            (not built)    |
-   |  home tracker, directory                (dir built)    |   kmr_dir
-   |  remote tracker, writeback buffer, snoop handler       |   (not built)
-   |  data buffer                                           |   kmr_dbuf
+   |  decision, transaction table, snoop entries            |   kmr_engine
+   |  home tracker, directory                               |   kmr_home, kmr_dir
+   |  remote tracker, writeback buffer, request queues      |   kmr_remote
+   |  line buffers of the engine, home and writeback buffer |   kmr_dbuf x3, kmr_slice
    +-------------+-------------+-------------+-------------+
           |                                       |
    +--------------+                        +-------------+
@@ -45,7 +46,8 @@ request travels through a bridge and no system test runs.
 | `rtl/` | Verilog-2005 RTL, one module per file, with `rtl/kmr_*.f` file lists (one per build) and `rtl/include/kmr_defs.vh` |
 | `rtl/macros/` | simulation models of the ASAP7 SRAM macros, which synthesis treats as black boxes |
 | `dv/` | unit testbenches (`dv/unit/`), bound assertion checkers (`dv/checkers/`), the C reference model (`dv/ref/`), system models (`dv/models/`), test inputs (`dv/tests/cases/`) and the mutant table (`dv/mutants/`) |
-| `doc/` | `interface.rst` (ports, messages, registers and races), `architecture.rst`, `design_review.rst` |
+| `doc/` | `interface.rst` (ports, messages, registers and races), `architecture.rst`, `design_review.rst`, `model_checking.rst`, `verification.rst` |
+| `model/` | Murphi models of the protocol and of the slice pipeline |
 | `formal/` | SymbiYosys proofs |
 | `syn/` | synthesis and layout configuration for the OpenROAD flow with ASAP7 |
 | `sw/kmr_regs.h` | register header for software |
@@ -55,14 +57,20 @@ request travels through a bridge and no system test runs.
 | unit | module | what is built |
 | --- | --- | --- |
 | common library | `kmr_fifo`, `kmr_credit_tx`, `kmr_credit_rx`, `kmr_rr_arb`, `kmr_secded_enc`, `kmr_secded_dec`, `kmr_crc32`, `kmr_crc32_pipe`, `kmr_ram_sp`, `kmr_ram_1r1w` | FIFOs, credit counters, round-robin arbiter, SECDED, zlib-compatible CRC-32, RAM wrappers that map arrays over 4,096 bits to ASAP7 macros |
-| link layer (x3) | `kmr_link` | four credited virtual channels, five-slot control flits and data flits with two slots, CRC-32, 8-bit sequence numbers, 256-flit go-back-N replay buffer with at most 255 outstanding, NAK and replay timeout, cumulative acknowledgement and credits in every flit, initialization handshake, retrain after eight replays without progress, link down and containment |
 | cluster port (x4) | `kmr_port` | six credited channels, 64-entry request table, routing to slices without head-of-line blocking, per-channel arbitration of the slices, protocol error detection |
-| snoop filter and directory storage | `kmr_set_array` | banked set-associative array with per-entry SECDED, staged whole-set writes, second read port for read-modify-writes, initialization sweep |
-| directory | `kmr_dir` | per-way directory slice with lookup, victim choice, correction, broadcast-way recovery and walk |
-| data buffer | `kmr_dbuf` | line buffers with per-beat poison, two writes and two reads per cycle |
-| link switch | `kmr_link_switch` | per-link and per-VC arbitration of the four slices, routing of received messages to slices |
+| lookup path (x4) | `kmr_sf_lookup` | hazard CAM, one lookup per cycle over the four clusters' snoop filter sets, SECDED correction, tag compare, victim choice that refuses lines with active operations, update path with a 12-write queue per cluster that holds lookups of sets with pending writes, broadcast way with a count of lost lines, scrubber |
+| snoop filter and directory storage | `kmr_set_array` | banked set-associative array with per-entry SECDED, staged whole-set writes, initialization sweep |
+| engine (x4) | `kmr_engine` | transaction table of 64 request, 16 snoop and 16 eviction entries, the decision for ReadShared, ReadUnique, WriteBack and Evict (intra-cluster forward, cross-cluster read, invalidations before any forward or E/M grant, dataless grant, escalation), home snoops with chaining and answers, port egress, 96 line buffers |
+| home tracker (x4) | `kmr_home` | 64 entries with 4 kept for directory back-invalidations, home CAM with one chain per line, directory lookup and update, snoops to remote sockets and own clusters, memory reads and writes, line blocked until CompAck and write responses, opening after reset, 64 line buffers |
+| directory (x4) | `kmr_dir` | per-way directory slice with lookup, victim choice, correction, broadcast-way recovery and walk |
+| remote side (x4) | `kmr_remote` | 48 remote tracker entries, 32-line writeback buffer answering home snoops, posted Evicts, one request queue per home |
+| slice (x4) | `kmr_slice` | engine, remote side and home tracker, with the routing of their link streams and the loopback that serves this socket's own lines |
+| data buffer | `kmr_dbuf` | line buffers with per-beat poison, two writes and two reads per cycle, size set per instance |
+| link layer (x3) | `kmr_link` | four credited virtual channels, five-slot control flits and data flits with two slots, CRC-32, 8-bit sequence numbers, 256-flit go-back-N replay buffer, NAK and replay timeout, cumulative acknowledgement and credits in every flit, initialization handshake, retrain after eight replays without progress, link down and containment |
+| link switch | `kmr_link_switch` | per-link and per-VC arbitration of the four slices, a request queue per link and slice |
 | memory adapter | `kmr_mem` | two AXI4 256-bit master ports, two-beat bursts, poison on RUSER and WUSER, error events |
 | RAS unit | `kmr_ras` | APB4 register port, per-class error logs, interrupt, timeout configuration with the nesting check |
+| top level | `kmr_top` | the units above, the error event merge that counts every event of a class, link containment after the initialization limit |
 
 ## Measured results
 
@@ -73,14 +81,19 @@ Every figure comes from the make target named beside it, at the seed in the test
 | link throughput loss with one flit in 1,000 corrupted | at most 5% | 3.14% and 3.40% (two directions) | `make test UNITS=link` (test corrupt) |
 | link data rate, both directions, with messages in the free slots | 0.5 lines per cycle | 0.500 lines per cycle | `make test UNITS=link` (test dat_rate) |
 | memory adapter line rate per port | 0.5 read and 0.5 write lines per cycle | 0.500 and 0.500 | `make test UNITS=mem` (test rate) |
-| data buffer beats per cycle | 2 writes and 2 reads | 1.998 writes, 2.000 reads | `make test UNITS=dbuf` (test rate) |
+| data buffer beats per cycle, 96, 64 and 32 lines | 2 writes and 2 reads | 1.9991, 1.9996 and 2.0000 writes, 2.000 reads | `make test UNITS=dbuf` (test rate) |
 | snoop filter array lookups per cycle | 1 | 1.000 | `make test UNITS=set_array` (test rate) |
-| worst setup slack after synthesis at 1,876 ps, slow corner | 0 or more | kmr_link +1,024 ps, kmr_mem +1,138 ps, kmr_port +763 ps, kmr_ras +708 ps, kmr_set_array +702 ps | `make synth UNIT=<unit>` |
+| lookups per cycle of one slice, conflict-free random requests with updates | 0.9 | 0.939 | `make test UNITS=engine_lookup` (test rate) |
+| request on the slice's port to forwarded snoop, idle intra-cluster forward | 14 cycles from the cluster port, of which the port takes about 3 | 8 cycles at the slice | `make test UNITS=engine` (test latency) |
+| link switch transfers per cycle | 1 | 1.000 | `make test UNITS=link_switch` (test rate) |
+| worst setup slack after synthesis at 1,876 ps, slow corner | 0 or more | kmr_link +1,024 ps, kmr_mem +1,138 ps, kmr_port +763 ps, kmr_ras +708 ps, kmr_set_array +702 ps, kmr_dbuf +547.5 ps, kmr_link_switch +698.9 ps, kmr_sf_update +265.8 ps, kmr_home +202.3 ps | `make synth UNIT=<unit>` |
+| cells after synthesis | the update path of one slice at most 40,000 | kmr_sf_update 38,298, kmr_dbuf 91,422 (80 macros), kmr_link_switch 57,801 (3 macros), kmr_home 224,706 (112 macros) | `make synth UNIT=<unit>` |
 
 Hold slack after synthesis is with ideal clocks and no wires, so it is not reported here.
 
-Not yet measured, because the top level does not exist: the 14-cycle idle intra-cluster forward, the
-90% snoop filter lookup rate per port, the 4,000-cycle completion bound and every system-level figure.
+Not yet measured, because the system testbench has not run against `kmr_top`: the 14-cycle idle
+intra-cluster forward from the cluster port, the 90% snoop filter lookup rate per port, the
+4,000-cycle completion bound and every other system-level figure.
 
 ## Running
 
@@ -91,11 +104,12 @@ packages. It runs these targets and ends with a line `N passed, M failed`.
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on every `rtl/kmr_*.f` build |
 | `make elab` | Yosys reads every build and fails on a latch, combinational loop, undriven or multiply driven net |
-| `make test` | every unit test in `dv/unit/*/tests` (and system tests in `dv/sys/`), on fixed seeds, from random initial state, with assertions on; `make test UNITS="link port"` runs a subset |
+| `make test` | every unit test in `dv/unit/*/tests`, on fixed seeds, from random initial state, with assertions on; `make test UNITS="link port"` runs a subset |
 | `make mutants` | the rows of `dv/mutants/mutants.tsv` for the units in `dv/mutants/enabled` |
 
-Outside CI: `make model` runs the Murphi models in `model/` with rumur (none is in the repository yet, so it fails), `make formal` runs the SymbiYosys proofs,
-and `make synth` and `make pnr` run the OpenROAD flow (see `syn/`).
+Outside CI: `make test UNITS="two_socket four_socket"` runs the system testbenches, `make model` runs
+the Murphi models in `model/` with rumur, `make formal` runs the SymbiYosys proofs, and `make synth`
+and `make pnr` run the OpenROAD flow (see `syn/`).
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, rumur and the OpenROAD
 flow scripts with the ASAP7 platform. Tests that call zlib over DPI need `zlib1g-dev`.
@@ -107,22 +121,37 @@ weakness found while the units were built.
 
 | issue | reason |
 | --- | --- |
-| `kmr_top`, the engine decision and transaction table, the home tracker, the remote tracker, the writeback buffer and the snoop handler are not built | the RTL of the protocol's decision waits for the Murphi models, which do not pass yet |
-| `make model` does not pass | the two Murphi models did not yet finish within five minutes, so they are not in the repository |
-| no system test exists and no request travels through a bridge | there is no top level |
-| the 14-cycle forward, the 90% lookup rate per port, the 4,000-cycle bound and the system-level error tests are not measured | they need the top level |
+| no request has been shown to travel end to end through `kmr_top`, and no system test has passed | the system testbench builds against `kmr_top`, but one Verilator build of the two-socket system takes over 25 minutes to convert and 5.7 GB, and its C++ compile did not finish in the time available; the four slices differ in a parameter, so Verilator generates four copies of every slice unit |
+| the system testbenches are not run by `make test` or CI | for the build time above; they run only when named |
+| snoop filter evictions are not built in the engine | the 16 eviction entries are never allocated, so a request whose set holds only idle lines parks until an operation of the set ends, and no back-invalidation, clean-victim Evict or dirty-victim writeback happens |
+| the engine ignores broadcast ways | the lookup path keeps the broadcast way and its count, but the engine does not yet snoop every core of the cluster for a lookup that misses every valid way of such a set |
+| engine tests random and hot_stall fail | the engine signals done to the port before the core has sent its last message, so a request id could be reused while its WbData is still due; listed in `dv/known_failures` |
+| parking is not fair | a woken request is not the oldest parked one, and new requests do not park behind parked ones |
+| two requests can wait for ever on each other's parked lines | a parked request keeps its line's entries from being chosen as victims, so two sets full of each other's parked lines free no way (review row C7) |
+| a broadcast way that becomes uncorrectable loses its count | the lines it covered are then not covered by any entry (review row C8) |
+| timeouts, core containment and link-down recovery are not built in the slices | the tracker timeout counters, TIMEOUT events, contained cores, error completions for a down link before HOLD and the directory clean-up walk after it do not exist; the remote side fails requests to a down home and drops its messages |
+| the RAS unit gets no TIMEOUT, CONTAIN_CORE, INJECT_DONE or non-memory POISON events, and INJECT has no effect | the slice ports have no such signals yet |
+| a WriteBack stays local-only until the writeback buffer takes its data | the specification answers a home snoop from the engine's buffer instead, so such a snoop waits on writeback buffer room |
+| the slice has one REQ stream toward the link switch | a request for a link without a REQ credit holds every request behind it, loopback ones included; this costs latency, not a deadlock |
+| several protocol errors in one cycle inside a slice are counted once | the slice's protocol error port is one bit |
+| a link that holds 32 requests of one slice still stops that link | the link returns its credit when the link switch takes a message |
+| the same-set hold spaces lookups of one set at least 7 cycles apart | lookups of a set with a pending write wait for it, which the rate test shows costs 0.026 of the cycles at random addresses |
+| the lookup path's four CAM probes were not synthesized | their cost is estimated at about 20,000 cells, and `kmr_sf_lookup` was not run through `make synth` |
+| `kmr_engine`, `kmr_remote`, `kmr_slice` and `kmr_top` have not been through `make synth` | see the measured results for the units that have |
+| `kmr_home` has 224,706 cells after synthesis | far above the 40,000 cells at which `make pnr` must use reduced sizes, which are not yet chosen |
+| the message model is checked with at most two operations in flight for two cores per cluster | races of three requests, such as two clusters and a remote socket on one line, are reached only with one core per cluster |
+| `make model` takes about 270 s for the message model on a loaded machine | close to the five-minute limit |
+| the inclusion check of the system testbench has not run against the real arrays | it reads the snoop filters and directories through checkers bound to `kmr_set_array` and `kmr_dir`, and the deliberate dropped presence-bit update that must make it fire has not been run |
 | the link proof `make formal` (kmr_link_deliver) is bounded at depth 34 | it leaves out initialization, retrain, the SNP, RSP and DAT channels, backpressure and the real CRC, which the link testbench covers in simulation |
 | the link test replay_limit reaches 255 unacknowledged flits only by rewriting ACK on the wire | the link credits let a real partner leave at most 192 flits unacknowledged |
-| a link whose partner was reset never comes up and never goes down by itself | the bridge must contain it after the link initialization limit, which belongs to the top level |
-| the link switch keeps one receive queue per link and channel | a slice that holds back REQ also holds that link's REQ for the other slices; SNP, RSP and DAT are not affected |
 | the RAS unit takes one event per class per cycle and the memory adapter queues four per source | under error rates of 50% the adapter dropped 25% of its events (test mem error_storm allows it and prints the share), so COUNT undercounts then |
 | the memory adapter assumes that memory is reset with the bridge | a response still outstanding across a reset of the bridge alone could reach a reused tag |
 | a request id that the cluster reuses before the slice ends its transaction is held, as the specification allows | a real duplicate of a request already at its slice cannot be detected, and the protocol error carries no address |
 | the set array error-injection test reaches the macro models by instance name | it stops compiling if the RAM wrapper picks another macro |
 | mutants m003 and m011 are waived | both are argued equivalent from the code, not proved with eqy |
-| the data buffer defaults to 224 lines where the architecture counts 192 | the slice sets the size when it is built |
-| `make synth` fails on kmr_dbuf | the 16-slot write staging of `kmr_dbuf_copy` is 4,112 bits, which Yosys infers as a memory that the flow refuses; it must be written as separate registers |
-| no unit has completed `make pnr` | kmr_mem reached global routing with positive setup and hold slack at both corners on estimated wires, and detailed routing ran out of memory at 11.8 GB; kmr_link, kmr_port and kmr_set_array exceed 40,000 cells and need reduced sizes, not yet chosen |
-| the RAM wrapper keeps arrays of 4,096 bits or fewer in flops | the 64 x 64 RSP receive buffer of the link layer is 4,180 flops although a register-file macro fits it |
-| `kmr_ram_sp` and `kmr_ram_1r1w` repeat the same constant functions that choose a macro | found by a duplicate search before landing and not yet moved into one shared file |
+| no unit has completed `make pnr` | kmr_mem reached global routing with positive setup and hold slack at both corners on estimated wires, and detailed routing ran out of memory at 11.8 GB; the larger units need reduced sizes, not yet chosen |
+| the RAM wrapper keeps arrays of 4,096 bits or fewer in flops | the 64 x 64 RSP receive buffer of the link layer is 4,180 flops although a register-file macro fits it, and each 32-line writeback buffer keeps 32,768 data bits in flops |
+| `kmr_ram_sp` and `kmr_ram_1r1w` repeat the same constant functions that choose a macro | found by a duplicate search and not yet moved into one shared file |
 | testbench files of the link layer are not formatted by Verible | the formatter stops on a macro token in `tb_link.sv` |
+| `kmr_ltt.v` and `kmr_engine.v` are longer than the 600-line split guideline | not yet split |
+| CI takes longer than ten minutes | the engine and home unit testbenches and their mutants take several minutes each to build |
