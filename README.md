@@ -148,6 +148,7 @@ weakness found while the units were built.
 | the memory adapter assumes that memory is reset with the bridge | a response still outstanding across a reset of the bridge alone could reach a reused tag |
 | a request id that the cluster reuses before the slice ends its transaction is held, as the specification allows | a real duplicate of a request already at its slice cannot be detected, and the protocol error carries no address |
 | the set array error-injection test reaches the macro models by instance name | it stops compiling if the RAM wrapper picks another macro |
+| the mutant rows m021 to m030 of the home tracker, the remote side and the engine are not yet in CI | a first run found m024 and m027 surviving the remote test random, and the unmutated engine and home builds did not finish within the flow's 30-minute build limit on the loaded machine, so the three units are not yet listed in `dv/mutants/enabled` |
 | mutants m003 and m011 are waived | both are argued equivalent from the code, not proved with eqy |
 | no unit has completed `make pnr` | kmr_mem reached global routing with positive setup and hold slack at both corners on estimated wires, and detailed routing ran out of memory at 11.8 GB; the larger units need reduced sizes, not yet chosen |
 | the RAM wrapper keeps arrays of 4,096 bits or fewer in flops | the 64 x 64 RSP receive buffer of the link layer is 4,180 flops although a register-file macro fits it, and each 32-line writeback buffer keeps 32,768 data bits in flops |
