@@ -86,8 +86,8 @@ Every figure comes from the make target named beside it, at the seed in the test
 | lookups per cycle of one slice, conflict-free random requests with updates | 0.9 | 0.939 | `make test UNITS=engine_lookup` (test rate) |
 | request on the slice's port to forwarded snoop, idle intra-cluster forward | 14 cycles from the cluster port, of which the port takes about 3 | 8 cycles at the slice | `make test UNITS=engine` (test latency) |
 | link switch transfers per cycle | 1 | 1.000 | `make test UNITS=link_switch` (test rate) |
-| worst setup slack after synthesis at 1,876 ps, slow corner | 0 or more | kmr_link +1,024 ps, kmr_mem +1,138 ps, kmr_port +763 ps, kmr_ras +708 ps, kmr_set_array +702 ps, kmr_dbuf +547.5 ps, kmr_link_switch +698.9 ps, kmr_sf_update +265.8 ps, kmr_home +202.3 ps | `make synth UNIT=<unit>` |
-| cells after synthesis | the update path of one slice at most 40,000 | kmr_sf_update 38,298, kmr_dbuf 91,422 (80 macros), kmr_link_switch 57,801 (3 macros), kmr_home 224,706 (112 macros) | `make synth UNIT=<unit>` |
+| worst setup slack after synthesis at 1,876 ps, slow corner | 0 or more | kmr_link +1,024 ps, kmr_mem +1,138 ps, kmr_port +763 ps, kmr_ras +708 ps, kmr_set_array +702 ps, kmr_dbuf +547.5 ps, kmr_link_switch +698.9 ps, kmr_sf_update +265.8 ps, kmr_home +202.3 ps, kmr_remote +395.5 ps | `make synth UNIT=<unit>` |
+| cells after synthesis | the update path of one slice at most 40,000 | kmr_sf_update 38,298, kmr_dbuf 91,422 (80 macros), kmr_link_switch 57,801 (3 macros), kmr_home 224,706 (112 macros), kmr_remote 168,025 (no macros) | `make synth UNIT=<unit>` |
 
 Hold slack after synthesis is with ideal clocks and no wires, so it is not reported here.
 
@@ -137,7 +137,7 @@ weakness found while the units were built.
 | a link that holds 32 requests of one slice still stops that link | the link returns its credit when the link switch takes a message |
 | the same-set hold spaces lookups of one set at least 7 cycles apart | lookups of a set with a pending write wait for it, which the rate test shows costs 0.026 of the cycles at random addresses |
 | the lookup path's four CAM probes were not synthesized | their cost is estimated at about 20,000 cells, and `kmr_sf_lookup` was not run through `make synth` |
-| `kmr_engine`, `kmr_remote`, `kmr_slice` and `kmr_top` have not been through `make synth` | see the measured results for the units that have |
+| `kmr_engine`, `kmr_slice` and `kmr_top` have not been through `make synth` | synthesis of `kmr_engine` spent over 40 minutes in Yosys's SAT-based resource sharing and was stopped; the variable-index writes of the busy-way mask in `kmr_ltt.v` are the likely cause and also a likely timing risk |
 | `kmr_home` has 224,706 cells after synthesis | far above the 40,000 cells at which `make pnr` must use reduced sizes, which are not yet chosen |
 | the message model is checked with at most two operations in flight for two cores per cluster | races of three requests, such as two clusters and a remote socket on one line, are reached only with one core per cluster |
 | `make model` takes about 270 s for the message model on a loaded machine | close to the five-minute limit |
