@@ -31,7 +31,6 @@ module kmr_rr_arb #(
   reg [N-1:0] mask_reg;
 
   wire [WIDE-1:0] candidates;
-  wire [WIDE*(LEVELS+1)-1:0] prefix;
   wire [WIDE-1:0] seen;
   wire [WIDE-1:0] below;
   wire [WIDE-1:0] first;
@@ -40,24 +39,20 @@ module kmr_rr_arb #(
   // the masked copy sits below the plain one, so one priority pass wraps around
   assign candidates = {s_request, s_request & mask_reg};
 
-  // prefix or in log2 levels
-  assign prefix[WIDE-1:0] = candidates;
+  // prefix or in log2 levels, one vector per level so that no vector feeds itself
   genvar level;
-  genvar position;
   generate
-    for (level = 0; level < LEVELS; level = level + 1) begin : g_level
-      for (position = 0; position < WIDE; position = position + 1) begin : g_position
-        if (position >= (1 << level)) begin : g_combine
-          assign prefix[(level+1)*WIDE+position] = prefix[level*WIDE+position]
-              | prefix[level*WIDE+position-(1<<level)];
-        end else begin : g_pass
-          assign prefix[(level+1)*WIDE+position] = prefix[level*WIDE+position];
-        end
+    for (level = 0; level <= LEVELS; level = level + 1) begin : g_level
+      wire [WIDE-1:0] prefix;
+      if (level == 0) begin : g_first
+        assign prefix = candidates;
+      end else begin : g_next
+        assign prefix = g_level[level-1].prefix | (g_level[level-1].prefix << (1 << (level - 1)));
       end
     end
   endgenerate
 
-  assign seen = prefix[LEVELS*WIDE+:WIDE];
+  assign seen = g_level[LEVELS].prefix;
   assign below = {seen[WIDE-2:0], 1'b0};
   assign first = candidates & ~below;
 

@@ -1,10 +1,9 @@
 `include "kmr_defs.vh"
 
-module kmr_engine #(
-    parameter SLICE = 0
-) (
+module kmr_engine (
     input clk,
     input rst,
+    input [`KMR_SLICE_W-1:0] slice_id,
     input [`KMR_SOCKET_W-1:0] socket_id,
     input [23:0] cfg_scrub_interval,
     input [`KMR_LINKS-1:0] link_down,
@@ -159,11 +158,10 @@ module kmr_engine #(
   wire [CLUSTERS*WAYS-1:0] err_corrected;
   wire [CLUSTERS*WAYS-1:0] err_uncorrectable;
 
-  kmr_sf_lookup #(
-      .SLICE(SLICE)
-  ) u_lookup (
+  kmr_sf_lookup u_lookup (
       .clk(clk),
       .rst(rst),
+      .slice_id(slice_id),
       .cfg_scrub_interval(cfg_scrub_interval),
       .m_init_done(init_done),
       .s_snp_valid(snp_lookup_valid),
@@ -442,11 +440,10 @@ module kmr_engine #(
   wire [`KMR_LDAT_HDR_W-1:0] out_read_header;
   wire [LINE_W-1:0] out_read_line;
 
-  kmr_ltt #(
-      .SLICE(SLICE)
-  ) u_ltt (
+  kmr_ltt u_ltt (
       .clk(clk),
       .rst(rst),
+      .slice_id(slice_id),
       .socket_id(socket_id),
       .m_free_request_valid(free_request_valid),
       .m_free_request_index(free_request_index),

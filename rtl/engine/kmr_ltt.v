@@ -1,10 +1,9 @@
 `include "kmr_defs.vh"
 
-module kmr_ltt #(
-    parameter SLICE = 0
-) (
+module kmr_ltt (
     input clk,
     input rst,
+    input [`KMR_SLICE_W-1:0] slice_id,
     input [`KMR_SOCKET_W-1:0] socket_id,
 
     // allocation of new requests and snoops
@@ -158,7 +157,6 @@ module kmr_ltt #(
 
   localparam [DATA_W-1:0] MASK_ALL = {DATA_W{1'b1}};
   localparam [DATA_W-1:0] MASK_STATE = {2'b11, {(DATA_W - 2) {1'b0}}};
-  localparam [`KMR_SLICE_W-1:0] SLICE_ID = SLICE;
 
   localparam [INDEX_W-1:0] FIRST_SNOOP = REQUESTS;
 
@@ -361,7 +359,7 @@ module kmr_ltt #(
   assign rsp_is_answer = rsp_op_in <= `KMR_OP_SNP_RESP_FWDED;
   assign rsp_index = rsp_is_answer ? s_rsp_msg[INDEX_W-1:0]
       : map_reg[{s_rsp_cluster, s_rsp_msg[`KMR_REQID_W-1:0]}];
-  assign rsp_bad = rsp_is_answer & (s_rsp_msg[8:7] != SLICE_ID) | (rsp_op_in > `KMR_OP_WB_DATA)
+  assign rsp_bad = rsp_is_answer & (s_rsp_msg[8:7] != slice_id) | (rsp_op_in > `KMR_OP_WB_DATA)
       | ~valid[rsp_index];
   assign s_rsp_ready = s_upd_space;
   assign rsp_take = s_rsp_valid & s_rsp_ready & ~rsp_bad;
@@ -657,7 +655,7 @@ module kmr_ltt #(
             target,
             forwarding ? core[pick*`KMR_CORE_W+:`KMR_CORE_W] : {`KMR_CORE_W{1'b0}},
             forwarding ? reqid[pick*`KMR_REQID_W+:`KMR_REQID_W] : {`KMR_REQID_W{1'b0}},
-            SLICE_ID,
+            slice_id,
             pick,
             line[pick*LINE_W+:LINE_W]
           };
@@ -890,7 +888,7 @@ module kmr_ltt #(
       wbsnp_index_reg <= wbq_index[wbsnp_pick*WB_W+:WB_W];
       wbsnp_link_reg <= link[wbsnp_pick*`KMR_LINK_W+:`KMR_LINK_W];
       wbsnp_tag_reg <= src_tag[wbsnp_pick*`KMR_TAG_W+:`KMR_TAG_W];
-      wbsnp_src_tag_reg <= {SLICE_ID, wbsnp_handler[5:0]};
+      wbsnp_src_tag_reg <= {slice_id, wbsnp_handler[5:0]};
     end
   end
 
@@ -939,7 +937,7 @@ module kmr_ltt #(
         1'b0,
         answer_state[lrsp_pick*2+:2],
         `KMR_LOP_SNP_RESP,
-        SLICE_ID,
+        slice_id,
         lrsp_handler[5:0],
         src_tag[lrsp_pick*`KMR_TAG_W+:`KMR_TAG_W],
         line[lrsp_pick*LINE_W+:LINE_W]
@@ -1051,7 +1049,7 @@ module kmr_ltt #(
     1'b0,
     `KMR_LST_I,
     `KMR_LOP_SNP_RESP_DATA,
-    SLICE_ID,
+    slice_id,
     out_handler[5:0],
     src_tag[out_index*`KMR_TAG_W+:`KMR_TAG_W]
   };

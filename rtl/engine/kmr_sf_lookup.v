@@ -1,11 +1,11 @@
 `include "kmr_defs.vh"
 
 module kmr_sf_lookup #(
-    parameter SLICE       = 0,
     parameter QUEUE_DEPTH = 12
 ) (
     input clk,
     input rst,
+    input [`KMR_SLICE_W-1:0] slice_id,
 
     input [23:0] cfg_scrub_interval,
     output m_init_done,
@@ -103,7 +103,6 @@ module kmr_sf_lookup #(
   localparam [1:0] KIND_SNOOP = 2'd0;
   localparam [1:0] KIND_REQUEST = 2'd1;
   localparam [1:0] KIND_SCRUB = 2'd2;
-  localparam [1:0] SLICE_ID = SLICE;
 
   // line of a snoop filter entry from its tag, set and this slice
   function [LINE_W-1:0] line_of;
@@ -112,7 +111,7 @@ module kmr_sf_lookup #(
     reg [LINE_W-1:0] line;
     begin
       line = {tag, set ^ tag[10:0] ^ tag[21:11], 2'b00};
-      line[1:0] = SLICE_ID ^ `KMR_SLICE_OF(line);
+      line[1:0] = slice_id ^ `KMR_SLICE_OF(line);
       line_of = line;
     end
   endfunction

@@ -1,10 +1,9 @@
 `include "kmr_defs.vh"
 
-module kmr_home #(
-    parameter SLICE = 0
-) (
+module kmr_home (
     input clk,
     input rst,
+    input [`KMR_SLICE_W-1:0] slice_id,
     input [`KMR_SOCKET_W-1:0] socket_id,
     input [15:0] cfg_hold,
     input [`KMR_LINKS-1:0] link_up,
@@ -89,7 +88,6 @@ module kmr_home #(
   localparam LATENCY = 7;
   localparam HOLD_W = 16 + 12;
   localparam [1:0] OP_LOOKUP = 2'd0;
-  localparam [`KMR_SLICE_W-1:0] SLICE_ID = SLICE;
 
   // directory
   wire dir_init_done;
@@ -137,7 +135,7 @@ module kmr_home #(
       .clk(clk),
       .rst(rst),
       .socket_id(socket_id),
-      .slice_id(SLICE_ID),
+      .slice_id(slice_id),
       .m_init_done(dir_init_done),
       .s_lookup_valid(lookup_valid),
       .s_lookup_ready(lookup_ready),
@@ -350,7 +348,7 @@ module kmr_home #(
   wire [TAG_W-1:0] rsp_tag = rsp_msg_reg[`KMR_LMSG_TAG];
   wire rsp_ack = rsp_op == `KMR_LOP_COMP_ACK;
   wire rsp_good = (rsp_ack | (rsp_op == `KMR_LOP_SNP_RESP))
-      & (rsp_tag[TAG_W-1:INDEX_W] == SLICE_ID);
+      & (rsp_tag[TAG_W-1:INDEX_W] == slice_id);
   wire data_valid;
   wire [INDEX_W-1:0] data_index;
   wire data_wb;
@@ -360,7 +358,7 @@ module kmr_home #(
   wire rdata_valid;
   wire [INDEX_W-1:0] rdata_index;
   wire rdata_beat;
-  wire wresp_valid = s_mem_wresp_valid & (s_mem_wresp_tag[TAG_W-1:INDEX_W] == SLICE_ID);
+  wire wresp_valid = s_mem_wresp_valid & (s_mem_wresp_tag[TAG_W-1:INDEX_W] == slice_id);
 
   assign s_ln_rsp_ready = ~rst;
 
@@ -469,12 +467,12 @@ module kmr_home #(
   );
 
   kmr_home_issue #(
-      .SLICE  (SLICE),
       .ENTRIES(ENTRIES),
       .LATENCY(LATENCY)
   ) u_issue (
       .clk(clk),
       .rst(rst),
+      .slice_id(slice_id),
       .s_want_lookup(want_lookup),
       .s_want_release(want_release),
       .s_want_snoop(want_snoop),
@@ -530,11 +528,11 @@ module kmr_home #(
   wire data_overflow;
 
   kmr_home_data #(
-      .SLICE  (SLICE),
       .ENTRIES(ENTRIES)
   ) u_data (
       .clk(clk),
       .rst(rst),
+      .slice_id(slice_id),
       .s_ln_dat_valid(s_ln_dat_valid),
       .s_ln_dat_ready(s_ln_dat_ready),
       .s_ln_dat_link(s_ln_dat_link),
@@ -546,7 +544,7 @@ module kmr_home #(
       .m_data_cancel(data_cancel),
       .m_data_beat(data_beat),
       .m_data_link(data_link),
-      .s_mem_rdata_valid(s_mem_rdata_valid & (s_mem_rdata_tag[TAG_W-1:INDEX_W] == SLICE_ID)),
+      .s_mem_rdata_valid(s_mem_rdata_valid & (s_mem_rdata_tag[TAG_W-1:INDEX_W] == slice_id)),
       .s_mem_rdata_tag(s_mem_rdata_tag),
       .s_mem_rdata_beat(s_mem_rdata_beat),
       .s_mem_rdata_data(s_mem_rdata_data),

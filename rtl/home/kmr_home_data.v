@@ -1,11 +1,11 @@
 `include "kmr_defs.vh"
 
 module kmr_home_data #(
-    parameter SLICE   = 0,
     parameter ENTRIES = `KMR_HT_ENTRIES
 ) (
     input clk,
     input rst,
+    input [`KMR_SLICE_W-1:0] slice_id,
 
     // SnpRespData and WbData beats
     input s_ln_dat_valid,
@@ -71,7 +71,6 @@ module kmr_home_data #(
   localparam OUT_DEPTH = 4;
   localparam WRITE_W = TAG_W + LINE_W + 2 * BEAT_W + 2;
   localparam WRITE_DEPTH = 2;
-  localparam [`KMR_SLICE_W-1:0] SLICE_ID = SLICE;
 
   wire write_ready;
   wire [1:0] read_valid;
@@ -86,7 +85,7 @@ module kmr_home_data #(
   wire [TAG_W-1:0] in_tag = s_ln_dat_hdr[`KMR_LDAT_TAG];
   wire in_wb = in_op == `KMR_LOP_WB_DATA;
   wire in_good = (in_wb | (in_op == `KMR_LOP_SNP_RESP_DATA))
-      & (in_tag[TAG_W-1:INDEX_W] == SLICE_ID);
+      & (in_tag[TAG_W-1:INDEX_W] == slice_id);
   wire in_cancel = in_wb & s_ln_dat_hdr[`KMR_LDAT_CANCEL];
   wire in_take = s_ln_dat_valid & s_ln_dat_ready;
 
@@ -216,7 +215,7 @@ module kmr_home_data #(
 
   assign out_push = grant_meta_valid_reg[1];
   assign out_hdr[`KMR_LDAT_TAG] = s_src_tag[out_index*TAG_W+:TAG_W];
-  assign out_hdr[`KMR_LDAT_SRC_TAG] = {SLICE_ID, out_index};
+  assign out_hdr[`KMR_LDAT_SRC_TAG] = {slice_id, out_index};
   assign out_hdr[`KMR_LDAT_OP] = `KMR_LOP_DATA;
   assign out_hdr[`KMR_LDAT_STATE] = s_grant_owned[out_index] ? `KMR_LST_O : `KMR_LST_S;
   assign out_hdr[`KMR_LDAT_ERR] = 1'b0;
@@ -316,7 +315,7 @@ module kmr_home_data #(
       .s_valid(write_push),
       .s_ready(write_in_ready),
       .s_data({
-        SLICE_ID,
+        slice_id,
         write_out_index,
         s_line[write_out_index*LINE_W+:LINE_W],
         data_beat[BEAT_W+:BEAT_W],

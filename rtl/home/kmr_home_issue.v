@@ -1,12 +1,12 @@
 `include "kmr_defs.vh"
 
 module kmr_home_issue #(
-    parameter SLICE   = 0,
     parameter ENTRIES = `KMR_HT_ENTRIES,
     parameter LATENCY = 7
 ) (
     input clk,
     input rst,
+    input [`KMR_SLICE_W-1:0] slice_id,
 
     input [ENTRIES-1:0] s_want_lookup,
     input [ENTRIES-1:0] s_want_release,
@@ -76,7 +76,6 @@ module kmr_home_issue #(
   localparam TARGETS = `KMR_LINKS + 1;
   localparam WAY_W = `KMR_DIR_WAY_W;
   localparam DATA_W = `KMR_DIR_DATA_W;
-  localparam [`KMR_SLICE_W-1:0] SLICE_ID = SLICE;
 
   // lookup stream
   wire lookup_valid;
@@ -186,7 +185,7 @@ module kmr_home_issue #(
       snoop_link_reg <= snoop_link;
       snoop_msg_reg <= {`KMR_LMSG_W{1'b0}};
       snoop_msg_reg[`KMR_LMSG_LINE] <= s_line[snoop_index*LINE_W+:LINE_W];
-      snoop_msg_reg[`KMR_LMSG_SRC_TAG] <= {SLICE_ID, snoop_index};
+      snoop_msg_reg[`KMR_LMSG_SRC_TAG] <= {slice_id, snoop_index};
       snoop_msg_reg[`KMR_LMSG_OP] <= `KMR_LOP_SNP_SHARED + {2'b00, snoop_ops[2*snoop_link+:2]};
     end
   end
@@ -230,7 +229,7 @@ module kmr_home_issue #(
       wbgo_msg_reg <= {`KMR_LMSG_W{1'b0}};
       wbgo_msg_reg[`KMR_LMSG_LINE] <= s_line[wbgo_index*LINE_W+:LINE_W];
       wbgo_msg_reg[`KMR_LMSG_TAG] <= s_src_tag[wbgo_index*TAG_W+:TAG_W];
-      wbgo_msg_reg[`KMR_LMSG_SRC_TAG] <= {SLICE_ID, wbgo_index};
+      wbgo_msg_reg[`KMR_LMSG_SRC_TAG] <= {slice_id, wbgo_index};
       wbgo_msg_reg[`KMR_LMSG_OP] <= `KMR_LOP_WB_GO;
     end
   end
@@ -276,7 +275,7 @@ module kmr_home_issue #(
   end
 
   assign m_mem_rd_valid = read_valid_reg;
-  assign m_mem_rd_tag   = {SLICE_ID, read_index_reg};
+  assign m_mem_rd_tag   = {slice_id, read_index_reg};
   assign m_mem_rd_line  = read_line_reg;
 
   // end stream, the entry in the register is kept out of the next pick

@@ -1,10 +1,9 @@
 `include "kmr_defs.vh"
 
-module kmr_remote #(
-    parameter SLICE = 0
-) (
+module kmr_remote (
     input clk,
     input rst,
+    input [`KMR_SLICE_W-1:0] slice_id,
     input [`KMR_SOCKET_W-1:0] socket_id,
     input [`KMR_LINKS-1:0] link_down,
 
@@ -99,11 +98,10 @@ module kmr_remote #(
   wire [MSG_W-1:0] esc_req_msg;
   wire tracker_error;
 
-  kmr_remote_tracker #(
-      .SLICE(SLICE)
-  ) u_tracker (
+  kmr_remote_tracker u_tracker (
       .clk(clk),
       .rst(rst),
+      .slice_id(slice_id),
       .link_down(link_down),
       .s_esc_valid(s_esc_valid),
       .s_esc_ready(s_esc_ready),
@@ -145,11 +143,10 @@ module kmr_remote #(
   wire [MSG_W-1:0] wb_req_msg;
   wire wb_error;
 
-  kmr_remote_wb #(
-      .SLICE(SLICE)
-  ) u_wb (
+  kmr_remote_wb u_wb (
       .clk(clk),
       .rst(rst),
+      .slice_id(slice_id),
       .link_down(link_down),
       .s_wb_valid(s_wb_valid),
       .s_wb_ready(s_wb_ready),

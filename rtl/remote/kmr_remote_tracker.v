@@ -1,10 +1,9 @@
 `include "kmr_defs.vh"
 
-module kmr_remote_tracker #(
-    parameter SLICE = 0
-) (
+module kmr_remote_tracker (
     input clk,
     input rst,
+    input [`KMR_SLICE_W-1:0] slice_id,
     input [`KMR_LINKS-1:0] link_down,
 
     // escalation, the destination link is worked out by the caller
@@ -59,7 +58,6 @@ module kmr_remote_tracker #(
   localparam MSG_W = `KMR_LMSG_W;
   localparam BEAT_W = `KMR_BEAT_W;
   localparam GRANT_W = ENTRY_W + 2 + 1 + 1 + BEAT_W + 1;
-  localparam [`KMR_SLICE_W-1:0] SLICE_ID = SLICE;
   localparam [ENTRY_W-1:0] LAST_ENTRY = ENTRIES - 1;
 
   function [ENTRY_W-1:0] lowest_index;
@@ -112,7 +110,7 @@ module kmr_remote_tracker #(
   always @* begin
     req_msg = {MSG_W{1'b0}};
     req_msg[`KMR_LMSG_LINE] = s_esc_line;
-    req_msg[`KMR_LMSG_SRC_TAG] = {SLICE_ID, free_entry};
+    req_msg[`KMR_LMSG_SRC_TAG] = {slice_id, free_entry};
     req_msg[`KMR_LMSG_OP] = s_esc_unique ? `KMR_LOP_RD_UNIQUE : `KMR_LOP_RD_SHARED;
   end
 
@@ -129,7 +127,7 @@ module kmr_remote_tracker #(
   wire grant_ready;
 
   assign dat_tag = s_dat_hdr[`KMR_LDAT_TAG];
-  assign dat_known = (dat_tag[TAG_W-1:ENTRY_W] == SLICE_ID) & (dat_tag[ENTRY_W-1:0] <= LAST_ENTRY);
+  assign dat_known = (dat_tag[TAG_W-1:ENTRY_W] == slice_id) & (dat_tag[ENTRY_W-1:0] <= LAST_ENTRY);
   assign dat_entry = dat_known ? dat_tag[ENTRY_W-1:0] : {ENTRY_W{1'b0}};
   assign dat_is_data = s_dat_hdr[`KMR_LDAT_OP] == `KMR_LOP_DATA;
   assign dat_beat = s_dat_hdr[`KMR_LDAT_BEAT];
@@ -227,7 +225,7 @@ module kmr_remote_tracker #(
     rsp_msg = {MSG_W{1'b0}};
     rsp_msg[`KMR_LMSG_LINE] = line_reg[ack_entry];
     rsp_msg[`KMR_LMSG_TAG] = home_tag_reg[ack_entry];
-    rsp_msg[`KMR_LMSG_SRC_TAG] = {SLICE_ID, ack_entry};
+    rsp_msg[`KMR_LMSG_SRC_TAG] = {slice_id, ack_entry};
     rsp_msg[`KMR_LMSG_OP] = `KMR_LOP_COMP_ACK;
   end
 

@@ -1,10 +1,9 @@
 `include "kmr_defs.vh"
 
-module kmr_remote_wb #(
-    parameter SLICE = 0
-) (
+module kmr_remote_wb (
     input clk,
     input rst,
+    input [`KMR_SLICE_W-1:0] slice_id,
     input [`KMR_LINKS-1:0] link_down,
 
     // dirty lines from the engine, the destination link is worked out by the caller
@@ -58,7 +57,6 @@ module kmr_remote_wb #(
   localparam MSG_W = `KMR_LMSG_W;
   localparam HDR_W = `KMR_LDAT_HDR_W;
   localparam BEAT_W = `KMR_BEAT_W;
-  localparam [`KMR_SLICE_W-1:0] SLICE_ID = SLICE;
   localparam OUT_DEPTH = 4;
   localparam COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam [COUNT_W:0] OUT_SLOTS = OUT_DEPTH;
@@ -126,7 +124,7 @@ module kmr_remote_wb #(
   always @* begin
     req_msg = {MSG_W{1'b0}};
     req_msg[`KMR_LMSG_LINE] = s_wb_line;
-    req_msg[`KMR_LMSG_SRC_TAG] = {SLICE_ID, {(ENTRY_W - INDEX_W) {1'b0}}, free_entry};
+    req_msg[`KMR_LMSG_SRC_TAG] = {slice_id, {(ENTRY_W - INDEX_W) {1'b0}}, free_entry};
     req_msg[`KMR_LMSG_OP] = `KMR_LOP_WRITE_BACK;
   end
 
@@ -157,7 +155,7 @@ module kmr_remote_wb #(
   assign go_tag = s_rsp_msg[`KMR_LMSG_TAG];
   assign go_entry = go_tag[INDEX_W-1:0];
   assign go_good = (s_rsp_msg[`KMR_LMSG_OP] == `KMR_LOP_WB_GO)
-      & (go_tag[TAG_W-1:INDEX_W] == {SLICE_ID, {(ENTRY_W - INDEX_W) {1'b0}}})
+      & (go_tag[TAG_W-1:INDEX_W] == {slice_id, {(ENTRY_W - INDEX_W) {1'b0}}})
       & valid_reg[go_entry] & ~go_reg[go_entry] & ~go_dropped;
   assign s_rsp_ready = ~rst;
 
@@ -232,7 +230,7 @@ module kmr_remote_wb #(
       job_link_next = link_reg[launch_entry];
       job_hdr_next = {HDR_W{1'b0}};
       job_hdr_next[`KMR_LDAT_TAG] = home_tag_reg[launch_entry];
-      job_hdr_next[`KMR_LDAT_SRC_TAG] = {SLICE_ID, {(ENTRY_W - INDEX_W) {1'b0}}, launch_entry};
+      job_hdr_next[`KMR_LDAT_SRC_TAG] = {slice_id, {(ENTRY_W - INDEX_W) {1'b0}}, launch_entry};
       job_hdr_next[`KMR_LDAT_OP] = `KMR_LOP_WB_DATA;
       job_hdr_next[`KMR_LDAT_CANCEL] = cancelled_reg[launch_entry];
       job_beat_next = 1'b0;

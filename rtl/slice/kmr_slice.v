@@ -1,10 +1,9 @@
 `include "kmr_defs.vh"
 
-module kmr_slice #(
-    parameter SLICE = 0
-) (
+module kmr_slice (
     input clk,
     input rst,
+    input [`KMR_SLICE_W-1:0] slice_id,
     input [`KMR_SOCKET_W-1:0] socket_id,
     input [23:0] cfg_scrub_interval,
     input [15:0] cfg_hold,
@@ -223,11 +222,10 @@ module kmr_slice #(
   wire [BEAT_W-1:0] home_dat_beat;
 
   // units
-  kmr_engine #(
-      .SLICE(SLICE)
-  ) u_engine (
+  kmr_engine u_engine (
       .clk(clk),
       .rst(rst),
+      .slice_id(slice_id),
       .socket_id(socket_id),
       .cfg_scrub_interval(cfg_scrub_interval),
       .link_down(link_down),
@@ -308,11 +306,10 @@ module kmr_slice #(
       .m_perf_lookup(m_perf_lookup)
   );
 
-  kmr_remote #(
-      .SLICE(SLICE)
-  ) u_remote (
+  kmr_remote u_remote (
       .clk(clk),
       .rst(rst),
+      .slice_id(slice_id),
       .socket_id(socket_id),
       .link_down(link_down),
       .s_esc_valid(esc_valid),
@@ -374,11 +371,10 @@ module kmr_slice #(
       .m_err_protocol(remote_protocol)
   );
 
-  kmr_home #(
-      .SLICE(SLICE)
-  ) u_home (
+  kmr_home u_home (
       .clk(clk),
       .rst(rst),
+      .slice_id(slice_id),
       .socket_id(socket_id),
       .cfg_hold(cfg_hold),
       .link_up(link_up),

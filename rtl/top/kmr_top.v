@@ -321,12 +321,12 @@ module kmr_top (
   generate
     for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_slice
       localparam LOW = slice * CLUSTERS;
+      localparam [`KMR_SLICE_W-1:0] SLICE_NUMBER = slice;
 
-      kmr_slice #(
-          .SLICE(slice)
-      ) u_slice (
+      kmr_slice u_slice (
           .clk(clk),
           .rst(rst),
+          .slice_id(SLICE_NUMBER),
           .socket_id(socket_id),
           .cfg_scrub_interval(cfg_scrub_interval),
           .cfg_hold(cfg_hold),

@@ -1,4 +1,7 @@
-bind kmr_sf_lookup kmr_sys_sf_slice #(.SLICE(SLICE)) u_sys_slice ();
+bind kmr_sf_lookup kmr_sys_sf_slice u_sys_slice (
+    .clk(clk),
+    .slice_id(slice_id)
+);
 
 bind kmr_set_array kmr_sys_sf_image #(
     .WAYS  (WAYS),

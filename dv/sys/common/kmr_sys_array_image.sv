@@ -44,10 +44,17 @@ endfunction
 // lookup pipeline of one slice, which names the slice of the set arrays below it
 module kmr_sys_sf_slice
   import kmr_sys_pkg::*;
-#(
-    parameter int SLICE = 0
-) ();
-  initial sf_slice_paths[kmr_sys_parent($sformatf("%m"))] = SLICE;
+(
+    input logic clk,
+    input logic [`KMR_SLICE_W-1:0] slice_id
+);
+  // A static input raises no change event, so the slice is sampled on the clock instead.
+  int recorded = -1;
+  always @(posedge clk)
+    if (!$isunknown(slice_id) && int'(slice_id) != recorded) begin
+      recorded = int'(slice_id);
+      sf_slice_paths[kmr_sys_parent($sformatf("%m"))] = recorded;
+    end
 endmodule
 
 // one snoop filter array of one cluster and slice, written a whole set at a time
@@ -73,11 +80,12 @@ module kmr_sys_sf_image
   int slice = -1;
   int cluster = -1;
 
+  bit resolved = 1'b0;
+  int edges = 0;
+
   initial begin
     path = kmr_sys_parent($sformatf("%m"));
     if (SNOOP_FILTER) sf_array_paths.push_back(path);
-    #1;
-    if (SNOOP_FILTER) resolve();
   end
 
   // slice from the enclosing lookup, cluster from the generate index below it or else by name order
@@ -120,7 +128,13 @@ module kmr_sys_sf_image
     sf_image_known[socket][slice][cluster] = 1'b1;
   endfunction
 
+  // resolved once the lookup pipelines have published their slices
   always @(posedge clk) begin
+    if (SNOOP_FILTER && !resolved && edges >= 2) begin
+      resolved = 1'b1;
+      resolve();
+    end
+    edges++;
     if (SNOOP_FILTER && socket >= 0 && slice >= 0 && cluster >= 0) begin
       if (rst) sf_image[socket][slice][cluster].delete();
       else if (s_write_valid && s_write_ready)

@@ -104,11 +104,10 @@ module tb_engine;
   logic err_protocol;
   logic [CLUSTERS-1:0] perf_lookup;
 
-  kmr_engine #(
-      .SLICE(0)
-  ) dut (
+  kmr_engine dut (
       .clk(clk),
       .rst(rst),
+      .slice_id(2'd0),
       .socket_id(2'd0),
       .cfg_scrub_interval(24'd1024),
       .link_down(3'b000),
@@ -698,14 +697,22 @@ module tb_engine;
         if (item.msg[`KMR_CRSPU_OP] <= `KMR_OP_SNP_RESP_FWDED) snoop_out[c][k] = '{default: 0};
         if (item.msg[`KMR_CRSPU_OP] == `KMR_OP_COMP_ACK) request[c][k].phase = 3;
       end
-      if (datu_valid[c] && datu_ready[c]) void'(dat_q[c].pop_front());
+      if (datu_valid[c] && datu_ready[c]) begin
+        if (trace) $display("%0d DATU %0d id %0d wb %0d beat %0d", cycle, c,
+                            dat_q[c][0].msg[`KMR_CDATU_ID], dat_q[c][0].msg[`KMR_CDATU_WB],
+                            dat_q[c][0].msg[`KMR_CDATU_BEAT]);
+        void'(dat_q[c].pop_front());
+      end
       if (snp_valid[c] && snp_ready[c]) begin
         if (mode == "latency" && latency_measured < 0) latency_measured += cycle - 1;
         snoop_arrives(c, snp_msg[c*`KMR_CSNP_W+:`KMR_CSNP_W]);
       end
       if (rspd_valid[c] && rspd_ready[c]) completion(c, rspd_msg[c*`KMR_CRSPD_W+:`KMR_CRSPD_W]);
       if (datd_valid[c] && datd_ready[c]) fill_beat(c, datd_msg[c*`KMR_CDATD_W+:`KMR_CDATD_W]);
-      if (done_valid[c]) done_arrives(c, done_reqid[c*6+:6]);
+      if (done_valid[c]) begin
+        if (trace) $display("%0d DONE %0d id %0d", cycle, c, done_reqid[c*6+:6]);
+        done_arrives(c, done_reqid[c*6+:6]);
+      end
     end
 
     // WbData phases: the request is complete once the header and its beats have left

@@ -104,11 +104,10 @@ module tb_engine_lookup;
   logic [CLUSTERS*WAYS-1:0] err_corrected;
   logic [CLUSTERS*WAYS-1:0] err_uncorrectable;
 
-  kmr_sf_lookup #(
-      .SLICE(SLICE)
-  ) dut (
+  kmr_sf_lookup dut (
       .clk(clk),
       .rst(rst),
+      .slice_id(2'(SLICE)),
       .cfg_scrub_interval(cfg_scrub_interval),
       .m_init_done(init_done),
       .s_snp_valid(snp_valid),

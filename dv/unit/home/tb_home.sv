@@ -121,11 +121,10 @@ module tb_home;
   wire [39:0] err_line;
   wire err_protocol;
 
-  kmr_home #(
-      .SLICE(SLICE)
-  ) u_dut (
+  kmr_home u_dut (
       .clk(clk),
       .rst(rst),
+      .slice_id(2'(SLICE)),
       .socket_id(SOCKET),
       .cfg_hold(cfg_hold),
       .link_up(link_up),

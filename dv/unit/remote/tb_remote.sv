@@ -153,11 +153,10 @@ module tb_remote;
   beat_t s_ln_dat_beat;
   logic m_err_protocol;
 
-  kmr_remote #(
-      .SLICE(SLICE)
-  ) dut (
+  kmr_remote dut (
       .clk(clk),
       .rst(rst),
+      .slice_id(2'(SLICE)),
       .socket_id(socket_id),
       .link_down(link_down),
       .s_esc_valid(s_esc_valid),
