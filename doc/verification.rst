@@ -103,9 +103,10 @@ Inclusion check
 The inclusion check compares the caches of the core models with the bridge's own arrays. Checkers are
 bound to the write ports of ``kmr_set_array`` and ``kmr_dir`` and rebuild an image of each array from
 the sets and entries written there, cleared by ``rst``. The snoop filter image of a set array is taken
-whole at every set write. Its slice comes from the ``SLICE`` parameter of the enclosing
+whole at every set write. Its slice comes from the ``slice_id`` input of the enclosing
 ``kmr_sf_lookup`` and its cluster from the generate index of the instance. The directory image is
-taken entry by entry from directory updates, with the slice from the ``slice_id`` input. The socket of
+taken entry by entry from directory updates, with the slice from the ``slice_id`` input of
+``kmr_dir``. The socket of
 both is taken from the testbench path.
 
 The check runs with the system idle, after every directed case and race sweep, every 50 operations per
