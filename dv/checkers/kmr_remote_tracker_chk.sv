@@ -10,7 +10,11 @@ module kmr_remote_tracker_chk (
     input logic grant_push,
     input logic grant_ready,
     input logic rsp_push,
-    input logic rsp_ready
+    input logic rsp_ready,
+    input logic dat_push,
+    input logic fail_push,
+    input logic fail_turn_reg,
+    input logic [47:0] failing
 );
 
   // one entry per active LTT request entry
@@ -25,6 +29,15 @@ module kmr_remote_tracker_chk (
   a_rsp_room :
   assert property (@(posedge clk) disable iff (rst) rsp_push |-> rsp_ready);
 
+  // a Data beat and an error grant never share a cycle, and an error grant whose turn has come is
+  // not held back by Data
+  a_one_grant_source :
+  assert property (@(posedge clk) disable iff (rst) !(dat_push && fail_push));
+  a_fail_turn :
+  assert property (@(posedge clk) disable iff (rst) fail_turn_reg && |failing && grant_ready |-> fail_push);
+
+  c_fail_beside_data :
+  cover property (@(posedge clk) disable iff (rst) fail_push && $past(dat_push));
   c_waiting_ack :
   cover property (@(posedge clk) disable iff (rst) |(valid_reg & seen0_reg & seen1_reg));
   c_full :
@@ -44,5 +57,9 @@ bind kmr_remote_tracker kmr_remote_tracker_chk u_kmr_remote_tracker_chk (
     .grant_push(grant_push),
     .grant_ready(grant_ready),
     .rsp_push(rsp_push),
-    .rsp_ready(rsp_ready)
+    .rsp_ready(rsp_ready),
+    .dat_push(dat_push),
+    .fail_push(fail_push),
+    .fail_turn_reg(fail_turn_reg),
+    .failing(failing)
 );

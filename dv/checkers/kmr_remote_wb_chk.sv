@@ -15,7 +15,10 @@ module kmr_remote_wb_chk (
     input logic [1:0] read_valid,
     input logic unused_out_ready,
     input logic launch_load,
-    input logic [4:0] launch_entry
+    input logic [4:0] launch_entry,
+    input logic [31:0] dropping,
+    input logic snoop_load,
+    input logic [4:0] s_wbsnp_index
 );
 
   a_allocate_free :
@@ -30,6 +33,12 @@ module kmr_remote_wb_chk (
   a_snooped_cancelled :
   assert property (@(posedge clk) disable iff (rst) (valid_reg & snooping_reg & ~cancelled_reg) == '0);
 
+  // a line of a lost home is never dropped while its data is read
+  a_drop_not_launched :
+  assert property (@(posedge clk) disable iff (rst) launch_load |-> !dropping[launch_entry]);
+  a_drop_not_snooped :
+  assert property (@(posedge clk) disable iff (rst) snoop_load |-> !dropping[s_wbsnp_index]);
+
   // the search names at most one entry
   a_one_hit :
   assert property (@(posedge clk) disable iff (rst) $onehot0(search_hit));
@@ -40,6 +49,8 @@ module kmr_remote_wb_chk (
   a_out_room :
   assert property (@(posedge clk) disable iff (rst) read_valid[0] |-> unused_out_ready);
 
+  c_dropped :
+  cover property (@(posedge clk) disable iff (rst) |dropping);
   c_full :
   cover property (@(posedge clk) disable iff (rst) &valid_reg);
 
@@ -62,5 +73,8 @@ bind kmr_remote_wb kmr_remote_wb_chk u_kmr_remote_wb_chk (
     .read_valid(read_valid),
     .unused_out_ready(unused_out_ready),
     .launch_load(launch_load),
-    .launch_entry(launch_entry)
+    .launch_entry(launch_entry),
+    .dropping(dropping),
+    .snoop_load(snoop_load),
+    .s_wbsnp_index(s_wbsnp_index)
 );

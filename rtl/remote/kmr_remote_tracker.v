@@ -137,9 +137,6 @@ module kmr_remote_tracker (
   // beats from a down link are dropped without a report, they may still be on their way
   assign dat_dropped = (s_dat_link != `KMR_LINK_LOCAL) & link_down[s_dat_link];
 
-  // a bad beat is taken and dropped, so the channel keeps draining
-  assign s_dat_ready = ~rst & (grant_ready | ~dat_good);
-
   // error grants for entries whose home link is down
   reg [ENTRIES-1:0] failing;
   wire [ENTRY_W-1:0] fail_entry;
@@ -154,8 +151,18 @@ module kmr_remote_tracker (
     end
   end
 
-  assign fail_entry = lowest_index(failing);
-  assign fail_push  = |failing & ~s_dat_valid & grant_ready;
+  // error grants and good Data beats take turns, so neither can hold the other off
+  reg  fail_turn_reg;
+  wire fail_first;
+  wire dat_waiting;
+
+  assign fail_entry  = lowest_index(failing);
+  assign fail_first  = |failing & fail_turn_reg;
+  assign dat_waiting = s_dat_valid & dat_good;
+  assign fail_push   = |failing & grant_ready & (fail_turn_reg | ~dat_waiting);
+
+  // a bad beat is taken and dropped, so the channel keeps draining
+  assign s_dat_ready = ~rst & ((grant_ready & ~fail_first) | ~dat_good);
 
   // grant stage
   wire dat_push;
@@ -291,6 +298,7 @@ module kmr_remote_tracker (
       seen1_reg <= {ENTRIES{1'b0}};
       ltt_active_reg <= {LTT_ENTRIES{1'b0}};
       error_reg <= 1'b0;
+      fail_turn_reg <= 1'b0;
     end else begin
       valid_reg <= valid_next;
       seen0_reg <= seen0_next;
@@ -298,6 +306,11 @@ module kmr_remote_tracker (
       ltt_active_reg <= ltt_active_next;
       error_reg <= (s_dat_valid & s_dat_ready & ~dat_good & ~dat_dropped) | (ack_take & ~ack_good)
           | (allocate & ltt_active_reg[s_esc_index]);
+      if (fail_push) begin
+        fail_turn_reg <= 1'b0;
+      end else if (dat_push & |failing) begin
+        fail_turn_reg <= 1'b1;
+      end
     end
   end
 

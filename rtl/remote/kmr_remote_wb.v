@@ -198,9 +198,9 @@ module kmr_remote_wb (
   assign issue_last = issue & (job_single_reg | job_beat_reg);
   assign job_free = ~job_valid_reg | issue_last;
 
-  // snoop answers first, they hold a home transaction
+  // snoop answers first, as they hold a home transaction, and a lost home's are dropped
   assign s_wbsnp_ready = ~rst & job_free & (full_reg[s_wbsnp_index] | ~valid_reg[s_wbsnp_index]);
-  assign snoop_load = s_wbsnp_valid & s_wbsnp_ready;
+  assign snoop_load = s_wbsnp_valid & s_wbsnp_ready & ((s_wbsnp_link == `KMR_LINK_LOCAL) | ~link_down[s_wbsnp_link]);
   assign launch_load = job_free & ~snoop_load & |launchable & ~rst;
 
   always @* begin
@@ -339,14 +339,14 @@ module kmr_remote_wb (
       .empty(unused_out_empty)
   );
 
-  // lines for a home behind a down link are dropped before WbGo
+  // lines for a home behind a down link are dropped unless their data is being read
   wire [ENTRIES-1:0] dropping;
 
   genvar slot;
   generate
     for (slot = 0; slot < ENTRIES; slot = slot + 1) begin : g_drop
-      assign dropping[slot] = valid_reg[slot] & full_reg[slot] & ~go_reg[slot]
-          & ~launched_reg[slot] & ~snooping_reg[slot]
+      assign dropping[slot] = valid_reg[slot] & full_reg[slot]
+          & ~launched_reg[slot] & ~snooping_reg[slot] & ~(launch_load & (launch_entry == slot))
           & (link_reg[slot] != `KMR_LINK_LOCAL) & link_down[link_reg[slot]];
     end
   endgenerate

@@ -14,6 +14,10 @@ module tb_remote;
   localparam int DESTS = 4;
   localparam int LOCAL = 3;
   localparam longint DRAIN_LIMIT = 20000;
+  // cycles after a link goes down by which its entries have failed and its messages have left
+  localparam longint FAIL_LIMIT = 4 * RTS + 32;
+  localparam longint SEARCH_LIMIT = 16;
+  localparam longint SILENT_LIMIT = 200;
 
   localparam int OP_RD_SHARED = int'(`KMR_LOP_RD_SHARED);
   localparam int OP_RD_UNIQUE = int'(`KMR_LOP_RD_UNIQUE);
@@ -230,6 +234,10 @@ module tb_remote;
   int protocol_rate;
   longint down_at;
   longint reset_every;
+  // a home that stops answering before its link goes down, and beats still arriving from it after
+  int hold_link;
+  longint hold_at;
+  bit stale_beats;
 
   // engine model
   int ltt_state[LTTS];
@@ -238,6 +246,7 @@ module tb_remote;
   bit ltt_unique[LTTS];
   bit ltt_seen[LTTS][2];
   int ltt_read[LTTS];
+  longint ltt_since[LTTS];
   int ack_queue[$];
   longint ack_due[$];
   order_t expected[DESTS][$];
@@ -280,6 +289,9 @@ module tb_remote;
   longint n_resets;
   longint n_first_cycle;
   longint n_same_line;
+  longint n_lost_waiting;
+  longint n_lost_wbs;
+  longint max_fail_wait;
   logic [LINE_W-1:0] last_line[DESTS];
 
   task automatic fail(input string reason);
@@ -296,6 +308,16 @@ module tb_remote;
 
   function automatic bit down(input int link);
     return link != LOCAL && link_down[link];
+  endfunction
+
+  // a home that has stopped answering, its link still up
+  function automatic bit held(input int link);
+    return hold_link >= 0 && link == hold_link && cycle >= hold_at && !down(link);
+  endfunction
+
+  // a down link on which nothing may leave any more
+  function automatic bit silent(input int link);
+    return down(link) && down_at != 0 && cycle > down_at + SILENT_LIMIT;
   endfunction
 
   function automatic beat_t random_beat();
@@ -392,6 +414,7 @@ module tb_remote;
       ltt_seen[ltt][0] = 0;
       ltt_seen[ltt][1] = 0;
       ltt_read[ltt] = -1;
+      ltt_since[ltt] = cycle;
       if (!down(ltt_link[ltt])) begin
         expected[ltt_link[ltt]].push_back('{s_esc_unique ? OP_RD_UNIQUE : OP_RD_SHARED, s_esc_line, ltt});
       end
@@ -454,6 +477,7 @@ module tb_remote;
       logic [MSG_W-1:0] msg = m_ln_req_msg;
       int op = int'(msg[`KMR_LMSG_OP]);
       int src_tag = int'(msg[`KMR_LMSG_SRC_TAG]);
+      if (silent(link)) fail($sformatf("request on link %0d long after it went down", link));
       if (!down(link)) begin
         order_t head;
         if (expected[link].size() == 0) fail($sformatf("request on link %0d that was never decided", link));
@@ -523,6 +547,7 @@ module tb_remote;
       logic [MSG_W-1:0] msg = m_ln_rsp_msg;
       int found = -1;
       if (int'(msg[`KMR_LMSG_OP]) != OP_COMP_ACK) fail("RSP other than CompAck");
+      if (silent(link)) fail($sformatf("CompAck on link %0d long after it went down", link));
       if (!down(link)) begin
         foreach (reads[id]) begin
           if (found < 0 && reads[id].acked && !reads[id].done && !down(reads[id].link)
@@ -544,6 +569,7 @@ module tb_remote;
       logic [HDR_W-1:0] hdr = m_ln_dat_hdr;
       int op = int'(hdr[`KMR_LDAT_OP]);
       int beat = int'(hdr[`KMR_LDAT_BEAT]);
+      if (silent(link)) fail($sformatf("data on link %0d long after it went down", link));
       if (op == OP_SNP_RESP_DATA) begin
         int found = -1;
         foreach (wbs[id]) begin
@@ -597,6 +623,11 @@ module tb_remote;
     int hits = 0;
     int known = -1;
     bit unsure = 0;
+    if (down_at != 0 && down(link_of(s_wbq_line)) && cycle > down_at + SEARCH_LIMIT) begin
+      n_wbq_checks++;
+      if (m_wbq_hit) fail($sformatf("search of line %h of a lost home hits", s_wbq_line));
+      return;
+    end
     foreach (wbs[id]) begin
       if (wbs[id].line == s_wbq_line && wbs[id].state != WB_DONE) begin
         if ((wbs[id].state == WB_ACCEPTED || wbs[id].state == WB_AT_HOME) && !down(wbs[id].link)) begin
@@ -698,7 +729,7 @@ module tb_remote;
               && $urandom_range(3) == 0) begin
             wbs[id].state = WB_SNOOPED;
             wbs[id].cancelled = 1;
-            wbs[id].snoop_link = $urandom_range(3);
+            wbs[id].snoop_link = wbs[id].link;
             wbs[id].snoop_tag = $urandom_range(255);
             // a running count keeps the tags of outstanding answers apart
             wbs[id].snoop_src_tag = int'(n_snoops_driven[7:0]);
@@ -728,7 +759,7 @@ module tb_remote;
 
     // WbGo when due
     foreach (go_due[id]) begin
-      if (go_due[id] <= cycle && wbs[id].state == WB_AT_HOME) begin
+      if (go_due[id] <= cycle && wbs[id].state == WB_AT_HOME && !held(wbs[id].link)) begin
         logic [MSG_W-1:0] msg = '0;
         msg[`KMR_LMSG_TAG] = 8'((SLICE << 6) | wbs[id].wb);
         msg[`KMR_LMSG_SRC_TAG] = 8'(wbs[id].ht);
@@ -763,15 +794,20 @@ module tb_remote;
     if (!s_ln_dat_valid || s_ln_dat_ready) begin
       s_ln_dat_valid <= 1'b0;
       for (int index = 0; index < dat_pending.size(); index++) begin
-        if (down(dat_pending[index].link)) begin
+        if (down(dat_pending[index].link) && !stale_beats) begin
           dat_pending.delete(index);
           dat_due.delete(index);
           index--;
         end
       end
       if (dat_pending.size() != 0 && $urandom_range(99) < ready_rate) begin
-        int pick = $urandom_range(dat_pending.size() - 1);
-        if (dat_due[pick] <= cycle) begin
+        int ready_beats[$];
+        int pick;
+        for (int index = 0; index < dat_pending.size(); index++) begin
+          if (dat_due[index] <= cycle && !held(dat_pending[index].link)) ready_beats.push_back(index);
+        end
+        pick = ready_beats.size() != 0 ? ready_beats[$urandom_range(ready_beats.size() - 1)] : 0;
+        if (ready_beats.size() != 0) begin
           // never overtake the beat 0 of the same message
           for (int index = 0; index < pick; index++) begin
             if (dat_pending[index].hdr[`KMR_LDAT_TAG] == dat_pending[pick].hdr[`KMR_LDAT_TAG]) pick = index;
@@ -799,6 +835,21 @@ module tb_remote;
     m_ln_req_ready <= 1'($urandom_range(99) < ready_rate);
     m_ln_rsp_ready <= 1'($urandom_range(99) < ready_rate);
     m_ln_dat_ready <= 1'($urandom_range(99) < ready_rate);
+  endtask
+
+  // every read of a lost home completes within FAIL_LIMIT of the loss or of its escalation
+  task automatic fail_check();
+    for (int ltt = 0; ltt < LTTS; ltt++) begin
+      if (ltt_state[ltt] == LTT_WAITING && down(ltt_link[ltt])) begin
+        longint since = ltt_since[ltt] > down_at ? ltt_since[ltt] : down_at;
+        if (cycle == down_at + 1) n_lost_waiting++;
+        if (cycle - since > max_fail_wait) max_fail_wait = cycle - since;
+        if (cycle - since > FAIL_LIMIT) fail($sformatf("LTT %0d of a lost home still waits for its fill", ltt));
+      end
+    end
+    if (cycle == down_at + 1) begin
+      foreach (wbs[id]) if (wbs[id].state != WB_DONE && down(wbs[id].link)) n_lost_wbs++;
+    end
   endtask
 
   // finished records leave the model, so its scans stay short
@@ -863,7 +914,8 @@ module tb_remote;
       engine_sample();
       home_sample();
       drive();
-      if (down_at != 0 && cycle == down_at) link_down <= 3'(1 << $urandom_range(2));
+      if (down_at != 0 && cycle == down_at) link_down <= 3'(1 << (hold_link >= 0 ? hold_link : $urandom_range(2)));
+      if (down_at != 0) fail_check();
       if (reset_every != 0 && generating() && cycle % reset_every == reset_every - 1) begin
         rst <= 1'b1;
         reset_until = cycle + 2 + $urandom_range(6);
@@ -874,6 +926,11 @@ module tb_remote;
                  cycle, n_esc, n_wb, n_evict, n_grant_beats, n_error_beats, n_compack, n_wbdata, n_cancelled, n_snoops);
         $display("search checks %0d hits %0d resets %0d first-cycle %0d protocol errors %0d same-line orders %0d",
                  n_wbq_checks, n_wbq_hits, n_resets, n_first_cycle, errors_seen, n_same_line);
+        if (down_at != 0) begin
+          $display("reads waiting at the loss %0d writebacks waiting %0d longest wait for an error fill %0d",
+                   n_lost_waiting, n_lost_wbs, max_fail_wait);
+        end
+        if (hold_link >= 0 && (n_lost_waiting == 0 || n_lost_wbs == 0)) fail("nothing waited for the lost home");
         if (reuse_rate != 0 && n_same_line == 0) fail("no request right behind a message of its line");
         if (n_esc == 0 || n_compack == 0 || n_wbdata == 0) fail("no traffic");
         if (snoop_rate != 0 && n_cancelled == 0) fail("no snooped writeback");
@@ -902,6 +959,9 @@ module tb_remote;
     protocol_rate = 0;
     down_at = 0;
     reset_every = 0;
+    hold_link = -1;
+    hold_at = 0;
+    stale_beats = 0;
     socket_id = 2'd2;
     case (mode)
       "random": ;
@@ -924,6 +984,17 @@ module tb_remote;
         wb_rate = 30;
       end
       "down": down_at = cycles_limit / 3;
+      "down_wait": begin
+        // the home stops answering, then its link goes down while Data from other homes and stale
+        // beats of the lost one keep the DAT input busy
+        esc_rate = 60;
+        wb_rate = 30;
+        ready_rate = 100;
+        hold_link = $urandom_range(2);
+        hold_at = cycles_limit / 4;
+        down_at = cycles_limit / 2;
+        stale_beats = 1;
+      end
       "reset": reset_every = 3001;
       "protocol": protocol_rate = 20;
       default: fail({"unknown mode ", mode});
