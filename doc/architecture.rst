@@ -443,9 +443,11 @@ error.
 
 When the link to a home is down, a new escalation for it takes an entry but sends no request, and
 every entry still waiting for Data from that home receives the missing beats as an error grant (STATE
-I, ERR set, poisoned zero data). The core's CompAck then frees the entry without a CompAck to the home.
-WriteBacks and Evicts for that home are taken and dropped, and entries that wait for its WbGo are
-freed. The TO_REQ timeout is not built in the remote side.
+I, ERR set, poisoned zero data). Error grants and good Data beats from other homes take turns, so
+neither holds the other off. The core's CompAck then frees the entry without a CompAck to the home.
+WriteBacks and Evicts for that home are taken and dropped. Writeback buffer entries of that home are
+freed, before or after WbGo, unless their data is being read out, and buffer snoops that arrive from
+the down link are taken and dropped. The TO_REQ timeout is not built in the remote side.
 
 The snoop handler takes snoops from the three links and from the home tracker of its own slice, one at
 a time per source, whenever an LTT snoop entry of the line's slice is free. Its lookups have the
