@@ -56,6 +56,7 @@ module kmr_phy_model
   bit ack_hold[PAIRS][2];
   int retrain_cycles[PAIRS];
   int retrain_result[PAIRS][2];
+  bit never_ready[PAIRS][2];
 
   // statistics
   longint cycle;
@@ -94,6 +95,7 @@ module kmr_phy_model
         drop_count[p][e] = 0;
         ack_hold[p][e] = 0;
         retrain_result[p][e] = RESULT_OK;
+        never_ready[p][e] = 0;
         dropped[p][e] = 0;
         lost[p][e] = 0;
         last_drop_cycle[p][e] = -1;
@@ -159,6 +161,11 @@ module kmr_phy_model
     retrain_cycles[pair] = cycles;
     retrain_result[pair][0] = result_a;
     retrain_result[pair][1] = result_b;
+  endfunction
+
+  // an end whose PHY never finishes its first training, so its partner hears nothing
+  function automatic void set_never_ready(int pair, int end_index, bit enable);
+    never_ready[pair][end_index] = enable;
   endfunction
 
   function automatic longint corrupted_total(int pair, int direction);
@@ -252,7 +259,7 @@ module kmr_phy_model
             TRAIN_IDLE: begin
               if (ready_wait[p][e] > 0) begin
                 ready_wait[p][e]--;
-                if (ready_wait[p][e] == 0) ready_next[e] = 1;
+                if (ready_wait[p][e] == 0) ready_next[e] = !never_ready[p][e];
               end else if (request[e] && !request_seen[p][e] && ready_now[e]) begin
                 ready_next[e] = 0;
                 train_state[p][e] = TRAIN_BUSY;

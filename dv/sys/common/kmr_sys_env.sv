@@ -13,7 +13,7 @@ module kmr_sys_env
   localparam int RSP_CREDITS = `KMR_CL_RSP_CREDITS;
   localparam int DAT_CREDITS = `KMR_CL_DAT_CREDITS;
   localparam int RESET_CYCLES = 16;
-  localparam int QUIET_CYCLES = 32;
+  localparam int QUIET_CYCLES = 128;
   localparam int RESULT_FAIL = 1;
 
   // pair p joins link ka of socket sa (end a) with link kb of socket sb (end b)
@@ -220,6 +220,7 @@ module kmr_sys_env
   longint hang_limit;
   longint max_cycles;
   longint drain_limit;
+  bit wait_links_up;
   string test_name;
 
   // progress
@@ -245,6 +246,7 @@ module kmr_sys_env
     hang_limit  = 20000;
     max_cycles  = 2_000_000;
     drain_limit = 200000;
+    wait_links_up = 1'b1;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2_000_000;
     running = 1'b0;
     last_completions = 0;
@@ -287,6 +289,13 @@ module kmr_sys_env
       for (int c = 0; c < CLUSTERS; c++)
       if (!cluster_status[s][c].idle || cluster_commands[s][c].size() != 0) return 1'b0;
       for (int p = 0; p < PORTS; p++) if (!memory_status[s][p].idle) return 1'b0;
+    end
+
+    // a socket WriteBack or Evict crosses the links after its core has gone quiet
+    for (int p = 0; p < PAIRS; p++) begin
+      if (link_lost[p]) continue;
+      for (int d = 0; d < 2; d++)
+      if (link_stats[p][d].new_flits != link_stats[p][d].accepted) return 1'b0;
     end
     return 1'b1;
   endfunction
@@ -504,11 +513,15 @@ module kmr_sys_env
     bit [31:0] expected = '0;
     bit [31:0] mask = '0;
     expected[STATUS_SWEEP_DONE] = 1'b1;
-    expected[STATUS_HOME_OPEN] = 1'b1;
-    expected[STATUS_LINK_UP+:3] = 3'(link_enable[s]);
     mask[STATUS_SWEEP_DONE] = 1'b1;
-    mask[STATUS_HOME_OPEN] = 1'b1;
-    mask[STATUS_LINK_UP+:3] = 3'b111;
+
+    // a test with a link that never comes up waits for the sweep alone
+    if (wait_links_up) begin
+      expected[STATUS_HOME_OPEN] = 1'b1;
+      expected[STATUS_LINK_UP+:3] = 3'(link_enable[s]);
+      mask[STATUS_HOME_OPEN] = 1'b1;
+      mask[STATUS_LINK_UP+:3] = 3'b111;
+    end
     wait_register(s, REG_STATUS, mask, expected, limit, "start");
   endtask
 

@@ -868,6 +868,175 @@ module tb_two_socket
     u_env.finish_test();
   endtask
 
+  // The PHY end of socket 1 never trains, so neither link of the pair completes initialization.
+  // Both bridges contain the link after the initialization limit, fail every read bound for the
+  // other socket with an error fill and serve their own home lines once the home opens.
+  task automatic link_init_limit();
+    localparam longint INIT_LIMIT = 65536;
+    localparam longint EARLY = INIT_LIMIT - 4000;
+    localparam longint LATE = INIT_LIMIT + 2000;
+    line_t remote[2][$];
+    line_t own[2][$];
+    int link[2];
+    longint sweep_end[2];
+    longint contained_at[2];
+    bit [31:0] data;
+    bit [31:0] info;
+    int count;
+    int beats;
+    int errors;
+    int poisoned;
+
+    link[0] = u_env.link_toward(0, 1);
+    link[1] = u_env.link_toward(1, 0);
+    u_env.u_phy.set_never_ready(0, 1, 1'b1);
+    u_env.wait_links_up = 1'b0;
+    u_env.hold_units = 8;
+    u_env.to_req = 200000;
+    u_env.hang_limit = 120000;
+    u_env.allowed_classes[ERR_LINK_DOWN] = 1'b1;
+    u_env.allowed_classes[ERR_CONTAIN] = 1'b1;
+    u_env.allowed_classes[ERR_POISON] = 1'b1;
+    for (int s = 0; s < 2; s++) u_env.contain_link_allowed[s] |= 3'(1 << link[s]);
+    u_env.all_clusters_knob(KNOB_LATENCY_LIMIT, 0);
+    u_env.all_clusters_knob(KNOB_ALLOW_ERRORS, 1);
+    link_lost[0] = 1'b1;
+    u_env.check_ref(kmr_ref_lose_link(0, 1), "loss of the link that never comes up");
+    u_env.start_system();
+    u_env.start_log();
+    for (int s = 0; s < 2; s++) begin
+      sweep_end[s] = socket_status[s].first_credit[0];
+      for (int c = 1; c < CLUSTERS; c++)
+      if (socket_status[s].first_credit[c] > sweep_end[s])
+        sweep_end[s] = socket_status[s].first_credit[c];
+    end
+
+    // reads and stores bound for the other socket and for the own home, all waiting
+    for (int s = 0; s < 2; s++)
+      for (int i = 0; i < 4; i++) begin
+        remote[s].push_back(home_line(1 - s, 1100 + 10 * s + i));
+        own[s].push_back(home_line(s, 1200 + 10 * s + i));
+        if (i % 2 == 0) u_env.ld(s, i, 0, remote[s][i]);
+        else u_env.st(s, i, 0, remote[s][i]);
+        if (i % 2 == 0) u_env.st(s, i, 1, own[s][i]);
+        else u_env.ld(s, i, 1, own[s][i]);
+      end
+
+    // nothing is contained or served before the limit
+    while (u_env.cycle_now() < (sweep_end[0] > sweep_end[1] ? sweep_end[0] : sweep_end[1]) + EARLY)
+      u_env.step(64);
+    for (int s = 0; s < 2; s++) begin
+      u_env.apb_read(s, REG_STATUS, data);
+      if (data[STATUS_LINK_UP+link[s]])
+        fail($sformatf("socket %0d link %0d is up although its partner never trained", s, link[s]));
+      if (data[STATUS_HOME_OPEN])
+        fail($sformatf(
+             "socket %0d opened its home %0d cycles after the sweep, before its link was contained",
+             s,
+             u_env.cycle_now() - sweep_end[s]
+             ));
+      u_env.expect_register(s, REG_CONTAIN_LINK, 0, 32'(1 << link[s]) * 32'h1111,
+                            "CONTAIN_LINK before the initialization limit");
+      for (int c = 0; c < CLUSTERS; c++)
+      if (cluster_status[s][c].completions != 0)
+        fail($sformatf(
+             "cluster %0d.%0d completed %0d requests before the link was contained",
+             s,
+             c,
+             cluster_status[s][c].completions
+             ));
+    end
+
+    // containment by the initialization limit, seen in the registers of both sockets
+    for (int s = 0; s < 2; s++) begin
+      bit [31:0] mask = 32'(1 << link[s]) << CONTAIN_CONTAINED | 32'(1 << link[s]) << CONTAIN_BY_INIT;
+      u_env.wait_register(s, REG_CONTAIN_LINK, mask, mask, sweep_end[s] + LATE - u_env.cycle_now(),
+                          "containment by the initialization limit");
+      contained_at[s] = u_env.cycle_now();
+      u_env.expect_register(
+          s, REG_CONTAIN_LINK, 0,
+          32'(1 << link[s]) << CONTAIN_BY_TIMEOUT | 32'(1 << link[s]) << CONTAIN_BY_SOFTWARE,
+          "CONTAIN_LINK cause");
+      u_env.expect_register(
+          s, REG_STATUS, 32'(1 << link[s]) << STATUS_LINK_DOWN,
+          32'(1 << link[s]) << STATUS_LINK_DOWN | 32'(1 << link[s]) << STATUS_LINK_UP,
+          "STATUS LINK_DOWN");
+      u_env.log_count(s, ERR_CONTAIN, count);
+      if (count < 1) fail($sformatf("socket %0d logged no containment", s));
+      u_env.log_info(s, ERR_CONTAIN, info);
+      if (info[INFO_DETAIL_LO+:2] != 1 || info[INFO_LINK_LO+:2] != 2'(link[s]))
+        fail($sformatf(
+             "socket %0d CONTAIN log info %h, expected DETAIL 1 (link) and LINK %0d",
+             s,
+             info,
+             link[s]
+             ));
+      u_env.expect_register(s, REG_IRQ_STATUS, 32'(1 << ERR_CONTAIN), 32'(1 << ERR_CONTAIN),
+                            "IRQ_STATUS CONTAIN");
+      u_env.step(2);
+      if (!socket_status[s].irq) fail($sformatf("socket %0d irq is low after the containment", s));
+      u_env.log_count(s, ERR_LINK_DOWN, count);
+      u_env.note($sformatf(
+                 "socket %0d link %0d contained about %0d cycles after the sweep, LINK_DOWN count %0d",
+                 s,
+                 link[s],
+                 contained_at[s] - sweep_end[s],
+                 count
+                 ));
+    end
+    u_env.wait_register(0, REG_STATUS, 32'h2, 32'h2, 40000, "home open after the containment");
+    u_env.wait_register(1, REG_STATUS, 32'h2, 32'h2, 40000, "home open after the containment");
+    u_env.wait_idle();
+
+    // every read bound for the lost socket ends with an error fill, own lines are served
+    for (int s = 0; s < 2; s++)
+      for (int i = 0; i < 4; i++) begin
+        u_env.fills_of(s, i, 0, remote[s][i], beats, errors, poisoned);
+        if (beats != 2 || errors != 2 || poisoned != 2)
+          fail($sformatf(
+               "%s of line %h bound for the lost socket by core %0d.%0d.0 got %0d beats, %0d with ERR, %0d poisoned; expected an error fill",
+               i % 2 == 0 ? "ReadShared" : "ReadUnique",
+               remote[s][i],
+               s,
+               i,
+               beats,
+               errors,
+               poisoned
+               ));
+        u_env.expect_state(s, i, 0, remote[s][i], CORE_I, "error fill");
+        expect_fill(s, i, 1, own[s][i], CORE_E, "own home line after the containment");
+      end
+
+    // later requests for lines of the lost home fail at once
+    u_env.start_log();
+    for (int s = 0; s < 2; s++) begin
+      u_env.ld(s, 0, 2, remote[s][1]);
+      u_env.st(s, 1, 2, remote[s][2]);
+    end
+    u_env.wait_idle(4000);
+    for (int s = 0; s < 2; s++) begin
+      u_env.fills_of(s, 0, 2, remote[s][1], beats, errors, poisoned);
+      if (beats != 2 || errors != 2 || poisoned != 2)
+        fail($sformatf(
+             "late ReadShared of socket %0d got %0d beats, %0d with ERR, %0d poisoned",
+             s,
+             beats,
+             errors,
+             poisoned
+             ));
+      u_env.fills_of(s, 1, 2, remote[s][2], beats, errors, poisoned);
+      if (beats != 2 || errors != 2 || poisoned != 2)
+        fail($sformatf(
+             "late ReadUnique of socket %0d got %0d beats, %0d with ERR, %0d poisoned",
+             s,
+             beats,
+             errors,
+             poisoned
+             ));
+    end
+    u_env.finish_test();
+  endtask
+
   // the inclusion rules on made-up array images, without traffic, so that a copy that no entry
   // covers is seen to fail
   task automatic inclusion_rules();
@@ -957,6 +1126,7 @@ module tb_two_socket
       "writeback_then_read_slow_bresp": writeback_then_read_slow_bresp();
       "alias_set_back_to_back": alias_set_back_to_back();
       "fill_writeback_throughput": fill_writeback_throughput(count);
+      "link_init_limit": link_init_limit();
       "random_hot64": begin
         u_env.hot_pool(lines);
         u_env.test_random(lines, count, 4000);
