@@ -17,6 +17,7 @@ dv/checkers/kmr_credit_rx_chk.sv
 dv/checkers/kmr_rr_arb_chk.sv
 dv/checkers/kmr_ram_sp_chk.sv
 dv/checkers/kmr_ram_1r1w_chk.sv
+dv/checkers/kmr_crc32_pipe_chk.sv
 dv/unit/common/tb_fifo.sv
 dv/unit/common/tb_credit.sv
 dv/unit/common/tb_arb.sv
