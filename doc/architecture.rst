@@ -112,7 +112,8 @@ request table for CompAck and WbData, to the entry that waits for them.
 
 On the way out, each port channel has a round-robin arbiter over the four slices and a credit counter
 for the cluster's credits. SNP, RSP down and DAT down have separate queues, so none waits for another.
-An arbiter that has granted beat 0 of a fill does not hold the channel for beat 1.
+The DAT down arbiter holds the channel from beat 0 of a fill until its beat 1, which the interface
+allows but does not require.
 
 Lookup pipeline
 ===============
