@@ -195,6 +195,9 @@ module tb_engine;
   int snoop_rate;
   int ready_rate;
   int own_home_rate;
+  int alias_set;
+  int grant_o_rate;
+  int evict_delay;
   string mode;
   longint cycle;
   int errors;
@@ -222,6 +225,17 @@ module tb_engine;
     l[1:0] = 2'b00;
     slice = `KMR_SLICE_OF(l);
     l[1:0] = slice;
+    return l;
+  endfunction
+
+  // a line of slice 0 in snoop filter set alias_set, by the rule of the Addresses section
+  function automatic logic [LINE_W-1:0] make_alias_line(int home);
+    logic [LINE_W-1:0] l;
+    l = {$urandom, $urandom};
+    l[39:38] = home[1:0];
+    l[12:2] = 11'(alias_set) ^ l[23:13] ^ l[34:24];
+    l[1:0] = 2'b00;
+    l[1:0] = `KMR_SLICE_OF(l);
     return l;
   endfunction
 
@@ -290,6 +304,21 @@ module tb_engine;
   int count_evict;
   int count_dataless;
   longint latency_measured;
+
+  // snoop filter evictions seen at the ports, for the directed tests
+  int count_evict_snoop;
+  int evict_line_q[$];
+  longint evict_seen_at[MAX_LINES];
+  int sent_evict_q[$];
+  longint sent_evict_at[MAX_LINES];
+  int sent_wb_q[$];
+  longint sent_wb_at[MAX_LINES];
+  longint sent_esc_at[MAX_LINES];
+  int snoop_answer_data[MAX_LINES];
+  int count_wbsnp;
+  longint evict_answered_at;
+  int inject_snoop;
+  longint snoop_ended_at[MAX_LINES];
 
   // remote side
   typedef struct {
@@ -498,9 +527,18 @@ module tb_engine;
       return;
     end
     li = line_of[msg[`KMR_CSNP_LINE]];
+    snoops_to[c][li]++;
     if (trace) $display("%0d SNP %0d.%0d op %0d line %0d id %0d state %0d for %0d", cycle, c, k,
                         op, li, snpid, state[c][k][li], rk);
     if (snpid[8:7] != 0) fail("snoop id of another slice");
+    if (snpid[6:0] >= `KMR_LTT_REQ_ENTRIES + `KMR_LTT_SNP_ENTRIES) begin
+      if (op != `KMR_OP_SNP_INV) fail("eviction snoop other than SnpInv");
+      if (state[c][k][li] == CI)
+        fail($sformatf("eviction SnpInv to core %0d.%0d without line %0d", c, k, li));
+      count_evict_snoop++;
+      if (evict_seen_at[li] == 0) evict_line_q.push_back(li);
+      evict_seen_at[li] = cycle;
+    end
     if (snoop_out[c][k][li]) fail($sformatf("second snoop for line %0d at core %0d.%0d", li, c, k));
     if (request[c][k].active && request[c][k].line == li && request[c][k].filled
         && request[c][k].phase == 2)
@@ -508,6 +546,8 @@ module tb_engine;
     st = state[c][k][li];
     data = line_data(value[c][k][li]);
     delay = $urandom_range(4, 1);
+    if (evict_delay > 0 && snpid[6:0] >= `KMR_LTT_REQ_ENTRIES + `KMR_LTT_SNP_ENTRIES)
+      delay = evict_delay;
     if (st == CI && op != `KMR_OP_SNP_INV)
       fail($sformatf("snoop %0d to core %0d.%0d that does not hold line %0d", op, c, k, li));
     case (op)
@@ -634,11 +674,13 @@ module tb_engine;
   // remote side
   task automatic home_snoop_start();
     int li;
-    int op;
-    logic [63:0] msg;
     li = $urandom_range(pool - 1);
     if (line_busy[li] || home_snoop[li].active) return;
-    op = $urandom_range(2);
+    home_snoop_issue(li, $urandom_range(2));
+  endtask
+
+  task automatic home_snoop_issue(int li, int op);
+    logic [63:0] msg;
     msg = '0;
     msg[`KMR_LMSG_LINE] = lines[li];
     msg[`KMR_LMSG_SRC_TAG] = 8'(li);
@@ -666,6 +708,7 @@ module tb_engine;
     if (kept == LST_S && home_snoop[li].op != 0) fail("socket kept S after an invalidation");
     if (kept == LST_I && total != 0) fail($sformatf("line %0d answered I while cached", li));
     socket_state[li] = (socket_state[li] == LST_I) ? LST_I : kept;
+    snoop_ended_at[li] = cycle;
     home_snoop[li].active = 0;
     line_busy[li] = 0;
   endtask
@@ -695,6 +738,9 @@ module tb_engine;
                             item.msg[`KMR_CRSPU_OP], item.msg[`KMR_CRSPU_ID],
                             item.msg[`KMR_CRSPU_STATE], item.msg[`KMR_CRSPU_DIRTY]);
         if (item.msg[`KMR_CRSPU_OP] <= `KMR_OP_SNP_RESP_FWDED) snoop_out[c][k] = '{default: 0};
+        if (item.msg[`KMR_CRSPU_OP] <= `KMR_OP_SNP_RESP_FWDED
+            && item.msg[6:0] >= `KMR_LTT_REQ_ENTRIES + `KMR_LTT_SNP_ENTRIES)
+          evict_answered_at = cycle;
         if (item.msg[`KMR_CRSPU_OP] == `KMR_OP_COMP_ACK) request[c][k].phase = 3;
       end
       if (datu_valid[c] && datu_ready[c]) begin
@@ -715,13 +761,17 @@ module tb_engine;
       end
     end
 
-    // WbData phases: the request is complete once the header and its beats have left
+    // WbData phases: the request is complete once the header and its beats have left, whatever
+    // snoop answers of the core for other lines still wait behind them
     for (int c = 0; c < CLUSTERS; c++) begin
       for (int k = 0; k < CORES; k++) begin
         if (request[c][k].active && request[c][k].op == WB && request[c][k].phase == 2) begin
           bit pending;
           pending = 0;
-          foreach (rsp_q[c][i]) if (rsp_q[c][i].core == k) pending = 1;
+          foreach (rsp_q[c][i])
+            if (rsp_q[c][i].msg[`KMR_CRSPU_OP] == `KMR_OP_WB_DATA
+                && rsp_q[c][i].msg[5:0] == 6'(request[c][k].reqid))
+              pending = 1;
           foreach (dat_q[c][i])
             if (dat_q[c][i].msg[`KMR_CDATU_WB] && dat_q[c][i].msg[263:258] == request[c][k].reqid)
               pending = 1;
@@ -748,6 +798,7 @@ module tb_engine;
       else begin
         if (esc_out[li]) fail($sformatf("second escalation of line %0d", li));
         esc_out[li] = 1;
+        sent_esc_at[li] = cycle;
         if (trace) $display("%0d ESC index %0d line %0d unique %0d", cycle, esc_index, li, esc_unique);
         esc_line_of[esc_index] = li;
         esc_q.push_back('{esc_index, li, esc_unique, cycle + $urandom_range(40, 8)});
@@ -777,6 +828,8 @@ module tb_engine;
         if (wb_data !== line_data(latest[li])[255:0]) fail("m_wb data is not the latest");
       end else begin
         if (wb_last_beat0_line != li) fail("m_wb beat 1 of another line");
+        sent_wb_q.push_back(li);
+        sent_wb_at[li] = cycle;
         memory[li] = latest[li];
         socket_state[li] = LST_I;
         for (int slot = 0; slot < WB_SLOTS; slot++) begin
@@ -794,10 +847,13 @@ module tb_engine;
       int li;
       li = line_of[evict_line];
       evict_pending[li] = 1;
+      sent_evict_q.push_back(li);
+      sent_evict_at[li] = cycle;
     end
     if (wbsnp_valid && wbsnp_ready) begin
       int li;
       li = wbsnp_tag;
+      count_wbsnp++;
       if (!home_snoop[li].active) fail("m_wbsnp without a snoop");
       else home_snoop_end(li, LST_I, 1);
     end
@@ -820,6 +876,7 @@ module tb_engine;
         home_snoop[li].beats[beat] = 1;
         if (home_snoop[li].beats == 2'b11) begin
           memory[li] = latest[li];
+          snoop_answer_data[li]++;
           home_snoop_end(li, LST_I, 1);
         end
       end
@@ -834,7 +891,8 @@ module tb_engine;
           int li;
           int st;
           li = esc_q[i].line;
-          st = (esc_q[i].wants_unique || $urandom_range(1)) ? LST_O : LST_S;
+          if (grant_o_rate == 50) st = (esc_q[i].wants_unique || $urandom_range(1)) ? LST_O : LST_S;
+          else st = (esc_q[i].wants_unique || $urandom_range(99) < grant_o_rate) ? LST_O : LST_S;
           line_busy[li] = 1;
           socket_state[li] = st;
           evict_pending[li] = 0;
@@ -854,8 +912,11 @@ module tb_engine;
       end
     end
 
-    // home snoops
-    if (!hsnp_valid && snoop_rate > 0 && $urandom_range(999) < snoop_rate) home_snoop_start();
+    // home snoops, a scripted SnpUnique first
+    if (!hsnp_valid && inject_snoop >= 0) begin
+      home_snoop_issue(inject_snoop, 1);
+      inject_snoop = -1;
+    end else if (!hsnp_valid && snoop_rate > 0 && $urandom_range(999) < snoop_rate) home_snoop_start();
 
     // new operations
     if (ops_issued < ops_total) begin
@@ -883,6 +944,16 @@ module tb_engine;
                dut.u_ltt.d_spec_core, dut.u_ltt.d_spec_op, dut.u_ltt.d_escalated,
                dut.u_ltt.s_rec_presence, dut.u_ltt.s_rec_state, dut.u_ltt.s_rec_hit,
                dut.u_ltt.s_rec_cam_hit, dut.u_ltt.u_decide.s_first);
+  end
+
+  always @(posedge clk) begin
+    if (trace >= 2 && dut.u_ltt.m_upd_valid && dut.u_ltt.s_upd_space)
+      $display("%0d UPD cluster %0d set %0h way %0d mask %h value %h", cycle,
+               dut.u_ltt.m_upd_cluster, dut.u_ltt.m_upd_set, dut.u_ltt.m_upd_way,
+               dut.u_ltt.m_upd_mask, dut.u_ltt.m_upd_value);
+    if (trace >= 2 && |dut.u_ltt.m_dec_write_valid)
+      $display("%0d DECWRITE valid %b way %h mask %h value %h", cycle, dut.u_ltt.m_dec_write_valid,
+               dut.u_ltt.m_dec_write_way, dut.u_ltt.m_dec_write_mask, dut.u_ltt.m_dec_write_value);
   end
 
   // drive
@@ -917,6 +988,10 @@ module tb_engine;
       lrsp_ready <= $urandom_range(99) < ready_rate;
       ldat_ready <= $urandom_range(99) < ready_rate;
       cycle++;
+      if ((mode.substr(0, 4) == "evict" || mode == "bcast") && cycle > 200000) begin
+        fail("directed test still running after 200000 cycles");
+        $finish;
+      end
     end
   end
 
@@ -951,6 +1026,143 @@ module tb_engine;
                      latency_measured));
   endtask
 
+  // a double-bit error in one snoop filter entry of cluster 0, through the macro storage
+  localparam int SF_ENTRY_W = 44;
+  localparam int SF_BANKS = 8;
+  localparam int SF_COLUMNS = 4;
+
+  event inject_event;
+  int flip_bank;
+  int flip_row;
+  int flip_column[2];
+  int flip_bit[2];
+
+  for (genvar bank = 0; bank < SF_BANKS; bank++) begin : g_inject_bank
+    for (genvar column = 0; column < SF_COLUMNS; column++) begin : g_inject_column
+      always @(inject_event) begin
+        for (int flip = 0; flip < 2; flip++) begin
+          if (flip_bank == bank && flip_column[flip] == column) begin
+            dut.u_lookup.g_cluster[0].u_array.g_bank[bank].u_ram.g_macros.g_row[0].g_column[column]
+                .g_256x256.u_macro.memory[flip_row][flip_bit[flip]] =
+                ~dut.u_lookup.g_cluster[0].u_array.g_bank[bank].u_ram.g_macros.g_row[0]
+                .g_column[column].g_256x256.u_macro.memory[flip_row][flip_bit[flip]];
+          end
+        end
+      end
+    end
+  end
+
+  // snoops for each line and cluster, for the broadcast test
+  int snoops_to[CLUSTERS][MAX_LINES];
+
+  // scripted requests for the directed tests
+  task automatic issue(int c, int k, int op, int li);
+    request[c][k] = '{default: 0};
+    request[c][k].active = 1;
+    request[c][k].op = op;
+    request[c][k].line = li;
+    request[c][k].reqid = k + 8 * reqid_next[c];
+    request[c][k].issued = cycle;
+    reqid_next[c] = (reqid_next[c] + 1) % 8;
+    req_q[c].push_back('{{2'(op), 3'(k), 6'(request[c][k].reqid), lines[li]}, cycle});
+    ops_issued++;
+  endtask
+
+  task automatic wait_quiet();
+    bit busy;
+    do begin
+      @(posedge clk);
+      busy = ops_done < ops_issued || hsnp_valid;
+      for (int li = 0; li < pool; li++) if (home_snoop[li].active) busy = 1;
+    end while (busy);
+    repeat (100) @(posedge clk);
+  endtask
+
+  // Twenty lines fill the twenty ways of one set in cluster 0 and a read of a twenty-first line
+  // evicts one of them. Variant "snoop" sends a home SnpUnique for the victim and variant "request"
+  // a read of the victim from cluster 1, both while its back-invalidation is still unanswered.
+  task automatic evict_test(bit dirty, string variant);
+    int victim;
+    bit own;
+    own = lines[0][39:38] == 2'd0;
+    for (int li = 0; li < 20; li++) begin
+      issue(0, li % CORES, dirty ? RU : RS, li);
+      wait_quiet();
+    end
+    if (count_evict_snoop != 0) fail("eviction before the set was full");
+    if (variant != "none") evict_delay = 30;
+    issue(0, 0, RS, 20);
+    if (variant != "none") begin
+      wait (evict_line_q.size() > 0);
+      if (variant == "snoop") inject_snoop = evict_line_q[0];
+      else issue(1, 0, RS, evict_line_q[0]);
+    end
+    wait_quiet();
+
+    if (evict_line_q.size() != 1) begin
+      fail($sformatf("%0d lines evicted instead of one", evict_line_q.size()));
+      return;
+    end
+    victim = evict_line_q[0];
+    $display("victim line %0d, %0d eviction snoops, %0d Evicts, %0d writebacks", victim,
+             count_evict_snoop, sent_evict_q.size(), sent_wb_q.size());
+    if (victim >= 20) fail("the new line was evicted");
+    if (count_evict_snoop != 1) fail("the victim's single holder was not snooped exactly once");
+    for (int k = 0; k < CORES; k++)
+      if (state[0][k][victim] != CI) fail("the victim is still cached in cluster 0");
+    if (state[0][0][20] == CI) fail("the new line was not filled");
+    if (variant == "snoop") begin
+      if (snoop_ended_at[victim] <= evict_answered_at)
+        fail("the home snoop was answered before the back-invalidation");
+      if (dirty && snoop_answer_data[victim] != 1)
+        fail("the home snoop was not answered with the eviction's data");
+      if (dirty && (sent_wb_q.size() != 0 || count_wbsnp != 0))
+        fail("the eviction wrote back a line that the home snoop took");
+    end else if (dirty) begin
+      if (sent_wb_q.size() != 1 || sent_wb_q[0] != victim) fail("dirty victim not written back");
+      if (sent_evict_q.size() != 0) fail("Evict for a dirty victim");
+    end else if (own) begin
+      if (sent_wb_q.size() != 0 || sent_evict_q.size() != 0)
+        fail("a clean victim of a home line left the socket with a message");
+    end else begin
+      if (sent_evict_q.size() != 1 || sent_evict_q[0] != victim) fail("no Evict for the clean victim");
+      if (sent_wb_q.size() != 0) fail("writeback of a clean victim");
+    end
+    if (variant == "request") begin
+      if (state[1][0][victim] == CI) fail("the read of the victim was not filled");
+      if (dirty && !(sent_esc_at[victim] > sent_wb_at[victim]))
+        fail("the read of the victim escalated before the eviction's writeback");
+      if (!dirty && !own && !(sent_esc_at[victim] > sent_evict_at[victim]))
+        fail("the read of the victim escalated before the eviction's Evict");
+    end
+  endtask
+
+  // Core 0.0 reads line 0, its entry in way 0 of the set then takes a double-bit error, and a
+  // ReadUnique of core 1.0 must snoop all eight cores of cluster 0 before it escalates.
+  task automatic bcast_test();
+    issue(0, 0, RS, 0);
+    wait_quiet();
+    if (state[0][0][0] == CI) fail("line 0 not filled");
+    repeat (200) @(posedge clk);
+    flip_bank = alias_set % SF_BANKS;
+    flip_row = alias_set / SF_BANKS;
+    for (int flip = 0; flip < 2; flip++) begin
+      flip_column[flip] = flip / 256;
+      flip_bit[flip] = flip % 256;
+    end
+    ->inject_event;
+    for (int k = 0; k < CORES; k++) snoops_to[0][0] = 0;
+    issue(1, 0, RU, 0);
+    wait_quiet();
+    $display("broadcast: %0d snoops to cluster 0, %0d Evicts, %0d escalations", snoops_to[0][0],
+             sent_evict_q.size(), count_escalate);
+    if (snoops_to[0][0] != CORES) fail("the broadcast snoop did not reach the eight cores once each");
+    if (state[0][0][0] != CI) fail("core 0.0 still holds the line");
+    if (state[1][0][0] != CE && state[1][0][0] != CM) fail("the ReadUnique was not filled");
+    if (sent_evict_q.size() != 1 || sent_evict_q[0] != 0) fail("no Evict for the socket's last copy");
+    else if (!(sent_esc_at[0] > sent_evict_at[0])) fail("escalated before the Evict");
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("ops=%d", ops_total)) ops_total = 2000;
@@ -960,13 +1172,22 @@ module tb_engine;
     if (!$value$plusargs("own_home=%d", own_home_rate)) own_home_rate = 30;
     if (!$value$plusargs("mode=%s", mode)) mode = "random";
     if (!$value$plusargs("trace=%d", trace)) trace = 0;
+    if (!$value$plusargs("alias=%d", alias_set)) alias_set = -1;
+    if (!$value$plusargs("grant_o=%d", grant_o_rate)) grant_o_rate = 50;
+    evict_delay = 0;
+    inject_snoop = -1;
     void'($urandom(seed));
     errors = 0;
     cycle = 0;
     version = 0;
     for (int li = 0; li < MAX_LINES; li++) begin
-      lines[li] = make_line($urandom_range(99) < own_home_rate ? 0 : $urandom_range(3, 1));
-      while (line_of.exists(lines[li])) lines[li] = make_line($urandom_range(3, 1));
+      if (alias_set >= 0) begin
+        lines[li] = make_alias_line($urandom_range(99) < own_home_rate ? 0 : $urandom_range(3, 1));
+        while (line_of.exists(lines[li])) lines[li] = make_alias_line($urandom_range(3, 1));
+      end else begin
+        lines[li] = make_line($urandom_range(99) < own_home_rate ? 0 : $urandom_range(3, 1));
+        while (line_of.exists(lines[li])) lines[li] = make_line($urandom_range(3, 1));
+      end
       line_of[lines[li]] = li;
       version++;
       latest[li] = version;
@@ -990,15 +1211,28 @@ module tb_engine;
     lrsp_ready = 0;
     ldat_ready = 0;
     wb_expect_beat = 0;
-    if (mode == "latency") begin
+    if (mode == "latency" || mode.substr(0, 4) == "evict" || mode == "bcast") begin
       ready_rate = 100;
       snoop_rate = 0;
     end
+    if (mode.substr(0, 4) == "evict" || mode == "bcast") ops_total = 0;
     repeat (5) @(posedge clk);
     rst <= 0;
     wait (init_done);
     if (mode == "latency") begin
       latency_test();
+    end else if (mode == "evict_clean") begin
+      evict_test(0, "none");
+    end else if (mode == "evict_dirty") begin
+      evict_test(1, "none");
+    end else if (mode == "evict_snoop") begin
+      evict_test(1, "snoop");
+    end else if (mode == "evict_request") begin
+      evict_test(1, "request");
+    end else if (mode == "evict_request_clean") begin
+      evict_test(0, "request");
+    end else if (mode == "bcast") begin
+      bcast_test();
     end else begin
       fork
         begin
