@@ -304,7 +304,12 @@ with the number of lost ways as its count, and the other lost ways are freed. Th
 ways in one rewrite take the count to 255, which keeps the count an upper bound with a two-bit
 adder input. Lost lines are added before a count write is applied, a count stays at 255 once it has
 reached it, and a broadcast way whose count falls to zero is freed. Counts therefore change only by
-increments and decrements in the order of the queue, and no update can overwrite another's count. The way of an active operation stays
+increments and decrements in the order of the queue, and no update can overwrite another's count.
+A lost way that differs from the broadcast pattern (state 3, zero presence and tag bits 26:8) in at
+most two bits may have been the broadcast way itself. When a set without a readable broadcast way has
+such a lost way, the new broadcast way takes the count 255, so the set keeps broadcasting until reset.
+A free way or a near-empty entry hit by a double error can saturate a set in the same way, which
+costs lookups, not correctness. The way of an active operation stays
 busy until the operation ends, even when an uncorrectable error has freed it, so its later partial
 writes are dropped and never land on another line's entry.
 

@@ -213,5 +213,7 @@ yet, and one marked not yet passing exists but has not passed against the design
      - The broadcast way of a set becomes uncorrectable and its count is lost, so the lines it covered
        are no longer covered by any entry.
      - high
-     - None yet. Recognising the broadcast pattern in the raw bits is the likely fix.
-     - none (open)
+     - A lost way within two bits of the broadcast pattern is taken as a lost broadcast way, and the
+       set's new broadcast way takes the count 255, which it keeps until reset.
+     - dv/unit/engine_lookup test bcast_lost, and the lost-line coverage check of every engine_lookup
+       test

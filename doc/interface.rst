@@ -1402,21 +1402,26 @@ uncorrectable way becomes the broadcast way, with that number as its count, and 
 uncorrectable ways are freed. Two ways of one set that become uncorrectable together therefore give
 one broadcast way with count 2, and three or more found in one rewrite set the count to 255. A way
 that is written whole in the same rewrite is not counted. A broadcast way is never chosen as a
-victim, and a count that reaches 255 stays at 255. A broadcast way
-that is itself uncorrectable cannot be told from a lost entry, so it is counted as one lost line and
-the count it held is lost.
+victim, and a count that reaches 255 stays at 255. A broadcast way that becomes uncorrectable loses
+its count. Because a double error changes at most two bits, a lost way whose bits 36:8 differ from
+those of a broadcast way (state 3, the presence vector and tag bits 26:8 zero) in at most two places
+may have been the broadcast way. When a set without a readable broadcast way has such a lost way, the
+new broadcast way takes the count 255 whatever the number of lost ways, so the set keeps it until
+reset.
 
 An operation on a line that misses every valid way of a set with a broadcast way treats every core of
-that cluster as a possible holder. Before it goes on, it sends SnpInv for the line to all eight cores
-of the cluster (a broadcast snoop). Dirty data found in this way goes home as a WriteBack of the
-socket. When a core answers with HIT and no other cluster tracks the line, the socket gives up its
-last copy and sends Evict for a line of another home, except when the operation is itself a home
-snoop, whose answer reports it. The count falls by one when a broadcast snoop receives an answer with
-HIT, and when a WriteBack of a line that no valid way covers brings data that is not cancelled. An
-Evict of such a line makes a broadcast snoop of its own, so that an Evict that lost its entry to an
-earlier snoop releases nothing. Increases and decreases are applied in the order in which they reach
-the set, so none is lost when two meet. The broadcast way is freed when its count reaches zero. Each
-line that the count covers is therefore cached in no core of the cluster once it is released.
+that cluster as a possible holder, and so does one whose lookup saw an uncorrectable way in the set,
+which has no broadcast way for it until the rewrite. Before it goes on, it sends SnpInv for the line
+to all eight cores of the cluster (a broadcast snoop). Dirty data found in this way goes home as a
+WriteBack of the socket. When a core answers with HIT and no other cluster tracks the line, the socket
+gives up its last copy and sends Evict for a line of another home, except when the operation is itself
+a home snoop, whose answer reports it. The count falls by one when a broadcast snoop receives an
+answer with HIT, and when a WriteBack of a line that no valid way covers brings data that is not
+cancelled. An Evict of such a line makes a broadcast snoop of its own, so that an Evict that lost its
+entry to an earlier snoop releases nothing. Increases and decreases are applied in the order in which
+they reach the set, so none is lost when two meet. The broadcast way is freed when its count reaches
+zero. Each line that the count covers is therefore cached in no core of the cluster once it is
+released.
 
 The directory recovers in the same way, with a count in tag bits 7:0 of its broadcast way (state 3)
 that saturates in the same way. A home transaction for a line that misses every valid way of a

@@ -25,12 +25,19 @@ module kmr_hazard_cam_chk #(
     input logic [ENTRIES-1:0] valid_reg,
     input logic [ENTRIES-1:0] has_prev_reg,
     input logic [ENTRIES-1:0] tail_reg,
-    input logic [LINE_W-1:0] line_reg[ENTRIES],
+    input logic [ENTRIES*LINE_W-1:0] line_flat,
     input logic [$clog2(ENTRIES)-1:0] prev_reg[ENTRIES],
     input logic [$clog2(ENTRIES)-1:0] succ_reg[ENTRIES]
 );
 
   localparam int INDEX_W = $clog2(ENTRIES);
+
+  // entry lines as an array
+  logic [LINE_W-1:0] line_reg[ENTRIES];
+
+  always_comb begin
+    for (int entry = 0; entry < ENTRIES; entry++) line_reg[entry] = line_flat[entry*LINE_W+:LINE_W];
+  end
 
   wire insert = s_search_valid && s_search_insert;
 
@@ -251,7 +258,7 @@ bind kmr_hazard_cam kmr_hazard_cam_chk #(
     .valid_reg(valid_reg),
     .has_prev_reg(has_prev_reg),
     .tail_reg(tail_reg),
-    .line_reg(line_reg),
+    .line_flat(line_reg),
     .prev_reg(prev_reg),
     .succ_reg(succ_reg)
 );

@@ -22,6 +22,7 @@ module kmr_sf_update_queue_chk #(
     input logic m_write_valid,
     input logic s_write_ready,
     input logic [WAYS*DATA_W-1:0] m_write_data,
+    input logic [WAYS*DATA_W-1:0] s_read_data,
 
     input logic [DEPTH-1:0] slot_valid_reg,
     input logic [DEPTH-1:0] slot_wait_reg,
@@ -116,6 +117,27 @@ module kmr_sf_update_queue_chk #(
   a_one_broadcast_way :
   assert property (@(posedge clk) disable iff (rst) m_write_valid |-> $onehot0(written_bcast));
 
+  // a lost way within two bits of a broadcast way in a set without a readable one saturates the
+  // count of the new broadcast way
+  logic count_maybe_lost;
+  logic written_saturated;
+
+  always_comb begin
+    count_maybe_lost  = 0;
+    written_saturated = 0;
+    for (int way = 0; way < WAYS; way++) begin
+      if (lost[way] && $countones(
+              {~s_read_data[way*DATA_W+DATA_W-2+:2], s_read_data[way*DATA_W+8+:DATA_W-10]}
+          ) <= 2)
+        count_maybe_lost = 1;
+      if (written_bcast[way] && m_write_data[way*DATA_W+:8] == 8'd255) written_saturated = 1;
+    end
+  end
+
+  a_lost_count_saturates :
+  assert property (@(posedge clk) disable iff (rst)
+      merge_valid_reg && bcast == 0 && count_maybe_lost |-> written_saturated);
+
   c_wait :
   cover property (@(posedge clk) disable iff (rst) slot_wait_reg != 0);
   c_two_pushes :
@@ -126,6 +148,8 @@ module kmr_sf_update_queue_chk #(
   cover property (@(posedge clk) disable iff (rst) merge_valid_reg && count_write && bcast != 0);
   c_two_lost :
   cover property (@(posedge clk) disable iff (rst) merge_valid_reg && $countones(lost) > 1);
+  c_lost_count :
+  cover property (@(posedge clk) disable iff (rst) merge_valid_reg && bcast == 0 && count_maybe_lost);
   c_lost_beside_broadcast :
   cover property (@(posedge clk) disable iff (rst) merge_valid_reg && lost != 0 && bcast != 0);
   c_full :
@@ -156,6 +180,7 @@ bind kmr_sf_update_queue kmr_sf_update_queue_chk #(
     .m_write_valid(m_write_valid),
     .s_write_ready(s_write_ready),
     .m_write_data(m_write_data),
+    .s_read_data(s_read_data),
     .slot_valid_reg(slot_valid_reg),
     .slot_wait_reg(slot_wait_reg),
     .slot_tail_reg(slot_tail_reg),

@@ -44,15 +44,22 @@ module kmr_hazard_cam #(
     end
   endfunction
 
-  // entry state
+  function [ENTRIES-1:0] decode;
+    input [INDEX_W-1:0] index;
+    begin
+      decode = {{(ENTRIES - 1) {1'b0}}, 1'b1} << index;
+    end
+  endfunction
+
+  // entry state, the lines kept in one vector so that synthesis builds flops and not a memory
   reg [ENTRIES-1:0] valid_reg;
   reg [ENTRIES-1:0] valid_next;
   reg [ENTRIES-1:0] has_prev_reg;
   reg [ENTRIES-1:0] has_prev_next;
   reg [ENTRIES-1:0] tail_reg;
   reg [ENTRIES-1:0] tail_next;
-  reg [LINE_W-1:0] line_reg[0:ENTRIES-1];
-  reg [LINE_W-1:0] line_next[0:ENTRIES-1];
+  reg [ENTRIES*LINE_W-1:0] line_reg;
+  reg [ENTRIES*LINE_W-1:0] line_next;
   reg [INDEX_W-1:0] prev_reg[0:ENTRIES-1];
   reg [INDEX_W-1:0] prev_next[0:ENTRIES-1];
   reg [INDEX_W-1:0] succ_reg[0:ENTRIES-1];
@@ -70,8 +77,8 @@ module kmr_hazard_cam #(
     integer entry;
 
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-      search_match[entry] = valid_reg[entry] & (line_reg[entry] == s_search_line);
-      head_match[entry]   = valid_reg[entry] & (line_reg[entry] == s_head_line);
+      search_match[entry] = valid_reg[entry] & (line_reg[entry*LINE_W+:LINE_W] == s_search_line);
+      head_match[entry]   = valid_reg[entry] & (line_reg[entry*LINE_W+:LINE_W] == s_head_line);
     end
   end
 
@@ -86,7 +93,7 @@ module kmr_hazard_cam #(
 
         for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
           probe_match[entry] = valid_reg[entry]
-              & (line_reg[entry] == s_probe_line[probe*LINE_W+:LINE_W]);
+              & (line_reg[entry*LINE_W+:LINE_W] == s_probe_line[probe*LINE_W+:LINE_W]);
         end
       end
 
@@ -141,82 +148,93 @@ module kmr_hazard_cam #(
   assign m_search_hit = s_search_valid & (search_hit | head_insert & same_line);
   assign m_search_pred = search_hit ? tail_index : s_head_index;
 
+  // one-hot entries named by the ports and the removed entry's links
+  wire [ENTRIES-1:0] remove_hot;
+  wire [ENTRIES-1:0] insert_hot;
+  wire [ENTRIES-1:0] head_hot;
+  wire [ENTRIES-1:0] removed_prev_hot;
+  wire [ENTRIES-1:0] removed_succ_hot;
+
+  assign remove_hot = decode(s_remove_index) & {ENTRIES{remove}};
+  assign insert_hot = decode(s_search_index) & {ENTRIES{insert}};
+  assign head_hot = decode(s_head_index) & {ENTRIES{head_insert}};
+  assign removed_prev_hot = decode(removed_prev) & {ENTRIES{remove & removed_has_prev}};
+  assign removed_succ_hot = decode(removed_succ) & {ENTRIES{remove & ~removed_tail}};
+
+  always @* begin
+    wake_valid_next = remove & ~removed_has_prev & (~removed_tail | behind_removed);
+    wake_index_next = removed_tail ? s_search_index : removed_succ;
+  end
+
+  // later steps take precedence: links of the searched and evicted lines, unlink of the removed
+  // entry, then the new tail and the new head
   always @* begin : b_next
     integer entry;
 
-    valid_next = valid_reg;
-    has_prev_next = has_prev_reg;
-    tail_next = tail_reg;
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-      line_next[entry] = line_reg[entry];
+      valid_next[entry] = valid_reg[entry];
+      has_prev_next[entry] = has_prev_reg[entry];
+      tail_next[entry] = tail_reg[entry];
+      line_next[entry*LINE_W+:LINE_W] = line_reg[entry*LINE_W+:LINE_W];
       prev_next[entry] = prev_reg[entry];
       succ_next[entry] = succ_reg[entry];
-    end
-    wake_valid_next = 1'b0;
-    wake_index_next = removed_tail ? s_search_index : removed_succ;
 
-    // tail of the searched line
-    if (insert & search_hit & ~behind_removed) begin
-      for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-        if (tail_one_hot[entry]) begin
-          succ_next[entry] = s_search_index;
-          tail_next[entry] = 1'b0;
+      // tail of the searched line
+      if (insert & search_hit & ~behind_removed & tail_one_hot[entry]) begin
+        succ_next[entry] = s_search_index;
+        tail_next[entry] = 1'b0;
+      end
+
+      // head of the evicted line
+      if (head_insert & head_match[entry] & ~has_prev_reg[entry]) begin
+        has_prev_next[entry] = 1'b1;
+        prev_next[entry] = s_head_index;
+      end
+
+      // unlink the removed entry
+      if (remove_hot[entry]) begin
+        valid_next[entry] = 1'b0;
+      end
+      if (removed_succ_hot[entry]) begin
+        if (removed_has_prev) begin
+          prev_next[entry] = removed_prev;
+        end else begin
+          has_prev_next[entry] = 1'b0;
         end
       end
-    end
-
-    // head of the evicted line
-    if (head_insert & head_found) begin
-      for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-        if (head_match[entry] & ~has_prev_reg[entry]) begin
-          has_prev_next[entry] = 1'b1;
-          prev_next[entry] = s_head_index;
-        end
-      end
-    end
-
-    // unlink the removed entry
-    if (remove) begin
-      valid_next[s_remove_index] = 1'b0;
-      if (!removed_has_prev) begin
+      if (removed_prev_hot[entry]) begin
         if (!removed_tail) begin
-          has_prev_next[removed_succ] = 1'b0;
-          wake_valid_next = 1'b1;
+          succ_next[entry] = removed_succ;
         end else if (behind_removed) begin
-          wake_valid_next = 1'b1;
+          succ_next[entry] = s_search_index;
+        end else begin
+          tail_next[entry] = 1'b1;
         end
-      end else if (!removed_tail) begin
-        succ_next[removed_prev] = removed_succ;
-        prev_next[removed_succ] = removed_prev;
-      end else if (behind_removed) begin
-        succ_next[removed_prev] = s_search_index;
-      end else begin
-        tail_next[removed_prev] = 1'b1;
       end
-    end
 
-    // new tail
-    if (insert) begin
-      valid_next[s_search_index] = 1'b1;
-      line_next[s_search_index] = s_search_line;
-      has_prev_next[s_search_index] = ~insert_is_head;
-      tail_next[s_search_index] = 1'b1;
-      if (behind_head_insert) begin
-        prev_next[s_search_index] = s_head_index;
-      end else if (behind_removed) begin
-        prev_next[s_search_index] = removed_prev;
-      end else begin
-        prev_next[s_search_index] = tail_index;
+      // new tail
+      if (insert_hot[entry]) begin
+        valid_next[entry] = 1'b1;
+        line_next[entry*LINE_W+:LINE_W] = s_search_line;
+        has_prev_next[entry] = ~insert_is_head;
+        tail_next[entry] = 1'b1;
+        if (behind_head_insert) begin
+          prev_next[entry] = s_head_index;
+        end else if (behind_removed) begin
+          prev_next[entry] = removed_prev;
+        end else begin
+          prev_next[entry] = tail_index;
+        end
       end
-    end
 
-    // new head
-    if (head_insert) begin
-      valid_next[s_head_index] = 1'b1;
-      line_next[s_head_index] = s_head_line;
-      has_prev_next[s_head_index] = 1'b0;
-      tail_next[s_head_index] = ~head_found & ~behind_head_insert;
-      succ_next[s_head_index] = head_found ? head_index : s_search_index;
+      // new head
+      if (head_hot[entry]) begin
+        valid_next[entry] = 1'b1;
+        line_next[entry*LINE_W+:LINE_W] = s_head_line;
+        has_prev_next[entry] = 1'b0;
+        tail_next[entry] = ~head_found & ~behind_head_insert;
+        succ_next[entry] = head_found ? head_index : s_search_index;
+      end
     end
   end
 
@@ -235,8 +253,8 @@ module kmr_hazard_cam #(
       wake_valid_reg <= wake_valid_next;
     end
     wake_index_reg <= wake_index_next;
+    line_reg <= line_next;
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-      line_reg[entry] <= line_next[entry];
       prev_reg[entry] <= prev_next[entry];
       succ_reg[entry] <= succ_next[entry];
     end

@@ -63,6 +63,7 @@ module kmr_sf_update_queue #(
   localparam [1:0] STATE_OWNED = `KMR_SF_ST_O;
   localparam [1:0] STATE_BCAST = `KMR_SF_ST_BCAST;
   localparam [7:0] COUNT_MAX = 8'd255;
+  localparam PATTERN_W = DATA_W - 8;
 
   function [DEPTH-1:0] lowest_slot;
     input [DEPTH-1:0] vector;
@@ -146,6 +147,27 @@ module kmr_sf_update_queue #(
         tree[2*node+:2] = sum > 3'd3 ? 2'd3 : sum[1:0];
       end
       lost_class = tree[3:2];
+    end
+  endfunction
+
+  // at most two ones among 32, by flags of one, two and three or more per subtree
+  function at_most_two;
+    input [31:0] vector;
+    integer node;
+    reg [63:0] one;
+    reg [63:0] two;
+    reg [63:0] three;
+    begin
+      one   = {vector, 32'd0};
+      two   = 64'd0;
+      three = 64'd0;
+      for (node = 31; node >= 1; node = node - 1) begin
+        one[node] = one[2*node] | one[2*node+1];
+        two[node] = two[2*node] | two[2*node+1] | (one[2*node] & one[2*node+1]);
+        three[node] = three[2*node] | three[2*node+1] | (two[2*node] & one[2*node+1])
+            | (one[2*node] & two[2*node+1]);
+      end
+      at_most_two = ~three[1];
     end
   endfunction
 
@@ -271,8 +293,11 @@ module kmr_sf_update_queue #(
 
   reg [  WAYS-1:0] lost;
   reg [  WAYS-1:0] bcast;
+  reg [  WAYS-1:0] lost_bcast;
   reg [DATA_W-1:0] target;
 
+  // A double error flips at most two bits, so a lost way whose bits 36:8 differ from a broadcast
+  // way's in two places or fewer may have held the count of the set.
   always @* begin : b_classify
     integer way;
     reg [DATA_W-1:0] entry;
@@ -282,6 +307,8 @@ module kmr_sf_update_queue #(
       entry = s_read_data[way*DATA_W+:DATA_W];
       lost[way] = s_read_uncorrectable[way] & ~(merge_way_hot[way] & full_write);
       bcast[way] = ~s_read_uncorrectable[way] & (entry[STATE_HI:STATE_LO] == STATE_BCAST);
+      lost_bcast[way] = lost[way] &
+          at_most_two({{(32 - PATTERN_W) {1'b0}}, ~entry[STATE_HI:STATE_LO], entry[STATE_LO-1:8]});
       target = target | (entry & {DATA_W{merge_way_hot[way]}});
     end
   end
@@ -310,7 +337,8 @@ module kmr_sf_update_queue #(
 
   // Lost entries are counted by the broadcast way. Without one, the lowest lost way becomes it.
   // Three or more lost ways in one rewrite take the count to 255, which keeps the count a bound
-  // and the adder short.
+  // and the adder short. A set that may have lost its broadcast way saturates too, because the
+  // count it held is unknown.
   wire [WAYS-1:0] new_bcast;
   wire [WAYS-1:0] bcast_way;
   wire [1:0] lost_few;
@@ -325,7 +353,7 @@ module kmr_sf_update_queue #(
   assign lost_few = lost_class(lost);
   assign lost_many = lost_few == 2'd3;
   assign lowered = count_write & (|bcast) & (old_count != 8'd0);
-  assign saturated = (old_count == COUNT_MAX) | lost_many
+  assign saturated = (old_count == COUNT_MAX) | lost_many | ~(|bcast) & (|lost_bcast)
       | (old_count == COUNT_MAX - 8'd1) & (lost_few != 2'd0)
       | (old_count == COUNT_MAX - 8'd2) & (lost_few == 2'd2);
 

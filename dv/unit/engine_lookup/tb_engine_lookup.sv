@@ -236,6 +236,12 @@ module tb_engine_lookup;
   int injections_placed;
   int injections_reported;
 
+  // flipped bits of each injected entry, and per set the lines lost while valid and not yet
+  // released by a count write, which the broadcast count must cover
+  logic [ENTRY_W-1:0] model_flips[int];
+  int uncovered[int];
+  int coverage_checks;
+
   function automatic int key_of(input int cluster, input int set, input int way);
     return (cluster * SETS + set) * WAYS + way;
   endfunction
@@ -266,18 +272,28 @@ module tb_engine_lookup;
     int lost_count;
     int count;
     bit had_bcast;
+    bit maybe_bcast_lost;
+    int lost_lines;
     entry_t current;
     bcast_way = -1;
     first_lost = -1;
     lost_count = 0;
+    maybe_bcast_lost = 0;
+    lost_lines = 0;
     for (int other = 0; other < WAYS; other++) begin
       int other_key;
       entry_t other_value;
       other_key = key_of(cluster, set, other);
       other_value = value_at(other_key);
       if (bad_at(other_key) && !(other == way && &mask)) begin
+        entry_t raw;
         lost_count++;
         if (first_lost < 0) first_lost = other;
+        // a lost way within two bits of a broadcast way may have held the count
+        raw = other_value;
+        if (model_flips.exists(other_key)) raw ^= model_flips[other_key][DATA_W-1:0];
+        if ($countones({raw[36:35] ^ 2'b11, raw[34:8]}) <= 2) maybe_bcast_lost = 1;
+        if (other_value[36:35] == 2'd1 || other_value[36:35] == 2'd2) lost_lines++;
       end else if (!bad_at(other_key) && other_value[36:35] == 2'd3 && bcast_way < 0) begin
         bcast_way = other;
       end
@@ -299,10 +315,17 @@ module tb_engine_lookup;
         end
       end
       if (!had_bcast) bcast_way = first_lost;
-      // three or more lost ways in one rewrite saturate the count
-      count = count == 255 || lost_count >= 3 || count + lost_count >= 255 ? 255 : count + lost_count;
+      // three or more lost ways in one rewrite saturate the count, and so does a count that may
+      // have been lost with its broadcast way
+      count = count == 255 || lost_count >= 3 || count + lost_count >= 255
+          || !had_bcast && maybe_bcast_lost ? 255 : count + lost_count;
     end
-    if (mask == '0 && value[36:35] == 2'd3 && had_bcast && count != 255 && count != 0) count--;
+    if (!uncovered.exists(cluster * SETS + set)) uncovered[cluster*SETS+set] = 0;
+    uncovered[cluster*SETS+set] += lost_lines;
+    if (mask == '0 && value[36:35] == 2'd3) begin
+      if (uncovered[cluster*SETS+set] > 0) uncovered[cluster*SETS+set]--;
+      if (had_bcast && count != 255 && count != 0) count--;
+    end
     if (bcast_way >= 0) begin
       entry_t entry;
       entry = '0;
@@ -336,6 +359,7 @@ module tb_engine_lookup;
     entry_t mask;
     entry_t value;
     int err_class;
+    logic [ENTRY_W-1:0] flips;
     logic [WAYS-1:0] corrected;
   } item_t;
 
@@ -406,6 +430,7 @@ module tb_engine_lookup;
         end
         ITEM_INJECT: begin
           model_err[key_of(item.cluster, item.set, item.way)] = item.err_class;
+          model_flips[key_of(item.cluster, item.set, item.way)] = item.flips;
           note(key_of(item.cluster, item.set, item.way), $sformatf("error %0d", item.err_class));
         end
         default: begin
@@ -664,6 +689,22 @@ module tb_engine_lookup;
             || rec_presence[cluster*CORES+:CORES] != value[34:27]
             || rec_state[cluster*2+:2] != value[36:35])
           hit_mismatch(cluster, lookup, hit_way);
+      end
+      // every line lost while valid and not yet released is covered by the count, or the
+      // lookup itself sees an uncorrectable way
+      if (uncovered.exists(cluster * SETS + lookup.set) && uncovered[cluster*SETS+lookup.set] > 0)
+      begin
+        coverage_checks++;
+        if (rec_uncorrectable[cluster*WAYS+:WAYS] == 0 && !(rec_bcast_valid[cluster]
+            && int'(rec_bcast_count[cluster*8+:8]) >= uncovered[cluster*SETS+lookup.set]))
+          fail($sformatf(
+               "cluster %0d set %0h: %0d lost lines, broadcast way %0b count %0d",
+               cluster,
+               lookup.set,
+               uncovered[cluster*SETS+lookup.set],
+               rec_bcast_valid[cluster],
+               rec_bcast_count[cluster*8+:8]
+               ));
       end
       if (rec_bcast_valid[cluster] != (bcast_way >= 0)
           || bcast_way >= 0 && (int'(rec_bcast_way[cluster*WAY_W+:WAY_W]) != bcast_way
@@ -931,10 +972,11 @@ module tb_engine_lookup;
   bit inject_placed;
 
   task automatic try_inject(input int cluster, input int set, input int count,
-                            input int chosen_way = -1);
+                            input int chosen_way = -1, input int chosen_bit = -1);
     int way;
     int first;
     int key;
+    logic [ENTRY_W-1:0] flips;
     item_t item;
     inject_placed = 0;
     if (last_touch.exists(cluster * SETS + set) && last_touch[cluster*SETS+set] > cycle - 120)
@@ -949,9 +991,15 @@ module tb_engine_lookup;
     flip_cluster = cluster;
     flip_bank = set % BANKS;
     flip_row = set / BANKS;
+    flips = '0;
     for (int flip = 0; flip < count; flip++) begin
+      int entry_bit;
       int line_bit;
-      line_bit = way * ENTRY_W + (first + flip * (1 + $urandom_range(ENTRY_W - 2))) % ENTRY_W;
+      // a chosen bit flips with its upper neighbour
+      if (chosen_bit >= 0) entry_bit = (chosen_bit + flip) % ENTRY_W;
+      else entry_bit = (first + flip * (1 + $urandom_range(ENTRY_W - 2))) % ENTRY_W;
+      flips[entry_bit] = 1;
+      line_bit = way * ENTRY_W + entry_bit;
       flip_column[flip] = line_bit / MACRO_SIZE;
       flip_bit[flip] = line_bit % MACRO_SIZE;
     end
@@ -969,6 +1017,7 @@ module tb_engine_lookup;
     item.set = set;
     item.way = way;
     item.err_class = count == 1 ? ERR_CE : ERR_UE;
+    item.flips = flips;
     add_item(item);
   endtask
 
@@ -988,6 +1037,8 @@ module tb_engine_lookup;
     model_err.delete();
     last_touch.delete();
     injected.delete();
+    model_flips.delete();
+    uncovered.delete();
     pending.delete();
     chain.delete();
     removal_log.delete();
@@ -1278,6 +1329,12 @@ module tb_engine_lookup;
   // handshakes of this cycle, once the inputs have settled
   task automatic settle();
     #1;
+    if (snp_valid && snp_ready || dut.scrub_valid && dut.scrub_accept || req_valid && req_ready)
+    begin
+      lookups_accepted++;
+      if (inject_on && inject_lookups > 0 && $urandom_range(inject_lookups - 1) == 0)
+        injections_owed++;
+    end
     if (snp_valid && snp_ready) begin
       int index;
       index = snp_index;
@@ -1325,6 +1382,12 @@ module tb_engine_lookup;
   bit inject_on;
   bit inject_request;
   int inject_request_count;
+  int race_bit = -1;
+
+  // injection per lookup: every accepted lookup owes an error with probability 1 / inject_lookups
+  int inject_lookups;
+  int injections_owed;
+  longint lookups_accepted;
 
   // one directed race: a completion write and a lookup of the same entry in one cycle
   int race_cluster;
@@ -1349,11 +1412,17 @@ module tb_engine_lookup;
       if (engine_on && !rst) begin
         observe();
         if (inject_request) begin
-          if (race_way >= 0) try_inject(race_cluster, race_set, inject_request_count, race_way);
+          if (race_way >= 0)
+            try_inject(race_cluster, race_set, inject_request_count, race_way, race_bit);
           else
             try_inject($urandom_range(CLUSTERS - 1), $urandom_range(SETS - 1),
                        inject_request_count);
           inject_request = 0;
+        end else if (inject_on && injections_owed > 0) begin
+          int set;
+          set = $urandom_range(1) ? hot_sets[$urandom_range(3)] : $urandom_range(SETS - 1);
+          try_inject($urandom_range(CLUSTERS - 1), set, 1 + $urandom_range(1));
+          if (inject_placed) injections_owed--;
         end else if (inject_on && inject_period > 0 && $urandom_range(inject_period - 1) == 0) begin
           int set;
           set = $urandom_range(1) ? hot_sets[$urandom_range(3)] : $urandom_range(SETS - 1);
@@ -1590,7 +1659,8 @@ module tb_engine_lookup;
   endtask
 
   // a double flip in one way, placed once no write of the set is near
-  task automatic inject_lost(input int cluster, input int set, input int way);
+  task automatic inject_lost(input int cluster, input int set, input int way,
+                             input int chosen_bit = -1);
     int tries;
     tries = 0;
     if (way < 0) fail("no way to place an error in");
@@ -1598,10 +1668,12 @@ module tb_engine_lookup;
       race_cluster = cluster;
       race_set = set;
       race_way = way;
+      race_bit = chosen_bit;
       inject_request_count = 2;
       inject_request = 1;
       run(1, 0, 0);
       race_way = -1;
+      race_bit = -1;
       if (!inject_placed) run(20, 0, 0);
       if (++tries > 20) fail($sformatf("no error placed in cluster %0d set %0h way %0d", cluster, set, way));
     end while (!inject_placed);
@@ -1778,6 +1850,76 @@ module tb_engine_lookup;
     finish_entry(next_directed);
   endtask
 
+  // the broadcast way of a set becomes uncorrectable, once with both state bits flipped so that
+  // it reads as a free way, once with two bits at random
+  task automatic bcast_lost();
+    next_directed = 0;
+    for (int round = 0; round < 2; round++) begin
+      int cluster;
+      int other;
+      int set;
+      int bcast_way;
+      line_t lines[3];
+      cluster = round == 0 ? 2 : 3;
+      other = (cluster + 1) % CLUSTERS;
+      set = hot_sets[round == 0 ? 3 : 2];
+
+      // three lines whose tags are far from a broadcast way, lost one after another
+      for (int line = 0; line < 3; line++) begin
+        lines[line] = line_of(random_tag() | 27'h0ff_ff00, set);
+        offer(next_directed, lines[line], 1, cluster, ACT_END);
+        finish_entry(next_directed);
+      end
+      run(130, 0, 0);
+      for (int line = 0; line < 3; line++) begin
+        inject_lost(cluster, set, model_way_of(cluster, set, lines[line]));
+        offer(next_directed, line_of(random_tag(), set), 1, other, ACT_END);
+        finish_entry(next_directed);
+        run(130, 0, 0);
+      end
+      offer(next_directed, line_of(random_tag(), set), 1, other, ACT_END);
+      if (!directed_bcast_valid[next_directed][cluster]
+          || directed_bcast_count[next_directed][cluster*8+:8] != 3)
+        fail("three lost lines did not make a broadcast way with count 3");
+      bcast_way = int'(directed_bcast_way[next_directed][cluster*WAY_W+:WAY_W]);
+      finish_entry(next_directed);
+      run(130, 0, 0);
+
+      // the lookup that finds the lost broadcast way sees no broadcast way, only the error
+      inject_lost(cluster, set, bcast_way, round == 0 ? 35 : -1);
+      offer(next_directed, line_of(random_tag(), set), 1, other, ACT_END);
+      if (!directed_bad[next_directed][cluster*WAYS+bcast_way]
+          || directed_bcast_valid[next_directed][cluster])
+        fail("the lost broadcast way was not reported as uncorrectable");
+      finish_entry(next_directed);
+      run(40, 0, 0);
+
+      // its rewrite keeps the way as the broadcast way with the count saturated
+      offer(next_directed, line_of(random_tag(), set), 1, other, ACT_END);
+      if (!directed_bcast_valid[next_directed][cluster]
+          || int'(directed_bcast_way[next_directed][cluster*WAY_W+:WAY_W]) != bcast_way
+          || directed_bcast_count[next_directed][cluster*8+:8] != 8'd255)
+        fail($sformatf(
+             "lost broadcast way: broadcast way %0b %0d count %0d, expected way %0d count 255",
+             directed_bcast_valid[next_directed][cluster],
+             directed_bcast_way[next_directed][cluster*WAY_W+:WAY_W],
+             directed_bcast_count[next_directed][cluster*8+:8],
+             bcast_way
+             ));
+      finish_entry(next_directed);
+
+      // a saturated count is never lowered
+      count_write(cluster, set);
+      run(40, 0, 0);
+      offer(next_directed, line_of(random_tag(), set), 1, other, ACT_END);
+      if (!directed_bcast_valid[next_directed][cluster]
+          || directed_bcast_count[next_directed][cluster*8+:8] != 8'd255)
+        fail("a count write lowered a saturated count");
+      finish_entry(next_directed);
+      run(40, 0, 0);
+    end
+  endtask
+
   // main
   initial begin
     longint start_cycle;
@@ -1791,6 +1933,8 @@ module tb_engine_lookup;
     snoop_percent = 20;
     direct_percent = 40;
     inject_period = 0;
+    inject_lookups = 0;
+    injections_owed = 0;
     hot_percent = 50;
     life = 60;
     remove_percent = 75;
@@ -1934,6 +2078,33 @@ module tb_engine_lookup;
         drain();
         collect_errors();
       end
+      "bcast_lost": begin
+        quiet();
+        bcast_lost();
+        drain();
+        collect_errors();
+      end
+      "inject_rate": begin
+        // one error per 10,000 lookups at the reset value of SCRUB, then a full scrub walk that
+        // must report nothing twice
+        inject_lookups = 10000;
+        issue_percent = 100;
+        hot_percent = 25;
+        life = 30;
+        set_scrub(1024);
+        run(cycles_limit, 1, 1);
+        drain();
+        collect_errors();
+        run(SETS * 3, 0, 0);
+        $display("lookups %0d, errors per 10,000 lookups %0.2f", lookups_accepted,
+                 10000.0 * real'(injections_placed) / real'(lookups_accepted));
+        if (single_flips < 5 || injections_placed - single_flips < 5)
+          fail($sformatf(
+               "only %0d single and %0d double flips placed",
+               single_flips,
+               injections_placed - single_flips
+               ));
+      end
       default: fail($sformatf("unknown mode %s", mode));
     endcase
 
@@ -1944,6 +2115,7 @@ module tb_engine_lookup;
     $display("victims refused for a line in the cam %0d", victims_locked);
     $display("errors injected %0d (%0d single) reported %0d", injections_placed, single_flips,
              injections_reported);
+    $display("lookups with lost lines to cover %0d", coverage_checks);
     $display("TEST PASSED");
     $finish;
   end
