@@ -19,8 +19,13 @@ module kmr_slice_in_chk #(
     input logic [DESTS*WIDTH-1:0] m_data
 );
 
+  // the registers hold their reset values from the second cycle of reset on
+  logic in_reset = 1'b0;
+
+  always_ff @(posedge clk) in_reset <= rst;
+
   a_quiet_in_reset :
-  assert property (@(posedge clk) rst |-> !s_link_ready && !s_loop_ready && m_valid == '0);
+  assert property (@(posedge clk) rst && in_reset |-> !s_link_ready && !s_loop_ready && m_valid == '0);
 
   function automatic int dest_of(input logic [WIDTH-1:0] data);
     if (DESTS == 1) return 0;

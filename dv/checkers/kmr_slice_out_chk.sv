@@ -22,8 +22,13 @@ module kmr_slice_out_chk #(
   localparam int CANCEL_BIT = 23;
   localparam int LOCAL = 3;
 
+  // the registers hold their reset values from the second cycle of reset on
+  logic in_reset = 1'b0;
+
+  always_ff @(posedge clk) in_reset <= rst;
+
   a_quiet_in_reset :
-  assert property (@(posedge clk) rst |-> s_ready == '0 && !m_link_valid && !m_loop_valid);
+  assert property (@(posedge clk) rst && in_reset |-> s_ready == '0 && !m_link_valid && !m_loop_valid);
   a_link_side_links :
   assert property (@(posedge clk) disable iff (rst) m_link_valid |-> m_link_link != 2'd3);
   a_link_held :
@@ -39,7 +44,8 @@ module kmr_slice_out_chk #(
   logic [WIDTH+1:0] link_head;
   logic [WIDTH-1:0] loop_head;
 
-  // a source never starts a second link message before the beat 1 of the first
+  // a source never starts a second link message before the beat 1 of the first, on any link,
+  // because two sources that each hold one link's pair lock could otherwise wait for each other
   logic [N-1:0] source_open;
   logic [1:0] source_link[N];
   logic [2:0] out_open;
