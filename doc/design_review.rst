@@ -22,20 +22,20 @@ yet, and one marked not yet passing exists but has not passed against the design
      - high
      - SnpShared takes M to I with the data, and a read served from dirty data is granted M, so dirty
        data has one holder.
-     - ``make model`` and dv/sys/two_socket test read_after_store_cross_cluster (not yet passing)
+     - ``make model`` and dv/sys/two_socket test read_after_store_cross_cluster
    * - A2
      - A core holds S in a socket that owns the line and is its only holder. Its ReadUnique must
        return data that nobody can supply, and it hangs.
      - high
      - Such a ReadUnique gets a dataless Comp granting E once every other holder is invalidated.
-     - ``make model`` and dv/sys/two_socket test upgrade_sole_sharer (not yet passing)
+     - ``make model`` and dv/sys/two_socket test upgrade_sole_sharer
    * - A3
      - ReadUnique with sharers in two clusters. The forward reaches its target while the SnpInv to
        the other cluster waits for a credit, and the other core reads the old value after the store.
      - high
      - Forwarding snoops, fills and grants in E or M go out only after every invalidation has been
        answered.
-     - ``make model`` and dv/sys/two_socket test inval_before_forward (not yet passing)
+     - ``make model`` and dv/sys/two_socket test inval_before_forward
    * - A4
      - An eviction holding the socket's last dirty copy waits for a tracker entry, a home snoop waits
        for the eviction, the home waits for the snoop and the entry waits for the home.
@@ -126,7 +126,7 @@ yet, and one marked not yet passing exists but has not passed against the design
      - The home keeps a line blocked until the write response of every write it issued for the line.
      - ``make model``, dv/unit/home tests mixed, contend and victim_contend (the testbench fails a read
        or snoop of a line whose write response is outstanding), and dv/sys/two_socket test
-       writeback_then_read_slow_bresp (not yet passing)
+       writeback_then_read_slow_bresp
    * - B2
      - A home snoop arrives between WbGo and the WbData of the socket's last dirty copy, finds no
        holder and answers I, and the store is lost.
@@ -202,7 +202,7 @@ yet, and one marked not yet passing exists but has not passed against the design
        socket never complete.
      - medium
      - After the initialization limit the link is contained and goes down, and the event is logged.
-     - dv/unit/top_ras test contain (the top level with real links is not yet tested)
+     - dv/unit/top_ras test contain, and dv/sys/two_socket test link_init_limit (not yet passing)
    * - C7
      - Two requests whose snoop filter sets are full of each other's parked lines wait for ever,
        because a parked request keeps its line's entries from being chosen as victims.

@@ -7,10 +7,11 @@ remote trackers, three CRC-protected socket links and two AXI4 memory ports. The
 on one 533 MHz clock, and the testbench is SystemVerilog with a C reference model over DPI, run in
 Verilator 5.052.
 
-The block is not complete. Every unit of the top level `kmr_top` exists and passes lint and
-elaboration, and each unit passes its own tests except two engine tests, but the system testbench has
-not yet run against `kmr_top`, so no request has yet been shown to travel end to end through two
-bridges. The features and checks still missing are listed under Known issues.
+The block is not complete. Every unit of the top level `kmr_top` exists, passes lint and elaboration
+and passes its own tests. In the two-socket system testbench, requests travel end to end through two
+`kmr_top` instances (a remote read, an intra-cluster forward, a cross-cluster read, a home snoop and
+the upgrade of a line held shared pass), while the WriteBack test and the first random test fail.
+The features and checks still missing are listed under Known issues.
 
 ```
              cluster 0..3 (REQ, SNP, RSP, DAT, credited)
@@ -85,15 +86,16 @@ Every figure comes from the make target named beside it, at the seed in the test
 | snoop filter array lookups per cycle | 1 | 1.000 | `make test UNITS=set_array` (test rate) |
 | lookups per cycle of one slice, conflict-free random requests with updates | 0.9 | 0.939 | `make test UNITS=engine_lookup` (test rate) |
 | request on the slice's port to forwarded snoop, idle intra-cluster forward | 14 cycles from the cluster port, of which the port takes about 3 | 8 cycles at the slice | `make test UNITS=engine` (test latency) |
+| request accepted at the cluster port to forwarded snoop issued, idle intra-cluster forward through `kmr_top` | at most 14 cycles | 12 cycles | `make test UNITS=two_socket` (test intra_cluster_forward) |
 | link switch transfers per cycle | 1 | 1.000 | `make test UNITS=link_switch` (test rate) |
 | worst setup slack after synthesis at 1,876 ps, slow corner | 0 or more | kmr_link +1,024 ps, kmr_mem +1,138 ps, kmr_port +763 ps, kmr_ras +708 ps, kmr_set_array +702 ps, kmr_dbuf +547.5 ps, kmr_link_switch +698.9 ps, kmr_sf_update +265.8 ps, kmr_home +202.3 ps, kmr_remote +395.5 ps | `make synth UNIT=<unit>` |
 | cells after synthesis | the update path of one slice at most 40,000 | kmr_sf_update 38,298, kmr_dbuf 91,422 (80 macros), kmr_link_switch 57,801 (3 macros), kmr_home 224,706 (112 macros), kmr_remote 168,025 (no macros) | `make synth UNIT=<unit>` |
 
 Hold slack after synthesis is with ideal clocks and no wires, so it is not reported here.
 
-Not yet measured, because the system testbench has not run against `kmr_top`: the 14-cycle idle
-intra-cluster forward from the cluster port, the 90% snoop filter lookup rate per port, the
-4,000-cycle completion bound and every other system-level figure.
+Not yet measured: the 90% snoop filter lookup rate per port at the top level, the 4,000-cycle
+completion bound and the other figures of the four-socket testbench, which has not yet been built
+against `kmr_top`.
 
 ## Running
 
@@ -121,14 +123,23 @@ weakness found while the units were built.
 
 | issue | reason |
 | --- | --- |
-| no request has been shown to travel end to end through `kmr_top`, and no system test has passed | the system testbench builds against `kmr_top`, but one Verilator build of the two-socket system takes over 25 minutes to convert and 5.7 GB, and its C++ compile did not finish in the time available; the four slices differ in a parameter, so Verilator generates four copies of every slice unit |
-| the system testbenches are not run by `make test` or CI | for the build time above; they run only when named |
-| snoop filter evictions are not built in the engine | the 16 eviction entries are never allocated, so a request whose set holds only idle lines parks until an operation of the set ends, and no back-invalidation, clean-victim Evict or dirty-victim writeback happens |
+| the two-socket tests writeback_evict, snoop_in_wbgo_window, alias_set_back_to_back, random_hot64 and the case sys_dir_evict_vs_request fail | writeback_evict sees the socket WriteBack leave but no WbGo come back; snoop_in_wbgo_window reads stale data (a fill in E carries version 0 where 1 is latest); alias_set_back_to_back and random_hot64 stop on the port checker because a cluster's DAT down channel carried a beat of another fill between the two beats of a line, and sys_dir_evict_vs_request on the link switch checker because a slice interleaved two DAT messages |
+| most system tests have not been run, and those run used an earlier tree | the two-socket tests read_remote, intra_cluster_forward, cross_cluster_read, read_unique_invalidate, home_snoop, upgrade_sole_sharer, read_after_store_cross_cluster, inval_before_forward, writeback_then_read_slow_bresp, inclusion_rules and the cases sys_forward_vs_home_inv, sys_dirty_wb_vs_home_snoop, sys_upgrade_vs_home_snoop, sys_two_clusters_remote and model_snoop_passes_chained pass, on a build made before this landing's changes to the hazard CAM, the lost broadcast way rule and the remote side's link-down handling; the other two-socket tests, including link_init_limit, and the four-socket testbench have not yet run against `kmr_top` |
+| the system testbenches are not run by `make test` or CI | one build of the two-socket system converts in about 10 minutes into 750 MB of C++, and its compile took over two hours on the loaded machine; they run only when named |
+| snoop filter evictions are not built in the engine | the 16 eviction entries are never allocated, so a request whose set holds only idle lines parks until an operation of the set ends, and no back-invalidation, clean-victim Evict or dirty-victim writeback happens; a version with evictions and broadcast snooping passed new directed tests but failed the engine tests hot, hot_2 and hot_stall (a snoop to a core that no longer held the line), so it was not landed |
 | the engine ignores broadcast ways | the lookup path keeps the broadcast way and its count, but the engine does not yet snoop every core of the cluster for a lookup that misses every valid way of such a set |
-| engine tests random and hot_stall fail | the engine signals done to the port before the core has sent its last message, so a request id could be reused while its WbData is still due; listed in `dv/known_failures` |
+| the engine signals done for a WriteBack whose WbData header has not yet been taken when the beats come first | seen by the slice testbench (test random_wide); the engine testbench always sends the header first |
+| a home snoop can send SnpInv to cores that an escalated ReadUnique has already invalidated | seen by the slice testbench (tests random_hot, random_snoop_hot); the cores answer from I, and the slice raises no protocol error for it |
+| a ReadUnique can escalate although the socket holds the line in O | seen by the slice testbench (test random_snoop), likely after a cross-cluster ReadShared left the socket-level state S; it costs a home round trip |
+| the engine can start a second SnpRespData toward another link before beat 1 of the first | seen by the slice checker; the slice's DAT output could deadlock if another unit did the same toward the opposite links |
+| the engine can read stale data under a different grant order | the engine test hot_stall with another random order of grants read an old value (core 3.0, line 1, cycle 11,861); the fixed seeds do not reach it |
+| a core WriteBack entry ends before the writeback buffer holds the line, and a core Evict entry before its Evict is taken | a home snoop's buffer search could miss the line, and a later escalation of the line could overtake the Evict |
 | parking is not fair | a woken request is not the oldest parked one, and new requests do not park behind parked ones |
 | two requests can wait for ever on each other's parked lines | a parked request keeps its line's entries from being chosen as victims, so two sets full of each other's parked lines free no way (review row C7) |
-| a broadcast way that becomes uncorrectable loses its count | the lines it covered are then not covered by any entry (review row C8) |
+| a set whose free way or near-empty entry takes a double error can broadcast until reset | such a way is within two bits of the broadcast pattern and is taken as a lost broadcast way with the count 255 |
+| the snoop filter has no INJECT path | the set array and update path have no injection logic and `kmr_sf_lookup` no ports for it; the engine_lookup test inject_rate injects through the macro models instead |
+| an operation whose lookup saw an uncorrectable way does not yet treat every core as a possible holder | the specification asks for it until the set is rewritten; the engine does not act on broadcast ways yet |
+| the directory tells a lost broadcast way from a lost entry by its raw top state bit | a double error can flip that bit |
 | timeouts, core containment and link-down recovery are not built in the slices | the tracker timeout counters, TIMEOUT events, contained cores, error completions for a down link before HOLD and the directory clean-up walk after it do not exist; the remote side fails requests to a down home and drops its messages |
 | the RAS unit gets no TIMEOUT, CONTAIN_CORE, INJECT_DONE or non-memory POISON events, and INJECT has no effect | the slice ports have no such signals yet |
 | a WriteBack stays local-only until the writeback buffer takes its data | the specification answers a home snoop from the engine's buffer instead, so such a snoop waits on writeback buffer room |
@@ -136,7 +147,7 @@ weakness found while the units were built.
 | several protocol errors in one cycle inside a slice are counted once | the slice's protocol error port is one bit |
 | a link that holds 32 requests of one slice still stops that link | the link returns its credit when the link switch takes a message |
 | the same-set hold spaces lookups of one set at least 7 cycles apart | lookups of a set with a pending write wait for it, which the rate test shows costs 0.026 of the cycles at random addresses |
-| the lookup path's four CAM probes were not synthesized | their cost is estimated at about 20,000 cells, and `kmr_sf_lookup` was not run through `make synth` |
+| the flat `make synth UNIT=kmr_sf_lookup` did not finish | it was stopped by its one-hour limit in ABC on the loaded machine; a hierarchical run (`SYNTH_HIERARCHICAL=1`) gave 412,101 cells, 128 macros and +57.4 ps at the slow corner, the worst paths running from `slice_id` through the victim hash and the CAM probes; a generic gate count puts the three extra CAM probes at about 42,000 gates |
 | `kmr_engine`, `kmr_slice` and `kmr_top` have not been through `make synth` | synthesis of `kmr_engine` spent over 40 minutes in Yosys's SAT-based resource sharing and was stopped; the variable-index writes of the busy-way mask in `kmr_ltt.v` are the likely cause and also a likely timing risk |
 | `kmr_home` has 224,706 cells after synthesis | far above the 40,000 cells at which `make pnr` must use reduced sizes, which are not yet chosen |
 | the message model is checked with at most two operations in flight for two cores per cluster | races of three requests, such as two clusters and a remote socket on one line, are reached only with one core per cluster |
@@ -148,7 +159,7 @@ weakness found while the units were built.
 | the memory adapter assumes that memory is reset with the bridge | a response still outstanding across a reset of the bridge alone could reach a reused tag |
 | a request id that the cluster reuses before the slice ends its transaction is held, as the specification allows | a real duplicate of a request already at its slice cannot be detected, and the protocol error carries no address |
 | the set array error-injection test reaches the macro models by instance name | it stops compiling if the RAM wrapper picks another macro |
-| the mutant rows m021 to m030 of the home tracker, the remote side and the engine are not yet in CI | a first run found m024 and m027 surviving the remote test random, and the unmutated engine and home builds did not finish within the flow's 30-minute build limit on the loaded machine, so the three units are not yet listed in `dv/mutants/enabled` |
+| the mutant rows of the remote side (m024 to m027) and the engine (m028 to m030) are not in CI | m024 and m027 survive every remote test and are equivalent: m024 changes the reset value of a register that is reloaded before every read under the stream rule (a SymbiYosys induction with the stream rule assumed proves it, eqy cannot, as it cannot assume the rule), and m027 changes a value used only when it is not selected (Yosys `equiv_induct` proves every register and output equal with that net left out, eqy cuts at the mutated net and fails); with m003 and m011 already waived, no waiver is left, and neither proof is committed; the engine's own tests first passed in this landing |
 | mutants m003 and m011 are waived | both are argued equivalent from the code, not proved with eqy |
 | no unit has completed `make pnr` | kmr_mem reached global routing with positive setup and hold slack at both corners on estimated wires, and detailed routing ran out of memory at 11.8 GB; the larger units need reduced sizes, not yet chosen |
 | the RAM wrapper keeps arrays of 4,096 bits or fewer in flops | the 64 x 64 RSP receive buffer of the link layer is 4,180 flops although a register-file macro fits it, and each 32-line writeback buffer keeps 32,768 data bits in flops |
