@@ -8,6 +8,20 @@ system that runs coherent traffic end to end. Both are written from Kenmare-SCB 
 expected value comes from the C reference model or from the models of the testbench, never from the
 design.
 
+Slice testbench
+===============
+
+The slice testbench (``dv/unit/slice``) runs one ``kmr_slice`` as the slice 2 of socket 1, with
+nothing inside the slice replaced. Four clusters of eight MESI cores drive its cluster streams, a
+memory model answers its memory requests after 4 to 14 cycles, and lines of this socket travel through
+the link-3 loopback to the slice's own home tracker. For lines of other sockets the three link streams
+act as a simple remote home that grants S or O, answers WriteBacks with WbGo and sends home snoops.
+The testbench keeps its own scoreboard of the latest value of every line and checks every fill
+against it, single writer and multiple readers after every message, E or M in the socket only while
+the modelled home lists the socket as owner, completion within 4,000 cycles and no protocol error.
+It builds in a few minutes, against more than two hours for the system testbench, so it is the first
+place where the units meet. It does not model other sockets requesting this socket's lines.
+
 System testbench
 ================
 
