@@ -123,8 +123,9 @@ weakness found while the units were built.
 
 | issue | reason |
 | --- | --- |
+| the port checker's rule that the two beats of a fill leave back to back fails in six two-socket tests | the port's DAT down arbiter keeps a slice's pair together, but the engine of one slice can send beat 0 of a second fill before beat 1 of the first; Kenmare-SCB Interface allows the cluster to see beats of other fills between the two, so either the engine is made to keep its pairs or the checker is reduced to the interface's rule |
 | the two-socket tests writeback_evict, snoop_in_wbgo_window, alias_set_back_to_back, fill_writeback_throughput, random_hot64, dirty_evict_vs_snoop_full and the case sys_dir_evict_vs_request fail | writeback_evict sees the socket WriteBack leave but no WbGo come back; snoop_in_wbgo_window reads stale data (a fill in E carries version 0 where 1 is latest); dirty_evict_vs_snoop_full hangs with four requests of one cluster outstanding, which the missing snoop filter evictions explain; alias_set_back_to_back, fill_writeback_throughput and random_hot64 stop on the port checker because a cluster's DAT down channel carried a beat of another fill between the two beats of a line, and sys_dir_evict_vs_request on the link switch checker because a slice interleaved two DAT messages |
-| most system tests have not been run, and those run used an earlier tree | the two-socket tests read_remote, intra_cluster_forward, cross_cluster_read, read_unique_invalidate, home_snoop, upgrade_sole_sharer, read_after_store_cross_cluster, inval_before_forward, writeback_then_read_slow_bresp, inclusion_rules and the cases sys_forward_vs_home_inv, sys_dirty_wb_vs_home_snoop, sys_upgrade_vs_home_snoop, sys_two_clusters_remote, model_snoop_passes_chained, model_writeback_crosses_snoop, sys_evict_after_snoop and sys_request_behind_wb pass, on a build made before this landing's changes to the hazard CAM, the lost broadcast way rule and the remote side's link-down handling; link_init_limit, stalled_core_contained, lone_reset_mid_traffic, retrain_fail_shared_owned and the four-socket testbench have not yet run against `kmr_top` |
+| most system tests have not been run, and those run used an earlier tree | the two-socket tests read_remote, intra_cluster_forward, cross_cluster_read, read_unique_invalidate, home_snoop, upgrade_sole_sharer, read_after_store_cross_cluster, inval_before_forward, writeback_then_read_slow_bresp, inclusion_rules and the cases sys_forward_vs_home_inv, sys_dirty_wb_vs_home_snoop, sys_upgrade_vs_home_snoop, sys_two_clusters_remote, model_snoop_passes_chained, model_writeback_crosses_snoop, sys_evict_after_snoop and sys_request_behind_wb pass, on a build made before this landing's changes to the hazard CAM, the lost broadcast way rule and the remote side's link-down handling; link_init_limit and the four-socket testbench have not yet run against `kmr_top`; stalled_core_contained hangs (timeouts and containment are not built in the slices), and lone_reset_mid_traffic and retrain_fail_shared_owned stop on the port checker as below |
 | the system testbenches are not run by `make test` or CI | one build of the two-socket system converts in about 10 minutes into 750 MB of C++, and its compile took over two hours on the loaded machine; they run only when named |
 | snoop filter evictions are not built in the engine | the 16 eviction entries are never allocated, so a request whose set holds only idle lines parks until an operation of the set ends, and no back-invalidation, clean-victim Evict or dirty-victim writeback happens; a version with evictions and broadcast snooping passed new directed tests but failed the engine tests hot, hot_2 and hot_stall (a snoop to a core that no longer held the line), so it was not landed |
 | the engine ignores broadcast ways | the lookup path keeps the broadcast way and its count, but the engine does not yet snoop every core of the cluster for a lookup that misses every valid way of such a set |
