@@ -165,7 +165,7 @@ weakness found while the units were built.
 | no unit has completed `make pnr` | kmr_mem reached global routing with positive setup and hold slack at both corners on estimated wires, and detailed routing ran out of memory at 11.8 GB; the larger units need reduced sizes, not yet chosen |
 | the RAM wrapper keeps arrays of 4,096 bits or fewer in flops | the 64 x 64 RSP receive buffer of the link layer is 4,180 flops although a register-file macro fits it, and each 32-line writeback buffer keeps 32,768 data bits in flops |
 | `kmr_ram_sp` and `kmr_ram_1r1w` repeat the same constant functions that choose a macro | found by a duplicate search and not yet moved into one shared file |
-| a duplicate search before landing found repeated blocks of the same shape in `kmr_ltt.v`, `kmr_ltt_entry.v` and `kmr_home_issue.v`, and repeated sequences in the system testbenches | not yet folded into shared code; most other pairs it lists are port lists and instance connections |
+| a duplicate search before landing found repeated blocks of the same shape in `kmr_ltt.v`, `kmr_ltt_entry.v` and `kmr_home_issue.v`, repeated sequences in the system testbenches, the same credit accounting in the checkers of `kmr_port_datu` and `kmr_port_rspu`, and signal declarations that the slice testbench repeats from the engine testbench | not yet folded into shared code; most other pairs it lists are port lists and instance connections |
 | testbench files of the link layer are not formatted by Verible | the formatter stops on a macro token in `tb_link.sv` |
 | `kmr_ltt.v` and `kmr_engine.v` are longer than the 600-line split guideline | not yet split |
 | CI takes longer than ten minutes | the engine and home unit testbenches and their mutants take several minutes each to build |
