@@ -8,7 +8,7 @@ on one 533 MHz clock, and the testbench is SystemVerilog with a C reference mode
 Verilator 5.052.
 
 The block is not complete. Every unit of the top level `kmr_top` exists, passes lint and elaboration
-and passes its own tests. In the two-socket system testbench, requests travel end to end through two
+and passes its own tests, except four random tests of the slice testbench that fail on engine faults. In the two-socket system testbench, requests travel end to end through two
 `kmr_top` instances (a remote read, an intra-cluster forward, a cross-cluster read, a home snoop and
 the upgrade of a line held shared pass), while the WriteBack test and the first random test fail.
 The features and checks still missing are listed under Known issues.
