@@ -4,6 +4,12 @@ module kmr_port_chk (
     input logic clk,
     input logic rst,
     input logic init_done,
+    input logic s_cl_req_valid,
+    input logic s_cl_rsp_valid,
+    input logic s_cl_dat_valid,
+    input logic m_cl_snp_credit,
+    input logic m_cl_rsp_credit,
+    input logic m_cl_dat_credit,
     input logic s_cl_req_credit,
     input logic s_cl_rsp_credit,
     input logic s_cl_dat_credit,
@@ -26,6 +32,7 @@ module kmr_port_chk (
     input logic [`KMR_SLICES-1:0] s2p_rsp_ready,
     input logic [`KMR_SLICES-1:0] s2p_dat_valid,
     input logic [`KMR_SLICES-1:0] s2p_dat_ready,
+    input logic [`KMR_SLICES*`KMR_CDATD_W-1:0] s2p_dat_msg,
     input logic err_protocol
 );
 
@@ -33,11 +40,16 @@ module kmr_port_chk (
   localparam int REQ_W = `KMR_CREQ_W;
   localparam int RSP_W = `KMR_CRSPU_W;
   localparam int DAT_W = `KMR_CDATU_W;
+  localparam int DATD_W = `KMR_CDATD_W;
+  localparam int FILL_KEYS = `KMR_CORES << `KMR_REQID_W;
 
-  // open line on DAT down, between its beat 0 and beat 1
-  logic pair_open;
-  logic [`KMR_REQID_W-1:0] pair_reqid;
-  logic [`KMR_CORE_W-1:0] pair_core;
+  // fills whose beat 0 has left and beat 1 has not, by core and request id
+  logic [FILL_KEYS-1:0] fill_open;
+  logic [`KMR_CORE_W+`KMR_REQID_W-1:0] fill_key;
+
+  // slice that holds DAT down after its beat 0
+  logic dat_held;
+  logic [`KMR_SLICES-1:0] dat_holder;
 
   // reset and initialization
   a_quiet_after_reset :
@@ -46,6 +58,20 @@ module kmr_port_chk (
   a_slices_quiet_in_reset :
   assert property (@(posedge clk) rst |-> p2s_req_valid == 0 && p2s_rsp_valid == 0 && p2s_dat_valid == 0
       && s2p_snp_ready == 0 && s2p_rsp_ready == 0 && s2p_dat_ready == 0);
+  // a transfer or credit that the cluster drives in reset is not taken, so nothing reaches a slice and
+  // no error is logged until the cluster has driven one out of reset
+  logic cluster_spoke;
+
+  always @(posedge clk) begin
+    if (rst) cluster_spoke <= 1'b0;
+    else if (s_cl_req_valid || s_cl_rsp_valid || s_cl_dat_valid || m_cl_snp_credit || m_cl_rsp_credit
+        || m_cl_dat_credit)
+      cluster_spoke <= 1'b1;
+  end
+
+  a_reset_transfer_dropped :
+  assert property (@(posedge clk) disable iff (rst)
+      p2s_req_valid != 0 || p2s_rsp_valid != 0 || p2s_dat_valid != 0 || err_protocol |-> cluster_spoke);
   a_no_credit_before_init :
   assert property (@(posedge clk) disable iff (rst)
       !init_done |=> !s_cl_req_credit && !s_cl_rsp_credit && !s_cl_dat_credit);
@@ -94,33 +120,60 @@ module kmr_port_chk (
   a_dat_one_slice :
   assert property (@(posedge clk) disable iff (rst) $onehot0(p2s_dat_valid));
 
-  // the beats of a line leave without another line between them
+  // DAT down as the interface gives it: per core and request id, beat 0 and then beat 1, once each
+  assign fill_key = {m_cl_dat_msg[`KMR_CDATD_CORE], m_cl_dat_msg[`KMR_CDATD_REQID]};
+
   always @(posedge clk) begin
     if (rst) begin
-      pair_open <= 1'b0;
+      fill_open <= '0;
     end else if (m_cl_dat_valid) begin
-      if (pair_open) begin
-        assert (m_cl_dat_msg[`KMR_CDATD_BEAT] && m_cl_dat_msg[`KMR_CDATD_REQID] == pair_reqid
-                && m_cl_dat_msg[`KMR_CDATD_CORE] == pair_core)
+      if (!m_cl_dat_msg[`KMR_CDATD_BEAT]) begin
+        assert (!fill_open[fill_key])
         else
           $error(
-              "kmr_port_chk: DAT down beat of request %0d inside the line of request %0d",
+              "kmr_port_chk: DAT down beat 0 of request %0d core %0d while its last fill lacks beat 1",
               m_cl_dat_msg[`KMR_CDATD_REQID],
-              pair_reqid
+              m_cl_dat_msg[`KMR_CDATD_CORE]
           );
       end else begin
-        assert (!m_cl_dat_msg[`KMR_CDATD_BEAT])
+        assert (fill_open[fill_key])
         else
           $error(
-              "kmr_port_chk: DAT down beat 1 of request %0d without its beat 0",
-              m_cl_dat_msg[`KMR_CDATD_REQID]
+              "kmr_port_chk: DAT down beat 1 of request %0d core %0d without its beat 0",
+              m_cl_dat_msg[`KMR_CDATD_REQID],
+              m_cl_dat_msg[`KMR_CDATD_CORE]
           );
       end
-      pair_open  <= !pair_open;
-      pair_reqid <= m_cl_dat_msg[`KMR_CDATD_REQID];
-      pair_core  <= m_cl_dat_msg[`KMR_CDATD_CORE];
+      fill_open[fill_key] <= !m_cl_dat_msg[`KMR_CDATD_BEAT];
     end
   end
+
+  // The DAT down arbiter keeps the channel for a slice from its beat 0 until its next beat, so a slice
+  // that sends its fills in pairs sees their beats leave back to back.
+  always @(posedge clk) begin
+    if (rst) begin
+      dat_held <= 1'b0;
+      dat_holder <= '0;
+    end else if (s2p_dat_ready != 0) begin
+      dat_held <= !dat_beat(s2p_dat_ready, s2p_dat_msg) && !dat_held;
+      dat_holder <= s2p_dat_ready;
+    end
+  end
+
+  a_dat_down_slice_held :
+  assert property (@(posedge clk) disable iff (rst)
+      dat_held && s2p_dat_ready != 0 |-> s2p_dat_ready == dat_holder);
+
+  function automatic logic dat_beat(input logic [SLICES-1:0] ready,
+                                    input logic [SLICES*DATD_W-1:0] messages);
+    for (int slice = 0; slice < SLICES; slice++)
+    if (ready[slice]) return messages[slice*DATD_W+`KMR_CDATD_BEAT];
+    return 1'b0;
+  endfunction
+
+  c_dat_down_fills_interleaved :
+  cover property (@(posedge clk) disable iff (rst)
+      m_cl_dat_valid && !m_cl_dat_msg[`KMR_CDATD_BEAT] && fill_open != 0);
 
 endmodule
 
@@ -128,6 +181,12 @@ bind kmr_port kmr_port_chk u_kmr_port_chk (
     .clk(clk),
     .rst(rst),
     .init_done(init_done),
+    .s_cl_req_valid(s_cl_req_valid),
+    .s_cl_rsp_valid(s_cl_rsp_valid),
+    .s_cl_dat_valid(s_cl_dat_valid),
+    .m_cl_snp_credit(m_cl_snp_credit),
+    .m_cl_rsp_credit(m_cl_rsp_credit),
+    .m_cl_dat_credit(m_cl_dat_credit),
     .s_cl_req_credit(s_cl_req_credit),
     .s_cl_rsp_credit(s_cl_rsp_credit),
     .s_cl_dat_credit(s_cl_dat_credit),
@@ -150,5 +209,6 @@ bind kmr_port kmr_port_chk u_kmr_port_chk (
     .s2p_rsp_ready(s2p_rsp_ready),
     .s2p_dat_valid(s2p_dat_valid),
     .s2p_dat_ready(s2p_dat_ready),
+    .s2p_dat_msg(s2p_dat_msg),
     .err_protocol(err_protocol)
 );

@@ -76,14 +76,16 @@ module kmr_port_down_chk #(
   a_overflow_cause :
   assert property (@(posedge clk) disable iff (rst) m_err_overflow |-> credit_last);
 
-  // a paired line leaves beat 0 first
+  // a beat 0 holds the channel for its slice until the slice's next beat
   if (PAIRED != 0) begin : g_paired
     a_lock_on_first :
     assert property (@(posedge clk) disable iff (rst) !locked && s2p_ready != 0 && !sent_beat(
         s2p_ready, s2p_msg
     ) |=> locked);
-    a_locked_beat :
-    assert property (@(posedge clk) disable iff (rst) locked && s2p_ready != 0 |-> sent_beat(
+    a_unlock_on_next :
+    assert property (@(posedge clk) disable iff (rst) locked && s2p_ready != 0 |=> !locked);
+    c_locked_first_beat :
+    cover property (@(posedge clk) disable iff (rst) locked && s2p_ready != 0 && !sent_beat(
         s2p_ready, s2p_msg
     ));
   end

@@ -128,28 +128,35 @@ module tb_port;
 
   always #5 clk = ~clk;
 
+  // transfers and credits that a cluster drives while the port is in reset, which must not be taken
+  bit reset_noise_enable;
+  logic [5:0] noise_reg;
+  wire [5:0] reset_noise = rst && reset_noise_enable ? noise_reg : 6'b0;
+
+  always @(posedge clk) noise_reg <= 6'($urandom);
+
   kmr_port u_dut (
       .clk(clk),
       .rst(rst),
       .init_done(init_done),
-      .s_cl_req_valid(s_cl_req_valid),
+      .s_cl_req_valid(s_cl_req_valid | reset_noise[0]),
       .s_cl_req_msg(s_cl_req_msg),
       .s_cl_req_credit(s_cl_req_credit),
-      .s_cl_rsp_valid(s_cl_rsp_valid),
+      .s_cl_rsp_valid(s_cl_rsp_valid | reset_noise[1]),
       .s_cl_rsp_msg(s_cl_rsp_msg),
       .s_cl_rsp_credit(s_cl_rsp_credit),
-      .s_cl_dat_valid(s_cl_dat_valid),
+      .s_cl_dat_valid(s_cl_dat_valid | reset_noise[2]),
       .s_cl_dat_msg(s_cl_dat_msg),
       .s_cl_dat_credit(s_cl_dat_credit),
       .m_cl_snp_valid(m_cl_snp_valid),
       .m_cl_snp_msg(m_cl_snp_msg),
-      .m_cl_snp_credit(m_cl_snp_credit),
+      .m_cl_snp_credit(m_cl_snp_credit | reset_noise[3]),
       .m_cl_rsp_valid(m_cl_rsp_valid),
       .m_cl_rsp_msg(m_cl_rsp_msg),
-      .m_cl_rsp_credit(m_cl_rsp_credit),
+      .m_cl_rsp_credit(m_cl_rsp_credit | reset_noise[4]),
       .m_cl_dat_valid(m_cl_dat_valid),
       .m_cl_dat_msg(m_cl_dat_msg),
-      .m_cl_dat_credit(m_cl_dat_credit),
+      .m_cl_dat_credit(m_cl_dat_credit | reset_noise[5]),
       .p2s_req_valid(p2s_req_valid),
       .p2s_req_ready(p2s_req_ready),
       .p2s_req_msg(p2s_req_msg),
@@ -213,9 +220,11 @@ module tb_port;
   bit cl_finishing[IDS];
   rspu_item_t rspu_queue[$];
   datu_item_t datu_queue[$];
-  bit datd_open;
-  int datd_open_id;
-  longint datd_open_cycle;
+  bit datd_open[IDS];
+  longint datd_open_cycle[IDS];
+  bit interleave_fills;
+  int fills_interleaved;
+  int beats_between;
 
   // force one transfer of each kind, used by the error and reset tests
   bit force_req;
@@ -448,16 +457,21 @@ module tb_port;
            ));
     void'(expect_datd[slice].pop_front());
     if (!msg[`KMR_CDATD_BEAT]) begin
-      if (datd_open) fail("DAT down beat 0 inside another line");
-      datd_open = 1'b1;
-      datd_open_id = id;
-      datd_open_cycle = cycle;
+      if (datd_open[id]) fail($sformatf("DAT down beat 0 of request %0d twice", id));
+      for (int other = 0; other < IDS; other++) begin
+        if (datd_open[other]) begin
+          if (strict_pairs) fail("DAT down beat 0 inside another line");
+          beats_between++;
+          break;
+        end
+      end
+      datd_open[id] = 1'b1;
+      datd_open_cycle[id] = cycle;
     end else begin
-      if (!datd_open || datd_open_id != id)
-        fail($sformatf("DAT down beat 1 of request %0d without its beat 0", id));
-      if (strict_pairs && datd_open_cycle != cycle - 1)
-        fail($sformatf("beats of request %0d %0d cycles apart", id, cycle - datd_open_cycle));
-      datd_open = 1'b0;
+      if (!datd_open[id]) fail($sformatf("DAT down beat 1 of request %0d without its beat 0", id));
+      if (strict_pairs && datd_open_cycle[id] != cycle - 1)
+        fail($sformatf("beats of request %0d %0d cycles apart", id, cycle - datd_open_cycle[id]));
+      datd_open[id] = 1'b0;
       fills_seen++;
       cluster_answer(id, slice, OP_COMP_ACK);
     end
@@ -517,16 +531,28 @@ module tb_port;
     if (op == OP_READ_SHARED || op == OP_READ_UNIQUE) begin
       txn_phase[id] = WAIT_COMPACK;
       if (chance(70)) begin
+        logic [DATD_W-1:0] fill[2];
+        int size = datd_queue[slice].size();
         for (int beat = 0; beat < 2; beat++) begin
-          logic [DATD_W-1:0] fill = '0;
-          fill[`KMR_CDATD_DATA]   = {8{$urandom()}};
-          fill[`KMR_CDATD_POISON] = chance(5);
-          fill[`KMR_CDATD_BEAT]   = 1'(beat);
-          fill[`KMR_CDATD_STATE]  = 2'($urandom_range(3, 1));
-          fill[`KMR_CDATD_REQID]  = ID_W'(id);
-          fill[`KMR_CDATD_CORE]   = req[`KMR_CREQ_CORE];
-          datd_queue[slice].push_back('{fill, at});
+          fill[beat] = '0;
+          fill[beat][`KMR_CDATD_DATA] = {8{$urandom()}};
+          fill[beat][`KMR_CDATD_POISON] = chance(5);
+          fill[beat][`KMR_CDATD_BEAT] = 1'(beat);
+          fill[beat][`KMR_CDATD_STATE] = 2'($urandom_range(3, 1));
+          fill[beat][`KMR_CDATD_REQID] = ID_W'(id);
+          fill[beat][`KMR_CDATD_CORE] = req[`KMR_CREQ_CORE];
         end
+
+        // an interleaving slice puts this beat 0 between the two beats of its last queued fill
+        if (interleave_fills && size >= 2 && chance(60)
+            && !datd_queue[slice][size-2].msg[`KMR_CDATD_BEAT]
+            && datd_queue[slice][size-1].msg[`KMR_CDATD_BEAT]) begin
+          datd_queue[slice].insert(size - 1, '{fill[0], at});
+          fills_interleaved++;
+        end else begin
+          datd_queue[slice].push_back('{fill[0], at});
+        end
+        datd_queue[slice].push_back('{fill[1], at});
       end else begin
         rsp[`KMR_CRSPD_STATE] = `KMR_CORE_E;
         rsp[`KMR_CRSPD_OP] = `KMR_OP_COMP;
@@ -656,7 +682,7 @@ module tb_port;
     end
     rspu_queue.delete();
     datu_queue.delete();
-    datd_open = 1'b0;
+    for (int id = 0; id < IDS; id++) datd_open[id] = 1'b0;
     for (int channel = 0; channel < 3; channel++) begin
       owed[channel] = 0;
       initial_owed[channel] = 0;
@@ -1075,6 +1101,24 @@ module tb_port;
     drain("one_credit");
   endtask
 
+  // slices that place a beat 0 between the two beats of an earlier fill
+  task automatic test_interleave();
+    strict_pairs = 1'b0;
+    interleave_fills = 1'b1;
+    req_rate = 90;
+    response_delay = 1;
+    for (int round = 0; round < 3; round++) begin
+      credit_rate = round == 0 ? 100 : $urandom_range(90, 20);
+      gen_enable = 1'b1;
+      snoop_enable = 1'b1;
+      wait_cycles(6000);
+      drain($sformatf("interleave round %0d", round));
+    end
+    $display("interleave: %0d fills placed inside another, %0d beats 0 sent inside another line",
+             fills_interleaved, beats_between);
+    if (fills_interleaved == 0 || beats_between == 0) fail("no interleaved fill reached the cluster");
+  endtask
+
   // two credits per down channel, returned slowly, so lines often wait for their second credit
   task automatic test_two_credits();
     credit_rate = 25;
@@ -1244,6 +1288,7 @@ module tb_port;
   endtask
 
   task automatic test_reset();
+    reset_noise_enable = 1'b1;
     for (int round = 0; round < 4; round++) begin
       int sweep = $urandom_range(200, 10);
       wait_cycles($urandom_range(3000, 500));
@@ -1283,6 +1328,10 @@ module tb_port;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     cycle = 0;
     total_dones = 0;
+    interleave_fills = 1'b0;
+    reset_noise_enable = 1'b0;
+    fills_interleaved = 0;
+    beats_between = 0;
     requests_sent = 0;
     expected_errors = 0;
     errors_seen = 0;
@@ -1324,6 +1373,7 @@ module tb_port;
       "credits": test_credits();
       "no_credit": test_no_credit();
       "reset": test_reset();
+      "interleave": test_interleave();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
