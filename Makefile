@@ -5,11 +5,19 @@ export TMPDIR := /tmp
 export OBJCACHE ?= $(shell command -v ccache)
 export CCACHE_DIR ?= $(CURDIR)/build/ccache
 
+# builds that hold whole slices convert one at a time, in lint, elab, test and mutants alike, because
+# the largest of them take several GB
+export RUN_BIG_LOCK ?= $(CURDIR)/build/big.lock
+locked = $(if $(filter kmr_slice kmr_top,$(1)),flock $(RUN_BIG_LOCK))
+
 BUILDS := $(basename $(notdir $(wildcard rtl/kmr_*.f)))
 WAIVERS := $(sort $(wildcard rtl/lint/*.vlt))
 MODELS := $(basename $(notdir $(wildcard model/*.m)))
 PROOFS := $(wildcard formal/*/*.sby)
+EQUIVALENCE := $(wildcard formal/mutants/m*.ys)
+FORMAL_DIR := build/formal
 UNITS :=
+CHECK_JOBS := 4
 
 # -Wconversion is left off because it flags every sign conversion of an integer or unsized constant,
 # and -Wunused because it flags each ram model that a build leaves out. verilator -Wall reports unused
@@ -20,9 +28,17 @@ YOSYS_ELAB = read_slang -f rtl/$(1).f --top $(1); hierarchy -check -top $(1); pr
 	select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr; check -assert
 
 # $(call check,name,log,command) prints PASS or FAIL to $(TALLY), with the first errors below a FAIL
-check = if { $(3); } >$(2) 2>&1; then result=PASS; else result=FAIL; fi; \
-	echo "$$result $(1)" | tee -a $(TALLY); \
+check = $(call verdict,$(1),$(2),$(3),$(TALLY))
+verdict = if { $(3); } >$(2) 2>&1; then result=PASS; else result=FAIL; fi; \
+	echo "$$result $(1)" | tee -a $(4); \
 	[ $$result = PASS ] || grep -m 3 -iE '^%|error:|warning:|violat|deadlock|invariant' $(2) | sed 's/^/    /'
+
+# $(call background,name,log,command) runs a check beside the others, and $(call collect,logs)
+# waits for them and prints their results in the order given
+background = while (($$(jobs -rp | wc -l) >= $(CHECK_JOBS))); do wait -n; done; rm -f $(2).verdict; \
+	($(call verdict,$(1),$(2),$(3),$(2).verdict)) >$(2).out &
+collect = wait; for log in $(1); do cat $$log.out; cat $$log.verdict >>$(TALLY) 2>/dev/null \
+	|| echo "FAIL $$log (no result)" | tee -a $(TALLY); done
 nothing = echo "FAIL $(1)" | tee -a $(TALLY)
 summary = awk '{ n[$$1]++ } END { printf "%d passed, %d failed\n", n["PASS"], n["FAIL"]; \
 	exit (n["FAIL"] > 0 || NR == 0) }' $(1)
@@ -35,9 +51,10 @@ lint:
 	@mkdir -p build/lint && : >$(TALLY)
 	@$(if $(BUILDS),,$(call nothing,no rtl/kmr_*.f build to lint))
 	@$(foreach b,$(BUILDS),\
-	$(call check,verilator $(b),build/lint/$(b).verilator.log,\
-	verilator --lint-only -Wall $(WAIVERS) -f rtl/$(b).f --top-module $(b));\
-	$(call check,slang $(b),build/lint/$(b).slang.log,slang $(SLANG_FLAGS) -f rtl/$(b).f --top $(b));)
+	$(call background,verilator $(b),build/lint/$(b).verilator.log,\
+	$(call locked,$(b)) verilator --lint-only -Wall $(WAIVERS) -f rtl/$(b).f --top-module $(b))\
+	$(call background,slang $(b),build/lint/$(b).slang.log,slang $(SLANG_FLAGS) -f rtl/$(b).f --top $(b)))\
+	$(call collect,$(foreach b,$(BUILDS),build/lint/$(b).verilator.log build/lint/$(b).slang.log))
 	@$(call summary,$(TALLY))
 
 elab: TALLY = build/elab.tally
@@ -45,14 +62,15 @@ elab:
 	@mkdir -p build/elab && : >$(TALLY)
 	@$(if $(BUILDS),,$(call nothing,no rtl/kmr_*.f build to elaborate))
 	@$(foreach b,$(BUILDS),\
-	$(call check,yosys $(b),build/elab/$(b).log,yosys -p '$(call YOSYS_ELAB,$(b))');)
+	$(call background,yosys $(b),build/elab/$(b).log,$(call locked,$(b)) yosys -p '$(call YOSYS_ELAB,$(b))'))\
+	$(call collect,$(foreach b,$(BUILDS),build/elab/$(b).log))
 	@$(call summary,$(TALLY))
 
 test:
 	@dv/bin/run $(UNITS)
 
 mutants:
-	@dv/bin/mutant run
+	@dv/bin/mutant run $(UNITS)
 
 model: TALLY = build/model.tally
 model:
@@ -65,22 +83,35 @@ model:
 	&& ! grep -qiE 'deadlock|violat|failed|error trace' build/model/$(m).log);)
 	@$(call summary,$(TALLY))
 
+# $(call equivalence,mutant,script) runs a Yosys equivalence script in a folder that holds the
+# sources as gold and a copy with the mutant applied as gate
+equivalence = (dir=$(FORMAL_DIR)/$(1); rm -rf $$dir && mkdir -p $$dir/gate && ln -s $(CURDIR) $$dir/gold \
+	&& cp -r rtl $$dir/gate && dv/bin/mutant apply $(1) $$dir/gate \
+	&& cd $$dir && timeout 1800 yosys -q -l run.log -s $(CURDIR)/$(2))
+
 # each proof runs every task of its .sby file, and sby exits non-zero on a failed or undecided task
-formal: TALLY = build/formal.tally
+formal: TALLY = $(FORMAL_DIR).tally
 formal:
-	@mkdir -p build/formal && : >$(TALLY)
-	@$(if $(PROOFS),,$(call nothing,no formal/*/*.sby proof to run))
+	@mkdir -p $(FORMAL_DIR) && : >$(TALLY)
+	@$(if $(PROOFS)$(EQUIVALENCE),,$(call nothing,no formal proof to run))
 	@$(foreach p,$(PROOFS),\
-	$(call check,sby $(p),build/formal/$(basename $(notdir $(p))).log,\
-	timeout 1800 sby -f --prefix build/formal/$(basename $(notdir $(p))) $(p));)
+	$(call check,sby $(p),$(FORMAL_DIR)/$(basename $(notdir $(p))).log,\
+	timeout 1800 sby -f --prefix $(FORMAL_DIR)/$(basename $(notdir $(p))) $(p));)
+	@$(foreach p,$(EQUIVALENCE),\
+	$(call check,yosys $(p),$(FORMAL_DIR)/$(basename $(notdir $(p))).log,\
+	$(call equivalence,$(basename $(notdir $(p))),$(p)));)
 	@$(call summary,$(TALLY))
 
-# every target runs even when an earlier one fails, and one that stops without a result counts as failed
+# every target runs even when an earlier one fails, and one that stops without a result counts as
+# failed. lint and elab run beside test and mutants, and their output follows at the end.
 ci:
-	@rm -f build/*.tally; status=0; for target in lint elab test mutants; do \
-	  $(MAKE) --no-print-directory $$target || { status=1; \
-	    grep -qs '^FAIL' build/$$target.tally || echo "FAIL $$target (stopped without a result)" >>build/$$target.tally; }; \
-	done; \
+	@rm -f build/*.tally; mkdir -p build; \
+	target() { local start=$$SECONDS result=0; $(MAKE) --no-print-directory $$1 || result=1; \
+	  echo "$$1 took $$((SECONDS - start)) s"; [ $$result = 0 ] && return 0; \
+	  grep -qs '^FAIL' build/$$1.tally || echo "FAIL $$1 (stopped without a result)" >>build/$$1.tally; return 1; }; \
+	{ status=0; target lint || status=1; target elab || status=1; exit $$status; } >build/static.log 2>&1 & \
+	static=$$!; status=0; target test || status=1; target mutants || status=1; \
+	wait $$static || status=1; cat build/static.log; \
 	cat build/{lint,elab,test,mutants}.tally | $(call summary,) && exit $$status
 
 clean:

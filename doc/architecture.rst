@@ -112,8 +112,17 @@ request table for CompAck and WbData, to the entry that waits for them.
 
 On the way out, each port channel has a round-robin arbiter over the four slices and a credit counter
 for the cluster's credits. SNP, RSP down and DAT down have separate queues, so none waits for another.
-The DAT down arbiter holds the channel from beat 0 of a fill until its beat 1, which the interface
-allows but does not require.
+The DAT down arbiter keeps the channel for a slice from a beat 0 of that slice until its next beat,
+whichever fill that beat belongs to. A slice that offers both beats of a fill in turn therefore sees
+them leave back to back, and the other slices wait meanwhile. A slice that offers beat 0 of another
+fill next interleaves its fills on the port, as the interface allows. A fill starts only when the port
+holds two DAT down credits. Until the credit count has first reached two after reset, a single credit
+is also used, provided that no credit return is in flight.
+
+Every output of the port reads idle in every cycle of ``rst``, the first included. The valids toward
+the cluster and the slices, the credit returns, the slice readies and the protocol error are gated
+with ``rst``, because their registers still hold the state from before the reset in its first cycle.
+Transfers and credits that the cluster drives during reset are ignored and log no error.
 
 Lookup pipeline
 ===============
@@ -270,9 +279,10 @@ check bits are generated and the whole set is written back. A set array whose wr
 does not take the set, and the write is then read and merged again. The update path reads one set per
 cycle and cluster, and one set is written at most once every five cycles.
 
-A lookup does not issue while a write of its set is queued or in flight in any cluster, or while
-another lookup of its set is between SRAM read and snoop build. A direct write to a set waits while a
-lookup of that set is in its CAM search, SRAM read or ECC stage. The array read therefore gives every
+A lookup does not issue while a write of its set is queued or in flight in any cluster, is offered
+on the direct port, or while another lookup of its set is between SRAM read and snoop build. A direct
+write to a set waits only while a lookup of that set is in its SRAM read or ECC stage, so lookups that
+keep coming on one set cannot hold it off. The array read therefore gives every
 lookup the current entries: every write queued before its CAM search, and every direct write taken
 before its tag compare stage, has reached the array. Neither a queue nor a build stage is forwarded to
 the compare stage, and a lookup needs no busy-way bits beyond those the transaction table shows.
@@ -308,15 +318,19 @@ increments and decrements in the order of the queue, and no update can overwrite
 A lost way that differs from the broadcast pattern (state 3, zero presence and tag bits 26:8) in at
 most two bits may have been the broadcast way itself. When a set without a readable broadcast way has
 such a lost way, the new broadcast way takes the count 255, so the set keeps broadcasting until reset.
-A free way or a near-empty entry hit by a double error can saturate a set in the same way, which
-costs lookups, not correctness. The way of an active operation stays
-busy until the operation ends, even when an uncorrectable error has freed it, so its later partial
-writes are dropped and never land on another line's entry.
+The way of an active operation stays busy until the operation ends, even when an uncorrectable
+error has freed it, so its later partial writes are dropped and never land on another line's entry.
 
 The bank rule is that in every cycle the lookup reads bank ``set[2:0]`` of all four clusters and the
 update path may use any other bank of any cluster, one access per bank and cycle. Eight banks
 therefore give the update path seven accesses per cluster and cycle on average. Errors found by a
 read-modify-write are reported once, in the cycle after the set array takes the set.
+
+An error armed through INJECT is carried by the first write of the selected cluster that lands and
+changes its way, as the merge stage sees it. The set array inverts the chosen bits of that way after
+it has generated the check bits, so the error is stored as an array fault would be, and the next
+read of the set finds it. The directory marks the first update port write that drains from its
+staging in the same way, and its repairs never take the error.
 
 The scrubber is a lookup source that reads set ``i`` of all four clusters and the directory set ``i``
 of its slice, for i stepping through every set, one read every SCRUB cycles. A lookup that sees a
@@ -582,6 +596,10 @@ writes have separate round-robin arbiters over the two slices, and the AXI ID is
 so the response is routed back by its ID without a table. Write data is read from the home tracker's
 line buffer and read data is written into it. Poison travels per beat in RUSER and WUSER.
 
+RREADY and BREADY are low during ``rst`` and high from the first cycle after it, so responses always
+sink out of reset. The AXI valids are gated with ``rst``, because their registers still hold the
+state from before the reset in its first cycle.
+
 RAS unit
 ========
 
@@ -591,6 +609,33 @@ keeps the per-class logs, the interrupt status and the containment state. The ti
 checked for their order when written. Per cycle, at most one event of each class is logged. Events of
 one class that occur in the same cycle are all counted, and the one from the lowest-numbered source
 becomes the first if the log is empty.
+
+The events reach the RAS unit through ``kmr_top_events``, which merges the sources of each class and
+fills in their LOG_INFO fields. The classes with sources of several kinds take them in this order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - class
+     - sources, lowest-numbered first
+   * - TIMEOUT
+     - slices 0 to 3, each with its level and the core or link waited for
+   * - POISON
+     - the memory adapter, cluster ports 0 to 3, links 0 to 2, then data lost in slices 0 to 3
+   * - CONTAIN
+     - links 0 to 2, then core k of cluster c as source ``3 + 8c + k``
+
+A slice asks for a core to be contained with a one-cycle request, and the RAS unit sets and holds the
+core's CONTAIN_CORE bit from the next cycle until ``rst``. The register leaves the unit as
+``contain_core_mask``. ``kmr_top_events`` makes one CONTAIN event (DETAIL 0) for each core when its
+bit rises, so a core asked for twice is logged once, and cores contained in the same cycle are all
+counted. A link that a slice's timeout contains is marked BY_TIMEOUT in CONTAIN_LINK.
+
+INJECT.ARM is given only to the slice named by SLICE, and the other fields go to every slice. The
+arrays inject once for each rising edge of their ARM input, so that input is held low for the cycle
+after an injection is reported, even when software writes ARM again in the cycle of the report. Such
+a write then arms the next injection.
 
 Flow control and deadlock
 =========================

@@ -1407,7 +1407,10 @@ its count. Because a double error changes at most two bits, a lost way whose bit
 those of a broadcast way (state 3, the presence vector and tag bits 26:8 zero) in at most two places
 may have been the broadcast way. When a set without a readable broadcast way has such a lost way, the
 new broadcast way takes the count 255 whatever the number of lost ways, so the set keeps it until
-reset.
+reset. The rule looks only at the bits as read, so a free way or an entry with few bits set in 36:8
+that takes a double error can also saturate its set. Such a set broadcasts on every miss until
+reset, which costs snoops but loses no line. No release is defined for it, because its lost way
+cannot be told from a lost broadcast way.
 
 An operation on a line that misses every valid way of a set with a broadcast way treats every core of
 that cluster as a possible holder, and so does one whose lookup saw an uncorrectable way in the set,
@@ -1424,7 +1427,8 @@ zero. Each line that the count covers is therefore cached in no core of the clus
 released.
 
 The directory recovers in the same way, with a count in tag bits 7:0 of its broadcast way (state 3)
-that saturates in the same way. A home transaction for a line that misses every valid way of a
+that saturates in the same way. There the bits compared are 29:8, which are zero in a broadcast way
+apart from the state. A home transaction for a line that misses every valid way of a
 directory set with a broadcast way first sends SnpInv to all three other sockets. An answer with HIT
 or with dirty data, and a WriteBack whose data is not cancelled, lower the count by one. An Evict
 never lowers it. The way is reused only when the count reaches zero.

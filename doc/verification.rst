@@ -110,6 +110,16 @@ Checks
    * - coherence sweep
      - after a directed case, one unused core stores every line of the case, and the reference model
        then requires every other copy to be gone
+   * - reset of the ports
+     - bound assertions in ``kmr_port_chk``, ``kmr_link_chk``, ``kmr_mem_chk`` and ``kmr_top_chk``
+       require every cluster port, PHY port, AXI port and the APB port to be idle in every cycle of
+       ``rst``. A transfer, credit, flit or AXI response that arrives during reset is neither taken
+       nor logged, a link sends no flit before ``s_phy_ready``, and PREADY, RREADY and BREADY are
+       high from the first cycle after reset
+   * - DAT down order
+     - ``kmr_port_chk`` requires beat 0 before beat 1 and each exactly once for every request id and
+       core, and that the DAT down arbiter keeps the channel for a slice from its beat 0 until its
+       next beat
 
 Inclusion check
 ---------------
@@ -188,6 +198,16 @@ Cover points
      - ``*/lone_reset_mid_traffic``, ``four_socket/lone_reset_home_lines``
    * - failed retrain with lines shared and owned across the link
      - ``*/retrain_fail_shared_owned``
+   * - fills of several slices interleaved on a cluster port, beat 0 first
+     - ``port/interleave``
+   * - reset in mid-traffic and an access in the first cycle after it, at the cluster port (with
+       transfers and credits driven during reset), the link, the memory adapter and the register port
+     - ``port/reset``, ``link/partner_reset``, ``link/reset_both``, ``mem/reset``,
+       ``mem/reset_busy``, ``ras/reset``
+   * - register header against the section Registers, every register read and written through its
+       offsets and field macros
+     - ``ras/header`` (the C file ``dv/unit/ras/tb_ras_header.c`` includes ``sw/kmr_regs.h`` and
+       returns its macros over DPI)
 
 Race classes
 ------------

@@ -16,6 +16,13 @@ rtl/engine/kmr_sf_lookup.v
 rtl/engine/kmr_dbuf_copy.v
 rtl/engine/kmr_dbuf.v
 rtl/engine/kmr_ltt_entry.v
+rtl/engine/kmr_ltt_busy.v
+rtl/engine/kmr_ltt_select.v
+rtl/engine/kmr_ltt_port.v
+rtl/engine/kmr_ltt_stream.v
+rtl/engine/kmr_ltt_event.v
+rtl/engine/kmr_ltt_read.v
 rtl/engine/kmr_engine_decide.v
 rtl/engine/kmr_ltt.v
+rtl/engine/kmr_engine_egress.v
 rtl/engine/kmr_engine.v

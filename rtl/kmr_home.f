@@ -14,4 +14,5 @@ rtl/home/kmr_home_decide.v
 rtl/home/kmr_home_table.v
 rtl/home/kmr_home_issue.v
 rtl/home/kmr_home_data.v
+rtl/home/kmr_home_walk.v
 rtl/home/kmr_home.v

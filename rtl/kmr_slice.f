@@ -16,8 +16,15 @@ rtl/engine/kmr_sf_lookup.v
 rtl/engine/kmr_dbuf_copy.v
 rtl/engine/kmr_dbuf.v
 rtl/engine/kmr_ltt_entry.v
+rtl/engine/kmr_ltt_busy.v
+rtl/engine/kmr_ltt_select.v
+rtl/engine/kmr_ltt_port.v
+rtl/engine/kmr_ltt_stream.v
+rtl/engine/kmr_ltt_event.v
+rtl/engine/kmr_ltt_read.v
 rtl/engine/kmr_engine_decide.v
 rtl/engine/kmr_ltt.v
+rtl/engine/kmr_engine_egress.v
 rtl/engine/kmr_engine.v
 rtl/dir/kmr_dir_write.v
 rtl/dir/kmr_dir_resolve.v
@@ -26,6 +33,7 @@ rtl/home/kmr_home_decide.v
 rtl/home/kmr_home_table.v
 rtl/home/kmr_home_issue.v
 rtl/home/kmr_home_data.v
+rtl/home/kmr_home_walk.v
 rtl/home/kmr_home.v
 rtl/remote/kmr_remote_reqq.v
 rtl/remote/kmr_remote_tracker.v

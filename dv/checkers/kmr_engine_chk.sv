@@ -84,6 +84,22 @@ module kmr_engine_chk (
   a_wb_beat1_follows :
   assert property (m_wb_valid && m_wb_beat |-> $past(m_wb_valid && !m_wb_beat || m_wb_valid && m_wb_beat && !m_wb_ready));
 
+  // the two beats of a SnpRespData leave back to back on the DAT stream
+  logic dat_open;
+  logic [15:0] dat_open_tags;
+
+  always_ff @(posedge clk) begin
+    if (rst) dat_open <= 1'b0;
+    else if (m_ln_dat_valid && m_ln_dat_ready) dat_open <= !m_ln_dat_hdr[24];
+    if (m_ln_dat_valid && m_ln_dat_ready) dat_open_tags <= m_ln_dat_hdr[15:0];
+  end
+
+  a_ln_dat_beat1_next :
+  assert property (m_ln_dat_valid && m_ln_dat_ready && dat_open
+      |-> m_ln_dat_hdr[24] && m_ln_dat_hdr[15:0] == dat_open_tags);
+  a_ln_dat_beat0_first :
+  assert property (m_ln_dat_valid && m_ln_dat_ready && !dat_open |-> !m_ln_dat_hdr[24]);
+
 endmodule
 
 bind kmr_engine kmr_engine_chk u_kmr_engine_chk (.*);

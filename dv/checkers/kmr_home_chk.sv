@@ -87,7 +87,9 @@ module kmr_home_chk (
   a_dat_op :
   assert property (@(posedge clk) disable iff (rst)
       m_ln_dat_valid |-> m_ln_dat_hdr[`KMR_LDAT_OP] == `KMR_LOP_DATA &&
-      m_ln_dat_hdr[`KMR_LDAT_STATE] inside {`KMR_LST_S, `KMR_LST_O});
+      (m_ln_dat_hdr[`KMR_LDAT_ERR] ? m_ln_dat_hdr[`KMR_LDAT_STATE] == `KMR_LST_I
+      && m_ln_dat_hdr[`KMR_LDAT_POISON] && m_ln_dat_beat == '0
+      : m_ln_dat_hdr[`KMR_LDAT_STATE] inside {`KMR_LST_S, `KMR_LST_O}));
 
   // data queues never overflow, their room is checked before a read is issued
   a_no_overflow :

@@ -24,7 +24,14 @@ module kmr_home_table_chk #(
     input logic s_end_take,
     input logic [`KMR_ENTRY_W-1:0] s_end_index,
     input logic s_grant_take,
-    input logic [`KMR_ENTRY_W-1:0] s_grant_index
+    input logic [`KMR_ENTRY_W-1:0] s_grant_index,
+    input logic s_clean_alloc,
+    input logic m_clean_present,
+    input logic [`KMR_LINKS-1:0] link_down,
+    input logic [`KMR_LINKS-1:0] m_contain_link,
+    input logic m_timeout_valid,
+    input logic [ENTRIES-1:0] grant_err,
+    input logic [ENTRIES-1:0] want_end
 );
 
   localparam int NORMAL = ENTRIES - RESERVED;
@@ -58,6 +65,24 @@ module kmr_home_table_chk #(
   a_victim_has_room :
   assert property (@(posedge clk) disable iff (rst)
       s_victim_alloc |-> m_reserved_free && !m_victim_present);
+  a_clean_has_room :
+  assert property (@(posedge clk) disable iff (rst)
+      s_clean_alloc |-> m_reserved_free && !m_clean_present && !s_victim_alloc);
+
+  // containment is asked only for live links, and an error grant never rides on a reserved entry
+  a_contain_live :
+  assert property (@(posedge clk) disable iff (rst) (m_contain_link & $past(link_down)) == '0);
+  a_error_grant_normal :
+  assert property (@(posedge clk) disable iff (rst)
+      (grant_err & valid & ~{{RESERVED{1'b0}}, {NORMAL{1'b1}}}) == '0);
+
+  c_timeout :
+  cover property (@(posedge clk) disable iff (rst) m_timeout_valid);
+  c_clean :
+  cover property (@(posedge clk) disable iff (rst) s_clean_alloc);
+  c_error_grant :
+  cover property (@(posedge clk) disable iff (rst) |(grant_err & want_end));
+
   genvar entry;
   generate
     for (entry = NORMAL; entry < ENTRIES; entry++) begin : g_reserved
@@ -100,5 +125,12 @@ bind kmr_home_table kmr_home_table_chk #(
     .s_end_take(s_end_take),
     .s_end_index(s_end_index),
     .s_grant_take(s_grant_take),
-    .s_grant_index(s_grant_index)
+    .s_grant_index(s_grant_index),
+    .s_clean_alloc(s_clean_alloc),
+    .m_clean_present(m_clean_present),
+    .link_down(link_down),
+    .m_contain_link(m_contain_link),
+    .m_timeout_valid(m_timeout_valid),
+    .grant_err(m_grant_err),
+    .want_end(m_want_end)
 );

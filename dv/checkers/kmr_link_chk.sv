@@ -43,6 +43,8 @@ module kmr_link_chk #(
     input logic [`KMR_FLIT_W-1:0] m_phy_tx_flit,
     input logic m_phy_retrain_req,
     input logic s_phy_retrain_done,
+    input logic s_phy_rx_valid,
+    input logic s_phy_ready,
 
     // internal: new flits written to the replay buffer, replayed bodies, acknowledgements, naks
     input logic tx_write,
@@ -174,6 +176,30 @@ module kmr_link_chk #(
       s_dat_valid && !link_down |-> s_dat_hdr[`KMR_LDAT_OP] >=
   `KMR_LOP_DATA
   && s_dat_hdr[`KMR_LDAT_OP] <= `KMR_LOP_WB_DATA);
+
+  // PHY port in reset: nothing leaves, and flits received in reset are not taken
+  logic phy_ready_seen;
+  logic flit_seen;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      phy_ready_seen <= 1'b0;
+      flit_seen <= 1'b0;
+    end else begin
+      if (s_phy_ready) phy_ready_seen <= 1'b1;
+      if (s_phy_rx_valid) flit_seen <= 1'b1;
+    end
+  end
+
+  a_phy_quiet_in_reset :
+  assert property (@(posedge clk) rst |-> !m_phy_tx_valid && !m_phy_retrain_req && !link_up
+      && !link_down && !evt_crc_error && !evt_replay && !evt_retrain);
+  a_first_flit_after_ready :
+  assert property (@(posedge clk) disable iff (rst) m_phy_tx_valid |-> phy_ready_seen);
+  a_reset_flit_dropped :
+  assert property (@(posedge clk) disable iff (rst)
+      link_up || evt_crc_error || m_req_valid || m_snp_valid || m_rsp_valid || m_dat_valid
+      |-> flit_seen);
 
   // link state
   a_down_sticky :
@@ -365,6 +391,8 @@ bind kmr_link kmr_link_chk #(
     .m_phy_tx_flit(m_phy_tx_flit),
     .m_phy_retrain_req(m_phy_retrain_req),
     .s_phy_retrain_done(s_phy_retrain_done),
+    .s_phy_rx_valid(s_phy_rx_valid),
+    .s_phy_ready(s_phy_ready),
     .tx_write(u_tx.write),
     .tx_write_seq(u_tx.write_seq),
     .tx_write_body(u_tx.write_body),

@@ -61,9 +61,9 @@ module kmr_mem_chk #(
       && m_axi_arvalid == 0 && m_axi_rready == 0 && m_axi_bready == 0 && !err_mem_valid
       && !err_poison_valid);
 
-  // responses always sink out of reset
+  // responses always sink out of reset, from its first cycle on
   a_responses_sink :
-  assert property (@(posedge clk) !rst && $past(!rst) |-> m_axi_rready == '1 && m_axi_bready == '1);
+  assert property (@(posedge clk) !rst |-> m_axi_rready == '1 && m_axi_bready == '1);
 
   // slice side
   for (genvar slice = 0; slice < SLICES; slice++) begin : g_slice

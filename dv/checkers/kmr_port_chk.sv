@@ -52,8 +52,8 @@ module kmr_port_chk (
   logic [`KMR_SLICES-1:0] dat_holder;
 
   // reset and initialization
-  a_quiet_after_reset :
-  assert property (@(posedge clk) rst |=> !m_cl_snp_valid && !m_cl_rsp_valid && !m_cl_dat_valid
+  a_quiet_in_reset :
+  assert property (@(posedge clk) rst |-> !m_cl_snp_valid && !m_cl_rsp_valid && !m_cl_dat_valid
       && !s_cl_req_credit && !s_cl_rsp_credit && !s_cl_dat_credit && !err_protocol);
   a_slices_quiet_in_reset :
   assert property (@(posedge clk) rst |-> p2s_req_valid == 0 && p2s_rsp_valid == 0 && p2s_dat_valid == 0

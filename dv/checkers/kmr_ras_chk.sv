@@ -24,7 +24,9 @@ module kmr_ras_chk (
     input logic [15:0] cfg_hold,
     input logic [`KMR_LINKS-1:0] cfg_link_enable,
     input logic cfg_inject_target,
-    input logic [5:0] cfg_inject_bit
+    input logic [5:0] cfg_inject_bit,
+    input logic cfg_inject_arm,
+    input logic inject_done
 );
 
   function automatic longint hold_needed(logic [15:0] replay, logic [15:0] retrain);
@@ -91,6 +93,8 @@ module kmr_ras_chk (
   ) |-> (cfg_link_enable & ~$past(
       cfg_link_enable
   )) == 0);
+  a_arm_falls_after_done :
+  assert property (@(posedge clk) disable iff (rst) inject_done |=> !cfg_inject_arm);
   a_inject_bit_in_entry :
   assert property (@(posedge clk) disable iff (rst)
       cfg_inject_bit < (cfg_inject_target ? `KMR_DIR_ENTRY_W : `KMR_SF_ENTRY_W));
@@ -121,5 +125,7 @@ bind kmr_ras kmr_ras_chk u_kmr_ras_chk (
     .cfg_hold(cfg_hold),
     .cfg_link_enable(cfg_link_enable),
     .cfg_inject_target(cfg_inject_target),
-    .cfg_inject_bit(cfg_inject_bit)
+    .cfg_inject_bit(cfg_inject_bit),
+    .cfg_inject_arm(cfg_inject_arm),
+    .inject_done(inject_done)
 );

@@ -14,7 +14,11 @@ module kmr_remote_tracker_chk (
     input logic dat_push,
     input logic fail_push,
     input logic fail_turn_reg,
-    input logic [47:0] failing
+    input logic [47:0] failing,
+    input logic [47:0] expire,
+    input logic [47:0] waiting,
+    input logic [2:0] link_down,
+    input logic [2:0] m_contain_link
 );
 
   // one entry per active LTT request entry
@@ -36,6 +40,14 @@ module kmr_remote_tracker_chk (
   a_fail_turn :
   assert property (@(posedge clk) disable iff (rst) fail_turn_reg && |failing && grant_ready |-> fail_push);
 
+  // only an entry that waits on a live link times out, and containment names only such links
+  a_expire_waiting :
+  assert property (@(posedge clk) disable iff (rst) (expire & ~waiting) == '0);
+  a_contain_live :
+  assert property (@(posedge clk) disable iff (rst) (m_contain_link & $past(link_down)) == '0);
+
+  c_timeout :
+  cover property (@(posedge clk) disable iff (rst) |expire);
   c_fail_beside_data :
   cover property (@(posedge clk) disable iff (rst) fail_push && $past(dat_push));
   c_waiting_ack :
@@ -61,5 +73,9 @@ bind kmr_remote_tracker kmr_remote_tracker_chk u_kmr_remote_tracker_chk (
     .dat_push(dat_push),
     .fail_push(fail_push),
     .fail_turn_reg(fail_turn_reg),
-    .failing(failing)
+    .failing(failing),
+    .expire(expire),
+    .waiting(waiting),
+    .link_down(link_down),
+    .m_contain_link(m_contain_link)
 );

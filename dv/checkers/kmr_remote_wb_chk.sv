@@ -18,7 +18,14 @@ module kmr_remote_wb_chk (
     input logic [4:0] launch_entry,
     input logic [31:0] dropping,
     input logic snoop_load,
-    input logic [4:0] s_wbsnp_index
+    input logic [4:0] s_wbsnp_index,
+    input logic m_lost_valid,
+    input logic m_lost_ready,
+    input logic [39:0] m_lost_line,
+    input logic [31:0] expire,
+    input logic [31:0] waiting,
+    input logic [31:0] report_reg,
+    input logic m_timeout_valid
 );
 
   a_allocate_free :
@@ -39,6 +46,15 @@ module kmr_remote_wb_chk (
   a_drop_not_snooped :
   assert property (@(posedge clk) disable iff (rst) snoop_load |-> !dropping[s_wbsnp_index]);
 
+  // lost line reports are a held stream, and a timeout is reported for an entry that waited
+  a_lost_held :
+  assert property (@(posedge clk) disable iff (rst) m_lost_valid && !m_lost_ready |=> m_lost_valid
+      && $stable(m_lost_line));
+  a_expire_waiting :
+  assert property (@(posedge clk) disable iff (rst) (expire & ~waiting) == '0);
+  a_timeout_reported :
+  assert property (@(posedge clk) disable iff (rst) |report_reg |-> m_timeout_valid);
+
   // the search names at most one entry
   a_one_hit :
   assert property (@(posedge clk) disable iff (rst) $onehot0(search_hit));
@@ -51,6 +67,10 @@ module kmr_remote_wb_chk (
 
   c_dropped :
   cover property (@(posedge clk) disable iff (rst) |dropping);
+  c_timeout :
+  cover property (@(posedge clk) disable iff (rst) |expire);
+  c_lost_stalled :
+  cover property (@(posedge clk) disable iff (rst) m_lost_valid && !m_lost_ready);
   c_full :
   cover property (@(posedge clk) disable iff (rst) &valid_reg);
 
@@ -76,5 +96,12 @@ bind kmr_remote_wb kmr_remote_wb_chk u_kmr_remote_wb_chk (
     .launch_entry(launch_entry),
     .dropping(dropping),
     .snoop_load(snoop_load),
-    .s_wbsnp_index(s_wbsnp_index)
+    .s_wbsnp_index(s_wbsnp_index),
+    .m_lost_valid(m_lost_valid),
+    .m_lost_ready(m_lost_ready),
+    .m_lost_line(m_lost_line),
+    .expire(expire),
+    .waiting(waiting),
+    .report_reg(report_reg),
+    .m_timeout_valid(m_timeout_valid)
 );

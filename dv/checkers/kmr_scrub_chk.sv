@@ -26,6 +26,28 @@ module kmr_scrub_chk #(
   assert property (@(posedge clk) disable iff (rst)
       m_valid && m_ready && cfg_scrub_interval > 1 |=> !m_valid);
 
+  // with a steady interval and an idle lookup, reads are offered exactly SCRUB cycles apart
+  logic [INTERVAL_W:0] since;
+  logic steady;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      since  <= '0;
+      steady <= 1'b0;
+    end else if (m_valid && m_ready) begin
+      since  <= 1;
+      steady <= 1'b1;
+    end else begin
+      if (!since[INTERVAL_W]) since <= since + 1'b1;
+      steady <= steady && s_enable && $stable(cfg_scrub_interval);
+    end
+  end
+
+  a_period :
+  assert property (@(posedge clk) disable iff (rst)
+      $rose(m_valid) && steady && s_enable && $stable(cfg_scrub_interval) && cfg_scrub_interval > 1
+      |-> since == {1'b0, cfg_scrub_interval});
+
   c_step :
   cover property (@(posedge clk) disable iff (rst) m_valid && m_ready);
 

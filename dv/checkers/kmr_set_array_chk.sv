@@ -27,6 +27,8 @@ module kmr_set_array_chk #(
     input logic s_write_ready,
     input logic [$clog2(SETS)-1:0] s_write_set,
     input logic [WAYS*DATA_W-1:0] s_write_data,
+    input logic s_write_inject,
+    input logic [$clog2(WAYS)-1:0] s_write_inject_way,
 
     input logic intake_valid,
     input logic [STAGE-1:0] stage_valid,
@@ -39,6 +41,7 @@ module kmr_set_array_chk #(
   localparam int LATENCY = 3;
 
   wire write_accept = s_write_valid && s_write_ready;
+  wire clean_accept = write_accept && !s_write_inject;
   wire lookup_go = s_lookup_valid && init_done;
   wire update_go = s_update_valid && init_done;
 
@@ -99,24 +102,30 @@ module kmr_set_array_chk #(
     end
   endgenerate
 
-  // a read returns the write accepted one or two cycles before it
+  // a read returns the write accepted one or two cycles before it, with an injected error only in
+  // the way that the write named
+  a_lookup_after_injected_write :
+  assert property (@(posedge clk) disable iff (rst)
+      write_accept && s_write_inject ##1 (lookup_go && s_lookup_set == $past(s_write_set))
+      |-> ##LATENCY((m_lookup_corrected | m_lookup_uncorrectable)
+                    == WAYS'(1) << $past(s_write_inject_way, LATENCY + 1)));
   a_lookup_after_write :
   assert property (@(posedge clk) disable iff (rst)
-      write_accept ##1 (lookup_go && s_lookup_set == $past(
+      clean_accept ##1 (lookup_go && s_lookup_set == $past(
       s_write_set
   )) |-> ##LATENCY(m_lookup_data == $past(
       s_write_data, LATENCY + 1
   ) && m_lookup_corrected == '0 && m_lookup_uncorrectable == '0));
   a_update_after_write :
   assert property (@(posedge clk) disable iff (rst)
-      write_accept ##1 (update_go && s_update_set == $past(
+      clean_accept ##1 (update_go && s_update_set == $past(
       s_write_set
   )) |-> ##LATENCY(m_update_data == $past(
       s_write_data, LATENCY + 1
   ) && m_update_corrected == '0 && m_update_uncorrectable == '0));
   a_lookup_two_after_write :
   assert property (@(posedge clk) disable iff (rst)
-      write_accept ##1 !(write_accept && s_write_set == $past(
+      clean_accept ##1 !(write_accept && s_write_set == $past(
       s_write_set
   )) ##1 (lookup_go && s_lookup_set == $past(
       s_write_set, 2
@@ -152,6 +161,8 @@ bind kmr_set_array kmr_set_array_chk #(
     .s_write_ready(s_write_ready),
     .s_write_set(s_write_set),
     .s_write_data(s_write_data),
+    .s_write_inject(s_write_inject),
+    .s_write_inject_way(s_write_inject_way),
     .intake_valid(intake_valid_reg),
     .stage_valid(stage_valid_reg),
     .stage_sets(stage_sets)

@@ -114,7 +114,12 @@ module kmr_slice_chk (
     input logic [65:0] home_rsp,
     input logic home_dat_valid,
     input logic home_dat_ready,
-    input logic [283:0] home_dat
+    input logic [283:0] home_dat,
+    input logic [2:0] link_down,
+    input logic [2:0] m_contain_link,
+    input logic m_err_timeout,
+    input logic [1:0] m_err_timeout_level,
+    input logic [2:0] m_cleanup_done
 );
 
   // only links 0-2 leave the slice
@@ -149,6 +154,15 @@ module kmr_slice_chk (
 
   a_init_done :
   assert property (@(posedge clk) m_init_done == (engine_init_done && home_init_done));
+
+  // timeouts name their level, and only lost links are cleaned up, for good
+  a_timeout_level :
+  assert property (@(posedge clk) disable iff (rst)
+      m_err_timeout |-> m_err_timeout_level == 2'd1 || m_err_timeout_level == 2'd2);
+  a_cleanup_lost :
+  assert property (@(posedge clk) disable iff (rst) (m_cleanup_done & ~link_down) == '0);
+  a_contain_once_down :
+  assert property (@(posedge clk) disable iff (rst) (m_contain_link & $past(link_down, 3)) == '0);
 
   // every stream holds valid and its message until ready
 `define KMR_SLICE_HELD(name, valid, ready, message) \
@@ -309,5 +323,10 @@ bind kmr_slice kmr_slice_chk u_kmr_slice_chk (
     .home_rsp({home_rsp_link, home_rsp_msg}),
     .home_dat_valid(home_dat_valid),
     .home_dat_ready(home_dat_ready),
-    .home_dat({home_dat_link, home_dat_hdr, home_dat_beat})
+    .home_dat({home_dat_link, home_dat_hdr, home_dat_beat}),
+    .link_down(link_down),
+    .m_contain_link(m_contain_link),
+    .m_err_timeout(m_err_timeout),
+    .m_err_timeout_level(m_err_timeout_level),
+    .m_cleanup_done(m_cleanup_done)
 );

@@ -48,7 +48,8 @@ module kmr_slice_out_chk #(
   // because two sources that each hold one link's pair lock could otherwise wait for each other
   logic [N-1:0] source_open;
   logic [1:0] source_link[N];
-  logic [2:0] out_open;
+  logic out_open;
+  logic [1:0] out_link;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -66,11 +67,13 @@ module kmr_slice_out_chk #(
           else $error("kmr_slice_out_chk: link transfer changed or reordered");
         end
         if (PAIRS != 0) begin
-          if (out_open[m_link_link]) begin
-            assert (m_link_data[BEAT_BIT])
-            else $error("kmr_slice_out_chk: link %0d got a new message inside a pair", m_link_link);
+          if (out_open) begin
+            assert (m_link_data[BEAT_BIT] && m_link_link == out_link)
+            else $error("kmr_slice_out_chk: link %0d got a transfer inside a pair of link %0d",
+                        m_link_link, out_link);
           end
-          out_open[m_link_link] <= !m_link_data[BEAT_BIT] && !m_link_data[CANCEL_BIT];
+          out_open <= !m_link_data[BEAT_BIT] && !m_link_data[CANCEL_BIT];
+          out_link <= m_link_link;
         end
       end
       if (m_loop_valid && m_loop_ready) begin
@@ -83,6 +86,12 @@ module kmr_slice_out_chk #(
         end
       end
       for (int source = 0; source < N; source++) begin
+        // the merge holds such an offer for ever, so name it rather than wait for the hang
+        if (PAIRS != 0 && source_open[source] && s_valid[source] &&
+            s_link[source*2+:2] != 2'(LOCAL)) begin
+          assert (s_data[source*WIDTH+BEAT_BIT] && s_link[source*2+:2] == source_link[source])
+          else $error("kmr_slice_out_chk: source %0d offers a link message inside its open pair", source);
+        end
         if (s_valid[source] && s_ready[source]) begin
           if (s_link[source*2+:2] == 2'(LOCAL)) begin
             loop_expected.push_back(s_data[source*WIDTH+:WIDTH]);

@@ -5,6 +5,16 @@ module kmr_top_chk (
     input logic rst,
 
     // cluster ports
+    input logic [`KMR_CLUSTERS-1:0] s_cl_req_valid,
+    input logic [`KMR_CLUSTERS-1:0] s_cl_rsp_valid,
+    input logic [`KMR_CLUSTERS-1:0] s_cl_dat_valid,
+    input logic [`KMR_CLUSTERS-1:0] m_cl_snp_credit,
+    input logic [`KMR_CLUSTERS-1:0] m_cl_rsp_credit,
+    input logic [`KMR_CLUSTERS-1:0] m_cl_dat_credit,
+    input logic [`KMR_CLUSTERS*`KMR_SLICES-1:0] port_req_valid,
+    input logic [`KMR_CLUSTERS*`KMR_SLICES-1:0] port_rsp_valid,
+    input logic [`KMR_CLUSTERS*`KMR_SLICES-1:0] port_dat_valid,
+    input logic [`KMR_CLUSTERS-1:0] port_protocol,
     input logic [`KMR_CLUSTERS-1:0] s_cl_req_credit,
     input logic [`KMR_CLUSTERS-1:0] s_cl_rsp_credit,
     input logic [`KMR_CLUSTERS-1:0] s_cl_dat_credit,
@@ -13,6 +23,8 @@ module kmr_top_chk (
     input logic [`KMR_CLUSTERS-1:0] m_cl_dat_valid,
 
     // links
+    input logic [`KMR_LINKS-1:0] s_phy_rx_valid,
+    input logic [`KMR_LINKS-1:0] s_phy_ready,
     input logic [`KMR_LINKS-1:0] m_phy_tx_valid,
     input logic [`KMR_LINKS-1:0] m_phy_retrain_req,
     input logic [`KMR_LINKS-1:0] rx_req_valid,
@@ -35,9 +47,14 @@ module kmr_top_chk (
     input logic [`KMR_AXI_PORTS-1:0] m_axi_arvalid,
     input logic [`KMR_AXI_PORTS-1:0] m_axi_bready,
     input logic [`KMR_AXI_PORTS-1:0] m_axi_rready,
+    input logic [`KMR_AXI_PORTS-1:0] m_axi_bvalid,
+    input logic [`KMR_AXI_PORTS-1:0] m_axi_rvalid,
+    input logic [`KMR_SLICES-1:0] mem_rdata_valid,
+    input logic [`KMR_SLICES-1:0] mem_wresp_valid,
 
     // registers
     input logic s_apb_pready,
+    input logic s_apb_pslverr,
     input logic irq,
 
     input logic sweep_done
@@ -60,13 +77,63 @@ module kmr_top_chk (
       m_axi_awvalid == '0 && m_axi_wvalid == '0 && m_axi_arvalid == '0
       && m_axi_bready == '0 && m_axi_rready == '0);
   a_apb_held_in_reset :
-  assert property (@(posedge clk) rst |-> !s_apb_pready && !irq);
+  assert property (@(posedge clk) rst |-> !s_apb_pready && !s_apb_pslverr && !irq);
   a_not_initialized_in_reset :
   assert property (@(posedge clk) rst |-> !sweep_done);
 
-  // the registers answer from the first cycle after reset
+  // the registers answer and memory responses sink from the first cycle after reset
   a_apb_ready_after_reset :
   assert property (@(posedge clk) !rst |-> s_apb_pready);
+  a_axi_ready_after_reset :
+  assert property (@(posedge clk) !rst |-> m_axi_bready == '1 && m_axi_rready == '1);
+
+  // Transfers, credits, flits and responses that arrive in reset are not taken. Whatever a port passes
+  // on, or logs as an error, follows an input of that port out of reset.
+  logic [`KMR_CLUSTERS-1:0] cluster_spoke;
+  logic [`KMR_LINKS-1:0] phy_ready_seen;
+  logic [`KMR_LINKS-1:0] flit_seen;
+  logic [`KMR_AXI_PORTS-1:0] read_beat_seen;
+  logic [`KMR_AXI_PORTS-1:0] write_response_seen;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      cluster_spoke <= '0;
+      phy_ready_seen <= '0;
+      flit_seen <= '0;
+      read_beat_seen <= '0;
+      write_response_seen <= '0;
+    end else begin
+      cluster_spoke <= cluster_spoke | s_cl_req_valid | s_cl_rsp_valid | s_cl_dat_valid
+          | m_cl_snp_credit | m_cl_rsp_credit | m_cl_dat_credit;
+      phy_ready_seen <= phy_ready_seen | s_phy_ready;
+      flit_seen <= flit_seen | s_phy_rx_valid;
+      read_beat_seen <= read_beat_seen | (m_axi_rvalid & m_axi_rready);
+      write_response_seen <= write_response_seen | (m_axi_bvalid & m_axi_bready);
+    end
+  end
+
+  for (genvar port = 0; port < `KMR_CLUSTERS; port++) begin : g_cluster
+    a_cluster_reset_transfer_dropped :
+    assert property (@(posedge clk) disable iff (rst)
+        port_req_valid[port*`KMR_SLICES+:`KMR_SLICES] != 0
+        || port_rsp_valid[port*`KMR_SLICES+:`KMR_SLICES] != 0
+        || port_dat_valid[port*`KMR_SLICES+:`KMR_SLICES] != 0 || port_protocol[port]
+        |-> cluster_spoke[port]);
+  end
+
+  for (genvar link = 0; link < `KMR_LINKS; link++) begin : g_phy
+    a_first_flit_after_ready :
+    assert property (@(posedge clk) disable iff (rst) m_phy_tx_valid[link] |-> phy_ready_seen[link]);
+    a_phy_reset_flit_dropped :
+    assert property (@(posedge clk) disable iff (rst)
+        layer_up[link] || rx_req_valid[link] || rx_snp_valid[link] || rx_rsp_valid[link]
+        || rx_dat_valid[link] |-> flit_seen[link]);
+  end
+
+  a_axi_reset_response_dropped :
+  assert property (@(posedge clk) disable iff (rst)
+      (mem_rdata_valid == 0 || read_beat_seen != 0)
+      && (mem_wresp_valid == 0 || write_response_seen != 0));
 
   // nothing passes a cluster port, memory or a link receiver before the sweep ends
   a_no_credit_before_sweep :
@@ -122,12 +189,24 @@ endmodule
 bind kmr_top kmr_top_chk u_kmr_top_chk (
     .clk(clk),
     .rst(rst),
+    .s_cl_req_valid(s_cl_req_valid),
+    .s_cl_rsp_valid(s_cl_rsp_valid),
+    .s_cl_dat_valid(s_cl_dat_valid),
+    .m_cl_snp_credit(m_cl_snp_credit),
+    .m_cl_rsp_credit(m_cl_rsp_credit),
+    .m_cl_dat_credit(m_cl_dat_credit),
+    .port_req_valid(port_req_valid),
+    .port_rsp_valid(port_rsp_valid),
+    .port_dat_valid(port_dat_valid),
+    .port_protocol(port_protocol),
     .s_cl_req_credit(s_cl_req_credit),
     .s_cl_rsp_credit(s_cl_rsp_credit),
     .s_cl_dat_credit(s_cl_dat_credit),
     .m_cl_snp_valid(m_cl_snp_valid),
     .m_cl_rsp_valid(m_cl_rsp_valid),
     .m_cl_dat_valid(m_cl_dat_valid),
+    .s_phy_rx_valid(s_phy_rx_valid),
+    .s_phy_ready(s_phy_ready),
     .m_phy_tx_valid(m_phy_tx_valid),
     .m_phy_retrain_req(m_phy_retrain_req),
     .rx_req_valid(rx_req_valid),
@@ -148,7 +227,12 @@ bind kmr_top kmr_top_chk u_kmr_top_chk (
     .m_axi_arvalid(m_axi_arvalid),
     .m_axi_bready(m_axi_bready),
     .m_axi_rready(m_axi_rready),
+    .m_axi_bvalid(m_axi_bvalid),
+    .m_axi_rvalid(m_axi_rvalid),
+    .mem_rdata_valid(mem_rdata_valid),
+    .mem_wresp_valid(mem_wresp_valid),
     .s_apb_pready(s_apb_pready),
+    .s_apb_pslverr(s_apb_pslverr),
     .irq(irq),
     .sweep_done(sweep_done)
 );

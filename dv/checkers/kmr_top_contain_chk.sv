@@ -5,12 +5,14 @@ module kmr_top_contain_chk (
     input logic rst,
     input logic sweep_done,
     input logic [`KMR_LINKS-1:0] cfg_link_enable,
+    input logic [`KMR_LINKS-1:0] s_timeout,
     input logic [`KMR_LINKS-1:0] s_layer_up,
     input logic [`KMR_LINKS-1:0] s_layer_down,
     input logic [`KMR_LINKS-1:0] m_contain,
     input logic [`KMR_LINKS-1:0] m_slice_link_up,
     input logic [`KMR_LINKS-1:0] m_contained,
     input logic [`KMR_LINKS-1:0] m_by_init,
+    input logic [`KMR_LINKS-1:0] m_by_timeout,
     input logic [`KMR_LINKS-1:0] m_evt_down,
     input logic [`KMR_LINKS-1:0] m_evt_contain
 );
@@ -66,6 +68,22 @@ module kmr_top_contain_chk (
   a_contain_by_init :
   assert property (@(posedge clk) disable iff (rst) (m_by_init & ~m_contain) == '0);
 
+  // a timeout contains a link that nothing else has contained
+  a_by_timeout_contained :
+  assert property (@(posedge clk) disable iff (rst) (m_by_timeout & ~m_contain) == '0);
+  a_by_timeout_cause :
+  assert property (@(posedge clk) disable iff (rst) (m_by_timeout & ~$past(
+      m_by_timeout
+  ) & ~$past(
+      s_timeout
+  )) == '0);
+  a_by_timeout_first :
+  assert property (@(posedge clk) disable iff (rst) (m_by_timeout & ~$past(
+      m_by_timeout
+  ) & $past(
+      m_contained | ~cfg_link_enable
+  )) == '0);
+
   // the initialization limit, counted from the end of the sweep, for links never up
   a_by_init_never_up :
   assert property (@(posedge clk) disable iff (rst) (m_by_init & ever_up) == 0);
@@ -98,6 +116,8 @@ module kmr_top_contain_chk (
 
   c_by_init :
   cover property (@(posedge clk) disable iff (rst) m_by_init != 0);
+  c_by_timeout :
+  cover property (@(posedge clk) disable iff (rst) m_by_timeout != 0);
   c_layer_down :
   cover property (@(posedge clk) disable iff (rst) m_evt_down != 0);
   c_software_first :
@@ -112,12 +132,14 @@ bind kmr_top_contain kmr_top_contain_chk u_kmr_top_contain_chk (
     .rst(rst),
     .sweep_done(sweep_done),
     .cfg_link_enable(cfg_link_enable),
+    .s_timeout(s_timeout),
     .s_layer_up(s_layer_up),
     .s_layer_down(s_layer_down),
     .m_contain(m_contain),
     .m_slice_link_up(m_slice_link_up),
     .m_contained(m_contained),
     .m_by_init(m_by_init),
+    .m_by_timeout(m_by_timeout),
     .m_evt_down(m_evt_down),
     .m_evt_contain(m_evt_contain)
 );

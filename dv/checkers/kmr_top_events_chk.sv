@@ -10,12 +10,17 @@ module kmr_top_events_chk #(
     input logic [`KMR_SLICES-1:0] s_dir_ce,
     input logic [`KMR_SLICES-1:0] s_dir_ue,
     input logic [`KMR_SLICES-1:0] s_slice_protocol,
+    input logic [`KMR_SLICES-1:0] s_timeout,
+    input logic [`KMR_SLICES-1:0] s_poison_lost,
     input logic [`KMR_CLUSTERS-1:0] s_port_protocol,
+    input logic [`KMR_CLUSTERS-1:0] s_port_poison,
     input logic [`KMR_LINKS-1:0] s_link_crc,
     input logic [`KMR_LINKS-1:0] s_link_replay,
     input logic [`KMR_LINKS-1:0] s_link_retrain,
     input logic [`KMR_LINKS-1:0] s_link_down,
     input logic [`KMR_LINKS-1:0] s_link_contain,
+    input logic [`KMR_LINKS-1:0] s_link_poison,
+    input logic [`KMR_CLUSTERS*`KMR_CORES-1:0] s_contain_core_mask,
     input logic s_mem_valid,
     input logic [`KMR_LINE_W-1:0] s_mem_line,
     input logic [INFO_W-1:0] s_mem_info,
@@ -31,6 +36,7 @@ module kmr_top_events_chk #(
   localparam int LINE_W = `KMR_LINE_W;
   localparam int INFO_SLICE = 0;
   localparam int INFO_CLUSTER = 2;
+  localparam int INFO_CORE = 4;
   localparam int INFO_LINK = 7;
   localparam int INFO_SET = 14;
   localparam int INFO_DETAIL = 26;
@@ -38,21 +44,31 @@ module kmr_top_events_chk #(
   // events of each class not yet passed on
   longint waiting[CLASSES];
 
-  function automatic int arrivals(input int class_number, input logic [15:0] sf_ce,
-                                  input logic [15:0] sf_ue, input logic [3:0] dir_ce,
-                                  input logic [3:0] dir_ue, input logic [7:0] protocol,
-                                  input logic [5:0] replay, input logic [2:0] retrain,
-                                  input logic [2:0] down, input logic [2:0] contain);
+  // cores contained since the last cycle
+  logic [`KMR_CLUSTERS*`KMR_CORES-1:0] mask_last;
+  logic [`KMR_CLUSTERS*`KMR_CORES-1:0] new_cores;
+
+  assign new_cores = s_contain_core_mask & ~mask_last;
+
+  always_ff @(posedge clk) begin
+    if (rst) mask_last <= '0;
+    else mask_last <= s_contain_core_mask;
+  end
+
+  function automatic int arrivals(input int class_number);
     case (4'(class_number))
-      `KMR_ERR_SF_CE: return $countones(sf_ce);
-      `KMR_ERR_SF_UE: return $countones(sf_ue);
-      `KMR_ERR_DIR_CE: return $countones(dir_ce);
-      `KMR_ERR_DIR_UE: return $countones(dir_ue);
-      `KMR_ERR_LINK_REPLAY: return $countones(replay);
-      `KMR_ERR_LINK_RETRAIN: return $countones(retrain);
-      `KMR_ERR_LINK_DOWN: return $countones(down);
-      `KMR_ERR_PROTOCOL: return $countones(protocol);
-      `KMR_ERR_CONTAIN: return $countones(contain);
+      `KMR_ERR_SF_CE: return $countones(s_sf_ce);
+      `KMR_ERR_SF_UE: return $countones(s_sf_ue);
+      `KMR_ERR_DIR_CE: return $countones(s_dir_ce);
+      `KMR_ERR_DIR_UE: return $countones(s_dir_ue);
+      `KMR_ERR_LINK_REPLAY: return $countones({s_link_replay, s_link_crc});
+      `KMR_ERR_LINK_RETRAIN: return $countones(s_link_retrain);
+      `KMR_ERR_LINK_DOWN: return $countones(s_link_down);
+      `KMR_ERR_PROTOCOL: return $countones({s_slice_protocol, s_port_protocol});
+      `KMR_ERR_TIMEOUT: return $countones(s_timeout);
+      `KMR_ERR_POISON:
+      return $countones({s_poison_lost, s_link_poison, s_port_poison, s_poison_valid});
+      `KMR_ERR_CONTAIN: return $countones({new_cores, s_link_contain});
       default: return 0;
     endcase
   endfunction
@@ -62,18 +78,8 @@ module kmr_top_events_chk #(
       if (rst) begin
         waiting[class_number] <= 0;
       end else begin
-        waiting[class_number] <= waiting[class_number] + arrivals(
-            class_number,
-            s_sf_ce,
-            s_sf_ue,
-            s_dir_ce,
-            s_dir_ue,
-            {s_slice_protocol, s_port_protocol},
-            {s_link_replay, s_link_crc},
-            s_link_retrain,
-            s_link_down,
-            s_link_contain
-        ) - longint'(m_evt_valid[class_number]);
+        waiting[class_number] <= waiting[class_number] + longint'(arrivals(class_number)) -
+            longint'(m_evt_valid[class_number]);
       end
     end
   end
@@ -113,8 +119,17 @@ module kmr_top_events_chk #(
         return (info & ~used) == '0 && link < 2'(`KMR_LINKS) && line == 0;
       end
       `KMR_ERR_CONTAIN: begin
-        used = (INFO_W'(2'h3) << INFO_DETAIL) | (INFO_W'(2'h3) << INFO_LINK);
-        return (info & ~used) == '0 && link < 2'(`KMR_LINKS) && detail == 2'd1 && line == 0;
+        used = (INFO_W'(2'h3) << INFO_DETAIL) | (INFO_W'(2'h3) << INFO_LINK)
+            | (INFO_W'(5'h1f) << INFO_CLUSTER);
+        if (detail == 2'd1)
+          return (info & ~used) == '0 && info[INFO_CLUSTER+:5] == 0
+            && link < 2'(`KMR_LINKS) && line == 0;
+        return (info & ~used) == '0 && detail == 2'd0 && link == 0 && line == 0;
+      end
+      `KMR_ERR_TIMEOUT: begin
+        used = (INFO_W'(2'h3) << INFO_DETAIL) | (INFO_W'(2'h3) << INFO_LINK)
+            | (INFO_W'(5'h1f) << INFO_CLUSTER) | (INFO_W'(2'h3) << INFO_SLICE);
+        return (info & ~used) == '0 && detail <= 2'd2;
       end
       `KMR_ERR_PROTOCOL: begin
         used = INFO_W'(4'hf) << INFO_SLICE;
@@ -126,7 +141,7 @@ module kmr_top_events_chk #(
 
   // every event passed on once and none invented
   for (genvar class_number = 0; class_number < CLASSES; class_number++) begin : g_class
-    if (class_number != `KMR_ERR_MEM && class_number != `KMR_ERR_POISON) begin : g_merged
+    if (class_number != `KMR_ERR_MEM) begin : g_merged
       a_exactly_once :
       assert property (@(posedge clk) disable iff (rst)
           waiting[class_number] >= 0 && m_evt_valid[class_number] == (waiting[class_number] != 0));
@@ -137,8 +152,6 @@ module kmr_top_events_chk #(
     end
   end
 
-  a_no_timeout_source :
-  assert property (@(posedge clk) disable iff (rst) !m_evt_valid[`KMR_ERR_TIMEOUT]);
   a_mem_passed :
   assert property (@(posedge clk) disable iff (rst)
       m_evt_valid[`KMR_ERR_MEM] == s_mem_valid
@@ -147,19 +160,29 @@ module kmr_top_events_chk #(
   ) == s_mem_line && info_of(
       `KMR_ERR_MEM, m_evt_info
   ) == s_mem_info)));
-  a_poison_passed :
+  a_poison_first_from_memory :
   assert property (@(posedge clk) disable iff (rst)
-      m_evt_valid[`KMR_ERR_POISON] == s_poison_valid
-      && (!s_poison_valid || (line_of(
+      s_poison_valid && waiting[`KMR_ERR_POISON] == 0 |=> m_evt_valid[`KMR_ERR_POISON]
+      && line_of(
       `KMR_ERR_POISON, m_evt_line
-  ) == s_poison_line && info_of(
+  ) == $past(
+      s_poison_line
+  ) && info_of(
       `KMR_ERR_POISON, m_evt_info
-  ) == s_poison_info)));
+  ) == $past(
+      s_poison_info
+  ));
 
   c_sf_burst :
   cover property (@(posedge clk) disable iff (rst) $countones(s_sf_ce) > 1);
   c_backlog :
   cover property (@(posedge clk) disable iff (rst) waiting[`KMR_ERR_LINK_REPLAY] > 1);
+  c_core_contained :
+  cover property (@(posedge clk) disable iff (rst) new_cores != 0);
+  c_poison_sources :
+  cover property (@(posedge clk) disable iff (rst) $countones(
+      {s_poison_lost, s_link_poison, s_port_poison, s_poison_valid}
+  ) > 1);
   c_protocol_both :
   cover property (@(posedge clk) disable iff (rst) s_slice_protocol != 0 && s_port_protocol != 0);
 
@@ -175,12 +198,17 @@ bind kmr_top_events kmr_top_events_chk #(
     .s_dir_ce(s_dir_ce),
     .s_dir_ue(s_dir_ue),
     .s_slice_protocol(s_slice_protocol),
+    .s_timeout(s_timeout),
+    .s_poison_lost(s_poison_lost),
     .s_port_protocol(s_port_protocol),
+    .s_port_poison(s_port_poison),
     .s_link_crc(s_link_crc),
     .s_link_replay(s_link_replay),
     .s_link_retrain(s_link_retrain),
     .s_link_down(s_link_down),
     .s_link_contain(s_link_contain),
+    .s_link_poison(s_link_poison),
+    .s_contain_core_mask(s_contain_core_mask),
     .s_mem_valid(s_mem_valid),
     .s_mem_line(s_mem_line),
     .s_mem_info(s_mem_info),

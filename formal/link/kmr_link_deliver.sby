@@ -22,6 +22,7 @@ prep -top kmr_link_deliver
 
 [files]
 rtl/include/kmr_defs.vh
+rtl/include/kmr_ram_macros.vh
 rtl/macros/fakeregfile_128x64.v
 rtl/macros/fakeregfile_64x64.v
 rtl/macros/fakeregfile_32x46.v

@@ -16,68 +16,10 @@ module kmr_ram_1r1w #(
 
   localparam ADDR_W = DEPTH > 1 ? $clog2(DEPTH) : 1;
   localparam FLOP_BITS = 4096;
-  localparam MACROS = 3;
 
-  // 2 um placement halo on each side, lef sizes in 10 nm units and footprints in 0.1 um2
-  localparam HALO = 200;
+  `include "kmr_ram_macros.vh"
 
-  // macro table in the order of the tile cases
-  function integer macro_depth;
-    input integer macro;
-    begin
-      case (macro)
-        0: macro_depth = 128;
-        1: macro_depth = 64;
-        default: macro_depth = 32;
-      endcase
-    end
-  endfunction
-
-  function integer macro_width;
-    input integer macro;
-    begin
-      case (macro)
-        0: macro_width = 64;
-        1: macro_width = 64;
-        default: macro_width = 46;
-      endcase
-    end
-  endfunction
-
-  // lef outline with the halo
-  function integer macro_footprint;
-    input integer macro;
-    begin
-      case (macro)
-        0: macro_footprint = (836 + 2 * HALO) * (3360 + 2 * HALO) / 1000;
-        1: macro_footprint = (836 + 2 * HALO) * (2800 + 2 * HALO) / 1000;
-        default: macro_footprint = (608 + 2 * HALO) * (1680 + 2 * HALO) / 1000;
-      endcase
-    end
-  endfunction
-
-  // smallest total footprint, the first macro on a tie
-  function integer best_macro;
-    input integer depth;
-    input integer width;
-    integer macro;
-    integer cost;
-    integer best_cost;
-    begin
-      best_macro = 0;
-      best_cost  = 0;
-      for (macro = 0; macro < MACROS; macro = macro + 1) begin
-        cost = ((depth + macro_depth(macro) - 1) / macro_depth(macro)) *
-            ((width + macro_width(macro) - 1) / macro_width(macro)) * macro_footprint(macro);
-        if (macro == 0 || cost < best_cost) begin
-          best_cost  = cost;
-          best_macro = macro;
-        end
-      end
-    end
-  endfunction
-
-  localparam MACRO = best_macro(DEPTH, WIDTH);
+  localparam MACRO = best_macro(MACRO_RF_128X64, MACRO_RF_32X46, DEPTH, WIDTH);
   localparam MACRO_DEPTH = macro_depth(MACRO);
   localparam MACRO_WIDTH = macro_width(MACRO);
   localparam MACRO_ADDR_W = $clog2(MACRO_DEPTH);
@@ -159,7 +101,7 @@ module kmr_ram_1r1w #(
           assign tile_write_data = write_line[column*MACRO_WIDTH+:MACRO_WIDTH];
           assign read_lines[(row_index*COLUMNS+column)*MACRO_WIDTH+:MACRO_WIDTH] = tile_read_data;
 
-          if (MACRO == 0) begin : g_128x64
+          if (MACRO == MACRO_RF_128X64) begin : g_128x64
             fakeregfile_128x64 u_macro (
                 .rclk(clk),
                 .ren_in(read_enable),
@@ -171,7 +113,7 @@ module kmr_ram_1r1w #(
                 .wdata_in(tile_write_data),
                 .wmask_in({MACRO_WIDTH{1'b1}})
             );
-          end else if (MACRO == 1) begin : g_64x64
+          end else if (MACRO == MACRO_RF_64X64) begin : g_64x64
             fakeregfile_64x64 u_macro (
                 .rclk(clk),
                 .ren_in(read_enable),

@@ -15,82 +15,10 @@ module kmr_ram_sp #(
 
   localparam ADDR_W = DEPTH > 1 ? $clog2(DEPTH) : 1;
   localparam FLOP_BITS = 4096;
-  localparam MACROS = 8;
 
-  // 2 um placement halo on each side, lef sizes in 10 nm units and footprints in 0.1 um2
-  localparam HALO = 200;
+  `include "kmr_ram_macros.vh"
 
-  // macro table in the order of the tile cases, fakeram7_64x256 is left out because tiles of
-  // fakeram7_64x28 take less area for every shape
-  function integer macro_depth;
-    input integer macro;
-    begin
-      case (macro)
-        0: macro_depth = 256;
-        1: macro_depth = 2048;
-        2: macro_depth = 256;
-        3: macro_depth = 256;
-        4: macro_depth = 128;
-        default: macro_depth = 64;
-      endcase
-    end
-  endfunction
-
-  function integer macro_width;
-    input integer macro;
-    begin
-      case (macro)
-        0: macro_width = 256;
-        1: macro_width = 39;
-        2: macro_width = 32;
-        3: macro_width = 34;
-        4: macro_width = 64;
-        5: macro_width = 21;
-        6: macro_width = 25;
-        default: macro_width = 28;
-      endcase
-    end
-  endfunction
-
-  // lef outline with the halo
-  function integer macro_footprint;
-    input integer macro;
-    begin
-      case (macro)
-        0: macro_footprint = (3325 + 2 * HALO) * (8400 + 2 * HALO) / 1000;
-        1: macro_footprint = (2033 + 2 * HALO) * (16660 + 2 * HALO) / 1000;
-        2: macro_footprint = (836 + 2 * HALO) * (4200 + 2 * HALO) / 1000;
-        3: macro_footprint = (893 + 2 * HALO) * (4200 + 2 * HALO) / 1000;
-        4: macro_footprint = (1672 + 2 * HALO) * (2160 + 2 * HALO) / 1000;
-        5: macro_footprint = (551 + 2 * HALO) * (1120 + 2 * HALO) / 1000;
-        6: macro_footprint = (1311 + 2 * HALO) * (600 + 2 * HALO) / 1000;
-        default: macro_footprint = (1463 + 2 * HALO) * (600 + 2 * HALO) / 1000;
-      endcase
-    end
-  endfunction
-
-  // smallest total footprint, the first macro on a tie
-  function integer best_macro;
-    input integer depth;
-    input integer width;
-    integer macro;
-    integer cost;
-    integer best_cost;
-    begin
-      best_macro = 0;
-      best_cost  = 0;
-      for (macro = 0; macro < MACROS; macro = macro + 1) begin
-        cost = ((depth + macro_depth(macro) - 1) / macro_depth(macro)) *
-            ((width + macro_width(macro) - 1) / macro_width(macro)) * macro_footprint(macro);
-        if (macro == 0 || cost < best_cost) begin
-          best_cost  = cost;
-          best_macro = macro;
-        end
-      end
-    end
-  endfunction
-
-  localparam MACRO = best_macro(DEPTH, WIDTH);
+  localparam MACRO = best_macro(MACRO_256X256, MACRO_64X28, DEPTH, WIDTH);
   localparam MACRO_DEPTH = macro_depth(MACRO);
   localparam MACRO_WIDTH = macro_width(MACRO);
   localparam MACRO_ADDR_W = $clog2(MACRO_DEPTH);
@@ -160,7 +88,7 @@ module kmr_ram_sp #(
           assign tile_write_data = write_line[column*MACRO_WIDTH+:MACRO_WIDTH];
           assign read_lines[(row_index*COLUMNS+column)*MACRO_WIDTH+:MACRO_WIDTH] = tile_read_data;
 
-          if (MACRO == 0) begin : g_256x256
+          if (MACRO == MACRO_256X256) begin : g_256x256
             fakeram7_256x256 u_macro (
                 .clk(clk),
                 .ce_in(enable),
@@ -169,7 +97,7 @@ module kmr_ram_sp #(
                 .wd_in(tile_write_data),
                 .rd_out(tile_read_data)
             );
-          end else if (MACRO == 1) begin : g_2048x39
+          end else if (MACRO == MACRO_2048X39) begin : g_2048x39
             fakeram7_2048x39 u_macro (
                 .clk(clk),
                 .ce_in(enable),
@@ -178,7 +106,7 @@ module kmr_ram_sp #(
                 .wd_in(tile_write_data),
                 .rd_out(tile_read_data)
             );
-          end else if (MACRO == 2) begin : g_256x32
+          end else if (MACRO == MACRO_256X32) begin : g_256x32
             fakeram7_256x32 u_macro (
                 .clk(clk),
                 .ce_in(enable),
@@ -187,7 +115,7 @@ module kmr_ram_sp #(
                 .wd_in(tile_write_data),
                 .rd_out(tile_read_data)
             );
-          end else if (MACRO == 3) begin : g_256x34
+          end else if (MACRO == MACRO_256X34) begin : g_256x34
             fakeram7_256x34 u_macro (
                 .clk(clk),
                 .ce_in(enable),
@@ -196,7 +124,7 @@ module kmr_ram_sp #(
                 .wd_in(tile_write_data),
                 .rd_out(tile_read_data)
             );
-          end else if (MACRO == 4) begin : g_128x64
+          end else if (MACRO == MACRO_128X64) begin : g_128x64
             fakeram7_128x64 u_macro (
                 .clk(clk),
                 .ce_in(enable),
@@ -205,7 +133,7 @@ module kmr_ram_sp #(
                 .wd_in(tile_write_data),
                 .rd_out(tile_read_data)
             );
-          end else if (MACRO == 5) begin : g_64x21
+          end else if (MACRO == MACRO_64X21) begin : g_64x21
             fakeram7_64x21 u_macro (
                 .clk(clk),
                 .ce_in(enable),
@@ -214,7 +142,7 @@ module kmr_ram_sp #(
                 .wd_in(tile_write_data),
                 .rd_out(tile_read_data)
             );
-          end else if (MACRO == 6) begin : g_64x25
+          end else if (MACRO == MACRO_64X25) begin : g_64x25
             fakeram7_64x25 u_macro (
                 .clk(clk),
                 .ce_in(enable),

@@ -293,12 +293,8 @@ module kmr_dir (
   reg [WAYS*DATA_W-1:0] forward_data_reg;
   reg [WAYS-1:0] forward_corrected_reg;
   reg [WAYS-1:0] forward_uncorrectable_reg;
-  reg [WAYS-1:0] forward_raw_high_reg;
 
-  // the raw top state bit tells a lost broadcast way from a lost entry
-  always @(posedge clk) begin : b_forward_regs
-    integer way_index;
-
+  always @(posedge clk) begin
     if (rst) begin
       forward_valid_reg <= 1'b0;
     end else begin
@@ -310,9 +306,6 @@ module kmr_dir (
     forward_data_reg <= decoded_data;
     forward_corrected_reg <= decoded_corrected;
     forward_uncorrectable_reg <= decoded_uncorrectable;
-    for (way_index = 0; way_index < WAYS; way_index = way_index + 1) begin
-      forward_raw_high_reg[way_index] <= decode_code_reg[way_index*ENTRY_W+DATA_W-1];
-    end
   end
 
   kmr_dir_resolve #(
@@ -329,7 +322,6 @@ module kmr_dir (
       .s_data(forward_data_reg),
       .s_corrected(forward_corrected_reg),
       .s_uncorrectable(forward_uncorrectable_reg),
-      .s_raw_high(forward_raw_high_reg),
       .s_stage_valid(stage_valid),
       .s_stage_set(stage_set),
       .s_stage_way(stage_way),

@@ -16,7 +16,6 @@ module kmr_dir_resolve #(
     input [`KMR_DIR_WAYS*`KMR_DIR_DATA_W-1:0] s_data,
     input [`KMR_DIR_WAYS-1:0] s_corrected,
     input [`KMR_DIR_WAYS-1:0] s_uncorrectable,
-    input [`KMR_DIR_WAYS-1:0] s_raw_high,
 
     input [STAGE-1:0] s_stage_valid,
     input [STAGE*`KMR_DIR_SET_W-1:0] s_stage_set,
@@ -80,6 +79,7 @@ module kmr_dir_resolve #(
 
   localparam [COUNT_W-1:0] COUNT_FULL = {COUNT_W{1'b1}};
   localparam [COUNT_W-1:0] COUNT_ONE = 1;
+  localparam PATTERN_W = DATA_W - COUNT_W;
 
   function automatic [WAYS-1:0] lowest_way;
     input [WAYS-1:0] vector;
@@ -124,6 +124,27 @@ module kmr_dir_resolve #(
       broadcast_entry = {DATA_W{1'b0}};
       broadcast_entry[`KMR_DIR_E_STATE] = `KMR_DIR_ST_BCAST;
       broadcast_entry[COUNT_W-1:0] = count;
+    end
+  endfunction
+
+  // at most two ones among 32, by flags of one, two and three or more per subtree
+  function automatic at_most_two;
+    input [31:0] vector;
+    integer node;
+    reg [63:0] one;
+    reg [63:0] two;
+    reg [63:0] three;
+    begin
+      one   = {vector, 32'd0};
+      two   = 64'd0;
+      three = 64'd0;
+      for (node = 31; node >= 1; node = node - 1) begin
+        one[node] = one[2*node] | one[2*node+1];
+        two[node] = two[2*node] | two[2*node+1] | (one[2*node] & one[2*node+1]);
+        three[node] = three[2*node] | three[2*node+1] | (two[2*node] & one[2*node+1])
+            | (one[2*node] & two[2*node+1]);
+      end
+      at_most_two = ~three[1];
     end
   endfunction
 
@@ -224,7 +245,6 @@ module kmr_dir_resolve #(
   reg [IMAGE_W-1:0] a_image_reg;
   reg [WAYS-1:0] a_corrected_reg;
   reg [WAYS-1:0] a_uncorrectable_reg;
-  reg [WAYS-1:0] a_raw_high_reg;
   reg a_bypass_same_reg;
 
   always @(posedge clk) begin
@@ -239,7 +259,6 @@ module kmr_dir_resolve #(
     a_image_reg <= forward_image;
     a_corrected_reg <= s_corrected & ~forwarded;
     a_uncorrectable_reg <= s_uncorrectable & ~forwarded;
-    a_raw_high_reg <= s_raw_high;
     a_bypass_same_reg <= b_valid_reg & (b_set_reg == s_set);
   end
 
@@ -255,6 +274,7 @@ module kmr_dir_resolve #(
   reg [DATA_W-1:0] a_bcast_entry;
   reg [COUNT_W-1:0] a_count;
   reg [WAYS-1:0] a_port_hit;
+  reg [WAYS-1:0] a_near_bcast;
 
   always @* begin : b_classify
     integer way_index;
@@ -279,6 +299,10 @@ module kmr_dir_resolve #(
       );
       a_port_hit[way_index] = s_update_accept & (s_update_set == a_set_reg)
           & (s_update_way == way_index[WAY_W-1:0]);
+      // A lost way reads raw, and one within two bits of the broadcast pattern may have held the
+      // count, which a double error on the state alone would hide.
+      a_near_bcast[way_index] = at_most_two({{(32 - PATTERN_W) {1'b0}}, ~entry[`KMR_DIR_E_STATE],
+                                             entry[DATA_W-3:COUNT_W]});
     end
     a_bcast_first = lowest_way(a_bcast);
     a_bcast_entry = select_entry(a_bcast_first, a_image);
@@ -294,7 +318,7 @@ module kmr_dir_resolve #(
   reg [IMAGE_W-1:0] b_image_reg;
   reg [WAYS-1:0] b_corrected_reg;
   reg [WAYS-1:0] b_uncorrectable_reg;
-  reg [WAYS-1:0] b_raw_high_reg;
+  reg [WAYS-1:0] b_near_bcast_reg;
   reg [WAYS-1:0] b_live_reg;
   reg [WAYS-1:0] b_free_reg;
   reg [WAYS-1:0] b_hit_reg;
@@ -316,7 +340,7 @@ module kmr_dir_resolve #(
     b_image_reg <= a_image;
     b_corrected_reg <= a_corrected;
     b_uncorrectable_reg <= a_uncorrectable;
-    b_raw_high_reg <= a_raw_high_reg;
+    b_near_bcast_reg <= a_near_bcast;
     b_live_reg <= a_live;
     b_free_reg <= a_free;
     b_hit_reg <= a_hit;
@@ -403,7 +427,7 @@ module kmr_dir_resolve #(
     bcast_write = count_up | count_down;
     bcast_free = count_down & (b_count == COUNT_ONE);
     new_count = count_up ? b_count + 1'b1 : b_count - 1'b1;
-    first_count = (|(b_convert & b_raw_high_reg)) ? COUNT_FULL : COUNT_ONE;
+    first_count = (|(b_uncorrectable & b_near_bcast_reg)) ? COUNT_FULL : COUNT_ONE;
     new_entry = broadcast_entry(new_count);
     first_entry = broadcast_entry(first_count);
 

@@ -65,19 +65,6 @@ module kmr_dir_write #(
     end
   endfunction
 
-  function automatic [WAYS-1:0] lowest_way;
-    input [WAYS-1:0] vector;
-    integer shift;
-    reg [WAYS-1:0] below;
-    begin
-      below = vector << 1;
-      for (shift = 1; shift < WAYS; shift = shift * 2) begin
-        below = below | (below << shift);
-      end
-      lowest_way = vector & ~below;
-    end
-  endfunction
-
   // staged port writes, one way each and at most one per set and way
   reg [STAGE-1:0] valid_reg;
   reg [STAGE-1:0] valid_next;
@@ -219,6 +206,7 @@ module kmr_dir_write #(
   reg [WAYS-1:0] write_ways[0:1];
   reg [ROW_W-1:0] write_row[0:1];
   reg [WAYS*ENTRY_W-1:0] write_code[0:1];
+  reg [WAYS-1:0] port_ways[0:1];
 
   always @* begin : b_write
     integer half;
@@ -245,15 +233,18 @@ module kmr_dir_write #(
         write_ways[half] = s_repair_mask;
         write_row[half]  = s_repair_set[ROW_W-1:0];
         write_code[half] = repair_code;
+        port_ways[half]  = {WAYS{1'b0}};
       end else begin
         write_ways[half] = drain_ways;
         write_row[half]  = drain_row;
         write_code[half] = {WAYS{drain_code}};
+        port_ways[half]  = drain_ways;
       end
     end
   end
 
-  // armed injection flips the next entry written, the lowest way of half 0 first
+  // Armed injection flips the next entry that a port write drains, half 0 first. Repairs are
+  // left alone, because they only rewrite what a read found.
   reg inject_used_reg;
   reg inject_done_reg;
   reg [WAYS-1:0] inject_ways[0:1];
@@ -269,9 +260,10 @@ module kmr_dir_write #(
       flip[position] = (s_inject_bit == position[5:0])
           | (s_inject_double & (second_bit == position[5:0]));
     end
-    inject_now = s_inject_arm & ~inject_used_reg & (|write_ways[0] | |write_ways[1]);
-    inject_ways[0] = lowest_way(write_ways[0]) & {WAYS{inject_now}};
-    inject_ways[1] = lowest_way(write_ways[1]) & {WAYS{inject_now & ~|write_ways[0]}};
+    inject_now = s_inject_arm & ~inject_used_reg & (s_inject_bit <= LAST_BIT)
+        & (|port_ways[0] | |port_ways[1]);
+    inject_ways[0] = port_ways[0] & {WAYS{inject_now}};
+    inject_ways[1] = port_ways[1] & {WAYS{inject_now & ~|port_ways[0]}};
   end
 
   always @(posedge clk) begin

@@ -6,6 +6,10 @@ module kmr_engine (
     input [`KMR_SLICE_W-1:0] slice_id,
     input [`KMR_SOCKET_W-1:0] socket_id,
     input [23:0] cfg_scrub_interval,
+    input cfg_inject_arm,
+    input [`KMR_CLUSTER_W-1:0] cfg_inject_cluster,
+    input [5:0] cfg_inject_bit,
+    input cfg_inject_double,
     input [`KMR_LINKS-1:0] link_down,
     output m_init_done,
 
@@ -86,6 +90,7 @@ module kmr_engine (
     output [`KMR_CLUSTERS-1:0] m_err_sf_ue,
     output [`KMR_CLUSTERS*`KMR_SF_SET_W-1:0] m_err_sf_set,
     output m_err_protocol,
+    output m_inject_done,
     output [`KMR_CLUSTERS-1:0] m_perf_lookup
 );
 
@@ -100,8 +105,8 @@ module kmr_engine (
   localparam LINE_W = `KMR_LINE_W;
   localparam BEAT_W = `KMR_BEAT_W;
   localparam UPD_W = `KMR_CLUSTER_W + `KMR_SF_SET_W + WAY_W + 2 * DATA_W;
-  localparam OUT_DEPTH = 4;
-  localparam COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam UPD_DEPTH = 4;
+  localparam UPD_POINTER_W = 2;
 
   wire init_done;
   wire free_snoop_valid;
@@ -150,6 +155,9 @@ module kmr_engine (
   wire [CLUSTERS*DATA_W-1:0] dec_write_value;
   wire [CLUSTERS-1:0] dec_hold_valid;
   wire [CLUSTERS*WAY_W-1:0] dec_hold_way;
+  wire dec_evict_valid;
+  wire [`KMR_CLUSTER_W-1:0] dec_evict_cluster;
+  wire [INDEX_W-1:0] dec_evict_index;
   wire upd_valid;
   wire upd_ready;
   wire [UPD_W-1:0] upd_data;
@@ -164,6 +172,11 @@ module kmr_engine (
       .slice_id(slice_id),
       .cfg_scrub_interval(cfg_scrub_interval),
       .m_init_done(init_done),
+      .s_inject_arm(cfg_inject_arm),
+      .s_inject_cluster(cfg_inject_cluster),
+      .s_inject_bit(cfg_inject_bit),
+      .s_inject_double(cfg_inject_double),
+      .m_inject_done(m_inject_done),
       .s_snp_valid(snp_lookup_valid),
       .s_snp_ready(snp_lookup_ready),
       .s_snp_line(s_ln_snp_msg[`KMR_LMSG_LINE]),
@@ -210,9 +223,9 @@ module kmr_engine (
       .s_dec_write_value(dec_write_value),
       .s_dec_hold_valid(dec_hold_valid),
       .s_dec_hold_way(dec_hold_way),
-      .s_dec_evict_valid(1'b0),
-      .s_dec_evict_cluster({`KMR_CLUSTER_W{1'b0}}),
-      .s_dec_evict_index({INDEX_W{1'b0}}),
+      .s_dec_evict_valid(dec_evict_valid),
+      .s_dec_evict_cluster(dec_evict_cluster),
+      .s_dec_evict_index(dec_evict_index),
       .s_upd_valid(upd_valid),
       .s_upd_ready(upd_ready),
       .s_upd_cluster(upd_data[UPD_W-1-:`KMR_CLUSTER_W]),
@@ -235,6 +248,7 @@ module kmr_engine (
   wire [INDEX_W-1:0] retry_index;
   wire [LINE_W-1:0] retry_line;
   wire [`KMR_CLUSTER_W-1:0] retry_cluster;
+  wire retry_insert;
   wire retry_taken;
   wire new_any;
   wire [CLUSTERS-1:0] new_grant;
@@ -242,6 +256,8 @@ module kmr_engine (
   wire [`KMR_CREQ_W-1:0] new_msg;
   wire new_taken;
   wire snoop_op_ok;
+  wire snoop_set_busy;
+  wire request_set_busy;
   wire snoop_taken;
   wire snoop_bad;
 
@@ -258,19 +274,20 @@ module kmr_engine (
   );
 
   assign new_msg = s_cl_req_msg[new_cluster*`KMR_CREQ_W+:`KMR_CREQ_W];
-  assign req_lookup_valid = retry_valid | new_any;
+  assign req_lookup_valid = (retry_valid | new_any) & ~request_set_busy;
   assign req_lookup_line = retry_valid ? retry_line : new_msg[`KMR_CREQ_LINE];
   assign req_lookup_index = retry_valid ? retry_index : free_request_index;
-  assign req_lookup_insert = ~retry_valid;
-  assign retry_taken = retry_valid & req_lookup_ready;
-  assign new_taken = ~retry_valid & new_any & req_lookup_ready;
+  assign req_lookup_insert = ~retry_valid | retry_insert;
+  assign retry_taken = retry_valid & req_lookup_ready & ~request_set_busy;
+  assign new_taken = ~retry_valid & new_any & req_lookup_ready & ~request_set_busy;
   assign s_cl_req_ready = new_grant & {CLUSTERS{new_taken}};
 
   assign snoop_op_ok = (s_ln_snp_msg[`KMR_LMSG_OP] == `KMR_LOP_SNP_SHARED)
       | (s_ln_snp_msg[`KMR_LMSG_OP] == `KMR_LOP_SNP_UNIQUE)
       | (s_ln_snp_msg[`KMR_LMSG_OP] == `KMR_LOP_SNP_INV);
-  assign snp_lookup_valid = s_ln_snp_valid & free_snoop_valid & snoop_op_ok;
-  assign s_ln_snp_ready = init_done & (snoop_op_ok ? snp_lookup_ready & free_snoop_valid : 1'b1);
+  assign snp_lookup_valid = s_ln_snp_valid & free_snoop_valid & snoop_op_ok & ~snoop_set_busy;
+  assign s_ln_snp_ready = init_done
+      & (snoop_op_ok ? snp_lookup_ready & free_snoop_valid & ~snoop_set_busy : 1'b1);
   assign snoop_taken = snp_lookup_valid & snp_lookup_ready;
   assign snoop_bad = s_ln_snp_valid & s_ln_snp_ready & ~snoop_op_ok;
 
@@ -401,25 +418,84 @@ module kmr_engine (
   wire [DATA_W-1:0] ltt_upd_value;
   wire upd_space;
   wire upd_empty;
-  wire [2:0] upd_count;
-  wire upd_full;
+  wire upd_push;
+  wire upd_pop;
+  reg [UPD_DEPTH-1:0] upd_slot_valid_reg;
+  reg [UPD_DEPTH*UPD_W-1:0] upd_slot_reg;
+  reg [UPD_POINTER_W-1:0] upd_head_reg;
+  reg [UPD_POINTER_W-1:0] upd_tail_reg;
+  wire [UPD_DEPTH-1:0] upd_head_hot;
+  wire [UPD_DEPTH-1:0] upd_tail_hot;
+  reg [UPD_W-1:0] upd_head_data;
+  wire [UPD_DEPTH-1:0] snoop_set_match;
+  wire [UPD_DEPTH-1:0] request_set_match;
+  wire [LINE_W-1:0] snoop_line;
+  wire [`KMR_SF_SET_W-1:0] snoop_set;
+  wire [`KMR_SF_SET_W-1:0] request_set;
 
-  kmr_fifo #(
-      .WIDTH(UPD_W),
-      .DEPTH(4)
-  ) u_upd_fifo (
-      .clk(clk),
-      .rst(rst),
-      .s_valid(ltt_upd_valid),
-      .s_ready(upd_space),
-      .s_data({ltt_upd_cluster, ltt_upd_set, ltt_upd_way, ltt_upd_mask, ltt_upd_value}),
-      .m_valid(upd_valid),
-      .m_ready(upd_ready),
-      .m_data(upd_data),
-      .count(upd_count),
-      .full(upd_full),
-      .empty(upd_empty)
-  );
+  assign upd_space = ~|(upd_slot_valid_reg & upd_tail_hot);
+  assign upd_empty = ~|upd_slot_valid_reg;
+  assign upd_push = ltt_upd_valid & upd_space;
+  assign upd_valid = |(upd_slot_valid_reg & upd_head_hot);
+  assign upd_pop = upd_valid & upd_ready;
+  assign upd_data = upd_head_data;
+  assign snoop_line = s_ln_snp_msg[`KMR_LMSG_LINE];
+  assign snoop_set = `KMR_SF_SET_OF(snoop_line);
+  assign request_set = `KMR_SF_SET_OF(req_lookup_line);
+
+  genvar slot;
+  generate
+    for (slot = 0; slot < UPD_DEPTH; slot = slot + 1) begin : g_upd_slot
+      assign upd_head_hot[slot] = upd_head_reg == slot;
+      assign upd_tail_hot[slot] = upd_tail_reg == slot;
+      assign snoop_set_match[slot] = upd_slot_valid_reg[slot]
+          & (upd_slot_reg[slot*UPD_W+2*DATA_W+WAY_W+:`KMR_SF_SET_W] == snoop_set);
+      assign request_set_match[slot] = upd_slot_valid_reg[slot]
+          & (upd_slot_reg[slot*UPD_W+2*DATA_W+WAY_W+:`KMR_SF_SET_W] == request_set);
+
+      always @(posedge clk) begin
+        if (rst) begin
+          upd_slot_valid_reg[slot] <= 1'b0;
+        end else if (upd_push & upd_tail_hot[slot]) begin
+          upd_slot_valid_reg[slot] <= 1'b1;
+        end else if (upd_pop & upd_head_hot[slot]) begin
+          upd_slot_valid_reg[slot] <= 1'b0;
+        end
+        if (upd_push & upd_tail_hot[slot]) begin
+          upd_slot_reg[slot*UPD_W+:UPD_W] <= {
+            ltt_upd_cluster, ltt_upd_set, ltt_upd_way, ltt_upd_mask, ltt_upd_value
+          };
+        end
+      end
+    end
+  endgenerate
+
+  always @* begin : b_upd_head
+    integer index;
+    upd_head_data = {UPD_W{1'b0}};
+    for (index = 0; index < UPD_DEPTH; index = index + 1) begin
+      upd_head_data = upd_head_data | upd_slot_reg[index*UPD_W+:UPD_W] & {UPD_W{upd_head_hot[index]}};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      upd_head_reg <= {UPD_POINTER_W{1'b0}};
+      upd_tail_reg <= {UPD_POINTER_W{1'b0}};
+    end else begin
+      if (upd_push) begin
+        upd_tail_reg <= upd_tail_reg + 1'b1;
+      end
+      if (upd_pop) begin
+        upd_head_reg <= upd_head_reg + 1'b1;
+      end
+    end
+  end
+
+  // A lookup is not offered while a write of its set waits here. The update path does not take a
+  // direct write of a set whose lookup sits in its issue stage, so the lookup would miss it.
+  assign snoop_set_busy = |snoop_set_match | upd_push & (ltt_upd_set == snoop_set);
+  assign request_set_busy = |request_set_match | upd_push & (ltt_upd_set == request_set);
 
   assign rsp_ready = upd_space;
 
@@ -432,6 +508,7 @@ module kmr_engine (
   wire [`KMR_CDATD_W-1:0] fill_read_header;
   wire ldat_space;
   wire wb_space;
+  wire wb_idle;
   wire out_read_valid;
   wire [INDEX_W-1:0] out_read_index;
   wire out_read_beat;
@@ -461,6 +538,7 @@ module kmr_engine (
       .m_retry_index(retry_index),
       .m_retry_line(retry_line),
       .m_retry_cluster(retry_cluster),
+      .m_retry_insert(retry_insert),
       .s_retry_taken(retry_taken),
       .s_wake_valid(wake_valid),
       .s_wake_index(wake_index),
@@ -482,12 +560,19 @@ module kmr_engine (
       .s_rec_victim_valid(rec_victim_valid),
       .s_rec_victim_free(rec_victim_free),
       .s_rec_victim_way(rec_victim_way),
+      .s_rec_victim_line(rec_victim_line),
+      .s_rec_victim_presence(rec_victim_presence),
+      .s_rec_bcast_valid(rec_bcast_valid),
+      .s_rec_uncorrectable(rec_uncorrectable),
       .m_dec_write_valid(dec_write_valid),
       .m_dec_write_way(dec_write_way),
       .m_dec_write_mask(dec_write_mask),
       .m_dec_write_value(dec_write_value),
       .m_dec_hold_valid(dec_hold_valid),
       .m_dec_hold_way(dec_hold_way),
+      .m_dec_evict_valid(dec_evict_valid),
+      .m_dec_evict_cluster(dec_evict_cluster),
+      .m_dec_evict_index(dec_evict_index),
       .s_wbq_valid(wbq_pending_reg),
       .s_wbq_entry(wbq_entry_reg),
       .s_wbq_hit(s_wbq_hit),
@@ -553,6 +638,7 @@ module kmr_engine (
       .m_fill_read_header(fill_read_header),
       .s_ldat_space(ldat_space),
       .s_wb_space(wb_space),
+      .s_wb_idle(wb_idle),
       .m_out_read_valid(out_read_valid),
       .m_out_read_index(out_read_index),
       .m_out_read_beat(out_read_beat),
@@ -566,168 +652,38 @@ module kmr_engine (
   assign read_entry = {out_read_index, fill_read_index};
   assign read_beat  = {out_read_beat, fill_read_beat};
 
-  // reads in flight, two cycles to the data
-  reg [1:0] fill_stage_valid_reg;
-  reg [2*`KMR_CLUSTER_W-1:0] fill_stage_cluster_reg;
-  reg [2*`KMR_CDATD_W-1:0] fill_stage_header_reg;
-  reg [1:0] out_stage_valid_reg;
-  reg [1:0] out_stage_wb_reg;
-  reg [2*`KMR_LINK_W-1:0] out_stage_link_reg;
-  reg [2*`KMR_LDAT_HDR_W-1:0] out_stage_header_reg;
-  reg [2*LINE_W-1:0] out_stage_line_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      fill_stage_valid_reg <= 2'b00;
-      out_stage_valid_reg  <= 2'b00;
-    end else begin
-      fill_stage_valid_reg <= {fill_stage_valid_reg[0], fill_read_valid};
-      out_stage_valid_reg  <= {out_stage_valid_reg[0], out_read_valid};
-    end
-    fill_stage_cluster_reg <= {fill_stage_cluster_reg[0+:`KMR_CLUSTER_W], fill_read_cluster};
-    fill_stage_header_reg <= {fill_stage_header_reg[0+:`KMR_CDATD_W], fill_read_header};
-    out_stage_wb_reg <= {out_stage_wb_reg[0], out_read_wb};
-    out_stage_link_reg <= {out_stage_link_reg[0+:`KMR_LINK_W], out_read_link};
-    out_stage_header_reg <= {out_stage_header_reg[0+:`KMR_LDAT_HDR_W], out_read_header};
-    out_stage_line_reg <= {out_stage_line_reg[0+:LINE_W], out_read_line};
-  end
-
-  // fill queues of the four ports
-  wire [`KMR_CLUSTER_W-1:0] fill_done_cluster;
-  wire [  `KMR_CDATD_W-1:0] fill_done_header;
-  wire [  `KMR_CDATD_W-1:0] fill_done_msg;
-
-  assign fill_done_cluster = fill_stage_cluster_reg[`KMR_CLUSTER_W+:`KMR_CLUSTER_W];
-  assign fill_done_header = fill_stage_header_reg[`KMR_CDATD_W+:`KMR_CDATD_W];
-  assign fill_done_msg = {
-    fill_done_header[`KMR_CDATD_W-1:BEAT_W+1],
-    fill_done_header[BEAT_W] | read_poison[0],
-    read_data[0+:BEAT_W]
-  };
-
-  genvar port;
-  generate
-    for (port = 0; port < CLUSTERS; port = port + 1) begin : g_fill
-      wire [COUNT_W-1:0] count;
-      wire [COUNT_W-1:0] inflight;
-      wire push;
-      wire unused_fifo;
-      wire full;
-      wire empty;
-      wire unused_fifo_state;
-
-      assign push = fill_stage_valid_reg[1] & (fill_done_cluster == port);
-      assign inflight = {{(COUNT_W - 1) {1'b0}}, fill_stage_valid_reg[0]
-          & (fill_stage_cluster_reg[0+:`KMR_CLUSTER_W] == port)}
-          + {{(COUNT_W - 1) {1'b0}}, push};
-      assign fill_space[port] = count + inflight < OUT_DEPTH;
-
-      kmr_fifo #(
-          .WIDTH(`KMR_CDATD_W),
-          .DEPTH(OUT_DEPTH)
-      ) u_fill_fifo (
-          .clk(clk),
-          .rst(rst),
-          .s_valid(push),
-          .s_ready(unused_fifo),
-          .s_data(fill_done_msg),
-          .m_valid(m_cl_dat_valid[port]),
-          .m_ready(m_cl_dat_ready[port]),
-          .m_data(m_cl_dat_msg[port*`KMR_CDATD_W+:`KMR_CDATD_W]),
-          .count(count),
-          .full(full),
-          .empty(empty)
-      );
-
-      assign unused_fifo_state = ^{unused_fifo, full, empty};
-    end
-  endgenerate
-
-  // SnpRespData and writeback queues
-  wire out_push;
-  wire ldat_push;
-  wire wb_push;
-  wire [`KMR_LDAT_HDR_W-1:0] out_done_header;
-  wire [COUNT_W-1:0] ldat_count;
-  wire [COUNT_W-1:0] wb_count;
-  wire [COUNT_W-1:0] ldat_inflight;
-  wire [COUNT_W-1:0] wb_inflight;
-  wire ldat_fifo_valid;
-  wire wb_fifo_valid;
-  wire [`KMR_LINK_W+`KMR_LDAT_HDR_W+BEAT_W-1:0] ldat_fifo_data;
-  wire [LINE_W+2+BEAT_W-1:0] wb_fifo_data;
-  wire unused_ldat_ready;
-  wire ldat_full;
-  wire ldat_empty;
-  wire wb_full;
-  wire wb_empty;
-  wire unused_wb_ready;
-
-  assign out_push = out_stage_valid_reg[1];
-  assign ldat_push = out_push & ~out_stage_wb_reg[1];
-  assign wb_push = out_push & out_stage_wb_reg[1];
-  assign out_done_header = {
-    read_poison[1], out_stage_header_reg[`KMR_LDAT_HDR_W+:`KMR_LDAT_HDR_W-1]
-  };
-  assign ldat_inflight = {{(COUNT_W - 1) {1'b0}}, out_stage_valid_reg[0] & ~out_stage_wb_reg[0]}
-      + {{(COUNT_W - 1) {1'b0}}, ldat_push};
-  assign wb_inflight = {{(COUNT_W - 1) {1'b0}}, out_stage_valid_reg[0] & out_stage_wb_reg[0]}
-      + {{(COUNT_W - 1) {1'b0}}, wb_push};
-  assign ldat_space = ldat_count + ldat_inflight < OUT_DEPTH;
-  assign wb_space = wb_count + wb_inflight + 1'b1 < OUT_DEPTH;
-
-  kmr_fifo #(
-      .WIDTH(`KMR_LINK_W + `KMR_LDAT_HDR_W + BEAT_W),
-      .DEPTH(OUT_DEPTH)
-  ) u_ldat_fifo (
+  kmr_engine_egress u_egress (
       .clk(clk),
       .rst(rst),
-      .s_valid(ldat_push),
-      .s_ready(unused_ldat_ready),
-      .s_data({
-        out_stage_link_reg[`KMR_LINK_W+:`KMR_LINK_W], out_done_header, read_data[BEAT_W+:BEAT_W]
-      }),
-      .m_valid(ldat_fifo_valid),
-      .m_ready(m_ln_dat_ready),
-      .m_data(ldat_fifo_data),
-      .count(ldat_count),
-      .full(ldat_full),
-      .empty(ldat_empty)
+      .s_fill_read_valid(fill_read_valid),
+      .s_fill_read_cluster(fill_read_cluster),
+      .s_fill_read_header(fill_read_header),
+      .s_out_read_valid(out_read_valid),
+      .s_out_read_wb(out_read_wb),
+      .s_out_read_link(out_read_link),
+      .s_out_read_header(out_read_header),
+      .s_out_read_line(out_read_line),
+      .s_read_data(read_data),
+      .s_read_poison(read_poison),
+      .m_fill_space(fill_space),
+      .m_ldat_space(ldat_space),
+      .m_wb_space(wb_space),
+      .m_wb_idle(wb_idle),
+      .m_cl_dat_valid(m_cl_dat_valid),
+      .m_cl_dat_ready(m_cl_dat_ready),
+      .m_cl_dat_msg(m_cl_dat_msg),
+      .m_ln_dat_valid(m_ln_dat_valid),
+      .m_ln_dat_ready(m_ln_dat_ready),
+      .m_ln_dat_link(m_ln_dat_link),
+      .m_ln_dat_hdr(m_ln_dat_hdr),
+      .m_ln_dat_beat(m_ln_dat_beat),
+      .m_wb_valid(m_wb_valid),
+      .m_wb_ready(m_wb_ready),
+      .m_wb_line(m_wb_line),
+      .m_wb_beat(m_wb_beat),
+      .m_wb_data(m_wb_data),
+      .m_wb_poison(m_wb_poison)
   );
-
-  assign m_ln_dat_valid = ldat_fifo_valid;
-  assign m_ln_dat_link  = ldat_fifo_data[`KMR_LDAT_HDR_W+BEAT_W+:`KMR_LINK_W];
-  assign m_ln_dat_hdr   = ldat_fifo_data[BEAT_W+:`KMR_LDAT_HDR_W];
-  assign m_ln_dat_beat  = ldat_fifo_data[0+:BEAT_W];
-
-  kmr_fifo #(
-      .WIDTH(LINE_W + 2 + BEAT_W),
-      .DEPTH(OUT_DEPTH)
-  ) u_wb_fifo (
-      .clk(clk),
-      .rst(rst),
-      .s_valid(wb_push),
-      .s_ready(unused_wb_ready),
-      .s_data({
-        out_stage_line_reg[LINE_W+:LINE_W],
-        out_stage_header_reg[`KMR_LDAT_HDR_W+24],
-        read_poison[1],
-        read_data[BEAT_W+:BEAT_W]
-      }),
-      .m_valid(wb_fifo_valid),
-      .m_ready(m_wb_ready & m_wb_valid),
-      .m_data(wb_fifo_data),
-      .count(wb_count),
-      .full(wb_full),
-      .empty(wb_empty)
-  );
-
-  // beat 0 waits in the queue until beat 1 is behind it
-  assign m_wb_valid  = wb_fifo_valid & (wb_fifo_data[BEAT_W+1] | (wb_count > 1));
-  assign m_wb_line   = wb_fifo_data[BEAT_W+2+:LINE_W];
-  assign m_wb_beat   = wb_fifo_data[BEAT_W+1];
-  assign m_wb_poison = wb_fifo_data[BEAT_W];
-  assign m_wb_data   = wb_fifo_data[0+:BEAT_W];
 
   // errors
   genvar error_port;
@@ -746,28 +702,16 @@ module kmr_engine (
   wire unused_engine;
   assign unused_engine = ^{
     link_down,
+    snoop_line[LINE_W-1:35],
+    snoop_line[1:0],
     rec_set,
-    rec_bcast_valid,
     rec_bcast_way,
     rec_bcast_count,
-    rec_victim_line,
-    rec_victim_presence,
     rec_victim_state,
     rec_corrected,
-    rec_uncorrectable,
     read_result_valid,
-    unused_ldat_ready,
-    unused_wb_ready,
-    out_stage_header_reg[0+:`KMR_LDAT_HDR_W],
-    out_stage_header_reg[2*`KMR_LDAT_HDR_W-1],
     dat_msg[266:265],
-    upd_count,
-    upd_full,
-    ltt_rsp_ready,
-    ldat_full,
-    ldat_empty,
-    wb_full,
-    wb_empty
+    ltt_rsp_ready
   };
 
 endmodule

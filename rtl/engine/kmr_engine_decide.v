@@ -18,6 +18,10 @@ module kmr_engine_decide #(
     input [`KMR_CLUSTERS-1:0] s_rec_victim_valid,
     input [`KMR_CLUSTERS-1:0] s_rec_victim_free,
     input [`KMR_CLUSTERS*`KMR_SF_WAY_W-1:0] s_rec_victim_way,
+    input [`KMR_CLUSTERS*`KMR_LINE_W-1:0] s_rec_victim_line,
+    input [`KMR_CLUSTERS*`KMR_CORES-1:0] s_rec_victim_presence,
+    input [`KMR_CLUSTERS-1:0] s_rec_bcast_valid,
+    input [`KMR_CLUSTERS*`KMR_SF_WAYS-1:0] s_rec_uncorrectable,
 
     // entry of the record and the other entries of its line
     input s_first,
@@ -27,9 +31,12 @@ module kmr_engine_decide #(
     input [`KMR_CREQ_OP_W-1:0] s_op,
     input [`KMR_LOP_W-1:0] s_lop,
     input s_wbq_hit,
+    input s_bcast_done,
     input [ENTRIES-1:0] s_line_match,
     input [ENTRIES-1:0] s_blocking,
     input [`KMR_CLUSTERS*`KMR_SF_WAYS-1:0] s_busy_ways,
+    input s_evict_free,
+    input [ENTRIES-1:0] s_lendable,
 
     // snoop filter writes of the build stage
     output [`KMR_CLUSTERS-1:0] m_write_valid,
@@ -37,6 +44,17 @@ module kmr_engine_decide #(
     output [`KMR_CLUSTERS*`KMR_SF_DATA_W-1:0] m_write_mask,
     output [`KMR_CLUSTERS*`KMR_SF_DATA_W-1:0] m_write_value,
     output [`KMR_CLUSTERS-1:0] m_hold_valid,
+
+    // eviction of the victim, and a home snoop that takes an eviction's dirty line
+    output m_evict_valid,
+    output [`KMR_CLUSTER_W-1:0] m_evict_cluster,
+    output [`KMR_LINE_W-1:0] m_evict_line,
+    output [`KMR_CLUSTERS*`KMR_CORES-1:0] m_evict_targets,
+    output m_park_evict,
+    output m_lend_valid,
+    output m_bcast,
+    output m_bcast_alone,
+    output [$clog2(ENTRIES)-1:0] m_lend_index,
 
     // new entry state
     output m_decide,
@@ -120,6 +138,17 @@ module kmr_engine_decide #(
     end
   endfunction
 
+  function [WAYS-1:0] way_decode;
+    input [WAY_W-1:0] way_index;
+    integer position;
+    begin
+      way_decode = {WAYS{1'b0}};
+      for (position = 0; position < WAYS; position = position + 1) begin
+        way_decode[position] = way_index == position[WAY_W-1:0];
+      end
+    end
+  endfunction
+
   // holders of the line in the socket
   reg [HOLDERS-1:0] holders;
   reg [CLUSTERS-1:0] owned;
@@ -132,7 +161,8 @@ module kmr_engine_decide #(
           & {CORES{s_rec_hit[cluster]}};
       owned[cluster] = s_rec_hit[cluster] & |s_rec_presence[cluster*CORES+:CORES]
           & (s_rec_state[cluster*2+:2] == `KMR_SF_ST_O);
-      way_busy[cluster] = s_busy_ways[cluster*WAYS+{27'd0, s_rec_hit_way[cluster*WAY_W+:WAY_W]}];
+      way_busy[cluster] =
+          |(s_busy_ways[cluster*WAYS+:WAYS] & way_decode(s_rec_hit_way[cluster*WAY_W+:WAY_W]));
     end
   end
 
@@ -148,7 +178,12 @@ module kmr_engine_decide #(
   wire requester_holds;
   wire own_hit;
   wire allocate_ok;
+  wire evict_needed;
   wire [WAY_W-1:0] own_way;
+  wire [CLUSTERS-1:0] own_cluster;
+  reg [CORES-1:0] victim_presence;
+  reg [`KMR_LINE_W-1:0] victim_line;
+  reg [`KMR_SF_ST_W-1:0] own_state;
   wire remote_home;
   wire single_holder;
 
@@ -163,25 +198,71 @@ module kmr_engine_decide #(
   assign own_presence = holders[s_cluster*CORES+:CORES];
   assign requester_holds = |(holders & requester_bit);
   assign own_hit = s_rec_hit[s_cluster];
-  assign allocate_ok = own_hit | s_rec_victim_valid[s_cluster] & s_rec_victim_free[s_cluster];
+  assign evict_needed = ~own_hit & s_rec_victim_valid[s_cluster] & ~s_rec_victim_free[s_cluster];
+  assign allocate_ok = own_hit | s_rec_victim_valid[s_cluster]
+      & (s_rec_victim_free[s_cluster] | s_evict_free);
   assign own_way = own_hit ? s_rec_hit_way[s_cluster*WAY_W+:WAY_W]
       : s_rec_victim_way[s_cluster*WAY_W+:WAY_W];
   assign remote_home = s_rec_line[`KMR_LINE_HOME] != socket_id;
   assign single_holder = ~|(holders & (holders - 1'b1));
 
+  // Clusters that may hold the line without an entry are snooped whole (broadcast snoop). A way
+  // that this lookup found uncorrectable joins the broadcast way when the set is rewritten.
+  wire [CLUSTERS-1:0] bcast_clusters;
+  wire [ HOLDERS-1:0] bcast_targets;
+
+  genvar bcast_cluster;
+  generate
+    for (
+        bcast_cluster = 0; bcast_cluster < CLUSTERS; bcast_cluster = bcast_cluster + 1
+    ) begin : g_bcast
+      assign bcast_clusters[bcast_cluster] = (s_rec_bcast_valid[bcast_cluster]
+          | |s_rec_uncorrectable[bcast_cluster*WAYS+:WAYS]) & ~s_rec_hit[bcast_cluster];
+      assign bcast_targets[bcast_cluster*CORES+:CORES] = {CORES{bcast_clusters[bcast_cluster]}};
+    end
+  endgenerate
+
+  // victim of the requester's cluster
+  genvar own;
+  generate
+    for (own = 0; own < CLUSTERS; own = own + 1) begin : g_own
+      assign own_cluster[own] = s_cluster == own;
+    end
+  endgenerate
+
+  always @* begin : b_victim
+    integer index;
+
+    victim_presence = {CORES{1'b0}};
+    victim_line = {`KMR_LINE_W{1'b0}};
+    own_state = {`KMR_SF_ST_W{1'b0}};
+    for (index = 0; index < CLUSTERS; index = index + 1) begin
+      victim_presence = victim_presence
+          | s_rec_victim_presence[index*CORES+:CORES] & {CORES{own_cluster[index]}};
+      victim_line = victim_line
+          | s_rec_victim_line[index*`KMR_LINE_W+:`KMR_LINE_W] & {`KMR_LINE_W{own_cluster[index]}};
+      own_state = own_state
+          | s_rec_state[index*`KMR_SF_ST_W+:`KMR_SF_ST_W] & {`KMR_SF_ST_W{own_cluster[index]}};
+    end
+  end
+
   // operations already on the line
   wire is_request;
   wire is_snoop;
+  wire is_evict;
   wire [SNOOPS-1:0] snoop_on_line;
   wire [ENTRIES-1:0] ahead;
   wire blocked;
+  wire [ENTRIES-1:0] lend;
 
   assign is_request = s_rec_valid & (s_rec_kind != KIND_SCRUB) & (s_rec_index < REQUESTS);
   assign is_snoop = s_rec_valid & (s_rec_kind != KIND_SCRUB) & (s_rec_index >= REQUESTS)
       & (s_rec_index < REQUESTS + SNOOPS);
   assign snoop_on_line = s_line_match[REQUESTS+:SNOOPS];
   assign ahead = s_line_match & ~({{(ENTRIES - SNOOPS) {1'b0}}, {SNOOPS{1'b1}}} << REQUESTS);
+  assign is_evict = s_rec_valid & (s_rec_kind != KIND_SCRUB) & (s_rec_index >= REQUESTS + SNOOPS);
   assign blocked = |(ahead & s_blocking);
+  assign lend = ahead & s_lendable;
 
   reg [3:0] snoop_index;
   integer snoop;
@@ -222,6 +303,13 @@ module kmr_engine_decide #(
   reg wbsnp_pend;
   reg successor;
   reg allocate;
+  reg evict;
+  reg park_evict;
+  reg lend_valid;
+  reg bcast;
+  reg own_write;
+  reg [DATA_W-1:0] own_mask;
+  reg [DATA_W-1:0] own_value;
   reg [CLUSTERS-1:0] write_valid;
   reg [CLUSTERS*WAY_W-1:0] write_way;
   reg [CLUSTERS*DATA_W-1:0] write_mask;
@@ -257,6 +345,13 @@ module kmr_engine_decide #(
     wbsnp_pend = 1'b0;
     successor = 1'b0;
     allocate = 1'b0;
+    evict = 1'b0;
+    park_evict = 1'b0;
+    lend_valid = 1'b0;
+    bcast = 1'b0;
+    own_write = 1'b0;
+    own_mask = {DATA_W{1'b0}};
+    own_value = {DATA_W{1'b0}};
     write_valid = {CLUSTERS{1'b0}};
     write_way = {CLUSTERS * WAY_W{1'b0}};
     write_mask = {CLUSTERS * DATA_W{1'b0}};
@@ -270,6 +365,11 @@ module kmr_engine_decide #(
       end else if (|snoop_on_line) begin
         phase = PHASE_WAIT_SNOOP;
         hold  = {CLUSTERS{1'b0}};
+      end else if (~s_bcast_done & |bcast_clusters & (s_op != `KMR_OP_WRITE_BACK)) begin
+        // the request repeats its lookup once the broadcast snoop is answered
+        bcast = 1'b1;
+        hold = {CLUSTERS{1'b0}};
+        snoop_targets = bcast_targets;
       end else begin
         case (s_op)
           `KMR_OP_READ_SHARED: begin
@@ -328,14 +428,11 @@ module kmr_engine_decide #(
             done_pend  = 1'b1;
             evict_pend = requester_holds & ~|others & remote_home;
             if (requester_holds) begin
-              write_valid[s_cluster] = 1'b1;
-              write_way[s_cluster*WAY_W+:WAY_W] = own_way;
+              own_write = 1'b1;
               if (own_presence == requester_bit[s_cluster*CORES+:CORES]) begin
-                write_mask[s_cluster*DATA_W+:DATA_W] = MASK_ALL;
+                own_mask = MASK_ALL;
               end else begin
-                write_mask[s_cluster*DATA_W+:DATA_W] = {
-                  {(DATA_W - 35) {1'b0}}, requester_bit[s_cluster*CORES+:CORES], 27'd0
-                };
+                own_mask = {{(DATA_W - 35) {1'b0}}, requester_bit[s_cluster*CORES+:CORES], 27'd0};
               end
             end
           end
@@ -343,23 +440,30 @@ module kmr_engine_decide #(
         if (allocate) begin
           if (!allocate_ok) begin
             phase = PHASE_PARKED;
+            park_evict = s_rec_victim_valid[s_cluster];
             hold = {CLUSTERS{1'b0}};
             snoop_targets = {HOLDERS{1'b0}};
             escalated = 1'b0;
             fill_need = 1'b0;
             ack_wait = 1'b0;
           end else begin
-            hold[s_cluster] = 1'b1;
-            way[s_cluster*WAY_W+:WAY_W] = own_way;
+            hold  = hold | own_cluster;
+            evict = evict_needed;
             if (!own_hit) begin
-              write_valid[s_cluster] = 1'b1;
-              write_way[s_cluster*WAY_W+:WAY_W] = own_way;
-              write_mask[s_cluster*DATA_W+:DATA_W] = MASK_ALL;
-              write_value[s_cluster*DATA_W+:DATA_W] = {
+              own_write = 1'b1;
+              own_mask = MASK_ALL;
+              own_value = {
                 socket_owned ? `KMR_SF_ST_O : `KMR_SF_ST_S,
                 {CORES{1'b0}},
                 s_rec_line[`KMR_LINE_W-1:`KMR_LINE_W-`KMR_SF_TAG_W]
               };
+            end else if (~escalated & (own_state != (socket_owned ? `KMR_SF_ST_O : `KMR_SF_ST_S)))
+            begin
+              // An entry kept with no presence may hold the state of an older grant, and the
+              // socket-level state of a local read must not fall to S while the socket owns the line.
+              own_write = 1'b1;
+              own_mask  = MASK_STATE;
+              own_value = {socket_owned ? `KMR_SF_ST_O : `KMR_SF_ST_S, {(DATA_W - 2) {1'b0}}};
             end
           end
         end
@@ -373,6 +477,8 @@ module kmr_engine_decide #(
       end else if (blocked) begin
         phase = PHASE_SNOOP_WAIT;
         hold  = {CLUSTERS{1'b0}};
+      end else if (|lend) begin
+        lend_valid = 1'b1;
       end else if (s_wbq_hit) begin
         wbsnp_pend = 1'b1;
       end else if (~|holders) begin
@@ -403,13 +509,71 @@ module kmr_engine_decide #(
         snoop_targets = holders;
         answer_after = 1'b1;
       end
+      if (~s_stale & ~blocked & ~|lend & ~s_wbq_hit & |bcast_clusters) begin
+        bcast = 1'b1;
+        snoop_targets = snoop_targets | bcast_targets;
+        answer_after = 1'b1;
+        answer_now = 1'b0;
+      end
       hold = (blocked | s_stale) ? {CLUSTERS{1'b0}} : s_rec_hit & ~way_busy;
+    end
+
+    // an eviction repeats its lookup after its back-invalidation to find the holders left
+    if (is_evict) begin
+      hold = {CLUSTERS{1'b0}};
+      evict_pend = ~|holders & remote_home;
     end
 
     if (!(is_request | is_snoop)) begin
       hold = {CLUSTERS{1'b0}};
     end
+
+    // the requester's own cluster
+    for (write_cluster = 0; write_cluster < CLUSTERS; write_cluster = write_cluster + 1) begin
+      if (own_cluster[write_cluster] & is_request) begin
+        if (allocate & allocate_ok) begin
+          way[write_cluster*WAY_W+:WAY_W] = own_way;
+        end
+        if (own_write) begin
+          write_valid[write_cluster] = 1'b1;
+          write_way[write_cluster*WAY_W+:WAY_W] = own_way;
+          write_mask[write_cluster*DATA_W+:DATA_W] = own_mask;
+          write_value[write_cluster*DATA_W+:DATA_W] = own_value;
+        end
+      end
+    end
   end
+
+  reg [$clog2(ENTRIES)-1:0] lend_index;
+  integer lender;
+
+  always @* begin
+    lend_index = {$clog2(ENTRIES) {1'b0}};
+    for (lender = 0; lender < ENTRIES; lender = lender + 1) begin
+      if (lend[lender]) begin
+        lend_index = lend_index | lender[$clog2(ENTRIES)-1:0];
+      end
+    end
+  end
+
+  genvar target_cluster;
+  generate
+    for (
+        target_cluster = 0; target_cluster < CLUSTERS; target_cluster = target_cluster + 1
+    ) begin : g_targets
+      assign m_evict_targets[target_cluster*CORES+:CORES] = victim_presence
+          & {CORES{own_cluster[target_cluster]}};
+    end
+  endgenerate
+
+  assign m_evict_valid = is_request & evict;
+  assign m_evict_cluster = s_cluster;
+  assign m_evict_line = victim_line;
+  assign m_park_evict = park_evict;
+  assign m_lend_valid = is_snoop & lend_valid;
+  assign m_bcast = bcast;
+  assign m_bcast_alone = ~|s_rec_hit & remote_home;
+  assign m_lend_index = lend_index;
 
   wire [4:0] spec_index;
 
@@ -421,7 +585,7 @@ module kmr_engine_decide #(
   assign m_write_value = write_value;
   assign m_hold_valid = hold;
 
-  assign m_decide = is_request | is_snoop;
+  assign m_decide = is_request | is_snoop | is_evict;
   assign m_successor = is_request & successor;
   assign m_phase = phase;
   assign m_waitsnp_index = snoop_index;

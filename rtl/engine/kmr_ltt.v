@@ -25,6 +25,7 @@ module kmr_ltt (
     output [$clog2(`KMR_LTT_ENTRIES)-1:0] m_retry_index,
     output [`KMR_LINE_W-1:0] m_retry_line,
     output [`KMR_CLUSTER_W-1:0] m_retry_cluster,
+    output m_retry_insert,
     input s_retry_taken,
 
     // lookup path
@@ -48,12 +49,19 @@ module kmr_ltt (
     input [`KMR_CLUSTERS-1:0] s_rec_victim_valid,
     input [`KMR_CLUSTERS-1:0] s_rec_victim_free,
     input [`KMR_CLUSTERS*`KMR_SF_WAY_W-1:0] s_rec_victim_way,
+    input [`KMR_CLUSTERS*`KMR_LINE_W-1:0] s_rec_victim_line,
+    input [`KMR_CLUSTERS*`KMR_CORES-1:0] s_rec_victim_presence,
+    input [`KMR_CLUSTERS-1:0] s_rec_bcast_valid,
+    input [`KMR_CLUSTERS*`KMR_SF_WAYS-1:0] s_rec_uncorrectable,
     output [`KMR_CLUSTERS-1:0] m_dec_write_valid,
     output [`KMR_CLUSTERS*`KMR_SF_WAY_W-1:0] m_dec_write_way,
     output [`KMR_CLUSTERS*`KMR_SF_DATA_W-1:0] m_dec_write_mask,
     output [`KMR_CLUSTERS*`KMR_SF_DATA_W-1:0] m_dec_write_value,
     output [`KMR_CLUSTERS-1:0] m_dec_hold_valid,
     output [`KMR_CLUSTERS*`KMR_SF_WAY_W-1:0] m_dec_hold_way,
+    output m_dec_evict_valid,
+    output [`KMR_CLUSTER_W-1:0] m_dec_evict_cluster,
+    output [$clog2(`KMR_LTT_ENTRIES)-1:0] m_dec_evict_index,
 
     // writeback buffer search result for the snoop allocated or repeated one cycle earlier
     input s_wbq_valid,
@@ -131,6 +139,7 @@ module kmr_ltt (
     output [`KMR_CDATD_W-1:0] m_fill_read_header,
     input s_ldat_space,
     input s_wb_space,
+    input s_wb_idle,
     output m_out_read_valid,
     output [$clog2(`KMR_LTT_ENTRIES)-1:0] m_out_read_index,
     output m_out_read_beat,
@@ -144,34 +153,18 @@ module kmr_ltt (
   localparam INDEX_W = $clog2(ENTRIES);
   localparam REQUESTS = `KMR_LTT_REQ_ENTRIES;
   localparam SNOOPS = `KMR_LTT_SNP_ENTRIES;
+  localparam EVICTS = `KMR_LTT_EVICT_ENTRIES;
+  localparam FIRST_EVICT = REQUESTS + SNOOPS;
   localparam CLUSTERS = `KMR_CLUSTERS;
   localparam CORES = `KMR_CORES;
   localparam WAYS = `KMR_SF_WAYS;
   localparam WAY_W = `KMR_SF_WAY_W;
-  localparam DATA_W = `KMR_SF_DATA_W;
   localparam HOLDERS = CLUSTERS * CORES;
   localparam LINE_W = `KMR_LINE_W;
   localparam SET_W = `KMR_SF_SET_W;
   localparam WB_W = $clog2(`KMR_WB_ENTRIES);
-  localparam IDS = 1 << `KMR_REQID_W;
-
-  localparam [DATA_W-1:0] MASK_ALL = {DATA_W{1'b1}};
-  localparam [DATA_W-1:0] MASK_STATE = {2'b11, {(DATA_W - 2) {1'b0}}};
 
   localparam [INDEX_W-1:0] FIRST_SNOOP = REQUESTS;
-
-  function [2:0] lowest_core;
-    input [CORES-1:0] vector;
-    integer position;
-    begin
-      lowest_core = 3'd0;
-      for (position = CORES - 1; position >= 0; position = position - 1) begin
-        if (vector[position]) begin
-          lowest_core = position[2:0];
-        end
-      end
-    end
-  endfunction
 
   // entry outputs
   wire [ENTRIES-1:0] valid;
@@ -225,6 +218,10 @@ module kmr_ltt (
   wire [ENTRIES*2-1:0] answer_state;
   wire [ENTRIES-1:0] answer_hit;
   wire [ENTRIES-1:0] wbsnp_pend;
+  wire [ENTRIES-1:0] lendable;
+  wire [ENTRIES-1:0] bcast;
+  wire [ENTRIES-1:0] bcast_done;
+  wire [ENTRIES-1:0] in_cam;
 
   // decision
   wire [ENTRIES-1:0] line_match;
@@ -260,6 +257,17 @@ module kmr_ltt (
   wire [1:0] d_answer_state;
   wire d_answer_hit;
   wire d_wbsnp_pend;
+  wire d_evict_valid;
+  wire [`KMR_CLUSTER_W-1:0] d_evict_cluster;
+  wire [LINE_W-1:0] d_evict_line;
+  wire [HOLDERS-1:0] d_evict_targets;
+  wire d_park_evict;
+  wire d_lend_valid;
+  wire d_bcast;
+  wire d_bcast_alone;
+  wire [INDEX_W-1:0] d_lend_index;
+  wire free_evict_valid;
+  wire [INDEX_W-1:0] free_evict_index;
   reg [CLUSTERS*WAYS-1:0] busy_ways_reg;
   reg [CLUSTERS*WAYS-1:0] busy_decide_reg;
 
@@ -269,6 +277,65 @@ module kmr_ltt (
       assign line_match[entry] = valid[entry] & (line[entry*LINE_W+:LINE_W] == s_rec_line);
     end
   endgenerate
+
+  // Fields of the entries are read through one-hot selects, because index-driven reads of the
+  // wide entry vectors become shifters that synthesis tries to share.
+  localparam C_CLUSTER = LINE_W;
+  localparam C_CORE = C_CLUSTER + `KMR_CLUSTER_W;
+  localparam C_REQID = C_CORE + `KMR_CORE_W;
+  localparam C_LINK = C_REQID + `KMR_REQID_W;
+  localparam C_TAG = C_LINK + `KMR_LINK_W;
+  localparam COMMON_W = C_TAG + `KMR_TAG_W;
+  localparam DEC_W = 2 + `KMR_CLUSTER_W + `KMR_CORE_W + `KMR_CREQ_OP_W + `KMR_LOP_W + 2;
+
+  wire [ENTRIES*COMMON_W-1:0] common;
+  wire [ENTRIES*(COMMON_W+`KMR_CORE_ST_W+2)-1:0] common_fill;
+  wire [ENTRIES*(COMMON_W+2)-1:0] common_out;
+  wire [ENTRIES*DEC_W-1:0] decide_fields;
+  wire [ENTRIES-1:0] rec_hot;
+  wire [DEC_W-1:0] rec_fields;
+
+  generate
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_common
+      assign common[entry*COMMON_W+:COMMON_W] = {
+        src_tag[entry*`KMR_TAG_W+:`KMR_TAG_W],
+        link[entry*`KMR_LINK_W+:`KMR_LINK_W],
+        reqid[entry*`KMR_REQID_W+:`KMR_REQID_W],
+        core[entry*`KMR_CORE_W+:`KMR_CORE_W],
+        cluster[entry*`KMR_CLUSTER_W+:`KMR_CLUSTER_W],
+        line[entry*LINE_W+:LINE_W]
+      };
+      assign common_fill[entry*(COMMON_W+`KMR_CORE_ST_W+2)+:COMMON_W+`KMR_CORE_ST_W+2] = {
+        fill_beat[entry],
+        fill_err[entry],
+        fill_state[entry*`KMR_CORE_ST_W+:`KMR_CORE_ST_W],
+        common[entry*COMMON_W+:COMMON_W]
+      };
+      assign common_out[entry*(COMMON_W+2)+:COMMON_W+2] = {
+        ldat_beat[entry], mwb_ready[entry], common[entry*COMMON_W+:COMMON_W]
+      };
+      assign decide_fields[entry*DEC_W+:DEC_W] = {
+        bcast_done[entry],
+        wbq_hit[entry],
+        lop[entry*`KMR_LOP_W+:`KMR_LOP_W],
+        op[entry*`KMR_CREQ_OP_W+:`KMR_CREQ_OP_W],
+        core[entry*`KMR_CORE_W+:`KMR_CORE_W],
+        cluster[entry*`KMR_CLUSTER_W+:`KMR_CLUSTER_W],
+        stale[entry],
+        first[entry]
+      };
+      assign rec_hot[entry] = s_rec_index == entry;
+    end
+  endgenerate
+
+  kmr_ltt_select #(
+      .ENTRIES(ENTRIES),
+      .WIDTH  (DEC_W)
+  ) u_rec_select (
+      .s_one_hot(rec_hot),
+      .s_vector (decide_fields),
+      .m_value  (rec_fields)
+  );
 
   kmr_engine_decide #(
       .ENTRIES(ENTRIES)
@@ -286,21 +353,37 @@ module kmr_ltt (
       .s_rec_victim_valid(s_rec_victim_valid),
       .s_rec_victim_free(s_rec_victim_free),
       .s_rec_victim_way(s_rec_victim_way),
-      .s_first(first[s_rec_index]),
-      .s_stale(stale[s_rec_index]),
-      .s_cluster(cluster[s_rec_index*`KMR_CLUSTER_W+:`KMR_CLUSTER_W]),
-      .s_core(core[s_rec_index*`KMR_CORE_W+:`KMR_CORE_W]),
-      .s_op(op[s_rec_index*`KMR_CREQ_OP_W+:`KMR_CREQ_OP_W]),
-      .s_lop(lop[s_rec_index*`KMR_LOP_W+:`KMR_LOP_W]),
-      .s_wbq_hit(wbq_hit[s_rec_index]),
+      .s_rec_victim_line(s_rec_victim_line),
+      .s_rec_victim_presence(s_rec_victim_presence),
+      .s_rec_bcast_valid(s_rec_bcast_valid),
+      .s_rec_uncorrectable(s_rec_uncorrectable),
+      .s_first(rec_fields[0]),
+      .s_stale(rec_fields[1]),
+      .s_cluster(rec_fields[2+:`KMR_CLUSTER_W]),
+      .s_core(rec_fields[2+`KMR_CLUSTER_W+:`KMR_CORE_W]),
+      .s_op(rec_fields[2+`KMR_CLUSTER_W+`KMR_CORE_W+:`KMR_CREQ_OP_W]),
+      .s_lop(rec_fields[2+`KMR_CLUSTER_W+`KMR_CORE_W+`KMR_CREQ_OP_W+:`KMR_LOP_W]),
+      .s_wbq_hit(rec_fields[DEC_W-2]),
+      .s_bcast_done(rec_fields[DEC_W-1]),
       .s_line_match(line_match),
       .s_blocking(blocking),
       .s_busy_ways(busy_decide_reg),
+      .s_evict_free(free_evict_valid),
+      .s_lendable(lendable),
       .m_write_valid(m_dec_write_valid),
       .m_write_way(m_dec_write_way),
       .m_write_mask(m_dec_write_mask),
       .m_write_value(m_dec_write_value),
       .m_hold_valid(m_dec_hold_valid),
+      .m_evict_valid(d_evict_valid),
+      .m_evict_cluster(d_evict_cluster),
+      .m_evict_line(d_evict_line),
+      .m_evict_targets(d_evict_targets),
+      .m_park_evict(d_park_evict),
+      .m_lend_valid(d_lend_valid),
+      .m_bcast(d_bcast),
+      .m_bcast_alone(d_bcast_alone),
+      .m_lend_index(d_lend_index),
       .m_decide(decide),
       .m_successor(decide_successor),
       .m_phase(d_phase),
@@ -336,142 +419,93 @@ module kmr_ltt (
   );
 
   assign m_dec_hold_way = d_way;
+  assign m_dec_evict_valid = d_evict_valid;
+  assign m_dec_evict_cluster = d_evict_cluster;
+  assign m_dec_evict_index = free_evict_index;
 
-  // request id map of each port
-  reg [INDEX_W-1:0] map_reg[0:CLUSTERS*IDS-1];
+  wire snoop_decide;
+  wire [3:0] snoop_slot;
 
-  always @(posedge clk) begin
-    if (s_new_valid) begin
-      map_reg[{s_new_cluster, s_new_msg[`KMR_CREQ_REQID]}] <= s_new_index;
-    end
-  end
+  assign snoop_decide = decide & (s_rec_index >= REQUESTS) & (s_rec_index < FIRST_EVICT);
+  assign snoop_slot   = s_rec_index[3:0];
 
-  assign m_map_index = map_reg[{s_map_cluster, s_map_reqid}];
+  // entry of an RSP up message and its snoop filter write
+  localparam EVENT_W = CLUSTERS * WAY_W + HOLDERS + CLUSTERS + `KMR_LOP_W + 8;
 
-  // RSP up decode
-  wire [`KMR_CRSPU_OP_W-1:0] rsp_op_in;
-  wire rsp_is_answer;
+  wire [ENTRIES*EVENT_W-1:0] event_fields;
   wire [INDEX_W-1:0] rsp_index;
-  wire rsp_bad;
-  wire rsp_take;
-
-  assign rsp_op_in = s_rsp_msg[`KMR_CRSPU_OP];
-  assign rsp_is_answer = rsp_op_in <= `KMR_OP_SNP_RESP_FWDED;
-  assign rsp_index = rsp_is_answer ? s_rsp_msg[INDEX_W-1:0]
-      : map_reg[{s_rsp_cluster, s_rsp_msg[`KMR_REQID_W-1:0]}];
-  assign rsp_bad = rsp_is_answer & (s_rsp_msg[8:7] != slice_id) | (rsp_op_in > `KMR_OP_WB_DATA)
-      | ~valid[rsp_index];
-  assign s_rsp_ready = s_upd_space;
-  assign rsp_take = s_rsp_valid & s_rsp_ready & ~rsp_bad;
-  assign m_rsp_error = s_rsp_valid & s_rsp_ready & rsp_bad;
-
   wire answer_event;
   wire compack_event;
   wire wbhdr_event;
+  wire [`KMR_CRSPU_OP_W-1:0] rsp_op_in;
   wire [`KMR_CLUSTER_W-1:0] answer_cluster;
   wire [`KMR_CORE_W-1:0] answer_core;
   wire [`KMR_CORE_ST_W-1:0] answer_new_state;
+  wire upd_valid;
 
-  assign answer_event = rsp_take & rsp_is_answer;
-  assign compack_event = rsp_take & (rsp_op_in == `KMR_OP_COMP_ACK);
-  assign wbhdr_event = rsp_take & (rsp_op_in == `KMR_OP_WB_DATA);
+  generate
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_event
+      assign event_fields[entry*EVENT_W+:EVENT_W] = {
+        way[entry*CLUSTERS*WAY_W+:CLUSTERS*WAY_W],
+        presence[entry*HOLDERS+:HOLDERS],
+        busy[entry*CLUSTERS+:CLUSTERS],
+        lop[entry*`KMR_LOP_W+:`KMR_LOP_W],
+        valid[entry],
+        escalated[entry],
+        grant_err[entry],
+        grant_state[entry*2+:2],
+        fill_err[entry],
+        present[entry],
+        bcast[entry]
+      };
+    end
+  endgenerate
+
+  kmr_ltt_event #(
+      .ENTRIES (ENTRIES),
+      .EVENT_W (EVENT_W),
+      .COMMON_W(COMMON_W)
+  ) u_event (
+      .clk(clk),
+      .slice_id(slice_id),
+      .s_new_valid(s_new_valid),
+      .s_new_index(s_new_index),
+      .s_new_cluster(s_new_cluster),
+      .s_new_reqid(s_new_msg[`KMR_CREQ_REQID]),
+      .s_map_cluster(s_map_cluster),
+      .s_map_reqid(s_map_reqid),
+      .m_map_index(m_map_index),
+      .s_rsp_valid(s_rsp_valid),
+      .s_rsp_ready(s_rsp_ready),
+      .s_rsp_cluster(s_rsp_cluster),
+      .s_rsp_msg(s_rsp_msg),
+      .m_rsp_error(m_rsp_error),
+      .s_event_fields(event_fields),
+      .s_common(common),
+      .m_index(rsp_index),
+      .m_answer(answer_event),
+      .m_compack(compack_event),
+      .m_wbhdr(wbhdr_event),
+      .m_upd_valid(upd_valid),
+      .s_upd_space(s_upd_space),
+      .m_upd_cluster(m_upd_cluster),
+      .m_upd_set(m_upd_set),
+      .m_upd_way(m_upd_way),
+      .m_upd_mask(m_upd_mask),
+      .m_upd_value(m_upd_value)
+  );
+
+  assign m_upd_valid = upd_valid;
+  assign rsp_op_in = s_rsp_msg[`KMR_CRSPU_OP];
   assign answer_cluster = s_rsp_cluster;
   assign answer_core = s_rsp_msg[`KMR_CRSPU_CORE];
   assign answer_new_state = s_rsp_msg[`KMR_CRSPU_STATE];
-
-  // snoop filter write of the event
-  wire [CLUSTERS*WAY_W-1:0] event_way;
-  wire [HOLDERS-1:0] event_presence;
-  wire [CLUSTERS-1:0] event_busy;
-  wire [LINE_W-1:0] event_line;
-  wire [`KMR_CLUSTER_W-1:0] event_cluster;
-  wire [`KMR_CORE_W-1:0] event_core;
-  wire event_request;
-  wire [CORES-1:0] answer_presence;
-  wire [CORES-1:0] answer_left;
-  wire [CORES-1:0] answer_bit;
-  wire [CORES-1:0] requester_bit;
-
-  assign event_way = way[rsp_index*CLUSTERS*WAY_W+:CLUSTERS*WAY_W];
-  assign event_presence = presence[rsp_index*HOLDERS+:HOLDERS];
-  assign event_busy = busy[rsp_index*CLUSTERS+:CLUSTERS];
-  assign event_line = line[rsp_index*LINE_W+:LINE_W];
-  assign event_cluster = cluster[rsp_index*`KMR_CLUSTER_W+:`KMR_CLUSTER_W];
-  assign event_core = core[rsp_index*`KMR_CORE_W+:`KMR_CORE_W];
-  assign event_request = rsp_index < REQUESTS;
-  assign answer_bit = {{(CORES - 1) {1'b0}}, 1'b1} << answer_core;
-  assign requester_bit = {{(CORES - 1) {1'b0}}, 1'b1} << event_core;
-  assign answer_presence = event_presence[answer_cluster*CORES+:CORES];
-  assign answer_left = answer_presence & ~answer_bit;
-
-  reg upd_valid;
-  reg [`KMR_CLUSTER_W-1:0] upd_cluster;
-  reg [WAY_W-1:0] upd_way;
-  reg [DATA_W-1:0] upd_mask;
-  reg [DATA_W-1:0] upd_value;
-
-  always @* begin
-    upd_valid = 1'b0;
-    upd_cluster = answer_cluster;
-    upd_way = event_way[answer_cluster*WAY_W+:WAY_W];
-    upd_mask = {{(DATA_W - 35) {1'b0}}, answer_bit, 27'd0};
-    upd_value = {DATA_W{1'b0}};
-    if (answer_event) begin
-      if (answer_new_state == `KMR_CORE_I) begin
-        upd_valid = |(answer_presence & answer_bit);
-        if (~|answer_left & ~event_busy[answer_cluster]
-            & ~(event_request & (answer_cluster == event_cluster))) begin
-          upd_mask = MASK_ALL;
-        end
-      end else if (~event_request & (lop[rsp_index*`KMR_LOP_W+:`KMR_LOP_W]
-                   == `KMR_LOP_SNP_SHARED)) begin
-        upd_valid = 1'b1;
-        upd_mask  = MASK_STATE;
-        upd_value = {`KMR_SF_ST_S, {(DATA_W - 2) {1'b0}}};
-      end
-    end
-    if (compack_event) begin
-      upd_cluster = event_cluster;
-      upd_way = event_way[event_cluster*WAY_W+:WAY_W];
-      if (escalated[rsp_index]) begin
-        upd_valid = 1'b1;
-        upd_mask  = MASK_ALL;
-        if (!grant_err[rsp_index]) begin
-          upd_value = {
-            grant_state[rsp_index*2+:2] == `KMR_LST_O ? `KMR_SF_ST_O : `KMR_SF_ST_S,
-            requester_bit,
-            event_line[LINE_W-1:LINE_W-`KMR_SF_TAG_W]
-          };
-        end
-      end else begin
-        upd_valid = ~fill_err[rsp_index];
-        upd_mask  = {{(DATA_W - 35) {1'b0}}, requester_bit, 27'd0};
-        upd_value = {{(DATA_W - 35) {1'b0}}, requester_bit, 27'd0};
-      end
-    end
-    if (wbhdr_event) begin
-      upd_cluster = event_cluster;
-      upd_way = event_way[event_cluster*WAY_W+:WAY_W];
-      upd_valid = present[rsp_index] & ~s_rsp_msg[`KMR_CRSPU_CANCEL];
-      if (event_presence[event_cluster*CORES+:CORES] == requester_bit) begin
-        upd_mask = MASK_ALL;
-      end else begin
-        upd_mask = {{(DATA_W - 35) {1'b0}}, requester_bit, 27'd0};
-      end
-    end
-  end
-
-  assign m_upd_valid = upd_valid;
-  assign m_upd_cluster = upd_cluster;
-  assign m_upd_set = `KMR_SF_SET_OF(event_line);
-  assign m_upd_way = upd_way;
-  assign m_upd_mask = upd_mask;
-  assign m_upd_value = upd_value;
 
   // picks
   wire [ENTRIES-1:0] free_vector;
   reg [INDEX_W-1:0] free_request;
   reg [INDEX_W-1:0] free_snoop;
+  reg [INDEX_W-1:0] free_evict;
   integer scan;
 
   assign free_vector = ~valid;
@@ -479,6 +513,7 @@ module kmr_ltt (
   always @* begin
     free_request = {INDEX_W{1'b0}};
     free_snoop   = FIRST_SNOOP;
+    free_evict   = FIRST_EVICT;
     for (scan = REQUESTS - 1; scan >= 0; scan = scan - 1) begin
       if (free_vector[scan]) begin
         free_request = scan[INDEX_W-1:0];
@@ -489,12 +524,20 @@ module kmr_ltt (
         free_snoop = scan[INDEX_W-1:0];
       end
     end
+    for (scan = ENTRIES - 1; scan >= FIRST_EVICT; scan = scan - 1) begin
+      if (free_vector[scan]) begin
+        free_evict = scan[INDEX_W-1:0];
+      end
+    end
   end
+
+  assign free_evict_valid = |free_vector[FIRST_EVICT+:EVICTS];
+  assign free_evict_index = free_evict;
 
   assign m_free_request_valid = |free_vector[REQUESTS-1:0];
   assign m_free_request_index = free_request;
-  assign m_free_snoop_valid   = |free_vector[REQUESTS+:SNOOPS];
-  assign m_free_snoop_index   = free_snoop;
+  assign m_free_snoop_valid = |free_vector[REQUESTS+:SNOOPS];
+  assign m_free_snoop_index = free_snoop;
 
   // repeated lookups
   wire retry_any;
@@ -515,8 +558,20 @@ module kmr_ltt (
 
   assign m_retry_valid = retry_any;
   assign m_retry_index = retry_index;
-  assign m_retry_line = line[retry_index*LINE_W+:LINE_W];
-  assign m_retry_cluster = cluster[retry_index*`KMR_CLUSTER_W+:`KMR_CLUSTER_W];
+  wire [COMMON_W-1:0] retry_common;
+
+  kmr_ltt_select #(
+      .ENTRIES(ENTRIES),
+      .WIDTH  (COMMON_W)
+  ) u_retry_select (
+      .s_one_hot(retry_grant),
+      .s_vector (common),
+      .m_value  (retry_common)
+  );
+
+  assign m_retry_line = retry_common[0+:LINE_W];
+  assign m_retry_cluster = retry_common[C_CLUSTER+:`KMR_CLUSTER_W];
+  assign m_retry_insert = |(retry_grant & ~in_cam);
 
   // End of operations, one per cycle through the cam. An operation ends only when its snoop filter
   // writes have reached the update path, where the lookup of a woken successor can see them.
@@ -525,6 +580,7 @@ module kmr_ltt (
   wire [INDEX_W-1:0] end_index;
   wire snoop_end;
   wire set_free;
+  wire evict_end;
 
   kmr_rr_arb #(
       .N(ENTRIES)
@@ -541,24 +597,44 @@ module kmr_ltt (
   assign m_remove_valid = end_any;
   assign m_remove_index = end_index;
   assign snoop_end = end_any & (end_index >= REQUESTS) & (end_index < REQUESTS + SNOOPS);
-  assign set_free = end_any & |hold[end_index*CLUSTERS+:CLUSTERS];
+  wire [COMMON_W-1:0] end_common;
+  wire [CLUSTERS-1:0] end_hold;
+  wire [  LINE_W-1:0] end_line;
+
+  kmr_ltt_select #(
+      .ENTRIES(ENTRIES),
+      .WIDTH  (COMMON_W)
+  ) u_end_select (
+      .s_one_hot(end_grant),
+      .s_vector (common),
+      .m_value  (end_common)
+  );
+
+  kmr_ltt_select #(
+      .ENTRIES(ENTRIES),
+      .WIDTH  (CLUSTERS)
+  ) u_end_hold (
+      .s_one_hot(end_grant),
+      .s_vector (hold),
+      .m_value  (end_hold)
+  );
+
+  assign end_line  = end_common[0+:LINE_W];
+  assign set_free  = end_any & |end_hold;
+  assign evict_end = end_any & (end_index >= FIRST_EVICT);
 
   // busy ways of the queried set, and their copy for the decision stage
-  reg [CLUSTERS*WAYS-1:0] busy_ways;
-  integer busy_entry;
-  integer busy_cluster;
+  wire [CLUSTERS*WAYS-1:0] busy_ways;
 
-  always @* begin
-    busy_ways = {CLUSTERS * WAYS{1'b0}};
-    for (busy_entry = 0; busy_entry < ENTRIES; busy_entry = busy_entry + 1) begin
-      for (busy_cluster = 0; busy_cluster < CLUSTERS; busy_cluster = busy_cluster + 1) begin
-        if (hold[busy_entry*CLUSTERS+busy_cluster]
-            & (set[busy_entry*SET_W+:SET_W] == s_busy_query_set)) begin
-          busy_ways[busy_cluster*WAYS+{27'd0, way[(busy_entry*CLUSTERS+busy_cluster)*WAY_W+:WAY_W]}] = 1'b1;
-        end
-      end
-    end
-  end
+  kmr_ltt_busy #(
+      .ENTRIES(ENTRIES)
+  ) u_busy (
+      .s_query_set(s_busy_query_set),
+      .s_set(set),
+      .s_hold(hold),
+      .s_way(way),
+      .m_busy_ways(busy_ways)
+  );
 
   always @(posedge clk) begin
     if (rst) begin
@@ -572,487 +648,287 @@ module kmr_ltt (
 
   assign m_busy_ways = busy_ways_reg;
 
-  // cluster snoops
-  wire [CLUSTERS*ENTRIES-1:0] snp_grant;
-  wire [CLUSTERS-1:0] snp_any;
-  wire [CLUSTERS*INDEX_W-1:0] snp_index;
-  wire [CLUSTERS-1:0] snp_load;
-  wire [CLUSTERS*`KMR_CORE_W-1:0] snp_core;
-  reg [CLUSTERS-1:0] snp_valid_reg;
-  reg [CLUSTERS*`KMR_CSNP_W-1:0] snp_msg_reg;
+  // snoops, completions and done of each port
+  localparam SPEC_W = `KMR_CSNP_OP_W + `KMR_CORE_W + `KMR_CLUSTER_W;
+  localparam RSP_W = `KMR_CRSPD_OP_W + `KMR_CORE_ST_W;
 
-  // completions and done
-  wire [CLUSTERS-1:0] rsp_any;
-  wire [CLUSTERS*INDEX_W-1:0] rsp_index_pick;
+  wire [CLUSTERS-1:0] snp_load;
+  wire [CLUSTERS*INDEX_W-1:0] snp_index;
+  wire [CLUSTERS*`KMR_CORE_W-1:0] snp_core;
   wire [CLUSTERS-1:0] rsp_load;
-  reg [CLUSTERS-1:0] rsp_valid_reg;
-  reg [CLUSTERS*`KMR_CRSPD_W-1:0] rsp_msg_reg;
+  wire [CLUSTERS*INDEX_W-1:0] rsp_index_pick;
   wire [CLUSTERS-1:0] done_any;
   wire [CLUSTERS*INDEX_W-1:0] done_index;
-  reg [CLUSTERS-1:0] done_valid_reg;
-  reg [CLUSTERS*`KMR_REQID_W-1:0] done_reqid_reg;
+  wire [ENTRIES*SPEC_W-1:0] spec;
+  wire [ENTRIES*RSP_W-1:0] rsp_fields;
+
+  generate
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_port_fields
+      assign spec[entry*SPEC_W+:SPEC_W] = {
+        spec_op[entry*`KMR_CSNP_OP_W+:`KMR_CSNP_OP_W],
+        spec_core[entry*`KMR_CORE_W+:`KMR_CORE_W],
+        spec_cluster[entry*`KMR_CLUSTER_W+:`KMR_CLUSTER_W]
+      };
+      assign rsp_fields[entry*RSP_W+:RSP_W] = {
+        rsp_op[entry*`KMR_CRSPD_OP_W+:`KMR_CRSPD_OP_W],
+        rsp_state[entry*`KMR_CORE_ST_W+:`KMR_CORE_ST_W]
+      };
+    end
+  endgenerate
 
   genvar port;
   generate
     for (port = 0; port < CLUSTERS; port = port + 1) begin : g_port
-      wire [ENTRIES-1:0] snp_request;
+      wire [ENTRIES*CORES-1:0] port_snoop;
       wire [ENTRIES-1:0] rsp_request;
       wire [ENTRIES-1:0] done_request;
-      wire [ENTRIES-1:0] rsp_grant;
-      wire [ENTRIES-1:0] done_grant;
-      wire [INDEX_W-1:0] pick;
-      wire [CORES-1:0] targets;
-      wire [`KMR_CORE_W-1:0] target;
-      wire forwarding;
-      wire special;
-      wire [`KMR_CSNP_OP_W-1:0] snoop_op;
-      wire [INDEX_W-1:0] rsp_pick;
-      wire [INDEX_W-1:0] done_pick;
       genvar candidate;
 
       for (candidate = 0; candidate < ENTRIES; candidate = candidate + 1) begin : g_candidate
-        assign snp_request[candidate] = |snoop[candidate*HOLDERS+port*CORES+:CORES];
-        assign rsp_request[candidate] = rsp_pend[candidate]
-            & (cluster[candidate*`KMR_CLUSTER_W+:`KMR_CLUSTER_W] == port);
-        assign done_request[candidate] = done_pend[candidate]
-            & (cluster[candidate*`KMR_CLUSTER_W+:`KMR_CLUSTER_W] == port);
+        wire in_port;
+
+        assign in_port = cluster[candidate*`KMR_CLUSTER_W+:`KMR_CLUSTER_W] == port;
+        assign port_snoop[candidate*CORES+:CORES] = snoop[candidate*HOLDERS+port*CORES+:CORES];
+        assign rsp_request[candidate] = rsp_pend[candidate] & in_port;
+        assign done_request[candidate] = done_pend[candidate] & in_port;
       end
 
-      kmr_rr_arb #(
-          .N(ENTRIES)
-      ) u_snp_arb (
+      kmr_ltt_port #(
+          .ENTRIES(ENTRIES)
+      ) u_port (
           .clk(clk),
           .rst(rst),
-          .s_request(snp_request),
-          .s_accept(snp_load[port]),
-          .m_valid(snp_any[port]),
-          .m_grant(snp_grant[port*ENTRIES+:ENTRIES]),
-          .m_index(snp_index[port*INDEX_W+:INDEX_W])
+          .slice_id(slice_id),
+          .s_port(port),
+          .s_snoop(port_snoop),
+          .s_spec(spec),
+          .s_common(common),
+          .s_rsp_request(rsp_request),
+          .s_rsp_fields(rsp_fields),
+          .s_done_request(done_request),
+          .m_snp_valid(m_cl_snp_valid[port]),
+          .m_snp_ready(m_cl_snp_ready[port]),
+          .m_snp_msg(m_cl_snp_msg[port*`KMR_CSNP_W+:`KMR_CSNP_W]),
+          .m_snp_sent(snp_load[port]),
+          .m_snp_index(snp_index[port*INDEX_W+:INDEX_W]),
+          .m_snp_core(snp_core[port*`KMR_CORE_W+:`KMR_CORE_W]),
+          .m_rsp_valid(m_cl_rsp_valid[port]),
+          .m_rsp_ready(m_cl_rsp_ready[port]),
+          .m_rsp_msg(m_cl_rsp_msg[port*`KMR_CRSPD_W+:`KMR_CRSPD_W]),
+          .m_rsp_sent(rsp_load[port]),
+          .m_rsp_index(rsp_index_pick[port*INDEX_W+:INDEX_W]),
+          .m_done_valid(m_cl_done_valid[port]),
+          .m_done_reqid(m_cl_done_reqid[port*`KMR_REQID_W+:`KMR_REQID_W]),
+          .m_done_sent(done_any[port]),
+          .m_done_index(done_index[port*INDEX_W+:INDEX_W])
       );
-
-      assign pick = snp_index[port*INDEX_W+:INDEX_W];
-      assign targets = snoop[pick*HOLDERS+port*CORES+:CORES];
-      assign target = lowest_core(targets);
-      assign special = (spec_cluster[pick*`KMR_CLUSTER_W+:`KMR_CLUSTER_W] == port)
-          & (spec_core[pick*`KMR_CORE_W+:`KMR_CORE_W] == target);
-      assign snoop_op = special ? spec_op[pick*`KMR_CSNP_OP_W+:`KMR_CSNP_OP_W] : `KMR_OP_SNP_INV;
-      assign forwarding = (snoop_op == `KMR_OP_SNP_FWD_SHARED)
-          | (snoop_op == `KMR_OP_SNP_FWD_UNIQUE);
-      assign snp_load[port] = snp_any[port] & (~snp_valid_reg[port] | m_cl_snp_ready[port]);
-      assign snp_core[port*`KMR_CORE_W+:`KMR_CORE_W] = target;
-
-      always @(posedge clk) begin
-        if (rst) begin
-          snp_valid_reg[port] <= 1'b0;
-        end else if (snp_load[port]) begin
-          snp_valid_reg[port] <= 1'b1;
-        end else if (m_cl_snp_ready[port]) begin
-          snp_valid_reg[port] <= 1'b0;
-        end
-        if (snp_load[port]) begin
-          snp_msg_reg[port*`KMR_CSNP_W+:`KMR_CSNP_W] <= {
-            snoop_op,
-            target,
-            forwarding ? core[pick*`KMR_CORE_W+:`KMR_CORE_W] : {`KMR_CORE_W{1'b0}},
-            forwarding ? reqid[pick*`KMR_REQID_W+:`KMR_REQID_W] : {`KMR_REQID_W{1'b0}},
-            slice_id,
-            pick,
-            line[pick*LINE_W+:LINE_W]
-          };
-        end
-      end
-
-      kmr_rr_arb #(
-          .N(ENTRIES)
-      ) u_rsp_arb (
-          .clk(clk),
-          .rst(rst),
-          .s_request(rsp_request),
-          .s_accept(rsp_load[port]),
-          .m_valid(rsp_any[port]),
-          .m_grant(rsp_grant),
-          .m_index(rsp_pick)
-      );
-
-      assign rsp_load[port] = rsp_any[port] & (~rsp_valid_reg[port] | m_cl_rsp_ready[port]);
-      assign rsp_index_pick[port*INDEX_W+:INDEX_W] = rsp_pick;
-
-      always @(posedge clk) begin
-        if (rst) begin
-          rsp_valid_reg[port] <= 1'b0;
-        end else if (rsp_load[port]) begin
-          rsp_valid_reg[port] <= 1'b1;
-        end else if (m_cl_rsp_ready[port]) begin
-          rsp_valid_reg[port] <= 1'b0;
-        end
-        if (rsp_load[port]) begin
-          rsp_msg_reg[port*`KMR_CRSPD_W+:`KMR_CRSPD_W] <= {
-            rsp_op[rsp_pick*`KMR_CRSPD_OP_W+:`KMR_CRSPD_OP_W],
-            1'b0,
-            rsp_state[rsp_pick*`KMR_CORE_ST_W+:`KMR_CORE_ST_W],
-            core[rsp_pick*`KMR_CORE_W+:`KMR_CORE_W],
-            reqid[rsp_pick*`KMR_REQID_W+:`KMR_REQID_W]
-          };
-        end
-      end
-
-      kmr_rr_arb #(
-          .N(ENTRIES)
-      ) u_done_arb (
-          .clk(clk),
-          .rst(rst),
-          .s_request(done_request),
-          .s_accept(done_any[port]),
-          .m_valid(done_any[port]),
-          .m_grant(done_grant),
-          .m_index(done_pick)
-      );
-
-      assign done_index[port*INDEX_W+:INDEX_W] = done_pick;
-
-      always @(posedge clk) begin
-        if (rst) begin
-          done_valid_reg[port] <= 1'b0;
-        end else begin
-          done_valid_reg[port] <= done_any[port];
-        end
-        done_reqid_reg[port*`KMR_REQID_W+:`KMR_REQID_W] <=
-            reqid[done_pick*`KMR_REQID_W+:`KMR_REQID_W];
-      end
-
-      wire unused_port;
-      assign unused_port = ^{rsp_grant, done_grant};
     end
   endgenerate
 
-  assign m_cl_snp_valid = snp_valid_reg;
-  assign m_cl_snp_msg = snp_msg_reg;
-  assign m_cl_rsp_valid = rsp_valid_reg;
-  assign m_cl_rsp_msg = rsp_msg_reg;
-  assign m_cl_done_valid = done_valid_reg;
-  assign m_cl_done_reqid = done_reqid_reg;
-
   // single streams toward the remote side and the link
-  wire esc_any;
-  wire [ENTRIES-1:0] esc_grant;
-  wire [INDEX_W-1:0] esc_pick;
-  wire esc_load;
-  reg esc_valid_reg;
-  reg [`KMR_ENTRY_W-1:0] esc_index_reg;
-  reg [LINE_W-1:0] esc_line_reg;
-  reg esc_unique_reg;
+  localparam ESC_W = LINE_W + 1;
+  localparam WBSNP_W = WB_W + `KMR_TAG_W + `KMR_LINK_W;
+  localparam LRSP_W = 3 + `KMR_TAG_W + `KMR_LINK_W + LINE_W;
 
-  kmr_rr_arb #(
-      .N(ENTRIES)
-  ) u_esc_arb (
+  wire [  ENTRIES*ESC_W-1:0] esc_fields;
+  wire [ENTRIES*WBSNP_W-1:0] wbsnp_fields;
+  wire [ ENTRIES*LRSP_W-1:0] lrsp_fields;
+
+  generate
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_stream_fields
+      assign esc_fields[entry*ESC_W+:ESC_W] = {unique_read[entry], line[entry*LINE_W+:LINE_W]};
+      assign wbsnp_fields[entry*WBSNP_W+:WBSNP_W] = {
+        wbq_index[entry*WB_W+:WB_W],
+        src_tag[entry*`KMR_TAG_W+:`KMR_TAG_W],
+        link[entry*`KMR_LINK_W+:`KMR_LINK_W]
+      };
+      assign lrsp_fields[entry*LRSP_W+:LRSP_W] = {
+        answer_hit[entry],
+        answer_state[entry*2+:2],
+        src_tag[entry*`KMR_TAG_W+:`KMR_TAG_W],
+        link[entry*`KMR_LINK_W+:`KMR_LINK_W],
+        line[entry*LINE_W+:LINE_W]
+      };
+    end
+  endgenerate
+
+  wire esc_load;
+  wire [INDEX_W-1:0] esc_pick;
+  wire [INDEX_W-1:0] esc_index;
+  wire [ESC_W-1:0] esc_message;
+
+  kmr_ltt_stream #(
+      .ENTRIES(ENTRIES),
+      .WIDTH  (ESC_W)
+  ) u_esc (
       .clk(clk),
       .rst(rst),
       .s_request(esc_pend),
-      .s_accept(esc_load),
-      .m_valid(esc_any),
-      .m_grant(esc_grant),
-      .m_index(esc_pick)
+      .s_fields(esc_fields),
+      .m_sent(esc_load),
+      .m_pick(esc_pick),
+      .m_valid(m_esc_valid),
+      .m_ready(m_esc_ready),
+      .m_index(esc_index),
+      .m_fields(esc_message)
   );
 
-  assign esc_load = esc_any & (~esc_valid_reg | m_esc_ready);
+  assign m_esc_index  = esc_index[`KMR_ENTRY_W-1:0];
+  assign m_esc_line   = esc_message[0+:LINE_W];
+  assign m_esc_unique = esc_message[LINE_W];
 
-  always @(posedge clk) begin
-    if (rst) begin
-      esc_valid_reg <= 1'b0;
-    end else if (esc_load) begin
-      esc_valid_reg <= 1'b1;
-    end else if (m_esc_ready) begin
-      esc_valid_reg <= 1'b0;
-    end
-    if (esc_load) begin
-      esc_index_reg  <= esc_pick[`KMR_ENTRY_W-1:0];
-      esc_line_reg   <= line[esc_pick*LINE_W+:LINE_W];
-      esc_unique_reg <= unique_read[esc_pick];
-    end
-  end
-
-  assign m_esc_valid  = esc_valid_reg;
-  assign m_esc_index  = esc_index_reg;
-  assign m_esc_line   = esc_line_reg;
-  assign m_esc_unique = esc_unique_reg;
-
-  wire ack_any;
-  wire [ENTRIES-1:0] ack_grant;
-  wire [INDEX_W-1:0] ack_pick;
   wire ack_load;
-  reg ack_valid_reg;
-  reg [`KMR_ENTRY_W-1:0] ack_index_reg;
+  wire [INDEX_W-1:0] ack_pick;
+  wire [INDEX_W-1:0] ack_index;
+  wire ack_message;
 
-  kmr_rr_arb #(
-      .N(ENTRIES)
-  ) u_ack_arb (
+  kmr_ltt_stream #(
+      .ENTRIES(ENTRIES),
+      .WIDTH  (1)
+  ) u_ack (
       .clk(clk),
       .rst(rst),
       .s_request(ack_pend),
-      .s_accept(ack_load),
-      .m_valid(ack_any),
-      .m_grant(ack_grant),
-      .m_index(ack_pick)
+      .s_fields({ENTRIES{1'b0}}),
+      .m_sent(ack_load),
+      .m_pick(ack_pick),
+      .m_valid(m_ack_valid),
+      .m_ready(m_ack_ready),
+      .m_index(ack_index),
+      .m_fields(ack_message)
   );
 
-  assign ack_load = ack_any & (~ack_valid_reg | m_ack_ready);
+  assign m_ack_index = ack_index[`KMR_ENTRY_W-1:0];
 
-  always @(posedge clk) begin
-    if (rst) begin
-      ack_valid_reg <= 1'b0;
-    end else if (ack_load) begin
-      ack_valid_reg <= 1'b1;
-    end else if (m_ack_ready) begin
-      ack_valid_reg <= 1'b0;
-    end
-    if (ack_load) begin
-      ack_index_reg <= ack_pick[`KMR_ENTRY_W-1:0];
-    end
-  end
-
-  assign m_ack_valid = ack_valid_reg;
-  assign m_ack_index = ack_index_reg;
-
-  wire evict_any;
-  wire [ENTRIES-1:0] evict_grant;
-  wire [INDEX_W-1:0] evict_pick;
   wire evict_load;
-  reg evict_valid_reg;
-  reg [LINE_W-1:0] evict_line_reg;
+  wire [INDEX_W-1:0] evict_pick;
+  wire [INDEX_W-1:0] evict_index;
 
-  kmr_rr_arb #(
-      .N(ENTRIES)
-  ) u_evict_arb (
+  kmr_ltt_stream #(
+      .ENTRIES(ENTRIES),
+      .WIDTH  (LINE_W)
+  ) u_evict (
       .clk(clk),
       .rst(rst),
       .s_request(evict_pend),
-      .s_accept(evict_load),
-      .m_valid(evict_any),
-      .m_grant(evict_grant),
-      .m_index(evict_pick)
+      .s_fields(line),
+      .m_sent(evict_load),
+      .m_pick(evict_pick),
+      .m_valid(m_evict_valid),
+      .m_ready(m_evict_ready),
+      .m_index(evict_index),
+      .m_fields(m_evict_line)
   );
 
-  assign evict_load = evict_any & (~evict_valid_reg | m_evict_ready);
-
-  always @(posedge clk) begin
-    if (rst) begin
-      evict_valid_reg <= 1'b0;
-    end else if (evict_load) begin
-      evict_valid_reg <= 1'b1;
-    end else if (m_evict_ready) begin
-      evict_valid_reg <= 1'b0;
-    end
-    if (evict_load) begin
-      evict_line_reg <= line[evict_pick*LINE_W+:LINE_W];
-    end
-  end
-
-  assign m_evict_valid = evict_valid_reg;
-  assign m_evict_line  = evict_line_reg;
-
-  wire wbsnp_any;
-  wire [ENTRIES-1:0] wbsnp_grant;
-  wire [INDEX_W-1:0] wbsnp_pick;
   wire wbsnp_load;
-  reg wbsnp_valid_reg;
-  reg [WB_W-1:0] wbsnp_index_reg;
-  reg [`KMR_LINK_W-1:0] wbsnp_link_reg;
-  reg [`KMR_TAG_W-1:0] wbsnp_tag_reg;
-  reg [`KMR_TAG_W-1:0] wbsnp_src_tag_reg;
+  wire [INDEX_W-1:0] wbsnp_pick;
+  wire [INDEX_W-1:0] wbsnp_index;
+  wire [WBSNP_W-1:0] wbsnp_message;
   wire [INDEX_W-1:0] wbsnp_handler;
 
-  kmr_rr_arb #(
-      .N(ENTRIES)
-  ) u_wbsnp_arb (
+  kmr_ltt_stream #(
+      .ENTRIES(ENTRIES),
+      .WIDTH  (WBSNP_W)
+  ) u_wbsnp (
       .clk(clk),
       .rst(rst),
       .s_request(wbsnp_pend),
-      .s_accept(wbsnp_load),
-      .m_valid(wbsnp_any),
-      .m_grant(wbsnp_grant),
-      .m_index(wbsnp_pick)
+      .s_fields(wbsnp_fields),
+      .m_sent(wbsnp_load),
+      .m_pick(wbsnp_pick),
+      .m_valid(m_wbsnp_valid),
+      .m_ready(m_wbsnp_ready),
+      .m_index(wbsnp_index),
+      .m_fields(wbsnp_message)
   );
 
-  assign wbsnp_load = wbsnp_any & (~wbsnp_valid_reg | m_wbsnp_ready);
-  assign wbsnp_handler = wbsnp_pick - FIRST_SNOOP;
+  assign wbsnp_handler = wbsnp_index - FIRST_SNOOP;
+  assign m_wbsnp_index = wbsnp_message[WBSNP_W-1-:WB_W];
+  assign m_wbsnp_link = wbsnp_message[0+:`KMR_LINK_W];
+  assign m_wbsnp_tag = wbsnp_message[`KMR_LINK_W+:`KMR_TAG_W];
+  assign m_wbsnp_src_tag = {slice_id, wbsnp_handler[5:0]};
 
-  always @(posedge clk) begin
-    if (rst) begin
-      wbsnp_valid_reg <= 1'b0;
-    end else if (wbsnp_load) begin
-      wbsnp_valid_reg <= 1'b1;
-    end else if (m_wbsnp_ready) begin
-      wbsnp_valid_reg <= 1'b0;
-    end
-    if (wbsnp_load) begin
-      wbsnp_index_reg <= wbq_index[wbsnp_pick*WB_W+:WB_W];
-      wbsnp_link_reg <= link[wbsnp_pick*`KMR_LINK_W+:`KMR_LINK_W];
-      wbsnp_tag_reg <= src_tag[wbsnp_pick*`KMR_TAG_W+:`KMR_TAG_W];
-      wbsnp_src_tag_reg <= {slice_id, wbsnp_handler[5:0]};
-    end
-  end
-
-  assign m_wbsnp_valid = wbsnp_valid_reg;
-  assign m_wbsnp_index = wbsnp_index_reg;
-  assign m_wbsnp_link = wbsnp_link_reg;
-  assign m_wbsnp_tag = wbsnp_tag_reg;
-  assign m_wbsnp_src_tag = wbsnp_src_tag_reg;
-
-  wire lrsp_any;
-  wire [ENTRIES-1:0] lrsp_grant;
-  wire [INDEX_W-1:0] lrsp_pick;
   wire lrsp_load;
-  reg lrsp_valid_reg;
-  reg [`KMR_LINK_W-1:0] lrsp_link_reg;
-  reg [`KMR_LMSG_W-1:0] lrsp_msg_reg;
+  wire [INDEX_W-1:0] lrsp_pick;
+  wire [INDEX_W-1:0] lrsp_index;
+  wire [LRSP_W-1:0] lrsp_message;
   wire [INDEX_W-1:0] lrsp_handler;
 
-  kmr_rr_arb #(
-      .N(ENTRIES)
-  ) u_lrsp_arb (
+  kmr_ltt_stream #(
+      .ENTRIES(ENTRIES),
+      .WIDTH  (LRSP_W)
+  ) u_lrsp (
       .clk(clk),
       .rst(rst),
       .s_request(lrsp_pend),
-      .s_accept(lrsp_load),
-      .m_valid(lrsp_any),
-      .m_grant(lrsp_grant),
-      .m_index(lrsp_pick)
+      .s_fields(lrsp_fields),
+      .m_sent(lrsp_load),
+      .m_pick(lrsp_pick),
+      .m_valid(m_ln_rsp_valid),
+      .m_ready(m_ln_rsp_ready),
+      .m_index(lrsp_index),
+      .m_fields(lrsp_message)
   );
 
-  assign lrsp_load = lrsp_any & (~lrsp_valid_reg | m_ln_rsp_ready);
-  assign lrsp_handler = lrsp_pick - FIRST_SNOOP;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      lrsp_valid_reg <= 1'b0;
-    end else if (lrsp_load) begin
-      lrsp_valid_reg <= 1'b1;
-    end else if (m_ln_rsp_ready) begin
-      lrsp_valid_reg <= 1'b0;
-    end
-    if (lrsp_load) begin
-      lrsp_link_reg <= link[lrsp_pick*`KMR_LINK_W+:`KMR_LINK_W];
-      lrsp_msg_reg <= {
-        answer_hit[lrsp_pick],
-        1'b0,
-        answer_state[lrsp_pick*2+:2],
-        `KMR_LOP_SNP_RESP,
-        slice_id,
-        lrsp_handler[5:0],
-        src_tag[lrsp_pick*`KMR_TAG_W+:`KMR_TAG_W],
-        line[lrsp_pick*LINE_W+:LINE_W]
-      };
-    end
-  end
-
-  assign m_ln_rsp_valid = lrsp_valid_reg;
-  assign m_ln_rsp_link  = lrsp_link_reg;
-  assign m_ln_rsp_msg   = lrsp_msg_reg;
-
-  // fill beats, one read per cycle for all four ports
-  wire [ENTRIES-1:0] fill_request;
-  wire fill_any;
-  wire [ENTRIES-1:0] fill_grant;
-  wire [INDEX_W-1:0] fill_pick;
-  wire [`KMR_CLUSTER_W-1:0] fill_cluster;
-
-  generate
-    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_fill
-      assign fill_request[entry] = fill_ready[entry]
-          & s_fill_space[cluster[entry*`KMR_CLUSTER_W+:`KMR_CLUSTER_W]];
-    end
-  endgenerate
-
-  kmr_rr_arb #(
-      .N(ENTRIES)
-  ) u_fill_arb (
-      .clk(clk),
-      .rst(rst),
-      .s_request(fill_request),
-      .s_accept(fill_any),
-      .m_valid(fill_any),
-      .m_grant(fill_grant),
-      .m_index(fill_pick)
-  );
-
-  assign fill_cluster = cluster[fill_pick*`KMR_CLUSTER_W+:`KMR_CLUSTER_W];
-  assign m_fill_read_valid = fill_any;
-  assign m_fill_read_index = fill_pick;
-  assign m_fill_read_beat = fill_beat[fill_pick];
-  assign m_fill_read_cluster = fill_cluster;
-  assign m_fill_read_header = {
-    core[fill_pick*`KMR_CORE_W+:`KMR_CORE_W],
-    reqid[fill_pick*`KMR_REQID_W+:`KMR_REQID_W],
-    fill_err[fill_pick] ? `KMR_CORE_I : fill_state[fill_pick*`KMR_CORE_ST_W+:`KMR_CORE_ST_W],
-    fill_err[fill_pick],
-    fill_beat[fill_pick],
-    fill_err[fill_pick],
-    {`KMR_BEAT_W{1'b0}}
-  };
-
-  // SnpRespData beats and writebacks share the second read port; the two beats of a writeback go
-  // back to back because the writeback buffer allocates on beat 0
-  wire [ENTRIES-1:0] out_request;
-  wire out_any;
-  wire [ENTRIES-1:0] out_grant;
-  wire [INDEX_W-1:0] out_pick;
-  wire out_is_wb;
-  wire out_take;
-  reg wb_lock_reg;
-  reg [INDEX_W-1:0] wb_lock_index_reg;
-  wire [INDEX_W-1:0] out_index;
-  wire [INDEX_W-1:0] out_handler;
-
-  generate
-    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_out
-      assign out_request[entry] = ldat_ready[entry] & s_ldat_space
-          | mwb_ready[entry] & ~mwb_beat[entry] & s_wb_space;
-    end
-  endgenerate
-
-  kmr_rr_arb #(
-      .N(ENTRIES)
-  ) u_out_arb (
-      .clk(clk),
-      .rst(rst),
-      .s_request(out_request & {ENTRIES{~wb_lock_reg}}),
-      .s_accept(out_take),
-      .m_valid(out_any),
-      .m_grant(out_grant),
-      .m_index(out_pick)
-  );
-
-  assign out_index = wb_lock_reg ? wb_lock_index_reg : out_pick;
-  assign out_is_wb = wb_lock_reg | mwb_ready[out_pick];
-  assign out_take = wb_lock_reg | out_any;
-  assign out_handler = out_index - FIRST_SNOOP;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      wb_lock_reg <= 1'b0;
-    end else begin
-      wb_lock_reg <= ~wb_lock_reg & out_any & mwb_ready[out_pick];
-    end
-    wb_lock_index_reg <= out_pick;
-  end
-
-  assign m_out_read_valid = out_take;
-  assign m_out_read_index = out_index;
-  assign m_out_read_beat = out_is_wb ? wb_lock_reg : ldat_beat[out_index];
-  assign m_out_read_wb = out_is_wb;
-  assign m_out_read_link = link[out_index*`KMR_LINK_W+:`KMR_LINK_W];
-  assign m_out_read_line = line[out_index*LINE_W+:LINE_W];
-  assign m_out_read_header = {
+  assign lrsp_handler = lrsp_index - FIRST_SNOOP;
+  assign m_ln_rsp_link = lrsp_message[LINE_W+:`KMR_LINK_W];
+  assign m_ln_rsp_msg = {
+    lrsp_message[LRSP_W-1],
     1'b0,
-    m_out_read_beat,
-    1'b0,
-    1'b0,
-    `KMR_LST_I,
-    `KMR_LOP_SNP_RESP_DATA,
+    lrsp_message[LRSP_W-2-:2],
+    `KMR_LOP_SNP_RESP,
     slice_id,
-    out_handler[5:0],
-    src_tag[out_index*`KMR_TAG_W+:`KMR_TAG_W]
+    lrsp_handler[5:0],
+    lrsp_message[LINE_W+`KMR_LINK_W+:`KMR_TAG_W],
+    lrsp_message[0+:LINE_W]
   };
+
+  // line buffer reads of fills, SnpRespData and writebacks
+  wire fill_any;
+  wire [INDEX_W-1:0] fill_pick;
+  wire out_take;
+  wire out_is_wb;
+  wire [INDEX_W-1:0] out_index;
+
+  kmr_ltt_read #(
+      .ENTRIES (ENTRIES),
+      .COMMON_W(COMMON_W)
+  ) u_read (
+      .clk(clk),
+      .rst(rst),
+      .slice_id(slice_id),
+      .s_fill_ready(fill_ready),
+      .s_fill_space(s_fill_space),
+      .s_common_fill(common_fill),
+      .s_ldat_ready(ldat_ready),
+      .s_ldat_space(s_ldat_space),
+      .s_mwb_ready(mwb_ready),
+      .s_mwb_beat(mwb_beat),
+      .s_wb_space(s_wb_space),
+      .s_mwb_hold(line_match & {ENTRIES{decide}}),
+      .s_common_out(common_out),
+      .s_lend_valid(snoop_decide),
+      .s_lend_slot(snoop_slot),
+      .s_lend_taken(d_lend_valid),
+      .s_lend_index(d_lend_index),
+      .m_fill_read_valid(m_fill_read_valid),
+      .m_fill_read_index(m_fill_read_index),
+      .m_fill_read_beat(m_fill_read_beat),
+      .m_fill_read_cluster(m_fill_read_cluster),
+      .m_fill_read_header(m_fill_read_header),
+      .m_out_read_valid(m_out_read_valid),
+      .m_out_read_index(m_out_read_index),
+      .m_out_read_beat(m_out_read_beat),
+      .m_out_read_wb(m_out_read_wb),
+      .m_out_read_link(m_out_read_link),
+      .m_out_read_header(m_out_read_header),
+      .m_out_read_line(m_out_read_line),
+      .m_fill_sent(fill_any),
+      .m_fill_pick(fill_pick),
+      .m_out_sent(out_take),
+      .m_out_is_wb(out_is_wb),
+      .m_out_index(out_index)
+  );
 
   // entries
   generate
@@ -1067,35 +943,49 @@ module kmr_ltt (
             & (snp_index[sent_port*INDEX_W+:INDEX_W] == entry);
       end
 
+      wire is_evict_alloc;
+
       assign is_new = s_new_valid & (s_new_index == entry);
       assign is_snoop_alloc = s_snoop_valid & (s_snoop_index == entry);
+      assign is_evict_alloc = d_evict_valid & (free_evict_index == entry);
 
       kmr_ltt_entry #(
-          .SNOOP  ((entry >= REQUESTS) && (entry < REQUESTS + SNOOPS)),
+          .SNOOP  ((entry >= REQUESTS) && (entry < FIRST_EVICT)),
+          .EVICT  (entry >= FIRST_EVICT),
           .ENTRIES(ENTRIES)
       ) u_entry (
           .clk(clk),
           .rst(rst),
-          .s_alloc(is_new | is_snoop_alloc),
-          .s_alloc_line(is_new ? s_new_msg[`KMR_CREQ_LINE] : s_snoop_msg[`KMR_LMSG_LINE]),
-          .s_alloc_cluster(s_new_cluster),
+          .s_alloc((entry >= FIRST_EVICT) ? is_evict_alloc : is_new | is_snoop_alloc),
+          .s_alloc_line((entry >= FIRST_EVICT) ? d_evict_line
+              : is_new ? s_new_msg[`KMR_CREQ_LINE] : s_snoop_msg[`KMR_LMSG_LINE]),
+          .s_alloc_cluster((entry >= FIRST_EVICT) ? d_evict_cluster : s_new_cluster),
           .s_alloc_core(s_new_msg[`KMR_CREQ_CORE]),
           .s_alloc_reqid(s_new_msg[`KMR_CREQ_REQID]),
           .s_alloc_op(s_new_msg[`KMR_CREQ_OP]),
           .s_alloc_link(s_snoop_link),
           .s_alloc_src_tag(s_snoop_msg[`KMR_LMSG_SRC_TAG]),
           .s_alloc_lop(s_snoop_msg[`KMR_LMSG_OP]),
+          .s_alloc_targets(d_evict_targets),
           .s_issue(s_retry_taken & (retry_index == entry)),
           .s_wake(s_wake_valid & (s_wake_index == entry)),
           .s_successor(decide_successor & (s_rec_cam_pred == entry)),
           .s_snoop_end_valid(snoop_end),
           .s_snoop_end_index(end_index[3:0]),
           .s_set_free_valid(set_free),
-          .s_set_free_set(set[end_index*SET_W+:SET_W]),
+          .s_set_free_set(`KMR_SF_SET_OF(end_line)),
           .s_blocking(blocking),
           .s_ended(end_grant & {ENTRIES{end_any}}),
           .s_line_end_valid(end_any),
-          .s_line_end_line(line[end_index*LINE_W+:LINE_W]),
+          .s_line_end_line(end_line),
+          .s_set_write_valid(upd_valid & s_upd_space),
+          .s_set_write_set(m_upd_set),
+          .s_evict_end_valid(evict_end),
+          .s_lend(decide & d_lend_valid & (d_lend_index == entry)),
+          .s_snoop_waits(snoop_decide & d_ahead[entry] & ~d_lend_valid),
+          .s_lend_snoop(snoop_slot),
+          .s_wb_idle(s_wb_idle),
+          .s_stream_held(m_evict_valid & (evict_index == entry) | m_ack_valid & (ack_index == entry)),
           .s_decide(decide & (s_rec_index == entry)),
           .d_phase(d_phase),
           .d_waitsnp_index(d_waitsnp_index),
@@ -1127,6 +1017,10 @@ module kmr_ltt (
           .d_answer_state(d_answer_state),
           .d_answer_hit(d_answer_hit),
           .d_wbsnp_pend(d_wbsnp_pend),
+          .d_park_evict(d_park_evict),
+          .d_lend_valid(d_lend_valid),
+          .d_bcast(d_bcast),
+          .d_bcast_alone(d_bcast_alone),
           .s_wbq_valid(s_wbq_valid & (s_wbq_entry == entry)),
           .s_wbq_hit(s_wbq_hit),
           .s_wbq_index(s_wbq_index),
@@ -1136,6 +1030,7 @@ module kmr_ltt (
           .s_answer_op(rsp_op_in),
           .s_answer_state(answer_new_state),
           .s_answer_dirty(s_rsp_msg[`KMR_CRSPU_DIRTY]),
+          .s_answer_hit(s_rsp_msg[`KMR_CRSPU_HIT]),
           .s_compack(compack_event & (rsp_index == entry)),
           .s_wbhdr(wbhdr_event & (rsp_index == entry)),
           .s_wbhdr_cancel(s_rsp_msg[`KMR_CRSPU_CANCEL]),
@@ -1218,32 +1113,30 @@ module kmr_ltt (
           .m_ldat_beat(ldat_beat[entry]),
           .m_answer_state(answer_state[entry*2+:2]),
           .m_answer_hit(answer_hit[entry]),
-          .m_wbsnp_pend(wbsnp_pend[entry])
+          .m_wbsnp_pend(wbsnp_pend[entry]),
+          .m_lendable(lendable[entry]),
+          .m_bcast(bcast[entry]),
+          .m_bcast_done(bcast_done[entry]),
+          .m_in_cam(in_cam[entry])
       );
     end
   endgenerate
 
   wire unused_picks;
   assign unused_picks = ^{
-    snp_grant,
-    esc_grant,
-    ack_grant,
-    evict_grant,
-    wbsnp_grant,
-    lrsp_grant,
-    fill_grant,
-    out_grant,
+    ack_message,
+    esc_index[INDEX_W-1],
+    ack_index[INDEX_W-1],
     retry_grant,
     end_grant,
     phase,
     woken,
     s_snoop_msg[63:60],
     s_snoop_msg[47:40],
-    s_rsp_msg[`KMR_CRSPU_HIT],
-    event_line[1:0],
+    retry_common[COMMON_W-1:C_CORE],
+    end_common[COMMON_W-1:C_CLUSTER],
     wbsnp_handler[6],
-    lrsp_handler[6],
-    out_handler[6]
+    lrsp_handler[6]
   };
 
 endmodule

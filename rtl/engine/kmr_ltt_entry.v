@@ -2,6 +2,7 @@
 
 module kmr_ltt_entry #(
     parameter SNOOP   = 0,
+    parameter EVICT   = 0,
     parameter ENTRIES = `KMR_LTT_ENTRIES
 ) (
     input clk,
@@ -17,6 +18,7 @@ module kmr_ltt_entry #(
     input [`KMR_LINK_W-1:0] s_alloc_link,
     input [`KMR_TAG_W-1:0] s_alloc_src_tag,
     input [`KMR_LOP_W-1:0] s_alloc_lop,
+    input [`KMR_CLUSTERS*`KMR_CORES-1:0] s_alloc_targets,
     input s_issue,
 
     // wake sources
@@ -30,6 +32,17 @@ module kmr_ltt_entry #(
     input [ENTRIES-1:0] s_ended,
     input s_line_end_valid,
     input [`KMR_LINE_W-1:0] s_line_end_line,
+    input s_set_write_valid,
+    input [`KMR_SF_SET_W-1:0] s_set_write_set,
+    input s_evict_end_valid,
+
+    // a home snoop takes the eviction's dirty line, and the entry's writeback, Evict and CompAck
+    // have left
+    input s_lend,
+    input s_snoop_waits,
+    input [3:0] s_lend_snoop,
+    input s_wb_idle,
+    input s_stream_held,
 
     // decision
     input s_decide,
@@ -63,6 +76,10 @@ module kmr_ltt_entry #(
     input [1:0] d_answer_state,
     input d_answer_hit,
     input d_wbsnp_pend,
+    input d_park_evict,
+    input d_lend_valid,
+    input d_bcast,
+    input d_bcast_alone,
 
     // writeback buffer search result of a snoop
     input s_wbq_valid,
@@ -76,6 +93,7 @@ module kmr_ltt_entry #(
     input [`KMR_CRSPU_OP_W-1:0] s_answer_op,
     input [`KMR_CORE_ST_W-1:0] s_answer_state,
     input s_answer_dirty,
+    input s_answer_hit,
     input s_compack,
     input s_wbhdr,
     input s_wbhdr_cancel,
@@ -152,7 +170,11 @@ module kmr_ltt_entry #(
     output m_ldat_beat,
     output [1:0] m_answer_state,
     output m_answer_hit,
-    output m_wbsnp_pend
+    output m_wbsnp_pend,
+    output m_lendable,
+    output m_bcast,
+    output m_bcast_done,
+    output m_in_cam
 );
 
   localparam CLUSTERS = `KMR_CLUSTERS;
@@ -272,6 +294,25 @@ module kmr_ltt_entry #(
   reg answer_hit_reg;
   reg wbsnp_pend_reg;
   reg wbsnp_pend_next;
+  reg park_evict_reg;
+  reg park_evict_next;
+  reg check_pend_reg;
+  reg check_pend_next;
+  reg lent_reg;
+  reg lent_next;
+  reg kept_reg;
+  reg kept_next;
+  reg bcast_reg;
+  reg bcast_next;
+  reg bcast_flushed_reg;
+  reg bcast_flushed_next;
+  reg bcast_done_reg;
+  reg bcast_done_next;
+  reg bcast_alone_reg;
+  reg in_cam_reg;
+  reg in_cam_next;
+  reg answer_hit_next;
+  reg evict_alloc;
 
   wire quiet;
   wire [HOLDERS-1:0] answer_bit;
@@ -280,9 +321,13 @@ module kmr_ltt_entry #(
   wire data_in;
   wire grant_in;
   wire local_only;
+  wire mwb_draining;
+
+  // a writeback is not over until the writeback buffer has its line, where a snoop's search finds it
+  assign mwb_draining = &mwb_sent_reg & ~s_wb_idle;
 
   assign answer_bit = {{(HOLDERS - 1) {1'b0}}, 1'b1} << {s_answer_cluster, s_answer_core};
-  assign spec_bit   = {{(HOLDERS - 1) {1'b0}}, 1'b1} << {spec_cluster_reg, spec_core_reg};
+  assign spec_bit = {{(HOLDERS - 1) {1'b0}}, 1'b1} << {spec_cluster_reg, spec_core_reg};
 
   genvar cluster;
   generate
@@ -337,6 +382,16 @@ module kmr_ltt_entry #(
     ldat_sent_next = ldat_sent_reg;
     answer_state_next = answer_state_reg;
     wbsnp_pend_next = wbsnp_pend_reg & ~s_wbsnp_sent;
+    park_evict_next = park_evict_reg;
+    check_pend_next = check_pend_reg;
+    lent_next = lent_reg;
+    kept_next = kept_reg;
+    bcast_next = bcast_reg;
+    bcast_flushed_next = bcast_flushed_reg;
+    bcast_done_next = bcast_done_reg;
+    answer_hit_next = answer_hit_reg;
+    evict_alloc = (EVICT != 0) & s_alloc;
+    in_cam_next = in_cam_reg;
 
     // waiting phases
     if (s_wake) begin
@@ -345,8 +400,13 @@ module kmr_ltt_entry #(
     if (s_successor) begin
       successor_next = 1'b1;
     end
-    // an operation of the line that ends under a home snoop's lookup may have changed its entries
+    // An operation of the line that ends, or an answer that writes the set, under a home snoop's
+    // lookup may have changed entries that the lookup read before the write.
     if ((phase_reg == PHASE_LOOKUP) & s_line_end_valid & (s_line_end_line == line_reg)) begin
+      stale_next = 1'b1;
+    end
+    if ((SNOOP != 0) & (phase_reg == PHASE_LOOKUP) & s_set_write_valid
+        & (s_set_write_set == m_set)) begin
       stale_next = 1'b1;
     end
     case (phase_reg)
@@ -354,6 +414,13 @@ module kmr_ltt_entry #(
         if (s_issue) begin
           phase_next = PHASE_LOOKUP;
           stale_next = 1'b0;
+        end
+        // a request that left the cam while parked enters it again at the tail of its line
+        if (s_issue & ~in_cam_reg) begin
+          in_cam_next = 1'b1;
+          first_next = 1'b1;
+          woken_next = 1'b0;
+          successor_next = 1'b0;
         end
       end
       PHASE_CHAINED: begin
@@ -367,7 +434,7 @@ module kmr_ltt_entry #(
         end
       end
       PHASE_PARKED: begin
-        if (s_set_free_valid & (s_set_free_set == m_set)) begin
+        if (s_set_free_valid & (s_set_free_set == m_set) | park_evict_reg & s_evict_end_valid) begin
           phase_next = PHASE_RETRY;
         end
       end
@@ -385,6 +452,9 @@ module kmr_ltt_entry #(
       wait_next = wait_next & ~answer_bit;
       if (s_answer_state == `KMR_CORE_I) begin
         presence_next = presence_next & ~answer_bit;
+      end
+      if (bcast_reg & s_answer_hit) begin
+        answer_hit_next = 1'b1;
       end
       if (s_answer_op == `KMR_OP_SNP_RESP_DATA) begin
         data_expected_next = 1'b1;
@@ -447,6 +517,41 @@ module kmr_ltt_entry #(
       end
     end
 
+    // eviction: its own lookup once the back-invalidation is answered, then the writeback or Evict
+    if ((EVICT != 0) & (phase_reg == PHASE_ACTIVE) & check_pend_reg & quiet) begin
+      phase_next = PHASE_RETRY;
+    end
+    // A home snoop that waits for the eviction keeps the dirty line in the buffer, so that the
+    // snoop takes it instead of the writeback buffer.
+    if ((EVICT != 0) & s_snoop_waits) begin
+      kept_next = 1'b1;
+      waitsnp_index_next = s_lend_snoop;
+    end
+    if (s_lend) begin
+      mwb_pend_next = 1'b0;
+      lent_next = 1'b1;
+      kept_next = 1'b0;
+      waitsnp_index_next = s_lend_snoop;
+    end
+    if (s_snoop_end_valid & (s_snoop_end_index == waitsnp_index_reg)) begin
+      lent_next = 1'b0;
+      kept_next = 1'b0;
+    end
+
+    // A request's broadcast snoop sends dirty data home as a WriteBack, or an Evict when a core
+    // had the line and no cluster tracks it, and then the request repeats its lookup.
+    if ((SNOOP == 0) & (EVICT == 0) & bcast_reg & quiet & ~bcast_flushed_reg) begin
+      bcast_flushed_next = 1'b1;
+      mwb_pend_next = dirty_reg;
+      evict_pend_next = ~dirty_reg & answer_hit_reg & bcast_alone_reg;
+    end
+    if ((SNOOP == 0) & (EVICT == 0) & bcast_reg & bcast_flushed_reg & ~mwb_pend_reg
+        & ~evict_pend_reg & ~mwb_draining) begin
+      bcast_next = 1'b0;
+      bcast_done_next = 1'b1;
+      phase_next = PHASE_RETRY;
+    end
+
     // home snoop answer once the cluster snoops are done
     if (answer_after_reg & quiet) begin
       answer_after_next = 1'b0;
@@ -465,11 +570,18 @@ module kmr_ltt_entry #(
     end
 
     // decision
-    if (s_decide) begin
+    if (s_decide & (EVICT != 0)) begin
+      phase_next = PHASE_ACTIVE;
+      check_pend_next = 1'b0;
+      mwb_pend_next = dirty_reg;
+      evict_pend_next = ~dirty_reg & d_evict_pend;
+    end
+    if (s_decide & (EVICT == 0)) begin
       phase_next = d_phase;
       first_next = 1'b0;
       waitsnp_index_next = d_waitsnp_index;
       ahead_next = d_ahead;
+      park_evict_next = d_park_evict;
       if (d_phase == PHASE_CHAINED & (woken_reg | s_wake)) begin
         phase_next = PHASE_RETRY;
       end
@@ -504,6 +616,13 @@ module kmr_ltt_entry #(
         ldat_sent_next = 2'b00;
         answer_state_next = d_answer_state;
         wbsnp_pend_next = d_wbsnp_pend;
+        if (d_lend_valid) begin
+          ldat_pend_next = 1'b1;
+          answer_state_next = `KMR_LST_I;
+        end
+        bcast_next = d_bcast;
+        bcast_flushed_next = 1'b0;
+        answer_hit_next = d_answer_hit;
       end
     end
 
@@ -515,11 +634,52 @@ module kmr_ltt_entry #(
       woken_next = 1'b0;
       successor_next = 1'b0;
       hold_next = {CLUSTERS{1'b0}};
+      bcast_next = 1'b0;
+      bcast_done_next = 1'b0;
+      in_cam_next = 1'b1;
     end
 
-    if (s_end) begin
-      phase_next = PHASE_FREE;
-      hold_next  = {CLUSTERS{1'b0}};
+    // an eviction starts active with its back-invalidation
+    if (evict_alloc) begin
+      phase_next = PHASE_ACTIVE;
+      presence_next = s_alloc_targets;
+      snoop_next = s_alloc_targets;
+      wait_next = s_alloc_targets;
+      check_pend_next = 1'b1;
+      lent_next = 1'b0;
+      kept_next = 1'b0;
+      fwd_after_next = 1'b0;
+      esc_pend_next = 1'b0;
+      grant_beats_next = 2'b00;
+      data_beats_next = 2'b00;
+      data_expected_next = 1'b0;
+      dirty_next = 1'b0;
+      fill_need_next = 1'b0;
+      fill_sent_next = 2'b00;
+      fill_err_next = 1'b0;
+      rsp_pend_next = 1'b0;
+      rsp_after_wait_next = 1'b0;
+      ack_wait_next = 1'b0;
+      ack_pend_next = 1'b0;
+      done_pend_next = 1'b0;
+      wb_wait_next = 1'b0;
+      mwb_pend_next = 1'b0;
+      mwb_sent_next = 2'b00;
+      evict_pend_next = 1'b0;
+      answer_after_next = 1'b0;
+      lrsp_pend_next = 1'b0;
+      ldat_pend_next = 1'b0;
+      wbsnp_pend_next = 1'b0;
+    end
+
+    // A parked request gives up its cam entry, so that its line can be chosen as a victim and
+    // two sets full of each other's parked lines cannot wait for ever.
+    if (s_end & (phase_reg == PHASE_PARKED)) begin
+      in_cam_next = 1'b0;
+    end else if (s_end) begin
+      phase_next  = PHASE_FREE;
+      hold_next   = {CLUSTERS{1'b0}};
+      in_cam_next = 1'b0;
     end
   end
 
@@ -556,6 +716,14 @@ module kmr_ltt_entry #(
       ldat_sent_reg <= 2'b00;
       wbsnp_pend_reg <= 1'b0;
       wbq_hit_reg <= 1'b0;
+      park_evict_reg <= 1'b0;
+      check_pend_reg <= 1'b0;
+      lent_reg <= 1'b0;
+      kept_reg <= 1'b0;
+      bcast_reg <= 1'b0;
+      bcast_flushed_reg <= 1'b0;
+      bcast_done_reg <= 1'b0;
+      in_cam_reg <= 1'b0;
     end else begin
       phase_reg <= phase_next;
       first_reg <= first_next;
@@ -587,6 +755,14 @@ module kmr_ltt_entry #(
       ldat_pend_reg <= ldat_pend_next;
       ldat_sent_reg <= ldat_sent_next;
       wbsnp_pend_reg <= wbsnp_pend_next;
+      park_evict_reg <= park_evict_next;
+      check_pend_reg <= check_pend_next;
+      lent_reg <= lent_next;
+      kept_reg <= kept_next;
+      bcast_reg <= bcast_next;
+      bcast_flushed_reg <= bcast_flushed_next;
+      bcast_done_reg <= bcast_done_next;
+      in_cam_reg <= in_cam_next;
       if (s_alloc) begin
         wbq_hit_reg <= 1'b0;
       end else if (s_wbq_valid) begin
@@ -603,6 +779,7 @@ module kmr_ltt_entry #(
     fill_err_reg <= fill_err_next;
     wb_cancel_reg <= wb_cancel_next;
     answer_state_reg <= answer_state_next;
+    answer_hit_reg <= answer_hit_next;
     if (s_wbq_valid) begin
       wbq_index_reg <= s_wbq_index;
     end
@@ -616,7 +793,19 @@ module kmr_ltt_entry #(
       src_tag_reg <= s_alloc_src_tag;
       lop_reg <= s_alloc_lop;
     end
-    if (s_decide & (d_phase == PHASE_ACTIVE)) begin
+    if (evict_alloc) begin
+      spec_cluster_reg <= {`KMR_CLUSTER_W{1'b0}};
+      spec_core_reg <= {`KMR_CORE_W{1'b0}};
+      spec_op_reg <= `KMR_OP_SNP_INV;
+      escalated_reg <= 1'b0;
+      data_need_reg <= 1'b0;
+      fill_state_reg <= `KMR_CORE_I;
+      rsp_op_reg <= `KMR_OP_COMP;
+      rsp_state_reg <= `KMR_CORE_I;
+      present_reg <= 1'b0;
+      bcast_alone_reg <= 1'b0;
+    end
+    if (s_decide & (EVICT == 0) & (d_phase == PHASE_ACTIVE)) begin
       way_reg <= d_way;
       busy_reg <= d_busy;
       spec_cluster_reg <= d_spec_cluster;
@@ -628,12 +817,14 @@ module kmr_ltt_entry #(
       rsp_op_reg <= d_rsp_op;
       rsp_state_reg <= d_rsp_state;
       present_reg <= d_present;
-      answer_hit_reg <= d_answer_hit;
+      bcast_alone_reg <= d_bcast_alone;
     end
   end
 
-  // local-only phases, which a home snoop waits for
-  assign local_only = SNOOP ? 1'b0 : ~escalated_reg | ~quiet | fwd_after_reg | grant_in;
+  // local-only phases, which a home snoop waits for; an eviction is local-only during its
+  // back-invalidation and its own lookup, and once it has started its writeback
+  assign local_only = SNOOP ? 1'b0 : EVICT ? check_pend_reg | ~quiet | |mwb_sent_reg
+      : ~escalated_reg | ~quiet | fwd_after_reg | grant_in;
 
   assign m_valid = phase_reg != PHASE_FREE;
   assign m_phase = phase_reg;
@@ -662,10 +853,13 @@ module kmr_ltt_entry #(
   assign m_retry = phase_reg == PHASE_RETRY;
   assign m_blocking = (phase_reg == PHASE_LOOKUP) | (phase_reg == PHASE_RETRY)
       | (phase_reg == PHASE_ACTIVE) & local_only;
-  assign m_end_ready = (phase_reg == PHASE_ACTIVE) & quiet & ~fwd_after_reg & ~esc_pend_reg
+  assign m_end_ready = (SNOOP == 0) & (EVICT == 0) & (phase_reg == PHASE_PARKED) & in_cam_reg
+      | (phase_reg == PHASE_ACTIVE) & quiet & ~fwd_after_reg & ~esc_pend_reg
       & ~(escalated_reg & ~grant_in) & ~fill_need_reg & ~rsp_pend_reg & ~rsp_after_wait_reg
       & ~ack_wait_reg & ~ack_pend_reg & ~done_pend_reg & ~wb_wait_reg & ~mwb_pend_reg
-      & ~evict_pend_reg & ~answer_after_reg & ~lrsp_pend_reg & ~ldat_pend_reg & ~wbsnp_pend_reg;
+      & ~evict_pend_reg & ~answer_after_reg & ~lrsp_pend_reg & ~ldat_pend_reg & ~wbsnp_pend_reg
+      & ~check_pend_reg & ~lent_reg & ~mwb_draining & ~s_stream_held
+      & ~((SNOOP == 0) & (EVICT == 0) & bcast_reg);
   assign m_rsp_pend = rsp_pend_reg;
   assign m_rsp_op = rsp_op_reg;
   assign m_rsp_state = rsp_state_reg;
@@ -683,7 +877,7 @@ module kmr_ltt_entry #(
   assign m_ack_pend = ack_pend_reg;
   assign m_evict_pend = evict_pend_reg;
   assign m_done_pend = done_pend_reg;
-  assign m_mwb_ready = mwb_pend_reg;
+  assign m_mwb_ready = mwb_pend_reg & ~kept_reg;
   assign m_mwb_beat = mwb_sent_reg[0];
   assign m_present = present_reg;
   assign m_lrsp_pend = lrsp_pend_reg;
@@ -692,5 +886,10 @@ module kmr_ltt_entry #(
   assign m_answer_state = answer_state_reg;
   assign m_answer_hit = answer_hit_reg;
   assign m_wbsnp_pend = wbsnp_pend_reg;
+  assign m_bcast = bcast_reg;
+  assign m_bcast_done = bcast_done_reg;
+  assign m_in_cam = in_cam_reg;
+  assign m_lendable = (EVICT != 0) & (phase_reg == PHASE_ACTIVE) & ~check_pend_reg & mwb_pend_reg
+      & ~|mwb_sent_reg & ~lent_reg;
 
 endmodule

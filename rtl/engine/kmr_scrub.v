@@ -29,20 +29,25 @@ module kmr_scrub #(
   assign enabled = s_enable & (|cfg_scrub_interval);
   assign accept  = pending_reg & m_ready;
 
-  // a shorter interval written while waiting takes effect at once
+  // The wait starts one below the interval, so a read is offered exactly every SCRUB cycles while
+  // the lookup takes it at once. A shorter interval written while waiting takes effect at once.
+  wire [INTERVAL_W-1:0] interval_less_one;
+
+  assign interval_less_one = cfg_scrub_interval - 1'b1;
+
   always @* begin
     wait_next = wait_reg;
     index_next = index_reg;
     pending_next = pending_reg;
     if (accept) begin
-      pending_next = 1'b0;
+      pending_next = enabled & (interval_less_one == {INTERVAL_W{1'b0}});
       index_next = index_reg + 1'b1;
-      wait_next = cfg_scrub_interval;
+      wait_next = interval_less_one;
     end else if (!pending_reg && enabled) begin
       if (wait_reg <= {{(INTERVAL_W - 1) {1'b0}}, 1'b1}) begin
         pending_next = 1'b1;
-      end else if (wait_reg > cfg_scrub_interval) begin
-        wait_next = cfg_scrub_interval;
+      end else if (wait_reg > interval_less_one) begin
+        wait_next = interval_less_one;
       end else begin
         wait_next = wait_reg - 1'b1;
       end

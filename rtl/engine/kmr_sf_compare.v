@@ -9,6 +9,8 @@ module kmr_sf_compare #(
     input [`KMR_SF_TAG_W-1:0] s_tag,
     input [WAYS-1:0] s_busy,
     input [WAYS-1:0] s_rr_mask,
+    input [`KMR_SF_SET_W-1:0] s_set,
+    input [`KMR_SLICE_W-1:0] s_slice,
 
     output [WAYS-1:0] m_hit_ways,
     output m_hit,
@@ -23,13 +25,15 @@ module kmr_sf_compare #(
     output m_victim_valid,
     output m_victim_free,
     output [$clog2(WAYS)-1:0] m_victim_way,
-    output [`KMR_SF_TAG_W-1:0] m_victim_tag,
+    output [`KMR_LINE_W-1:0] m_victim_line,
     output [`KMR_CORES-1:0] m_victim_presence,
     output [`KMR_SF_ST_W-1:0] m_victim_state
 );
 
   localparam WAY_W = $clog2(WAYS);
   localparam WIDE = 2 * WAYS;
+  localparam SET_W = `KMR_SF_SET_W;
+  localparam LINE_W = `KMR_LINE_W;
 
   function [WAYS-1:0] lowest;
     input [WAYS-1:0] vector;
@@ -82,21 +86,41 @@ module kmr_sf_compare #(
     end
   endfunction
 
+  function [LINE_W-1:0] select_line;
+    input [WAYS-1:0] one_hot;
+    input [WAYS*LINE_W-1:0] lines;
+    integer way;
+    begin
+      select_line = {LINE_W{1'b0}};
+      for (way = 0; way < WAYS; way = way + 1) begin
+        select_line = select_line | (lines[way*LINE_W+:LINE_W] & {LINE_W{one_hot[way]}});
+      end
+    end
+  endfunction
+
   // way classes
   reg [WAYS-1:0] valid;
   reg [WAYS-1:0] hit;
   reg [WAYS-1:0] bcast;
   reg [WAYS-1:0] free;
   reg [WAYS-1:0] candidate;
+  wire [WAYS*LINE_W-1:0] tag_lines;
 
   genvar way_index;
   generate
     for (way_index = 0; way_index < WAYS; way_index = way_index + 1) begin : g_class
       wire [DATA_W-1:0] entry;
       wire [`KMR_SF_ST_W-1:0] state;
+      wire [LINE_W-1:0] tag_part;
 
       assign entry = s_data[way_index*DATA_W+:DATA_W];
       assign state = entry[`KMR_SF_E_STATE];
+
+      // tag terms of each way's line
+      assign tag_part = {entry[`KMR_SF_E_TAG], entry[SET_W-1:0] ^ entry[2*SET_W-1:SET_W], 2'b00};
+      assign tag_lines[way_index*LINE_W+:LINE_W] = {
+        tag_part[LINE_W-1:2], `KMR_SLICE_OF(tag_part)
+      };
 
       always @* begin
         valid[way_index] = ~s_bad[way_index] & (state == `KMR_SF_ST_S | state == `KMR_SF_ST_O);
@@ -149,11 +173,23 @@ module kmr_sf_compare #(
   assign m_victim_valid = |free | (|candidate);
   assign m_victim_free = |free;
   assign m_victim_way = encode(victim_one_hot);
-  assign m_victim_tag = victim_entry[`KMR_SF_E_TAG];
   assign m_victim_presence = victim_entry[`KMR_SF_E_PRESENCE];
   assign m_victim_state = victim_entry[`KMR_SF_E_STATE];
 
+  // The slice hash is linear, so the set and slice terms of the victim line are added once here
+  // and the hash of each way's tag runs beside the victim choice instead of after it.
+  wire [LINE_W-1:0] victim_tag_line;
+  wire [LINE_W-1:0] set_part;
+  wire [`KMR_SLICE_W-1:0] set_slice;
+
+  assign victim_tag_line = select_line(victim_one_hot, tag_lines);
+  assign set_part = {{(LINE_W - SET_W - 2) {1'b0}}, s_set, 2'b00};
+  assign set_slice = `KMR_SLICE_OF(set_part);
+  assign m_victim_line = victim_tag_line ^ {set_part[LINE_W-1:2], s_slice ^ set_slice};
+
   wire unused_fields;
-  assign unused_fields = ^{hit_entry[`KMR_SF_E_TAG], bcast_entry[DATA_W-1:8]};
+  assign unused_fields = ^{
+    hit_entry[`KMR_SF_E_TAG], bcast_entry[DATA_W-1:8], victim_entry[`KMR_SF_E_TAG]
+  };
 
 endmodule

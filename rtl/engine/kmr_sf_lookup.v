@@ -77,7 +77,13 @@ module kmr_sf_lookup #(
     output [`KMR_CLUSTERS-1:0] m_err_valid,
     output [`KMR_CLUSTERS*`KMR_SF_SET_W-1:0] m_err_set,
     output [`KMR_CLUSTERS*`KMR_SF_WAYS-1:0] m_err_corrected,
-    output [`KMR_CLUSTERS*`KMR_SF_WAYS-1:0] m_err_uncorrectable
+    output [`KMR_CLUSTERS*`KMR_SF_WAYS-1:0] m_err_uncorrectable,
+
+    input s_inject_arm,
+    input [`KMR_CLUSTER_W-1:0] s_inject_cluster,
+    input [5:0] s_inject_bit,
+    input s_inject_double,
+    output m_inject_done
 );
 
   localparam CLUSTERS = `KMR_CLUSTERS;
@@ -104,18 +110,6 @@ module kmr_sf_lookup #(
   localparam [1:0] KIND_REQUEST = 2'd1;
   localparam [1:0] KIND_SCRUB = 2'd2;
 
-  // line of a snoop filter entry from its tag, set and this slice
-  function [LINE_W-1:0] line_of;
-    input [TAG_W-1:0] tag;
-    input [SET_W-1:0] set;
-    reg [LINE_W-1:0] line;
-    begin
-      line = {tag, set ^ tag[10:0] ^ tag[21:11], 2'b00};
-      line[1:0] = slice_id ^ `KMR_SLICE_OF(line);
-      line_of = line;
-    end
-  endfunction
-
   function [INFLIGHT_W-1:0] ones;
     input [STAGES-1:0] vector;
     integer stage;
@@ -126,6 +120,13 @@ module kmr_sf_lookup #(
       end
     end
   endfunction
+
+  // the slice number is static, so a registered copy keeps the input off the victim path
+  reg [`KMR_SLICE_W-1:0] slice_reg;
+
+  always @(posedge clk) begin
+    slice_reg <= slice_id;
+  end
 
   // stage registers, each stage holds one lookup
   reg c_valid_reg;
@@ -189,7 +190,7 @@ module kmr_sf_lookup #(
   reg [CLUSTERS-1:0] d_victim_valid_reg;
   reg [CLUSTERS-1:0] d_victim_free_reg;
   reg [CLUSTERS*WAY_W-1:0] d_victim_way_reg;
-  reg [CLUSTERS*TAG_W-1:0] d_victim_tag_reg;
+  reg [CLUSTERS*LINE_W-1:0] d_victim_line_reg;
   reg [CLUSTERS*CORES-1:0] d_victim_presence_reg;
   reg [CLUSTERS*STATE_W-1:0] d_victim_state_reg;
   reg [CLUSTERS*WAYS-1:0] d_corrected_reg;
@@ -293,6 +294,8 @@ module kmr_sf_lookup #(
   // hazard cam, searched at issue, probed with the victims of the record and given eviction
   // entries by the build stage
   wire [CLUSTERS*LINE_W-1:0] victim_line;
+
+  assign victim_line = d_victim_line_reg;
   wire [CLUSTERS-1:0] victim_locked;
   wire cam_hit;
   wire [INDEX_W-1:0] cam_pred;
@@ -381,6 +384,23 @@ module kmr_sf_lookup #(
     t_cam_pred_reg <= f_cam_pred_reg;
   end
 
+  // injection settings come from the register block and are registered once here
+  reg inject_arm_reg;
+  reg [`KMR_CLUSTER_W-1:0] inject_cluster_reg;
+  reg [5:0] inject_bit_reg;
+  reg inject_double_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      inject_arm_reg <= 1'b0;
+    end else begin
+      inject_arm_reg <= s_inject_arm;
+    end
+    inject_cluster_reg <= s_inject_cluster;
+    inject_bit_reg <= s_inject_bit;
+    inject_double_reg <= s_inject_double;
+  end
+
   // update path
   wire [CLUSTERS-1:0] update_read_valid;
   wire [CLUSTERS*SET_W-1:0] update_read_set;
@@ -392,6 +412,8 @@ module kmr_sf_lookup #(
   wire [CLUSTERS-1:0] write_ready;
   wire [CLUSTERS*SET_W-1:0] write_set;
   wire [CLUSTERS*LINE_DATA_W-1:0] write_data;
+  wire [CLUSTERS-1:0] write_inject;
+  wire [CLUSTERS*WAY_W-1:0] write_inject_way;
 
   kmr_sf_update #(
       .CLUSTERS(CLUSTERS),
@@ -436,6 +458,12 @@ module kmr_sf_lookup #(
       .s_write_ready(write_ready),
       .m_write_set(write_set),
       .m_write_data(write_data),
+      .m_write_inject(write_inject),
+      .m_write_inject_way(write_inject_way),
+      .s_inject_arm(inject_arm_reg),
+      .s_inject_cluster(inject_cluster_reg),
+      .s_inject_bit(inject_bit_reg),
+      .m_inject_done(m_inject_done),
       .m_error_valid(m_err_valid),
       .m_error_set(m_err_set),
       .m_error_corrected(m_err_corrected),
@@ -453,7 +481,7 @@ module kmr_sf_lookup #(
   wire [CLUSTERS-1:0] compare_victim_valid;
   wire [CLUSTERS-1:0] compare_victim_free;
   wire [CLUSTERS*WAY_W-1:0] compare_victim_way;
-  wire [CLUSTERS*TAG_W-1:0] compare_victim_tag;
+  wire [CLUSTERS*LINE_W-1:0] compare_victim_line;
   wire [CLUSTERS*CORES-1:0] compare_victim_presence;
   wire [CLUSTERS*STATE_W-1:0] compare_victim_state;
 
@@ -489,6 +517,10 @@ module kmr_sf_lookup #(
           .s_write_ready(write_ready[cluster]),
           .s_write_set(write_set[cluster*SET_W+:SET_W]),
           .s_write_data(write_data[cluster*LINE_DATA_W+:LINE_DATA_W]),
+          .s_write_inject(write_inject[cluster]),
+          .s_write_inject_way(write_inject_way[cluster*WAY_W+:WAY_W]),
+          .s_write_inject_bit(inject_bit_reg),
+          .s_write_inject_double(inject_double_reg),
           .m_bank_pending(bank_pending)
       );
 
@@ -503,6 +535,8 @@ module kmr_sf_lookup #(
           .s_tag(t_line_reg[LINE_W-1:LINE_W-TAG_W]),
           .s_busy(busy),
           .s_rr_mask(rr_mask_reg),
+          .s_set(t_set_reg),
+          .s_slice(slice_reg),
           .m_hit_ways(hit_ways),
           .m_hit(compare_hit[cluster]),
           .m_hit_way(compare_hit_way[cluster*WAY_W+:WAY_W]),
@@ -514,13 +548,9 @@ module kmr_sf_lookup #(
           .m_victim_valid(compare_victim_valid[cluster]),
           .m_victim_free(compare_victim_free[cluster]),
           .m_victim_way(compare_victim_way[cluster*WAY_W+:WAY_W]),
-          .m_victim_tag(compare_victim_tag[cluster*TAG_W+:TAG_W]),
+          .m_victim_line(compare_victim_line[cluster*LINE_W+:LINE_W]),
           .m_victim_presence(compare_victim_presence[cluster*CORES+:CORES]),
           .m_victim_state(compare_victim_state[cluster*STATE_W+:STATE_W])
-      );
-
-      assign victim_line[cluster*LINE_W+:LINE_W] = line_of(
-          d_victim_tag_reg[cluster*TAG_W+:TAG_W], d_set_reg
       );
 
       wire unused_compare;
@@ -574,7 +604,7 @@ module kmr_sf_lookup #(
     d_victim_valid_reg <= compare_victim_valid;
     d_victim_free_reg <= compare_victim_free;
     d_victim_way_reg <= compare_victim_way;
-    d_victim_tag_reg <= compare_victim_tag;
+    d_victim_line_reg <= compare_victim_line;
     d_victim_presence_reg <= compare_victim_presence;
     d_victim_state_reg <= compare_victim_state;
     d_corrected_reg <= t_corrected_reg;

@@ -49,6 +49,13 @@ module kmr_sf_update #(
     input [CLUSTERS-1:0] s_write_ready,
     output [CLUSTERS*$clog2(SETS)-1:0] m_write_set,
     output [CLUSTERS*WAYS*DATA_W-1:0] m_write_data,
+    output [CLUSTERS-1:0] m_write_inject,
+    output [CLUSTERS*$clog2(WAYS)-1:0] m_write_inject_way,
+
+    input s_inject_arm,
+    input [$clog2(CLUSTERS)-1:0] s_inject_cluster,
+    input [$clog2(DATA_W+7)-1:0] s_inject_bit,
+    output m_inject_done,
 
     output [CLUSTERS-1:0] m_error_valid,
     output [CLUSTERS*$clog2(SETS)-1:0] m_error_set,
@@ -72,6 +79,9 @@ module kmr_sf_update #(
   wire [CLUSTERS-1:0] direct_push;
   wire [COUNT_W:0] needed;
   wire direct_blocked;
+  wire [CLUSTERS-1:0] inject_done;
+
+  assign m_inject_done = |inject_done;
 
   assign needed = {{(COUNT_W + 1 - INFLIGHT_W) {1'b0}}, s_inflight} + TWO;
 
@@ -82,13 +92,13 @@ module kmr_sf_update #(
     end
   endgenerate
 
+  // An offered direct write holds a new lookup of its set, and it waits only while a lookup of
+  // its set is in the read or ECC stage. Lookups that keep issuing on one set would otherwise
+  // starve the write, and the engine takes the event only together with its write.
   assign m_issue_room = &room;
-  assign m_issue_pending = |pending;
+  assign m_issue_pending = |pending | s_issue_valid & s_direct_valid & (s_direct_set == s_issue_set);
 
-  // A direct write waits while a lookup of its set is between issue and its forward stage, so
-  // that every lookup sees exactly the direct writes taken before its forward stage.
-  assign direct_blocked = s_issue_valid & (s_issue_set == s_direct_set)
-      | s_read_stage_valid & (s_read_stage_set == s_direct_set)
+  assign direct_blocked = s_read_stage_valid & (s_read_stage_set == s_direct_set)
       | s_ecc_stage_valid & (s_ecc_stage_set == s_direct_set);
   assign s_direct_ready = s_init_done & room[s_direct_cluster] & ~direct_blocked;
 
@@ -130,6 +140,11 @@ module kmr_sf_update #(
           .s_write_ready(s_write_ready[cluster]),
           .m_write_set(m_write_set[cluster*SET_W+:SET_W]),
           .m_write_data(m_write_data[cluster*LINE_DATA_W+:LINE_DATA_W]),
+          .m_write_inject(m_write_inject[cluster]),
+          .m_write_inject_way(m_write_inject_way[cluster*WAY_W+:WAY_W]),
+          .s_inject_arm(s_inject_arm & (s_inject_cluster == cluster)),
+          .s_inject_bit(s_inject_bit),
+          .m_inject_done(inject_done[cluster]),
           .m_error_valid(m_error_valid[cluster]),
           .m_error_set(m_error_set[cluster*SET_W+:SET_W]),
           .m_error_corrected(m_error_corrected[cluster*WAYS+:WAYS]),

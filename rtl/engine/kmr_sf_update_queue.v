@@ -41,6 +41,12 @@ module kmr_sf_update_queue #(
     input s_write_ready,
     output [$clog2(SETS)-1:0] m_write_set,
     output [WAYS*DATA_W-1:0] m_write_data,
+    output m_write_inject,
+    output [$clog2(WAYS)-1:0] m_write_inject_way,
+
+    input s_inject_arm,
+    input [$clog2(DATA_W+7)-1:0] s_inject_bit,
+    output m_inject_done,
 
     output m_error_valid,
     output [$clog2(SETS)-1:0] m_error_set,
@@ -64,6 +70,9 @@ module kmr_sf_update_queue #(
   localparam [1:0] STATE_BCAST = `KMR_SF_ST_BCAST;
   localparam [7:0] COUNT_MAX = 8'd255;
   localparam PATTERN_W = DATA_W - 8;
+  localparam ENTRY_W = DATA_W + 7;
+  localparam BIT_W = $clog2(ENTRY_W);
+  localparam [BIT_W-1:0] LAST_BIT = ENTRY_W - 1;
 
   function [DEPTH-1:0] lowest_slot;
     input [DEPTH-1:0] vector;
@@ -396,6 +405,32 @@ module kmr_sf_update_queue #(
   assign m_write_data = merged_data;
   assign written_back = merge_valid_reg & s_write_ready;
   assign merge_slot_hot = {{(DEPTH - 1) {1'b0}}, 1'b1} << merge_slot_reg;
+
+  // An armed error goes into the way named by the next write that changes it. The arm is held
+  // until the done pulse has come back, so the used flag keeps a second write from taking it.
+  reg  inject_used_reg;
+  reg  inject_done_reg;
+
+  wire inject_changes;
+  wire inject_write;
+
+  assign inject_changes = full_write | (|((merge_value ^ target) & merge_mask));
+  assign inject_write = s_inject_arm & ~inject_used_reg
+      & (s_inject_bit <= LAST_BIT) & merge_valid_reg & write_lands & inject_changes;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      inject_used_reg <= 1'b0;
+      inject_done_reg <= 1'b0;
+    end else begin
+      inject_used_reg <= s_inject_arm & (inject_used_reg | inject_write & s_write_ready);
+      inject_done_reg <= inject_write & s_write_ready;
+    end
+  end
+
+  assign m_write_inject = inject_write;
+  assign m_write_inject_way = merge_way;
+  assign m_inject_done = inject_done_reg;
 
   // pushes take the lowest and highest free slots and chain behind the tail of their set
   wire [DEPTH-1:0] free_slots;

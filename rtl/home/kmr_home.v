@@ -8,6 +8,7 @@ module kmr_home (
     input [15:0] cfg_hold,
     input [`KMR_LINKS-1:0] link_up,
     input [`KMR_LINKS-1:0] link_down,
+    input [19:0] cfg_timeout_snoop,
     output m_init_done,
     output m_home_open,
 
@@ -66,11 +67,27 @@ module kmr_home (
     input s_dir_scrub_valid,
     input [`KMR_DIR_SET_W-1:0] s_dir_scrub_set,
 
+    // INJECT for this slice's directory, ARM already decoded
+    input cfg_inject_arm,
+    input [5:0] cfg_inject_bit,
+    input cfg_inject_double,
+    output m_inject_done,
+
     // RAS events
     output m_err_dir_ce,
     output m_err_dir_ue,
     output [`KMR_LINE_W-1:0] m_err_dir_line,
-    output m_err_protocol
+    output m_err_protocol,
+
+    // socket timeouts, lines lost with a contained link, and the end of its clean-up
+    output [`KMR_LINKS-1:0] m_contain_link,
+    output m_timeout_valid,
+    input m_timeout_ready,
+    output [`KMR_LINK_W-1:0] m_timeout_link,
+    output [`KMR_LINE_W-1:0] m_timeout_line,
+    output m_lost_valid,
+    output [`KMR_LINE_W-1:0] m_lost_line,
+    output [`KMR_LINKS-1:0] m_cleanup_done
 );
 
   localparam ENTRIES = `KMR_HT_ENTRIES;
@@ -88,6 +105,7 @@ module kmr_home (
   localparam LATENCY = 7;
   localparam HOLD_W = 16 + 12;
   localparam [1:0] OP_LOOKUP = 2'd0;
+  localparam WAIT_W = 13;
 
   // directory
   wire dir_init_done;
@@ -127,9 +145,8 @@ module kmr_home (
   wire [WAYS-1:0] dir_result_busy;
   wire [WAY_W-1:0] dir_err_ce_way;
   wire [WAY_W-1:0] dir_err_ue_way;
-  wire dir_inject_done;
-  reg walk_pending_reg;
-  reg [SET_W-1:0] walk_set_reg;
+  wire walk_valid;
+  wire [SET_W-1:0] walk_set;
 
   kmr_dir u_dir (
       .clk(clk),
@@ -141,9 +158,9 @@ module kmr_home (
       .s_lookup_ready(lookup_ready),
       .s_lookup_release(lookup_release),
       .s_lookup_line(lookup_line),
-      .s_walk_valid(walk_pending_reg),
+      .s_walk_valid(walk_valid),
       .s_walk_ready(walk_ready),
-      .s_walk_set(walk_set_reg),
+      .s_walk_set(walk_set),
       .m_busy_valid(busy_valid),
       .m_busy_set(busy_set),
       .s_busy_ways(busy_ways),
@@ -175,28 +192,58 @@ module kmr_home (
       .m_err_ce_line(dir_ce_line),
       .m_err_ue_valid(dir_ue_valid),
       .m_err_ue_way(dir_err_ue_way),
-      .s_inject_arm(1'b0),
-      .s_inject_bit(6'd0),
-      .s_inject_double(1'b0),
-      .m_inject_done(dir_inject_done)
+      .s_inject_arm(cfg_inject_arm),
+      .s_inject_bit(cfg_inject_bit),
+      .s_inject_double(cfg_inject_double),
+      .m_inject_done(m_inject_done)
   );
 
-  // scrub walk; the scrubber's interval is far longer than a walk waits, so a set that arrives
-  // while one is pending is dropped and the walk request stays stable
-  wire walk_load = s_dir_scrub_valid & (~walk_pending_reg | walk_ready);
+  // scrub walk and the clean-up walk of contained links
+  wire [LINE_W-1:0] clean_line;
+  wire clean_present;
+  wire clean_alloc;
+  wire [WAY_W-1:0] clean_way;
+  wire [LINKS-1:0] clean_sharers;
+  wire clean_owned;
+  wire clean_poison;
+  wire [LINKS-1:0] link_cleaning;
+  wire [LINKS-1:0] cleanup_done;
+  wire reserved_free;
+  wire victim_alloc;
 
-  always @(posedge clk) begin
-    if (rst) begin
-      walk_pending_reg <= 1'b0;
-    end else if (walk_load) begin
-      walk_pending_reg <= 1'b1;
-    end else if (walk_ready) begin
-      walk_pending_reg <= 1'b0;
-    end
-    if (walk_load) begin
-      walk_set_reg <= s_dir_scrub_set;
-    end
-  end
+  kmr_home_walk #(
+      .LATENCY(LATENCY)
+  ) u_walk (
+      .clk(clk),
+      .rst(rst),
+      .slice_id(slice_id),
+      .socket_id(socket_id),
+      .cfg_hold(cfg_hold),
+      .link_down(link_down),
+      .s_scrub_valid(s_dir_scrub_valid),
+      .s_scrub_set(s_dir_scrub_set),
+      .m_walk_valid(walk_valid),
+      .s_walk_ready(walk_ready),
+      .m_walk_set(walk_set),
+      .s_result_valid(result_valid),
+      .s_result_op(result_op),
+      .s_result_entries(dir_result_entries),
+      .s_result_lost(dir_result_lost),
+      .s_result_busy(dir_result_busy),
+      .m_clean_line(clean_line),
+      .s_clean_present(clean_present),
+      .s_reserved_free(reserved_free),
+      .s_victim_alloc(victim_alloc),
+      .m_clean_alloc(clean_alloc),
+      .m_clean_way(clean_way),
+      .m_clean_sharers(clean_sharers),
+      .m_clean_owned(clean_owned),
+      .m_clean_poison(clean_poison),
+      .m_cleaning(link_cleaning),
+      .m_cleanup_done(cleanup_done)
+  );
+
+  assign m_cleanup_done = cleanup_done;
 
   // opening after reset
   reg open_reg;
@@ -211,7 +258,7 @@ module kmr_home (
       if (dir_init_done & ~hold_passed) begin
         hold_count_reg <= hold_count_reg + 1'b1;
       end
-      if (dir_init_done & ((&link_up) | (hold_passed & (|link_down)))) begin
+      if (dir_init_done & ((&link_up) | (hold_passed & (&(link_up | link_down))))) begin
         open_reg <= 1'b1;
       end
     end
@@ -229,7 +276,8 @@ module kmr_home (
   wire [`KMR_LOP_W-1:0] request_op = request_msg_reg[`KMR_LMSG_OP];
   wire request_good = (request_op == `KMR_LOP_RD_SHARED) | (request_op == `KMR_LOP_RD_UNIQUE)
       | (request_op == `KMR_LOP_WRITE_BACK) | (request_op == `KMR_LOP_EVICT);
-  wire request_done = request_valid_reg & (insert_ready | ~request_good);
+  wire request_live = (request_link_reg == `KMR_LINK_LOCAL) | ~link_down[request_link_reg];
+  wire request_done = request_valid_reg & (insert_ready | ~request_good | ~request_live);
 
   assign s_ln_req_ready = open_reg & (~request_valid_reg | request_done) & ~rst;
 
@@ -248,8 +296,9 @@ module kmr_home (
   end
 
   // a live victim takes its line's chain this cycle, so a request for that line waits
-  assign insert_block = result_valid & result_victim_valid & ~result_victim_free
-      & (result_victim_line == request_msg_reg[`KMR_LMSG_LINE]);
+  assign insert_block = (result_valid & result_victim_valid & ~result_victim_free
+      & (result_victim_line == request_msg_reg[`KMR_LMSG_LINE]))
+      | (clean_alloc & (clean_line == request_msg_reg[`KMR_LMSG_LINE]));
 
   // entry table
   wire [ENTRIES-1:0] entry_valid;
@@ -276,8 +325,36 @@ module kmr_home (
   wire [ENTRIES*WAY_W-1:0] entry_way;
   wire [ENTRIES*DATA_W-1:0] entry_update;
   wire victim_present;
-  wire reserved_free;
+  wire [ENTRIES-1:0] entry_grant_err;
+  wire [ENTRIES-1:0] entry_poison;
   wire table_error;
+
+  // Waits are counted in steps of 256 cycles against ceil(TO_SNOOP / 256) + 1 steps, so an entry
+  // times out between TO_SNOOP and TO_SNOOP + 512 cycles after its wait began.
+  reg [7:0] tick_count_reg;
+  reg tick_reg;
+  reg [WAIT_W-1:0] wait_limit_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      tick_count_reg <= 8'd0;
+      tick_reg <= 1'b0;
+      wait_limit_reg <= {WAIT_W{1'b0}};
+    end else begin
+      tick_count_reg <= tick_count_reg + 1'b1;
+      tick_reg <= &tick_count_reg;
+      wait_limit_reg <= |cfg_timeout_snoop ? {1'b0, cfg_timeout_snoop[19:8]}
+          + {12'd0, |cfg_timeout_snoop[7:0]} + 1'b1 : {WAIT_W{1'b0}};
+    end
+  end
+
+  // lost lines, the walk's poisoned clean-ups first
+  wire walk_lost = clean_alloc & clean_poison;
+  wire table_lost_valid;
+  wire [LINE_W-1:0] table_lost_line;
+
+  assign m_lost_valid = walk_lost | table_lost_valid;
+  assign m_lost_line  = walk_lost ? clean_line : table_lost_line;
 
   // lookup issue and result tracking
   wire lookup_take;
@@ -303,6 +380,8 @@ module kmr_home (
       .s_op(entry_op[result_index*`KMR_LOP_W+:`KMR_LOP_W]),
       .s_link(entry_link[result_index*LINK_W+:LINK_W]),
       .s_contended(entry_contended[result_index]),
+      .s_lost(link_down),
+      .s_cleaned(cleanup_done),
       .s_hit(result_hit),
       .s_hit_way(result_hit_way),
       .s_sharers(result_sharers),
@@ -311,6 +390,7 @@ module kmr_home (
       .s_victim_valid(result_victim_valid),
       .s_victim_free(result_victim_free),
       .s_victim_way(result_victim_way),
+      .s_victim_sharers(result_victim_sharers),
       .s_victim_present(victim_present),
       .s_reserved_free(reserved_free),
       .m_retry(decide_retry),
@@ -324,6 +404,8 @@ module kmr_home (
       .m_wb_owner(decide_wb_owner),
       .m_victim_alloc(decide_victim)
   );
+
+  assign victim_alloc = result_mine & decide_victim;
 
   // stream picks
   wire snoop_take;
@@ -347,6 +429,7 @@ module kmr_home (
   wire [`KMR_LOP_W-1:0] rsp_op = rsp_msg_reg[`KMR_LMSG_OP];
   wire [TAG_W-1:0] rsp_tag = rsp_msg_reg[`KMR_LMSG_TAG];
   wire rsp_ack = rsp_op == `KMR_LOP_COMP_ACK;
+  wire rsp_live = (rsp_link_reg == `KMR_LINK_LOCAL) | ~link_down[rsp_link_reg];
   wire rsp_good = (rsp_ack | (rsp_op == `KMR_LOP_SNP_RESP))
       & (rsp_tag[TAG_W-1:INDEX_W] == slice_id);
   wire data_valid;
@@ -379,7 +462,8 @@ module kmr_home (
       .clk(clk),
       .rst(rst),
       .link_down(link_down),
-      .s_insert_valid(request_valid_reg & request_good),
+      .link_cleaning(link_cleaning),
+      .s_insert_valid(request_valid_reg & request_good & request_live),
       .s_insert_ready(insert_ready),
       .s_insert_block(insert_block),
       .s_insert_line(request_msg_reg[`KMR_LMSG_LINE]),
@@ -389,10 +473,18 @@ module kmr_home (
       .s_victim_line(result_victim_line),
       .m_victim_present(victim_present),
       .m_reserved_free(reserved_free),
-      .s_victim_alloc(result_mine & decide_victim),
+      .s_victim_alloc(victim_alloc),
       .s_victim_way(result_victim_way),
       .s_victim_sharers(result_victim_sharers),
+      .s_victim_owned(result_victim_owned),
       .s_victim_waiter(result_index),
+      .s_clean_line(clean_line),
+      .m_clean_present(clean_present),
+      .s_clean_alloc(clean_alloc),
+      .s_clean_way(clean_way),
+      .s_clean_sharers(clean_sharers),
+      .s_clean_owned(clean_owned),
+      .s_clean_poison(clean_poison),
       .s_lookup_take(lookup_take),
       .s_lookup_index(lookup_index),
       .s_lookup_release(lookup_pick_release),
@@ -421,7 +513,7 @@ module kmr_home (
       .s_grant_index(grant_index),
       .s_end_take(end_take),
       .s_end_index(end_index),
-      .s_rsp_valid(rsp_valid_reg & rsp_good),
+      .s_rsp_valid(rsp_valid_reg & rsp_good & rsp_live),
       .s_rsp_index(rsp_tag[INDEX_W-1:0]),
       .s_rsp_ack(rsp_ack),
       .s_rsp_link(rsp_link_reg),
@@ -463,6 +555,18 @@ module kmr_home (
       .m_held(entry_held),
       .m_way(entry_way),
       .m_update_entry(entry_update),
+      .m_grant_err(entry_grant_err),
+      .m_poison(entry_poison),
+      .s_tick(tick_reg),
+      .s_wait_limit(wait_limit_reg),
+      .m_contain_link(m_contain_link),
+      .m_timeout_valid(m_timeout_valid),
+      .m_timeout_ready(m_timeout_ready),
+      .m_timeout_link(m_timeout_link),
+      .m_timeout_line(m_timeout_line),
+      .m_lost_valid(table_lost_valid),
+      .m_lost_ready(~walk_lost),
+      .m_lost_line(table_lost_line),
       .m_err_protocol(table_error)
   );
 
@@ -533,6 +637,7 @@ module kmr_home (
       .clk(clk),
       .rst(rst),
       .slice_id(slice_id),
+      .link_down(link_down),
       .s_ln_dat_valid(s_ln_dat_valid),
       .s_ln_dat_ready(s_ln_dat_ready),
       .s_ln_dat_link(s_ln_dat_link),
@@ -556,6 +661,7 @@ module kmr_home (
       .s_link(entry_link),
       .s_src_tag(entry_src_tag),
       .s_grant_owned(entry_grant_owned),
+      .s_grant_err(entry_grant_err),
       .m_grant_take(grant_take),
       .m_grant_index(grant_index),
       .m_ln_dat_valid(m_ln_dat_valid),
@@ -565,6 +671,7 @@ module kmr_home (
       .m_ln_dat_beat(m_ln_dat_beat),
       .s_want_write(want_write),
       .s_line(entry_line),
+      .s_poison(entry_poison),
       .m_write_take(write_take),
       .m_write_index(write_index),
       .m_mem_wr_valid(m_mem_wr_valid),
@@ -584,7 +691,8 @@ module kmr_home (
     if (rst) begin
       protocol_reg <= 1'b0;
     end else begin
-      protocol_reg <= (request_valid_reg & ~request_good) | (rsp_valid_reg & ~rsp_good)
+      protocol_reg <= (request_valid_reg & ~request_good & request_live)
+          | (rsp_valid_reg & ~rsp_good & rsp_live)
           | data_error | data_overflow | table_error;
     end
   end
@@ -597,7 +705,7 @@ module kmr_home (
   wire unused = ^{busy_valid, result_line, result_set, result_victim_owned, entry_valid, entry_active,
                   entry_open_write, entry_open_ack,
                   s_mem_wresp_err, dir_result_entries, dir_result_lost, dir_result_busy,
-                  dir_err_ce_way, dir_err_ue_way, dir_inject_done, request_msg_reg[`KMR_LMSG_TAG],
+                  dir_err_ce_way, dir_err_ue_way, request_msg_reg[`KMR_LMSG_TAG],
                   request_msg_reg[63:60], rsp_msg_reg[`KMR_LMSG_ERR],
                   rsp_msg_reg[`KMR_LMSG_SRC_TAG], rsp_msg_reg[`KMR_LMSG_LINE]};
 

@@ -6,6 +6,7 @@ module kmr_home_data #(
     input clk,
     input rst,
     input [`KMR_SLICE_W-1:0] slice_id,
+    input [`KMR_LINKS-1:0] link_down,
 
     // SnpRespData and WbData beats
     input s_ln_dat_valid,
@@ -35,6 +36,7 @@ module kmr_home_data #(
     input [ENTRIES*`KMR_LINK_W-1:0] s_link,
     input [ENTRIES*`KMR_TAG_W-1:0] s_src_tag,
     input [ENTRIES-1:0] s_grant_owned,
+    input [ENTRIES-1:0] s_grant_err,
     output m_grant_take,
     output [`KMR_ENTRY_W-1:0] m_grant_index,
     output m_ln_dat_valid,
@@ -46,6 +48,7 @@ module kmr_home_data #(
     // memory writes
     input [ENTRIES-1:0] s_want_write,
     input [ENTRIES*`KMR_LINE_W-1:0] s_line,
+    input [ENTRIES-1:0] s_poison,
     output m_write_take,
     output [`KMR_ENTRY_W-1:0] m_write_index,
     output m_mem_wr_valid,
@@ -84,8 +87,9 @@ module kmr_home_data #(
   wire [`KMR_LOP_W-1:0] in_op = s_ln_dat_hdr[`KMR_LDAT_OP];
   wire [TAG_W-1:0] in_tag = s_ln_dat_hdr[`KMR_LDAT_TAG];
   wire in_wb = in_op == `KMR_LOP_WB_DATA;
+  wire in_live = (s_ln_dat_link == `KMR_LINK_LOCAL) | ~link_down[s_ln_dat_link];
   wire in_good = (in_wb | (in_op == `KMR_LOP_SNP_RESP_DATA))
-      & (in_tag[TAG_W-1:INDEX_W] == slice_id);
+      & (in_tag[TAG_W-1:INDEX_W] == slice_id) & in_live;
   wire in_cancel = in_wb & s_ln_dat_hdr[`KMR_LDAT_CANCEL];
   wire in_take = s_ln_dat_valid & s_ln_dat_ready;
 
@@ -217,11 +221,15 @@ module kmr_home_data #(
   assign out_hdr[`KMR_LDAT_TAG] = s_src_tag[out_index*TAG_W+:TAG_W];
   assign out_hdr[`KMR_LDAT_SRC_TAG] = {slice_id, out_index};
   assign out_hdr[`KMR_LDAT_OP] = `KMR_LOP_DATA;
-  assign out_hdr[`KMR_LDAT_STATE] = s_grant_owned[out_index] ? `KMR_LST_O : `KMR_LST_S;
-  assign out_hdr[`KMR_LDAT_ERR] = 1'b0;
+  wire out_err = s_grant_err[out_index];
+
+  assign out_hdr[`KMR_LDAT_STATE] = out_err ?
+      `KMR_LST_I
+      : s_grant_owned[out_index] ? `KMR_LST_O : `KMR_LST_S;
+  assign out_hdr[`KMR_LDAT_ERR] = out_err;
   assign out_hdr[`KMR_LDAT_CANCEL] = 1'b0;
   assign out_hdr[`KMR_LDAT_BEAT] = out_beat;
-  assign out_hdr[`KMR_LDAT_POISON] = data_poison[0];
+  assign out_hdr[`KMR_LDAT_POISON] = data_poison[0] | out_err;
 
   kmr_fifo #(
       .WIDTH(OUT_W),
@@ -231,7 +239,9 @@ module kmr_home_data #(
       .rst(rst),
       .s_valid(out_push),
       .s_ready(out_ready),
-      .s_data({s_link[out_index*LINK_W+:LINK_W], out_hdr, data_beat[0+:BEAT_W]}),
+      .s_data({
+        s_link[out_index*LINK_W+:LINK_W], out_hdr, data_beat[0+:BEAT_W] & {BEAT_W{~out_err}}
+      }),
       .m_valid(m_ln_dat_valid),
       .m_ready(m_ln_dat_ready),
       .m_data(out_data),
@@ -304,6 +314,7 @@ module kmr_home_data #(
   end
 
   wire [INDEX_W-1:0] write_out_index = write_stage_index_reg[2*INDEX_W+:INDEX_W];
+  wire write_poison = s_poison[write_out_index];
   wire unused_write = ^write_one_hot;
 
   kmr_fifo #(
@@ -318,10 +329,10 @@ module kmr_home_data #(
         slice_id,
         write_out_index,
         s_line[write_out_index*LINE_W+:LINE_W],
-        data_beat[BEAT_W+:BEAT_W],
-        write_low_reg,
-        data_poison[1],
-        write_low_poison_reg
+        data_beat[BEAT_W+:BEAT_W] & {BEAT_W{~write_poison}},
+        write_low_reg & {BEAT_W{~write_poison}},
+        data_poison[1] | write_poison,
+        write_low_poison_reg | write_poison
       }),
       .m_valid(m_mem_wr_valid),
       .m_ready(m_mem_wr_ready),
@@ -340,7 +351,7 @@ module kmr_home_data #(
                   data_valid[0], s_ln_dat_hdr[`KMR_LDAT_SRC_TAG], s_ln_dat_hdr[`KMR_LDAT_ERR],
                   s_ln_dat_hdr[`KMR_LDAT_STATE], s_mem_rdata_tag[TAG_W-1:INDEX_W]};
 
-  assign m_err_protocol = in_take & ~in_good;
+  assign m_err_protocol = in_take & ~in_good & in_live;
   assign m_err_overflow = (s_mem_rdata_valid & ~rdata_in_ready) | (out_push & ~out_ready)
       | (write_push & ~write_in_ready);
 

@@ -4,6 +4,8 @@ module kmr_home_decide (
     input [`KMR_LOP_W-1:0] s_op,
     input [`KMR_LINK_W-1:0] s_link,
     input s_contended,
+    input [`KMR_LINKS-1:0] s_lost,
+    input [`KMR_LINKS-1:0] s_cleaned,
 
     input s_hit,
     input [`KMR_DIR_WAY_W-1:0] s_hit_way,
@@ -13,6 +15,7 @@ module kmr_home_decide (
     input s_victim_valid,
     input s_victim_free,
     input [`KMR_DIR_WAY_W-1:0] s_victim_way,
+    input [`KMR_LINKS-1:0] s_victim_sharers,
     input s_victim_present,
     input s_reserved_free,
 
@@ -39,10 +42,12 @@ module kmr_home_decide (
   wire remote = s_link != `KMR_LINK_LOCAL;
   wire [LINKS-1:0] requester = remote ? ({{(LINKS - 1) {1'b0}}, 1'b1} << s_link) : {LINKS{1'b0}};
   wire read = (s_op == `KMR_LOP_RD_SHARED) | (s_op == `KMR_LOP_RD_UNIQUE);
-  wire exclusive = (s_op == `KMR_LOP_RD_UNIQUE) | s_contended;
+  wire [LINKS-1:0] sharers = s_sharers & {LINKS{s_hit}};
+
+  // a RdShared is granted S beside a lost sharer rather than wait to invalidate it
+  wire exclusive = (s_op == `KMR_LOP_RD_UNIQUE) | (s_contended & ~|(sharers & s_lost));
   wire evict = s_op == `KMR_LOP_EVICT;
   wire writeback = s_op == `KMR_LOP_WRITE_BACK;
-  wire [LINKS-1:0] sharers = s_sharers & {LINKS{s_hit}};
   wire owned = s_owned & s_hit;
   wire [LINKS-1:0] owner = sharers & {LINKS{owned}};
   wire bcast_miss = ~s_hit & s_bcast;
@@ -50,7 +55,8 @@ module kmr_home_decide (
   // a remote read that misses needs a way, and a live victim needs a reserved entry
   wire need_way = read & remote & ~s_hit;
   wire victim_free = s_victim_valid & s_victim_free;
-  wire victim_live = s_victim_valid & ~s_victim_free & s_reserved_free & ~s_victim_present;
+  wire victim_live = s_victim_valid & ~s_victim_free & s_reserved_free & ~s_victim_present
+      & ~|(s_victim_sharers & s_lost);
 
   assign m_retry = need_way & ~victim_free & ~victim_live;
   assign m_victim_alloc = need_way & ~victim_free & victim_live;
@@ -65,7 +71,7 @@ module kmr_home_decide (
     integer link;
     for (link = 0; link < LINKS; link = link + 1) begin
       if (bcast_miss) begin
-        snoop[link] = read;
+        snoop[link] = read & ~s_cleaned[link];
         snoop_op[2*link+:2] = SNOOP_INV;
       end else if (exclusive) begin
         snoop[link] = read & sharers[link] & ~requester[link];

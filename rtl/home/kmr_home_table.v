@@ -2,11 +2,13 @@
 
 module kmr_home_table #(
     parameter ENTRIES  = `KMR_HT_ENTRIES,
-    parameter RESERVED = `KMR_HT_RESERVED
+    parameter RESERVED = `KMR_HT_RESERVED,
+    parameter WAIT_W   = 13
 ) (
     input clk,
     input rst,
     input [`KMR_LINKS-1:0] link_down,
+    input [`KMR_LINKS-1:0] link_cleaning,
 
     // new request
     input s_insert_valid,
@@ -24,7 +26,17 @@ module kmr_home_table #(
     input s_victim_alloc,
     input [`KMR_DIR_WAY_W-1:0] s_victim_way,
     input [`KMR_LINKS-1:0] s_victim_sharers,
+    input s_victim_owned,
     input [`KMR_ENTRY_W-1:0] s_victim_waiter,
+
+    // clean-up of a contained link's directory entry in a reserved entry
+    input [`KMR_LINE_W-1:0] s_clean_line,
+    output m_clean_present,
+    input s_clean_alloc,
+    input [`KMR_DIR_WAY_W-1:0] s_clean_way,
+    input [`KMR_LINKS-1:0] s_clean_sharers,
+    input s_clean_owned,
+    input s_clean_poison,
 
     // directory lookups and results
     input s_lookup_take,
@@ -105,6 +117,22 @@ module kmr_home_table #(
     output [ENTRIES-1:0] m_held,
     output [ENTRIES*`KMR_DIR_WAY_W-1:0] m_way,
     output [ENTRIES*`KMR_DIR_DATA_W-1:0] m_update_entry,
+    output [ENTRIES-1:0] m_grant_err,
+    output [ENTRIES-1:0] m_poison,
+
+    // socket timeout, counted in ticks, zero limit disables it
+    input s_tick,
+    input [WAIT_W-1:0] s_wait_limit,
+    output [`KMR_LINKS-1:0] m_contain_link,
+    output m_timeout_valid,
+    input m_timeout_ready,
+    output [`KMR_LINK_W-1:0] m_timeout_link,
+    output [`KMR_LINE_W-1:0] m_timeout_line,
+
+    // a back-invalidated line that a lost socket owned, poisoned in memory
+    output m_lost_valid,
+    input m_lost_ready,
+    output [`KMR_LINE_W-1:0] m_lost_line,
 
     output m_err_protocol
 );
@@ -162,6 +190,7 @@ module kmr_home_table #(
   wire [ENTRIES-1:0] same_line;
   wire [ENTRIES-1:0] tail;
   wire [ENTRIES-1:0] victim_match;
+  wire [ENTRIES-1:0] clean_match;
   wire [ENTRIES-1:0] insert_one_hot;
   wire [ENTRIES-1:0] reserved_one_hot;
   wire [ENTRIES-1:0] predecessor;
@@ -187,12 +216,13 @@ module kmr_home_table #(
   assign has_predecessor = |predecessor;
   assign insert_read = is_read(s_insert_op);
   assign m_victim_present = |victim_match;
+  assign m_clean_present = |clean_match;
   assign m_reserved_free = |reserved_one_hot;
 
   wire [ENTRIES-1:0] next_valid;
   wire [ENTRIES*INDEX_W-1:0] next_index;
   wire [ENTRIES*INDEX_W-1:0] waiter_index;
-  wire [ENTRIES-1:0] is_reserved;
+  wire [ENTRIES-1:0] is_victim;
   wire wake_valid;
   wire [INDEX_W-1:0] wake_index;
   wire done_valid;
@@ -201,8 +231,21 @@ module kmr_home_table #(
   // the ending entry wakes its successor, and a reserved entry also frees the way of its waiter
   assign wake_valid = s_end_take & next_valid[s_end_index];
   assign wake_index = next_index[s_end_index*INDEX_W+:INDEX_W];
-  assign done_valid = s_end_take & is_reserved[s_end_index];
+  assign done_valid = s_end_take & is_victim[s_end_index];
   assign done_index = waiter_index[s_end_index*INDEX_W+:INDEX_W];
+
+  // timeout and lost-line reports, lowest entry first
+  wire wait_enable = |s_wait_limit;
+  wire [ENTRIES*LINKS-1:0] wait_vector;
+  wire [ENTRIES-1:0] timeout_pending;
+  wire [ENTRIES*`KMR_LINK_W-1:0] timeout_link_vector;
+  wire [ENTRIES-1:0] timeout_first = lowest_one(timeout_pending);
+  wire [ENTRIES-1:0] timeout_taken = timeout_first & {ENTRIES{m_timeout_ready}};
+  wire [INDEX_W-1:0] timeout_index = encode(timeout_first);
+  wire [ENTRIES-1:0] lost_pending;
+  wire [ENTRIES-1:0] lost_first = lowest_one(lost_pending);
+  wire [ENTRIES-1:0] lost_taken = lost_first & {ENTRIES{m_lost_ready}};
+  wire [INDEX_W-1:0] lost_index = encode(lost_first);
 
   wire [ENTRIES-1:0] protocol_error;
   wire [ENTRIES*WAYS-1:0] busy_vector;
@@ -248,9 +291,19 @@ module kmr_home_table #(
       reg [INDEX_W-1:0] waiter_reg;
       reg [COUNT_W-1:0] release_reg;
       reg error_reg;
+      reg clean_reg;
+      reg failed_reg;
+      reg grant_err_reg;
+      reg poison_reg;
+      reg [WAIT_W-1:0] wait_count_reg;
+      reg expired_reg;
+      reg timeout_report_reg;
+      reg lost_report_reg;
+      reg [`KMR_LINK_W-1:0] timeout_link_reg;
 
       wire me_insert = insert_accept & insert_one_hot[entry];
       wire me_victim = s_victim_alloc & reserved_one_hot[entry];
+      wire me_clean = s_clean_alloc & reserved_one_hot[entry];
       wire me_link = insert_accept & predecessor[entry];
       wire me_contend = insert_accept & insert_read & same_line[entry] & ~ending[entry]
           & (link_reg != s_insert_link) & (phase_reg == PHASE_WAIT);
@@ -278,6 +331,24 @@ module kmr_home_table #(
       wire [LINKS-1:0] data_sharer = data_target[LINKS-1:0];
       wire [TARGETS-1:0] snoop_target = {{(TARGETS - 1) {1'b0}}, 1'b1} << s_snoop_link;
       wire [TARGETS-1:0] down_target = {1'b0, link_down};
+      wire requester_down = remote & link_down[link_reg];
+      wire victim = RESERVED_ENTRY & ~clean_reg;
+
+      // A back-invalidation keeps waiting for a lost socket until that socket's clean-up starts,
+      // because freeing the way earlier would let the line be granted while the socket may still
+      // hold it. A lost owner's line is then written to memory poisoned.
+      wire [TARGETS-1:0] gone_target = victim ? {1'b0, link_cleaning} : down_target;
+      wire gone_answer = |((snoop_send_reg | snoop_wait_reg) & gone_target);
+      wire owner_gone = victim & owned_reg & |(snoop_wait_reg[LINKS-1:0] & sharers_reg & link_cleaning);
+
+      // socket timeout of the answers still awaited from live links
+      wire [LINKS-1:0] wait_links = ((snoop_wait_reg[LINKS-1:0] & ~snoop_send_reg[LINKS-1:0])
+          | (requester & {LINKS{(ack_wait_reg & ~grant_send_reg)
+          | (wbdata_wait_reg & ~wbgo_send_reg)}})) & ~link_down;
+      wire waiting = valid_reg & |wait_links;
+      wire wait_restart = me_rsp | me_data | ~waiting;
+      wire expire = waiting & ~wait_restart & ~expired_reg & wait_enable
+          & (wait_count_reg >= s_wait_limit);
       wire answered = ~|snoop_send_reg & ~|snoop_wait_reg;
       wire [LINKS-1:0] others = sharers_reg & ~requester;
       wire grant_owned = ~|others & ~home_keep_reg;
@@ -320,7 +391,7 @@ module kmr_home_table #(
             tail_reg <= 1'b1;
             next_valid_reg <= 1'b0;
             phase_reg <= has_predecessor ? PHASE_WAIT : PHASE_LOOKUP;
-          end else if (me_victim) begin
+          end else if (me_victim | me_clean) begin
             valid_reg <= 1'b1;
             tail_reg <= 1'b1;
             next_valid_reg <= 1'b0;
@@ -372,6 +443,12 @@ module kmr_home_table #(
           op_reg <= `KMR_LOP_SNP_INV;
           src_tag_reg <= {`KMR_TAG_W{1'b0}};
           waiter_reg <= s_victim_waiter;
+        end else if (me_clean) begin
+          line_reg <= s_clean_line;
+          set_reg <= `KMR_DIR_SET_OF(s_clean_line);
+          link_reg <= `KMR_LINK_LOCAL;
+          op_reg <= `KMR_LOP_SNP_INV;
+          src_tag_reg <= {`KMR_TAG_W{1'b0}};
         end
       end
 
@@ -393,6 +470,10 @@ module kmr_home_table #(
           victim_wait_reg <= 1'b0;
           release_reg <= {COUNT_W{1'b0}};
           error_reg <= 1'b0;
+          clean_reg <= 1'b0;
+          failed_reg <= 1'b0;
+          grant_err_reg <= 1'b0;
+          poison_reg <= 1'b0;
         end else begin
           error_reg <= (me_rsp & ~rsp_expected) | (me_data & ~data_expected)
               | (wb_data & data_last & ~wb_owner_reg & ~bcast_reg);
@@ -401,7 +482,7 @@ module kmr_home_table #(
             held_reg <= 1'b1;
             way_reg <= s_victim_way;
             sharers_reg <= s_victim_sharers;
-            owned_reg <= 1'b0;
+            owned_reg <= s_victim_owned;
             home_keep_reg <= 1'b0;
             snoop_send_reg <= {1'b0, s_victim_sharers & ~link_down};
             snoop_wait_reg <= {1'b0, s_victim_sharers & ~link_down};
@@ -413,6 +494,29 @@ module kmr_home_table #(
             beats_reg <= 2'b00;
             victim_wait_reg <= 1'b0;
             release_reg <= {COUNT_W{1'b0}};
+            clean_reg <= 1'b0;
+            failed_reg <= 1'b0;
+            grant_err_reg <= 1'b0;
+            poison_reg <= 1'b0;
+          end else if (me_clean) begin
+            held_reg <= 1'b1;
+            way_reg <= s_clean_way;
+            sharers_reg <= s_clean_sharers;
+            owned_reg <= s_clean_owned;
+            home_keep_reg <= 1'b0;
+            snoop_send_reg <= {TARGETS{1'b0}};
+            snoop_wait_reg <= {TARGETS{1'b0}};
+            bcast_reg <= 1'b0;
+            wb_owner_reg <= 1'b0;
+            decided_reg <= 1'b0;
+            dirty_reg <= s_clean_poison;
+            beats_reg <= 2'b00;
+            victim_wait_reg <= 1'b0;
+            release_reg <= {COUNT_W{1'b0}};
+            clean_reg <= 1'b1;
+            failed_reg <= 1'b0;
+            grant_err_reg <= 1'b0;
+            poison_reg <= s_clean_poison;
           end else if (me_insert) begin
             held_reg <= 1'b0;
             decided_reg <= 1'b0;
@@ -434,15 +538,21 @@ module kmr_home_table #(
             wbgo_send_reg <= op_reg == `KMR_LOP_WRITE_BACK;
             wbdata_wait_reg <= op_reg == `KMR_LOP_WRITE_BACK;
             victim_wait_reg <= s_result_victim_wait;
+            failed_reg <= |(s_result_snoop & down_target);
+            grant_err_reg <= 1'b0;
+            poison_reg <= 1'b0;
           end else begin
-            if (me_snoop) begin
-              snoop_send_reg <= snoop_send_reg & ~snoop_target;
-            end
+            snoop_send_reg <= snoop_send_reg & ~(snoop_target &{TARGETS{me_snoop}}) & ~gone_target;
 
             // snoop answers, a SnpResp and the last beat of a SnpRespData can meet in one cycle
-            snoop_wait_reg <= snoop_wait_reg & ~answer_clear;
+            snoop_wait_reg <= snoop_wait_reg & ~answer_clear & ~gone_target;
             sharers_reg <= sharers_reg & ~sharer_clear;
             owned_reg <= owned_reg & ~owned_clear;
+            failed_reg <= failed_reg | gone_answer;
+            if (owner_gone) begin
+              dirty_reg  <= 1'b1;
+              poison_reg <= 1'b1;
+            end
             if (rsp_answer & (s_rsp_link == `KMR_LINK_LOCAL)) begin
               home_keep_reg <= s_rsp_keep;
             end
@@ -469,7 +579,13 @@ module kmr_home_table #(
             // decision once every snoop has been answered
             if ((phase_reg == PHASE_RUN) & answered & ~decided_reg) begin
               decided_reg <= 1'b1;
-              if (read_op) begin
+              if (read_op & (failed_reg | requester_down)) begin
+                // error completion, the requester gains nothing and dirty data still goes home
+                ack_wait_reg   <= 1'b1;
+                grant_send_reg <= 1'b1;
+                grant_err_reg  <= 1'b1;
+                write_send_reg <= dirty_reg;
+              end else if (read_op) begin
                 ack_wait_reg <= 1'b1;
                 grant_owned_reg <= grant_owned;
                 sharers_reg <= sharers_reg | requester;
@@ -520,6 +636,12 @@ module kmr_home_table #(
             release_reg <= release_reg + {{(COUNT_W - 1) {1'b0}}, release_up_rsp}
                 + {{(COUNT_W - 1) {1'b0}}, release_up_data}
                 - {{(COUNT_W - 1) {1'b0}}, release_down};
+            if (requester_down) begin
+              grant_send_reg <= 1'b0;
+              ack_wait_reg <= 1'b0;
+              wbgo_send_reg <= 1'b0;
+              wbdata_wait_reg <= 1'b0;
+            end
             if (me_end) begin
               held_reg <= 1'b0;
             end
@@ -527,9 +649,30 @@ module kmr_home_table #(
         end
       end
 
-      // a reserved entry always frees its way, others write what is left
-      assign update_entry = (RESERVED_ENTRY | ~|sharers_reg) ? {DATA_W{1'b0}}
-          : {`KMR_DIR_ST_VALID, owned_reg & ~RESERVED_ENTRY, sharers_reg,
+      // socket timeout, and reports of timeouts and of lost lines
+      always @(posedge clk) begin
+        if (rst | wait_restart) begin
+          wait_count_reg <= {WAIT_W{1'b0}};
+        end else if (s_tick & ~expired_reg) begin
+          wait_count_reg <= wait_count_reg + 1'b1;
+        end
+        if (rst) begin
+          expired_reg <= 1'b0;
+          timeout_report_reg <= 1'b0;
+          lost_report_reg <= 1'b0;
+        end else begin
+          expired_reg <= (expired_reg | expire) & ~wait_restart;
+          timeout_report_reg <= (timeout_report_reg | expire) & ~timeout_taken[entry] & ~me_end;
+          lost_report_reg <= (lost_report_reg | owner_gone) & ~lost_taken[entry];
+        end
+        if (expire) begin
+          timeout_link_reg <= wait_links[0] ? 2'd0 : wait_links[1] ? 2'd1 : 2'd2;
+        end
+      end
+
+      // a back-invalidation frees its way, others write what is left
+      assign update_entry = (victim | ~|sharers_reg) ? {DATA_W{1'b0}}
+          : {`KMR_DIR_ST_VALID, owned_reg, sharers_reg,
           `KMR_DIR_TAG_OF(line_reg)
           };
 
@@ -540,7 +683,7 @@ module kmr_home_table #(
       assign next_valid[entry] = next_valid_reg;
       assign next_index[entry*INDEX_W+:INDEX_W] = next_reg;
       assign waiter_index[entry*INDEX_W+:INDEX_W] = waiter_reg;
-      assign is_reserved[entry] = RESERVED_ENTRY;
+      assign is_victim[entry] = RESERVED_ENTRY & ~clean_reg;
       assign protocol_error[entry] = error_reg;
       assign busy_vector[entry*WAYS+:WAYS] = {{(WAYS - 1) {1'b0}}, held_reg & valid_reg
           & (set_reg == s_busy_set)} << way_reg;
@@ -568,6 +711,13 @@ module kmr_home_table #(
       assign m_held[entry] = held_reg;
       assign m_way[entry*WAY_W+:WAY_W] = way_reg;
       assign m_update_entry[entry*DATA_W+:DATA_W] = update_entry;
+      assign m_grant_err[entry] = grant_err_reg;
+      assign m_poison[entry] = poison_reg;
+      assign clean_match[entry] = valid_reg & (line_reg == s_clean_line);
+      assign wait_vector[entry*LINKS+:LINKS] = wait_links & {LINKS{expire}};
+      assign timeout_pending[entry] = timeout_report_reg;
+      assign timeout_link_vector[entry*`KMR_LINK_W+:`KMR_LINK_W] = timeout_link_reg;
+      assign lost_pending[entry] = lost_report_reg;
     end
   endgenerate
 
@@ -583,6 +733,32 @@ module kmr_home_table #(
   end
 
   assign m_busy_ways = busy_ways;
+
+  reg [LINKS-1:0] contain_next;
+  reg [LINKS-1:0] contain_reg;
+
+  always @* begin : b_contain
+    integer index;
+    contain_next = {LINKS{1'b0}};
+    for (index = 0; index < ENTRIES; index = index + 1) begin
+      contain_next = contain_next | wait_vector[index*LINKS+:LINKS];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      contain_reg <= {LINKS{1'b0}};
+    end else begin
+      contain_reg <= contain_next;
+    end
+  end
+
+  assign m_contain_link = contain_reg;
+  assign m_timeout_valid = |timeout_pending;
+  assign m_timeout_link = timeout_link_vector[timeout_index*`KMR_LINK_W+:`KMR_LINK_W];
+  assign m_timeout_line = m_line[timeout_index*LINE_W+:LINE_W];
+  assign m_lost_valid = |lost_pending;
+  assign m_lost_line = m_line[lost_index*LINE_W+:LINE_W];
   assign m_err_protocol = |protocol_error;
 
 endmodule

@@ -116,7 +116,6 @@ module kmr_mem_port (
   reg w_upper_poison_reg;
 
   // responses
-  reg response_ready_reg;
   reg r_valid_reg;
   reg [ID_W-1:0] r_id_reg;
   reg [BEAT_W-1:0] r_data_reg;
@@ -242,7 +241,6 @@ module kmr_mem_port (
       aw_valid_reg <= 1'b0;
       w_valid_reg <= 1'b0;
       w_last_reg <= 1'b0;
-      response_ready_reg <= 1'b0;
       r_valid_reg <= 1'b0;
       b_valid_reg <= 1'b0;
       read_error_reg <= 1'b0;
@@ -274,9 +272,8 @@ module kmr_mem_port (
         w_last_reg  <= 1'b0;
       end
 
-      response_ready_reg <= 1'b1;
-      r_valid_reg <= m_axi_rvalid & response_ready_reg;
-      b_valid_reg <= m_axi_bvalid & response_ready_reg;
+      r_valid_reg <= m_axi_rvalid;
+      b_valid_reg <= m_axi_bvalid;
       read_error_reg <= r_valid_reg & r_error_reg;
       read_poison_reg <= r_valid_reg & r_user_reg;
       write_error_reg <= b_valid_reg & b_error_reg;
@@ -337,8 +334,9 @@ module kmr_mem_port (
   assign m_axi_wlast = w_last_reg;
   assign m_axi_wuser = w_poison_reg;
 
-  assign m_axi_rready = response_ready_reg & ~rst;
-  assign m_axi_bready = response_ready_reg & ~rst;
+  // responses sink from the first cycle after reset
+  assign m_axi_rready = ~rst;
+  assign m_axi_bready = ~rst;
 
   // responses go back by the slice bits of the ID, RLAST marks beat 1, and EXOKAY counts as OKAY
   assign unused_exokay = m_axi_rresp[0];

@@ -191,6 +191,6 @@ module kmr_port (
     end
   end
 
-  assign err_protocol = error_out_reg;
+  assign err_protocol = error_out_reg & ~rst;
 
 endmodule

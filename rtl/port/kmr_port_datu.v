@@ -42,6 +42,7 @@ module kmr_port_datu (
   wire push;
   wire pop;
   wire credit_now;
+  wire queue_valid;
   wire head_valid;
   wire [HEADER_W-1:0] head;
   wire [DATA_W-1:0] head_data;
@@ -85,7 +86,7 @@ module kmr_port_datu (
       .s_valid(push),
       .s_ready(unused_header_ready),
       .s_data({in_slice, in_msg_reg[MSG_W-1:DATA_W]}),
-      .m_valid(head_valid),
+      .m_valid(queue_valid),
       .m_ready(pop),
       .m_data(head),
       .count(unused_header_count),
@@ -112,6 +113,7 @@ module kmr_port_datu (
   );
 
   assign head_slice = head[TAIL_W+:SLICE_W];
+  assign head_valid = queue_valid & ~rst;
   assign p2s_dat_valid = {{(SLICES - 1) {1'b0}}, head_valid} << head_slice;
   assign p2s_dat_msg = {SLICES{head[TAIL_W-1:0], head_data}};
   assign pop = head_valid & p2s_dat_ready[head_slice];
@@ -127,7 +129,7 @@ module kmr_port_datu (
       .m_credit_return(credit_now)
   );
 
-  assign s_cl_dat_credit = credit_out_reg;
+  assign s_cl_dat_credit = credit_out_reg & ~rst;
 
   always @* begin
     cluster_credits_next = cluster_credits_reg + {{(CREDIT_W - 1) {1'b0}}, credit_seen_reg}

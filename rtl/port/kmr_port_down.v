@@ -90,7 +90,7 @@ module kmr_port_down #(
   assign index = locked ? lock_index : arb_index;
   assign selected = s2p_msg[index*MSG_W+:MSG_W];
   assign send = |grant;
-  assign s2p_ready = grant;
+  assign s2p_ready = grant & {SLICES{~rst}};
 
   generate
     if (PAIRED != 0) begin : g_paired
@@ -145,7 +145,8 @@ module kmr_port_down #(
     end
   end
 
-  assign m_cl_valid = out_valid_reg;
+  // outputs read as idle in reset, also in its first cycle
+  assign m_cl_valid = out_valid_reg & ~rst;
   assign m_cl_msg   = out_msg_reg;
 
 endmodule

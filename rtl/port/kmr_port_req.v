@@ -182,7 +182,7 @@ module kmr_port_req (
 
   // credit return, one per cycle, and the count the cluster holds
   assign credit_now = init_done & (backlog_reg != {CREDIT_W{1'b0}});
-  assign s_cl_req_credit = credit_out_reg;
+  assign s_cl_req_credit = credit_out_reg & ~rst;
 
   always @* begin
     backlog_next = backlog_reg + {{(CREDIT_W - 3) {1'b0}}, done_count}
@@ -278,7 +278,7 @@ module kmr_port_req (
 
       assign out_push = (bypass[slice] & ~p2s_req_ready[slice]) | land_here[slice];
       assign out_data = land_here[slice] ? table_data : apply_msg_reg;
-      assign p2s_req_valid[slice] = out_valid[slice] | bypass[slice];
+      assign p2s_req_valid[slice] = (out_valid[slice] | bypass[slice]) & ~rst;
       assign p2s_req_msg[slice*MSG_W+:MSG_W] = out_valid[slice] ? out_head[slice*MSG_W+:MSG_W]
           : apply_msg_reg;
       assign delivered[slice] = p2s_req_valid[slice] & p2s_req_ready[slice];

@@ -42,6 +42,7 @@ module kmr_port_rspu (
   wire push;
   wire pop;
   wire credit_now;
+  wire queue_valid;
   wire head_valid;
   wire [ENTRY_W-1:0] head;
   wire [SLICE_W-1:0] head_slice;
@@ -80,7 +81,7 @@ module kmr_port_rspu (
       .s_valid(push),
       .s_ready(unused_ready),
       .s_data({in_slice, in_msg_reg}),
-      .m_valid(head_valid),
+      .m_valid(queue_valid),
       .m_ready(pop),
       .m_data(head),
       .count(unused_count),
@@ -89,6 +90,7 @@ module kmr_port_rspu (
   );
 
   assign head_slice = head[MSG_W+:SLICE_W];
+  assign head_valid = queue_valid & ~rst;
   assign p2s_rsp_valid = {{(SLICES - 1) {1'b0}}, head_valid} << head_slice;
   assign p2s_rsp_msg = {SLICES{head[MSG_W-1:0]}};
   assign pop = head_valid & p2s_rsp_ready[head_slice];
@@ -104,7 +106,7 @@ module kmr_port_rspu (
       .m_credit_return(credit_now)
   );
 
-  assign s_cl_rsp_credit = credit_out_reg;
+  assign s_cl_rsp_credit = credit_out_reg & ~rst;
 
   always @* begin
     cluster_credits_next = cluster_credits_reg + {{(CREDIT_W - 1) {1'b0}}, credit_seen_reg}

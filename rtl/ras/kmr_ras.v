@@ -32,8 +32,9 @@ module kmr_ras #(
     input [`KMR_LINKS-1:0] link_down,
     input [`KMR_LINKS-1:0] cleanup_done,
 
-    // containment, core k of cluster c at bit 8c+k
-    input [`KMR_CLUSTERS*`KMR_CORES-1:0] contain_core,
+    // containment, core k of cluster c at bit 8c+k, set by one-cycle requests and held until rst
+    input [`KMR_CLUSTERS*`KMR_CORES-1:0] contain_core_set,
+    output [`KMR_CLUSTERS*`KMR_CORES-1:0] contain_core_mask,
     input [`KMR_LINKS-1:0] contain_link,
     input [`KMR_LINKS-1:0] contain_link_timeout,
     input [`KMR_LINKS-1:0] contain_link_init,
@@ -185,6 +186,7 @@ module kmr_ras #(
   reg [CLASSES-1:0] irq_enable_reg;
   reg [CLASSES-1:0] irq_status_reg;
   reg inject_arm_reg;
+  reg inject_done_reg;
   reg inject_target_reg;
   reg inject_double_reg;
   reg [`KMR_SLICE_W-1:0] inject_slice_reg;
@@ -367,7 +369,7 @@ module kmr_ras #(
       link_up_reg <= link_up;
       link_down_reg <= link_down;
       cleanup_done_reg <= cleanup_done;
-      contain_core_reg <= contain_core;
+      contain_core_reg <= contain_core_reg | contain_core_set;
       contain_link_reg <= contain_link;
       contain_link_timeout_reg <= contain_link_timeout;
       contain_link_init_reg <= contain_link_init;
@@ -394,6 +396,7 @@ module kmr_ras #(
       irq_enable_reg <= {CLASSES{1'b0}};
       irq_status_reg <= {CLASSES{1'b0}};
       inject_arm_reg <= 1'b0;
+      inject_done_reg <= 1'b0;
       inject_target_reg <= 1'b0;
       inject_double_reg <= 1'b0;
       inject_slice_reg <= {`KMR_SLICE_W{1'b0}};
@@ -437,6 +440,7 @@ module kmr_ras #(
       irq_status_reg <= (irq_status_reg
           & ~(wdata_reg[CLASSES-1:0] & {CLASSES{write_select[SEL_IRQ_STATUS]}})) | evt_valid_reg;
 
+      inject_done_reg <= inject_done;
       if (write_select[SEL_INJECT]) begin
         inject_arm_reg <= wdata_reg[0];
         inject_target_reg <= wdata_reg[1];
@@ -574,6 +578,7 @@ module kmr_ras #(
   end
 
   assign irq = ~rst & |(irq_status_reg & irq_enable_reg);
+  assign contain_core_mask = contain_core_reg;
 
   // configuration outputs
   assign cfg_timeout_core = {{(24 - TIMEOUT_W) {1'b0}}, to_core_reg};
@@ -584,7 +589,9 @@ module kmr_ras #(
   assign cfg_scrub_interval = scrub_reg;
   assign cfg_hold = hold_reg;
   assign cfg_link_enable = link_enable_reg;
-  assign cfg_inject_arm = inject_arm_reg;
+  // The arrays inject once per rising ARM, so ARM is held low for the cycle after a done even when a
+  // write in the cycle of the done armed it again.
+  assign cfg_inject_arm = inject_arm_reg & ~inject_done_reg;
   assign cfg_inject_target = inject_target_reg;
   assign cfg_inject_double = inject_double_reg;
   assign cfg_inject_slice = inject_slice_reg;

@@ -6,6 +6,7 @@ module kmr_remote (
     input [`KMR_SLICE_W-1:0] slice_id,
     input [`KMR_SOCKET_W-1:0] socket_id,
     input [`KMR_LINKS-1:0] link_down,
+    input [19:0] cfg_timeout_req,
 
     // engine side, mirror of kmr_engine
     input s_esc_valid,
@@ -68,11 +69,23 @@ module kmr_remote (
     input [`KMR_LDAT_HDR_W-1:0] s_ln_dat_hdr,
     input [`KMR_BEAT_W-1:0] s_ln_dat_beat,
 
+    // request timeouts and dirty lines dropped for a lost home
+    output [`KMR_LINKS-1:0] m_contain_link,
+    output m_timeout_valid,
+    input m_timeout_ready,
+    output [`KMR_LINK_W-1:0] m_timeout_link,
+    output [`KMR_LINE_W-1:0] m_timeout_line,
+    output m_lost_valid,
+    input m_lost_ready,
+    output [`KMR_LINE_W-1:0] m_lost_line,
+
     output m_err_protocol
 );
 
   localparam LINK_W = `KMR_LINK_W;
   localparam MSG_W = `KMR_LMSG_W;
+  localparam LINKS = `KMR_LINKS;
+  localparam WAIT_W = 13;
 
   // link toward the home of a line, the loopback for this socket's own lines
   function [LINK_W-1:0] home_link;
@@ -82,6 +95,25 @@ module kmr_remote (
       home_link = home == socket ? `KMR_LINK_LOCAL : home - socket - 1'b1;
     end
   endfunction
+
+  // Waits are counted in steps of 256 cycles against ceil(TO_REQ / 256) + 1 steps, so an entry
+  // times out between TO_REQ and TO_REQ + 512 cycles after its wait began.
+  reg [7:0] tick_count_reg;
+  reg tick_reg;
+  reg [WAIT_W-1:0] wait_limit_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      tick_count_reg <= 8'd0;
+      tick_reg <= 1'b0;
+      wait_limit_reg <= {WAIT_W{1'b0}};
+    end else begin
+      tick_count_reg <= tick_count_reg + 1'b1;
+      tick_reg <= &tick_count_reg;
+      wait_limit_reg <= |cfg_timeout_req ? {1'b0, cfg_timeout_req[19:8]} + {12'd0, |cfg_timeout_req[7:0]}
+          + 1'b1 : {WAIT_W{1'b0}};
+    end
+  end
 
   wire [LINK_W-1:0] esc_link;
   wire [LINK_W-1:0] wb_link;
@@ -97,6 +129,10 @@ module kmr_remote (
   wire [LINK_W-1:0] esc_req_link;
   wire [MSG_W-1:0] esc_req_msg;
   wire tracker_error;
+  wire [LINKS-1:0] tracker_contain;
+  wire tracker_timeout_valid;
+  wire [LINK_W-1:0] tracker_timeout_link;
+  wire [`KMR_LINE_W-1:0] tracker_timeout_line;
 
   kmr_remote_tracker u_tracker (
       .clk(clk),
@@ -133,6 +169,13 @@ module kmr_remote (
       .m_rsp_ready(m_ln_rsp_ready),
       .m_rsp_link(m_ln_rsp_link),
       .m_rsp_msg(m_ln_rsp_msg),
+      .s_tick(tick_reg),
+      .s_wait_limit(wait_limit_reg),
+      .m_contain_link(tracker_contain),
+      .m_timeout_valid(tracker_timeout_valid),
+      .m_timeout_ready(m_timeout_ready),
+      .m_timeout_link(tracker_timeout_link),
+      .m_timeout_line(tracker_timeout_line),
       .m_err_protocol(tracker_error)
   );
 
@@ -142,6 +185,10 @@ module kmr_remote (
   wire [LINK_W-1:0] wb_req_link;
   wire [MSG_W-1:0] wb_req_msg;
   wire wb_error;
+  wire [LINKS-1:0] wb_contain;
+  wire wb_timeout_valid;
+  wire [LINK_W-1:0] wb_timeout_link;
+  wire [`KMR_LINE_W-1:0] wb_timeout_line;
 
   kmr_remote_wb u_wb (
       .clk(clk),
@@ -177,6 +224,16 @@ module kmr_remote (
       .m_dat_link(m_ln_dat_link),
       .m_dat_hdr(m_ln_dat_hdr),
       .m_dat_beat(m_ln_dat_beat),
+      .s_tick(tick_reg),
+      .s_wait_limit(wait_limit_reg),
+      .m_contain_link(wb_contain),
+      .m_timeout_valid(wb_timeout_valid),
+      .m_timeout_ready(m_timeout_ready & ~tracker_timeout_valid),
+      .m_timeout_link(wb_timeout_link),
+      .m_timeout_line(wb_timeout_line),
+      .m_lost_valid(m_lost_valid),
+      .m_lost_ready(m_lost_ready),
+      .m_lost_line(m_lost_line),
       .m_err_protocol(wb_error)
   );
 
@@ -219,5 +276,21 @@ module kmr_remote (
   );
 
   assign m_err_protocol = tracker_error | wb_error;
+
+  // timeout reports, the tracker's first
+  reg [LINKS-1:0] contain_link_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      contain_link_reg <= {LINKS{1'b0}};
+    end else begin
+      contain_link_reg <= tracker_contain | wb_contain;
+    end
+  end
+
+  assign m_contain_link  = contain_link_reg;
+  assign m_timeout_valid = tracker_timeout_valid | wb_timeout_valid;
+  assign m_timeout_link  = tracker_timeout_valid ? tracker_timeout_link : wb_timeout_link;
+  assign m_timeout_line  = tracker_timeout_valid ? tracker_timeout_line : wb_timeout_line;
 
 endmodule

@@ -1,6 +1,8 @@
 `include "kmr_defs.vh"
 
-module kmr_remote_tracker (
+module kmr_remote_tracker #(
+    parameter WAIT_W = 13
+) (
     input clk,
     input rst,
     input [`KMR_SLICE_W-1:0] slice_id,
@@ -46,6 +48,15 @@ module kmr_remote_tracker (
     output [`KMR_LINK_W-1:0] m_rsp_link,
     output [`KMR_LMSG_W-1:0] m_rsp_msg,
 
+    // request timeout, counted in ticks, zero limit disables it
+    input s_tick,
+    input [WAIT_W-1:0] s_wait_limit,
+    output [`KMR_LINKS-1:0] m_contain_link,
+    output m_timeout_valid,
+    input m_timeout_ready,
+    output [`KMR_LINK_W-1:0] m_timeout_link,
+    output [`KMR_LINE_W-1:0] m_timeout_line,
+
     output m_err_protocol
 );
 
@@ -54,6 +65,7 @@ module kmr_remote_tracker (
   localparam LTT_ENTRIES = `KMR_LTT_REQ_ENTRIES;
   localparam LINE_W = `KMR_LINE_W;
   localparam LINK_W = `KMR_LINK_W;
+  localparam LINKS = `KMR_LINKS;
   localparam TAG_W = `KMR_TAG_W;
   localparam MSG_W = `KMR_LMSG_W;
   localparam BEAT_W = `KMR_BEAT_W;
@@ -87,6 +99,7 @@ module kmr_remote_tracker (
   reg [LINK_W-1:0] link_reg[0:ENTRIES-1];
   reg [TAG_W-1:0] home_tag_reg[0:ENTRIES-1];
   reg [ENTRY_W-1:0] entry_of_ltt_reg[0:LTT_ENTRIES-1];
+  reg [WAIT_W-1:0] wait_count_reg[0:ENTRIES-1];
   reg error_reg;
 
   // allocation
@@ -257,13 +270,75 @@ module kmr_remote_tracker (
       .empty(unused_rsp_empty)
   );
 
-  // state update
+  // entry and beat of the grant stage
   wire [ENTRY_W-1:0] seen_entry;
   wire seen_beat;
 
   assign seen_entry = dat_push ? dat_entry : fail_entry;
   assign seen_beat  = dat_push ? dat_beat : seen0_reg[fail_entry];
 
+  // request timeout, one wait counter per entry for a home behind a link
+  reg [ENTRIES-1:0] waiting;
+  reg [ENTRIES-1:0] restart;
+  reg [ENTRIES-1:0] expired_reg;
+  reg [ENTRIES-1:0] report_reg;
+  reg [ENTRIES-1:0] expire;
+  reg [LINKS-1:0] contain_next;
+  reg [LINKS-1:0] contain_reg;
+  wire [ENTRY_W-1:0] report_entry;
+  wire wait_enable;
+
+  assign wait_enable = |s_wait_limit;
+
+  always @* begin : b_wait
+    integer entry;
+
+    contain_next = {LINKS{1'b0}};
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+      waiting[entry] = valid_reg[entry] & ~(seen0_reg[entry] & seen1_reg[entry])
+          & (link_reg[entry] != `KMR_LINK_LOCAL) & ~link_down[link_reg[entry]];
+      restart[entry] = (allocate & (free_entry == entry[ENTRY_W-1:0]))
+          | (grant_push & (seen_entry == entry[ENTRY_W-1:0]));
+      expire[entry] = waiting[entry] & ~restart[entry] & ~expired_reg[entry] & wait_enable
+          & (wait_count_reg[entry] == s_wait_limit);
+      contain_next = contain_next | ({{(LINKS - 1) {1'b0}}, expire[entry]} << link_reg[entry]);
+    end
+  end
+
+  genvar slot;
+  generate
+    for (slot = 0; slot < ENTRIES; slot = slot + 1) begin : g_wait
+      always @(posedge clk) begin
+        if (rst | restart[slot] | ~waiting[slot]) begin
+          wait_count_reg[slot] <= {WAIT_W{1'b0}};
+        end else if (s_tick & ~expired_reg[slot]) begin
+          wait_count_reg[slot] <= wait_count_reg[slot] + 1'b1;
+        end
+      end
+    end
+  endgenerate
+
+  assign report_entry = lowest_index(report_reg);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      expired_reg <= {ENTRIES{1'b0}};
+      report_reg  <= {ENTRIES{1'b0}};
+      contain_reg <= {LINKS{1'b0}};
+    end else begin
+      expired_reg <= (expired_reg | expire) & waiting & ~restart;
+      report_reg <= (report_reg | expire) & valid_next & ~({{(ENTRIES - 1) {1'b0}}, m_timeout_valid
+          & m_timeout_ready} << report_entry);
+      contain_reg <= contain_next;
+    end
+  end
+
+  assign m_contain_link  = contain_reg;
+  assign m_timeout_valid = |report_reg;
+  assign m_timeout_link  = link_reg[report_entry];
+  assign m_timeout_line  = line_reg[report_entry];
+
+  // state update
   always @* begin
     valid_next = valid_reg;
     seen0_next = seen0_reg;

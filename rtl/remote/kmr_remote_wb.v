@@ -1,6 +1,8 @@
 `include "kmr_defs.vh"
 
-module kmr_remote_wb (
+module kmr_remote_wb #(
+    parameter WAIT_W = 13
+) (
     input clk,
     input rst,
     input [`KMR_SLICE_W-1:0] slice_id,
@@ -45,6 +47,20 @@ module kmr_remote_wb (
     output [`KMR_LDAT_HDR_W-1:0] m_dat_hdr,
     output [`KMR_BEAT_W-1:0] m_dat_beat,
 
+    // WbGo timeout, counted in ticks, zero limit disables it
+    input s_tick,
+    input [WAIT_W-1:0] s_wait_limit,
+    output [`KMR_LINKS-1:0] m_contain_link,
+    output m_timeout_valid,
+    input m_timeout_ready,
+    output [`KMR_LINK_W-1:0] m_timeout_link,
+    output [`KMR_LINE_W-1:0] m_timeout_line,
+
+    // dirty lines of a lost home, dropped one at a time
+    output m_lost_valid,
+    input m_lost_ready,
+    output [`KMR_LINE_W-1:0] m_lost_line,
+
     output m_err_protocol
 );
 
@@ -53,6 +69,7 @@ module kmr_remote_wb (
   localparam ENTRY_W = `KMR_ENTRY_W;
   localparam LINE_W = `KMR_LINE_W;
   localparam LINK_W = `KMR_LINK_W;
+  localparam LINKS = `KMR_LINKS;
   localparam TAG_W = `KMR_TAG_W;
   localparam MSG_W = `KMR_LMSG_W;
   localparam HDR_W = `KMR_LDAT_HDR_W;
@@ -105,15 +122,18 @@ module kmr_remote_wb (
   wire intake;
   wire allocate;
   wire write_beat;
+  wire lost_load;
+  reg lost_valid_reg;
 
   assign any_free = |(~valid_reg);
   assign free_entry = lowest_index(~valid_reg);
   assign wb_link_down = (s_wb_link != `KMR_LINK_LOCAL) & link_down[s_wb_link];
+  assign lost_load = ~lost_valid_reg | m_lost_ready;
 
   // a line for a home behind a down link is taken and dropped
   assign m_req_valid = s_wb_valid & ~s_wb_beat & any_free & write_ready & ~wb_link_down & ~rst;
   assign s_wb_ready = ~rst & (s_wb_beat ? (drop_reg | write_ready)
-      : (wb_link_down | (any_free & write_ready & m_req_ready)));
+      : (wb_link_down ? lost_load : (any_free & write_ready & m_req_ready)));
   assign intake = s_wb_valid & s_wb_ready;
   assign allocate = intake & ~s_wb_beat & ~wb_link_down;
   assign write_beat = intake & (s_wb_beat ? ~drop_reg : ~wb_link_down);
@@ -130,6 +150,16 @@ module kmr_remote_wb (
 
   assign m_req_msg = req_msg;
 
+  // entries of a lost home, which wait only to be dropped
+  wire [ENTRIES-1:0] entry_down;
+
+  genvar slot;
+  generate
+    for (slot = 0; slot < ENTRIES; slot = slot + 1) begin : g_down
+      assign entry_down[slot] = (link_reg[slot] != `KMR_LINK_LOCAL) & link_down[link_reg[slot]];
+    end
+  endgenerate
+
   // search by line, entries whose data has neither gone to a snoop nor started home
   reg [ENTRIES-1:0] search_hit;
 
@@ -138,7 +168,7 @@ module kmr_remote_wb (
 
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
       search_hit[entry] = valid_reg[entry] & ~cancelled_reg[entry] & ~launched_reg[entry]
-          & (line_reg[entry] == s_wbq_line);
+          & ~entry_down[entry] & (line_reg[entry] == s_wbq_line);
     end
   end
 
@@ -190,7 +220,7 @@ module kmr_remote_wb (
   wire [COUNT_W-1:0] out_count;
   wire [COUNT_W-1:0] pending_count;
 
-  assign launchable = valid_reg & full_reg & go_reg & ~launched_reg & ~snooping_reg;
+  assign launchable = valid_reg & full_reg & go_reg & ~launched_reg & ~snooping_reg & ~entry_down;
   assign launch_entry = lowest_index(launchable);
 
   assign room = {1'b0, out_count} + {1'b0, pending_count} < OUT_SLOTS;
@@ -339,17 +369,103 @@ module kmr_remote_wb (
       .empty(unused_out_empty)
   );
 
-  // lines for a home behind a down link are dropped unless their data is being read
-  wire [ENTRIES-1:0] dropping;
+  // WbGo timeout, one wait counter per entry for a home behind a link
+  reg [WAIT_W-1:0] wait_count_reg[0:ENTRIES-1];
+  reg [ENTRIES-1:0] waiting;
+  reg [ENTRIES-1:0] restart;
+  reg [ENTRIES-1:0] expired_reg;
+  reg [ENTRIES-1:0] report_reg;
+  reg [ENTRIES-1:0] expire;
+  reg [LINKS-1:0] contain_next;
+  reg [LINKS-1:0] contain_reg;
+  wire [INDEX_W-1:0] report_entry;
+  wire wait_enable;
 
-  genvar slot;
+  assign wait_enable = |s_wait_limit;
+
+  always @* begin : b_wait
+    integer entry;
+
+    contain_next = {LINKS{1'b0}};
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+      waiting[entry] = valid_reg[entry] & ~go_reg[entry] & (link_reg[entry] != `KMR_LINK_LOCAL)
+          & ~link_down[link_reg[entry]];
+      restart[entry] = allocate & (free_entry == entry[INDEX_W-1:0]);
+      expire[entry] = waiting[entry] & ~restart[entry] & ~expired_reg[entry] & wait_enable
+          & (wait_count_reg[entry] == s_wait_limit);
+      contain_next = contain_next | ({{(LINKS - 1) {1'b0}}, expire[entry]} << link_reg[entry]);
+    end
+  end
+
   generate
-    for (slot = 0; slot < ENTRIES; slot = slot + 1) begin : g_drop
-      assign dropping[slot] = valid_reg[slot] & full_reg[slot]
-          & ~launched_reg[slot] & ~snooping_reg[slot] & ~(launch_load & (launch_entry == slot))
-          & (link_reg[slot] != `KMR_LINK_LOCAL) & link_down[link_reg[slot]];
+    for (slot = 0; slot < ENTRIES; slot = slot + 1) begin : g_wait
+      always @(posedge clk) begin
+        if (rst | restart[slot] | ~waiting[slot]) begin
+          wait_count_reg[slot] <= {WAIT_W{1'b0}};
+        end else if (s_tick & ~expired_reg[slot]) begin
+          wait_count_reg[slot] <= wait_count_reg[slot] + 1'b1;
+        end
+      end
     end
   endgenerate
+
+  assign report_entry = lowest_index(report_reg);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      expired_reg <= {ENTRIES{1'b0}};
+      report_reg  <= {ENTRIES{1'b0}};
+      contain_reg <= {LINKS{1'b0}};
+    end else begin
+      expired_reg <= (expired_reg | expire) & waiting & ~restart;
+      report_reg <= (report_reg | expire) & valid_next & ~({{(ENTRIES - 1) {1'b0}}, m_timeout_valid
+          & m_timeout_ready} << report_entry);
+      contain_reg <= contain_next;
+    end
+  end
+
+  assign m_contain_link  = contain_reg;
+  assign m_timeout_valid = |report_reg;
+  assign m_timeout_link  = link_reg[report_entry];
+  assign m_timeout_line  = line_reg[report_entry];
+
+  // lines for a home behind a down link are dropped unless their data is being read, one per
+  // cycle so that each can be reported as lost
+  wire [ENTRIES-1:0] drop_candidate;
+  wire [INDEX_W-1:0] drop_entry;
+  wire intake_lost;
+  wire drop_lost;
+  wire drop_take;
+  reg [ENTRIES-1:0] dropping;
+  reg [LINE_W-1:0] lost_line_reg;
+
+  assign drop_candidate = valid_reg & full_reg & entry_down & ~launched_reg & ~snooping_reg
+      & ~report_reg;
+  assign drop_entry = lowest_index(drop_candidate);
+  assign intake_lost = s_wb_valid & ~s_wb_beat & wb_link_down & lost_load & ~rst;
+
+  // a snooped line already went home with the snoop answer and is not lost
+  assign drop_lost = ~cancelled_reg[drop_entry];
+  assign drop_take = |drop_candidate & ~intake_lost & (lost_load | ~drop_lost);
+
+  always @* begin
+    dropping = {ENTRIES{1'b0}};
+    dropping[drop_entry] = drop_take;
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      lost_valid_reg <= 1'b0;
+    end else if (lost_load) begin
+      lost_valid_reg <= intake_lost | (drop_take & drop_lost);
+    end
+    if (lost_load) begin
+      lost_line_reg <= intake_lost ? s_wb_line : line_reg[drop_entry];
+    end
+  end
+
+  assign m_lost_valid = lost_valid_reg;
+  assign m_lost_line  = lost_line_reg;
 
   // state update
   wire retire;

@@ -30,6 +30,10 @@ module kmr_set_array #(
     output s_write_ready,
     input [$clog2(SETS)-1:0] s_write_set,
     input [WAYS*DATA_W-1:0] s_write_data,
+    input s_write_inject,
+    input [$clog2(WAYS)-1:0] s_write_inject_way,
+    input [$clog2(DATA_W+7)-1:0] s_write_inject_bit,
+    input s_write_inject_double,
 
     output [BANKS-1:0] m_bank_pending
 );
@@ -43,6 +47,9 @@ module kmr_set_array #(
   localparam BANK_W = $clog2(BANKS);
   localparam ROWS = SETS / BANKS;
   localparam ROW_W = SET_W - BANK_W;
+  localparam WAY_W = $clog2(WAYS);
+  localparam BIT_W = $clog2(ENTRY_W);
+  localparam [BIT_W-1:0] LAST_BIT = ENTRY_W - 1;
 
   // lowest set bit through a log-depth prefix or
   function [STAGE-1:0] lowest_one;
@@ -124,6 +131,8 @@ module kmr_set_array #(
   reg intake_valid_reg;
   reg [SET_W-1:0] intake_set_reg;
   reg [DATA_LINE_W-1:0] intake_data_reg;
+  reg [WAYS-1:0] intake_flip_ways_reg;
+  reg [ENTRY_W-1:0] intake_flip_reg;
   reg write_ready_reg;
   reg write_ready_next;
 
@@ -133,6 +142,24 @@ module kmr_set_array #(
   assign s_write_ready = write_ready_reg & ~rst;
   assign write_accept  = s_write_valid & s_write_ready;
 
+  // injected error, bit and its upper neighbour modulo the entry width
+  reg [ENTRY_W-1:0] inject_flip;
+  reg [WAYS-1:0] inject_ways;
+
+  always @* begin : b_inject
+    integer position;
+    reg [BIT_W-1:0] second;
+
+    second = (s_write_inject_bit == LAST_BIT) ? {BIT_W{1'b0}} : s_write_inject_bit + 1'b1;
+    for (position = 0; position < ENTRY_W; position = position + 1) begin
+      inject_flip[position] = (s_write_inject_bit == position[BIT_W-1:0])
+          | s_write_inject_double & (second == position[BIT_W-1:0]);
+    end
+    for (position = 0; position < WAYS; position = position + 1) begin
+      inject_ways[position] = s_write_inject & (s_write_inject_way == position[WAY_W-1:0]);
+    end
+  end
+
   always @(posedge clk) begin
     if (rst) begin
       intake_valid_reg <= 1'b0;
@@ -140,20 +167,27 @@ module kmr_set_array #(
       intake_valid_reg <= write_accept;
     end
     if (write_accept) begin
-      intake_set_reg  <= s_write_set;
+      intake_set_reg <= s_write_set;
       intake_data_reg <= s_write_data;
+      intake_flip_ways_reg <= inject_ways;
+      intake_flip_reg <= inject_flip;
     end
   end
 
   genvar way;
   generate
     for (way = 0; way < WAYS; way = way + 1) begin : g_encode
+      wire [ENTRY_W-1:0] codeword;
+
       kmr_secded_enc #(
           .DATA_W(DATA_W)
       ) u_encode (
           .s_data(intake_data_reg[way*DATA_W+:DATA_W]),
-          .m_codeword(intake_line[way*ENTRY_W+:ENTRY_W])
+          .m_codeword(codeword)
       );
+
+      assign intake_line[way*ENTRY_W+:ENTRY_W] = codeword
+          ^ (intake_flip_reg & {ENTRY_W{intake_flip_ways_reg[way]}});
     end
   endgenerate
 

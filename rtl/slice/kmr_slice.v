@@ -9,6 +9,13 @@ module kmr_slice (
     input [15:0] cfg_hold,
     input [`KMR_LINKS-1:0] link_up,
     input [`KMR_LINKS-1:0] link_down,
+    input [23:0] cfg_timeout_snoop,
+    input [23:0] cfg_timeout_req,
+    input cfg_inject_arm,
+    input cfg_inject_target,
+    input cfg_inject_double,
+    input [`KMR_CLUSTER_W-1:0] cfg_inject_cluster,
+    input [5:0] cfg_inject_bit,
     output m_init_done,
     output m_home_open,
 
@@ -98,7 +105,18 @@ module kmr_slice (
     output m_err_dir_ue,
     output [`KMR_LINE_W-1:0] m_err_dir_line,
     output m_err_protocol,
-    output [`KMR_CLUSTERS-1:0] m_perf_lookup
+    output [`KMR_CLUSTERS-1:0] m_perf_lookup,
+
+    // timeouts, lost data and the home's clean-up of contained links
+    output [`KMR_LINKS-1:0] m_contain_link,
+    output m_err_timeout,
+    output [1:0] m_err_timeout_level,
+    output [`KMR_LINK_W-1:0] m_err_timeout_link,
+    output [`KMR_LINE_W-1:0] m_err_timeout_line,
+    output m_err_poison_lost,
+    output [`KMR_LINE_W-1:0] m_err_poison_lost_line,
+    output [`KMR_LINKS-1:0] m_cleanup_done,
+    output m_inject_done
 );
 
   localparam LINK_W = `KMR_LINK_W;
@@ -107,6 +125,10 @@ module kmr_slice (
   localparam BEAT_W = `KMR_BEAT_W;
   localparam DAT_W = BEAT_W + HDR_W;
   localparam WB_INDEX_W = $clog2(`KMR_WB_ENTRIES);
+  localparam LINKS = `KMR_LINKS;
+  localparam LINE_W = `KMR_LINE_W;
+  localparam [1:0] LEVEL_SOCKET = 2'd1;
+  localparam [1:0] LEVEL_REQUEST = 2'd2;
   // opcode position in a message and in a dat transfer, whose header sits at the bottom
   localparam MSG_OP_LSB = 56;
   localparam DAT_OP_LSB = 16;
@@ -154,6 +176,23 @@ module kmr_slice (
   wire home_init_done;
   wire engine_protocol;
   wire remote_protocol;
+  wire [LINKS-1:0] remote_contain;
+  wire remote_timeout_valid;
+  wire remote_timeout_ready;
+  wire [LINK_W-1:0] remote_timeout_link;
+  wire [LINE_W-1:0] remote_timeout_line;
+  wire remote_lost_valid;
+  wire remote_lost_ready;
+  wire [LINE_W-1:0] remote_lost_line;
+  wire [LINKS-1:0] home_contain;
+  wire home_timeout_valid;
+  wire home_timeout_ready;
+  wire [LINK_W-1:0] home_timeout_link;
+  wire [LINE_W-1:0] home_timeout_line;
+  wire home_lost_valid;
+  wire home_inject_done;
+  wire engine_inject_done;
+  wire [LINE_W-1:0] home_lost_line;
   wire home_protocol;
 
   // link-format streams of the units
@@ -229,6 +268,10 @@ module kmr_slice (
       .socket_id(socket_id),
       .cfg_scrub_interval(cfg_scrub_interval),
       .link_down(link_down),
+      .cfg_inject_arm(cfg_inject_arm & ~cfg_inject_target),
+      .cfg_inject_cluster(cfg_inject_cluster),
+      .cfg_inject_bit(cfg_inject_bit),
+      .cfg_inject_double(cfg_inject_double),
       .m_init_done(engine_init_done),
       .s_cl_req_valid(s_cl_req_valid),
       .s_cl_req_ready(s_cl_req_ready),
@@ -303,7 +346,8 @@ module kmr_slice (
       .m_err_sf_ue(m_err_sf_ue),
       .m_err_sf_set(m_err_sf_set),
       .m_err_protocol(engine_protocol),
-      .m_perf_lookup(m_perf_lookup)
+      .m_perf_lookup(m_perf_lookup),
+      .m_inject_done(engine_inject_done)
   );
 
   kmr_remote u_remote (
@@ -312,6 +356,7 @@ module kmr_slice (
       .slice_id(slice_id),
       .socket_id(socket_id),
       .link_down(link_down),
+      .cfg_timeout_req(cfg_timeout_req[19:0]),
       .s_esc_valid(esc_valid),
       .s_esc_ready(esc_ready),
       .s_esc_index(esc_index),
@@ -368,6 +413,14 @@ module kmr_slice (
       .s_ln_dat_link(remote_in_dat_link),
       .s_ln_dat_hdr(remote_in_dat_hdr),
       .s_ln_dat_beat(remote_in_dat_beat),
+      .m_contain_link(remote_contain),
+      .m_timeout_valid(remote_timeout_valid),
+      .m_timeout_ready(remote_timeout_ready),
+      .m_timeout_link(remote_timeout_link),
+      .m_timeout_line(remote_timeout_line),
+      .m_lost_valid(remote_lost_valid),
+      .m_lost_ready(remote_lost_ready),
+      .m_lost_line(remote_lost_line),
       .m_err_protocol(remote_protocol)
   );
 
@@ -379,6 +432,7 @@ module kmr_slice (
       .cfg_hold(cfg_hold),
       .link_up(link_up),
       .link_down(link_down),
+      .cfg_timeout_snoop(cfg_timeout_snoop[19:0]),
       .m_init_done(home_init_done),
       .m_home_open(m_home_open),
       .s_ln_req_valid(home_req_valid),
@@ -427,13 +481,66 @@ module kmr_slice (
       .s_mem_wresp_err(s_mem_wresp_err),
       .s_dir_scrub_valid(dir_scrub_valid),
       .s_dir_scrub_set(dir_scrub_set),
+      .cfg_inject_arm(cfg_inject_arm & cfg_inject_target),
+      .cfg_inject_bit(cfg_inject_bit),
+      .cfg_inject_double(cfg_inject_double),
+      .m_inject_done(home_inject_done),
       .m_err_dir_ce(m_err_dir_ce),
       .m_err_dir_ue(m_err_dir_ue),
       .m_err_dir_line(m_err_dir_line),
-      .m_err_protocol(home_protocol)
+      .m_err_protocol(home_protocol),
+      .m_contain_link(home_contain),
+      .m_timeout_valid(home_timeout_valid),
+      .m_timeout_ready(home_timeout_ready),
+      .m_timeout_link(home_timeout_link),
+      .m_timeout_line(home_timeout_line),
+      .m_lost_valid(home_lost_valid),
+      .m_lost_line(home_lost_line),
+      .m_cleanup_done(m_cleanup_done)
   );
 
   assign m_init_done = engine_init_done & home_init_done;
+
+  // timeout and lost-line events, the home's first because its own cannot wait
+  reg [LINKS-1:0] contain_reg;
+  reg timeout_reg;
+  reg [1:0] timeout_level_reg;
+  reg [LINK_W-1:0] timeout_link_reg;
+  reg [LINE_W-1:0] timeout_line_reg;
+  reg lost_reg;
+  reg [LINE_W-1:0] lost_line_reg;
+
+  assign home_timeout_ready = 1'b1;
+  assign remote_timeout_ready = ~home_timeout_valid;
+  assign remote_lost_ready = ~home_lost_valid;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      contain_reg <= {LINKS{1'b0}};
+      timeout_reg <= 1'b0;
+      lost_reg <= 1'b0;
+    end else begin
+      contain_reg <= remote_contain | home_contain;
+      timeout_reg <= home_timeout_valid | remote_timeout_valid;
+      lost_reg <= home_lost_valid | remote_lost_valid;
+    end
+    timeout_level_reg <= home_timeout_valid ? LEVEL_SOCKET : LEVEL_REQUEST;
+    timeout_link_reg <= home_timeout_valid ? home_timeout_link : remote_timeout_link;
+    timeout_line_reg <= home_timeout_valid ? home_timeout_line : remote_timeout_line;
+    lost_line_reg <= home_lost_valid ? home_lost_line : remote_lost_line;
+  end
+
+  assign m_contain_link = contain_reg;
+  assign m_err_timeout = timeout_reg;
+  assign m_err_timeout_level = timeout_level_reg;
+  assign m_err_timeout_link = timeout_link_reg;
+  assign m_err_timeout_line = timeout_line_reg;
+  assign m_err_poison_lost = lost_reg;
+  assign m_err_poison_lost_line = lost_line_reg;
+
+  assign m_inject_done = engine_inject_done | home_inject_done;
+
+  wire unused_config = ^{cfg_timeout_snoop[23:20], cfg_timeout_req[23:20]};
   assign m_err_protocol = engine_protocol | remote_protocol | home_protocol;
 
   // requests, remote side to the links or to the home tracker

@@ -26,7 +26,6 @@ module kmr_slice_out #(
 );
 
   localparam LINK_W = `KMR_LINK_W;
-  localparam LINKS = `KMR_LINKS;
   localparam INDEX_W = N > 1 ? $clog2(N) : 1;
   localparam LINK_DATA_W = LINK_W + WIDTH;
 
@@ -98,11 +97,14 @@ module kmr_slice_out #(
     end
   end
 
-  // the two beats of a message stay together on their link, other links and sources go on
+  // The switch locks a link for a slice from beat 0 to beat 1, so the slice's own stream must carry
+  // every pair back to back whatever its link. A locked source that offers anything but its beat 1
+  // stalls here rather than open a second pair.
   generate
     if (PAIRS != 0) begin : g_pairs
-      reg [LINKS-1:0] lock_valid_reg;
-      reg [LINKS*INDEX_W-1:0] lock_source_reg;
+      reg lock_valid_reg;
+      reg [INDEX_W-1:0] lock_source_reg;
+      reg [LINK_W-1:0] lock_link_reg;
       wire [LINK_W-1:0] push_link;
       wire push;
 
@@ -110,20 +112,19 @@ module kmr_slice_out #(
       assign push = link_arb_valid & link_buffer_ready;
 
       for (source = 0; source < N; source = source + 1) begin : g_allowed
-        wire [LINK_W-1:0] link;
-        assign link = s_link[source*LINK_W+:LINK_W];
-        assign allowed[source] = to_loop[source] | ~lock_valid_reg[link]
-            | (lock_source_reg[link*INDEX_W+:INDEX_W] == source[INDEX_W-1:0]);
+        assign allowed[source] = ~lock_valid_reg | ((lock_source_reg == source[INDEX_W-1:0])
+            & (s_link[source*LINK_W+:LINK_W] == lock_link_reg) & s_data[source*WIDTH+BEAT_BIT]);
       end
 
       always @(posedge clk) begin
         if (rst) begin
-          lock_valid_reg <= {LINKS{1'b0}};
+          lock_valid_reg <= 1'b0;
         end else if (push) begin
-          lock_valid_reg[push_link] <= ~link_push_data[BEAT_BIT] & ~link_push_data[CANCEL_BIT];
+          lock_valid_reg <= ~link_push_data[BEAT_BIT] & ~link_push_data[CANCEL_BIT];
         end
         if (push) begin
-          lock_source_reg[push_link*INDEX_W+:INDEX_W] <= link_index;
+          lock_source_reg <= link_index;
+          lock_link_reg   <= push_link;
         end
       end
     end else begin : g_single

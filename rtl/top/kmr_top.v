@@ -101,7 +101,16 @@ module kmr_top (
   localparam INFO_W = 29;
 
   // configuration and status
+  wire [23:0] cfg_timeout_core;
+  wire [23:0] cfg_timeout_snoop;
+  wire [23:0] cfg_timeout_req;
   wire [23:0] cfg_scrub_interval;
+  wire cfg_inject_arm;
+  wire cfg_inject_target;
+  wire cfg_inject_double;
+  wire [`KMR_SLICE_W-1:0] cfg_inject_slice;
+  wire [`KMR_CLUSTER_W-1:0] cfg_inject_cluster;
+  wire [5:0] cfg_inject_bit;
   wire [15:0] cfg_hold;
   wire [15:0] cfg_replay_timeout;
   wire [15:0] cfg_retrain_timeout;
@@ -317,6 +326,47 @@ module kmr_top (
   wire [SLICES-1:0] slice_protocol;
   wire [SLICES*CLUSTERS-1:0] slice_perf_lookup;
 
+  // slice reports
+  wire [SLICES-1:0] slice_timeout;
+  wire [SLICES*2-1:0] slice_timeout_level;
+  wire [SLICES*`KMR_CLUSTER_W-1:0] slice_timeout_cluster;
+  wire [SLICES*`KMR_CORE_W-1:0] slice_timeout_core;
+  wire [SLICES*LINK_W-1:0] slice_timeout_link;
+  wire [SLICES*LINE_W-1:0] slice_timeout_line;
+  wire [SLICES-1:0] slice_poison_lost;
+  wire [SLICES*LINE_W-1:0] slice_poison_lost_line;
+  wire [SLICES*LINKS-1:0] slice_contain_link;
+  wire [SLICES*LINKS-1:0] slice_cleanup_done;
+  wire [LINKS-1:0] slice_link_timeout;
+  wire [LINKS-1:0] cleanup_done;
+
+  wire [SLICES-1:0] slice_inject_arm;
+  wire [SLICES-1:0] slice_inject_done;
+
+  // Core timeouts and core containment requests are not yet ports of the slice units, so these inputs
+  // of the event merge and the RAS unit are tied off.
+  wire [CLUSTERS*`KMR_CORES-1:0] slice_contain_core;
+
+  assign slice_timeout_cluster = {SLICES * `KMR_CLUSTER_W{1'b0}};
+  assign slice_timeout_core = {SLICES * `KMR_CORE_W{1'b0}};
+  assign slice_contain_core = {CLUSTERS * `KMR_CORES{1'b0}};
+
+  // a link is contained when any slice times out on it, and cleaned up when every slice has
+  generate
+    for (link = 0; link < LINKS; link = link + 1) begin : g_link_report
+      wire [SLICES-1:0] timed_out;
+      wire [SLICES-1:0] cleaned;
+
+      for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_timed_out
+        assign timed_out[slice] = slice_contain_link[slice*LINKS+link];
+        assign cleaned[slice]   = slice_cleanup_done[slice*LINKS+link];
+      end
+
+      assign slice_link_timeout[link] = |timed_out;
+      assign cleanup_done[link] = &cleaned;
+    end
+  endgenerate
+
   // address slices
   generate
     for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_slice
@@ -332,6 +382,13 @@ module kmr_top (
           .cfg_hold(cfg_hold),
           .link_up(slice_link_up),
           .link_down(slice_link_down),
+          .cfg_timeout_snoop(cfg_timeout_snoop),
+          .cfg_timeout_req(cfg_timeout_req),
+          .cfg_inject_arm(slice_inject_arm[slice]),
+          .cfg_inject_target(cfg_inject_target),
+          .cfg_inject_double(cfg_inject_double),
+          .cfg_inject_cluster(cfg_inject_cluster),
+          .cfg_inject_bit(cfg_inject_bit),
           .m_init_done(slice_init_done[slice]),
           .m_home_open(slice_home_open[slice]),
           .s_cl_req_valid(slice_req_valid[LOW+:CLUSTERS]),
@@ -413,7 +470,16 @@ module kmr_top (
           .m_err_dir_ue(slice_dir_ue[slice]),
           .m_err_dir_line(slice_dir_line[slice*LINE_W+:LINE_W]),
           .m_err_protocol(slice_protocol[slice]),
-          .m_perf_lookup(slice_perf_lookup[LOW+:CLUSTERS])
+          .m_perf_lookup(slice_perf_lookup[LOW+:CLUSTERS]),
+          .m_contain_link(slice_contain_link[slice*LINKS+:LINKS]),
+          .m_err_timeout(slice_timeout[slice]),
+          .m_err_timeout_level(slice_timeout_level[slice*2+:2]),
+          .m_err_timeout_link(slice_timeout_link[slice*LINK_W+:LINK_W]),
+          .m_err_timeout_line(slice_timeout_line[slice*LINE_W+:LINE_W]),
+          .m_err_poison_lost(slice_poison_lost[slice]),
+          .m_err_poison_lost_line(slice_poison_lost_line[slice*LINE_W+:LINE_W]),
+          .m_cleanup_done(slice_cleanup_done[slice*LINKS+:LINKS]),
+          .m_inject_done(slice_inject_done[slice])
       );
     end
   endgenerate
@@ -586,18 +652,46 @@ module kmr_top (
     end
   endgenerate
 
+  // poisoned beats as the slices take them from a cluster port or a link
+  wire [CLUSTERS-1:0] port_poison;
+  wire [LINKS-1:0] link_poison;
+
+  generate
+    for (port = 0; port < CLUSTERS; port = port + 1) begin : g_port_poison
+      wire [SLICES-1:0] taken;
+
+      for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_taken
+        localparam P = port * SLICES + slice;
+
+        assign taken[slice] = port_dat_valid[P] & port_dat_ready[P]
+            & port_dat_msg[P*DATU_W+`KMR_CDATU_POISON];
+      end
+
+      assign port_poison[port] = |taken;
+    end
+
+    for (link = 0; link < LINKS; link = link + 1) begin : g_link_poison
+      assign link_poison[link] = rx_dat_valid[link] & rx_dat_ready[link]
+          & rx_dat_hdr[link*HDR_W+`KMR_LDAT_POISON];
+    end
+  endgenerate
+
   // link containment and the initialization limit
+  wire [LINKS-1:0] contained_by_timeout;
+
   kmr_top_contain u_contain (
       .clk(clk),
       .rst(rst),
       .sweep_done(sweep_done),
       .cfg_link_enable(cfg_link_enable),
+      .s_timeout(slice_link_timeout),
       .s_layer_up(layer_up),
       .s_layer_down(layer_down),
       .m_contain(link_contain),
       .m_slice_link_up(slice_link_up),
       .m_contained(contained),
       .m_by_init(contained_by_init),
+      .m_by_timeout(contained_by_timeout),
       .m_evt_down(evt_link_down),
       .m_evt_contain(evt_link_contain)
   );
@@ -674,6 +768,7 @@ module kmr_top (
   );
 
   // error events, merged per class
+  wire [CLUSTERS*`KMR_CORES-1:0] contain_core_mask;
   wire [`KMR_ERR_CLASSES-1:0] evt_valid;
   wire [`KMR_ERR_CLASSES*LINE_W-1:0] evt_line;
   wire [`KMR_ERR_CLASSES*INFO_W-1:0] evt_info;
@@ -690,12 +785,23 @@ module kmr_top (
       .s_dir_ue(slice_dir_ue),
       .s_dir_line(slice_dir_line),
       .s_slice_protocol(slice_protocol),
+      .s_timeout(slice_timeout),
+      .s_timeout_level(slice_timeout_level),
+      .s_timeout_cluster(slice_timeout_cluster),
+      .s_timeout_core(slice_timeout_core),
+      .s_timeout_link(slice_timeout_link),
+      .s_timeout_line(slice_timeout_line),
+      .s_poison_lost(slice_poison_lost),
+      .s_poison_lost_line(slice_poison_lost_line),
       .s_port_protocol(port_protocol),
+      .s_port_poison(port_poison),
       .s_link_crc(link_crc_error),
       .s_link_replay(link_replay),
       .s_link_retrain(link_retrain),
       .s_link_down(evt_link_down),
       .s_link_contain(evt_link_contain),
+      .s_link_poison(link_poison),
+      .s_contain_core_mask(contain_core_mask),
       .s_mem_valid(mem_err_valid),
       .s_mem_line(mem_err_line),
       .s_mem_info(mem_err_info),
@@ -708,15 +814,6 @@ module kmr_top (
   );
 
   // registers
-  wire [23:0] cfg_timeout_core;
-  wire [23:0] cfg_timeout_snoop;
-  wire [23:0] cfg_timeout_req;
-  wire cfg_inject_arm;
-  wire cfg_inject_target;
-  wire cfg_inject_double;
-  wire [`KMR_SLICE_W-1:0] cfg_inject_slice;
-  wire [`KMR_CLUSTER_W-1:0] cfg_inject_cluster;
-  wire [5:0] cfg_inject_bit;
 
   kmr_ras #(
       .INFO_W(INFO_W)
@@ -742,13 +839,14 @@ module kmr_top (
       .home_open(home_open),
       .link_up(layer_up),
       .link_down(layer_down),
-      .cleanup_done({LINKS{1'b0}}),
-      .contain_core({CLUSTERS * `KMR_CORES{1'b0}}),
+      .cleanup_done(cleanup_done),
+      .contain_core_set(slice_contain_core),
+      .contain_core_mask(contain_core_mask),
       .contain_link(contained),
-      .contain_link_timeout({LINKS{1'b0}}),
+      .contain_link_timeout(contained_by_timeout),
       .contain_link_init(contained_by_init),
       .perf_lookup(slice_perf_lookup),
-      .inject_done(1'b0),
+      .inject_done(|slice_inject_done),
       .cfg_timeout_core(cfg_timeout_core),
       .cfg_timeout_snoop(cfg_timeout_snoop),
       .cfg_timeout_req(cfg_timeout_req),
@@ -765,19 +863,18 @@ module kmr_top (
       .cfg_inject_bit(cfg_inject_bit)
   );
 
-  // The slice units have no timeout or injection inputs, so these settings end here.
+  // INJECT is armed only in the selected slice
+  generate
+    for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_inject
+      localparam [`KMR_SLICE_W-1:0] SLICE_NUMBER = slice;
+
+      assign slice_inject_arm[slice] = cfg_inject_arm & (cfg_inject_slice == SLICE_NUMBER);
+    end
+  endgenerate
+
+  // The slice units have no TO_CORE or contained-core inputs yet, so these settings end here.
   wire unused_config;
 
-  assign unused_config = ^{
-    cfg_timeout_core,
-    cfg_timeout_snoop,
-    cfg_timeout_req,
-    cfg_inject_arm,
-    cfg_inject_target,
-    cfg_inject_double,
-    cfg_inject_slice,
-    cfg_inject_cluster,
-    cfg_inject_bit
-  };
+  assign unused_config = ^{cfg_timeout_core, contain_core_mask};
 
 endmodule

@@ -7,6 +7,9 @@ module kmr_top_contain (
     input sweep_done,
     input [`KMR_LINKS-1:0] cfg_link_enable,
 
+    // a tracker entry waiting on the socket behind a link timed out
+    input [`KMR_LINKS-1:0] s_timeout,
+
     // link layers
     input  [`KMR_LINKS-1:0] s_layer_up,
     input  [`KMR_LINKS-1:0] s_layer_down,
@@ -18,6 +21,7 @@ module kmr_top_contain (
     // containment state for the registers
     output [`KMR_LINKS-1:0] m_contained,
     output [`KMR_LINKS-1:0] m_by_init,
+    output [`KMR_LINKS-1:0] m_by_timeout,
 
     // one-cycle events, none for a link that software disabled first
     output [`KMR_LINKS-1:0] m_evt_down,
@@ -48,6 +52,7 @@ module kmr_top_contain (
   // per link state, all of it held until rst
   reg  [LINKS-1:0] ever_up_reg;
   reg  [LINKS-1:0] by_init_reg;
+  reg  [LINKS-1:0] by_timeout_reg;
   reg  [LINKS-1:0] other_first_reg;
   reg  [LINKS-1:0] software_first_reg;
   reg  [LINKS-1:0] down_seen_reg;
@@ -58,13 +63,14 @@ module kmr_top_contain (
   wire [LINKS-1:0] init_fail;
 
   assign disabled  = ~cfg_link_enable;
-  assign contained = s_layer_down | by_init_reg;
+  assign contained = s_layer_down | by_init_reg | by_timeout_reg;
   assign init_fail = {LINKS{expire}} & ~ever_up_reg & ~s_layer_up & ~contained & ~disabled;
 
   always @(posedge clk) begin
     if (rst) begin
       ever_up_reg <= {LINKS{1'b0}};
       by_init_reg <= {LINKS{1'b0}};
+      by_timeout_reg <= {LINKS{1'b0}};
       other_first_reg <= {LINKS{1'b0}};
       software_first_reg <= {LINKS{1'b0}};
       down_seen_reg <= {LINKS{1'b0}};
@@ -72,6 +78,7 @@ module kmr_top_contain (
     end else begin
       ever_up_reg <= ever_up_reg | s_layer_up;
       by_init_reg <= by_init_reg | init_fail;
+      by_timeout_reg <= by_timeout_reg | (s_timeout & ~contained & ~disabled);
       other_first_reg <= other_first_reg | (contained & ~disabled & ~software_first_reg);
       software_first_reg <= software_first_reg | (disabled & ~contained & ~other_first_reg);
       down_seen_reg <= down_seen_reg | s_layer_down | disabled;
@@ -79,10 +86,11 @@ module kmr_top_contain (
     end
   end
 
-  assign m_contain = disabled | by_init_reg;
+  assign m_contain = disabled | by_init_reg | by_timeout_reg;
   assign m_slice_link_up = s_layer_up | software_first_reg;
   assign m_contained = contained;
   assign m_by_init = by_init_reg;
+  assign m_by_timeout = by_timeout_reg;
   assign m_evt_down = s_layer_down & ~down_seen_reg & ~disabled;
   assign m_evt_contain = contained & ~contain_seen_reg & ~disabled;
 

@@ -14,9 +14,18 @@ module kmr_top_events #(
     input [`KMR_SLICES-1:0] s_dir_ue,
     input [`KMR_SLICES*`KMR_LINE_W-1:0] s_dir_line,
     input [`KMR_SLICES-1:0] s_slice_protocol,
+    input [`KMR_SLICES-1:0] s_timeout,
+    input [`KMR_SLICES*2-1:0] s_timeout_level,
+    input [`KMR_SLICES*`KMR_CLUSTER_W-1:0] s_timeout_cluster,
+    input [`KMR_SLICES*`KMR_CORE_W-1:0] s_timeout_core,
+    input [`KMR_SLICES*`KMR_LINK_W-1:0] s_timeout_link,
+    input [`KMR_SLICES*`KMR_LINE_W-1:0] s_timeout_line,
+    input [`KMR_SLICES-1:0] s_poison_lost,
+    input [`KMR_SLICES*`KMR_LINE_W-1:0] s_poison_lost_line,
 
-    // cluster ports
+    // cluster ports, poisoned DAT up beats as the slices take them
     input [`KMR_CLUSTERS-1:0] s_port_protocol,
+    input [`KMR_CLUSTERS-1:0] s_port_poison,
 
     // links
     input [`KMR_LINKS-1:0] s_link_crc,
@@ -24,6 +33,10 @@ module kmr_top_events #(
     input [`KMR_LINKS-1:0] s_link_retrain,
     input [`KMR_LINKS-1:0] s_link_down,
     input [`KMR_LINKS-1:0] s_link_contain,
+    input [`KMR_LINKS-1:0] s_link_poison,
+
+    // contained cores, held by the RAS unit, core k of cluster c at bit 8c+k
+    input [`KMR_CLUSTERS*`KMR_CORES-1:0] s_contain_core_mask,
 
     // memory adapter, already one event per class and cycle
     input s_mem_valid,
@@ -47,10 +60,14 @@ module kmr_top_events #(
   localparam SF_SOURCES = SLICES * CLUSTERS;
   localparam PROTOCOL_SOURCES = CLUSTERS + SLICES;
   localparam REPLAY_SOURCES = 2 * LINKS;
+  localparam CORES = CLUSTERS * `KMR_CORES;
+  localparam CONTAIN_SOURCES = LINKS + CORES;
+  localparam POISON_SOURCES = 1 + CLUSTERS + LINKS + SLICES;
 
   // LOG_INFO fields
   localparam INFO_SLICE = 0;
   localparam INFO_CLUSTER = 2;
+  localparam INFO_CORE = 4;
   localparam INFO_LINK = 7;
   localparam INFO_SET = 14;
   localparam INFO_SET_W = 12;
@@ -58,6 +75,24 @@ module kmr_top_events #(
   localparam [1:0] DETAIL_DROP = 2'd0;
   localparam [1:0] DETAIL_REPLAY = 2'd1;
   localparam [1:0] DETAIL_LINK = 2'd1;
+  localparam [1:0] DETAIL_CORE = 2'd0;
+  localparam [1:0] DETAIL_CLUSTER_POISON = 2'd1;
+  localparam [1:0] DETAIL_LINK_POISON = 2'd2;
+  localparam [1:0] DETAIL_LOST = 2'd3;
+
+  // cores as they are contained, one event each
+  reg  [CORES-1:0] contain_core_seen_reg;
+  wire [CORES-1:0] core_contained;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      contain_core_seen_reg <= {CORES{1'b0}};
+    end else begin
+      contain_core_seen_reg <= s_contain_core_mask;
+    end
+  end
+
+  assign core_contained = s_contain_core_mask & ~contain_core_seen_reg;
 
   // directory set of each reported line
   wire [SLICES*`KMR_DIR_SET_W-1:0] dir_sets;
@@ -80,7 +115,10 @@ module kmr_top_events #(
   reg [PROTOCOL_SOURCES*INFO_W-1:0] protocol_info;
   reg [REPLAY_SOURCES*INFO_W-1:0] replay_info;
   reg [LINKS*INFO_W-1:0] link_info;
-  reg [LINKS*INFO_W-1:0] contain_info;
+  reg [CONTAIN_SOURCES*INFO_W-1:0] contain_info;
+  reg [SLICES*INFO_W-1:0] timeout_info;
+  reg [POISON_SOURCES*INFO_W-1:0] poison_info;
+  reg [POISON_SOURCES*LINE_W-1:0] poison_line;
   reg [REPLAY_SOURCES-1:0] replay_valid;
 
   always @* begin : b_info
@@ -94,7 +132,10 @@ module kmr_top_events #(
     protocol_info = {PROTOCOL_SOURCES * INFO_W{1'b0}};
     replay_info = {REPLAY_SOURCES * INFO_W{1'b0}};
     link_info = {LINKS * INFO_W{1'b0}};
-    contain_info = {LINKS * INFO_W{1'b0}};
+    contain_info = {CONTAIN_SOURCES * INFO_W{1'b0}};
+    timeout_info = {SLICES * INFO_W{1'b0}};
+    poison_info = {POISON_SOURCES * INFO_W{1'b0}};
+    poison_line = {POISON_SOURCES * LINE_W{1'b0}};
     replay_valid = {REPLAY_SOURCES{1'b0}};
 
     // snoop filter, source 4s+c
@@ -134,6 +175,40 @@ module kmr_top_events #(
       link_info[link*INFO_W+INFO_LINK+:2] = link[1:0];
       contain_info[link*INFO_W+INFO_LINK+:2] = link[1:0];
       contain_info[link*INFO_W+INFO_DETAIL+:2] = DETAIL_LINK;
+    end
+
+    // contained cores after the links, source 3+8c+k
+    for (source = 0; source < CORES; source = source + 1) begin
+      contain_info[(LINKS+source)*INFO_W+INFO_CLUSTER+:2] = source[4:3];
+      contain_info[(LINKS+source)*INFO_W+INFO_CORE+:3] = source[2:0];
+      contain_info[(LINKS+source)*INFO_W+INFO_DETAIL+:2] = DETAIL_CORE;
+    end
+
+    // timeouts with their level and the core or link waited for
+    for (slice = 0; slice < SLICES; slice = slice + 1) begin
+      timeout_info[slice*INFO_W+INFO_SLICE+:2] = slice[1:0];
+      timeout_info[slice*INFO_W+INFO_CLUSTER+:2] = s_timeout_cluster[slice*2+:2];
+      timeout_info[slice*INFO_W+INFO_CORE+:3] = s_timeout_core[slice*3+:3];
+      timeout_info[slice*INFO_W+INFO_LINK+:2] = s_timeout_link[slice*2+:2];
+      timeout_info[slice*INFO_W+INFO_DETAIL+:2] = s_timeout_level[slice*2+:2];
+    end
+
+    // poison: memory, then ports 0 to 3, links 0 to 2 and lost data in slices 0 to 3
+    poison_info[0+:INFO_W] = s_poison_info;
+    poison_line[0+:LINE_W] = s_poison_line;
+    for (cluster = 0; cluster < CLUSTERS; cluster = cluster + 1) begin
+      poison_info[(1+cluster)*INFO_W+INFO_CLUSTER+:2] = cluster[1:0];
+      poison_info[(1+cluster)*INFO_W+INFO_DETAIL+:2]  = DETAIL_CLUSTER_POISON;
+    end
+    for (link = 0; link < LINKS; link = link + 1) begin
+      poison_info[(1+CLUSTERS+link)*INFO_W+INFO_LINK+:2]   = link[1:0];
+      poison_info[(1+CLUSTERS+link)*INFO_W+INFO_DETAIL+:2] = DETAIL_LINK_POISON;
+    end
+    for (slice = 0; slice < SLICES; slice = slice + 1) begin
+      source = 1 + CLUSTERS + LINKS + slice;
+      poison_info[source*INFO_W+INFO_SLICE+:2] = slice[1:0];
+      poison_info[source*INFO_W+INFO_DETAIL+:2] = DETAIL_LOST;
+      poison_line[source*LINE_W+:LINE_W] = s_poison_lost_line[slice*LINE_W+:LINE_W];
     end
   end
 
@@ -259,31 +334,53 @@ module kmr_top_events #(
   );
 
   kmr_top_ras_merge #(
-      .SOURCES(LINKS),
+      .SOURCES(CONTAIN_SOURCES),
       .INFO_W (INFO_W),
       .LINE   (0)
   ) u_contain (
       .clk(clk),
       .rst(rst),
-      .s_valid(s_link_contain),
-      .s_line({LINKS * LINE_W{1'b0}}),
+      .s_valid({core_contained, s_link_contain}),
+      .s_line({CONTAIN_SOURCES * LINE_W{1'b0}}),
       .s_info(contain_info),
       .m_valid(m_evt_valid[`KMR_ERR_CONTAIN]),
       .m_line(m_evt_line[`KMR_ERR_CONTAIN*LINE_W+:LINE_W]),
       .m_info(m_evt_info[`KMR_ERR_CONTAIN*INFO_W+:INFO_W])
   );
 
-  // The slice units report no timeouts, so the TIMEOUT class has no source here.
-  assign m_evt_valid[`KMR_ERR_TIMEOUT] = 1'b0;
-  assign m_evt_line[`KMR_ERR_TIMEOUT*LINE_W+:LINE_W] = {LINE_W{1'b0}};
-  assign m_evt_info[`KMR_ERR_TIMEOUT*INFO_W+:INFO_W] = {INFO_W{1'b0}};
+  kmr_top_ras_merge #(
+      .SOURCES(SLICES),
+      .INFO_W (INFO_W),
+      .LINE   (1)
+  ) u_timeout (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(s_timeout),
+      .s_line(s_timeout_line),
+      .s_info(timeout_info),
+      .m_valid(m_evt_valid[`KMR_ERR_TIMEOUT]),
+      .m_line(m_evt_line[`KMR_ERR_TIMEOUT*LINE_W+:LINE_W]),
+      .m_info(m_evt_info[`KMR_ERR_TIMEOUT*INFO_W+:INFO_W])
+  );
 
-  // memory and poison come merged from the memory adapter
+  kmr_top_ras_merge #(
+      .SOURCES(POISON_SOURCES),
+      .INFO_W (INFO_W),
+      .LINE   (1)
+  ) u_poison (
+      .clk(clk),
+      .rst(rst),
+      .s_valid({s_poison_lost, s_link_poison, s_port_poison, s_poison_valid}),
+      .s_line(poison_line),
+      .s_info(poison_info),
+      .m_valid(m_evt_valid[`KMR_ERR_POISON]),
+      .m_line(m_evt_line[`KMR_ERR_POISON*LINE_W+:LINE_W]),
+      .m_info(m_evt_info[`KMR_ERR_POISON*INFO_W+:INFO_W])
+  );
+
+  // memory errors come merged from the memory adapter
   assign m_evt_valid[`KMR_ERR_MEM] = s_mem_valid;
   assign m_evt_line[`KMR_ERR_MEM*LINE_W+:LINE_W] = s_mem_line;
   assign m_evt_info[`KMR_ERR_MEM*INFO_W+:INFO_W] = s_mem_info;
-  assign m_evt_valid[`KMR_ERR_POISON] = s_poison_valid;
-  assign m_evt_line[`KMR_ERR_POISON*LINE_W+:LINE_W] = s_poison_line;
-  assign m_evt_info[`KMR_ERR_POISON*INFO_W+:INFO_W] = s_poison_info;
 
 endmodule

@@ -18,8 +18,108 @@ module tb_four_socket
   localparam int FLIT_DATA = int'(`KMR_FLIT_DATA);
   localparam int SF_ENTRY_BITS = `KMR_SF_ENTRY_W;
   localparam int DIR_ENTRY_BITS = `KMR_DIR_ENTRY_W;
+  localparam int PHY_OK = 0;
+  localparam int PHY_FAIL = 1;
+
+  // race classes as the race counter numbers them
+  localparam int RACE_FORWARD = 0;
+  localparam int RACE_CROSS_CLUSTER = 1;
+  localparam int RACE_WRITEBACK = 2;
+  localparam int RACE_EVICT = 3;
+  localparam int RACE_UPGRADE = 4;
 
   kmr_sys_env #(.SOCKETS(SOCKETS)) u_env ();
+
+  // port and memory taps of every socket
+  localparam int ADDR_W = `KMR_AXI_ADDR_W;
+  logic [SOCKETS-1:0][CLUSTERS-1:0] tap_req_valid;
+  logic [SOCKETS-1:0][CLUSTERS*`KMR_CREQ_W-1:0] tap_req_msg;
+  logic [SOCKETS-1:0][CLUSTERS-1:0] tap_snp_valid;
+  logic [SOCKETS-1:0][CLUSTERS*`KMR_CSNP_W-1:0] tap_snp_msg;
+  logic [SOCKETS-1:0][CLUSTERS-1:0] tap_rspu_valid;
+  logic [SOCKETS-1:0][CLUSTERS*`KMR_CRSPU_W-1:0] tap_rspu_msg;
+  logic [SOCKETS-1:0][CLUSTERS-1:0] tap_rspd_valid;
+  logic [SOCKETS-1:0][CLUSTERS*`KMR_CRSPD_W-1:0] tap_rspd_msg;
+  logic [SOCKETS-1:0][CLUSTERS-1:0] tap_datd_valid;
+  logic [SOCKETS-1:0][CLUSTERS*`KMR_CDATD_W-1:0] tap_datd_msg;
+  logic [SOCKETS-1:0][PORTS-1:0] tap_aw_valid;
+  logic [SOCKETS-1:0][PORTS-1:0] tap_aw_ready;
+  logic [SOCKETS-1:0][PORTS*ADDR_W-1:0] tap_aw_addr;
+  logic [SOCKETS-1:0][PORTS-1:0] tap_ar_valid;
+  logic [SOCKETS-1:0][PORTS-1:0] tap_ar_ready;
+  logic [SOCKETS-1:0][PORTS*ADDR_W-1:0] tap_ar_addr;
+
+  for (genvar s = 0; s < SOCKETS; s++) begin : g_tap
+    assign tap_req_valid[s] = u_env.g_socket[s].u_socket.req_valid;
+    assign tap_req_msg[s] = u_env.g_socket[s].u_socket.req_msg;
+    assign tap_snp_valid[s] = u_env.g_socket[s].u_socket.snp_valid;
+    assign tap_snp_msg[s] = u_env.g_socket[s].u_socket.snp_msg;
+    assign tap_rspu_valid[s] = u_env.g_socket[s].u_socket.rspu_valid;
+    assign tap_rspu_msg[s] = u_env.g_socket[s].u_socket.rspu_msg;
+    assign tap_rspd_valid[s] = u_env.g_socket[s].u_socket.rspd_valid;
+    assign tap_rspd_msg[s] = u_env.g_socket[s].u_socket.rspd_msg;
+    assign tap_datd_valid[s] = u_env.g_socket[s].u_socket.datd_valid;
+    assign tap_datd_msg[s] = u_env.g_socket[s].u_socket.datd_msg;
+    assign tap_aw_valid[s] = u_env.g_socket[s].u_socket.awvalid;
+    assign tap_aw_ready[s] = u_env.g_socket[s].u_socket.awready;
+    assign tap_aw_addr[s] = u_env.g_socket[s].u_socket.awaddr;
+    assign tap_ar_valid[s] = u_env.g_socket[s].u_socket.arvalid;
+    assign tap_ar_ready[s] = u_env.g_socket[s].u_socket.arready;
+    assign tap_ar_addr[s] = u_env.g_socket[s].u_socket.araddr;
+  end
+
+  kmr_sys4_link_ledger #(
+      .PAIRS(PAIRS)
+  ) u_ledger (
+      .clk(u_env.clk),
+      .a_ready(u_env.phy_a_ready),
+      .b_ready(u_env.phy_b_ready),
+      .a_tx_valid(u_env.phy_a_tx_valid),
+      .a_tx_flit(u_env.phy_a_tx_flit),
+      .b_tx_valid(u_env.phy_b_tx_valid),
+      .b_tx_flit(u_env.phy_b_tx_flit),
+      .a_rx_valid(u_env.phy_a_rx_valid),
+      .a_rx_flit(u_env.phy_a_rx_flit),
+      .b_rx_valid(u_env.phy_b_rx_valid),
+      .b_rx_flit(u_env.phy_b_rx_flit)
+  );
+
+  kmr_sys4_race_count #(
+      .SOCKETS(SOCKETS),
+      .PAIRS  (PAIRS)
+  ) u_races (
+      .clk(u_env.clk),
+      .rst(u_env.socket_rst),
+      .req_valid(tap_req_valid),
+      .req_msg(tap_req_msg),
+      .snp_valid(tap_snp_valid),
+      .snp_msg(tap_snp_msg),
+      .rspu_valid(tap_rspu_valid),
+      .rspu_msg(tap_rspu_msg),
+      .rspd_valid(tap_rspd_valid),
+      .rspd_msg(tap_rspd_msg),
+      .datd_valid(tap_datd_valid),
+      .datd_msg(tap_datd_msg),
+      .aw_valid(tap_aw_valid),
+      .aw_ready(tap_aw_ready),
+      .aw_addr(tap_aw_addr),
+      .ar_valid(tap_ar_valid),
+      .ar_ready(tap_ar_ready),
+      .ar_addr(tap_ar_addr),
+      .a_tx_valid(u_env.phy_a_tx_valid),
+      .a_tx_flit(u_env.phy_a_tx_flit),
+      .b_tx_valid(u_env.phy_b_tx_valid),
+      .b_tx_flit(u_env.phy_b_tx_flit)
+  );
+
+  final u_ledger.summary();
+
+  // the message ledger must balance before a link test ends
+  function automatic void check_ledger(string when);
+    string problem = u_ledger.check();
+    if (problem != "") fail($sformatf("message ledger %s: %s", when, problem));
+    u_ledger.summary();
+  endfunction
 
   function automatic line_t home_line(int s, int index);
     return u_env.home_line(s, index);
@@ -128,6 +228,7 @@ module tb_four_socket
 
     u_env.allowed_classes[ERR_LINK_REPLAY] = 1'b1;
     u_env.all_clusters_knob(KNOB_LATENCY_LIMIT, 4000);
+    u_ledger.strict = 1'b1;
     u_env.start_system();
 
     // clean and corrupted phases alternate on fresh pools of the same shape
@@ -188,6 +289,7 @@ module tb_four_socket
     if (replay_logs == 0) fail("corrupted flits were not logged in LINK_REPLAY");
     if (loss > LINK_LOSS_LIMIT)
       fail($sformatf("throughput loss %0.2f%% is above the specification's 5%%", 100.0 * loss));
+    check_ledger("after the corrupted phases");
     u_env.finish_test();
   endtask
 
@@ -541,6 +643,353 @@ module tb_four_socket
     u_env.finish_test();
   endtask
 
+  // Every flit from socket 0 toward socket 1 is corrupted until the link retrains. The sending end
+  // must start eight replays in a row, retrain, and resume with the oldest unacknowledged flit.
+  task automatic link_retrain_resume(int count);
+    localparam int PAIR = 0;
+    line_t lines[$];
+    longint start;
+    longint requested = -1;
+    longint last_ack_change;
+    int in_a_row = 0;
+    int logged;
+    bit [31:0] data;
+
+    u_env.allowed_classes[ERR_LINK_REPLAY] = 1'b1;
+    u_env.allowed_classes[ERR_LINK_RETRAIN] = 1'b1;
+    u_env.all_clusters_knob(KNOB_LATENCY_LIMIT, 0);
+    u_env.hang_limit = 40000;
+    u_ledger.strict = 1'b1;
+    u_env.start_system();
+    u_env.hot_pool(lines);
+    u_env.start_random_all(lines, count);
+    u_env.step(500);
+
+    // reads of socket 1 lines keep flits of socket 0 unacknowledged
+    u_env.u_phy.set_retrain(PAIR, 64, PHY_OK, PHY_OK);
+    start = u_env.cycle_now();
+    u_env.u_phy.set_corrupt_all(PAIR, 0, 1'b1, 1'b1);
+    for (int c = 0; c < CLUSTERS; c++) u_env.ld(0, c, 7, home_line(1, 1200 + c));
+    while (requested < 0) begin
+      u_env.step(1);
+      if (u_env.phy_a_retrain_req[PAIR] === 1'b1) requested = u_env.cycle_now();
+      else if (u_env.phy_b_retrain_req[PAIR] === 1'b1)
+        fail("socket 1, whose flits arrive intact, asked for the retrain");
+      else if (u_env.cycle_now() - start > 40000)
+        fail("no retrain within 40000 cycles of a lane that corrupts every flit");
+    end
+
+    // replays since the last advance of ACK seen by socket 0
+    last_ack_change = u_ledger.ack_changed[PAIR][0];
+    foreach (u_ledger.replay_cycles[PAIR][0][i])
+    if (u_ledger.replay_cycles[PAIR][0][i] > last_ack_change &&
+        u_ledger.replay_cycles[PAIR][0][i] < requested)
+      in_a_row++;
+    $display("MEASURED retrain_after_replays %0d (retrain requested %0d cycles after the first bad flit)",
+             in_a_row, requested - start);
+    if (in_a_row != 8)
+      fail($sformatf("socket 0 retrained after %0d replays in a row, the specification's count is 8",
+                     in_a_row));
+
+    u_env.wait_idle();
+    if (u_env.u_phy.retrains[PAIR][0] != 1 || u_env.u_phy.retrains[PAIR][1] != 0)
+      fail($sformatf("the pair saw %0d retrains at socket 0 and %0d at socket 1, expected 1 and 0",
+                     u_env.u_phy.retrains[PAIR][0], u_env.u_phy.retrains[PAIR][1]));
+    if (u_ledger.resumes[PAIR][0] == 0) fail("socket 0 sent no sequenced flit after the retrain");
+    if (!u_ledger.resume_replayed[PAIR][0] ||
+        u_ledger.resume_seq[PAIR][0] != u_ledger.resume_oldest[PAIR][0])
+      fail($sformatf(
+           "socket 0 resumed with sequence %0d (%s), the oldest unacknowledged flit was %0d",
+           u_ledger.resume_seq[PAIR][0],
+           u_ledger.resume_replayed[PAIR][0] ? "replayed" : "new",
+           u_ledger.resume_oldest[PAIR][0]
+           ));
+    u_env.log_count(0, ERR_LINK_RETRAIN, logged);
+    if (logged != 1) fail($sformatf("socket 0 logged %0d retrains, expected 1", logged));
+    for (int s = 1; s < SOCKETS; s++) begin
+      u_env.log_count(s, ERR_LINK_RETRAIN, logged);
+      if (logged != 0) fail($sformatf("socket %0d logged %0d retrains, expected none", s, logged));
+    end
+    for (int s = 0; s < SOCKETS; s++)
+      u_env.expect_register(s, REG_STATUS, 32'h7 << STATUS_LINK_UP, 32'h77 << STATUS_LINK_UP,
+                            "links up and none down after the retrain");
+    check_ledger("after the retrain");
+    u_env.finish_test();
+  endtask
+
+  // Link throughput per link direction, against clean phases that run exactly the same operations
+  // on pools of the same shape.
+  int unsigned draw_state;
+
+  function automatic int draw(int range);
+    draw_state = draw_state * 32'd1664525 + 32'd1013904223;
+    return int'(draw_state >> 8) % range;
+  endfunction
+
+  task automatic same_traffic(int pool_offset, int count, output longint requests,
+                              output longint cycles, output longint flits[PAIRS][2]);
+    line_t  lines [$];
+    longint start;
+    longint first_flits[PAIRS][2];
+    u_env.hot_pool(lines, 64, pool_offset);
+    draw_state = 32'h4b4d_0001;
+    foreach (first_flits[p, d]) first_flits[p][d] = link_stats[p][d].accepted;
+    requests = -requests_sent();
+    start = u_env.cycle_now();
+    for (int s = 0; s < SOCKETS; s++)
+      for (int c = 0; c < CLUSTERS; c++)
+        for (int k = 0; k < CORES; k++)
+          for (int i = 0; i < count; i++) begin
+            int pick = draw(100);
+            line_t line = lines[draw(64)];
+            if (pick < 55) u_env.ld(s, c, k, line);
+            else if (pick < 90) u_env.st(s, c, k, line);
+            else u_env.ev(s, c, k, line);
+          end
+    u_env.wait_idle();
+    cycles = u_env.cycle_now() - start;
+    requests += requests_sent();
+    foreach (flits[p, d]) flits[p][d] = link_stats[p][d].accepted - first_flits[p][d];
+  endtask
+
+  task automatic link_error_links(int count);
+    longint requests;
+    longint cycles;
+    longint flits[PAIRS][2];
+    longint clean_flits[PAIRS][2];
+    longint noisy_flits[PAIRS][2];
+    longint clean_cycles = 0;
+    longint noisy_cycles = 0;
+    longint clean_requests = 0;
+    longint noisy_requests = 0;
+    real clean_rate;
+    real noisy_rate;
+    real loss;
+    real worst = 0.0;
+
+    u_env.allowed_classes[ERR_LINK_REPLAY] = 1'b1;
+    u_env.all_clusters_knob(KNOB_LATENCY_LIMIT, 4000);
+    u_ledger.strict = 1'b1;
+    u_env.start_system();
+    foreach (clean_flits[p, d]) begin
+      clean_flits[p][d] = 0;
+      noisy_flits[p][d] = 0;
+    end
+
+    for (int phase = 0; phase < 4; phase++) begin
+      set_corruption(phase % 2 == 1 ? CORRUPT_ONE_IN : 0);
+      same_traffic(64 * (phase + 8), count, requests, cycles, flits);
+      note_phase(phase, requests, cycles);
+      foreach (flits[p, d]) begin
+        if (phase % 2 == 1) noisy_flits[p][d] += flits[p][d];
+        else clean_flits[p][d] += flits[p][d];
+      end
+      if (phase % 2 == 1) begin
+        noisy_cycles += cycles;
+        noisy_requests += requests;
+      end else begin
+        clean_cycles += cycles;
+        clean_requests += requests;
+      end
+    end
+    set_corruption(0);
+
+    for (int p = 0; p < PAIRS; p++)
+      for (int d = 0; d < 2; d++) begin
+        clean_rate = real'(clean_flits[p][d]) / real'(clean_cycles);
+        noisy_rate = real'(noisy_flits[p][d]) / real'(noisy_cycles);
+        loss = clean_rate == 0.0 ? 1.0 : 1.0 - noisy_rate / clean_rate;
+        $display(
+            "link pair %0d direction %0d: clean %0.4f, corrupted %0.4f flits delivered per cycle, loss %0.2f%%",
+            p, d, clean_rate, noisy_rate, 100.0 * loss);
+        if (loss > worst) worst = loss;
+        if (loss > LINK_LOSS_LIMIT)
+          fail($sformatf(
+               "link pair %0d direction %0d lost %0.2f%% of its clean throughput, the specification's limit is 5%%",
+               p,
+               d,
+               100.0 * loss
+               ));
+      end
+    loss = 1.0 - (real'(noisy_requests) / real'(noisy_cycles)) /
+        (real'(clean_requests) / real'(clean_cycles));
+    $display("MEASURED link_error_worst_link_loss %0.2f%% (requests per cycle loss %0.2f%%)",
+             100.0 * worst, 100.0 * loss);
+    if (clean_requests != noisy_requests)
+      $display("clean phases sent %0d requests and corrupted phases %0d", clean_requests,
+               noisy_requests);
+    check_ledger("after the corrupted phases");
+    u_env.finish_test();
+  endtask
+
+  // The link between sockets 0 and 1 fails its retrain. Every read bound for the lost home must end
+  // with an error fill, both beats poisoned, while sockets 2 and 3 keep completing their own traffic.
+  task automatic retrain_fail_errors(int count);
+    localparam int PAIR = 0;
+    line_t held_1[$];
+    line_t held_0[$];
+    line_t fresh_1[$];
+    line_t fresh_0[$];
+    line_t others[$];
+    longint failing;
+    longint down;
+    longint running_before;
+    longint running_after;
+    int logged;
+    bit [31:0] data;
+
+    u_env.hold_units = 8;
+    u_env.allowed_classes[ERR_LINK_REPLAY] = 1'b1;
+    u_env.allowed_classes[ERR_LINK_RETRAIN] = 1'b1;
+    u_env.allowed_classes[ERR_LINK_DOWN] = 1'b1;
+    u_env.allowed_classes[ERR_CONTAIN] = 1'b1;
+    u_env.allowed_classes[ERR_POISON] = 1'b1;
+    u_env.contain_link_allowed[0] |= 3'(1 << u_env.link_toward(0, 1));
+    u_env.contain_link_allowed[1] |= 3'(1 << u_env.link_toward(1, 0));
+    u_env.hang_limit = 80000;
+    u_env.all_clusters_knob(KNOB_LATENCY_LIMIT, 0);
+    u_env.all_clusters_knob(KNOB_ALLOW_ERRORS, 1);
+    u_ledger.strict = 1'b1;
+    u_env.start_system();
+    u_env.start_log();
+
+    // each of sockets 0 and 1 holds lines of the other, shared and dirty
+    for (int i = 0; i < 4; i++) begin
+      held_1.push_back(home_line(1, 1300 + i));
+      held_0.push_back(home_line(0, 1310 + i));
+      u_env.ld(0, 0, i, held_1[i]);
+      u_env.st(0, 1, i, home_line(1, 1320 + i));
+      u_env.ld(1, 0, i, held_0[i]);
+      u_env.st(1, 1, i, home_line(0, 1330 + i));
+    end
+    for (int i = 0; i < 32; i++) others.push_back(home_line(2 + i % 2, 1400 + i));
+    u_env.wait_idle();
+
+    // the lane fails, with traffic of every socket in flight
+    u_env.start_random_all(others, count);
+    u_env.step(300);
+    u_env.check_ref(kmr_ref_lose_link(0, 1), "loss of the link between sockets 0 and 1");
+    link_lost[PAIR] = 1'b1;
+    u_env.u_phy.set_retrain(PAIR, 64, PHY_FAIL, PHY_FAIL);
+    u_env.u_phy.set_corrupt_all(PAIR, 0, 1'b1, 1'b1);
+    u_env.u_phy.set_corrupt_all(PAIR, 1, 1'b1, 1'b1);
+    failing = u_env.cycle_now();
+    for (int i = 0; i < 4; i++) begin
+      fresh_1.push_back(home_line(1, 1340 + i));
+      fresh_0.push_back(home_line(0, 1350 + i));
+      u_env.ld(0, 2, i, fresh_1[i]);
+      u_env.ld(1, 2, i, fresh_0[i]);
+    end
+
+    u_env.wait_register(0, REG_STATUS, 32'h1 << (STATUS_LINK_DOWN + u_env.link_toward(0, 1)),
+                        32'h1 << (STATUS_LINK_DOWN + u_env.link_toward(0, 1)), 80000,
+                        "link down at socket 0");
+    u_env.wait_register(1, REG_STATUS, 32'h1 << (STATUS_LINK_DOWN + u_env.link_toward(1, 0)),
+                        32'h1 << (STATUS_LINK_DOWN + u_env.link_toward(1, 0)), 20000,
+                        "link down at socket 1");
+    down = u_env.cycle_now();
+    if (u_env.u_phy.retrains[PAIR][0] + u_env.u_phy.retrains[PAIR][1] == 0)
+      fail("the link went down without a retrain request");
+
+    // new reads of lines cached in the socket, and traffic of sockets 2 and 3 during the hold
+    for (int i = 0; i < 4; i++) begin
+      u_env.ld(0, 3, i, held_1[i]);
+      u_env.ld(1, 3, i, held_0[i]);
+    end
+    running_before = 0;
+    for (int s = 2; s < SOCKETS; s++)
+      for (int c = 0; c < CLUSTERS; c++) begin
+        running_before += cluster_status[s][c].completions;
+        u_env.start_random(s, c, others, count);
+      end
+    u_env.wait_register(1, REG_STATUS, 32'h1 << (STATUS_CLEANUP_DONE + u_env.link_toward(1, 0)),
+                        32'h1 << (STATUS_CLEANUP_DONE + u_env.link_toward(1, 0)), 80000,
+                        "home cleanup at socket 1");
+    running_after = 0;
+    for (int s = 2; s < SOCKETS; s++)
+      for (int c = 0; c < CLUSTERS; c++) running_after += cluster_status[s][c].completions;
+    $display("sockets 2 and 3 completed %0d requests between the link going down and the cleanup",
+             running_after - running_before);
+    if (running_after - running_before < longint'(2 * CLUSTERS * CORES))
+      fail("sockets 2 and 3 stopped while the link between sockets 0 and 1 was down");
+    u_env.wait_register(0, REG_STATUS, 32'h1 << (STATUS_CLEANUP_DONE + u_env.link_toward(0, 1)),
+                        32'h1 << (STATUS_CLEANUP_DONE + u_env.link_toward(0, 1)), 80000,
+                        "home cleanup at socket 0");
+    u_env.wait_idle();
+
+    // reads that needed the lost home
+    for (int i = 0; i < 4; i++) begin
+      expect_error_fill(0, 2, i, fresh_1[i], "read sent as the link failed");
+      expect_error_fill(1, 2, i, fresh_0[i], "read sent as the link failed");
+      expect_error_fill(0, 3, i, held_1[i], "read after the link went down");
+      expect_error_fill(1, 3, i, held_0[i], "read after the link went down");
+    end
+
+    // error fills only for lines of the two sockets that lost each other, always poisoned
+    foreach (port_log[index]) begin
+      port_event_t entry = port_log[index];
+      if (entry.channel != CH_DATD || !entry.error) continue;
+      if (!entry.poison || entry.state != CORE_I)
+        fail($sformatf(
+             "error fill beat to core %0d.%0d.%0d for line %h at cycle %0d has poison %0d and state %0d",
+             entry.socket,
+             entry.cluster,
+             entry.core,
+             entry.line,
+             entry.cycle,
+             entry.poison,
+             entry.state
+             ));
+      if (home_of(entry.line) >= 2)
+        fail($sformatf(
+             "core %0d.%0d.%0d got an error fill for line %h of home %0d at cycle %0d, which needs neither lost socket",
+             entry.socket,
+             entry.cluster,
+             entry.core,
+             entry.line,
+             home_of(
+                 entry.line
+             ),
+             entry.cycle
+             ));
+    end
+
+    // logs of the loss at both ends, and none elsewhere
+    for (int s = 0; s < SOCKETS; s++) begin
+      u_env.log_count(s, ERR_LINK_DOWN, logged);
+      if ((s < 2) != (logged > 0))
+        fail($sformatf("socket %0d logged %0d LINK_DOWN errors", s, logged));
+      u_env.log_count(s, ERR_CONTAIN, logged);
+      if ((s < 2) != (logged > 0)) fail($sformatf("socket %0d logged %0d CONTAIN errors", s, logged));
+      u_env.log_count(s, ERR_LINK_RETRAIN, logged);
+      if (s >= 2 && logged != 0)
+        fail($sformatf("socket %0d logged %0d LINK_RETRAIN errors", s, logged));
+    end
+    $display("MEASURED lost_link_down_after %0d (cycles from the first bad flit to LINK_DOWN)",
+             down - failing);
+    check_ledger("after the loss of pair 0");
+    u_env.finish_test();
+  endtask
+
+  function automatic void expect_error_fill(int s, int c, int k, line_t line, string what);
+    int beats;
+    int errors;
+    int poisoned;
+    u_env.fills_of(s, c, k, line, beats, errors, poisoned);
+    if (beats != 2 || errors != 2 || poisoned != 2)
+      fail($sformatf(
+           "%s: core %0d.%0d.%0d got %0d beats for line %h, %0d with ERR and %0d poisoned, expected an error fill",
+           what,
+           s,
+           c,
+           k,
+           beats,
+           line,
+           errors,
+           poisoned
+           ));
+  endfunction
+
   // Directed crossings of issue order at cycle level. Socket 0 holds the line, socket 1 is its home
   // and socket 2 asks for it, each sweep moving the second operation across the first.
   task automatic races(string which);
@@ -609,8 +1058,21 @@ module tb_four_socket
       end
       default: fail($sformatf("unknown race '%s'", which));
     endcase
+    if (u_races.hits_of(race_class_of(which)) == 0)
+      fail($sformatf("race %s never hit its race class (%0d)", which, race_class_of(which) + 1));
     u_env.finish_test();
   endtask
+
+  function automatic int race_class_of(string which);
+    case (which)
+      "race_forward_m_vs_home", "race_forward_e_vs_home", "race_forward_s_vs_home_inv":
+      return RACE_FORWARD;
+      "race_cross_cluster_vs_home", "race_cross_cluster_vs_home_shared": return RACE_CROSS_CLUSTER;
+      "race_writeback_vs_home_read", "race_writeback_vs_remote_store": return RACE_WRITEBACK;
+      "race_upgrade_vs_home_inv": return RACE_UPGRADE;
+      default: return RACE_EVICT;
+    endcase
+  endfunction
 
   initial begin
     line_t lines[$];
@@ -640,6 +1102,9 @@ module tb_four_socket
       "lone_reset_mid_traffic": u_env.test_lone_reset_mid_traffic(count);
       "lone_reset_home_lines": lone_reset_home_lines();
       "retrain_fail_shared_owned": u_env.test_retrain_fail_shared_owned(count);
+      "link_retrain_resume": link_retrain_resume(count);
+      "link_error_links": link_error_links(count);
+      "retrain_fail_errors": retrain_fail_errors(count);
       "case": begin
         if (!$value$plusargs("case=%s", path)) fail("+test=case without +case=<file>");
         u_env.test_case(path);

@@ -1,5 +1,6 @@
 --timescale 1ns/1ps
 -LDFLAGS -lz
++incdir+rtl/include
 -f rtl/macros.f
 rtl/common/kmr_fifo.v
 rtl/common/kmr_credit_tx.v

@@ -244,6 +244,11 @@ module tb_dir;
   bit quiet;
   bit finishing;
   bit port_inject_phase;
+  bit directed_walk_due;
+  int directed_walk_set;
+  int inject_done_count;
+  longint repairs_armed;
+  longint refused_arms;
   longint reset_at;
   longint reset_release;
   longint sweep_start;
@@ -355,6 +360,11 @@ module tb_dir;
     return line_of_tag[key];
   endfunction
 
+  // a lost way whose raw bits 29:8 are within two flips of a broadcast way may have been one
+  function automatic bit near_broadcast(input entry_t raw);
+    return $countones({raw[STATE_LSB+:2] ^ 2'b11, raw[STATE_LSB-1:8]}) <= 2;
+  endfunction
+
   // reference for one access, taken at its busy query: sees every write accepted before that
   // cycle and the repair of every older access
   function automatic expect_t reference(input access_t access, input logic [WAYS-1:0] busy);
@@ -362,7 +372,7 @@ module tb_dir;
     entry_t image[WAYS];
     logic [WAYS-1:0] corrected;
     logic [WAYS-1:0] lost_now;
-    logic [WAYS-1:0] raw_high;
+    logic [WAYS-1:0] near_bcast;
     logic [WAYS-1:0] live;
     logic [WAYS-1:0] free;
     logic [WAYS-1:0] bcast;
@@ -388,7 +398,7 @@ module tb_dir;
       image[way] = model_entry(access.set, way);
       corrected[way] = $countones(flip) == 1;
       lost_now[way] = $countones(flip) >= 2;
-      raw_high[way] = image[way][DATA_W-1] ^ flip[DATA_W-1];
+      near_bcast[way] = near_broadcast(image[way] ^ flip[DATA_W-1:0]);
       live[way] = !lost_now[way] && state_of(image[way]) == `KMR_DIR_ST_VALID;
       free[way] = !lost_now[way] && state_of(image[way]) == `KMR_DIR_ST_INV;
       bcast[way] = !lost_now[way] && state_of(image[way]) == `KMR_DIR_ST_BCAST;
@@ -433,7 +443,7 @@ module tb_dir;
         image[lost_way] = '0;
         free[lost_way]  = 1;
       end else begin
-        image[lost_way] = bcast_entry(raw_high[lost_way] ? 255 : 1);
+        image[lost_way] = bcast_entry((lost_now & near_bcast) != 0 ? 255 : 1);
         bcast[lost_way] = 1;
       end
       model[key_of(access.set, lost_way)] = image[lost_way];
@@ -774,6 +784,8 @@ module tb_dir;
     update_way = '0;
     update_entry = '0;
     inject_arm = 1'b0;
+    directed_walk_due = 0;
+    inject_done_count = 0;
     inject_bit = '0;
     inject_double = 1'b0;
     quiet = 0;
@@ -977,6 +989,11 @@ module tb_dir;
 
     // walks
     if (walk_valid && !walk_ready) begin
+    end else if (directed_walk_due) begin
+      walk_valid <= 1'b1;
+      walk_set <= SET_W'(directed_walk_set);
+      directed_walk_due = 0;
+      walks++;
     end else if (!quiet && !finishing && $urandom_range(99) < walk_percent) begin
       walk_valid <= 1'b1;
       walk_set <= SET_W'($urandom_range(
@@ -996,7 +1013,15 @@ module tb_dir;
   // injection phases: traffic stops, the pipeline drains, errors go into the ram
   initial begin
     port_inject_phase = 0;
-    if (mode == "inject" || mode == "inject_b2b") begin
+    if (mode == "walk_pass") begin
+      wait (!rst && init_done);
+      repeat (500) @(posedge clk);
+      quiet = 1;
+      do @(posedge clk); while (!dut_quiet() || lookup_valid || walk_valid);
+      walk_pass();
+      quiet = 0;
+    end
+    if (mode == "inject" || mode == "inject_b2b" || mode == "bcast_flip") begin
       wait (!rst && init_done);
       while (!finishing) begin
         repeat (mode == "inject_b2b" ? 40 + $urandom_range(
@@ -1011,19 +1036,34 @@ module tb_dir;
         repeat (2) @(posedge clk);
         if (!dut_quiet()) fail("pipeline not quiet");
         @(negedge clk);
-        repeat (1 + $urandom_range(3)) inject_backdoor();
-        if ($urandom_range(99) < 30) inject_through_port();
+        if (mode == "bcast_flip") begin
+          bcast_flip_round();
+        end else begin
+          repeat (1 + $urandom_range(3)) inject_backdoor();
+          if ($urandom_range(99) < 30) inject_through_port();
+        end
         quiet = 0;
       end
     end
   end
 
-  // injection through the inject port: the next written entry takes the flips
+  always @(posedge clk) if (!rst && inject_done) inject_done_count++;
+
+  task automatic wait_quiet();
+    do @(posedge clk); while (!dut_quiet() || walk_valid || directed_walk_due);
+  endtask
+
+  // injection through the inject port: the next port write takes the flips. Half the time a
+  // scrub walk first finds a corrected entry in the set and repairs it while the error is armed,
+  // and the repair must not take it. A bit beyond the entry never flips anything.
   task automatic inject_through_port();
     int set = hot_sets[$urandom_range(HOT_SETS-1)];
     int way = -1;
+    int repaired = -1;
     int bit_index = $urandom_range(ENTRY_W - 1);
     bit twice = 1'($urandom_range(1));
+    bit refused = $urandom_range(99) < 20;
+    int done_before;
     entry_t entry;
     flip_t mask;
     for (int candidate = 0; candidate < WAYS; candidate++) begin
@@ -1032,10 +1072,12 @@ module tb_dir;
           ) == '0 && state_of(
               model_entry(set, candidate)
           ) == `KMR_DIR_ST_VALID) begin
+        if (way >= 0 && repaired < 0) repaired = way;
         way = candidate;
       end
     end
     if (way < 0) return;
+    if (refused) bit_index = ENTRY_W + $urandom_range(63 - ENTRY_W);
     port_inject_phase = 1;
     entry = model_entry(set, way);
     entry[`KMR_DIR_E_SHARERS] = LINKS'($urandom());
@@ -1045,17 +1087,144 @@ module tb_dir;
     inject_arm <= 1'b1;
     inject_bit <= 6'(bit_index);
     inject_double <= twice;
+    done_before = inject_done_count;
+    if (repaired >= 0 && $urandom_range(1)) begin
+      @(negedge clk);
+      flip_half = set >> 11;
+      flip_way  = repaired;
+      flip_row  = set % 2048;
+      flip_mask = flip_t'(1) << $urandom_range(ENTRY_W - 1);
+      ->flip_go;
+      #1;
+      flips[key_of(set, repaired)] = flip_mask;
+      injections++;
+      // a walk repairs one corrected way, and earlier errors may sit in lower ways of the set
+      for (int walk = 0; walk < WAYS && model_flips(set, repaired) != '0; walk++) begin
+        walk_set_now(set);
+      end
+      if (model_flips(set, repaired) != '0) fail("the armed walks did not repair the set");
+      if (inject_done_count != done_before) fail("a repair write took the armed error");
+      repairs_armed++;
+    end
     writes.push_front('{set, way, entry, -1});
+    if (refused) begin
+      do @(posedge clk); while (writes.size() != 0 && writes[0].txn < 0);
+      wait_quiet();
+      repeat (20) @(posedge clk);
+      if (inject_done_count != done_before) fail("an error on a bit beyond the entry was injected");
+      inject_arm <= 1'b0;
+      busy_map[set][way] <= 1'b0;
+      refused_arms++;
+      port_inject_phase = 0;
+      return;
+    end
     wait (inject_done);
     @(posedge clk);
     inject_arm <= 1'b0;
     busy_map[set][way] <= 1'b0;
     do @(posedge clk); while (!dut_quiet());
+    if (inject_done_count != done_before + 1) fail("one arm injected more than once");
     mask = flip_t'(1) << bit_index;
     if (twice) mask |= flip_t'(1) << ((bit_index + 1) % ENTRY_W);
     flips[key_of(set, way)] = mask;
     port_injections++;
     port_inject_phase = 0;
+  endtask
+
+  task automatic backdoor(input int set, input int way, input flip_t mask);
+    @(negedge clk);
+    flip_half = set >> 11;
+    flip_way  = way;
+    flip_row  = set % 2048;
+    flip_mask = mask;
+    ->flip_go;
+    #1;
+    flips[key_of(set, way)] = mask;
+    injections++;
+  endtask
+
+  task automatic walk_set_now(input int set);
+    directed_walk_set = set;
+    directed_walk_due = 1;
+    wait (!directed_walk_due);
+    @(negedge clk);
+    wait_quiet();
+  endtask
+
+  // Single-bit errors in sets that no lookup reads are found and written back corrected by one
+  // walk over every set, and a second walk finds nothing.
+  longint walk_pass_errors;
+
+  task automatic walk_all();
+    for (int set = 0; set < SETS; set++) begin
+      directed_walk_set = set;
+      directed_walk_due = 1;
+      wait (!directed_walk_due);
+    end
+    @(negedge clk);
+    wait_quiet();
+  endtask
+
+  task automatic walk_pass();
+    int placed[$];
+    longint ce_before;
+    port_inject_phase = 1;
+    while (placed.size() < 30) begin
+      int set = $urandom_range(SETS - 1);
+      int way = $urandom_range(WAYS - 1);
+      bit used = 0;
+      foreach (hot_sets[index]) if (hot_sets[index] == set) used = 1;
+      foreach (placed[index]) if (placed[index] / WAYS == set) used = 1;
+      if (used || busy_map[set] != '0) continue;
+      backdoor(set, way, flip_t'(1) << $urandom_range(ENTRY_W - 1));
+      placed.push_back(key_of(set, way));
+    end
+    ce_before = ce_reports;
+    walk_all();
+    foreach (placed[index]) begin
+      if (flips.exists(placed[index])) fail("a walk left a single-bit error in place");
+    end
+    if (ce_reports - ce_before != 30) fail($sformatf("%0d corrected errors reported for 30 placed",
+                                                     ce_reports - ce_before));
+    walk_pass_errors = ce_reports - ce_before;
+    walk_all();
+    if (ce_reports - ce_before != 30) fail("the second walk found errors again");
+    port_inject_phase = 0;
+  endtask
+
+  // A broadcast way whose top state bit takes a double error reads as a free or a valid entry,
+  // and the rewrite that finds it must still saturate the count.
+  longint bcast_flips;
+
+  task automatic bcast_flip_round();
+    int set;
+    int way = -1;
+    int first;
+    int sets[$];
+    foreach (model[key]) begin
+      if (state_of(model[key]) == `KMR_DIR_ST_VALID) sets.push_back(key / WAYS);
+    end
+    if (sets.size() == 0) return;
+    set = sets[$urandom_range(sets.size() - 1)];
+    for (int candidate = 0; candidate < WAYS; candidate++) begin
+      if (model_flips(set, candidate) != '0
+          || state_of(model_entry(set, candidate)) == `KMR_DIR_ST_BCAST)
+        return;
+      if (!busy_map[set][candidate] && state_of(model_entry(set, candidate)) == `KMR_DIR_ST_VALID)
+        way = candidate;
+    end
+    if (way < 0) return;
+    first = $urandom_range(ENTRY_W - 1);
+    backdoor(set, way, (flip_t'(1) << first) | (flip_t'(1) << ((first + 1 + $urandom_range(
+             ENTRY_W - 2)) % ENTRY_W)));
+    walk_set_now(set);
+    if (model_entry(set, way) != bcast_entry(1)) return;
+    backdoor(set, way, (flip_t'(1) << (STATE_LSB + 1)) | (flip_t'(1) << ($urandom_range(
+             1) ? STATE_LSB : $urandom_range(STATE_LSB - 1))));
+    walk_set_now(set);
+    if (model_entry(set, way) != bcast_entry(255))
+      fail($sformatf("lost broadcast way %0d of set %0d did not saturate its count", way, set));
+    bcast_flips++;
   endtask
 
   // coverage of the three ways a repair reaches younger accesses, and of staged forwarding
@@ -1092,6 +1261,8 @@ module tb_dir;
              resets);
     $display("tb_dir: %0d ram and %0d port injections, %0d ce and %0d ue reports, %0d conversions",
              injections, port_injections, ce_reports, ue_reports, conversions);
+    $display("tb_dir: %0d repairs while armed, %0d arms beyond the entry, %0d broadcast ways lost",
+             repairs_armed, refused_arms, bcast_flips);
     $display(
         "tb_dir: repairs seen by younger accesses at forward %0d, classify %0d, repair %0d; %0d staged forwards",
         repair_forwards[0], repair_forwards[1], repair_forwards[2], staged_forwards);
@@ -1103,11 +1274,17 @@ module tb_dir;
         && (ce_reports == 0 || ue_reports == 0 || port_injections == 0)) begin
       fail("injection did not reach both error kinds and the inject port");
     end
+    if (mode == "inject" && (repairs_armed == 0 || refused_arms == 0)) begin
+      fail("no repair while armed or no arm beyond the entry");
+    end
     if (mode == "inject_b2b" && (repair_forwards[0] == 0 || repair_forwards[1] == 0
         || repair_forwards[2] == 0)) begin
       fail("a repair did not reach a younger access of its set at every stage");
     end
     if (mode == "reset" && resets == 0) fail("no reset");
+    if (mode == "walk_pass" && walk_pass_errors != 30) fail("the walk pass did not run");
+    if (mode == "bcast_flip" && bcast_flips < 5) fail($sformatf("only %0d broadcast ways lost",
+                                                               bcast_flips));
     $display("TEST PASSED");
     $finish;
   end

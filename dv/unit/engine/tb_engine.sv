@@ -110,6 +110,11 @@ module tb_engine;
       .slice_id(2'd0),
       .socket_id(2'd0),
       .cfg_scrub_interval(24'd1024),
+      .cfg_inject_arm(1'b0),
+      .cfg_inject_cluster(2'd0),
+      .cfg_inject_bit(6'd0),
+      .cfg_inject_double(1'b0),
+      .m_inject_done(),
       .link_down(3'b000),
       .m_init_done(init_done),
       .s_cl_req_valid(req_valid),
@@ -639,6 +644,10 @@ module tb_engine;
     int k;
     int beat;
     k = core_of_reqid(c, msg[`KMR_CDATD_REQID]);
+    if (k < 0 && extra[c][msg[`KMR_CDATD_REQID]].active) begin
+      extra_fill_beat(c, msg[`KMR_CDATD_REQID], msg);
+      return;
+    end
     if (k < 0 || k != msg[`KMR_CDATD_CORE]) begin
       fail($sformatf("fill for no request, port %0d id %0d", c, msg[`KMR_CDATD_REQID]));
       return;
@@ -655,6 +664,13 @@ module tb_engine;
   task automatic done_arrives(int c, int reqid);
     int k;
     k = core_of_reqid(c, reqid);
+    if (k < 0 && extra[c][reqid].active) begin
+      if (extra[c][reqid].phase != 3) fail("done before the CompAck of a further read");
+      extra[c][reqid].active = 0;
+      extra[c][reqid].finished = cycle;
+      extra_open--;
+      return;
+    end
     if (k < 0) begin
       fail($sformatf("done for no request, port %0d id %0d", c, reqid));
       return;
@@ -704,6 +720,9 @@ module tb_engine;
                         home_snoop[li].op, kept, with_data);
     if (home_snoop[li].op != 0 && total != 0)
       fail($sformatf("line %0d still cached after SnpUnique or SnpInv", li));
+    // dirty data that no core holds any more must have reached the home, or come with the answer
+    if (!with_data && total == 0 && memory[li] != latest[li])
+      fail($sformatf("line %0d answered without its dirty data", li));
     if (exclusive != 0) fail($sformatf("line %0d held E or M after a home snoop", li));
     if (kept == LST_S && home_snoop[li].op != 0) fail("socket kept S after an invalidation");
     if (kept == LST_I && total != 0) fail($sformatf("line %0d answered I while cached", li));
@@ -741,7 +760,12 @@ module tb_engine;
         if (item.msg[`KMR_CRSPU_OP] <= `KMR_OP_SNP_RESP_FWDED
             && item.msg[6:0] >= `KMR_LTT_REQ_ENTRIES + `KMR_LTT_SNP_ENTRIES)
           evict_answered_at = cycle;
-        if (item.msg[`KMR_CRSPU_OP] == `KMR_OP_COMP_ACK) request[c][k].phase = 3;
+        if (item.msg[`KMR_CRSPU_OP] == `KMR_OP_COMP_ACK) begin
+          if (!(request[c][k].active && request[c][k].reqid == item.msg[5:0])
+              && extra[c][item.msg[5:0]].active)
+            extra[c][item.msg[5:0]].phase = 3;
+          else request[c][k].phase = 3;
+        end
       end
       if (datu_valid[c] && datu_ready[c]) begin
         if (trace) $display("%0d DATU %0d id %0d wb %0d beat %0d", cycle, c,
@@ -797,6 +821,12 @@ module tb_engine;
       if (li < 0) fail("escalation of an unknown line");
       else begin
         if (esc_out[li]) fail($sformatf("second escalation of line %0d", li));
+        begin
+          int exclusive;
+          int shared;
+          if (socket_state[li] == LST_O && holders_of(li, exclusive, shared) > 0)
+            fail($sformatf("line %0d escalated while the socket holds it in O", li));
+        end
         esc_out[li] = 1;
         sent_esc_at[li] = cycle;
         if (trace) $display("%0d ESC index %0d line %0d unique %0d", cycle, esc_index, li, esc_unique);
@@ -846,6 +876,7 @@ module tb_engine;
     if (evict_valid && evict_ready) begin
       int li;
       li = line_of[evict_line];
+      if (esc_out[li]) fail($sformatf("Evict of line %0d behind its escalation", li));
       evict_pending[li] = 1;
       sent_evict_q.push_back(li);
       sent_evict_at[li] = cycle;
@@ -988,7 +1019,9 @@ module tb_engine;
       lrsp_ready <= $urandom_range(99) < ready_rate;
       ldat_ready <= $urandom_range(99) < ready_rate;
       cycle++;
-      if ((mode.substr(0, 4) == "evict" || mode == "bcast") && cycle > 200000) begin
+      if (err_protocol) fail("protocol error reported by the engine");
+      if ((mode.substr(0, 4) == "evict" || mode == "bcast" || mode == "park_cycle")
+          && cycle > 200000) begin
         fail("directed test still running after 200000 cycles");
         $finish;
       end
@@ -1068,11 +1101,60 @@ module tb_engine;
     ops_issued++;
   endtask
 
+  // further reads of a core to other lines, keyed by request id, for the parking test
+  typedef struct {
+    bit active;
+    int core;
+    int line;
+    int phase;
+    bit [1:0] beats;
+    logic [511:0] data;
+    longint issued;
+    longint finished;
+  } extra_t;
+  extra_t extra[CLUSTERS][64];
+  int extra_reqid[CLUSTERS];
+  int extra_open;
+
+  task automatic issue_extra(int c, int k, int li);
+    int id;
+    id = 16 + extra_reqid[c];
+    extra_reqid[c] = (extra_reqid[c] + 1) % 48;
+    if (extra[c][id].active) fail("request id of a further read still in use");
+    extra[c][id] = '{1, k, li, 0, 2'b00, '0, cycle, 0};
+    extra_open++;
+    req_q[c].push_back('{{2'(RS), 3'(k), 6'(id), lines[li]}, cycle});
+  endtask
+
+  task automatic extra_fill_beat(int c, int id, logic [`KMR_CDATD_W-1:0] msg);
+    int k;
+    int li;
+    int beat;
+    k = extra[c][id].core;
+    li = extra[c][id].line;
+    beat = msg[`KMR_CDATD_BEAT];
+    if (msg[`KMR_CDATD_CORE] != k) fail("fill of a further read to another core");
+    if (extra[c][id].beats[beat]) fail("fill beat twice");
+    extra[c][id].beats[beat] = 1;
+    extra[c][id].data[beat*256+:256] = msg[`KMR_CDATD_DATA];
+    if (extra[c][id].beats != 2'b11) return;
+    if (trace) $display("%0d FILL %0d.%0d state %0d line %0d id %0d", cycle, c, k,
+                        msg[`KMR_CDATD_STATE], li, id);
+    if (msg[`KMR_CDATD_ERR]) fail("error fill of a further read");
+    if (extra[c][id].data !== line_data(latest[li]))
+      fail($sformatf("core %0d.%0d line %0d read %0h, latest %0h", c, k, li,
+                     extra[c][id].data[63:0], latest[li]));
+    state[c][k][li] = msg[`KMR_CDATD_STATE];
+    value[c][k][li] = extra[c][id].data[63:0];
+    send_rsp(c, `KMR_OP_COMP_ACK, id, k, 0, 0, 0, 0, $urandom_range(2, 1));
+    extra[c][id].phase = 2;
+  endtask
+
   task automatic wait_quiet();
     bit busy;
     do begin
       @(posedge clk);
-      busy = ops_done < ops_issued || hsnp_valid;
+      busy = ops_done < ops_issued || hsnp_valid || extra_open > 0;
       for (int li = 0; li < pool; li++) if (home_snoop[li].active) busy = 1;
     end while (busy);
     repeat (100) @(posedge clk);
@@ -1163,6 +1245,45 @@ module tb_engine;
     else if (!(sent_esc_at[0] > sent_evict_at[0])) fail("escalated before the Evict");
   endtask
 
+  // Cluster 0 holds lines 0 to 19 and cluster 1 lines 20 to 39 in one set, and cluster 2 holds
+  // lines 0 to 19 too. Sixteen reads of cluster 2 take every eviction entry with slow
+  // back-invalidations, and then cluster 1 reads lines 0 to 19 while cluster 0 reads lines 20 to
+  // 39, so that every way of both sets belongs to a line that a waiting read of the other cluster
+  // wants. Every read must finish.
+  task automatic park_cycle_test();
+    longint start;
+    longint worst;
+    for (int li = 0; li < 20; li++) begin
+      issue(0, li % CORES, RS, li);
+      wait_quiet();
+    end
+    for (int li = 20; li < 40; li++) begin
+      issue(1, li % CORES, RS, li);
+      wait_quiet();
+    end
+    for (int li = 0; li < 20; li++) begin
+      issue(2, li % CORES, RS, li);
+      wait_quiet();
+    end
+    evict_delay = 1500;
+    for (int n = 0; n < 16; n++) issue_extra(2, n % CORES, 40 + n);
+    repeat (200) @(posedge clk);
+    evict_delay = 0;
+    start = cycle;
+    for (int li = 0; li < 20; li++) begin
+      issue_extra(1, li % CORES, li);
+      issue_extra(0, li % CORES, 20 + li);
+    end
+    wait_quiet();
+    worst = 0;
+    foreach (extra[c, id])
+      if (extra[c][id].finished - extra[c][id].issued > worst)
+        worst = extra[c][id].finished - extra[c][id].issued;
+    $display("parking: %0d eviction snoops, last read done %0d cycles after the burst, longest read %0d cycles",
+             count_evict_snoop, cycle - start, worst);
+    if (worst > 4000) fail($sformatf("a read took %0d cycles", worst));
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("ops=%d", ops_total)) ops_total = 2000;
@@ -1211,11 +1332,11 @@ module tb_engine;
     lrsp_ready = 0;
     ldat_ready = 0;
     wb_expect_beat = 0;
-    if (mode == "latency" || mode.substr(0, 4) == "evict" || mode == "bcast") begin
+    if (mode == "latency" || mode.substr(0, 4) == "evict" || mode == "bcast" || mode == "park_cycle") begin
       ready_rate = 100;
       snoop_rate = 0;
     end
-    if (mode.substr(0, 4) == "evict" || mode == "bcast") ops_total = 0;
+    if (mode.substr(0, 4) == "evict" || mode == "bcast" || mode == "park_cycle") ops_total = 0;
     repeat (5) @(posedge clk);
     rst <= 0;
     wait (init_done);
@@ -1233,6 +1354,8 @@ module tb_engine;
       evict_test(0, "request");
     end else if (mode == "bcast") begin
       bcast_test();
+    end else if (mode == "park_cycle") begin
+      park_cycle_test();
     end else begin
       fork
         begin

@@ -20,6 +20,7 @@ module tb_engine_lookup;
   localparam int EVICT_FIRST = `KMR_LTT_REQ_ENTRIES + `KMR_LTT_SNP_ENTRIES;
   localparam int SWEEP = SETS / BANKS;
   localparam longint WATCHDOG_CYCLES = 3000000;
+  localparam int SCRUB_TEST_INTERVAL = 4;
 
   localparam int KIND_SNOOP = 0;
   localparam int KIND_REQUEST = 1;
@@ -103,6 +104,11 @@ module tb_engine_lookup;
   logic [CLUSTERS*SET_W-1:0] err_set;
   logic [CLUSTERS*WAYS-1:0] err_corrected;
   logic [CLUSTERS*WAYS-1:0] err_uncorrectable;
+  logic inject_arm;
+  logic [1:0] inject_cluster;
+  logic [5:0] inject_bit;
+  logic inject_double;
+  logic inject_done;
 
   kmr_sf_lookup dut (
       .clk(clk),
@@ -169,7 +175,12 @@ module tb_engine_lookup;
       .m_err_valid(err_valid),
       .m_err_set(err_set),
       .m_err_corrected(err_corrected),
-      .m_err_uncorrectable(err_uncorrectable)
+      .m_err_uncorrectable(err_uncorrectable),
+      .s_inject_arm(inject_arm),
+      .s_inject_cluster(inject_cluster),
+      .s_inject_bit(inject_bit),
+      .s_inject_double(inject_double),
+      .m_inject_done(inject_done)
   );
 
   initial clk = 0;
@@ -409,6 +420,184 @@ module tb_engine_lookup;
     if (history[key].size() > 12) void'(history[key].pop_front());
   endfunction
 
+  // Writes applied to the model wait here, with the set as it was before them, until the update
+  // path writes their set back. An error armed through the inject port lands on the write that the
+  // update path chooses, so the model then replays the later writes of the set on top of it.
+  typedef struct {
+    int way;
+    entry_t mask;
+    entry_t value;
+    logic [WAYS-1:0][DATA_W-1:0] values;
+    logic [WAYS-1:0][1:0] errs;
+    logic [WAYS-1:0][ENTRY_W-1:0] flips;
+    int uncovered;
+    bit candidate;
+  } logged_t;
+
+  logged_t write_log[int][$];
+
+  function automatic logged_t snapshot(input int cluster, input int set, input int way,
+                                       input entry_t mask, input entry_t value);
+    logged_t record;
+    entry_t current;
+    int key;
+    record.way = way;
+    record.mask = mask;
+    record.value = value;
+    for (int other = 0; other < WAYS; other++) begin
+      key = key_of(cluster, set, other);
+      record.values[other] = value_at(key);
+      record.errs[other] = 2'(err_at(key));
+      record.flips[other] = model_flips.exists(key) ? model_flips[key] : '0;
+    end
+    record.uncovered = uncovered.exists(cluster * SETS + set) ? uncovered[cluster*SETS+set] : 0;
+
+    // a write takes an armed error when it lands and changes its way
+    key = key_of(cluster, set, way);
+    current = value_at(key);
+    record.candidate = &mask || mask != '0 && !bad_at(key)
+        && (current[36:35] == 2'd1 || current[36:35] == 2'd2) && ((current ^ value) & mask) != '0;
+    return record;
+  endfunction
+
+  function automatic void log_write(input int cluster, input int set, input int way,
+                                    input entry_t mask, input entry_t value);
+    write_log[cluster*SETS+set].push_back(snapshot(cluster, set, way, mask, value));
+  endfunction
+
+  function automatic void restore(input int cluster, input int set, input logged_t record);
+    for (int other = 0; other < WAYS; other++) begin
+      int key;
+      key = key_of(cluster, set, other);
+      model_value[key] = record.values[other];
+      model_err[key] = int'(record.errs[other]);
+      if (record.flips[other] != '0) model_flips[key] = record.flips[other];
+      else model_flips.delete(key);
+    end
+    uncovered[cluster*SETS+set] = record.uncovered;
+  endfunction
+
+  // the write taken by the update path carries the armed error
+  function automatic void replay_injected(input int cluster, input int set, input logged_t record,
+                                          input logic [ENTRY_W-1:0] flips);
+    int key;
+    logged_t later[$];
+    key = key_of(cluster, set, record.way);
+    restore(cluster, set, record);
+    model_write(cluster, set, record.way, record.mask, record.value);
+    model_err[key] = $countones(flips) == 1 ? ERR_CE : ERR_UE;
+    model_flips[key] = flips;
+    // an error the write itself finds in its way is reported before the new one can be
+    if (record.errs[record.way] != 2'(ERR_NONE)) injected_later[key] = $countones(flips);
+    else injected[key] = $countones(flips);
+    injections_placed++;
+    if ($countones(flips) == 1) single_flips++;
+    note(key, $sformatf("armed error %h", flips));
+    later = write_log[cluster*SETS+set];
+    write_log[cluster*SETS+set].delete();
+    foreach (later[index]) begin
+      log_write(cluster, set, later[index].way, later[index].mask, later[index].value);
+      model_write(cluster, set, later[index].way, later[index].mask, later[index].value);
+    end
+  endfunction
+
+  // update path write-backs, and the armed error of the inject port
+  logic [CLUSTERS-1:0] write_back;
+  logic [CLUSTERS-1:0] write_inject;
+  logic [CLUSTERS*SET_W-1:0] write_back_set;
+  logic [CLUSTERS*WAY_W-1:0] write_back_way;
+
+  for (genvar cluster = 0; cluster < CLUSTERS; cluster++) begin : g_write_back
+    assign write_back[cluster] = dut.u_update.g_cluster[cluster].u_queue.written_back;
+    assign write_inject[cluster] = dut.u_update.g_cluster[cluster].u_queue.m_write_inject;
+    assign write_back_set[cluster*SET_W+:SET_W] =
+        dut.u_update.g_cluster[cluster].u_queue.merge_set_reg;
+    assign write_back_way[cluster*WAY_W+:WAY_W] =
+        dut.u_update.g_cluster[cluster].u_queue.merge_way_reg;
+  end
+
+  int injected_later[int];
+  bit arm_set;
+  longint arm_cycle;
+  int arm_cluster;
+  int arm_bit;
+  bit arm_double;
+  bit arm_taken;
+  longint done_due;
+  int port_injections;
+  int port_candidates_passed;
+
+  // the tb stands in for the register block, which clears ARM in the cycle after the done pulse
+  task automatic arm(input int cluster, input int first, input bit double_flip);
+    arm_set = 1;
+    arm_cycle = cycle;
+    arm_cluster = cluster;
+    arm_bit = first;
+    arm_double = double_flip;
+    arm_taken = 0;
+    inject_arm = 1;
+    inject_cluster = 2'(cluster);
+    inject_bit = 6'(first);
+    inject_double = double_flip;
+  endtask
+
+  longint disarm_cycle;
+
+  task automatic disarm();
+    arm_set = 0;
+    disarm_cycle = cycle;
+    inject_arm = 0;
+  endtask
+
+  // arming again needs one cycle with ARM low, which ends the previous injection
+  function automatic bit may_arm();
+    return !arm_set && disarm_cycle < cycle;
+  endfunction
+
+  task automatic write_backs();
+    if (inject_done) begin
+      if (done_due != cycle) fail("inject done without an injected write");
+      disarm();
+    end else if (done_due == cycle) begin
+      fail("no inject done after the injected write");
+    end
+    for (int cluster = 0; cluster < CLUSTERS; cluster++) begin
+      int set;
+      logged_t record;
+      bit armed;
+      if (!write_back[cluster]) begin
+        if (write_inject[cluster]) fail("an error injected into a write that was not taken");
+        continue;
+      end
+      set = int'(write_back_set[cluster*SET_W+:SET_W]);
+      if (write_log[cluster*SETS+set].size() == 0)
+        fail($sformatf("cluster %0d wrote set %0h back without a write in the model", cluster, set));
+      record = write_log[cluster*SETS+set].pop_front();
+      if (record.way != int'(write_back_way[cluster*WAY_W+:WAY_W]))
+        fail($sformatf("cluster %0d set %0h: write of way %0d, expected way %0d", cluster, set,
+                       write_back_way[cluster*WAY_W+:WAY_W], record.way));
+      armed = arm_set && !arm_taken && arm_cycle < cycle && arm_cluster == cluster
+          && arm_bit < ENTRY_W;
+      if (write_inject[cluster] != (armed && record.candidate))
+        fail($sformatf(
+             "cluster %0d set %0h way %0d: error injected %0b, expected %0b (armed %0b, write changes the way %0b)",
+             cluster, set, record.way, write_inject[cluster], armed && record.candidate, armed,
+             record.candidate));
+      if (armed && !record.candidate) port_candidates_passed++;
+      if (write_inject[cluster]) begin
+        logic [ENTRY_W-1:0] flips;
+        flips = '0;
+        flips[arm_bit] = 1;
+        if (arm_double) flips[(arm_bit+1)%ENTRY_W] = 1;
+        replay_injected(cluster, set, record, flips);
+        arm_taken = 1;
+        done_due = cycle + 1;
+        port_injections++;
+        last_touch[cluster*SETS+set] = cycle;
+      end
+    end
+  endtask
+
   // everything visible to a lookup whose forward stage is in the given cycle
   function automatic void apply_items(input longint forward_cycle);
     while (pending.size() > 0 && pending[0].visible <= forward_cycle) begin
@@ -416,6 +605,7 @@ module tb_engine_lookup;
       item = pending.pop_front();
       case (item.kind)
         ITEM_WRITE: begin
+          log_write(item.cluster, item.set, item.way, item.mask, item.value);
           model_write(item.cluster, item.set, item.way, item.mask, item.value);
           note(key_of(item.cluster, item.set, item.way), $sformatf(
                "write visible %0d order %0d mask %h value %h, now %h",
@@ -846,6 +1036,7 @@ module tb_engine_lookup;
       directed_bcast_way[index] = rec_bcast_way;
       directed_bcast_count[index] = rec_bcast_count;
       directed_bad[index] = rec_uncorrectable;
+      directed_hit[index] = rec_hit;
       if (action[index] == ACT_PARK) begin
         ends_at[index] = WATCHDOG_CYCLES;
         return;
@@ -924,6 +1115,9 @@ module tb_engine_lookup;
   logic [CLUSTERS*WAY_W-1:0] directed_bcast_way[ENTRIES];
   logic [CLUSTERS*8-1:0] directed_bcast_count[ENTRIES];
   logic [CLUSTERS*WAYS-1:0] directed_bad[ENTRIES];
+  logic [CLUSTERS-1:0] directed_hit[ENTRIES];
+  longint directed_accepted[ENTRIES];
+  longint race_write_cycle;
   bit evictions_kept;
   int last_evict_index;
   bit directed_due;
@@ -1033,6 +1227,12 @@ module tb_engine_lookup;
 
   task automatic reset_model();
     model_value.delete();
+    write_log.delete();
+    injected_later.delete();
+    arm_set = 0;
+    arm_taken = 0;
+    done_due = -1;
+    inject_arm = 0;
     history.delete();
     model_err.delete();
     last_touch.delete();
@@ -1114,6 +1314,10 @@ module tb_engine_lookup;
                    ));
             injected.delete(key);
             injections_reported++;
+            if (injected_later.exists(key)) begin
+              injected[key] = injected_later[key];
+              injected_later.delete(key);
+            end
           end
         end
         item = '{default: 0};
@@ -1130,6 +1334,7 @@ module tb_engine_lookup;
 
     // model contents seen by the forward stage of this cycle's record
     apply_items(cycle - 2);
+    write_backs();
 
     // record of the lookup issued five cycles ago
     dec_write_valid = '0;
@@ -1364,11 +1569,13 @@ module tb_engine_lookup;
     end
     if (upd_valid && upd_ready) begin
       add_write(cycle + 1, ORDER_DIRECT, upd_cluster, upd_set, upd_way, upd_mask, upd_value);
+      if (race_write_due) race_write_cycle = cycle;
       race_write_due = 0;
     end
     if (req_valid && req_ready && race_lookup_due) race_lookup_due = 0;
     if (req_valid && req_ready && directed_due) begin
       requester[directed_index] = directed_requester;
+      directed_accepted[directed_index] = cycle;
       directed_due = 0;
     end else if (req_valid && req_ready && req_insert) begin
       action[req_index] = ACT_RANDOM;
@@ -1382,6 +1589,7 @@ module tb_engine_lookup;
   bit inject_on;
   bit inject_request;
   int inject_request_count;
+  bit port_inject;
   int race_bit = -1;
 
   // injection per lookup: every accepted lookup owes an error with probability 1 / inject_lookups
@@ -1418,6 +1626,11 @@ module tb_engine_lookup;
             try_inject($urandom_range(CLUSTERS - 1), $urandom_range(SETS - 1),
                        inject_request_count);
           inject_request = 0;
+        end else if (inject_on && injections_owed > 0 && port_inject) begin
+          if (may_arm()) begin
+            arm($urandom_range(CLUSTERS - 1), $urandom_range(ENTRY_W - 1), 1'($urandom_range(1)));
+            injections_owed--;
+          end
         end else if (inject_on && injections_owed > 0) begin
           int set;
           set = $urandom_range(1) ? hot_sets[$urandom_range(3)] : $urandom_range(SETS - 1);
@@ -1466,7 +1679,7 @@ module tb_engine_lookup;
     inject_on = 0;
     set_scrub(2);
     limit = 0;
-    while (injected.size() > 0) begin
+    while (injected.size() > 0 || injected_later.size() > 0) begin
       @(posedge clk);
       if (++limit > 4096 * 8)
         fail($sformatf("%0d injected errors never reported", injected.size()));
@@ -1920,6 +2133,163 @@ module tb_engine_lookup;
     end
   endtask
 
+  // A free way whose double error leaves it within two bits of a broadcast way cannot be told
+  // from a lost broadcast way, so its set takes the count 255 and keeps it until reset.
+  task automatic free_lost();
+    int set;
+    int way;
+    set = hot_sets[2];
+    way = $urandom_range(WAYS - 1);
+    next_directed = 0;
+    inject_lost(2, set, way, $urandom_range(6));
+    offer(next_directed, line_of(random_tag(), set), 1, 0, ACT_END);
+    if (!directed_bad[next_directed][2*WAYS+way]) fail("the free way with a double error was not seen");
+    finish_entry(next_directed);
+    run(40, 0, 0);
+    for (int round = 0; round < 2; round++) begin
+      offer(next_directed, line_of(random_tag(), set), 1, 0, ACT_END);
+      if (!directed_bcast_valid[next_directed][2]
+          || int'(directed_bcast_way[next_directed][2*WAY_W+:WAY_W]) != way
+          || directed_bcast_count[next_directed][2*8+:8] != 8'd255)
+        fail($sformatf("free way %0d lost: broadcast way %0b %0d count %0d, expected count 255",
+                       way, directed_bcast_valid[next_directed][2],
+                       directed_bcast_way[next_directed][2*WAY_W+:WAY_W],
+                       directed_bcast_count[next_directed][2*8+:8]));
+      finish_entry(next_directed);
+      count_write(2, set);
+      run(40, 0, 0);
+    end
+  endtask
+
+  // A completion write that frees a line (state I) is seen by every lookup of the line taken in
+  // the same cycle as the write or later, whatever the gap.
+  task automatic free_gap();
+    int set;
+    int freed_seen;
+    set = hot_sets[1];
+    next_directed = 0;
+    freed_seen = 0;
+    for (int round = 0; round < 26; round++) begin
+      int gap;
+      int cluster;
+      int way;
+      line_t line;
+      gap = round % 13;
+      cluster = round % CLUSTERS;
+      line = line_of(random_tag(), set);
+      offer(next_directed, line, 1, cluster, ACT_END);
+      finish_entry(next_directed);
+      run(30, 0, 0);
+      way = model_way_of(cluster, set, line);
+      if (way < 0) fail("the line to be freed has no entry");
+      race_cluster = cluster;
+      race_set = set;
+      race_way = way;
+      race_mask = '0;
+      race_mask[36:35] = '1;
+      race_value = '0;
+      race_write_due = 1;
+      if (gap > 0) run(gap, 0, 0);
+      offer(next_directed, line, 1, cluster, ACT_END);
+      if (directed_accepted[next_directed] >= race_write_cycle && !race_write_due) begin
+        freed_seen++;
+        if (directed_hit[next_directed][cluster])
+          fail($sformatf(
+               "lookup taken %0d cycles after the write that freed its line still found way %0d",
+               directed_accepted[next_directed] - race_write_cycle, way));
+      end
+      finish_entry(next_directed);
+      while (race_write_due) run(1, 0, 0);
+      race_way = -1;
+      run(30, 0, 0);
+    end
+    if (freed_seen < 20) fail($sformatf("only %0d lookups followed their free write", freed_seen));
+    $display("lookups after a free write of their line %0d", freed_seen);
+  endtask
+
+  task automatic direct_write(input int cluster, input int set, input int way, input entry_t mask,
+                              input entry_t value);
+    race_cluster = cluster;
+    race_set = set;
+    race_way = way;
+    race_mask = mask;
+    race_value = value;
+    race_write_due = 1;
+    while (race_write_due) run(1, 0, 0);
+    race_way = -1;
+    run(20, 0, 0);
+  endtask
+
+  // The armed error passes over writes that leave their way as it was and goes into the first
+  // one that changes it. An arm beyond the entry width is never taken, and a double error on the
+  // top check bit wraps to bit 0.
+  task automatic inject_choice();
+    int set;
+    int way;
+    int free_way;
+    line_t line;
+    entry_t mask;
+    entry_t value;
+    entry_t current;
+    set = hot_sets[0];
+    next_directed = 0;
+    line = line_of(random_tag(), set);
+    offer(next_directed, line, 1, 1, ACT_END);
+    finish_entry(next_directed);
+    next_directed++;
+    run(40, 0, 0);
+    way = model_way_of(1, set, line);
+    if (way < 0) fail("the directed line has no entry");
+    free_way = -1;
+    for (int other = WAYS - 1; other >= 0; other--) begin
+      current = value_at(key_of(1, set, other));
+      if (current[36:35] == 2'd0) free_way = other;
+    end
+    if (free_way < 0) fail("the directed set has no free way");
+
+    arm(1, $urandom_range(ENTRY_W - 1), 0);
+    count_write(1, set);
+    run(20, 0, 0);
+    mask = '0;
+    mask[34:27] = '1;
+    value = '0;
+    value[34:27] = 8'hff;
+    direct_write(1, set, free_way, mask, value);
+    current = value_at(key_of(1, set, way));
+    value[34:27] = current[34:27];
+    direct_write(1, set, way, mask, value);
+    if (arm_taken) fail("an armed error went into a write that left its way unchanged");
+    value[34:27] = current[34:27] ^ 8'h81;
+    direct_write(1, set, way, mask, value);
+    if (!arm_taken || arm_set) fail("the armed error did not go into the write that changed the way");
+    offer(next_directed, line, 1, 2, ACT_END);
+    finish_entry(next_directed);
+    next_directed++;
+
+    arm(2, ENTRY_W + $urandom_range(63 - ENTRY_W), 1);
+    offer(next_directed, line_of(random_tag(), set), 1, 2, ACT_END);
+    finish_entry(next_directed);
+    next_directed++;
+    run(40, 0, 0);
+    if (arm_taken) fail("an arm beyond the entry width was taken");
+    disarm();
+    run(2, 0, 0);
+
+    line = line_of(random_tag(), set);
+    arm(3, ENTRY_W - 1, 1);
+    offer(next_directed, line, 1, 3, ACT_END);
+    finish_entry(next_directed);
+    next_directed++;
+    run(20, 0, 0);
+    if (!arm_taken || arm_set) fail("the double error was not placed");
+    way = model_way_of(3, set, line);
+    if (way < 0) fail("the line with the double error has no entry");
+    offer(next_directed, line_of(random_tag(), set), 1, 0, ACT_END);
+    if (!directed_bad[next_directed][3*WAYS+way])
+      fail("the double error on the top check bit and bit 0 was not uncorrectable");
+    finish_entry(next_directed);
+  endtask
+
   // main
   initial begin
     longint start_cycle;
@@ -1935,6 +2305,13 @@ module tb_engine_lookup;
     inject_period = 0;
     inject_lookups = 0;
     injections_owed = 0;
+    port_inject = 0;
+    port_injections = 0;
+    port_candidates_passed = 0;
+    disarm_cycle = -1;
+    inject_cluster = '0;
+    inject_bit = '0;
+    inject_double = 0;
     hot_percent = 50;
     life = 60;
     remove_percent = 75;
@@ -2084,10 +2461,60 @@ module tb_engine_lookup;
         drain();
         collect_errors();
       end
+      "scrub_pass": begin
+        // single-bit errors in sets that no lookup reads are found, logged once and written back
+        // corrected within one pass of the scrubber; the next pass reads them clean
+        quiet();
+        set_scrub(SCRUB_TEST_INTERVAL);
+        run(100, 0, 0);
+        start_cycle = cycle;
+        while (injections_placed < 40) begin
+          inject_request_count = 1;
+          inject_request = 1;
+          run(3, 0, 0);
+          if (cycle - start_cycle > 4000) fail("single-bit errors could not be placed");
+        end
+        start_cycle = cycle;
+        while (injected.size() > 0) begin
+          run(1, 0, 0);
+          if (cycle - start_cycle > SETS * SCRUB_TEST_INTERVAL + 200)
+            fail($sformatf("%0d single-bit errors not corrected within one scrub pass",
+                           injected.size()));
+        end
+        $display("MEASURED scrub_pass_cycles %0d of %0d", cycle - start_cycle,
+                 SETS * SCRUB_TEST_INTERVAL);
+        start_lookups = records_seen;
+        run(SETS * SCRUB_TEST_INTERVAL + 200, 0, 0);
+        if (records_seen - start_lookups < SETS) fail("the second scrub pass did not read every set");
+        if (injections_reported != injections_placed || single_flips != injections_placed)
+          fail($sformatf("%0d single-bit errors placed, %0d reported", injections_placed,
+                         injections_reported));
+      end
+      "free_gap": begin
+        quiet();
+        free_gap();
+        drain();
+      end
+      "free_lost": begin
+        quiet();
+        free_lost();
+        drain();
+        collect_errors();
+      end
+      "inject_port": begin
+        quiet();
+        inject_choice();
+        drain();
+        collect_errors();
+        if (port_injections != 2 || port_candidates_passed < 3)
+          fail($sformatf("%0d errors placed through the port, %0d writes passed over",
+                         port_injections, port_candidates_passed));
+      end
       "inject_rate": begin
-        // one error per 10,000 lookups at the reset value of SCRUB, then a full scrub walk that
-        // must report nothing twice
+        // one error per 10,000 lookups through the inject port at the reset value of SCRUB, then
+        // a full scrub walk that must report nothing twice
         inject_lookups = 10000;
+        port_inject = 1;
         issue_percent = 100;
         hot_percent = 25;
         life = 30;
@@ -2098,6 +2525,9 @@ module tb_engine_lookup;
         run(SETS * 3, 0, 0);
         $display("lookups %0d, errors per 10,000 lookups %0.2f", lookups_accepted,
                  10000.0 * real'(injections_placed) / real'(lookups_accepted));
+        if (port_injections != injections_placed)
+          fail($sformatf("%0d errors placed, %0d of them through the inject port", injections_placed,
+                         port_injections));
         if (single_flips < 5 || injections_placed - single_flips < 5)
           fail($sformatf(
                "only %0d single and %0d double flips placed",
@@ -2116,6 +2546,8 @@ module tb_engine_lookup;
     $display("errors injected %0d (%0d single) reported %0d", injections_placed, single_flips,
              injections_reported);
     $display("lookups with lost lines to cover %0d", coverage_checks);
+    $display("inject port: %0d errors placed, %0d armed writes passed over", port_injections,
+             port_candidates_passed);
     $display("TEST PASSED");
     $finish;
   end

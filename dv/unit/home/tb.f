@@ -8,5 +8,6 @@ dv/checkers/kmr_fifo_chk.sv
 dv/checkers/kmr_rr_arb_chk.sv
 dv/checkers/kmr_home_chk.sv
 dv/checkers/kmr_home_table_chk.sv
+dv/checkers/kmr_home_walk_chk.sv
 dv/unit/home/tb_home.sv
 --top-module tb_home

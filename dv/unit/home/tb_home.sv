@@ -120,6 +120,20 @@ module tb_home;
   wire err_ue;
   wire [39:0] err_line;
   wire err_protocol;
+  logic [19:0] cfg_timeout_snoop;
+  wire [2:0] contain_link;
+  wire timeout_valid;
+  logic timeout_ready;
+  wire [1:0] timeout_link;
+  wire [39:0] timeout_line;
+  wire lost_valid;
+  wire [39:0] lost_line;
+  wire [2:0] cleanup_done;
+  logic inject_arm;
+  logic [5:0] inject_bit;
+  wire inject_done;
+  longint count_ce = 0;
+  longint count_inject = 0;
 
   kmr_home u_dut (
       .clk(clk),
@@ -129,6 +143,7 @@ module tb_home;
       .cfg_hold(cfg_hold),
       .link_up(link_up),
       .link_down(link_down),
+      .cfg_timeout_snoop(cfg_timeout_snoop),
       .m_init_done(init_done),
       .m_home_open(home_open),
       .s_ln_req_valid(req_valid),
@@ -177,10 +192,22 @@ module tb_home;
       .s_mem_wresp_err(1'b0),
       .s_dir_scrub_valid(scrub_valid),
       .s_dir_scrub_set(scrub_set),
+      .cfg_inject_arm(inject_arm),
+      .cfg_inject_bit(inject_bit),
+      .cfg_inject_double(1'b0),
+      .m_inject_done(inject_done),
       .m_err_dir_ce(err_ce),
       .m_err_dir_ue(err_ue),
       .m_err_dir_line(err_line),
-      .m_err_protocol(err_protocol)
+      .m_err_protocol(err_protocol),
+      .m_contain_link(contain_link),
+      .m_timeout_valid(timeout_valid),
+      .m_timeout_ready(timeout_ready),
+      .m_timeout_link(timeout_link),
+      .m_timeout_line(timeout_line),
+      .m_lost_valid(lost_valid),
+      .m_lost_line(lost_line),
+      .m_cleanup_done(cleanup_done)
   );
 
   // line pool
@@ -217,6 +244,29 @@ module tb_home;
   bit [1:0] fill_beats[AGENTS][TAGS];
   logic [1:0] fill_state[AGENTS][TAGS];
   logic [7:0] fill_hdr_src[AGENTS][TAGS];
+  bit fill_err[AGENTS][TAGS];
+  bit [1:0] fill_poison[AGENTS][TAGS];
+
+  // a socket lost with its link: the lines it held, and what the home owes for them
+  bit mem_poison[MAX_LINES];
+  bit lost[MAX_LINES];
+  bit involved[MAX_LINES];
+  bit lost_owned[MAX_LINES];
+  bit lost_maybe[MAX_LINES];
+  bit lost_seen[MAX_LINES];
+  int lost_socket = -1;
+  longint lost_at = 0;
+  int stall_socket = -1;
+  longint stall_at = 0;
+  longint stall_first = 0;
+  longint last_to_stalled = -1000;
+  longint contained_at = 0;
+  longint count_error_fills = 0;
+  longint count_lost = 0;
+  longint count_timeouts = 0;
+  longint count_poisoned_fills = 0;
+  longint loss_due = 0;
+  int loss_victim = 0;
 
   msg_t req_q[AGENTS][$];
   msg_t rsp_q[AGENTS][$];
@@ -371,6 +421,7 @@ module tb_home;
           };
           latest[l] = copy[a][l];
           dirty[a][l] = 1'b1;
+          lost[l] = 1'b0;
         end
       end
     endcase
@@ -412,7 +463,29 @@ module tb_home;
       fail($sformatf("Data to socket %0d tag %0d without a read", a, t));
       return;
     end
-    if (fill[a][t] !== latest[l]) fail($sformatf("socket %0d line %0d read stale data", a, l));
+    if (fill_err[a][t]) begin
+      if (fill_state[a][t] != `KMR_LST_I || fill_poison[a][t] != 2'b11 || fill[a][t] != '0)
+        fail($sformatf("socket %0d line %0d error fill not in the error form", a, l));
+      if (lost_socket < 0 || !involved[l])
+        fail($sformatf("socket %0d line %0d error fill without a lost holder", a, l));
+      count_error_fills++;
+      pending[a][l] = PEND_NONE;
+      ack_q[a].push_back('{cycle + $urandom_range(1, 6),
+                         make_msg(lines[l], fill_hdr_src[a][t], 8'(t), `KMR_LOP_COMP_ACK, 2'd0, 1'b0)
+                         });
+      tag_line[a][t] = -1;
+      outstanding[a]--;
+      return;
+    end
+    // a read of the lost socket that the home had already decided may have made it the owner
+    if (lost_maybe[l] && fill_poison[a][t] == 2'b11) lost[l] = 1'b1;
+    if (lost[l]) begin
+      if (fill_poison[a][t] != 2'b11) fail($sformatf("socket %0d line %0d of a lost owner unpoisoned", a, l));
+      count_poisoned_fills++;
+    end else begin
+      if (fill[a][t] !== latest[l]) fail($sformatf("socket %0d line %0d read stale data", a, l));
+      if (fill_poison[a][t] != 2'b00) fail($sformatf("socket %0d line %0d read poison", a, l));
+    end
     if (fill_state[a][t] == `KMR_LST_O) begin
       state[a][l] = ST_O;
       count_owned_grants++;
@@ -494,10 +567,17 @@ module tb_home;
              holders,
              owners
              ));
-      if (!(state[0][l] == ST_O && dirty[0][l]) && !(state[1][l] == ST_O && dirty[1][l]) &&
+      if (lost_maybe[l] && mem_poison[l]) lost[l] = 1'b1;
+      if (!lost[l] && !(state[0][l] == ST_O && dirty[0][l]) && !(state[1][l] == ST_O && dirty[1][l]) &&
           !(state[2][l] == ST_O && dirty[2][l]) && !(state[3][l] == ST_O && dirty[3][l]) &&
           memory[l] !== latest[l])
         fail($sformatf("line %0d memory is not the latest value with no dirty holder", l));
+
+      // every line the lost socket owned was poisoned in memory by the clean-up
+      if (lost_socket >= 0 && cleanup_done[lost_socket] && lost_owned[l]) begin
+        if (!lost_seen[l]) fail($sformatf("line %0d owned by the lost socket never reported lost", l));
+        if (lost[l] && !mem_poison[l]) fail($sformatf("line %0d owned by the lost socket not poisoned", l));
+      end
     end
   endtask
 
@@ -562,7 +642,40 @@ module tb_home;
       if (dat_in_valid && dat_in_ready) dat_q[dat_in_link].pop_front();
 
       // snoops from the home
-      if (snp_valid && snp_ready) begin
+      if (snp_valid && snp_ready && snp_link == 2'(stall_socket)) last_to_stalled = cycle;
+      if (dat_out_valid && dat_out_ready && dat_out_link == 2'(stall_socket)) last_to_stalled = cycle;
+      if (rsp_out_valid && rsp_out_ready && rsp_out_link == 2'(stall_socket)) last_to_stalled = cycle;
+      if (stall_socket >= 0 && stall_first == 0 && cycle >= stall_at) begin
+        if (cycle == stall_at && last_to_stalled >= stall_at - 100) stall_first = stall_at;
+        else if (last_to_stalled == cycle) stall_first = cycle;
+      end
+
+      // containment, timeouts and lost lines
+      if (contain_link != 3'b000) begin
+        if (stall_socket < 0 || contain_link != 3'(1 << stall_socket))
+          fail($sformatf("containment of links %b requested", contain_link));
+        else if (contained_at == 0) begin
+          contained_at = cycle;
+          if (cycle < stall_at + cfg_timeout_snoop - 100 || stall_first == 0
+              || cycle > stall_first + cfg_timeout_snoop + 600)
+            fail($sformatf("stalled socket contained %0d cycles after the stall, limit %0d",
+                           cycle - stall_at, cfg_timeout_snoop));
+        end
+      end
+      if (contained_at != 0 && cycle == contained_at + 3 && lost_socket < 0) lose_socket(stall_socket);
+      if (timeout_valid && timeout_ready) begin
+        count_timeouts++;
+        if (int'(timeout_link) != stall_socket) fail($sformatf("timeout on link %0d", timeout_link));
+        void'(line_index(timeout_line));
+      end
+      if (lost_valid) begin
+        automatic int l = line_index(lost_line);
+        count_lost++;
+        if (!lost_owned[l] && !lost_maybe[l]) fail($sformatf("line %0d reported lost, not owned by the lost socket", l));
+        if (lost_seen[l]) fail($sformatf("line %0d reported lost twice", l));
+        lost_seen[l] = 1'b1;
+      end
+      if (snp_valid && snp_ready && !(snp_link < REMOTES && link_down[snp_link])) begin
         automatic int l = line_index(snp_msg[`KMR_LMSG_LINE]);
         count_snoops++;
         if (window[l] >= 0) fail($sformatf("snoop of line %0d before the CompAck", l));
@@ -573,13 +686,13 @@ module tb_home;
       end
 
       // WbGo
-      if (rsp_out_valid && rsp_out_ready) begin
+      if (rsp_out_valid && rsp_out_ready && !(rsp_out_link < REMOTES && link_down[rsp_out_link])) begin
         if (rsp_out_msg[`KMR_LMSG_OP] != `KMR_LOP_WB_GO) fail("home RSP other than WbGo");
         else take_wbgo(rsp_out_link, rsp_out_msg);
       end
 
       // Data beats
-      if (dat_out_valid && dat_out_ready) begin
+      if (dat_out_valid && dat_out_ready && !(dat_out_link < REMOTES && link_down[dat_out_link])) begin
         automatic int a = dat_out_link;
         automatic int t = dat_out_hdr[`KMR_LDAT_TAG];
         int l;
@@ -593,6 +706,8 @@ module tb_home;
           if (dat_out_hdr[`KMR_LDAT_BEAT]) fill[a][t][511:256] = dat_out_beat;
           else fill[a][t][255:0] = dat_out_beat;
           fill_state[a][t]   = dat_out_hdr[`KMR_LDAT_STATE];
+          fill_err[a][t]     = dat_out_hdr[`KMR_LDAT_ERR];
+          fill_poison[a][t][dat_out_hdr[`KMR_LDAT_BEAT]] = dat_out_hdr[`KMR_LDAT_POISON];
           fill_hdr_src[a][t] = dat_out_hdr[`KMR_LDAT_SRC_TAG];
           if (fill_beats[a][t][dat_out_hdr[`KMR_LDAT_BEAT]]) fail("Data beat repeated");
           fill_beats[a][t][dat_out_hdr[`KMR_LDAT_BEAT]] = 1'b1;
@@ -617,6 +732,8 @@ module tb_home;
         if (write_out[mem_wr_tag]) fail("second write on one tag");
         write_out[mem_wr_tag] = 1'b1;
         memory[l] = mem_wr_data;
+        mem_poison[l] = &mem_wr_poison;
+        if (mem_wr_poison != 2'b00 && mem_wr_poison != 2'b11) fail("memory write poisons one beat only");
         writes_out[l]++;
         write_tag[l] = mem_wr_tag;
         wresp_q.push_back('{cycle + $urandom_range(4, 80), mem_wr_tag, l});
@@ -628,9 +745,16 @@ module tb_home;
       end
       if (u_dut.u_table.s_victim_alloc) count_victims++;
       if (err_protocol) fail("protocol error event");
+      if (err_ce) count_ce++;
+      if (inject_done) begin
+        if (!inject_arm) fail("inject done without an arm");
+        count_inject++;
+        inject_arm <= 1'b0;
+      end
 
       // socket behaviour
       for (int a = 0; a < AGENTS; a++) begin
+        if (a == stall_socket && cycle >= stall_at) continue;
         if (snoop_q[a].size() && snoop_q[a][0].due <= cycle) begin
           answer_snoop(a, snoop_q[a][0].msg);
           void'(snoop_q[a].pop_front());
@@ -656,7 +780,7 @@ module tb_home;
       if (!req_valid || req_ready) begin
         automatic int a = $urandom_range(AGENTS - 1);
         req_valid <= 1'b0;
-        if (req_q[a].size() && chance(ready_rate)) begin
+        if (req_q[a].size() && chance(ready_rate) && !(a == stall_socket && cycle >= stall_at)) begin
           req_valid <= 1'b1;
           req_link  <= 2'(a);
           req_msg   <= req_q[a][0];
@@ -665,7 +789,7 @@ module tb_home;
       if (!rsp_in_valid || rsp_in_ready) begin
         automatic int a = $urandom_range(AGENTS - 1);
         rsp_in_valid <= 1'b0;
-        if (rsp_q[a].size()) begin
+        if (rsp_q[a].size() && !(a == stall_socket && cycle >= stall_at)) begin
           rsp_in_valid <= 1'b1;
           rsp_in_link  <= 2'(a);
           rsp_in_msg   <= rsp_q[a][0];
@@ -674,13 +798,20 @@ module tb_home;
       if (!dat_in_valid || dat_in_ready) begin
         automatic int a = $urandom_range(AGENTS - 1);
         dat_in_valid <= 1'b0;
-        if (dat_q[a].size()) begin
+        if (dat_q[a].size() && !(a == stall_socket && cycle >= stall_at)) begin
           dat_in_valid <= 1'b1;
           dat_in_link  <= 2'(a);
           dat_in_hdr   <= dat_q[a][0].hdr;
           dat_in_beat  <= dat_q[a][0].beat;
         end
       end
+      if (mode == "lost" && cycle == loss_due && lost_socket < 0) lose_socket(loss_victim);
+      if (lost_socket >= 0 && cycle == lost_at) begin
+        if (req_link == 2'(lost_socket)) req_valid <= 1'b0;
+        if (rsp_in_link == 2'(lost_socket)) rsp_in_valid <= 1'b0;
+        if (dat_in_link == 2'(lost_socket)) dat_in_valid <= 1'b0;
+      end
+      timeout_ready <= chance(50);
       snp_ready <= chance(ready_rate);
       rsp_out_ready <= chance(ready_rate);
       dat_out_ready <= chance(ready_rate);
@@ -699,6 +830,7 @@ module tb_home;
             rdata_beat <= rdata_q[i].beat;
             rdata_data <= rdata_q[i].beat ? memory[rdata_q[i].line][511:256]
                 : memory[rdata_q[i].line][255:0];
+            rdata_poison <= mem_poison[rdata_q[i].line];
             if (rdata_q[i].beat) read_out[rdata_q[i].tag] = 1'b0;
             rdata_q.delete(i);
             break;
@@ -724,6 +856,30 @@ module tb_home;
       scrub_valid <= 1'b0;
     end
   end
+
+  // a socket whose link goes down: its copies and messages are gone, and what it owned is lost
+  task automatic lose_socket(int a);
+    lost_socket = a;
+    lost_at = cycle;
+    link_down[a] <= 1'b1;
+    for (int l = 0; l < line_count; l++) begin
+      involved[l] = state[a][l] != ST_I || pending[a][l] != PEND_NONE;
+      lost_owned[l] = state[a][l] == ST_O;
+      lost_maybe[l] = pending[a][l] != PEND_NONE;
+      if (state[a][l] == ST_O) lost[l] = 1'b1;
+      if (window[l] == a) window[l] = -1;
+      state[a][l] = ST_I;
+      dirty[a][l] = 1'b0;
+      pending[a][l] = PEND_NONE;
+    end
+    for (int t = 0; t < TAGS; t++) tag_line[a][t] = -1;
+    outstanding[a] = 0;
+    req_q[a].delete();
+    rsp_q[a].delete();
+    dat_q[a].delete();
+    snoop_q[a].delete();
+    ack_q[a].delete();
+  endtask
 
   // a reset of the home and its sockets drops every copy, dirty data is lost
   function automatic void reset_models();
@@ -776,9 +932,10 @@ module tb_home;
     if (!$value$plusargs("lines=%d", line_count)) line_count = 48;
     process::self().srandom(seed);
     writes_on = mode != "read" && mode != "read_local";
+    if (mode == "lost" || mode == "timeout") writes_on = 1'b1;
     local_on  = mode != "read";
     if (mode == "reset") writes_on = 1'b1;
-    scrub_on = mode == "victim" || mode == "scrub";
+    scrub_on = mode == "victim" || mode == "scrub" || mode == "inject";
     generate_on = 1'b0;
     if (line_count > MAX_LINES) line_count = MAX_LINES;
 
@@ -803,6 +960,20 @@ module tb_home;
     end
 
     cfg_hold = 16'd1;
+    cfg_timeout_snoop = 20'd3000;
+    inject_arm = 1'b0;
+    inject_bit = 6'($urandom_range(36));
+    timeout_ready = 1'b0;
+    rdata_poison = 1'b0;
+    if (mode == "lost") begin
+      loss_due = 150 + cycles_limit / phases / 2;
+      loss_victim = $urandom_range(REMOTES - 1);
+    end
+    if (mode == "timeout") begin
+      stall_socket = $urandom_range(REMOTES - 1);
+      stall_at = 150 + cycles_limit / phases / 2;
+      cfg_timeout_snoop = 20'd3000 + 20'($urandom_range(255));
+    end
     link_up = 3'b000;
     link_down = 3'b000;
     req_valid = 1'b0;
@@ -836,6 +1007,11 @@ module tb_home;
 
     for (int phase = 0; phase < phases; phase++) begin
       generate_on = 1'b1;
+      // one single-bit error armed per phase, taken by the next directory update
+      if (mode == "inject") begin
+        inject_bit <= 6'($urandom_range(36));
+        inject_arm <= 1'b1;
+      end
       repeat (cycles_limit / phases) @(posedge clk);
 
       // reset in the middle of traffic, then a request in the first cycle out of reset
@@ -853,6 +1029,10 @@ module tb_home;
         repeat (cycles_limit / phases) @(posedge clk);
       end
       generate_on = 1'b0;
+      if (lost_socket >= 0) begin
+        for (int waited = 0; waited < 200000 && !cleanup_done[lost_socket]; waited++) @(posedge clk);
+        if (!cleanup_done[lost_socket]) fail("clean-up of the lost socket did not end");
+      end
       for (int waited = 0; waited < 2 * BOUND && !idle(); waited++) @(posedge clk);
       if (!idle()) fail("home did not drain");
       repeat (4) @(posedge clk);
@@ -863,7 +1043,19 @@ module tb_home;
         "reads %0d writebacks %0d evicts %0d snoops %0d memory reads %0d writes %0d O grants %0d victims %0d",
         count_reads, count_writebacks, count_evicts, count_snoops, count_mem_reads,
         count_mem_writes, count_owned_grants, count_victims);
+    if (lost_socket >= 0 || stall_socket >= 0)
+      $display("socket %0d lost at %0d, contained at %0d (stall at %0d), timeouts %0d, error fills %0d, poisoned fills %0d, lost lines %0d, clean-up %b",
+               lost_socket, lost_at, contained_at, stall_at, count_timeouts, count_error_fills,
+               count_poisoned_fills, count_lost, cleanup_done);
     if (count_reads == 0) fail("no request was served");
+    if ((mode == "lost" || mode == "timeout") && (lost_socket < 0 || count_error_fills + count_lost == 0))
+      fail("the lost socket changed nothing");
+    if (mode == "timeout" && (contained_at == 0 || count_timeouts == 0)) fail("the stalled socket never timed out");
+    if (mode == "inject") begin
+      $display("injected %0d corrected %0d", count_inject, count_ce);
+      if (count_inject != phases || count_ce == 0) fail("an injected error was not written or never corrected");
+    end
+    if (mode != "timeout" && contained_at != 0) fail("containment without a stall");
     if (errors == 0) $display("TEST PASSED");
     $finish;
   end

@@ -33,6 +33,7 @@ module tb_ras;
   logic [LINKS-1:0] link_down;
   logic [LINKS-1:0] cleanup_done;
   logic [31:0] contain_core;
+  logic [31:0] contain_core_mask;
   logic [LINKS-1:0] contain_link;
   logic [LINKS-1:0] contain_link_timeout;
   logic [LINKS-1:0] contain_link_init;
@@ -76,7 +77,8 @@ module tb_ras;
       .link_up(link_up),
       .link_down(link_down),
       .cleanup_done(cleanup_done),
-      .contain_core(contain_core),
+      .contain_core_set(contain_core),
+      .contain_core_mask(contain_core_mask),
       .contain_link(contain_link),
       .contain_link_timeout(contain_link_timeout),
       .contain_link_init(contain_link_init),
@@ -129,6 +131,7 @@ module tb_ras;
   bit [CLASSES*INFO_W-1:0] previous_infos;
   bit [SLICES*PORTS-1:0] previous_lookups;
   bit previous_rst;
+  bit previous_inject_done;
   bit reset_seen;
 
   task automatic fail(input string reason);
@@ -162,7 +165,10 @@ module tb_ras;
         || cfg_scrub_interval !== model.scrub || cfg_hold !== model.hold
         || cfg_link_enable !== model.link_enable))
       fail("link, scrub or hold configuration outputs");
-    if (reset_seen && (cfg_inject_arm !== model.inject_arm || cfg_inject_target !== model.inject_target
+    if (reset_seen && contain_core_mask !== model.contain_core)
+      fail($sformatf("contained-core mask %h, expected %h", contain_core_mask, model.contain_core));
+    if (reset_seen && (cfg_inject_arm !== (model.inject_arm && !previous_inject_done)
+        || cfg_inject_target !== model.inject_target
         || cfg_inject_double !== model.inject_double || cfg_inject_slice !== model.inject_slice
         || cfg_inject_cluster !== model.inject_cluster || cfg_inject_bit !== model.inject_bit))
       fail("inject configuration outputs");
@@ -240,42 +246,48 @@ module tb_ras;
       model.link_up = link_up;
       model.link_down = link_down;
       model.cleanup_done = cleanup_done;
-      model.contain_core = contain_core;
+      model.contain_core |= contain_core;
       model.contain_link = contain_link;
       model.contain_timeout = contain_link_timeout;
       model.contain_init = contain_link_init;
     end
 
     previous_rst = rst;
+    previous_inject_done = !rst && inject_done;
     previous_events = evt_valid;
     previous_lines = evt_line;
     previous_infos = evt_info;
     previous_lookups = perf_lookup;
   end
 
-  // hardware inputs
+  // hardware inputs, left to the test while inputs_by_test is set
   int event_class_only;
+  bit inputs_by_test;
   always @(posedge clk) begin
-    for (int n = 0; n < CLASSES; n++) begin
-      evt_valid[n] <= (event_class_only < 0 || event_class_only == n) && chance(event_pct);
-      evt_line[n*LINE_W+:LINE_W] <= {$urandom, $urandom};
-      evt_info[n*INFO_W+:INFO_W] <= $urandom;
+    if (inputs_by_test) begin
+      // driven by the test
+    end else begin
+      for (int n = 0; n < CLASSES; n++) begin
+        evt_valid[n] <= (event_class_only < 0 || event_class_only == n) && chance(event_pct);
+        evt_line[n*LINE_W+:LINE_W] <= {$urandom, $urandom};
+        evt_info[n*INFO_W+:INFO_W] <= $urandom;
+      end
+      if (chance(status_pct)) begin
+        sweep_done <= $urandom;
+        home_open <= $urandom;
+        link_up <= $urandom;
+        link_down <= $urandom;
+        cleanup_done <= $urandom;
+        contain_link <= $urandom;
+        contain_link_timeout <= $urandom;
+        contain_link_init <= $urandom;
+      end
+      for (int bit_index = 0; bit_index < SLICES * PORTS; bit_index++) begin
+        perf_lookup[bit_index] <= chance(lookup_pct);
+      end
+      inject_done  <= chance(inject_pct);
+      contain_core <= chance(status_pct) ? 32'd1 << $urandom_range(31) : 32'd0;
     end
-    if (chance(status_pct)) begin
-      sweep_done <= $urandom;
-      home_open <= $urandom;
-      link_up <= $urandom;
-      link_down <= $urandom;
-      cleanup_done <= $urandom;
-      contain_core <= $urandom;
-      contain_link <= $urandom;
-      contain_link_timeout <= $urandom;
-      contain_link_init <= $urandom;
-    end
-    for (int bit_index = 0; bit_index < SLICES * PORTS; bit_index++) begin
-      perf_lookup[bit_index] <= chance(lookup_pct);
-    end
-    inject_done <= chance(inject_pct);
   end
 
   // random resets of a few cycles
@@ -706,6 +718,35 @@ module tb_ras;
       read_register(12'h050, data);
     end
     inject_pct = 0;
+
+    // a done in the cycle of a write that arms again: ARM reads set, and the arm output falls for one
+    // cycle so that the arrays see a new rising ARM
+    idle(2);
+    inputs_by_test = 1;
+    inject_done <= 0;
+    for (int round = 0; round < 4; round++) begin
+      expect_write(12'h050, {18'd0, 6'(round), 8'b00_00_0_0_0_1}, 0);
+      idle(3);
+      fork
+        expect_write(12'h050, {18'd0, 6'(round + 8), 8'b00_00_0_0_0_1}, 0);
+        begin
+          @(posedge clk);
+          inject_done <= 1;
+          @(posedge clk);
+          inject_done <= 0;
+        end
+      join
+      psel <= 0;
+      penable <= 0;
+      #1;
+      if (cfg_inject_arm !== 0) fail("ARM held high across a done and a new arm");
+      @(posedge clk);
+      #1;
+      if (cfg_inject_arm !== 1 || cfg_inject_bit != 6'(round + 8))
+        fail("ARM of the write in the cycle of a done is lost");
+      expect_read(12'h050, {18'd0, 6'(round + 8), 8'b00_00_0_0_0_1});
+    end
+    inputs_by_test = 0;
   endtask
 
   // an access in the first cycle after reset, one held through reset, and one that starts after it
@@ -772,6 +813,484 @@ module tb_ras;
     wait (!rst);
   endtask
 
+  // register header, read through DPI from the C file that includes it
+  import "DPI-C" function int unsigned tb_header_value(
+    input string name,
+    output bit found
+  );
+  import "DPI-C" function int unsigned tb_header_perf_lookup(input int port);
+  import "DPI-C" function int unsigned tb_header_log_status(input int error_class);
+  import "DPI-C" function int unsigned tb_header_log_addr_lo(input int error_class);
+  import "DPI-C" function int unsigned tb_header_log_addr_hi(input int error_class);
+  import "DPI-C" function int unsigned tb_header_log_info(input int error_class);
+  import "DPI-C" function int unsigned tb_header_contain_core_bit(
+    input int cluster,
+    input int core
+  );
+
+  int header_checks;
+  string header_resets[$] = '{
+      "KMR_REG_STATUS",
+      "KMR_REG_TO_CORE",
+      "KMR_REG_TO_SNOOP",
+      "KMR_REG_TO_REQ",
+      "KMR_REG_LINK_TIMEOUT",
+      "KMR_REG_SCRUB",
+      "KMR_REG_HOLD",
+      "KMR_REG_LINK_ENABLE",
+      "KMR_REG_IRQ_ENABLE",
+      "KMR_REG_IRQ_STATUS",
+      "KMR_REG_CONTAIN_CORE",
+      "KMR_REG_CONTAIN_LINK",
+      "KMR_REG_INJECT",
+      "KMR_REG_PERF_CTRL",
+      "KMR_REG_PERF_CYCLES"
+  };
+
+  function automatic int unsigned header(string name);
+    bit found;
+    int unsigned value = tb_header_value(name, found);
+    if (!found) begin
+      $display("TEST FAILED: cycle %0d: %s is not in the register header", cycle, name);
+      $fatal(1);
+    end
+    return value;
+  endfunction
+
+  function automatic int unsigned field_value(int unsigned word, string field);
+    return (word & header({field, "_MASK"})) >> header({field, "_SHIFT"});
+  endfunction
+
+  function automatic int unsigned field_word(string field, int unsigned value);
+    return (value << header({field, "_SHIFT"})) & header({field, "_MASK"});
+  endfunction
+
+  task automatic header_expect(string what, longint unsigned seen, longint unsigned specified);
+    header_checks++;
+    if (seen != specified)
+      fail($sformatf(
+           "%s is %0h in the header or through it, the specification gives %0h",
+           what,
+           seen,
+           specified
+           ));
+  endtask
+
+  // a field as Kenmare-SCB Interface, Registers, places it
+  task automatic header_field(string field, int lsb, int width);
+    header_expect({field, "_SHIFT"}, header({field, "_SHIFT"}), lsb);
+    header_expect({field, "_MASK"}, header({field, "_MASK"}), ((64'd1 << width) - 1) << lsb);
+  endtask
+
+  task automatic header_read(int unsigned address, output logic [31:0] data);
+    read_register(12'(address), data);
+  endtask
+
+  task automatic header_write(int unsigned address, int unsigned data, bit refused);
+    expect_write(12'(address), data, refused);
+  endtask
+
+  task automatic test_header();
+    logic [31:0] data;
+    int unsigned info;
+    int unsigned value[8];
+    logic [LINE_W-1:0] line;
+    int unsigned core_mask;
+
+    // the map
+    header_expect("KMR_REG_ID", header("KMR_REG_ID"), 'h000);
+    header_expect("KMR_REG_PARAM", header("KMR_REG_PARAM"), 'h004);
+    header_expect("KMR_REG_STATUS", header("KMR_REG_STATUS"), 'h008);
+    header_expect("KMR_REG_TO_CORE", header("KMR_REG_TO_CORE"), 'h010);
+    header_expect("KMR_REG_TO_SNOOP", header("KMR_REG_TO_SNOOP"), 'h014);
+    header_expect("KMR_REG_TO_REQ", header("KMR_REG_TO_REQ"), 'h018);
+    header_expect("KMR_REG_LINK_TIMEOUT", header("KMR_REG_LINK_TIMEOUT"), 'h01C);
+    header_expect("KMR_REG_SCRUB", header("KMR_REG_SCRUB"), 'h020);
+    header_expect("KMR_REG_HOLD", header("KMR_REG_HOLD"), 'h024);
+    header_expect("KMR_REG_LINK_ENABLE", header("KMR_REG_LINK_ENABLE"), 'h028);
+    header_expect("KMR_REG_IRQ_ENABLE", header("KMR_REG_IRQ_ENABLE"), 'h030);
+    header_expect("KMR_REG_IRQ_STATUS", header("KMR_REG_IRQ_STATUS"), 'h034);
+    header_expect("KMR_REG_CONTAIN_CORE", header("KMR_REG_CONTAIN_CORE"), 'h040);
+    header_expect("KMR_REG_CONTAIN_LINK", header("KMR_REG_CONTAIN_LINK"), 'h044);
+    header_expect("KMR_REG_INJECT", header("KMR_REG_INJECT"), 'h050);
+    header_expect("KMR_REG_PERF_CTRL", header("KMR_REG_PERF_CTRL"), 'h060);
+    header_expect("KMR_REG_PERF_CYCLES", header("KMR_REG_PERF_CYCLES"), 'h064);
+    header_expect("KMR_PERF_PORTS", header("KMR_PERF_PORTS"), PORTS);
+    for (int port = 0; port < PORTS; port++)
+      header_expect($sformatf("KMR_REG_PERF_LOOKUP(%0d)", port), tb_header_perf_lookup(port),
+                    'h070 + 4 * port);
+    header_expect("KMR_ERR_CLASSES", header("KMR_ERR_CLASSES"), CLASSES);
+    for (int n = 0; n < CLASSES; n++) begin
+      header_expect($sformatf("KMR_REG_LOG_STATUS(%0d)", n), tb_header_log_status(n),
+                    'h100 + 16 * n);
+      header_expect($sformatf("KMR_REG_LOG_ADDR_LO(%0d)", n), tb_header_log_addr_lo(n),
+                    'h104 + 16 * n);
+      header_expect($sformatf("KMR_REG_LOG_ADDR_HI(%0d)", n), tb_header_log_addr_hi(n),
+                    'h108 + 16 * n);
+      header_expect($sformatf("KMR_REG_LOG_INFO(%0d)", n), tb_header_log_info(n), 'h10C + 16 * n);
+    end
+
+    // reset values
+    header_expect("KMR_REG_ID_RESET", header("KMR_REG_ID_RESET"), 'h4B4D_0100);
+    header_expect("KMR_REG_PARAM_RESET", header("KMR_REG_PARAM_RESET"), 'h0008_4430);
+    header_expect("KMR_REG_STATUS_RESET", header("KMR_REG_STATUS_RESET"), 0);
+    header_expect("KMR_REG_TO_CORE_RESET", header("KMR_REG_TO_CORE_RESET"), 16384);
+    header_expect("KMR_REG_TO_SNOOP_RESET", header("KMR_REG_TO_SNOOP_RESET"), 24576);
+    header_expect("KMR_REG_TO_REQ_RESET", header("KMR_REG_TO_REQ_RESET"), 32768);
+    header_expect("KMR_REG_LINK_TIMEOUT_RESET", header("KMR_REG_LINK_TIMEOUT_RESET"), 0);
+    header_expect("KMR_REG_SCRUB_RESET", header("KMR_REG_SCRUB_RESET"), 1024);
+    header_expect("KMR_REG_HOLD_RESET", header("KMR_REG_HOLD_RESET"), 128);
+    header_expect("KMR_REG_LINK_ENABLE_RESET", header("KMR_REG_LINK_ENABLE_RESET"), 7);
+    header_expect("KMR_REG_IRQ_ENABLE_RESET", header("KMR_REG_IRQ_ENABLE_RESET"), 0);
+    header_expect("KMR_REG_IRQ_STATUS_RESET", header("KMR_REG_IRQ_STATUS_RESET"), 0);
+    header_expect("KMR_REG_CONTAIN_CORE_RESET", header("KMR_REG_CONTAIN_CORE_RESET"), 0);
+    header_expect("KMR_REG_CONTAIN_LINK_RESET", header("KMR_REG_CONTAIN_LINK_RESET"), 0);
+    header_expect("KMR_REG_INJECT_RESET", header("KMR_REG_INJECT_RESET"), 0);
+    header_expect("KMR_REG_PERF_CTRL_RESET", header("KMR_REG_PERF_CTRL_RESET"), 0);
+    header_expect("KMR_REG_PERF_CYCLES_RESET", header("KMR_REG_PERF_CYCLES_RESET"), 0);
+    header_expect("KMR_REG_PERF_LOOKUP_RESET", header("KMR_REG_PERF_LOOKUP_RESET"), 0);
+    header_expect("KMR_REG_LOG_RESET", header("KMR_REG_LOG_RESET"), 0);
+
+    // fields
+    header_field("KMR_ID_MINOR", 0, 8);
+    header_field("KMR_ID_MAJOR", 8, 8);
+    header_field("KMR_ID_MAGIC", 16, 16);
+    header_expect("KMR_ID_MAGIC", header("KMR_ID_MAGIC"), 'h4B4D);
+    header_field("KMR_PARAM_SOCKET", 0, 2);
+    header_field("KMR_PARAM_LINKS", 4, 4);
+    header_field("KMR_PARAM_CLUSTERS", 8, 4);
+    header_field("KMR_PARAM_SLICES", 12, 4);
+    header_field("KMR_PARAM_CORES", 16, 4);
+    header_field("KMR_STATUS_SWEEP_DONE", 0, 1);
+    header_field("KMR_STATUS_HOME_OPEN", 1, 1);
+    header_field("KMR_STATUS_LINK_UP", 4, 3);
+    header_field("KMR_STATUS_LINK_DOWN", 8, 3);
+    header_field("KMR_STATUS_CLEANUP_DONE", 16, 3);
+    header_field("KMR_TO_VALUE", 0, 20);
+    header_expect("KMR_TO_MIN", header("KMR_TO_MIN"), 4000);
+    header_expect("KMR_TO_GAP", header("KMR_TO_GAP"), 4000);
+    header_field("KMR_LINK_TIMEOUT_REPLAY", 0, 16);
+    header_field("KMR_LINK_TIMEOUT_RETRAIN", 16, 16);
+    header_expect("KMR_LINK_TIMEOUT_REPLAY_ZERO", header("KMR_LINK_TIMEOUT_REPLAY_ZERO"), 1024);
+    header_expect("KMR_LINK_TIMEOUT_RETRAIN_ZERO", header("KMR_LINK_TIMEOUT_RETRAIN_ZERO"), 4096);
+    header_field("KMR_SCRUB_INTERVAL", 0, 24);
+    header_field("KMR_HOLD_VALUE", 0, 16);
+    header_expect("KMR_HOLD_UNIT_CYCLES", header("KMR_HOLD_UNIT_CYCLES"), 4096);
+    header_field("KMR_LINK_ENABLE", 0, LINKS);
+    header_field("KMR_IRQ_CLASSES", 0, CLASSES);
+    header_field("KMR_CONTAIN_LINK_CONTAINED", 0, LINKS);
+    header_field("KMR_CONTAIN_LINK_BY_TIMEOUT", 4, LINKS);
+    header_field("KMR_CONTAIN_LINK_BY_INIT", 8, LINKS);
+    header_field("KMR_CONTAIN_LINK_BY_SOFTWARE", 12, LINKS);
+    for (int cluster = 0; cluster < 4; cluster++) begin
+      for (int core = 0; core < 8; core++)
+      header_expect($sformatf("KMR_CONTAIN_CORE_BIT(%0d, %0d)", cluster, core),
+                    tb_header_contain_core_bit(cluster, core), 64'd1 << (8 * cluster + core));
+    end
+    header_field("KMR_INJECT_ARM", 0, 1);
+    header_field("KMR_INJECT_TARGET", 1, 1);
+    header_expect("KMR_INJECT_TARGET_SF", header("KMR_INJECT_TARGET_SF"), 0);
+    header_expect("KMR_INJECT_TARGET_DIR", header("KMR_INJECT_TARGET_DIR"), 1);
+    header_field("KMR_INJECT_DOUBLE", 2, 1);
+    header_field("KMR_INJECT_SLICE", 4, 2);
+    header_field("KMR_INJECT_CLUSTER", 6, 2);
+    header_field("KMR_INJECT_BIT", 8, 6);
+    header_expect("KMR_INJECT_SF_ENTRY_BITS", header("KMR_INJECT_SF_ENTRY_BITS"), 44);
+    header_expect("KMR_INJECT_DIR_ENTRY_BITS", header("KMR_INJECT_DIR_ENTRY_BITS"), 37);
+    header_field("KMR_PERF_CTRL_RUN", 0, 1);
+    header_field("KMR_PERF_CTRL_CLEAR", 1, 1);
+    header_field("KMR_LOG_STATUS_VALID", 0, 1);
+    header_field("KMR_LOG_STATUS_OVERFLOW", 1, 1);
+    header_field("KMR_LOG_STATUS_COUNT", 16, 16);
+    header_field("KMR_LOG_ADDR_HI", 0, 8);
+    header_field("KMR_LOG_INFO_SLICE", 0, 2);
+    header_field("KMR_LOG_INFO_CLUSTER", 2, 2);
+    header_field("KMR_LOG_INFO_CORE", 4, 3);
+    header_field("KMR_LOG_INFO_LINK", 7, 2);
+    header_field("KMR_LOG_INFO_WAY", 9, 5);
+    header_field("KMR_LOG_INFO_SET", 14, 12);
+    header_field("KMR_LOG_INFO_DETAIL", 26, 2);
+    header_field("KMR_LOG_INFO_PORT", 28, 1);
+
+    // classes and DETAIL codes
+    header_expect("KMR_ERR_SF_CE", header("KMR_ERR_SF_CE"), 0);
+    header_expect("KMR_ERR_SF_UE", header("KMR_ERR_SF_UE"), 1);
+    header_expect("KMR_ERR_DIR_CE", header("KMR_ERR_DIR_CE"), 2);
+    header_expect("KMR_ERR_DIR_UE", header("KMR_ERR_DIR_UE"), 3);
+    header_expect("KMR_ERR_LINK_REPLAY", header("KMR_ERR_LINK_REPLAY"), 4);
+    header_expect("KMR_ERR_LINK_RETRAIN", header("KMR_ERR_LINK_RETRAIN"), 5);
+    header_expect("KMR_ERR_LINK_DOWN", header("KMR_ERR_LINK_DOWN"), 6);
+    header_expect("KMR_ERR_PROTOCOL", header("KMR_ERR_PROTOCOL"), 7);
+    header_expect("KMR_ERR_TIMEOUT", header("KMR_ERR_TIMEOUT"), 8);
+    header_expect("KMR_ERR_MEM", header("KMR_ERR_MEM"), 9);
+    header_expect("KMR_ERR_POISON", header("KMR_ERR_POISON"), 10);
+    header_expect("KMR_ERR_CONTAIN", header("KMR_ERR_CONTAIN"), 11);
+    header_expect("KMR_DETAIL_TIMEOUT_CORE", header("KMR_DETAIL_TIMEOUT_CORE"), 0);
+    header_expect("KMR_DETAIL_TIMEOUT_SOCKET", header("KMR_DETAIL_TIMEOUT_SOCKET"), 1);
+    header_expect("KMR_DETAIL_TIMEOUT_REQUEST", header("KMR_DETAIL_TIMEOUT_REQUEST"), 2);
+    header_expect("KMR_DETAIL_REPLAY_DROP", header("KMR_DETAIL_REPLAY_DROP"), 0);
+    header_expect("KMR_DETAIL_REPLAY_START", header("KMR_DETAIL_REPLAY_START"), 1);
+    header_expect("KMR_DETAIL_MEM_READ", header("KMR_DETAIL_MEM_READ"), 0);
+    header_expect("KMR_DETAIL_MEM_WRITE", header("KMR_DETAIL_MEM_WRITE"), 1);
+    header_expect("KMR_DETAIL_CONTAIN_CORE", header("KMR_DETAIL_CONTAIN_CORE"), 0);
+    header_expect("KMR_DETAIL_CONTAIN_LINK", header("KMR_DETAIL_CONTAIN_LINK"), 1);
+    header_expect("KMR_DETAIL_POISON_MEMORY", header("KMR_DETAIL_POISON_MEMORY"), 0);
+    header_expect("KMR_DETAIL_POISON_CLUSTER", header("KMR_DETAIL_POISON_CLUSTER"), 1);
+    header_expect("KMR_DETAIL_POISON_LINK", header("KMR_DETAIL_POISON_LINK"), 2);
+    header_expect("KMR_DETAIL_POISON_LOST", header("KMR_DETAIL_POISON_LOST"), 3);
+
+    // every register after reset, read through the header's offsets
+    inputs_by_test = 1;
+    evt_valid <= '0;
+    perf_lookup <= '0;
+    inject_done <= 0;
+    sweep_done <= 0;
+    home_open <= 0;
+    link_up <= 0;
+    link_down <= 0;
+    cleanup_done <= 0;
+    contain_core <= 0;
+    contain_link <= 0;
+    contain_link_timeout <= 0;
+    contain_link_init <= 0;
+    rst <= 1;
+    idle(3);
+    rst <= 0;
+    header_read(header("KMR_REG_ID"), data);
+    header_expect("ID", data, header("KMR_REG_ID_RESET"));
+    header_read(header("KMR_REG_PARAM"), data);
+    header_expect("PARAM", data, header("KMR_REG_PARAM_RESET") + socket_id);
+    foreach (header_resets[index]) begin
+      header_read(header(header_resets[index]), data);
+      header_expect(header_resets[index], data, header({header_resets[index], "_RESET"}));
+    end
+    for (int port = 0; port < PORTS; port++) begin
+      header_read(tb_header_perf_lookup(port), data);
+      header_expect($sformatf("PERF_LOOKUP %0d", port), data, header("KMR_REG_PERF_LOOKUP_RESET"));
+    end
+    for (int n = 0; n < CLASSES; n++) begin
+      header_read(tb_header_log_status(n), data);
+      header_expect($sformatf("LOG_STATUS %0d", n), data, header("KMR_REG_LOG_RESET"));
+      header_read(tb_header_log_addr_lo(n), data);
+      header_expect($sformatf("LOG_ADDR_LO %0d", n), data, header("KMR_REG_LOG_RESET"));
+      header_read(tb_header_log_addr_hi(n), data);
+      header_expect($sformatf("LOG_ADDR_HI %0d", n), data, header("KMR_REG_LOG_RESET"));
+      header_read(tb_header_log_info(n), data);
+      header_expect($sformatf("LOG_INFO %0d", n), data, header("KMR_REG_LOG_RESET"));
+    end
+
+    // read-only fields against the inputs behind them
+    header_read(header("KMR_REG_ID"), data);
+    header_expect("ID MAGIC", field_value(data, "KMR_ID_MAGIC"), header("KMR_ID_MAGIC"));
+    header_expect("ID MAJOR", field_value(data, "KMR_ID_MAJOR"), 1);
+    header_expect("ID MINOR", field_value(data, "KMR_ID_MINOR"), 0);
+    header_read(header("KMR_REG_PARAM"), data);
+    header_expect("PARAM SOCKET", field_value(data, "KMR_PARAM_SOCKET"), socket_id);
+    header_expect("PARAM LINKS", field_value(data, "KMR_PARAM_LINKS"), LINKS);
+    header_expect("PARAM CLUSTERS", field_value(data, "KMR_PARAM_CLUSTERS"), PORTS);
+    header_expect("PARAM SLICES", field_value(data, "KMR_PARAM_SLICES"), SLICES);
+    header_expect("PARAM CORES", field_value(data, "KMR_PARAM_CORES"), 8);
+    for (int round = 0; round < 8; round++) begin
+      for (int index = 0; index < 8; index++) value[index] = $urandom;
+      sweep_done <= value[0][0];
+      home_open <= value[1][0];
+      link_up <= value[2][2:0];
+      link_down <= value[3][2:0];
+      cleanup_done <= value[4][2:0];
+      contain_link <= value[5][2:0];
+      contain_link_timeout <= value[6][2:0];
+      contain_link_init <= value[7][2:0];
+      idle(2);
+      header_read(header("KMR_REG_STATUS"), data);
+      header_expect("STATUS SWEEP_DONE", field_value(data, "KMR_STATUS_SWEEP_DONE"), value[0][0]);
+      header_expect("STATUS HOME_OPEN", field_value(data, "KMR_STATUS_HOME_OPEN"), value[1][0]);
+      header_expect("STATUS LINK_UP", field_value(data, "KMR_STATUS_LINK_UP"), value[2][2:0]);
+      header_expect("STATUS LINK_DOWN", field_value(data, "KMR_STATUS_LINK_DOWN"), value[3][2:0]);
+      header_expect("STATUS CLEANUP_DONE", field_value(data, "KMR_STATUS_CLEANUP_DONE"),
+                    value[4][2:0]);
+      header_read(header("KMR_REG_CONTAIN_LINK"), data);
+      header_expect("CONTAIN_LINK CONTAINED", field_value(data, "KMR_CONTAIN_LINK_CONTAINED"),
+                    value[5][2:0]);
+      header_expect("CONTAIN_LINK BY_TIMEOUT", field_value(data, "KMR_CONTAIN_LINK_BY_TIMEOUT"),
+                    value[6][2:0]);
+      header_expect("CONTAIN_LINK BY_INIT", field_value(data, "KMR_CONTAIN_LINK_BY_INIT"),
+                    value[7][2:0]);
+      header_expect("CONTAIN_LINK BY_SOFTWARE", field_value(data, "KMR_CONTAIN_LINK_BY_SOFTWARE"),
+                    0);
+    end
+    core_mask = 0;
+    for (int round = 0; round < 6; round++) begin
+      int cluster = $urandom_range(3);
+      int core = $urandom_range(7);
+      contain_core <= 32'd1 << (8 * cluster + core);
+      idle(1);
+      contain_core <= 0;
+      idle(2);
+      core_mask |= 32'd1 << (8 * cluster + core);
+      header_read(header("KMR_REG_CONTAIN_CORE"), data);
+      header_expect($sformatf("CONTAIN_CORE bit of core %0d.%0d", cluster, core),
+                    data & tb_header_contain_core_bit(cluster, core), tb_header_contain_core_bit(
+                    cluster, core));
+      header_expect("CONTAIN_CORE", data, core_mask);
+    end
+
+    // read-write fields, written and read back through the field macros
+    header_write(header("KMR_REG_TO_REQ"), field_word("KMR_TO_VALUE", 'hE_1234), 0);
+    header_write(header("KMR_REG_TO_SNOOP"), field_word("KMR_TO_VALUE", 'hD_4321), 0);
+    header_write(header("KMR_REG_TO_CORE"), field_word("KMR_TO_VALUE", header("KMR_TO_MIN")), 0);
+    header_write(header("KMR_REG_TO_CORE"), field_word("KMR_TO_VALUE", header("KMR_TO_MIN") - 1),
+                 1);
+    header_write(header("KMR_REG_TO_SNOOP"), field_word(
+                 "KMR_TO_VALUE", header("KMR_TO_MIN") + header("KMR_TO_GAP") - 1), 1);
+    header_read(header("KMR_REG_TO_REQ"), data);
+    header_expect("TO_REQ", field_value(data, "KMR_TO_VALUE"), 'hE_1234);
+    header_read(header("KMR_REG_TO_SNOOP"), data);
+    header_expect("TO_SNOOP", field_value(data, "KMR_TO_VALUE"), 'hD_4321);
+    header_read(header("KMR_REG_TO_CORE"), data);
+    header_expect("TO_CORE", field_value(data, "KMR_TO_VALUE"), 4000);
+    header_expect("TO_CORE output", cfg_timeout_core, 4000);
+    header_expect("TO_SNOOP output", cfg_timeout_snoop, 'hD_4321);
+    header_expect("TO_REQ output", cfg_timeout_req, 'hE_1234);
+
+    header_write(header("KMR_REG_LINK_TIMEOUT"), field_word("KMR_LINK_TIMEOUT_REPLAY", 2000
+                 ) | field_word("KMR_LINK_TIMEOUT_RETRAIN", 5000), 0);
+    header_read(header("KMR_REG_LINK_TIMEOUT"), data);
+    header_expect("LINK_TIMEOUT REPLAY", field_value(data, "KMR_LINK_TIMEOUT_REPLAY"), 2000);
+    header_expect("LINK_TIMEOUT RETRAIN", field_value(data, "KMR_LINK_TIMEOUT_RETRAIN"), 5000);
+    header_expect("link timeout outputs", {cfg_replay_timeout, cfg_retrain_timeout}, {
+                  16'd2000, 16'd5000});
+    header_write(header("KMR_REG_SCRUB"), field_word("KMR_SCRUB_INTERVAL", 'hAB_CDEF), 0);
+    header_read(header("KMR_REG_SCRUB"), data);
+    header_expect("SCRUB", field_value(data, "KMR_SCRUB_INTERVAL"), 'hAB_CDEF);
+    header_expect("scrub output", cfg_scrub_interval, 'hAB_CDEF);
+
+    // 13 units of 4,096 cycles cover 18 x 2,000 + 2 x 5,000 + 4,096 cycles, 12 do not
+    header_write(header("KMR_REG_HOLD"), field_word("KMR_HOLD_VALUE", 13), 0);
+    header_write(header("KMR_REG_HOLD"), field_word("KMR_HOLD_VALUE", 12), 1);
+    header_read(header("KMR_REG_HOLD"), data);
+    header_expect("HOLD", field_value(data, "KMR_HOLD_VALUE"), 13);
+    header_expect("hold output", cfg_hold, 13);
+    header_write(header("KMR_REG_HOLD"), field_word("KMR_HOLD_VALUE", 'hFFFF), 0);
+
+    header_write(header("KMR_REG_LINK_ENABLE"), field_word("KMR_LINK_ENABLE", 'b101), 0);
+    header_write(header("KMR_REG_LINK_ENABLE"), field_word("KMR_LINK_ENABLE", 'b111), 1);
+    header_read(header("KMR_REG_LINK_ENABLE"), data);
+    header_expect("LINK_ENABLE", field_value(data, "KMR_LINK_ENABLE"), 'b101);
+    header_expect("link enable output", cfg_link_enable, 'b101);
+    contain_link <= 0;
+    idle(2);
+    header_read(header("KMR_REG_CONTAIN_LINK"), data);
+    header_expect("CONTAIN_LINK BY_SOFTWARE", field_value(data, "KMR_CONTAIN_LINK_BY_SOFTWARE"),
+                  'b010);
+    header_expect("CONTAIN_LINK CONTAINED", field_value(data, "KMR_CONTAIN_LINK_CONTAINED"), 'b010);
+
+    header_write(header("KMR_REG_INJECT"), field_word("KMR_INJECT_ARM", 1) | field_word(
+                 "KMR_INJECT_TARGET", header("KMR_INJECT_TARGET_DIR")) | field_word(
+                 "KMR_INJECT_DOUBLE", 1) | field_word("KMR_INJECT_SLICE", 2) | field_word(
+                 "KMR_INJECT_CLUSTER", 3) | field_word(
+                 "KMR_INJECT_BIT", header("KMR_INJECT_DIR_ENTRY_BITS") - 1), 0);
+    idle(1);
+    header_expect("inject outputs", {
+                  cfg_inject_arm,
+                  cfg_inject_target,
+                  cfg_inject_double,
+                  cfg_inject_slice,
+                  cfg_inject_cluster,
+                  cfg_inject_bit
+                  }, {1'b1, 1'b1, 1'b1, 2'd2, 2'd3, 6'd36});
+    header_read(header("KMR_REG_INJECT"), data);
+    header_expect("INJECT BIT", field_value(data, "KMR_INJECT_BIT"), 36);
+    header_expect("INJECT CLUSTER", field_value(data, "KMR_INJECT_CLUSTER"), 3);
+    header_expect("INJECT SLICE", field_value(data, "KMR_INJECT_SLICE"), 2);
+    header_write(header("KMR_REG_INJECT"), field_word(
+                 "KMR_INJECT_TARGET", header("KMR_INJECT_TARGET_DIR")) | field_word(
+                 "KMR_INJECT_BIT", header("KMR_INJECT_DIR_ENTRY_BITS")), 1);
+    header_write(header("KMR_REG_INJECT"), field_word(
+                 "KMR_INJECT_TARGET", header("KMR_INJECT_TARGET_SF")) | field_word(
+                 "KMR_INJECT_BIT", header("KMR_INJECT_SF_ENTRY_BITS")), 1);
+    header_write(header("KMR_REG_INJECT"), field_word(
+                 "KMR_INJECT_TARGET", header("KMR_INJECT_TARGET_SF")) | field_word(
+                 "KMR_INJECT_BIT", header("KMR_INJECT_SF_ENTRY_BITS") - 1), 0);
+    idle(1);
+    header_expect("inject bit output", cfg_inject_bit, 43);
+    header_expect("inject target output", cfg_inject_target, 0);
+
+    header_write(header("KMR_REG_PERF_CTRL"), field_word("KMR_PERF_CTRL_RUN", 1), 0);
+    for (int count = 0; count < 40; count++) begin
+      perf_lookup <= (SLICES * PORTS)'($urandom);
+      idle(1);
+    end
+    perf_lookup <= '0;
+    header_write(header("KMR_REG_PERF_CTRL"), field_word("KMR_PERF_CTRL_RUN", 0), 0);
+    header_read(header("KMR_REG_PERF_CYCLES"), data);
+    if (data < 40) fail($sformatf("PERF_CYCLES %0d after 40 cycles of RUN", data));
+    for (int port = 0; port < PORTS; port++) header_read(tb_header_perf_lookup(port), data);
+    header_write(header("KMR_REG_PERF_CTRL"), field_word("KMR_PERF_CTRL_CLEAR", 1), 0);
+    header_read(header("KMR_REG_PERF_CTRL"), data);
+    header_expect("PERF_CTRL CLEAR", field_value(data, "KMR_PERF_CTRL_CLEAR"), 0);
+    header_read(header("KMR_REG_PERF_CYCLES"), data);
+    header_expect("PERF_CYCLES after CLEAR", data, 0);
+
+    // logs, with LOG_INFO fields placed as the specification gives them
+    header_write(header("KMR_REG_IRQ_ENABLE"), field_word("KMR_IRQ_CLASSES", 'hFFF), 0);
+    for (int n = 0; n < CLASSES; n++) begin
+      for (int index = 0; index < 8; index++) value[index] = $urandom;
+      info = value[0][1:0] | (value[1][1:0] << 2) | (value[2][2:0] << 4) | (value[3][1:0] << 7)
+          | (value[4][4:0] << 9) | (value[5][11:0] << 14) | (value[6][1:0] << 26)
+          | (value[7][0] << 28);
+      line = {$urandom, $urandom};
+      for (int count = 0; count < 2; count++) begin
+        evt_valid <= CLASSES'(1) << n;
+        evt_line[n*LINE_W+:LINE_W] <= count == 0 ? line : ~line;
+        evt_info[n*INFO_W+:INFO_W] <= count == 0 ? INFO_W'(info) : ~INFO_W'(info);
+        idle(1);
+        evt_valid <= '0;
+        idle(2);
+        header_read(tb_header_log_status(n), data);
+        header_expect($sformatf("LOG_STATUS %0d VALID", n), field_value(data, "KMR_LOG_STATUS_VALID"
+                      ), 1);
+        header_expect($sformatf("LOG_STATUS %0d OVERFLOW", n), field_value(
+                      data, "KMR_LOG_STATUS_OVERFLOW"), count);
+        header_expect($sformatf("LOG_STATUS %0d COUNT", n), field_value(data, "KMR_LOG_STATUS_COUNT"
+                      ), count + 1);
+      end
+      header_read(tb_header_log_addr_lo(n), data);
+      header_expect($sformatf("LOG_ADDR_LO %0d", n), data, line[31:0]);
+      header_read(tb_header_log_addr_hi(n), data);
+      header_expect($sformatf("LOG_ADDR_HI %0d", n), field_value(data, "KMR_LOG_ADDR_HI"),
+                    line[LINE_W-1:32]);
+      header_read(tb_header_log_info(n), data);
+      header_expect($sformatf("LOG_INFO %0d SLICE", n), field_value(data, "KMR_LOG_INFO_SLICE"),
+                    value[0][1:0]);
+      header_expect($sformatf("LOG_INFO %0d CLUSTER", n), field_value(data, "KMR_LOG_INFO_CLUSTER"),
+                    value[1][1:0]);
+      header_expect($sformatf("LOG_INFO %0d CORE", n), field_value(data, "KMR_LOG_INFO_CORE"),
+                    value[2][2:0]);
+      header_expect($sformatf("LOG_INFO %0d LINK", n), field_value(data, "KMR_LOG_INFO_LINK"),
+                    value[3][1:0]);
+      header_expect($sformatf("LOG_INFO %0d WAY", n), field_value(data, "KMR_LOG_INFO_WAY"),
+                    value[4][4:0]);
+      header_expect($sformatf("LOG_INFO %0d SET", n), field_value(data, "KMR_LOG_INFO_SET"),
+                    value[5][11:0]);
+      header_expect($sformatf("LOG_INFO %0d DETAIL", n), field_value(data, "KMR_LOG_INFO_DETAIL"),
+                    value[6][1:0]);
+      header_expect($sformatf("LOG_INFO %0d PORT", n), field_value(data, "KMR_LOG_INFO_PORT"),
+                    value[7][0]);
+      header_read(header("KMR_REG_IRQ_STATUS"), data);
+      header_expect($sformatf("IRQ_STATUS bit of class %0d", n), field_value(data, "KMR_IRQ_CLASSES"
+                    ) >> n & 1, 1);
+      if (!irq) fail($sformatf("no irq for enabled class %0d", n));
+      header_write(tb_header_log_status(n), field_word("KMR_LOG_STATUS_VALID", 1), 0);
+      header_read(tb_header_log_status(n), data);
+      header_expect($sformatf("LOG_STATUS %0d after clear", n), data, 0);
+      header_write(header("KMR_REG_IRQ_STATUS"), field_word("KMR_IRQ_CLASSES", 1 << n), 0);
+      header_read(header("KMR_REG_IRQ_STATUS"), data);
+      header_expect("IRQ_STATUS after clear", data, 0);
+    end
+    inputs_by_test = 0;
+    $display("header: %0d values of sw/kmr_regs.h checked", header_checks);
+  endtask
+
   initial begin
     string test;
     int seed;
@@ -789,8 +1308,11 @@ module tb_ras;
     reset_gap = 2000;
     random_resets = 0;
     event_class_only = -1;
+    inputs_by_test = 0;
+    header_checks = 0;
     cycle = 0;
     previous_rst = 1;
+    previous_inject_done = 0;
     reset_seen = 0;
     socket_id = 2'($urandom);
     psel = 0;
@@ -851,6 +1373,7 @@ module tb_ras;
       "perf": test_perf();
       "inject": test_inject();
       "reset": test_reset();
+      "header": test_header();
       "random": begin
         event_pct  = 3;
         status_pct = 5;

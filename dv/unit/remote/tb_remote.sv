@@ -156,6 +156,15 @@ module tb_remote;
   logic [HDR_W-1:0] s_ln_dat_hdr;
   beat_t s_ln_dat_beat;
   logic m_err_protocol;
+  logic [19:0] cfg_timeout_req;
+  logic [2:0] m_contain_link;
+  logic m_timeout_valid;
+  logic m_timeout_ready;
+  logic [1:0] m_timeout_link;
+  logic [LINE_W-1:0] m_timeout_line;
+  logic m_lost_valid;
+  logic m_lost_ready;
+  logic [LINE_W-1:0] m_lost_line;
 
   kmr_remote dut (
       .clk(clk),
@@ -163,6 +172,7 @@ module tb_remote;
       .slice_id(2'(SLICE)),
       .socket_id(socket_id),
       .link_down(link_down),
+      .cfg_timeout_req(cfg_timeout_req),
       .s_esc_valid(s_esc_valid),
       .s_esc_ready(s_esc_ready),
       .s_esc_index(s_esc_index),
@@ -219,6 +229,14 @@ module tb_remote;
       .s_ln_dat_link(s_ln_dat_link),
       .s_ln_dat_hdr(s_ln_dat_hdr),
       .s_ln_dat_beat(s_ln_dat_beat),
+      .m_contain_link(m_contain_link),
+      .m_timeout_valid(m_timeout_valid),
+      .m_timeout_ready(m_timeout_ready),
+      .m_timeout_link(m_timeout_link),
+      .m_timeout_line(m_timeout_line),
+      .m_lost_valid(m_lost_valid),
+      .m_lost_ready(m_lost_ready),
+      .m_lost_line(m_lost_line),
       .m_err_protocol(m_err_protocol)
   );
 
@@ -238,6 +256,13 @@ module tb_remote;
   int hold_link;
   longint hold_at;
   bit stale_beats;
+  // a held home is contained by its request timeout rather than at down_at
+  bit contain_by_timeout;
+  longint contained_at;
+  longint n_timeouts;
+  longint n_lost;
+  longint n_lost_intake;
+  longint n_lost_buffered;
 
   // engine model
   int ltt_state[LTTS];
@@ -387,6 +412,7 @@ module tb_remote;
         record.wb = -1;
         record.ht = -1;
         record.state = down(record.link) ? WB_DONE : WB_ACCEPTED;
+        if (down(record.link)) n_lost_intake++;
         record.cancelled = 0;
         record.data[0] = s_wb_data;
         record.poison[0] = s_wb_poison;
@@ -835,6 +861,8 @@ module tb_remote;
     m_ln_req_ready <= 1'($urandom_range(99) < ready_rate);
     m_ln_rsp_ready <= 1'($urandom_range(99) < ready_rate);
     m_ln_dat_ready <= 1'($urandom_range(99) < ready_rate);
+    m_lost_ready <= 1'($urandom_range(99) < ready_rate);
+    m_timeout_ready <= 1'($urandom_range(99) < 50);
   endtask
 
   // every read of a lost home completes within FAIL_LIMIT of the loss or of its escalation
@@ -849,6 +877,36 @@ module tb_remote;
     end
     if (cycle == down_at + 1) begin
       foreach (wbs[id]) if (wbs[id].state != WB_DONE && down(wbs[id].link)) n_lost_wbs++;
+      n_lost_buffered = n_lost_wbs;
+    end
+  endtask
+
+  // request timeouts only for a held home, and lost lines only of a lost home
+  task automatic timeout_check();
+    if (m_contain_link != 0) begin
+      longint early = hold_at + longint'(cfg_timeout_req) - 100;
+      longint late = hold_at + longint'(cfg_timeout_req) + 520;
+      if (!contain_by_timeout || m_contain_link != 3'(1 << hold_link)) begin
+        fail($sformatf("link containment %b requested", m_contain_link));
+      end
+      if (contained_at == 0) begin
+        if (cycle < early || cycle > late) begin
+          fail($sformatf("held home contained after %0d cycles, limit %0d", cycle - hold_at, cfg_timeout_req));
+        end
+        contained_at = cycle;
+        down_at = cycle + 3;
+      end
+    end
+    if (m_timeout_valid && m_timeout_ready) begin
+      if (!contain_by_timeout || int'(m_timeout_link) != hold_link) begin
+        fail($sformatf("timeout event on link %0d", m_timeout_link));
+      end
+      if (link_of(m_timeout_line) != hold_link) fail("timeout event names a line of another home");
+      n_timeouts++;
+    end
+    if (m_lost_valid && m_lost_ready) begin
+      if (!down(link_of(m_lost_line))) fail($sformatf("line %h of a live home reported lost", m_lost_line));
+      n_lost++;
     end
   endtask
 
@@ -910,6 +968,7 @@ module tb_remote;
       if (s_ln_dat_valid && s_ln_dat_ready) dat_bogus = 0;
       if (cycle % 256 == 0) cleanup();
       if (errors_seen > errors_expected) fail("protocol error reported for legal traffic");
+      timeout_check();
       search_check();
       engine_sample();
       home_sample();
@@ -931,9 +990,18 @@ module tb_remote;
                    n_lost_waiting, n_lost_wbs, max_fail_wait);
         end
         if (hold_link >= 0 && (n_lost_waiting == 0 || n_lost_wbs == 0)) fail("nothing waited for the lost home");
+        if (down_at != 0) begin
+          $display("timeouts %0d contained at %0d lost lines %0d (dropped at intake %0d, buffered at the loss %0d)",
+                   n_timeouts, contained_at - hold_at, n_lost, n_lost_intake, n_lost_buffered);
+        end
+        if (contain_by_timeout && (contained_at == 0 || n_timeouts == 0)) fail("held home never timed out");
+        if (n_lost < n_lost_intake || n_lost > n_lost_intake + n_lost_buffered) begin
+          fail($sformatf("%0d lines reported lost", n_lost));
+        end
         if (reuse_rate != 0 && n_same_line == 0) fail("no request right behind a message of its line");
         if (n_esc == 0 || n_compack == 0 || n_wbdata == 0) fail("no traffic");
         if (snoop_rate != 0 && n_cancelled == 0) fail("no snooped writeback");
+        if (contain_by_timeout && snoop_rate == 0 && n_lost == n_lost_intake) fail("no buffered line reported lost");
         $display("TEST PASSED");
         $finish;
       end
@@ -962,6 +1030,9 @@ module tb_remote;
     hold_link = -1;
     hold_at = 0;
     stale_beats = 0;
+    contain_by_timeout = 0;
+    contained_at = 0;
+    cfg_timeout_req = 20'd2000;
     socket_id = 2'd2;
     case (mode)
       "random": ;
@@ -994,11 +1065,23 @@ module tb_remote;
         hold_at = cycles_limit / 4;
         down_at = cycles_limit / 2;
         stale_beats = 1;
+        cfg_timeout_req = 20'd0;
+      end
+      "timeout": begin
+        // the held home is found by the request timeout, and the test takes its link down
+        esc_rate = 60;
+        wb_rate = 30;
+        ready_rate = 100;
+        hold_link = $urandom_range(2);
+        hold_at = cycles_limit / 4;
+        cfg_timeout_req = 20'd3000 + 20'($urandom_range(255));
+        contain_by_timeout = 1;
       end
       "reset": reset_every = 3001;
       "protocol": protocol_rate = 20;
       default: fail({"unknown mode ", mode});
     endcase
+    void'($value$plusargs("snoop_rate=%d", snoop_rate));
     link_down = 3'b000;
     cycle = 0;
     reset_until = 8;
@@ -1007,6 +1090,8 @@ module tb_remote;
     m_ln_req_ready = 1'b0;
     m_ln_rsp_ready = 1'b0;
     m_ln_dat_ready = 1'b0;
+    m_lost_ready = 1'b0;
+    m_timeout_ready = 1'b0;
     s_wbq_line = '0;
     read_count = 0;
     wb_count = 0;

@@ -17,11 +17,8 @@ module tb_set_array_unit #(
   localparam int ROWS = SETS / BANKS;
   localparam int LATENCY = 3;
   localparam int WRITE_WAIT_LIMIT = 500;
-
-  // the wrapper maps these sizes to 256x256 macros, which the backdoor below writes
-  localparam int MACRO_SIZE = 256;
-  localparam int MACRO_ROWS = (ROWS + MACRO_SIZE - 1) / MACRO_SIZE;
-  localparam int MACRO_COLUMNS = (LINE_W + MACRO_SIZE - 1) / MACRO_SIZE;
+  localparam int WAY_W = $clog2(WAYS);
+  localparam int BIT_W = $clog2(ENTRY_W);
 
   typedef logic [DATA_LINE_W-1:0] line_t;
   typedef struct {
@@ -51,6 +48,10 @@ module tb_set_array_unit #(
   logic write_ready;
   logic [SET_W-1:0] write_set;
   line_t write_data;
+  logic write_inject;
+  logic [WAY_W-1:0] write_inject_way;
+  logic [BIT_W-1:0] write_inject_bit;
+  logic write_inject_double;
   logic [BANKS-1:0] bank_pending;
 
   kmr_set_array #(
@@ -78,12 +79,17 @@ module tb_set_array_unit #(
       .s_write_ready(write_ready),
       .s_write_set(write_set),
       .s_write_data(write_data),
+      .s_write_inject(write_inject),
+      .s_write_inject_way(write_inject_way),
+      .s_write_inject_bit(write_inject_bit),
+      .s_write_inject_double(write_inject_double),
       .m_bank_pending(bank_pending)
   );
 
-  // model state
+  // model state, with the flipped stored bits of each injected way
   line_t model[int];
   int flips[int];
+  logic [ENTRY_W-1:0] flip_masks[int];
   read_t lookup_queue[$];
   read_t update_queue[$];
   int recent_sets[$];
@@ -100,17 +106,14 @@ module tb_set_array_unit #(
   int last_write_set;
   int injected_double;
 
-  // injection for the next step
-  logic inject_requested;
-  int inject_set;
-  int inject_way;
-  int inject_count;
-  bit inject_placed;
-
-  // pending write, held until accepted
+  // pending write, held until accepted, and the error it carries
   logic next_write_valid;
   int next_write_set;
   line_t next_write_data;
+  logic next_write_inject;
+  int next_write_inject_way;
+  int next_write_inject_bit;
+  logic next_write_inject_double;
 
   task automatic fail(input string reason);
     $display("TEST FAILED: %s cycle %0d: %s", NAME, cycle, reason);
@@ -153,6 +156,9 @@ module tb_set_array_unit #(
       count = flips.exists(set * WAYS + way) ? flips[set*WAYS+way] : 0;
       expected.corrected[way] = count == 1;
       expected.uncorrectable[way] = count == 2;
+
+      // a double error reads back raw, which places the flipped data bits
+      if (count == 2) expected.data[way*DATA_W+:DATA_W] ^= flip_masks[set*WAYS+way][DATA_W-1:0];
     end
     return expected;
   endfunction
@@ -179,7 +185,7 @@ module tb_set_array_unit #(
              ));
       end
       for (int way = 0; way < WAYS; way++) begin
-        if (!expected.uncorrectable[way] && data[way*DATA_W+:DATA_W] !== expected.data[way*DATA_W+:DATA_W]) begin
+        if (data[way*DATA_W+:DATA_W] !== expected.data[way*DATA_W+:DATA_W]) begin
           fail($sformatf(
                "%s read of set %0d way %0d: data %h, expected %h",
                port,
@@ -195,66 +201,20 @@ module tb_set_array_unit #(
     end
   endtask
 
-  // storage backdoor for error injection
-  event inject_event;
-  int flip_count;
-  int flip_bank[2];
-  int flip_macro_row[2];
-  int flip_macro_column[2];
-  int flip_address[2];
-  int flip_bit[2];
+  // flipped stored bits of an error on bit `first`, with its upper neighbour when double
+  function automatic logic [ENTRY_W-1:0] flip_mask(input int first, input bit double_flip);
+    logic [ENTRY_W-1:0] mask;
+    mask = '0;
+    mask[first] = 1;
+    if (double_flip) mask[(first+1)%ENTRY_W] = 1;
+    return mask;
+  endfunction
 
-  for (genvar bank = 0; bank < BANKS; bank++) begin : g_inject_bank
-    for (genvar macro_row = 0; macro_row < MACRO_ROWS; macro_row++) begin : g_inject_row
-      for (
-          genvar macro_column = 0; macro_column < MACRO_COLUMNS; macro_column++
-      ) begin : g_inject_column
-        always @(inject_event) begin
-          for (int flip = 0; flip < flip_count; flip++) begin
-            if (flip_bank[flip] == bank && flip_macro_row[flip] == macro_row
-                && flip_macro_column[flip] == macro_column) begin
-              dut.g_bank[bank].u_ram.g_macros.g_row[macro_row].g_column[macro_column].g_256x256.u_macro
-                  .memory[flip_address[flip]][flip_bit[flip]] =
-                  ~dut.g_bank[bank].u_ram.g_macros.g_row[macro_row].g_column[macro_column].g_256x256.u_macro
-                  .memory[flip_address[flip]][flip_bit[flip]];
-            end
-          end
-        end
-      end
-    end
-  end
-
-  // flips one or two stored bits of one way, only where no staged write can overwrite them
-  task automatic inject(input int set, input int way, input int count, output bit placed);
-    int row;
-    int first;
-    placed = 0;
-    if (bank_pending[bank_of(set)]) return;
-    if (flips.exists(set * WAYS + way) && flips[set*WAYS+way] != 0) return;
-    row = set / BANKS;
-    first = $urandom_range(ENTRY_W - 1);
-    flip_count = count;
-    for (int flip = 0; flip < count; flip++) begin
-      int line_bit;
-      line_bit = way * ENTRY_W + (first + flip * (1 + $urandom_range(ENTRY_W - 2))) % ENTRY_W;
-      flip_bank[flip] = bank_of(set);
-      flip_macro_row[flip] = row / MACRO_SIZE;
-      flip_macro_column[flip] = line_bit / MACRO_SIZE;
-      flip_address[flip] = row % MACRO_SIZE;
-      flip_bit[flip] = line_bit % MACRO_SIZE;
-    end
-    flips[set*WAYS+way] = count;
-    if (count == 1) injected_single++;
-    else injected_double++;
-    ->inject_event;
-    placed = 1;
-  endtask
-
-  function automatic void request_inject(input int set, input int way, input int count);
-    inject_requested = 1;
-    inject_set = set;
-    inject_way = way;
-    inject_count = count;
+  function automatic void set_inject(input int way, input int first, input bit double_flip);
+    next_write_inject = 1;
+    next_write_inject_way = way;
+    next_write_inject_bit = first;
+    next_write_inject_double = double_flip;
   endfunction
 
   // one cycle: check results, drive inputs, update the model
@@ -269,12 +229,6 @@ module tb_set_array_unit #(
     lookups_returned += lookup_result_valid;
     updates_returned += update_result_valid;
 
-    // flips land after this cycle's bank reads were sampled and before the next ones
-    if (inject_requested) begin
-      inject(inject_set, inject_way, inject_count, inject_placed);
-      inject_requested = 0;
-    end
-
     rst = do_reset;
     lookup_valid = do_lookup;
     lookup_set = lookup_index[SET_W-1:0];
@@ -283,6 +237,10 @@ module tb_set_array_unit #(
     write_valid = next_write_valid;
     write_set = next_write_set[SET_W-1:0];
     write_data = next_write_data;
+    write_inject = next_write_inject;
+    write_inject_way = WAY_W'(next_write_inject_way);
+    write_inject_bit = BIT_W'(next_write_inject_bit);
+    write_inject_double = next_write_inject_double;
 
     // ready depends on reset, so it is sampled once the new inputs have settled
     #1;
@@ -290,6 +248,7 @@ module tb_set_array_unit #(
     if (do_reset) begin
       model.delete();
       flips.delete();
+      flip_masks.delete();
       lookup_queue.delete();
       update_queue.delete();
       recent_sets.delete();
@@ -306,6 +265,15 @@ module tb_set_array_unit #(
     if (next_write_valid && write_ready) begin
       model[next_write_set] = next_write_data;
       for (int way = 0; way < WAYS; way++) flips.delete(next_write_set * WAYS + way);
+      if (next_write_inject) begin
+        int key;
+        key = next_write_set * WAYS + next_write_inject_way;
+        flips[key] = next_write_inject_double ? 2 : 1;
+        flip_masks[key] = flip_mask(next_write_inject_bit, next_write_inject_double);
+        if (next_write_inject_double) injected_double++;
+        else injected_single++;
+      end
+      next_write_inject = 0;
       recent_sets.push_back(next_write_set);
       if (recent_sets.size() > 4) void'(recent_sets.pop_front());
       writes_accepted++;
@@ -325,9 +293,10 @@ module tb_set_array_unit #(
 
   task automatic offer_write(input int set);
     if (!next_write_valid) begin
-      next_write_valid = 1;
-      next_write_set   = set;
-      next_write_data  = random_line();
+      next_write_valid  = 1;
+      next_write_set    = set;
+      next_write_data   = random_line();
+      next_write_inject = 0;
     end
   endtask
 
@@ -351,9 +320,11 @@ module tb_set_array_unit #(
       next_write_valid = 1'($urandom_range(1));
       next_write_set   = $urandom_range(SETS - 1);
       next_write_data  = random_line();
+      next_write_inject = 1'($urandom_range(1));
       step(1, 1'($urandom_range(1)), $urandom_range(SETS - 1), 0, 0);
     end
     next_write_valid = 0;
+    next_write_inject = 0;
     sweep = 0;
     do begin
       idle(1);
@@ -380,37 +351,37 @@ module tb_set_array_unit #(
       else if (next_write_valid && $urandom_range(9) == 0) lookup_index = next_write_set;
       if (do_lookup && bank_of(update_index) == bank_of(lookup_index))
         update_index = update_index ^ 1;
-      if ($urandom_range(99) < write_percent) offer_write(pick_set());
-      if (inject_period > 0 && $urandom_range(inject_period - 1) == 0) begin
-        request_inject(pick_set(), $urandom_range(WAYS - 1), 1 + $urandom_range(1));
+      if (!next_write_valid && $urandom_range(99) < write_percent) begin
+        offer_write(pick_set());
+        if (inject_period > 0 && $urandom_range(inject_period - 1) == 0)
+          set_inject($urandom_range(WAYS - 1), $urandom_range(ENTRY_W - 1), 1'($urandom_range(1)));
       end
       step(0, do_lookup, lookup_index, do_update, update_index);
     end
   endtask
 
-  // directed single and double flips, each read on both ports, then cleared by a write
+  // a single and a double error carried by writes, each read on both ports from staging and from
+  // the bank, then cleared by a clean write; the double wraps from the top check bit to bit 0 in
+  // every fourth round
   task automatic directed_injection();
     for (int round = 0; round < 16; round++) begin
       int set;
-      int single_way;
-      int double_way;
+      int way;
+      int first;
       set = round < 8 ? hot_sets[round] : $urandom_range(SETS - 1);
-      offer_write(set);
-      idle(1);
-      wait_drained();
-      single_way = $urandom_range(WAYS - 1);
-      double_way = (single_way + 1 + $urandom_range(WAYS - 2)) % WAYS;
-      request_inject(set, single_way, 1);
-      step(0, 0, 0, 0, 0);
-      if (!inject_placed) fail("single flip not placed");
-      request_inject(set, double_way, 2);
-      step(0, 0, 0, 0, 0);
-      if (!inject_placed) fail("double flip not placed");
-      step(0, 1, set, 1, set ^ 1);
-      step(0, 0, 0, 1, set);
-      idle(1);
-
-      // a rewrite of the set clears both, first from staging and then from the bank
+      for (int count = 1; count <= 2; count++) begin
+        way = $urandom_range(WAYS - 1);
+        first = count == 2 && round % 4 == 0 ? ENTRY_W - 1 : $urandom_range(ENTRY_W - 1);
+        offer_write(set);
+        set_inject(way, first, count == 2);
+        step(0, 0, 0, 0, 0);
+        step(0, 1, set, 0, 0);
+        wait_drained();
+        if (!flips.exists(set * WAYS + way)) fail("injected write not taken");
+        step(0, 1, set, 1, set ^ 1);
+        step(0, 0, 0, 1, set);
+        idle(LATENCY);
+      end
       offer_write(set);
       idle(1);
       step(0, 1, set, 0, 0);
@@ -470,9 +441,10 @@ module tb_set_array_unit #(
     next_write_valid = 0;
     next_write_set = 0;
     next_write_data = '0;
-    flip_count = 0;
-    inject_requested = 0;
-    inject_placed = 0;
+    next_write_inject = 0;
+    next_write_inject_way = 0;
+    next_write_inject_bit = 0;
+    next_write_inject_double = 0;
     lookups_returned = 0;
     updates_returned = 0;
     writes_accepted = 0;
@@ -500,12 +472,14 @@ module tb_set_array_unit #(
       end
       "inject": begin
         directed_injection();
-        random_traffic(cycles, 40, 85, 50, 60);
-        if (injected_single == 0 || injected_double == 0) fail("no injection placed");
+        random_traffic(cycles, 20, 85, 50, 60);
+        if (injected_single < 20 || injected_double < 20)
+          fail($sformatf("only %0d single and %0d double errors written", injected_single,
+                         injected_double));
       end
       "reset": begin
         for (int round = 0; round < 8; round++) begin
-          random_traffic(cycles / 8, 100, 85, 50, 60);
+          random_traffic(cycles / 8, 50, 85, 50, 60);
           reset_and_init(1 + $urandom_range(4));
 
           // first cycle after the sweep: lookup, update and write together

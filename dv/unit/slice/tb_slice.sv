@@ -119,6 +119,15 @@ module tb_slice;
   logic [LINE_W-1:0] err_dir_line;
   logic err_protocol;
   logic [CLUSTERS-1:0] perf_lookup;
+  logic [2:0] contain_link;
+  logic err_timeout;
+  logic [1:0] err_timeout_level;
+  logic [1:0] err_timeout_link;
+  logic [LINE_W-1:0] err_timeout_line;
+  logic err_lost;
+  logic [LINE_W-1:0] err_lost_line;
+  logic [2:0] cleanup_done;
+  logic inject_done;
 
   kmr_slice dut (
       .clk(clk),
@@ -127,6 +136,13 @@ module tb_slice;
       .socket_id(2'(SOCKET)),
       .cfg_scrub_interval(24'd1024),
       .cfg_hold(16'd128),
+      .cfg_timeout_snoop(20'd24576),
+      .cfg_timeout_req(20'd32768),
+      .cfg_inject_arm(1'b0),
+      .cfg_inject_target(1'b0),
+      .cfg_inject_double(1'b0),
+      .cfg_inject_cluster(2'd0),
+      .cfg_inject_bit(6'd0),
       .link_up(3'b111),
       .link_down(3'b000),
       .m_init_done(init_done),
@@ -210,11 +226,21 @@ module tb_slice;
       .m_err_dir_ue(err_dir_ue),
       .m_err_dir_line(err_dir_line),
       .m_err_protocol(err_protocol),
-      .m_perf_lookup(perf_lookup)
+      .m_perf_lookup(perf_lookup),
+      .m_contain_link(contain_link),
+      .m_err_timeout(err_timeout),
+      .m_err_timeout_level(err_timeout_level),
+      .m_err_timeout_link(err_timeout_link),
+      .m_err_timeout_line(err_timeout_line),
+      .m_err_poison_lost(err_lost),
+      .m_err_poison_lost_line(err_lost_line),
+      .m_cleanup_done(cleanup_done),
+      .m_inject_done(inject_done)
   );
 
   // knobs
   int seed;
+  logic [10:0] alias_set;
   int ops_total;
   int pool;
   int snoop_rate;
@@ -222,6 +248,10 @@ module tb_slice;
   int remote_rate;
   int grant_s_rate;
   int stray_ok;
+  int alias_count;
+  int inject_period;
+  int wb_delay;
+  int home_wb_delay;
   string mode;
   longint cycle;
   int errors;
@@ -248,6 +278,17 @@ module tb_slice;
     l[1:0] = 2'b00;
     slice = `KMR_SLICE_OF(l);
     l[1:0] = slice ^ 2'(SLICE);
+    return l;
+  endfunction
+
+  // a line of the given home in one snoop filter set of this slice
+  function automatic logic [LINE_W-1:0] make_alias_line(int home, logic [10:0] set);
+    logic [LINE_W-1:0] l;
+    l = {$urandom, $urandom};
+    l[39:38] = home[1:0];
+    l[12:2] = set ^ l[23:13] ^ l[34:24];
+    l[1:0] = 2'b00;
+    l[1:0] = `KMR_SLICE_OF(l) ^ 2'(SLICE);
     return l;
   endfunction
 
@@ -291,6 +332,13 @@ module tb_slice;
   longint value[CLUSTERS][CORES][MAX_LINES];
   request_t request[CLUSTERS][CORES];
   bit snoop_out[CLUSTERS][CORES][MAX_LINES];
+  bit injected_set[CLUSTERS][int];
+
+  // races of a core's request with a home snoop of the same line
+  int race_core;
+  int race_cluster;
+  bit race_seen[3];
+  bit wb_crossed[MAX_LINES];
   int reqid_next[CLUSTERS];
   int ops_issued;
   int ops_done;
@@ -335,6 +383,11 @@ module tb_slice;
   int count_remote_snoop;
   int count_cancel;
   int count_stray;
+  int count_bcast_stray;
+  int count_evict_snoop;
+  int count_sf_ue;
+  int count_injected;
+  int count_window[3];
   longint worst_latency;
 
   // memory of this socket's home lines
@@ -602,6 +655,7 @@ module tb_slice;
       return;
     end
     count_snoop[op]++;
+    if (snpid[6:0] >= 80) count_evict_snoop++;
     if (snpid[8:7] != SLICE) fail("snoop id of another slice");
     if (snoop_out[c][k][li]) fail($sformatf("second snoop for line %0d at core %0d.%0d", li, c, k));
     if (request[c][k].active && request[c][k].line == li && request[c][k].filled
@@ -610,7 +664,9 @@ module tb_slice;
     st = state[c][k][li];
     data = line_data(value[c][k][li]);
     delay = $urandom_range(4, 1);
-    if (st == CI) begin
+    if (st == CI && op == `KMR_OP_SNP_INV && injected_set[c].exists(`KMR_SF_SET_OF(lines[li]))) begin
+      count_bcast_stray++;
+    end else if (st == CI) begin
       count_stray++;
       if (!stray_ok)
         fail($sformatf("snoop %0d to core %0d.%0d that does not hold line %0d", op, c, k, li));
@@ -678,11 +734,14 @@ module tb_slice;
       completed(c, k);
       count_wbgo++;
       if (request[c][k].cancel || state[c][k][li] != CM) begin
-        send_rsp(c, `KMR_OP_WB_DATA, request[c][k].reqid, k, 0, 0, 1, 0, 1);
+        send_rsp(c, `KMR_OP_WB_DATA, request[c][k].reqid, k, 0, 0, 1, 0,
+                 1 + $urandom_range(wb_delay));
         count_cancel++;
       end else begin
-        send_rsp(c, `KMR_OP_WB_DATA, request[c][k].reqid, k, 0, 0, 0, 0, 1);
-        send_data(c, request[c][k].reqid, 1, line_data(value[c][k][li]), $urandom_range(3));
+        int late;
+        late = $urandom_range(wb_delay);
+        send_rsp(c, `KMR_OP_WB_DATA, request[c][k].reqid, k, 0, 0, 0, 0, 1 + late);
+        send_data(c, request[c][k].reqid, 1, line_data(value[c][k][li]), late + $urandom_range(3));
       end
       state[c][k][li] = CI;
       request[c][k].phase = 2;
@@ -726,6 +785,21 @@ module tb_slice;
     end
   endtask
 
+  // WbData header and beats of a core's WriteBack still queued toward the bridge. Answers of the
+  // same core to snoops of other lines are not counted.
+  function automatic bit wbdata_pending(int c, int k, output int headers, output int beats);
+    headers = 0;
+    beats = 0;
+    foreach (rsp_q[c][i])
+      if (rsp_q[c][i].core == k && rsp_q[c][i].msg[`KMR_CRSPU_OP] == `KMR_OP_WB_DATA
+          && rsp_q[c][i].msg[`KMR_CRSPU_ID] == 9'(request[c][k].reqid))
+        headers++;
+    foreach (dat_q[c][i])
+      if (dat_q[c][i].msg[`KMR_CDATU_WB] && dat_q[c][i].msg[`KMR_CDATU_ID] == 9'(request[c][k].reqid))
+        beats++;
+    return headers + beats != 0;
+  endfunction
+
   // the request has ended at the port, and its id may be used again
   task automatic done_arrives(int c, int reqid);
     int k;
@@ -741,13 +815,8 @@ module tb_slice;
     if (request[c][k].phase != 3) begin
       int headers;
       int beats;
-      headers = 0;
-      beats = 0;
-      foreach (rsp_q[c][i]) if (rsp_q[c][i].core == k) headers++;
-      foreach (dat_q[c][i])
-        if (dat_q[c][i].msg[`KMR_CDATU_WB] && dat_q[c][i].msg[263:258] == request[c][k].reqid)
-          beats++;
-      fail($sformatf("done before the last message of core %0d.%0d (op %0d phase %0d, %0d RSP and %0d DAT not yet taken)",
+      void'(wbdata_pending(c, k, headers, beats));
+      fail($sformatf("done before the last message of core %0d.%0d (op %0d phase %0d, %0d WbData header and %0d beats not yet taken)",
                      c, k, request[c][k].op, request[c][k].phase, headers, beats));
     end
     if (trace) $display("%0d DONE %0d.%0d", cycle, c, k);
@@ -929,7 +998,10 @@ module tb_slice;
     if (msg[`KMR_LMSG_SRC_TAG] >> 6 != SLICE && op != `KMR_LOP_EVICT)
       fail($sformatf("request SRC_TAG %0h names another slice", msg[`KMR_LMSG_SRC_TAG]));
     home_q[li].push_back('{op == `KMR_LOP_WRITE_BACK ? HT_WB : op == `KMR_LOP_EVICT ? HT_EVICT
-                           : HT_READ, op, link, msg[`KMR_LMSG_SRC_TAG], link_arrival(link)});
+                           : HT_READ, op, link, msg[`KMR_LMSG_SRC_TAG],
+                           link_arrival(link) + (op == `KMR_LOP_WRITE_BACK ? home_wb_delay : 0)});
+    if (op == `KMR_LOP_WRITE_BACK && home_txn[li].active && home_txn[li].kind == HT_SNOOP)
+      wb_crossed[li] = 1;
   endtask
 
   task automatic link_response(logic [1:0] link, logic [63:0] msg);
@@ -1034,13 +1106,9 @@ module tb_slice;
     for (int c = 0; c < CLUSTERS; c++) begin
       for (int k = 0; k < CORES; k++) begin
         if (request[c][k].active && request[c][k].op == WB && request[c][k].phase == 2) begin
-          bit pending;
-          pending = 0;
-          foreach (rsp_q[c][i]) if (rsp_q[c][i].core == k) pending = 1;
-          foreach (dat_q[c][i])
-            if (dat_q[c][i].msg[`KMR_CDATU_WB] && dat_q[c][i].msg[263:258] == request[c][k].reqid)
-              pending = 1;
-          if (!pending) request[c][k].phase = 3;
+          int headers;
+          int beats;
+          if (!wbdata_pending(c, k, headers, beats)) request[c][k].phase = 3;
         end
       end
     end
@@ -1070,11 +1138,18 @@ module tb_slice;
     end
     if (lrsp_valid && lrsp_ready) link_response(lrsp_link, lrsp_msg);
     if (ldat_valid && ldat_ready) link_data(ldat_link, ldat_hdr, ldat_beat);
-    if (in_snp_valid && in_snp_ready) void'(in_snp_q.pop_front());
+    if (in_snp_valid && in_snp_ready) begin
+      if (race_core >= 0 && line_of.exists(in_snp_msg[`KMR_LMSG_LINE]))
+        race_snoop_arrives(line_of[in_snp_msg[`KMR_LMSG_LINE]]);
+      void'(in_snp_q.pop_front());
+    end
     if (in_rsp_valid && in_rsp_ready) void'(in_rsp_q.pop_front());
     if (in_dat_valid && in_dat_ready) void'(in_dat_q.pop_front());
     home_step();
     if (snoop_rate > 0 && $urandom_range(999) < snoop_rate) remote_snoop_start();
+    if (inject_period > 0 && mode == "random" && ops_issued < ops_total
+        && $urandom_range(inject_period - 1) == 0)
+      inject_random();
 
     // new operations of the random test
     if (mode == "random" && ops_issued < ops_total) begin
@@ -1351,6 +1426,251 @@ module tb_slice;
     expect_equal("remote SnpShared: socket state", socket_state[lo], LST_I);
   endtask
 
+
+  // array errors, placed through the snoop filter macro models
+  localparam int SF_ENTRY_W = `KMR_SF_DATA_W + 7;
+  localparam int SF_MACRO_W = 256;
+  localparam int SF_COLUMNS = (`KMR_SF_WAYS * SF_ENTRY_W + SF_MACRO_W - 1) / SF_MACRO_W;
+  localparam int SF_BANKS = 8;
+
+  event flip_event;
+  event peek_event;
+  int flip_cluster;
+  int flip_set;
+  int flip_count;
+  int flip_bit[2];
+  logic [SF_COLUMNS*SF_MACRO_W-1:0] peek_row;
+
+  for (genvar cl = 0; cl < CLUSTERS; cl++) begin : g_flip_cluster
+    for (genvar bank = 0; bank < SF_BANKS; bank++) begin : g_flip_bank
+      for (genvar column = 0; column < SF_COLUMNS; column++) begin : g_flip_column
+        always @(flip_event) begin
+          if (flip_cluster == cl && flip_set % SF_BANKS == bank) begin
+            for (int flip = 0; flip < flip_count; flip++) begin
+              if (flip_bit[flip] / SF_MACRO_W == column)
+                dut.u_engine.u_lookup.g_cluster[cl].u_array.g_bank[bank].u_ram.g_macros.g_row[0]
+                    .g_column[column].g_256x256.u_macro.memory[flip_set/SF_BANKS][flip_bit[flip]%SF_MACRO_W] =
+                    ~dut.u_engine.u_lookup.g_cluster[cl].u_array.g_bank[bank].u_ram.g_macros.g_row[0]
+                    .g_column[column].g_256x256.u_macro.memory[flip_set/SF_BANKS][flip_bit[flip]%SF_MACRO_W];
+            end
+          end
+        end
+        always @(peek_event) begin
+          if (flip_cluster == cl && flip_set % SF_BANKS == bank)
+            peek_row[column*SF_MACRO_W+:SF_MACRO_W] =
+                dut.u_engine.u_lookup.g_cluster[cl].u_array.g_bank[bank].u_ram.g_macros.g_row[0]
+                .g_column[column].g_256x256.u_macro.memory[flip_set/SF_BANKS];
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) if (!rst) count_sf_ue += $countones(err_sf_ue);
+
+  // two bits of one stored entry, which leaves it uncorrectable
+  task automatic inject_double(int c, int set, int way);
+    int first;
+    first = $urandom_range(SF_ENTRY_W - 1);
+    flip_cluster = c;
+    flip_set = set;
+    flip_count = 2;
+    flip_bit[0] = way * SF_ENTRY_W + first;
+    flip_bit[1] = way * SF_ENTRY_W + (first + 1 + $urandom_range(SF_ENTRY_W - 2)) % SF_ENTRY_W;
+    ->flip_event;
+    injected_set[c][set] = 1;
+    count_injected++;
+    if (trace) $display("%0d INJECT cluster %0d set %0h way %0d", cycle, c, set, way);
+  endtask
+
+  // the way that holds a line in one cluster, read from the macro rows, or -1
+  task automatic find_way(int c, int li, output int way);
+    logic [`KMR_SF_DATA_W-1:0] entry;
+    flip_cluster = c;
+    flip_set = `KMR_SF_SET_OF(lines[li]);
+    ->peek_event;
+    @(posedge clk);
+    way = -1;
+    for (int w = 0; w < `KMR_SF_WAYS; w++) begin
+      entry = peek_row[w*SF_ENTRY_W+:`KMR_SF_DATA_W];
+      if (entry[36:35] != 0 && entry[26:0] == lines[li][39:13]) way = w;
+    end
+  endtask
+
+  task automatic inject_random();
+    int c;
+    int li;
+    c = $urandom_range(CLUSTERS - 1);
+    li = alias_count > 0 ? 3 + $urandom_range(alias_count - 1) : $urandom_range(pool - 1);
+    inject_double(c, `KMR_SF_SET_OF(lines[li]), $urandom_range(`KMR_SF_WAYS - 1));
+  endtask
+
+  // a core brings a line into the given state through ordinary requests
+  task automatic make_state(int c, int k, int li, int st);
+    if (state[c][k][li] == st) return;
+    if (state[c][k][li] == CM) run(c, k, WB, li);
+    else if (state[c][k][li] != CI) run(c, k, EV, li);
+    if (st == CI) return;
+    if (st == CS) begin
+      run(c, k, RS, li);
+      if (state[c][k][li] != CS) begin
+        fail($sformatf("core %0d.%0d could not take line %0d in S", c, k, li));
+        return;
+      end
+    end else begin
+      run(c, k, RU, li);
+      if (st == CM) store(c, k, li);
+    end
+  endtask
+
+  task automatic race_snoop_arrives(int li);
+    request_t r;
+    r = request[race_cluster][race_core];
+    if (mode == "wb_snoop" && (!r.active || r.line != li)) begin
+      race_seen[2] = 1;
+      return;
+    end
+    if (!r.active || r.line != li) return;
+    if (mode == "wb_snoop" && r.op == WB) begin
+      if (r.phase == 0) race_seen[0] = 1;
+      else if (r.phase == 2) race_seen[1] = 1;
+      else race_seen[2] = 1;
+    end
+    if (mode == "ru_snoop" && r.op == RU && !r.filled) race_seen[0] = 1;
+  endtask
+
+  task automatic start_home_snoop(int li, int op);
+    home_item_t item;
+    item = '{HT_SNOOP, op, link_of_home(home_of[li]), 8'd0, cycle};
+    home_q[li].push_front(item);
+    home_start(li);
+  endtask
+
+  // a dirty line written back while its home snoops it, with the snoop at every offset from
+  // before WbGo to after the data has left the core
+  task automatic directed_wb_snoop(int rounds);
+    int li;
+    int c;
+    int k;
+    int offset;
+    int op;
+    grant_s_rate = 0;
+    for (int round = 0; round < rounds; round++) begin
+      li = 1 + round % 2;
+      c = round % CLUSTERS;
+      k = (round / CLUSTERS) % CORES;
+      make_state(c, k, li, CM);
+      if (state[c][k][li] != CM) return;
+      offset = round % 40;
+      race_cluster = c;
+      race_core = k;
+      race_seen = '{default: 0};
+      wb_crossed[li] = 0;
+      issue(c, k, WB, li);
+      repeat (offset) @(posedge clk);
+      if (!home_txn[li].active) begin
+        op = `KMR_LOP_SNP_SHARED + $urandom_range(2);
+        if (socket_state[li] != LST_O) op = `KMR_LOP_SNP_INV;
+        if (socket_state[li] != LST_I) start_home_snoop(li, op);
+      end
+      settle(BOUND);
+      race_core = -1;
+      if (request[c][k].active) fail($sformatf("WriteBack of core %0d.%0d did not end", c, k));
+      expect_state("WriteBack under a home snoop", c, k, li, CI);
+      expect_equal("WriteBack under a home snoop: home value", remote_memory[li], latest[li]);
+      for (int window = 0; window < 3; window++) if (race_seen[window]) count_window[window]++;
+      if (race_seen[2] && !wb_crossed[li] && trace)
+        $display("%0d snoop after the WbData, answered before the WriteBack left", cycle);
+    end
+    $display("home snoops before WbGo %0d, between WbGo and WbData %0d, after WbData %0d",
+             count_window[0], count_window[1], count_window[2]);
+    for (int window = 0; window < 3; window++)
+      if (count_window[window] == 0) fail($sformatf("race window %0d never reached", window));
+  endtask
+
+  // a ReadUnique from S escalates while the home invalidates the socket
+  task automatic directed_ru_snoop(int rounds);
+    int li;
+    int c;
+    int k;
+    int other;
+    int offset;
+    grant_s_rate = 100;
+    for (int round = 0; round < rounds; round++) begin
+      li = 1 + round % 2;
+      c = round % CLUSTERS;
+      k = (round / CLUSTERS) % CORES;
+      other = (c + 1 + round % 3) % CLUSTERS;
+      make_state(c, k, li, CS);
+      if (round % 2 == 0) make_state(other, k, li, CS);
+      offset = round % 24;
+      race_cluster = c;
+      race_core = k;
+      race_seen = '{default: 0};
+      issue(c, k, RU, li);
+      repeat (offset) @(posedge clk);
+      if (!home_txn[li].active && socket_state[li] != LST_I)
+        start_home_snoop(li, socket_state[li] == LST_O ? `KMR_LOP_SNP_UNIQUE : `KMR_LOP_SNP_INV);
+      settle(BOUND);
+      race_core = -1;
+      if (request[c][k].active) fail($sformatf("ReadUnique of core %0d.%0d did not end", c, k));
+      if (race_seen[0]) count_window[0]++;
+      // the requester gives the line up before the next round
+      if (state[c][k][li] == CE || state[c][k][li] == CM) make_state(c, k, li, CI);
+    end
+    $display("home snoops that met an open ReadUnique %0d of %0d", count_window[0], rounds);
+    if (count_window[0] == 0) fail("no home snoop met an open ReadUnique");
+  endtask
+
+  // an operation on a set with a lost entry must snoop the whole cluster
+  task automatic directed_bcast();
+    int way;
+    int ue;
+
+    // a dirty own line whose entry is lost, then read from another cluster
+    make_state(0, 0, 0, CM);
+    settle(BOUND);
+    find_way(0, 0, way);
+    if (way < 0) fail("line 0 has no snoop filter entry in cluster 0");
+    else inject_double(0, `KMR_SF_SET_OF(lines[0]), way);
+    ue = count_sf_ue;
+    mark();
+    run(1, 0, RS, 0);
+    expect_state("read after a lost dirty entry", 0, 0, 0, CI);
+    if (count_sf_ue == ue) fail("no uncorrectable snoop filter error reported");
+
+    // a dirty line of another home whose entry is lost, snooped by its home
+    grant_s_rate = 0;
+    make_state(2, 3, 1, CM);
+    settle(BOUND);
+    find_way(2, 1, way);
+    if (way < 0) fail("line 1 has no snoop filter entry in cluster 2");
+    else inject_double(2, `KMR_SF_SET_OF(lines[1]), way);
+    start_home_snoop(1, `KMR_LOP_SNP_INV);
+    settle(BOUND);
+    expect_state("home snoop after a lost dirty entry", 2, 3, 1, CI);
+    expect_equal("home snoop after a lost dirty entry: home value", remote_memory[1], latest[1]);
+
+    // shared copies in two clusters, one entry lost, then a ReadUnique from a third
+    for (int c = 0; c < CLUSTERS; c++)
+      for (int k = 0; k < CORES; k++) if (state[c][k][0] != CI) make_state(c, k, 0, CI);
+    run(3, 1, RS, 0);
+    run(3, 2, RS, 0);
+    run(1, 5, RS, 0);
+    expect_state("shared copies", 3, 1, 0, CS);
+    expect_state("shared copies", 3, 2, 0, CS);
+    expect_state("shared copies", 1, 5, 0, CS);
+    settle(BOUND);
+    find_way(3, 0, way);
+    if (way < 0) fail("line 0 has no snoop filter entry in cluster 3");
+    else inject_double(3, `KMR_SF_SET_OF(lines[0]), way);
+    run(2, 6, RU, 0);
+    expect_state("ReadUnique after a lost shared entry", 3, 1, 0, CI);
+    expect_state("ReadUnique after a lost shared entry", 3, 2, 0, CI);
+    expect_state("ReadUnique after a lost shared entry", 1, 5, 0, CI);
+    $display("uncorrectable snoop filter errors reported %0d, broadcast snoops to cores without the line %0d",
+             count_sf_ue, count_bcast_stray);
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("ops=%d", ops_total)) ops_total = 2000;
@@ -1362,7 +1682,13 @@ module tb_slice;
     if (!$value$plusargs("mode=%s", mode)) mode = "random";
     if (!$value$plusargs("trace=%d", trace)) trace = 0;
     if (!$value$plusargs("stray_ok=%d", stray_ok)) stray_ok = 0;
+    if (!$value$plusargs("alias=%d", alias_count)) alias_count = 0;
+    if (!$value$plusargs("inject=%d", inject_period)) inject_period = 0;
+    if (!$value$plusargs("wb_delay=%d", wb_delay)) wb_delay = 0;
+    if (!$value$plusargs("home_wb_delay=%d", home_wb_delay)) home_wb_delay = 0;
+    race_core = -1;
     void'($urandom(seed));
+    alias_set = 11'($urandom);
     errors = 0;
     cycle = 0;
     version = 0;
@@ -1372,8 +1698,10 @@ module tb_slice;
       else if (li < 3) home_of[li] = (SOCKET + li) % 4;
       else if ($urandom_range(99) < remote_rate) home_of[li] = (SOCKET + $urandom_range(3, 1)) % 4;
       else home_of[li] = SOCKET;
-      lines[li] = make_line(home_of[li]);
-      while (line_of.exists(lines[li])) lines[li] = make_line(home_of[li]);
+      do begin
+        if (li >= 3 && li < 3 + alias_count) lines[li] = make_alias_line(home_of[li], alias_set);
+        else lines[li] = make_line(home_of[li]);
+      end while (line_of.exists(lines[li]));
       line_of[lines[li]] = li;
       version++;
       latest[li] = version;
@@ -1417,6 +1745,9 @@ module tb_slice;
       "wb_read": directed_own(4);
       "evict": directed_own(5);
       "remote": directed_remote();
+      "wb_snoop": directed_wb_snoop(ops_total);
+      "ru_snoop": directed_ru_snoop(ops_total);
+      "bcast": directed_bcast();
       "random": begin
         fork
           begin
@@ -1445,11 +1776,19 @@ module tb_slice;
              count_link_req[2], count_link_req[3], count_remote_snoop);
     $display("worst completion %0d cycles, %0d cycles run, %0d snoops to cores without the line",
              worst_latency, cycle, count_stray);
+    $display("eviction snoops %0d, injected errors %0d, uncorrectable errors reported %0d, broadcast snoops to cores without the line %0d",
+             count_evict_snoop, count_injected, count_sf_ue, count_bcast_stray);
+    if (alias_count > `KMR_SF_WAYS && count_evict_snoop == 0)
+      fail("no snoop filter eviction in a set shared by more lines than ways");
     if (errors == 0) $display("TEST PASSED");
     $finish;
   end
 
   // protocol errors are pulses, so they are caught as they happen
   always @(posedge clk) if (!rst && err_protocol) fail("the slice reported a protocol error");
+  always @(posedge clk)
+    if (!rst && (err_timeout || err_lost || contain_link != 0))
+      fail($sformatf("timeout, lost line or link containment reported (line %0h)",
+                     err_timeout ? err_timeout_line : err_lost_line));
 
 endmodule

@@ -14,6 +14,7 @@ module tb_top_ras;
   // LOG_INFO fields as the register table gives them
   localparam int INFO_SLICE = 0;
   localparam int INFO_CLUSTER = 2;
+  localparam int INFO_CORE = 4;
   localparam int INFO_LINK = 7;
   localparam int INFO_SET = 14;
   localparam int INFO_DETAIL = 26;
@@ -33,7 +34,18 @@ module tb_top_ras;
   logic [SLICES-1:0] dir_ue;
   logic [SLICES*LINE_W-1:0] dir_line;
   logic [SLICES-1:0] slice_protocol;
+  logic [SLICES-1:0] timeout;
+  logic [SLICES*2-1:0] timeout_level;
+  logic [SLICES*2-1:0] timeout_cluster;
+  logic [SLICES*3-1:0] timeout_core;
+  logic [SLICES*2-1:0] timeout_link;
+  logic [SLICES*LINE_W-1:0] timeout_line;
+  logic [SLICES-1:0] poison_lost;
+  logic [SLICES*LINE_W-1:0] poison_lost_line;
   logic [CLUSTERS-1:0] port_protocol;
+  logic [CLUSTERS-1:0] port_poison;
+  logic [LINKS-1:0] link_poison;
+  logic [CLUSTERS*8-1:0] contain_core_mask;
   logic [LINKS-1:0] link_crc;
   logic [LINKS-1:0] link_replay;
   logic [LINKS-1:0] link_retrain;
@@ -61,12 +73,23 @@ module tb_top_ras;
       .s_dir_ue(dir_ue),
       .s_dir_line(dir_line),
       .s_slice_protocol(slice_protocol),
+      .s_timeout(timeout),
+      .s_timeout_level(timeout_level),
+      .s_timeout_cluster(timeout_cluster),
+      .s_timeout_core(timeout_core),
+      .s_timeout_link(timeout_link),
+      .s_timeout_line(timeout_line),
+      .s_poison_lost(poison_lost),
+      .s_poison_lost_line(poison_lost_line),
       .s_port_protocol(port_protocol),
+      .s_port_poison(port_poison),
       .s_link_crc(link_crc),
       .s_link_replay(link_replay),
       .s_link_retrain(link_retrain),
       .s_link_down(link_down_event),
       .s_link_contain(link_contain_event),
+      .s_link_poison(link_poison),
+      .s_contain_core_mask(contain_core_mask),
       .s_mem_valid(mem_valid),
       .s_mem_line(mem_line),
       .s_mem_info(mem_info),
@@ -87,6 +110,8 @@ module tb_top_ras;
   logic [LINKS-1:0] slice_link_up;
   logic [LINKS-1:0] contained;
   logic [LINKS-1:0] by_init;
+  logic [LINKS-1:0] by_timeout;
+  logic [LINKS-1:0] link_timeout;
   logic [LINKS-1:0] evt_down;
   logic [LINKS-1:0] evt_contain;
 
@@ -95,12 +120,14 @@ module tb_top_ras;
       .rst(rst),
       .sweep_done(sweep_done),
       .cfg_link_enable(link_enable),
+      .s_timeout(link_timeout),
       .s_layer_up(layer_up),
       .s_layer_down(layer_down),
       .m_contain(contain),
       .m_slice_link_up(slice_link_up),
       .m_contained(contained),
       .m_by_init(by_init),
+      .m_by_timeout(by_timeout),
       .m_evt_down(evt_down),
       .m_evt_contain(evt_contain)
   );
@@ -133,8 +160,34 @@ module tb_top_ras;
       end
       `KMR_ERR_LINK_RETRAIN, `KMR_ERR_LINK_DOWN: info[INFO_LINK+:2] = 2'(source);
       `KMR_ERR_CONTAIN: begin
-        info[INFO_LINK+:2]   = 2'(source);
-        info[INFO_DETAIL+:2] = 2'd1;
+        if (source < LINKS) begin
+          info[INFO_LINK+:2]   = 2'(source);
+          info[INFO_DETAIL+:2] = 2'd1;
+        end else begin
+          info[INFO_CLUSTER+:2] = 2'((source - LINKS) / 8);
+          info[INFO_CORE+:3] = 3'((source - LINKS) % 8);
+        end
+      end
+      `KMR_ERR_TIMEOUT: begin
+        info[INFO_SLICE+:2] = 2'(source);
+        info[INFO_CLUSTER+:2] = timeout_cluster[source*2+:2];
+        info[INFO_CORE+:3] = timeout_core[source*3+:3];
+        info[INFO_LINK+:2] = timeout_link[source*2+:2];
+        info[INFO_DETAIL+:2] = timeout_level[source*2+:2];
+      end
+      `KMR_ERR_POISON: begin
+        if (source == 0) begin
+          info = poison_info;
+        end else if (source <= CLUSTERS) begin
+          info[INFO_CLUSTER+:2] = 2'(source - 1);
+          info[INFO_DETAIL+:2]  = 2'd1;
+        end else if (source <= CLUSTERS + LINKS) begin
+          info[INFO_LINK+:2]   = 2'(source - 1 - CLUSTERS);
+          info[INFO_DETAIL+:2] = 2'd2;
+        end else begin
+          info[INFO_SLICE+:2]  = 2'(source - 1 - CLUSTERS - LINKS);
+          info[INFO_DETAIL+:2] = 2'd3;
+        end
       end
       `KMR_ERR_PROTOCOL: begin
         if (source < CLUSTERS) info[INFO_CLUSTER+:2] = 2'(source);
@@ -151,9 +204,12 @@ module tb_top_ras;
       `KMR_ERR_SF_CE, `KMR_ERR_SF_UE: return SLICES * CLUSTERS;
       `KMR_ERR_DIR_CE, `KMR_ERR_DIR_UE: return SLICES;
       `KMR_ERR_LINK_REPLAY: return 2 * LINKS;
-      `KMR_ERR_LINK_RETRAIN, `KMR_ERR_LINK_DOWN, `KMR_ERR_CONTAIN: return LINKS;
+      `KMR_ERR_LINK_RETRAIN, `KMR_ERR_LINK_DOWN: return LINKS;
+      `KMR_ERR_CONTAIN: return LINKS + CLUSTERS * 8;
       `KMR_ERR_PROTOCOL: return CLUSTERS + SLICES;
-      `KMR_ERR_MEM, `KMR_ERR_POISON: return 1;
+      `KMR_ERR_TIMEOUT: return SLICES;
+      `KMR_ERR_POISON: return 1 + CLUSTERS + LINKS + SLICES;
+      `KMR_ERR_MEM: return 1;
       default: return 0;
     endcase
   endfunction
@@ -173,14 +229,20 @@ module tb_top_ras;
   int expected_info[CLASSES][logic [INFO_W-1:0]];
   longint max_backlog;
 
-  // A source keeps the set and line of its oldest waiting event only, so later events of a source
-  // are matched by their source fields, and set and line are checked on the first event of a class.
+  // A source keeps the set, line and fields of its oldest waiting event only, so later events of a
+  // source are matched by the fields that name the source, and the rest is checked on the first event
+  // of a class.
   function automatic logic [INFO_W-1:0] source_key(input int class_number,
                                                    input logic [INFO_W-1:0] info);
     logic [INFO_W-1:0] key = info;
     if (class_number <= `KMR_ERR_DIR_UE) key[INFO_SET+:12] = '0;
+    if (class_number == `KMR_ERR_TIMEOUT) key = info & INFO_W'(2'h3);
+    if (class_number == `KMR_ERR_POISON && info[INFO_DETAIL+:2] == 2'd0) key = '0;
     return key;
   endfunction
+
+  // contained cores accumulate until reset
+  logic [CLUSTERS*8-1:0] core_mask_next;
 
   task automatic inject(input int class_number, input int source, input logic [INFO_W-1:0] info,
                         input logic [LINE_W-1:0] line);
@@ -238,6 +300,19 @@ module tb_top_ras;
     link_contain_event = '0;
     mem_valid = 0;
     poison_valid = 0;
+    timeout = '0;
+    poison_lost = '0;
+    port_poison = '0;
+    link_poison = '0;
+    core_mask_next = contain_core_mask;
+    for (int slice = 0; slice < SLICES; slice++) begin
+      timeout_level[slice*2+:2] = 2'($urandom_range(2));
+      timeout_cluster[slice*2+:2] = 2'($urandom());
+      timeout_core[slice*3+:3] = 3'($urandom());
+      timeout_link[slice*2+:2] = 2'($urandom_range(2));
+      timeout_line[slice*LINE_W+:LINE_W] = {8'($urandom()), 32'($urandom())};
+      poison_lost_line[slice*LINE_W+:LINE_W] = {8'($urandom()), 32'($urandom())};
+    end
     for (int source = 0; source < SLICES * CLUSTERS; source++) begin
       sf_set[source*SET_W+:SET_W] = SET_W'($urandom());
     end
@@ -247,7 +322,7 @@ module tb_top_ras;
     mem_line = {8'($urandom()), 32'($urandom())};
     mem_info = INFO_W'($urandom());
     poison_line = {8'($urandom()), 32'($urandom())};
-    poison_info = INFO_W'($urandom());
+    poison_info = INFO_W'($urandom_range(1)) << 28;
 
     // lowest source of a cycle first, so the first record of a class is the lowest one
     for (int class_number = 0; class_number < CLASSES; class_number++) begin
@@ -279,7 +354,19 @@ module tb_top_ras;
           else link_replay[source/2] = 1;
           `KMR_ERR_LINK_RETRAIN: link_retrain[source] = 1;
           `KMR_ERR_LINK_DOWN: link_down_event[source] = 1;
-          `KMR_ERR_CONTAIN: link_contain_event[source] = 1;
+          `KMR_ERR_CONTAIN: begin
+            if (source < LINKS) begin
+              link_contain_event[source] = 1;
+            end else if (core_mask_next[source-LINKS]) begin
+              continue;
+            end else begin
+              core_mask_next[source-LINKS] = 1;
+            end
+          end
+          `KMR_ERR_TIMEOUT: begin
+            timeout[source] = 1;
+            line = timeout_line[source*LINE_W+:LINE_W];
+          end
           `KMR_ERR_PROTOCOL:
           if (source < CLUSTERS) port_protocol[source] = 1;
           else slice_protocol[source-CLUSTERS] = 1;
@@ -288,15 +375,24 @@ module tb_top_ras;
             line = mem_line;
           end
           default: begin
-            poison_valid = 1;
-            line = poison_line;
+            if (source == 0) begin
+              poison_valid = 1;
+              line = poison_line;
+            end else if (source <= CLUSTERS) begin
+              port_poison[source-1] = 1;
+            end else if (source <= CLUSTERS + LINKS) begin
+              link_poison[source-1-CLUSTERS] = 1;
+            end else begin
+              poison_lost[source-1-CLUSTERS-LINKS] = 1;
+              line = poison_lost_line[(source-1-CLUSTERS-LINKS)*LINE_W+:LINE_W];
+            end
           end
         endcase
         if (class_number == `KMR_ERR_MEM) inject(class_number, source, mem_info, line);
-        else if (class_number == `KMR_ERR_POISON) inject(class_number, source, poison_info, line);
         else inject(class_number, source, info_of(class_number, source, set, line), line);
       end
     end
+    contain_core_mask = core_mask_next;
   endtask
 
   task automatic events_test(input int cycles);
@@ -324,8 +420,7 @@ module tb_top_ras;
       $display("class %0d: %0d injected, %0d emitted", class_number, injected[class_number],
                emitted[class_number]);
       if (emitted[class_number] != injected[class_number]) fail("events lost or repeated");
-      if (class_number != `KMR_ERR_TIMEOUT && injected[class_number] == 0)
-        fail("a class had no event");
+      if (injected[class_number] == 0) fail("a class had no event");
     end
   endtask
 
@@ -356,6 +451,10 @@ module tb_top_ras;
       end
       if (step == 200) link_enable[2] = 0;
       if (step == 1000) layer_up[0] = 1;
+      link_timeout = '0;
+      if (step == INIT_LIMIT + 1500) link_timeout = 3'b101;
+      if (step == INIT_LIMIT + 1502 && (by_timeout !== 3'b001 || contain[0] !== 1'b1))
+        fail($sformatf("BY_TIMEOUT %b after a timeout on links 0 and 2, expected 001", by_timeout));
       if (step == INIT_LIMIT + 3000) begin
         layer_up[0]   = 0;
         layer_down[0] = 1;
@@ -392,6 +491,8 @@ module tb_top_ras;
     link_enable = '1;
     layer_up = '0;
     layer_down = '0;
+    link_timeout = '0;
+    contain_core_mask = '0;
     for (int class_number = 0; class_number < CLASSES; class_number++) begin
       injected[class_number] = 0;
       emitted[class_number] = 0;

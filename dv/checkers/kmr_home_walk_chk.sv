@@ -1,0 +1,77 @@
+`include "kmr_defs.vh"
+
+module kmr_home_walk_chk #(
+    parameter int LATENCY = 7
+) (
+    input logic clk,
+    input logic rst,
+    input logic wait_reg,
+    input logic issue_reg,
+    input logic running_reg,
+    input logic result_mine,
+    input logic walk_mine,
+    input logic allocate,
+    input logic candidate_reg,
+    input logic m_clean_poison,
+    input logic [`KMR_LINKS-1:0] m_clean_sharers,
+    input logic m_clean_owned,
+    input logic [`KMR_LINKS-1:0] pass_reg,
+    input logic [`KMR_LINKS-1:0] done_reg,
+    input logic [`KMR_LINKS-1:0] cleaning_reg,
+    input logic [`KMR_LINKS-1:0] link_down
+);
+
+  // one set in flight at a time, and its result arrives at the fixed latency
+  a_one_in_flight :
+  assert property (@(posedge clk) disable iff (rst) !(wait_reg && issue_reg));
+  a_result_expected :
+  assert property (@(posedge clk) disable iff (rst) result_mine |-> wait_reg);
+  a_result_latency :
+  assert property (@(posedge clk) disable iff (rst) walk_mine |-> ##LATENCY result_mine);
+
+  // a clean-up never keeps a link of its pass, and a poisoned line keeps no sharer
+  a_clean_drops_pass :
+  assert property (@(posedge clk) disable iff (rst) allocate |-> (m_clean_sharers & pass_reg) == '0);
+  a_poison_empty :
+  assert property (@(posedge clk) disable iff (rst)
+      allocate && m_clean_poison |-> m_clean_sharers == '0 && !m_clean_owned);
+  a_allocate_candidate :
+  assert property (@(posedge clk) disable iff (rst) allocate |-> candidate_reg && running_reg);
+
+  // only lost links are cleaned, and a finished link stays finished
+  a_cleaning_down :
+  assert property (@(posedge clk) disable iff (rst) (cleaning_reg & ~link_down) == '0);
+  a_done_cleaning :
+  assert property (@(posedge clk) disable iff (rst) (done_reg & ~cleaning_reg) == '0);
+  a_done_kept :
+  assert property (@(posedge clk) disable iff (rst) ($past(done_reg) & ~done_reg) == '0);
+
+  c_poison :
+  cover property (@(posedge clk) disable iff (rst) allocate && m_clean_poison);
+  c_shared :
+  cover property (@(posedge clk) disable iff (rst) allocate && !m_clean_poison && m_clean_sharers != '0);
+  c_done :
+  cover property (@(posedge clk) disable iff (rst) done_reg != '0);
+
+endmodule
+
+bind kmr_home_walk kmr_home_walk_chk #(
+    .LATENCY(LATENCY)
+) u_kmr_home_walk_chk (
+    .clk(clk),
+    .rst(rst),
+    .wait_reg(wait_reg),
+    .issue_reg(issue_reg),
+    .running_reg(running_reg),
+    .result_mine(result_mine),
+    .walk_mine(walk_mine),
+    .allocate(allocate),
+    .candidate_reg(candidate_reg),
+    .m_clean_poison(m_clean_poison),
+    .m_clean_sharers(m_clean_sharers),
+    .m_clean_owned(m_clean_owned),
+    .pass_reg(pass_reg),
+    .done_reg(done_reg),
+    .cleaning_reg(cleaning_reg),
+    .link_down(link_down)
+);

@@ -1,0 +1,232 @@
+`include "kmr_defs.vh"
+
+module kmr_home_walk #(
+    parameter LATENCY = 7
+) (
+    input clk,
+    input rst,
+    input [`KMR_SLICE_W-1:0] slice_id,
+    input [`KMR_SOCKET_W-1:0] socket_id,
+    input [15:0] cfg_hold,
+    input [`KMR_LINKS-1:0] link_down,
+
+    // scrub sets from the engine, dropped while one waits
+    input s_scrub_valid,
+    input [`KMR_DIR_SET_W-1:0] s_scrub_set,
+
+    // directory walk port and results
+    output m_walk_valid,
+    input s_walk_ready,
+    output [`KMR_DIR_SET_W-1:0] m_walk_set,
+    input s_result_valid,
+    input [1:0] s_result_op,
+    input [`KMR_DIR_WAYS*`KMR_DIR_DATA_W-1:0] s_result_entries,
+    input [`KMR_DIR_WAYS-1:0] s_result_lost,
+    input [`KMR_DIR_WAYS-1:0] s_result_busy,
+
+    // clean-up of one way in a reserved entry of the table
+    output [`KMR_LINE_W-1:0] m_clean_line,
+    input s_clean_present,
+    input s_reserved_free,
+    input s_victim_alloc,
+    output m_clean_alloc,
+    output [`KMR_DIR_WAY_W-1:0] m_clean_way,
+    output [`KMR_LINKS-1:0] m_clean_sharers,
+    output m_clean_owned,
+    output m_clean_poison,
+
+    // links whose hold has passed, and links whose clean-up has ended
+    output [`KMR_LINKS-1:0] m_cleaning,
+    output [`KMR_LINKS-1:0] m_cleanup_done
+);
+
+  localparam LINKS = `KMR_LINKS;
+  localparam WAYS = `KMR_DIR_WAYS;
+  localparam WAY_W = `KMR_DIR_WAY_W;
+  localparam SET_W = `KMR_DIR_SET_W;
+  localparam DATA_W = `KMR_DIR_DATA_W;
+  localparam TAG_W = 24;
+  // entry fields, as KMR_DIR_E_STATE and KMR_DIR_E_SHARERS
+  localparam STATE_LSB = 28;
+  localparam SHARERS_LSB = 24;
+  localparam LINE_W = `KMR_LINE_W;
+  localparam HOLD_W = 16 + 12;
+  localparam [1:0] OP_WALK = 2'd2;
+  localparam [SET_W-1:0] LAST_SET = {SET_W{1'b1}};
+
+  function automatic [LINE_W-1:0] entry_line;
+    input [TAG_W-1:0] tag;
+    input [SET_W-1:0] set;
+    input [`KMR_SOCKET_W-1:0] socket;
+    input [`KMR_SLICE_W-1:0] slice;
+    begin
+      entry_line = {
+        socket,
+        tag,
+        set ^ tag[SET_W-1:0] ^ tag[TAG_W-1:SET_W],
+        slice ^ socket ^ set[1:0] ^ set[3:2] ^ set[5:4] ^ set[7:6] ^ set[9:8] ^ set[11:10]
+      };
+    end
+  endfunction
+
+  // hold of each lost link, counted from its loss
+  reg [HOLD_W-1:0] hold_count_reg[0:LINKS-1];
+  reg [LINKS-1:0] cleaning_reg;
+  wire [HOLD_W-1:0] hold_limit = {cfg_hold, 12'd0};
+
+  genvar link;
+  generate
+    for (link = 0; link < LINKS; link = link + 1) begin : g_hold
+      always @(posedge clk) begin
+        if (rst | ~link_down[link]) begin
+          hold_count_reg[link] <= {HOLD_W{1'b0}};
+          cleaning_reg[link]   <= 1'b0;
+        end else if (~cleaning_reg[link]) begin
+          hold_count_reg[link] <= hold_count_reg[link] + 1'b1;
+          cleaning_reg[link]   <= hold_count_reg[link] >= hold_limit;
+        end
+      end
+    end
+  endgenerate
+
+  // A pass walks every set of the slice for the links whose hold had passed when it began. A set
+  // is read again after each clean-up it starts, and while a way to clean is busy, until none is
+  // left, so the walk never overtakes a transaction that still changes the line.
+  reg running_reg;
+  reg issue_reg;
+  reg wait_reg;
+  reg candidate_reg;
+  reg [SET_W-1:0] set_reg;
+  reg [LINKS-1:0] pass_reg;
+  reg [LINKS-1:0] done_reg;
+  reg [LATENCY-1:0] flight_reg;
+  reg [LINE_W-1:0] clean_line_reg;
+  reg [WAY_W-1:0] clean_way_reg;
+  reg [LINKS-1:0] clean_sharers_reg;
+  reg clean_owned_reg;
+  reg clean_poison_reg;
+  reg scrub_valid_reg;
+  reg [SET_W-1:0] scrub_set_reg;
+
+  wire walk_take = (issue_reg | scrub_valid_reg) & s_walk_ready;
+  wire walk_mine = issue_reg & s_walk_ready;
+  wire start = ~running_reg & |(cleaning_reg & ~done_reg);
+  wire result_mine = s_result_valid & (s_result_op == OP_WALK) & flight_reg[LATENCY-1];
+
+  // ways that still name a link of this pass
+  reg [WAYS-1:0] need;
+  reg [WAYS-1:0] candidate;
+  reg [WAYS-1:0] first;
+
+  always @* begin : b_need
+    integer way;
+
+    for (way = 0; way < WAYS; way = way + 1) begin
+      need[way] = (s_result_entries[way*DATA_W+STATE_LSB+:2] == `KMR_DIR_ST_VALID) & ~s_result_lost[way]
+          & |(s_result_entries[way*DATA_W+SHARERS_LSB+:LINKS] & pass_reg);
+    end
+    candidate = need & ~s_result_busy;
+    first = candidate & ~(candidate - 1'b1);
+  end
+
+  reg [DATA_W-1:0] first_entry;
+  reg [ WAY_W-1:0] first_way;
+
+  always @* begin : b_first
+    integer way;
+
+    first_entry = {DATA_W{1'b0}};
+    first_way   = {WAY_W{1'b0}};
+    for (way = 0; way < WAYS; way = way + 1) begin
+      first_entry = first_entry | (s_result_entries[way*DATA_W+:DATA_W] & {DATA_W{first[way]}});
+      first_way   = first_way | (way[WAY_W-1:0] & {WAY_W{first[way]}});
+    end
+  end
+
+  wire [LINKS-1:0] first_sharers = first_entry[`KMR_DIR_E_SHARERS];
+  wire first_poison = first_entry[`KMR_DIR_E_OWNED] & |(first_sharers & pass_reg);
+  wire allocate = candidate_reg & s_reserved_free & ~s_clean_present & ~s_victim_alloc;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      running_reg <= 1'b0;
+      issue_reg <= 1'b0;
+      wait_reg <= 1'b0;
+      candidate_reg <= 1'b0;
+      pass_reg <= {LINKS{1'b0}};
+      done_reg <= {LINKS{1'b0}};
+      flight_reg <= {LATENCY{1'b0}};
+      scrub_valid_reg <= 1'b0;
+    end else begin
+      flight_reg <= {flight_reg[LATENCY-2:0], walk_mine};
+      candidate_reg <= 1'b0;
+
+      if (start) begin
+        running_reg <= 1'b1;
+        issue_reg <= 1'b1;
+        pass_reg <= cleaning_reg & ~done_reg;
+      end
+      if (walk_mine) begin
+        issue_reg <= 1'b0;
+        wait_reg  <= 1'b1;
+      end
+
+      // the set is done, clean one way and read it again, or read it again later
+      if (wait_reg & result_mine) begin
+        wait_reg <= 1'b0;
+        if (~|need) begin
+          if (set_reg == LAST_SET) begin
+            running_reg <= 1'b0;
+            done_reg <= done_reg | pass_reg;
+          end else begin
+            issue_reg <= 1'b1;
+          end
+        end else if (|candidate) begin
+          candidate_reg <= 1'b1;
+        end else begin
+          issue_reg <= 1'b1;
+        end
+      end
+      if (candidate_reg) begin
+        issue_reg <= 1'b1;
+      end
+
+      // scrub sets wait behind the clean-up walk
+      if (s_scrub_valid & ~scrub_valid_reg) begin
+        scrub_valid_reg <= 1'b1;
+      end else if (walk_take & ~issue_reg) begin
+        scrub_valid_reg <= 1'b0;
+      end
+    end
+
+    if (start) begin
+      set_reg <= {SET_W{1'b0}};
+    end else if (wait_reg & result_mine & ~|need & (set_reg != LAST_SET)) begin
+      set_reg <= set_reg + 1'b1;
+    end
+    if (s_scrub_valid & ~scrub_valid_reg) begin
+      scrub_set_reg <= s_scrub_set;
+    end
+    if (wait_reg & result_mine) begin
+      clean_line_reg <= entry_line(first_entry[`KMR_DIR_E_TAG], set_reg, socket_id, slice_id);
+      clean_way_reg <= first_way;
+      clean_sharers_reg <= first_poison ? {LINKS{1'b0}} : first_sharers & ~pass_reg;
+      clean_owned_reg <= first_entry[`KMR_DIR_E_OWNED] & ~first_poison;
+      clean_poison_reg <= first_poison;
+    end
+  end
+
+  assign m_walk_valid = issue_reg | scrub_valid_reg;
+  assign m_walk_set = issue_reg ? set_reg : scrub_set_reg;
+  assign m_clean_line = clean_line_reg;
+  assign m_clean_alloc = allocate;
+  assign m_clean_way = clean_way_reg;
+  assign m_clean_sharers = clean_sharers_reg;
+  assign m_clean_owned = clean_owned_reg;
+  assign m_clean_poison = clean_poison_reg;
+  assign m_cleaning = cleaning_reg;
+  assign m_cleanup_done = done_reg;
+
+  wire unused_result = ^first_entry[`KMR_DIR_E_STATE];
+
+endmodule
