@@ -345,15 +345,16 @@ before it escalates. It takes the lowest-numbered invalid way that is not busy. 
 is the first valid way at or after the round-robin pointer of the slice that is neither busy nor the
 broadcast way, and the pointer steps once per lookup. The way of every active operation is marked
 busy through the LTT. The decision stage then probes the hazard CAM with the victim's line, and a
-victim whose line has any CAM entry (a request that waits, is woken or parked, a snoop or an
-eviction) is refused, so the request finds no way and parks. A new line whose CAM search is in the
+victim whose line has any CAM entry (a request that waits or is woken, a snoop or an eviction)
+is refused, so the request finds no way and parks. A new line whose CAM search is in the
 cycle of the probe is not yet in the CAM, and it is placed behind the eviction entry that the build
 stage writes a cycle later.
 
-A parked request locks the entries of its line in the other clusters. Two requests of different
-clusters whose sets are full of each other's lines can therefore park for each other, and nothing
-wakes them unless another operation holding a way of either set ends. The pipeline model has one
-cluster and does not reach this case, which the design does not yet resolve.
+A parked request gives up its hazard CAM entry through the end arbiter, so its line's entries in the
+other clusters can be chosen as victims while it waits. When it repeats its lookup it inserts itself
+again at the tail of its line, behind any eviction of the line that started meanwhile. Two requests
+of different clusters whose sets are full of each other's lines therefore never park for each other
+for ever. Parking is not fair, because a woken request is not necessarily the oldest parked one.
 
 When the chosen way holds a line, the request also takes one of the slice's 16 eviction entries, which
 starts an eviction transaction on the victim line. The eviction sends SnpInv to every holder of the
@@ -421,8 +422,54 @@ for link data, and two read ports, for grants and for memory writes. Memory read
 so it passes a four-beat queue that holds it while the buffer stages writes. Grants and memory writes
 are read into short output queues only when the queue has room for the whole line.
 
-The home opens when the sweep has ended and every link reports up, or once HOLD has passed with a link
-down. A link that is disabled through LINK_ENABLE must therefore be reported up to the home tracker.
+The home opens when its directory sweep has ended and every link reports up. When a link is
+contained first, the home opens once every link is up or contained and HOLD has passed since the end
+of the sweep. A link that is disabled through LINK_ENABLE must therefore be reported up to the home
+tracker.
+
+An entry that waits for a snoop answer, a CompAck or WbData from a link that is not contained has a
+socket timeout (TO_SNOOP). The wait is counted in steps of 256 cycles against
+ceil(TO_SNOOP / 256) + 1 steps and starts again from zero whenever a response or data beat arrives for
+the entry, so an entry expires between TO_SNOOP and TO_SNOOP + 512 cycles after its wait began. A
+limit of 0 turns the timeout off. On expiry the entry asks for one cycle for the containment of every
+link it waits on and reports a TIMEOUT with level 1 (socket), the lowest of those links and its line.
+The entry keeps waiting until the link is contained and then completes as for a lost socket.
+
+When a link is contained, the home tracker takes and drops every request, response and data beat that
+arrives from it. A transaction that still needs a snoop answer, CompAck or WbData from the lost socket
+stops waiting for it. A read then completes with an error grant, which gives the requester no state,
+and dirty data that it has received still goes to memory. A contended RdShared for a line that a
+lost socket holds in S is not turned into RdUnique, so it is granted S without a snoop of the lost
+socket. A way whose entry names a lost sharer is not chosen as a victim, and the transaction looks up
+again. A back-invalidation that is already under way keeps waiting for the lost socket until that
+socket's clean-up starts, because freeing the way earlier would let the line be granted while the
+lost socket may still hold it.
+
+Each contained link has its own HOLD counter, started when the link is contained. When HOLD has
+passed, the clean-up walk (``kmr_home_walk``) reads every set of the slice through the walk port of
+the directory, which takes it in turn with the lookups. For each valid way that names a lost
+link, the walk starts a clean-up in a reserved entry, which removes the lost link from the directory
+entry. When the lost socket owned the line, the reserved entry writes two poisoned beats to memory,
+reports the line as lost and frees the way, and the line stays blocked behind the reserved entry
+until the write response. A back-invalidation whose owner was lost ends in the same way. The walk
+reads a set again after each clean-up it starts, and again later while a way to clean is busy, so it
+never overtakes a transaction that still changes the line. When the last set is done, CLEANUP_DONE
+(``m_cleanup_done``) is set for every link of the pass. A link whose HOLD passes during a pass is
+cleaned by the next pass.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - clean-up walk
+     - cost
+   * - set without a way to clean
+     - about 10 cycles, the seven-cycle directory latency and the issue
+   * - pass over the 4,096 sets of an idle slice
+     - about 41,000 cycles
+   * - pass under constant traffic
+     - no stated bound, because the walk shares the directory with transactions and waits for busy
+       ways
 
 Remote tracker, writeback buffer and snoop handler
 ==================================================
@@ -466,8 +513,21 @@ every entry still waiting for Data from that home receives the missing beats as 
 I, ERR set, poisoned zero data). Error grants and good Data beats from other homes take turns, so
 neither holds the other off. The core's CompAck then frees the entry without a CompAck to the home.
 WriteBacks and Evicts for that home are taken and dropped. Writeback buffer entries of that home are
-freed, before or after WbGo, unless their data is being read out, and buffer snoops that arrive from
-the down link are taken and dropped. The TO_REQ timeout is not built in the remote side.
+never launched toward it. They are freed, before or after WbGo, unless their data is being read out,
+and the buffer search ignores them from the moment the link is contained. Buffer snoops that arrive
+from the down link are taken and dropped. Every dirty line dropped for the lost home, from a WriteBack
+taken after the loss or from a freed entry, is reported as lost data (POISON class, DETAIL 3). An
+entry whose data went to a snoop is freed without a report, because the line reached the home with the
+snoop answer.
+
+A remote tracker entry that waits for Data from a home behind a link, and a writeback buffer entry
+that waits for WbGo from such a home, have a request timeout (TO_REQ). Entries bound for the loopback
+have none. The wait is counted in steps of 256 cycles as in the home tracker, so an entry expires
+between TO_REQ and TO_REQ + 512 cycles after its wait began. A remote tracker entry starts again from
+zero with each Data beat. A limit of 0 turns the timeout off. On expiry the entry asks for one cycle
+for the containment of its home's link and reports a TIMEOUT with level 2 (request), the link and the
+line. The slice passes the home tracker's TIMEOUT and lost-line reports ahead of those of the remote
+side. The entry keeps waiting until the link is contained and then completes as described above.
 
 The snoop handler takes snoops from the three links and from the home tracker of its own slice, one at
 a time per source, whenever an LTT snoop entry of the line's slice is free. Its lookups have the
@@ -477,10 +537,13 @@ the local home tracker.
 
 Inside a slice the engine, the remote side and the home tracker exchange link messages. On each VC
 the sending units are merged by two round-robin arbiters, one toward the link switch and one toward
-the loopback, each with its own two-entry buffer, so loopback traffic never waits for a link. On DAT
-the arbiter toward the link switch keeps a link for the unit that sent beat 0 of a message until its
-beat 1, because the link sends the two beats of a message back to back. A unit must therefore not
-start a second DAT message toward a link before the beat 1 of the first. Messages from the link switch
+the loopback, each with its own two-entry buffer, so loopback traffic never waits for a link. The link
+switch locks a link for the slice from beat 0 to beat 1 of a DAT message, and the slice has one DAT
+stream toward it. The arbiter toward the link switch therefore keeps the whole link side, not only
+one link, for the unit that sent beat 0 until that unit sends beat 1 on the same link. Other units
+wait meanwhile, and a single beat with CANCEL set opens no pair. A unit that offers anything but the
+beat 1 of its open message stalls the link side, so it must send the two beats of a message toward
+the link switch back to back. Messages from the link switch
 and from the loopback are merged again per receiving unit, each with its own buffer.
 
 .. list-table::

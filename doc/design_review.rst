@@ -58,7 +58,7 @@ yet, and one marked not yet passing exists but has not passed against the design
      - Broadcast only on a miss of every valid way, one broadcast way per set with a count, release
        when the count reaches zero, dirty data found goes home.
      - dv/unit/engine_lookup tests count_race and two_lost for the count, and dv/unit/engine test
-       ue_alias_set (planned, the engine does not yet act on broadcast ways)
+       ue_alias_set (planned)
    * - A7
      - A link goes down while the lost socket holds lines of this home. A later ReadUnique either
        grants M while the lost socket still reads, or fails forever, and directory sets fill up.
@@ -207,8 +207,10 @@ yet, and one marked not yet passing exists but has not passed against the design
      - Two requests whose snoop filter sets are full of each other's parked lines wait for ever,
        because a parked request keeps its line's entries from being chosen as victims.
      - high
-     - None yet. An eviction that may go ahead of parked requests is the likely fix.
-     - none (open)
+     - A parked request gives up its hazard CAM entry and inserts itself again at the tail of its line
+       when it repeats its lookup, so an eviction of its line can go ahead of it.
+     - dv/unit/engine test park_cycle (two sets full of each other's lines with every eviction entry
+       held by slow back-invalidations, which hangs without the fix)
    * - C8
      - The broadcast way of a set becomes uncorrectable and its count is lost, so the lines it covered
        are no longer covered by any entry.

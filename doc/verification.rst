@@ -186,8 +186,14 @@ Cover points
        ``four_socket/parked_alias_crossed``
    * - completion bound under one-line contention
      - ``four_socket/all_cores_one_line``, ``four_socket/one_line_mixed``
-   * - link errors and the throughput figure
-     - ``four_socket/link_errors``
+   * - link errors and the throughput figure, every message delivered once and in order (the message
+       ledger of the four-socket testbench), throughput per link against the same operations run clean
+     - ``four_socket/link_errors``, ``four_socket/link_error_links``
+   * - eight failed replays in a row, then a retrain that resumes from the oldest unacknowledged flit
+     - ``four_socket/link_retrain_resume``
+   * - a failed retrain, with every read bound for the lost socket completing with ERR and poisoned
+       beats while the other sockets finish their traffic
+     - ``four_socket/retrain_fail_errors``
    * - array errors at one per 10,000 lookups
      - ``four_socket/array_errors``
    * - lookup rate
@@ -217,7 +223,10 @@ Each race of the section Races of Kenmare-SCB Interface is covered by a directed
 offers two operations on a fresh line at every offset from -40 to 40 cycles of each other after a
 setup, so the crossing moves one cycle at a time through every phase of the first operation. It
 reports how often the two requests overlapped at the ports and which was answered first, and fails
-when they never overlapped.
+when they never overlapped. Every four-socket test also prints how often each race class below was
+seen at the cluster ports, memory ports and links, and a ``race_*`` test fails when its own class was
+never seen. The classes are inferred from the messages within fixed windows, so the counts are
+approximate.
 
 .. list-table::
    :header-rows: 1

@@ -1,10 +1,7 @@
 `include "kmr_defs.vh"
 
-// Message accounting on every PHY pair. Each message of a new sequenced flit is queued when the
-// sender puts it on the lane, and each message of a flit that the receiver must accept is matched
-// against the head of that queue. Delivered messages are also paired into transactions (request,
-// Data and CompAck, WriteBack, WbGo and WbData, snoop and answer), so that a message that the far
-// bridge duplicates or drops after the link shows up as an answer too many or one missing.
+// Delivered messages are also paired into transactions, so that a message that the far bridge
+// duplicates or drops after the link shows up as an answer too many or one missing.
 module kmr_sys4_link_ledger
   import kmr_sys_pkg::*;
   import kmr_link_pkg::*;
@@ -176,8 +173,8 @@ module kmr_sys4_link_ledger
         LOP_COMP_ACK: begin
           key = f * TAGS + source;
           if (!reads.exists(key) || reads[key].beats != 2)
-            problem(p, $sformatf("CompAck from socket %0d for tag %h without a complete Data", f,
-                                 source));
+            problem(p, $sformatf(
+                    "CompAck from socket %0d for tag %h without a complete Data", f, source));
           else begin
             reads.delete(key);
             closed++;
@@ -192,8 +189,8 @@ module kmr_sys4_link_ledger
         LOP_SNP_RESP: begin
           key = (t * TAGS + tag) * 4 + f;
           if (!snoops.exists(key) || snoops[key].beats != 0)
-            problem(p, $sformatf("SnpResp from socket %0d for tag %h without a waiting snoop", f,
-                                 tag));
+            problem(p, $sformatf(
+                    "SnpResp from socket %0d for tag %h without a waiting snoop", f, tag));
           else begin
             snoops.delete(key);
             closed++;
@@ -209,15 +206,19 @@ module kmr_sys4_link_ledger
         LOP_DATA: begin
           key = t * TAGS + tag;
           if (!reads.exists(key) || reads[key].beats >= 2)
-            problem(p, $sformatf("Data beat %0d to socket %0d tag %h without a waiting read",
-                                 m.header[`KMR_LDAT_BEAT], t, tag));
+            problem(p, $sformatf(
+                    "Data beat %0d to socket %0d tag %h without a waiting read",
+                    m.header[`KMR_LDAT_BEAT],
+                    t,
+                    tag
+                    ));
           else reads[key].beats++;
         end
         LOP_SNP_RESP_DATA: begin
           key = (t * TAGS + tag) * 4 + f;
           if (!snoops.exists(key) || snoops[key].beats >= 2)
-            problem(p, $sformatf("SnpRespData beat from socket %0d tag %h without a waiting snoop",
-                                 f, tag));
+            problem(p, $sformatf(
+                    "SnpRespData beat from socket %0d tag %h without a waiting snoop", f, tag));
           else begin
             snoops[key].beats++;
             if (snoops[key].beats == 2) begin
@@ -296,14 +297,22 @@ module kmr_sys4_link_ledger
     messages_of(flit, list);
     foreach (list[i]) begin
       if (in_flight[p][d].size() == 0) begin
-        problem(p, $sformatf("direction %0d delivered %s, which was never sent", d, message_text(
-                             list[i])));
+        problem(p, $sformatf(
+                "direction %0d delivered %s, which was never sent", d, message_text(list[i])));
         continue;
       end
       head = in_flight[p][d].pop_front();
       if (head != list[i])
-        problem(p, $sformatf("direction %0d delivered %s where %s was sent next", d, message_text(
-                             list[i]), message_text(head)));
+        problem(p, $sformatf(
+                "direction %0d delivered %s where %s was sent next",
+                d,
+                message_text(
+                    list[i]
+                ),
+                message_text(
+                    head
+                )
+                ));
       if (vc_of(list[i]) >= 0) delivered[p][d][vc_of(list[i])]++;
       pair_message(p, d, list[i]);
     end
@@ -317,30 +326,48 @@ module kmr_sys4_link_ledger
       for (int d = 0; d < 2; d++) begin
         count += in_flight[p][d].size();
         if (report && in_flight[p][d].size() != 0)
-          $display("LEDGER open: pair %0d direction %0d holds %0d undelivered messages", p, d,
-                   in_flight[p][d].size());
+          $display(
+              "LEDGER open: pair %0d direction %0d holds %0d undelivered messages",
+              p,
+              d,
+              in_flight[p][d].size()
+          );
       end
     end
     foreach (reads[key])
     if (!link_lost[reads[key].pair]) begin
       count++;
       if (report)
-        $display("LEDGER open: read of socket %0d tag %h since cycle %0d, %0d Data beats", key / TAGS,
-                 key % TAGS, reads[key].opened, reads[key].beats);
+        $display(
+            "LEDGER open: read of socket %0d tag %h since cycle %0d, %0d Data beats",
+            key / TAGS,
+            key % TAGS,
+            reads[key].opened,
+            reads[key].beats
+        );
     end
     foreach (writebacks[key])
     if (!link_lost[writebacks[key].pair]) begin
       count++;
       if (report)
-        $display("LEDGER open: WriteBack of socket %0d tag %h since cycle %0d", key / TAGS,
-                 key % TAGS, writebacks[key].opened);
+        $display(
+            "LEDGER open: WriteBack of socket %0d tag %h since cycle %0d",
+            key / TAGS,
+            key % TAGS,
+            writebacks[key].opened
+        );
     end
     foreach (snoops[key])
     if (!link_lost[snoops[key].pair]) begin
       count++;
       if (report)
-        $display("LEDGER open: snoop of home %0d tag %h to socket %0d since cycle %0d",
-                 key / (4 * TAGS), (key / 4) % TAGS, key % 4, snoops[key].opened);
+        $display(
+            "LEDGER open: snoop of home %0d tag %h to socket %0d since cycle %0d",
+            key / (4 * TAGS),
+            (key / 4) % TAGS,
+            key % 4,
+            snoops[key].opened
+        );
     end
     return count;
   endfunction
@@ -351,18 +378,18 @@ module kmr_sys4_link_ledger
     for (int p = 0; p < PAIRS; p++) begin
       if (link_lost[p]) continue;
       for (int d = 0; d < 2; d++)
-        for (int vc = 0; vc < VCS; vc++)
-          if (sent[p][d][vc] != delivered[p][d][vc])
-            return $sformatf(
-                "pair %0d direction %0d sent %0d %s messages and delivered %0d",
-                p,
-                d,
-                sent[p][d][vc],
-                vc_name(
-                    vc
-                ),
-                delivered[p][d][vc]
-            );
+      for (int vc = 0; vc < VCS; vc++)
+      if (sent[p][d][vc] != delivered[p][d][vc])
+        return $sformatf(
+            "pair %0d direction %0d sent %0d %s messages and delivered %0d",
+            p,
+            d,
+            sent[p][d][vc],
+            vc_name(
+                vc
+            ),
+            delivered[p][d][vc]
+        );
     end
     if (problems.size() != 0) return problems[0];
     if (open != 0) return $sformatf("%0d messages or transactions are still open", open);
@@ -372,10 +399,9 @@ module kmr_sys4_link_ledger
   function automatic void summary();
     longint total = 0;
     for (int p = 0; p < PAIRS; p++)
-      for (int d = 0; d < 2; d++)
-        for (int vc = 0; vc < VCS; vc++) total += delivered[p][d][vc];
-    $display("message ledger: %0d messages delivered, %0d transactions closed, %0d problems", total,
-             closed, problems.size());
+    for (int d = 0; d < 2; d++) for (int vc = 0; vc < VCS; vc++) total += delivered[p][d][vc];
+    $display("message ledger: %0d messages delivered, %0d transactions closed, %0d problems",
+             total, closed, problems.size());
   endfunction
 
   initial begin

@@ -1,40 +1,37 @@
 `include "kmr_defs.vh"
 
-// Counts how often the race classes of the test plan occur, from what the cluster ports, the memory
-// ports and the links show. A class is hit when two of its operations are open on one line of one
-// socket at the same time. Windows open and close on port and link messages, and link messages are
-// taken when the sender first puts them on the lane. The counts are a measure of the stimulus and
-// check nothing about the outcome.
+// A race class is hit when two of its windows are open on one line of one socket. Link messages
+// count from their first transmission, and the counts measure the stimulus only.
 module kmr_sys4_race_count
   import kmr_sys_pkg::*;
   import kmr_link_pkg::*;
   import kmr_ref_pkg::*;
 #(
     parameter int SOCKETS = 4,
-    parameter int PAIRS = 6
+    parameter int PAIRS   = 6
 ) (
-    input logic                                                clk,
-    input logic [SOCKETS-1:0]                                  rst,
-    input logic [SOCKETS-1:0][         CLUSTERS-1:0]           req_valid,
-    input logic [SOCKETS-1:0][CLUSTERS*`KMR_CREQ_W-1:0]        req_msg,
-    input logic [SOCKETS-1:0][         CLUSTERS-1:0]           snp_valid,
-    input logic [SOCKETS-1:0][CLUSTERS*`KMR_CSNP_W-1:0]        snp_msg,
-    input logic [SOCKETS-1:0][         CLUSTERS-1:0]           rspu_valid,
-    input logic [SOCKETS-1:0][CLUSTERS*`KMR_CRSPU_W-1:0]       rspu_msg,
-    input logic [SOCKETS-1:0][         CLUSTERS-1:0]           rspd_valid,
-    input logic [SOCKETS-1:0][CLUSTERS*`KMR_CRSPD_W-1:0]       rspd_msg,
-    input logic [SOCKETS-1:0][         CLUSTERS-1:0]           datd_valid,
-    input logic [SOCKETS-1:0][CLUSTERS*`KMR_CDATD_W-1:0]       datd_msg,
-    input logic [SOCKETS-1:0][            PORTS-1:0]           aw_valid,
-    input logic [SOCKETS-1:0][            PORTS-1:0]           aw_ready,
-    input logic [SOCKETS-1:0][PORTS*`KMR_AXI_ADDR_W-1:0]       aw_addr,
-    input logic [SOCKETS-1:0][            PORTS-1:0]           ar_valid,
-    input logic [SOCKETS-1:0][            PORTS-1:0]           ar_ready,
-    input logic [SOCKETS-1:0][PORTS*`KMR_AXI_ADDR_W-1:0]       ar_addr,
-    input logic [  PAIRS-1:0]                                  a_tx_valid,
-    input logic [  PAIRS-1:0][       `KMR_FLIT_W-1:0]          a_tx_flit,
-    input logic [  PAIRS-1:0]                                  b_tx_valid,
-    input logic [  PAIRS-1:0][       `KMR_FLIT_W-1:0]          b_tx_flit
+    input logic                                          clk,
+    input logic [SOCKETS-1:0]                            rst,
+    input logic [SOCKETS-1:0][             CLUSTERS-1:0] req_valid,
+    input logic [SOCKETS-1:0][ CLUSTERS*`KMR_CREQ_W-1:0] req_msg,
+    input logic [SOCKETS-1:0][             CLUSTERS-1:0] snp_valid,
+    input logic [SOCKETS-1:0][ CLUSTERS*`KMR_CSNP_W-1:0] snp_msg,
+    input logic [SOCKETS-1:0][             CLUSTERS-1:0] rspu_valid,
+    input logic [SOCKETS-1:0][CLUSTERS*`KMR_CRSPU_W-1:0] rspu_msg,
+    input logic [SOCKETS-1:0][             CLUSTERS-1:0] rspd_valid,
+    input logic [SOCKETS-1:0][CLUSTERS*`KMR_CRSPD_W-1:0] rspd_msg,
+    input logic [SOCKETS-1:0][             CLUSTERS-1:0] datd_valid,
+    input logic [SOCKETS-1:0][CLUSTERS*`KMR_CDATD_W-1:0] datd_msg,
+    input logic [SOCKETS-1:0][                PORTS-1:0] aw_valid,
+    input logic [SOCKETS-1:0][                PORTS-1:0] aw_ready,
+    input logic [SOCKETS-1:0][PORTS*`KMR_AXI_ADDR_W-1:0] aw_addr,
+    input logic [SOCKETS-1:0][                PORTS-1:0] ar_valid,
+    input logic [SOCKETS-1:0][                PORTS-1:0] ar_ready,
+    input logic [SOCKETS-1:0][PORTS*`KMR_AXI_ADDR_W-1:0] ar_addr,
+    input logic [  PAIRS-1:0]                            a_tx_valid,
+    input logic [  PAIRS-1:0][          `KMR_FLIT_W-1:0] a_tx_flit,
+    input logic [  PAIRS-1:0]                            b_tx_valid,
+    input logic [  PAIRS-1:0][          `KMR_FLIT_W-1:0] b_tx_flit
 );
 
   // race classes, in the order of the test plan
@@ -222,8 +219,15 @@ module kmr_sys4_race_count
       void'(recent_lines[s].pop_front());
     end
     foreach (recent_lines[s][i])
-    if (recent_lines[s][i] != line && slice_of(recent_lines[s][i]) == slice_of(line) &&
-        sf_set_of(recent_lines[s][i]) == sf_set_of(line)) begin
+    if (recent_lines[s][i] != line && slice_of(
+            recent_lines[s][i]
+        ) == slice_of(
+            line
+        ) && sf_set_of(
+            recent_lines[s][i]
+        ) == sf_set_of(
+            line
+        )) begin
       hit(RC_PASSING);
       same_set_pairs++;
     end
@@ -262,7 +266,8 @@ module kmr_sys4_race_count
   function automatic void end_request(int s, int c, int id);
     request_t entry = requests[s][c][id];
     if (!entry.valid) return;
-    if (entry.op == OP_READ_SHARED || entry.op == OP_READ_UNIQUE) close_window(W_READ, s, entry.line);
+    if (entry.op == OP_READ_SHARED || entry.op == OP_READ_UNIQUE)
+      close_window(W_READ, s, entry.line);
     if (entry.op == OP_READ_UNIQUE) close_window(W_UNIQUE, s, entry.line);
     if (entry.upgrade) close_window(W_UPGRADE, s, entry.line);
     if (entry.forwarded) close_window(W_FORWARD, s, entry.line);
@@ -295,8 +300,13 @@ module kmr_sys4_race_count
       open_window(W_CROSS, s, line);
     end else if (op == OP_SNP_INV && entry >= EVICTION_ENTRY_LO) begin
       if (!eviction_answers.exists(key)) begin
-        if (open_of(W_FORWARD, s, line) > 0 || open_of(W_WB_BEFORE, s, line) > 0 ||
-            open_of(W_WB_BETWEEN, s, line) > 0) begin
+        if (open_of(
+                W_FORWARD, s, line
+            ) > 0 || open_of(
+                W_WB_BEFORE, s, line
+            ) > 0 || open_of(
+                W_WB_BETWEEN, s, line
+            ) > 0) begin
           hit(RC_SF_EVICT);
           sf_evict_busy++;
         end
@@ -306,7 +316,7 @@ module kmr_sys4_race_count
         end
         open_window(W_SF_EVICT, s, line);
         eviction_answers[key] = 0;
-        eviction_lines[key] = line;
+        eviction_lines[key]   = line;
       end
       eviction_answers[key]++;
     end
@@ -355,7 +365,7 @@ module kmr_sys4_race_count
 
   // memory, where a read that follows a write of its line closely had to wait for the response
   function automatic void on_memory(int s, bit write, logic [`KMR_AXI_ADDR_W-1:0] address);
-    line_t line = address[`KMR_AXI_ADDR_W-1:6];
+    line_t  line = address[`KMR_AXI_ADDR_W-1:6];
     longint key = line_key(s, line);
     if (write) begin
       last_write[key] = cycle_now();
@@ -383,8 +393,9 @@ module kmr_sys4_race_count
           hit(RC_BEHIND_WB);
           behind_request++;
         end
-        if (last_evict.exists(evict_key) && last_evicter[evict_key] != f &&
-            cycle_now() - last_evict[evict_key] <= EVICT_NEAR)
+        if (last_evict.exists(
+                evict_key
+            ) && last_evicter[evict_key] != f && cycle_now() - last_evict[evict_key] <= EVICT_NEAR)
           hit(RC_EVICT);
         open_window(W_REMOTE_READ, t, line);
         home_arrives(t, line, op == LOP_RD_UNIQUE);
@@ -399,7 +410,7 @@ module kmr_sys4_race_count
       end
       LOP_EVICT: begin
         if (open_of(W_REMOTE_READ, t, line) > 0 || open_of(W_HOME, f, line) > 0) hit(RC_EVICT);
-        last_evict[evict_key] = cycle_now();
+        last_evict[evict_key]   = cycle_now();
         last_evicter[evict_key] = f;
       end
       LOP_SNP_SHARED, LOP_SNP_UNIQUE, LOP_SNP_INV: begin
@@ -407,8 +418,13 @@ module kmr_sys4_race_count
         link_snoops[(f*TAGS+source)*4+t] = snoop;
 
         // a SnpInv that no request of the line at the home explains is a directory eviction
-        if (op == LOP_SNP_INV && open_of(W_REMOTE_READ, f, line) == 0 &&
-            open_of(W_READ, f, line) == 0 && open_of(W_READ, t, line) > 0)
+        if (op == LOP_SNP_INV && open_of(
+                W_REMOTE_READ, f, line
+            ) == 0 && open_of(
+                W_READ, f, line
+            ) == 0 && open_of(
+                W_READ, t, line
+            ) > 0)
           hit(RC_DIR_EVICT);
         home_arrives(t, line, snoop.invalidating);
       end
@@ -484,7 +500,7 @@ module kmr_sys4_race_count
   function automatic void forget_socket(int s);
     longint keys[$];
     for (int c = 0; c < CLUSTERS; c++)
-      for (int id = 0; id < IDS; id++) requests[s][c][id].valid = 1'b0;
+    for (int id = 0; id < IDS; id++) requests[s][c][id].valid = 1'b0;
     foreach (open_windows[key]) if (((key >> 40) & 3) == longint'(s)) keys.push_back(key);
     foreach (keys[i]) open_windows.delete(keys[i]);
     recent_lines[s].delete();
@@ -497,7 +513,7 @@ module kmr_sys4_race_count
 
   function automatic void report();
     for (int index = 0; index < CLASSES_RACE; index++)
-      $display("RACE CLASS %0d (%s): %0d", index + 1, class_title(index), hits[index]);
+    $display("RACE CLASS %0d (%s): %0d", index + 1, class_title(index), hits[index]);
     $display(
         "RACE CLASS detail: WriteBack before WbGo %0d, between WbGo and WbData %0d, socket WriteBack %0d; snoop filter eviction against a request %0d, a home snoop %0d, a busy line %0d; request behind a socket WriteBack %0d, memory read after a write %0d; snoop passing chained requests %0d, same-set requests %0d",
         writeback_before, writeback_between, writeback_after, sf_evict_request, sf_evict_snoop,

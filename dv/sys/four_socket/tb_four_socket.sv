@@ -655,11 +655,11 @@ module tb_four_socket
     int logged;
     bit [31:0] data;
 
-    u_env.allowed_classes[ERR_LINK_REPLAY] = 1'b1;
+    u_env.allowed_classes[ERR_LINK_REPLAY]  = 1'b1;
     u_env.allowed_classes[ERR_LINK_RETRAIN] = 1'b1;
     u_env.all_clusters_knob(KNOB_LATENCY_LIMIT, 0);
     u_env.hang_limit = 40000;
-    u_ledger.strict = 1'b1;
+    u_ledger.strict  = 1'b1;
     u_env.start_system();
     u_env.hot_pool(lines);
     u_env.start_random_all(lines, count);
@@ -682,19 +682,24 @@ module tb_four_socket
     // replays since the last advance of ACK seen by socket 0
     last_ack_change = u_ledger.ack_changed[PAIR][0];
     foreach (u_ledger.replay_cycles[PAIR][0][i])
-    if (u_ledger.replay_cycles[PAIR][0][i] > last_ack_change &&
+      if (u_ledger.replay_cycles[PAIR][0][i] > last_ack_change &&
         u_ledger.replay_cycles[PAIR][0][i] < requested)
-      in_a_row++;
-    $display("MEASURED retrain_after_replays %0d (retrain requested %0d cycles after the first bad flit)",
-             in_a_row, requested - start);
+        in_a_row++;
+    $display(
+        "MEASURED retrain_after_replays %0d (retrain requested %0d cycles after the first bad flit)",
+        in_a_row, requested - start);
     if (in_a_row != 8)
-      fail($sformatf("socket 0 retrained after %0d replays in a row, the specification's count is 8",
-                     in_a_row));
+      fail($sformatf(
+           "socket 0 retrained after %0d replays in a row, the specification's count is 8", in_a_row
+           ));
 
     u_env.wait_idle();
     if (u_env.u_phy.retrains[PAIR][0] != 1 || u_env.u_phy.retrains[PAIR][1] != 0)
-      fail($sformatf("the pair saw %0d retrains at socket 0 and %0d at socket 1, expected 1 and 0",
-                     u_env.u_phy.retrains[PAIR][0], u_env.u_phy.retrains[PAIR][1]));
+      fail($sformatf(
+           "the pair saw %0d retrains at socket 0 and %0d at socket 1, expected 1 and 0",
+           u_env.u_phy.retrains[PAIR][0],
+           u_env.u_phy.retrains[PAIR][1]
+           ));
     if (u_ledger.resumes[PAIR][0] == 0) fail("socket 0 sent no sequenced flit after the retrain");
     if (!u_ledger.resume_replayed[PAIR][0] ||
         u_ledger.resume_seq[PAIR][0] != u_ledger.resume_oldest[PAIR][0])
@@ -728,7 +733,7 @@ module tb_four_socket
 
   task automatic same_traffic(int pool_offset, int count, output longint requests,
                               output longint cycles, output longint flits[PAIRS][2]);
-    line_t  lines [$];
+    line_t lines[$];
     longint start;
     longint first_flits[PAIRS][2];
     u_env.hot_pool(lines, 64, pool_offset);
@@ -816,8 +821,9 @@ module tb_four_socket
     $display("MEASURED link_error_worst_link_loss %0.2f%% (requests per cycle loss %0.2f%%)",
              100.0 * worst, 100.0 * loss);
     if (clean_requests != noisy_requests)
-      $display("clean phases sent %0d requests and corrupted phases %0d", clean_requests,
-               noisy_requests);
+      $display(
+          "clean phases sent %0d requests and corrupted phases %0d", clean_requests, noisy_requests
+      );
     check_ledger("after the corrupted phases");
     u_env.finish_test();
   endtask
@@ -960,7 +966,8 @@ module tb_four_socket
       if ((s < 2) != (logged > 0))
         fail($sformatf("socket %0d logged %0d LINK_DOWN errors", s, logged));
       u_env.log_count(s, ERR_CONTAIN, logged);
-      if ((s < 2) != (logged > 0)) fail($sformatf("socket %0d logged %0d CONTAIN errors", s, logged));
+      if ((s < 2) != (logged > 0))
+        fail($sformatf("socket %0d logged %0d CONTAIN errors", s, logged));
       u_env.log_count(s, ERR_LINK_RETRAIN, logged);
       if (s >= 2 && logged != 0)
         fail($sformatf("socket %0d logged %0d LINK_RETRAIN errors", s, logged));
