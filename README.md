@@ -8,7 +8,7 @@ on one 533 MHz clock, and the testbench is SystemVerilog with a C reference mode
 Verilator 5.052.
 
 The block is not complete. Every unit of the top level `kmr_top` exists, passes lint and elaboration
-and passes its own tests, except the tests listed in `dv/known_failures`. In the two-socket system
+and passes its own tests, except the slice tests listed in `dv/known_failures`. In the two-socket system
 testbench, requests travel end to end through two `kmr_top` instances (a remote read, an
 intra-cluster forward, a cross-cluster read, a ReadUnique with invalidations, a WriteBack and Evict, a
 home snoop and the upgrade of a line held shared pass), on a build made before the latest engine,
@@ -135,7 +135,7 @@ weakness found while the units were built.
 | a ReadUnique that escalated although the socket held the line in O is fixed only from the case's walk-through | no engine test reproduces it, and the slice test random_snoop that showed it has not run on the landed engine |
 | the stale read seen once under another random order of grants was not reproduced | the engine testbench can no longer reach that order; grant rates 30, 49, 51 and 70 pass |
 | a request lookup issued just before an operation ends might choose that line's way as a victim with old presence bits | found by reading the lookup path, not shown by any test |
-| the slice testbench's new tests evict_alias, evict_alias_hot, wb_snoop, ru_snoop, bcast and random_bcast have only run on an older engine | on that engine the eviction, writeback and broadcast tests failed on faults that the landed engine fixes; their results on the landed design are those of the CI run; the slice testbench sends no requests from the links and reaches the snoop filter macros by hierarchical name |
+| the slice tests evict_alias, evict_alias_hot, random_hot and random_snoop_hot are listed as known failures | evict_alias sees no snoop filter eviction in a set shared by more lines than ways (not yet analysed), and the other three do not finish within the 600 s per-test limit on the loaded CI machine; in a CI run of the previous commit, stopped before its end, the other twelve slice tests that had finished passed (wb_snoop, ru_snoop, bcast, random_snoop and random_wide among them); the slice testbench sends no requests from the links and reaches the snoop filter macros by hierarchical name |
 | the inclusion check of the system testbench has not been shown to fire | the copy with a deliberately dropped presence-bit update converted, but its compile did not finish, so the run the review table asks for has not been made |
 | poison from a cluster or a link is logged with line address 0 | the line is not known where the beat is taken |
 | Kenmare-SCB Interface is silent on four reset and RAS details | whether memory is reset with the bridge, `m_phy_retrain_req` being dropped in reset before `s_phy_retrain_done`, a write to INJECT in the cycle of an injection (it arms the next one), and PSLVERR and `irq` in reset (held low) |
