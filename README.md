@@ -135,7 +135,7 @@ weakness found while the units were built.
 | a ReadUnique that escalated although the socket held the line in O is fixed only from the case's walk-through | no engine test reproduces it, and the slice test random_snoop that showed it has not run on the landed engine |
 | the stale read seen once under another random order of grants was not reproduced | the engine testbench can no longer reach that order; grant rates 30, 49, 51 and 70 pass |
 | a request lookup issued just before an operation ends might choose that line's way as a victim with old presence bits | found by reading the lookup path, not shown by any test |
-| the slice tests evict_alias, evict_alias_hot, random_hot and random_snoop_hot are listed as known failures | evict_alias sees no snoop filter eviction in a set shared by more lines than ways (not yet analysed), and the other three do not finish within the 600 s per-test limit on the loaded CI machine; in a CI run of the previous commit, stopped before its end, the other twelve slice tests that had finished passed (wb_snoop, ru_snoop, bcast, random_snoop and random_wide among them); the slice testbench sends no requests from the links and reaches the snoop filter macros by hierarchical name |
+| the slice tests evict_alias, evict_alias_hot, random_hot, random_snoop_hot and random_wide are listed as known failures | evict_alias sees no snoop filter eviction in a set shared by more lines than ways (not yet analysed), and the other four do not finish, or only sometimes finish, within the 600 s per-test limit on the loaded CI machine; in a CI run of the previous commit, stopped before its end, the other twelve slice tests that had finished passed (wb_snoop, ru_snoop, bcast, random_snoop and random_wide among them); the slice testbench sends no requests from the links and reaches the snoop filter macros by hierarchical name |
 | the inclusion check of the system testbench has not been shown to fire | the copy with a deliberately dropped presence-bit update converted, but its compile did not finish, so the run the review table asks for has not been made |
 | poison from a cluster or a link is logged with line address 0 | the line is not known where the beat is taken |
 | Kenmare-SCB Interface is silent on four reset and RAS details | whether memory is reset with the bridge, `m_phy_retrain_req` being dropped in reset before `s_phy_retrain_done`, a write to INJECT in the cycle of an injection (it arms the next one), and PSLVERR and `irq` in reset (held low) |
@@ -166,4 +166,4 @@ weakness found while the units were built.
 | the RAM wrapper keeps arrays of 4,096 bits or fewer in flops | the 64 x 64 RSP receive buffer of the link layer is 4,180 flops although a register-file macro fits it, and each 32-line writeback buffer keeps 32,768 data bits in flops |
 | testbench files of the link layer are not formatted by Verible | the formatter stops on a macro token in `tb_link.sv` |
 | the system testbenches are not run by `make test` or CI | one build of the two-socket system converts in about 10 minutes into 750 MB of C++, and its compile took over two hours on the loaded machine; they run only when named |
-| CI takes longer than ten minutes | the engine and home unit testbenches and their mutants take several minutes each to build |
+| CI takes far longer than ten minutes | in the last clean run the home unit testbench alone compiled for over 30 minutes (one 9.8 MB function of generated C++ at -Os), the slice tests run close to the 600 s per-test limit, and lint and elaboration run beside the tests, which adds to the load |
