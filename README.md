@@ -8,7 +8,8 @@ on one 533 MHz clock, and the testbench is SystemVerilog with a C reference mode
 Verilator 5.052.
 
 The block is not complete. Every unit of the top level `kmr_top` exists, passes lint and elaboration
-and passes its own tests, except the slice tests listed in `dv/known_failures`. In the two-socket system
+and passes its own tests, except the slice tests listed in `dv/known_failures` and the home tests,
+whose testbench did not finish compiling within the build limit in the last CI run. In the two-socket system
 testbench, requests travel end to end through two `kmr_top` instances (a remote read, an
 intra-cluster forward, a cross-cluster read, a ReadUnique with invalidations, a WriteBack and Evict, a
 home snoop and the upgrade of a line held shared pass), on a build made before the latest engine,
@@ -166,4 +167,4 @@ weakness found while the units were built.
 | the RAM wrapper keeps arrays of 4,096 bits or fewer in flops | the 64 x 64 RSP receive buffer of the link layer is 4,180 flops although a register-file macro fits it, and each 32-line writeback buffer keeps 32,768 data bits in flops |
 | testbench files of the link layer are not formatted by Verible | the formatter stops on a macro token in `tb_link.sv` |
 | the system testbenches are not run by `make test` or CI | one build of the two-socket system converts in about 10 minutes into 750 MB of C++, and its compile took over two hours on the loaded machine; they run only when named |
-| CI takes far longer than ten minutes | in the last clean run the home unit testbench alone compiled for over 30 minutes (one 9.8 MB function of generated C++ at -Os), the slice tests run close to the 600 s per-test limit, and lint and elaboration run beside the tests, which adds to the load |
+| CI does not finish and the home unit tests fail in it | in the last clean `.ci/run` (stopped unfinished after 35 minutes, during the mutants) lint passed 30 of 30 and elaboration 15 of 15, and `make test` ended 163 passed, 17 failed: all 16 home tests, because the home testbench's C++ compile (one 9.8 MB function at -Os) passed the 1,800 s build limit of `dv/bin/run`, and slice random_wide, which ran past the 600 s test limit and is now listed in `dv/known_failures`; the home tests passed 16 of 16 in the designer's own build the same day; lint and elaboration run beside the tests, which adds to the load |
