@@ -267,6 +267,7 @@ module tb_home;
   longint count_poisoned_fills = 0;
   longint loss_due = 0;
   int loss_victim = 0;
+  int hang_line;
 
   msg_t req_q[AGENTS][$];
   msg_t rsp_q[AGENTS][$];
@@ -753,6 +754,7 @@ module tb_home;
       end
 
       // socket behaviour
+      hang_line = -1;
       for (int a = 0; a < AGENTS; a++) begin
         if (a == stall_socket && cycle >= stall_at) continue;
         if (snoop_q[a].size() && snoop_q[a][0].due <= cycle) begin
@@ -771,10 +773,12 @@ module tb_home;
         for (int t = 0; t < TAGS; t++)
         if (tag_line[a][t] >= 0 && cycle - tag_since[a][t] > BOUND) begin
           fail($sformatf("socket %0d tag %0d open for %0d cycles", a, t, BOUND));
-          if (errors == 1) dump(tag_line[a][t]);
+          if (errors == 1) hang_line = tag_line[a][t];
           tag_since[a][t] = cycle;
         end
       end
+      // dump called once outside the unrolled loops, because Verilator copies it into every iteration
+      if (hang_line >= 0) dump(hang_line);
 
       // next stimulus
       if (!req_valid || req_ready) begin
