@@ -5,12 +5,17 @@ export TMPDIR := /tmp
 export OBJCACHE ?= $(shell command -v ccache)
 export CCACHE_DIR ?= $(CURDIR)/build/ccache
 
-# builds that hold whole slices convert one at a time, in lint, elab, test and mutants alike, because
-# the largest of them take several GB
+# builds that hold whole slices convert one at a time, in lint, test and mutants alike, because the
+# largest of them take several GB; their Yosys elaborations (kmr_top about 10 GB) take a lock of their
+# own, so that one of each can run at once. Every check runs on a token of RUN_POOL when one is shared.
 export RUN_BIG_LOCK ?= $(CURDIR)/build/big.lock
-locked = $(if $(filter kmr_slice kmr_top,$(1)),flock $(RUN_BIG_LOCK))
+job = dv/bin/job $(if $(filter kmr_slice kmr_top,$(1)),--big)
+elab_job = RUN_BIG_LOCK=$(RUN_BIG_LOCK).elab $(call job,$(1))
 
+# the whole-slice builds go first, because they take longest
+BIG_BUILDS := kmr_top kmr_slice
 BUILDS := $(basename $(notdir $(wildcard rtl/kmr_*.f)))
+BUILDS := $(foreach b,$(BIG_BUILDS),$(filter $(b),$(BUILDS))) $(filter-out $(BIG_BUILDS),$(BUILDS))
 WAIVERS := $(sort $(wildcard rtl/lint/*.vlt))
 MODELS := $(basename $(notdir $(wildcard model/*.m)))
 PROOFS := $(wildcard formal/*/*.sby)
@@ -18,6 +23,8 @@ EQUIVALENCE := $(wildcard formal/mutants/m*.ys)
 FORMAL_DIR := build/formal
 UNITS :=
 CHECK_JOBS := 4
+CI_CHECK_JOBS := 64
+JOBS := $(shell nproc)
 
 # -Wconversion is left off because it flags every sign conversion of an integer or unsized constant,
 # and -Wunused because it flags each ram model that a build leaves out. verilator -Wall reports unused
@@ -52,8 +59,8 @@ lint:
 	@$(if $(BUILDS),,$(call nothing,no rtl/kmr_*.f build to lint))
 	@$(foreach b,$(BUILDS),\
 	$(call background,verilator $(b),build/lint/$(b).verilator.log,\
-	$(call locked,$(b)) verilator --lint-only -Wall $(WAIVERS) -f rtl/$(b).f --top-module $(b))\
-	$(call background,slang $(b),build/lint/$(b).slang.log,slang $(SLANG_FLAGS) -f rtl/$(b).f --top $(b)))\
+	$(call job,$(b)) verilator --lint-only -Wall $(WAIVERS) -f rtl/$(b).f --top-module $(b))\
+	$(call background,slang $(b),build/lint/$(b).slang.log,dv/bin/job slang $(SLANG_FLAGS) -f rtl/$(b).f --top $(b)))\
 	$(call collect,$(foreach b,$(BUILDS),build/lint/$(b).verilator.log build/lint/$(b).slang.log))
 	@$(call summary,$(TALLY))
 
@@ -62,7 +69,7 @@ elab:
 	@mkdir -p build/elab && : >$(TALLY)
 	@$(if $(BUILDS),,$(call nothing,no rtl/kmr_*.f build to elaborate))
 	@$(foreach b,$(BUILDS),\
-	$(call background,yosys $(b),build/elab/$(b).log,$(call locked,$(b)) yosys -p '$(call YOSYS_ELAB,$(b))'))\
+	$(call background,yosys $(b),build/elab/$(b).log,$(call elab_job,$(b)) yosys -p '$(call YOSYS_ELAB,$(b))'))\
 	$(call collect,$(foreach b,$(BUILDS),build/elab/$(b).log))
 	@$(call summary,$(TALLY))
 
@@ -103,15 +110,21 @@ formal:
 	@$(call summary,$(TALLY))
 
 # every target runs even when an earlier one fails, and one that stops without a result counts as
-# failed. lint and elab run beside test and mutants, and their output follows at the end.
+# failed. The four targets run at once on one fifo of processor tokens. Each mutant row waits for the
+# test build of its own unit, whose objects it then takes from the compiler cache, and the unmutated
+# results are read once make test has ended. The outputs follow in order at the end.
 ci:
-	@rm -f build/*.tally; mkdir -p build; \
-	target() { local start=$$SECONDS result=0; $(MAKE) --no-print-directory $$1 || result=1; \
+	@rm -f build/*.tally build/test.ended build/{unit,sys}/*/build.done; mkdir -p build; \
+	target() { local start=$$SECONDS result=0; \
+	  $(MAKE) --no-print-directory $$1 CHECK_JOBS=$(CI_CHECK_JOBS) >build/$$1.log 2>&1 || result=1; \
 	  echo "$$1 took $$((SECONDS - start)) s"; [ $$result = 0 ] && return 0; \
 	  grep -qs '^FAIL' build/$$1.tally || echo "FAIL $$1 (stopped without a result)" >>build/$$1.tally; return 1; }; \
-	{ status=0; target lint || status=1; target elab || status=1; exit $$status; } >build/static.log 2>&1 & \
-	static=$$!; status=0; target test || status=1; target mutants || status=1; \
-	wait $$static || status=1; cat build/static.log; \
+	export RUN_POOL=$$(mktemp -u); mkfifo $$RUN_POOL; exec 5<>$$RUN_POOL; printf '%$(JOBS)s' | tr ' ' + >&5; \
+	{ target test; status=$$?; touch build/test.ended; exit $$status; } & test=$$!; \
+	target lint & lint=$$!; target elab & elab=$$!; \
+	status=0; MUTANT_BESIDE=build/test.ended target mutants || status=1; \
+	for pid in $$test $$lint $$elab; do wait $$pid || status=1; done; rm -f $$RUN_POOL; \
+	cat build/{lint,elab,test,mutants}.log; \
 	cat build/{lint,elab,test,mutants}.tally | $(call summary,) && exit $$status
 
 clean:
