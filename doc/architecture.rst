@@ -437,25 +437,36 @@ The entry keeps waiting until the link is contained and then completes as for a 
 
 When a link is contained, the home tracker takes and drops every request, response and data beat that
 arrives from it. A transaction that still needs a snoop answer, CompAck or WbData from the lost socket
-stops waiting for it. A read then completes with an error grant, which gives the requester no state,
-and dirty data that it has received still goes to memory. A contended RdShared for a line that a
-lost socket holds in S is not turned into RdUnique, so it is granted S without a snoop of the lost
-socket. A way whose entry names a lost sharer is not chosen as a victim, and the transaction looks up
-again. A back-invalidation that is already under way keeps waiting for the lost socket until that
-socket's clean-up starts, because freeing the way earlier would let the line be granted while the
-lost socket may still hold it.
+stops waiting for it and is marked failed. A failed read completes with an error grant, which gives
+the requester no state, and dirty data that it has received still goes to memory. A failed transaction
+still waits for the answers of live sockets, so that their data lands, but its end writes the
+directory entry back as its lookup read it. Answers of live sockets therefore clear no sharer bit, and
+the lost socket stays in the entry for the clean-up walk. A read whose grant has already left for the
+lost requester is not failed. It stops waiting for the CompAck and records the grant, because the
+requester may have written the line, and the clean-up walk then poisons it if the requester was made
+the owner. A contended RdShared for a line that a lost socket holds in S is not turned into RdUnique,
+so it is granted S without a snoop of the lost socket. A way whose entry names a lost sharer is not
+chosen as a victim, and the transaction looks up again.
+
+A back-invalidation that is under way when a sharer's link is contained fails in the same way. It
+ends once the live sharers have answered, writes any dirty data to memory and leaves the victim's
+entry as it was, so the way is not freed and the lost socket's copy stays covered by the entry. The
+transaction that waited for the way then looks the directory up again for a way only. It keeps its
+snoops, answers, data and grant, and it writes its own entry into the new way at its end, which it
+reaches only after the new way is held.
 
 Each contained link has its own HOLD counter, started when the link is contained. When HOLD has
 passed, the clean-up walk (``kmr_home_walk``) reads every set of the slice through the walk port of
-the directory, which takes it in turn with the lookups. For each valid way that names a lost
-link, the walk starts a clean-up in a reserved entry, which removes the lost link from the directory
-entry. When the lost socket owned the line, the reserved entry writes two poisoned beats to memory,
-reports the line as lost and frees the way, and the line stays blocked behind the reserved entry
-until the write response. A back-invalidation whose owner was lost ends in the same way. The walk
-reads a set again after each clean-up it starts, and again later while a way to clean is busy, so it
-never overtakes a transaction that still changes the line. When the last set is done, CLEANUP_DONE
-(``m_cleanup_done``) is set for every link of the pass. A link whose HOLD passes during a pass is
-cleaned by the next pass.
+the directory, which takes it in turn with the lookups. For the first valid way of a set that names a
+lost link, the walk starts a clean-up in a reserved entry. The clean-up joins the tail of its line's
+chain like a request, so it waits only for the transactions of the line that arrived before it, and
+when its turn comes it looks the line up and removes every lost link from the entry. When a lost
+socket owned the line, the clean-up writes two poisoned beats to memory, reports the line as lost and
+frees the way, and the line stays blocked behind it until the write response. While the walk waits
+for a reserved entry, no new back-invalidation takes one. The walk runs one clean-up at a time and
+reads the set again when it has ended, until no way of the set names a lost link of the pass. When
+the last set is done, CLEANUP_DONE (``m_cleanup_done``) is set for every link of the pass. A link
+whose HOLD passes during a pass is cleaned by the next pass.
 
 .. list-table::
    :header-rows: 1
@@ -464,12 +475,17 @@ cleaned by the next pass.
    * - clean-up walk
      - cost
    * - set without a way to clean
-     - about 10 cycles, the seven-cycle directory latency and the issue
-   * - pass over the 4,096 sets of an idle slice
-     - about 41,000 cycles
-   * - pass under constant traffic
-     - no stated bound, because the walk shares the directory with transactions and waits for busy
-       ways
+     - 8 cycles, the seven-cycle directory latency and the issue, and one more when a lookup goes
+       first
+   * - pass over the 4,096 sets, not counting the waits for clean-ups
+     - at most 12 cycles per set and per clean-up, about 33,000 cycles in all (8.0 to 8.2 cycles per
+       set measured under traffic)
+   * - wait for one clean-up
+     - the time until a reserved entry is free, bounded by one back-invalidation, then until the
+       transactions queued before it on its line have ended, then its own lookup and poisoned write
+
+The walk therefore ends under constant traffic, because a clean-up waits only for transactions that
+arrived before it, each of which ends within the socket timeout of the live sockets it waits on.
 
 Remote tracker, writeback buffer and snoop handler
 ==================================================
@@ -501,7 +517,7 @@ to the SRC_TAG of the WbGo. The CAM stage of the lookup searches the buffer by l
 while its data has neither gone to a snoop nor started toward the home. A home snoop that hits is
 answered from the entry. The engine names the entry, the link and both tags, and the remote side sends
 SnpRespData with STATE I and marks the entry cancelled. Its WbData is then a single beat with CANCEL
-set and zero data. An entry is freed once its WbData has been read out of the line buffer.
+set and zero data. An entry is freed when the last beat of its WbData leaves the remote side.
 
 WbData and SnpRespData are read from the line buffer one message at a time, so the two beats of a
 message leave the remote side back to back. A Data beat or WbGo that names no waiting entry, and a
@@ -513,12 +529,13 @@ every entry still waiting for Data from that home receives the missing beats as 
 I, ERR set, poisoned zero data). Error grants and good Data beats from other homes take turns, so
 neither holds the other off. The core's CompAck then frees the entry without a CompAck to the home.
 WriteBacks and Evicts for that home are taken and dropped. Writeback buffer entries of that home are
-never launched toward it. They are freed, before or after WbGo, unless their data is being read out,
-and the buffer search ignores them from the moment the link is contained. Buffer snoops that arrive
-from the down link are taken and dropped. Every dirty line dropped for the lost home, from a WriteBack
-taken after the loss or from a freed entry, is reported as lost data (POISON class, DETAIL 3). An
-entry whose data went to a snoop is freed without a report, because the line reached the home with the
-snoop answer.
+never launched toward it. They are freed, before or after WbGo, and the buffer search ignores them
+from the moment the link is contained. An entry whose WbData is being read out is freed once its last
+beat has left, and when that beat leaves after the loss the line is dropped like the others. Buffer
+snoops that arrive from the down link are taken and dropped. Every dirty line dropped for the lost
+home, from a WriteBack taken after the loss or from a freed entry, is reported as lost data (POISON
+class, DETAIL 3). An entry whose data went to a snoop is freed without a report, because the line
+reached the home with the snoop answer.
 
 A remote tracker entry that waits for Data from a home behind a link, and a writeback buffer entry
 that waits for WbGo from such a home, have a request timeout (TO_REQ). Entries bound for the loopback

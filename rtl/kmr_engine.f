@@ -7,11 +7,13 @@ rtl/common/kmr_rr_arb.v
 rtl/common/kmr_fifo.v
 rtl/sf/kmr_set_array_read.v
 rtl/sf/kmr_set_array.v
+rtl/engine/kmr_hazard_cam_match.v
 rtl/engine/kmr_hazard_cam.v
 rtl/engine/kmr_scrub.v
 rtl/engine/kmr_sf_compare.v
 rtl/engine/kmr_sf_update_queue.v
 rtl/engine/kmr_sf_update.v
+rtl/engine/kmr_sf_lookup_walk.v
 rtl/engine/kmr_sf_lookup.v
 rtl/engine/kmr_dbuf_copy.v
 rtl/engine/kmr_dbuf.v
@@ -22,6 +24,7 @@ rtl/engine/kmr_ltt_port.v
 rtl/engine/kmr_ltt_stream.v
 rtl/engine/kmr_ltt_event.v
 rtl/engine/kmr_ltt_read.v
+rtl/engine/kmr_ltt_contain.v
 rtl/engine/kmr_engine_decide.v
 rtl/engine/kmr_ltt.v
 rtl/engine/kmr_engine_egress.v

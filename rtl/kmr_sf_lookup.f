@@ -6,8 +6,10 @@ rtl/common/kmr_secded_dec.v
 rtl/common/kmr_rr_arb.v
 rtl/sf/kmr_set_array_read.v
 rtl/sf/kmr_set_array.v
+rtl/engine/kmr_hazard_cam_match.v
 rtl/engine/kmr_hazard_cam.v
 rtl/engine/kmr_scrub.v
+rtl/engine/kmr_sf_lookup_walk.v
 rtl/engine/kmr_sf_compare.v
 rtl/engine/kmr_sf_update_queue.v
 rtl/engine/kmr_sf_update.v

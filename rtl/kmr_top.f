@@ -32,4 +32,6 @@ rtl/ras/kmr_ras.v
 rtl/top/kmr_top_ras_merge.v
 rtl/top/kmr_top_events.v
 rtl/top/kmr_top_contain.v
+rtl/top/kmr_top_slices.v
+rtl/top/kmr_top_links.v
 rtl/top/kmr_top.v

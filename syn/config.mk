@@ -19,6 +19,12 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
 
+# The lookup path is mapped module by module. Flattened, it gives ABC one net of about 400,000
+# gates, on which ABC ran for more than half an hour without finishing.
+ifeq ($(DESIGN_NAME),kmr_sf_lookup)
+export SYNTH_HIERARCHICAL = 1
+endif
+
 # every macro that the ram wrappers can place, black boxes given by their lef and liberty
 KMR_MACROS := $(basename $(notdir $(shell cat $(KMR_ROOT)/rtl/macros.f)))
 export ADDITIONAL_LEFS = $(foreach macro,$(KMR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)

@@ -35,12 +35,26 @@ module kmr_engine_chk (
     input logic [25:0] m_ln_dat_hdr,
     input logic m_wbsnp_valid,
     input logic m_wbsnp_ready,
-    input logic [4:0] m_wbsnp_index
+    input logic [4:0] m_wbsnp_index,
+    input logic [31:0] contain_core_mask,
+    input logic m_timeout_valid,
+    input logic m_timeout_ready,
+    input logic m_lost_valid,
+    input logic m_lost_ready
 );
 
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (rst);
+
+  // the contained-core mask two cycles ago
+  logic [31:0] mask_last;
+  logic [31:0] mask_before;
+
+  always_ff @(posedge clk) begin
+    mask_last   <= rst ? 32'd0 : contain_core_mask;
+    mask_before <= rst ? 32'd0 : mask_last;
+  end
 
   // streams hold their fields while stalled
   genvar port;
@@ -59,8 +73,22 @@ module kmr_engine_chk (
       assert property (!m_init_done |-> !s_cl_req_ready[port]);
       a_snoop_own_slice :
       assert property (m_cl_snp_valid[port] |-> m_cl_snp_msg[port*64+47-:7] < 7'd96);
+
+      // A snoop is built a cycle before it shows, from pending bits that the mask cleared a cycle
+      // earlier still, so only a core contained at least two cycles ago is safe from new snoops.
+      logic snp_new;
+      assign snp_new = m_cl_snp_valid[port]
+          && (!$past(m_cl_snp_valid[port]) || $past(m_cl_snp_ready[port]));
+      a_no_snoop_to_contained :
+      assert property (snp_new |-> !mask_before[port*8+m_cl_snp_msg[port*64+60-:3]]);
     end
   endgenerate
+
+  // reports are held until taken
+  a_timeout_held :
+  assert property (m_timeout_valid && !m_timeout_ready |=> m_timeout_valid);
+  a_lost_held :
+  assert property (m_lost_valid && !m_lost_ready |=> m_lost_valid);
 
   a_esc_stable :
   assert property (m_esc_valid && !m_esc_ready |=> m_esc_valid && $stable({m_esc_index, m_esc_line}));

@@ -26,7 +26,10 @@ module kmr_home_table_chk #(
     input logic s_grant_take,
     input logic [`KMR_ENTRY_W-1:0] s_grant_index,
     input logic s_clean_alloc,
-    input logic m_clean_present,
+    input logic m_clean_busy,
+    input logic [ENTRIES-1:0] cleaning_entry,
+    input logic done_valid,
+    input logic done_failed,
     input logic [`KMR_LINKS-1:0] link_down,
     input logic [`KMR_LINKS-1:0] m_contain_link,
     input logic m_timeout_valid,
@@ -67,7 +70,7 @@ module kmr_home_table_chk #(
       s_victim_alloc |-> m_reserved_free && !m_victim_present);
   a_clean_has_room :
   assert property (@(posedge clk) disable iff (rst)
-      s_clean_alloc |-> m_reserved_free && !m_clean_present && !s_victim_alloc);
+      s_clean_alloc |-> m_reserved_free && !m_clean_busy && !s_victim_alloc);
 
   // containment is asked only for live links, and an error grant never rides on a reserved entry
   a_contain_live :
@@ -80,6 +83,15 @@ module kmr_home_table_chk #(
   cover property (@(posedge clk) disable iff (rst) m_timeout_valid);
   c_clean :
   cover property (@(posedge clk) disable iff (rst) s_clean_alloc);
+
+  // the walk has one clean-up at a time, and a failed back-invalidation sends its waiter back
+  a_one_clean :
+  assert property (@(posedge clk) disable iff (rst) $onehot0(cleaning_entry));
+  a_clean_reserved :
+  assert property (@(posedge clk) disable iff (rst)
+      (cleaning_entry & {{RESERVED{1'b0}}, {NORMAL{1'b1}}}) == '0);
+  c_way_retry :
+  cover property (@(posedge clk) disable iff (rst) done_valid && done_failed);
   c_error_grant :
   cover property (@(posedge clk) disable iff (rst) |(grant_err & want_end));
 
@@ -127,7 +139,10 @@ bind kmr_home_table kmr_home_table_chk #(
     .s_grant_take(s_grant_take),
     .s_grant_index(s_grant_index),
     .s_clean_alloc(s_clean_alloc),
-    .m_clean_present(m_clean_present),
+    .m_clean_busy(m_clean_busy),
+    .cleaning_entry(cleaning_entry),
+    .done_valid(done_valid),
+    .done_failed(done_failed),
     .link_down(link_down),
     .m_contain_link(m_contain_link),
     .m_timeout_valid(m_timeout_valid),

@@ -12,9 +12,9 @@ module kmr_home_walk_chk #(
     input logic walk_mine,
     input logic allocate,
     input logic candidate_reg,
-    input logic m_clean_poison,
-    input logic [`KMR_LINKS-1:0] m_clean_sharers,
-    input logic m_clean_owned,
+    input logic clean_wait_reg,
+    input logic s_clean_busy,
+    input logic s_reserved_free,
     input logic [`KMR_LINKS-1:0] pass_reg,
     input logic [`KMR_LINKS-1:0] done_reg,
     input logic [`KMR_LINKS-1:0] cleaning_reg,
@@ -29,14 +29,14 @@ module kmr_home_walk_chk #(
   a_result_latency :
   assert property (@(posedge clk) disable iff (rst) walk_mine |-> ##LATENCY result_mine);
 
-  // a clean-up never keeps a link of its pass, and a poisoned line keeps no sharer
-  a_clean_drops_pass :
-  assert property (@(posedge clk) disable iff (rst) allocate |-> (m_clean_sharers & pass_reg) == '0);
-  a_poison_empty :
-  assert property (@(posedge clk) disable iff (rst)
-      allocate && m_clean_poison |-> m_clean_sharers == '0 && !m_clean_owned);
+  // one clean-up at a time, and the set is read again only after it has ended
   a_allocate_candidate :
-  assert property (@(posedge clk) disable iff (rst) allocate |-> candidate_reg && running_reg);
+  assert property (@(posedge clk) disable iff (rst) allocate |-> candidate_reg && running_reg
+      && s_reserved_free && !clean_wait_reg);
+  a_one_clean :
+  assert property (@(posedge clk) disable iff (rst) allocate |-> !s_clean_busy);
+  a_reread_after_clean :
+  assert property (@(posedge clk) disable iff (rst) clean_wait_reg |-> !issue_reg && !wait_reg);
 
   // only lost links are cleaned, and a finished link stays finished
   a_cleaning_down :
@@ -46,10 +46,10 @@ module kmr_home_walk_chk #(
   a_done_kept :
   assert property (@(posedge clk) disable iff (rst) ($past(done_reg) & ~done_reg) == '0);
 
-  c_poison :
-  cover property (@(posedge clk) disable iff (rst) allocate && m_clean_poison);
-  c_shared :
-  cover property (@(posedge clk) disable iff (rst) allocate && !m_clean_poison && m_clean_sharers != '0);
+  c_clean :
+  cover property (@(posedge clk) disable iff (rst) allocate);
+  c_clean_waits :
+  cover property (@(posedge clk) disable iff (rst) candidate_reg && !s_reserved_free);
   c_done :
   cover property (@(posedge clk) disable iff (rst) done_reg != '0);
 
@@ -67,9 +67,9 @@ bind kmr_home_walk kmr_home_walk_chk #(
     .walk_mine(walk_mine),
     .allocate(allocate),
     .candidate_reg(candidate_reg),
-    .m_clean_poison(m_clean_poison),
-    .m_clean_sharers(m_clean_sharers),
-    .m_clean_owned(m_clean_owned),
+    .clean_wait_reg(clean_wait_reg),
+    .s_clean_busy(s_clean_busy),
+    .s_reserved_free(s_reserved_free),
     .pass_reg(pass_reg),
     .done_reg(done_reg),
     .cleaning_reg(cleaning_reg),

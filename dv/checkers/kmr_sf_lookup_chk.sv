@@ -51,7 +51,9 @@ module kmr_sf_lookup_chk #(
     input logic m_rec_valid,
     input logic [CLUSTERS-1:0] m_rec_victim_valid,
     input logic [CLUSTERS-1:0] m_rec_victim_free,
-    input logic [CLUSTERS-1:0] victim_locked
+    input logic [CLUSTERS-1:0] victim_locked,
+    input logic walk_accept,
+    input logic [1:0] walk_run_reg
 );
 
   // no transfer before the initialization sweep has ended
@@ -144,6 +146,12 @@ module kmr_sf_lookup_chk #(
       {r_valid_reg, e_valid_reg, f_valid_reg, t_valid_reg, d_valid_reg, b_valid_reg}
   ));
 
+  // a request offered after three walk lookups in a row goes first
+  a_walk_yields :
+  assert property (@(posedge clk) disable iff (rst) walk_run_reg == 3 && s_req_valid |-> !walk_accept);
+
+  c_walk_beside_request :
+  cover property (@(posedge clk) disable iff (rst) walk_run_reg == 3 && s_req_valid && s_req_ready);
   c_hold :
   cover property (@(posedge clk) disable iff (rst) c_valid_reg && init_done && !issue);
   c_same_set_seven_apart :
@@ -210,5 +218,7 @@ bind kmr_sf_lookup kmr_sf_lookup_chk #(
     .m_rec_valid(m_rec_valid),
     .m_rec_victim_valid(m_rec_victim_valid),
     .m_rec_victim_free(m_rec_victim_free),
-    .victim_locked(victim_locked)
+    .victim_locked(victim_locked),
+    .walk_accept(walk_accept),
+    .walk_run_reg(walk_run_reg)
 );

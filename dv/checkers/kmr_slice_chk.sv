@@ -158,7 +158,7 @@ module kmr_slice_chk (
   // timeouts name their level, and only lost links are cleaned up, for good
   a_timeout_level :
   assert property (@(posedge clk) disable iff (rst)
-      m_err_timeout |-> m_err_timeout_level == 2'd1 || m_err_timeout_level == 2'd2);
+      m_err_timeout |-> m_err_timeout_level != 2'd3);
   a_cleanup_lost :
   assert property (@(posedge clk) disable iff (rst) (m_cleanup_done & ~link_down) == '0);
   a_contain_once_down :

@@ -11,6 +11,8 @@ module kmr_engine (
     input [5:0] cfg_inject_bit,
     input cfg_inject_double,
     input [`KMR_LINKS-1:0] link_down,
+    input [23:0] cfg_timeout_core,
+    input [`KMR_CLUSTERS*`KMR_CORES-1:0] contain_core_mask,
     output m_init_done,
 
     input [`KMR_CLUSTERS-1:0] s_cl_req_valid,
@@ -91,7 +93,18 @@ module kmr_engine (
     output [`KMR_CLUSTERS*`KMR_SF_SET_W-1:0] m_err_sf_set,
     output m_err_protocol,
     output m_inject_done,
-    output [`KMR_CLUSTERS-1:0] m_perf_lookup
+    output [`KMR_CLUSTERS-1:0] m_perf_lookup,
+
+    // core timeouts, containment requests and lines poisoned by containment
+    output [`KMR_CLUSTERS*`KMR_CORES-1:0] m_contain_core,
+    output m_timeout_valid,
+    input m_timeout_ready,
+    output [`KMR_CLUSTER_W-1:0] m_timeout_cluster,
+    output [`KMR_CORE_W-1:0] m_timeout_core,
+    output [`KMR_LINE_W-1:0] m_timeout_line,
+    output m_lost_valid,
+    input m_lost_ready,
+    output [`KMR_LINE_W-1:0] m_lost_line
 );
 
   localparam CLUSTERS = `KMR_CLUSTERS;
@@ -158,6 +171,7 @@ module kmr_engine (
   wire dec_evict_valid;
   wire [`KMR_CLUSTER_W-1:0] dec_evict_cluster;
   wire [INDEX_W-1:0] dec_evict_index;
+  wire [CLUSTERS-1:0] dec_walk_taken;
   wire upd_valid;
   wire upd_ready;
   wire [UPD_W-1:0] upd_data;
@@ -170,6 +184,8 @@ module kmr_engine (
       .clk(clk),
       .rst(rst),
       .slice_id(slice_id),
+      .socket_id(socket_id),
+      .link_down(link_down),
       .cfg_scrub_interval(cfg_scrub_interval),
       .m_init_done(init_done),
       .s_inject_arm(cfg_inject_arm),
@@ -226,6 +242,7 @@ module kmr_engine (
       .s_dec_evict_valid(dec_evict_valid),
       .s_dec_evict_cluster(dec_evict_cluster),
       .s_dec_evict_index(dec_evict_index),
+      .s_dec_walk_taken(dec_walk_taken),
       .s_upd_valid(upd_valid),
       .s_upd_ready(upd_ready),
       .s_upd_cluster(upd_data[UPD_W-1-:`KMR_CLUSTER_W]),
@@ -292,14 +309,22 @@ module kmr_engine (
   assign snoop_bad = s_ln_snp_valid & s_ln_snp_ready & ~snoop_op_ok;
 
   // lookups per port
-  reg [CLUSTERS-1:0] perf_lookup_reg;
+  reg  [CLUSTERS-1:0] perf_lookup_reg;
+  wire [CLUSTERS-1:0] retry_ports;
+
+  genvar port;
+  generate
+    for (port = 0; port < CLUSTERS; port = port + 1) begin : g_retry_port
+      assign retry_ports[port] = retry_cluster == port;
+    end
+  endgenerate
 
   always @(posedge clk) begin
     if (rst) begin
       perf_lookup_reg <= {CLUSTERS{1'b0}};
     end else begin
       perf_lookup_reg <= new_grant & {CLUSTERS{new_taken}}
-          | {{(CLUSTERS - 1) {1'b0}}, retry_taken & (retry_index < REQUESTS)} << retry_cluster;
+          | retry_ports & {CLUSTERS{retry_taken & (retry_index < REQUESTS)}};
     end
   end
 
@@ -352,7 +377,8 @@ module kmr_engine (
 
   assign s_cl_rsp_ready = rsp_grant & {CLUSTERS{rsp_any & rsp_ready}};
 
-  // DAT up and grant beats into the line buffers
+  // DAT up and grant beats into the line buffers; beats made up for contained cores go first, and
+  // beats that a contained core still sends are taken and dropped
   wire dat_any;
   wire [CLUSTERS-1:0] dat_grant;
   wire [`KMR_CLUSTER_W-1:0] dat_cluster;
@@ -362,6 +388,15 @@ module kmr_engine (
   wire write_ready;
   wire dat_taken;
   wire grant_taken;
+  wire [ENTRIES-1:0] beat_drop;
+  wire dat_drop;
+  wire [ENTRIES-1:0] beat_dropped;
+  wire forge_dat_valid;
+  wire [INDEX_W-1:0] forge_dat_index;
+  wire forge_dat_beat;
+  wire beat_write;
+  wire [INDEX_W-1:0] beat_entry;
+  wire beat_number;
 
   kmr_rr_arb #(
       .N(CLUSTERS)
@@ -375,10 +410,21 @@ module kmr_engine (
       .m_index(dat_cluster)
   );
 
-  assign dat_msg = s_cl_dat_msg[dat_cluster*`KMR_CDATU_W+:`KMR_CDATU_W];
+  assign dat_msg   = s_cl_dat_msg[dat_cluster*`KMR_CDATU_W+:`KMR_CDATU_W];
   assign dat_entry = dat_msg[`KMR_CDATU_WB] ? map_index : dat_msg[258+:INDEX_W];
-  assign dat_taken = dat_any & write_ready;
+  genvar beat_slot;
+  generate
+    for (beat_slot = 0; beat_slot < ENTRIES; beat_slot = beat_slot + 1) begin : g_dat_drop
+      assign beat_dropped[beat_slot] = beat_drop[beat_slot] & (dat_entry == beat_slot);
+    end
+  endgenerate
+
+  assign dat_drop = |beat_dropped;
+  assign dat_taken = dat_any & (dat_drop | ~forge_dat_valid & write_ready);
   assign s_cl_dat_ready = dat_grant & {CLUSTERS{dat_taken}};
+  assign beat_write = forge_dat_valid | dat_any & ~dat_drop;
+  assign beat_entry = forge_dat_valid ? forge_dat_index : dat_entry;
+  assign beat_number = forge_dat_valid ? forge_dat_beat : dat_msg[`KMR_CDATU_BEAT];
   assign grant_taken = s_grant_valid & write_ready;
   assign s_grant_ready = write_ready;
 
@@ -395,12 +441,12 @@ module kmr_engine (
   ) u_dbuf (
       .clk(clk),
       .rst(rst),
-      .s_write_valid({grant_taken, dat_taken}),
+      .s_write_valid({grant_taken, beat_write & write_ready}),
       .s_write_ready(write_ready),
-      .s_write_entry({{1'b0, s_grant_index}, dat_entry}),
-      .s_write_beat({s_grant_beat, dat_msg[`KMR_CDATU_BEAT]}),
-      .s_write_data({s_grant_data, dat_msg[`KMR_CDATU_DATA]}),
-      .s_write_poison({s_grant_poison, dat_msg[`KMR_CDATU_POISON]}),
+      .s_write_entry({{1'b0, s_grant_index}, beat_entry}),
+      .s_write_beat({s_grant_beat, beat_number}),
+      .s_write_data({s_grant_data, dat_msg[`KMR_CDATU_DATA] & {BEAT_W{~forge_dat_valid}}}),
+      .s_write_poison({s_grant_poison, dat_msg[`KMR_CDATU_POISON] | forge_dat_valid}),
       .s_read_valid(read_valid),
       .s_read_entry(read_entry),
       .s_read_beat(read_beat),
@@ -497,7 +543,7 @@ module kmr_engine (
   assign snoop_set_busy = |snoop_set_match | upd_push & (ltt_upd_set == snoop_set);
   assign request_set_busy = |request_set_match | upd_push & (ltt_upd_set == request_set);
 
-  assign rsp_ready = upd_space;
+  assign rsp_ready = ltt_rsp_ready;
 
   // data egress
   wire [CLUSTERS-1:0] fill_space;
@@ -522,6 +568,8 @@ module kmr_engine (
       .rst(rst),
       .slice_id(slice_id),
       .socket_id(socket_id),
+      .cfg_timeout_core(cfg_timeout_core),
+      .s_contain(contain_core_mask),
       .m_free_request_valid(free_request_valid),
       .m_free_request_index(free_request_index),
       .m_free_snoop_valid(free_snoop_valid),
@@ -562,6 +610,7 @@ module kmr_engine (
       .s_rec_victim_way(rec_victim_way),
       .s_rec_victim_line(rec_victim_line),
       .s_rec_victim_presence(rec_victim_presence),
+      .s_rec_victim_state(rec_victim_state),
       .s_rec_bcast_valid(rec_bcast_valid),
       .s_rec_uncorrectable(rec_uncorrectable),
       .m_dec_write_valid(dec_write_valid),
@@ -573,6 +622,7 @@ module kmr_engine (
       .m_dec_evict_valid(dec_evict_valid),
       .m_dec_evict_cluster(dec_evict_cluster),
       .m_dec_evict_index(dec_evict_index),
+      .m_dec_walk_taken(dec_walk_taken),
       .s_wbq_valid(wbq_pending_reg),
       .s_wbq_entry(wbq_entry_reg),
       .s_wbq_hit(s_wbq_hit),
@@ -585,9 +635,10 @@ module kmr_engine (
       .s_map_cluster(dat_cluster),
       .s_map_reqid(dat_msg[258+:`KMR_REQID_W]),
       .m_map_index(map_index),
-      .s_beat_valid(dat_taken),
-      .s_beat_index(dat_entry),
-      .s_beat_number(dat_msg[`KMR_CDATU_BEAT]),
+      .s_beat_valid(beat_write & write_ready),
+      .s_beat_index(beat_entry),
+      .s_beat_number(beat_number),
+      .m_beat_drop(beat_drop),
       .s_grant_valid(grant_taken),
       .s_grant_index(s_grant_index),
       .s_grant_state(s_grant_state),
@@ -645,7 +696,20 @@ module kmr_engine (
       .m_out_read_wb(out_read_wb),
       .m_out_read_link(out_read_link),
       .m_out_read_header(out_read_header),
-      .m_out_read_line(out_read_line)
+      .m_out_read_line(out_read_line),
+      .m_forge_dat_valid(forge_dat_valid),
+      .s_forge_dat_ready(write_ready),
+      .m_forge_dat_index(forge_dat_index),
+      .m_forge_dat_beat(forge_dat_beat),
+      .m_contain_core(m_contain_core),
+      .m_timeout_valid(m_timeout_valid),
+      .m_timeout_ready(m_timeout_ready),
+      .m_timeout_cluster(m_timeout_cluster),
+      .m_timeout_core(m_timeout_core),
+      .m_timeout_line(m_timeout_line),
+      .m_lost_valid(m_lost_valid),
+      .m_lost_ready(m_lost_ready),
+      .m_lost_line(m_lost_line)
   );
 
   assign read_valid = {out_read_valid, fill_read_valid};
@@ -701,17 +765,14 @@ module kmr_engine (
 
   wire unused_engine;
   assign unused_engine = ^{
-    link_down,
     snoop_line[LINE_W-1:35],
     snoop_line[1:0],
     rec_set,
     rec_bcast_way,
     rec_bcast_count,
-    rec_victim_state,
     rec_corrected,
     read_result_valid,
-    dat_msg[266:265],
-    ltt_rsp_ready
+    dat_msg[266:265]
   };
 
 endmodule

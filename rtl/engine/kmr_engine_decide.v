@@ -1,7 +1,8 @@
 `include "kmr_defs.vh"
 
 module kmr_engine_decide #(
-    parameter ENTRIES = `KMR_LTT_ENTRIES
+    parameter ENTRIES  = `KMR_LTT_ENTRIES,
+    parameter REQUESTS = `KMR_LTT_REQ_ENTRIES
 ) (
     input [`KMR_SOCKET_W-1:0] socket_id,
 
@@ -22,6 +23,8 @@ module kmr_engine_decide #(
     input [`KMR_CLUSTERS*`KMR_CORES-1:0] s_rec_victim_presence,
     input [`KMR_CLUSTERS-1:0] s_rec_bcast_valid,
     input [`KMR_CLUSTERS*`KMR_SF_WAYS-1:0] s_rec_uncorrectable,
+    input [`KMR_CLUSTERS*`KMR_SF_ST_W-1:0] s_rec_victim_state,
+    input [`KMR_CLUSTERS*`KMR_CORES-1:0] s_contain,
 
     // entry of the record and the other entries of its line
     input s_first,
@@ -37,6 +40,9 @@ module kmr_engine_decide #(
     input [`KMR_CLUSTERS*`KMR_SF_WAYS-1:0] s_busy_ways,
     input s_evict_free,
     input [ENTRIES-1:0] s_lendable,
+    input [REQUESTS-1:0] s_wait_same,
+    input s_waiting,
+    input [REQUESTS-1:0] s_older,
 
     // snoop filter writes of the build stage
     output [`KMR_CLUSTERS-1:0] m_write_valid,
@@ -47,6 +53,7 @@ module kmr_engine_decide #(
 
     // eviction of the victim, and a home snoop that takes an eviction's dirty line
     output m_evict_valid,
+    output m_evict_owned,
     output [`KMR_CLUSTER_W-1:0] m_evict_cluster,
     output [`KMR_LINE_W-1:0] m_evict_line,
     output [`KMR_CLUSTERS*`KMR_CORES-1:0] m_evict_targets,
@@ -88,7 +95,12 @@ module kmr_engine_decide #(
     output m_answer_after,
     output [1:0] m_answer_state,
     output m_answer_hit,
-    output m_wbsnp_pend
+    output m_wbsnp_pend,
+    output m_owned,
+    output m_fill_err,
+    output m_rsp_err,
+    output m_holders_any,
+    output m_park_room
 );
 
   localparam CLUSTERS = `KMR_CLUSTERS;
@@ -97,10 +109,10 @@ module kmr_engine_decide #(
   localparam WAY_W = `KMR_SF_WAY_W;
   localparam DATA_W = `KMR_SF_DATA_W;
   localparam HOLDERS = CLUSTERS * CORES;
-  localparam REQUESTS = `KMR_LTT_REQ_ENTRIES;
   localparam SNOOPS = `KMR_LTT_SNP_ENTRIES;
 
   localparam [1:0] KIND_SCRUB = 2'd2;
+  localparam [1:0] KIND_WALK = 2'd3;
 
   localparam [2:0] PHASE_RETRY = 3'd2;
   localparam [2:0] PHASE_CHAINED = 3'd3;
@@ -184,12 +196,21 @@ module kmr_engine_decide #(
   reg [CORES-1:0] victim_presence;
   reg [`KMR_LINE_W-1:0] victim_line;
   reg [`KMR_SF_ST_W-1:0] own_state;
+  reg [`KMR_SF_ST_W-1:0] victim_state;
   wire remote_home;
   wire single_holder;
+  wire park_behind;
 
   assign socket_owned = |owned;
-  assign requester_bit = {{(HOLDERS - 1) {1'b0}}, 1'b1} << {s_cluster, s_core};
-  assign cluster_mask = {{(HOLDERS - CORES) {1'b0}}, {CORES{1'b1}}} << {s_cluster, 3'b000};
+  genvar holder;
+  generate
+    for (holder = 0; holder < HOLDERS; holder = holder + 1) begin : g_holder
+      localparam integer CLUSTER = holder / CORES;
+
+      assign requester_bit[holder] = {s_cluster, s_core} == holder;
+      assign cluster_mask[holder]  = s_cluster == CLUSTER[`KMR_CLUSTER_W-1:0];
+    end
+  endgenerate
   assign others = holders & ~requester_bit;
   assign others_local = others & cluster_mask;
   assign local_target = lowest(others_local);
@@ -205,6 +226,7 @@ module kmr_engine_decide #(
       : s_rec_victim_way[s_cluster*WAY_W+:WAY_W];
   assign remote_home = s_rec_line[`KMR_LINE_HOME] != socket_id;
   assign single_holder = ~|(holders & (holders - 1'b1));
+  assign park_behind = |(s_wait_same & (s_waiting ? s_older : {REQUESTS{1'b1}}));
 
   // Clusters that may hold the line without an entry are snooped whole (broadcast snoop). A way
   // that this lookup found uncorrectable joins the broadcast way when the set is rewritten.
@@ -236,7 +258,10 @@ module kmr_engine_decide #(
     victim_presence = {CORES{1'b0}};
     victim_line = {`KMR_LINE_W{1'b0}};
     own_state = {`KMR_SF_ST_W{1'b0}};
+    victim_state = {`KMR_SF_ST_W{1'b0}};
     for (index = 0; index < CLUSTERS; index = index + 1) begin
+      victim_state = victim_state
+          | s_rec_victim_state[index*`KMR_SF_ST_W+:`KMR_SF_ST_W] & {`KMR_SF_ST_W{own_cluster[index]}};
       victim_presence = victim_presence
           | s_rec_victim_presence[index*CORES+:CORES] & {CORES{own_cluster[index]}};
       victim_line = victim_line
@@ -247,6 +272,7 @@ module kmr_engine_decide #(
   end
 
   // operations already on the line
+  wire lookup_record;
   wire is_request;
   wire is_snoop;
   wire is_evict;
@@ -255,12 +281,12 @@ module kmr_engine_decide #(
   wire blocked;
   wire [ENTRIES-1:0] lend;
 
-  assign is_request = s_rec_valid & (s_rec_kind != KIND_SCRUB) & (s_rec_index < REQUESTS);
-  assign is_snoop = s_rec_valid & (s_rec_kind != KIND_SCRUB) & (s_rec_index >= REQUESTS)
-      & (s_rec_index < REQUESTS + SNOOPS);
+  assign lookup_record = s_rec_valid & (s_rec_kind != KIND_SCRUB) & (s_rec_kind != KIND_WALK);
+  assign is_request = lookup_record & (s_rec_index < REQUESTS);
+  assign is_snoop = lookup_record & (s_rec_index >= REQUESTS) & (s_rec_index < REQUESTS + SNOOPS);
   assign snoop_on_line = s_line_match[REQUESTS+:SNOOPS];
   assign ahead = s_line_match & ~({{(ENTRIES - SNOOPS) {1'b0}}, {SNOOPS{1'b1}}} << REQUESTS);
-  assign is_evict = s_rec_valid & (s_rec_kind != KIND_SCRUB) & (s_rec_index >= REQUESTS + SNOOPS);
+  assign is_evict = lookup_record & (s_rec_index >= REQUESTS + SNOOPS);
   assign blocked = |(ahead & s_blocking);
   assign lend = ahead & s_lendable;
 
@@ -301,10 +327,13 @@ module kmr_engine_decide #(
   reg [1:0] answer_state;
   reg answer_hit;
   reg wbsnp_pend;
+  reg fill_err;
+  reg rsp_err;
   reg successor;
   reg allocate;
   reg evict;
   reg park_evict;
+  reg park_room;
   reg lend_valid;
   reg bcast;
   reg own_write;
@@ -343,10 +372,13 @@ module kmr_engine_decide #(
     answer_state = `KMR_LST_I;
     answer_hit = 1'b0;
     wbsnp_pend = 1'b0;
+    fill_err = 1'b0;
+    rsp_err = 1'b0;
     successor = 1'b0;
     allocate = 1'b0;
     evict = 1'b0;
     park_evict = 1'b0;
+    park_room = 1'b0;
     lend_valid = 1'b0;
     bcast = 1'b0;
     own_write = 1'b0;
@@ -365,6 +397,18 @@ module kmr_engine_decide #(
       end else if (|snoop_on_line) begin
         phase = PHASE_WAIT_SNOOP;
         hold  = {CLUSTERS{1'b0}};
+      end else if (|(requester_bit & s_contain)) begin
+        // a contained core's reads fail, and its WriteBacks and Evicts complete with ERR
+        hold = {CLUSTERS{1'b0}};
+        if ((s_op == `KMR_OP_WRITE_BACK) | (s_op == `KMR_OP_EVICT)) begin
+          rsp_pend  = 1'b1;
+          rsp_err   = 1'b1;
+          done_pend = 1'b1;
+        end else begin
+          ack_wait  = 1'b1;
+          fill_need = 1'b1;
+          fill_err  = 1'b1;
+        end
       end else if (~s_bcast_done & |bcast_clusters & (s_op != `KMR_OP_WRITE_BACK)) begin
         // the request repeats its lookup once the broadcast snoop is answered
         bcast = 1'b1;
@@ -438,7 +482,9 @@ module kmr_engine_decide #(
           end
         endcase
         if (allocate) begin
-          if (!allocate_ok) begin
+          // a request that needs a way of a set parks behind the older requests waiting for it
+          park_room = allocate_ok & park_behind;
+          if (!allocate_ok | park_behind) begin
             phase = PHASE_PARKED;
             park_evict = s_rec_victim_valid[s_cluster];
             hold = {CLUSTERS{1'b0}};
@@ -617,6 +663,12 @@ module kmr_engine_decide #(
   assign m_answer_state = answer_state;
   assign m_answer_hit = answer_hit;
   assign m_wbsnp_pend = wbsnp_pend;
+  assign m_owned = socket_owned;
+  assign m_fill_err = fill_err;
+  assign m_rsp_err = rsp_err;
+  assign m_holders_any = |holders;
+  assign m_park_room = is_request & park_room;
+  assign m_evict_owned = victim_state == `KMR_SF_ST_O;
 
   wire unused_decide;
   assign unused_decide = ^s_rec_line[12:0];

@@ -46,8 +46,12 @@ module kmr_hazard_cam #(
 
   function [ENTRIES-1:0] decode;
     input [INDEX_W-1:0] index;
+    integer position;
     begin
-      decode = {{(ENTRIES - 1) {1'b0}}, 1'b1} << index;
+      decode = {ENTRIES{1'b0}};
+      for (position = 0; position < ENTRIES; position = position + 1) begin
+        decode[position] = index == position[INDEX_W-1:0];
+      end
     end
   endfunction
 
@@ -69,33 +73,45 @@ module kmr_hazard_cam #(
   reg [INDEX_W-1:0] wake_index_reg;
   reg [INDEX_W-1:0] wake_index_next;
 
-  // parallel compare
-  reg [ENTRIES-1:0] search_match;
-  reg [ENTRIES-1:0] head_match;
+  // parallel compare, one instance per line compared, so that synthesis maps each one apart
+  wire [ENTRIES-1:0] search_match;
+  wire [ENTRIES-1:0] head_match;
 
-  always @* begin : b_compare
-    integer entry;
+  kmr_hazard_cam_match #(
+      .ENTRIES(ENTRIES),
+      .LINE_W (LINE_W)
+  ) u_search_match (
+      .s_valid(valid_reg),
+      .s_lines(line_reg),
+      .s_line (s_search_line),
+      .m_match(search_match)
+  );
 
-    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-      search_match[entry] = valid_reg[entry] & (line_reg[entry*LINE_W+:LINE_W] == s_search_line);
-      head_match[entry]   = valid_reg[entry] & (line_reg[entry*LINE_W+:LINE_W] == s_head_line);
-    end
-  end
+  kmr_hazard_cam_match #(
+      .ENTRIES(ENTRIES),
+      .LINE_W (LINE_W)
+  ) u_head_match (
+      .s_valid(valid_reg),
+      .s_lines(line_reg),
+      .s_line (s_head_line),
+      .m_match(head_match)
+  );
 
   // probes ask whether a line has any entry
   genvar probe;
   generate
     for (probe = 0; probe < PROBES; probe = probe + 1) begin : g_probe
-      reg [ENTRIES-1:0] probe_match;
+      wire [ENTRIES-1:0] probe_match;
 
-      always @* begin : b_probe
-        integer entry;
-
-        for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-          probe_match[entry] = valid_reg[entry]
-              & (line_reg[entry*LINE_W+:LINE_W] == s_probe_line[probe*LINE_W+:LINE_W]);
-        end
-      end
+      kmr_hazard_cam_match #(
+          .ENTRIES(ENTRIES),
+          .LINE_W (LINE_W)
+      ) u_probe_match (
+          .s_valid(valid_reg),
+          .s_lines(line_reg),
+          .s_line (s_probe_line[probe*LINE_W+:LINE_W]),
+          .m_match(probe_match)
+      );
 
       assign m_probe_hit[probe] = |probe_match;
     end

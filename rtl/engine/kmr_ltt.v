@@ -5,6 +5,8 @@ module kmr_ltt (
     input rst,
     input [`KMR_SLICE_W-1:0] slice_id,
     input [`KMR_SOCKET_W-1:0] socket_id,
+    input [23:0] cfg_timeout_core,
+    input [`KMR_CLUSTERS*`KMR_CORES-1:0] s_contain,
 
     // allocation of new requests and snoops
     output m_free_request_valid,
@@ -51,6 +53,7 @@ module kmr_ltt (
     input [`KMR_CLUSTERS*`KMR_SF_WAY_W-1:0] s_rec_victim_way,
     input [`KMR_CLUSTERS*`KMR_LINE_W-1:0] s_rec_victim_line,
     input [`KMR_CLUSTERS*`KMR_CORES-1:0] s_rec_victim_presence,
+    input [`KMR_CLUSTERS*`KMR_SF_ST_W-1:0] s_rec_victim_state,
     input [`KMR_CLUSTERS-1:0] s_rec_bcast_valid,
     input [`KMR_CLUSTERS*`KMR_SF_WAYS-1:0] s_rec_uncorrectable,
     output [`KMR_CLUSTERS-1:0] m_dec_write_valid,
@@ -62,6 +65,7 @@ module kmr_ltt (
     output m_dec_evict_valid,
     output [`KMR_CLUSTER_W-1:0] m_dec_evict_cluster,
     output [$clog2(`KMR_LTT_ENTRIES)-1:0] m_dec_evict_index,
+    output [`KMR_CLUSTERS-1:0] m_dec_walk_taken,
 
     // writeback buffer search result for the snoop allocated or repeated one cycle earlier
     input s_wbq_valid,
@@ -83,6 +87,7 @@ module kmr_ltt (
     input s_beat_valid,
     input [$clog2(`KMR_LTT_ENTRIES)-1:0] s_beat_index,
     input s_beat_number,
+    output [`KMR_LTT_ENTRIES-1:0] m_beat_drop,
     input s_grant_valid,
     input [`KMR_ENTRY_W-1:0] s_grant_index,
     input [1:0] s_grant_state,
@@ -146,7 +151,22 @@ module kmr_ltt (
     output m_out_read_wb,
     output [`KMR_LINK_W-1:0] m_out_read_link,
     output [`KMR_LDAT_HDR_W-1:0] m_out_read_header,
-    output [`KMR_LINE_W-1:0] m_out_read_line
+    output [`KMR_LINE_W-1:0] m_out_read_line,
+
+    // data beats made up for contained cores, and the core timeout and containment reports
+    output m_forge_dat_valid,
+    input s_forge_dat_ready,
+    output [$clog2(`KMR_LTT_ENTRIES)-1:0] m_forge_dat_index,
+    output m_forge_dat_beat,
+    output [`KMR_CLUSTERS*`KMR_CORES-1:0] m_contain_core,
+    output m_timeout_valid,
+    input m_timeout_ready,
+    output [`KMR_CLUSTER_W-1:0] m_timeout_cluster,
+    output [`KMR_CORE_W-1:0] m_timeout_core,
+    output [`KMR_LINE_W-1:0] m_timeout_line,
+    output m_lost_valid,
+    input m_lost_ready,
+    output [`KMR_LINE_W-1:0] m_lost_line
 );
 
   localparam ENTRIES = `KMR_LTT_ENTRIES;
@@ -165,6 +185,11 @@ module kmr_ltt (
   localparam WB_W = $clog2(`KMR_WB_ENTRIES);
 
   localparam [INDEX_W-1:0] FIRST_SNOOP = REQUESTS;
+  localparam HOLDER_W = `KMR_CLUSTER_W + `KMR_CORE_W;
+  localparam FORGE_W = HOLDER_W + 5;
+  localparam WAIT_W = 17;
+  localparam [1:0] KIND_WALK = 2'd3;
+  localparam [2:0] PHASE_PARKED = 3'd5;
 
   // entry outputs
   wire [ENTRIES-1:0] valid;
@@ -222,6 +247,19 @@ module kmr_ltt (
   wire [ENTRIES-1:0] bcast;
   wire [ENTRIES-1:0] bcast_done;
   wire [ENTRIES-1:0] in_cam;
+  wire [ENTRIES-1:0] rsp_err;
+  wire [ENTRIES*HOLDERS-1:0] contain_request;
+  wire [ENTRIES-1:0] timeout_pending;
+  wire [ENTRIES*HOLDER_W-1:0] timeout_holder;
+  wire [ENTRIES-1:0] timeout_taken;
+  wire [ENTRIES-1:0] forge;
+  wire [ENTRIES-1:0] lost_pending;
+  wire [ENTRIES-1:0] waiting;
+  wire [ENTRIES*REQUESTS-1:0] older;
+  wire [ENTRIES-1:0] lost_taken;
+  wire [ENTRIES*FORGE_W-1:0] forge_fields;
+  wire tick;
+  wire [WAIT_W-1:0] wait_limit;
 
   // decision
   wire [ENTRIES-1:0] line_match;
@@ -265,6 +303,11 @@ module kmr_ltt (
   wire d_lend_valid;
   wire d_bcast;
   wire d_bcast_alone;
+  wire d_evict_owned;
+  wire d_owned;
+  wire d_fill_err;
+  wire d_rsp_err;
+  wire d_holders_any;
   wire [INDEX_W-1:0] d_lend_index;
   wire free_evict_valid;
   wire [INDEX_W-1:0] free_evict_index;
@@ -337,8 +380,36 @@ module kmr_ltt (
       .m_value  (rec_fields)
   );
 
+  // requests waiting for a way of the record's set in the record's cluster, and the record's age
+  wire [REQUESTS-1:0] wait_same;
+  wire [REQUESTS-1:0] rec_older;
+  wire rec_waiting;
+  wire [SET_W-1:0] rec_set;
+  wire d_park_room;
+  wire set_wake;
+
+  assign rec_set = `KMR_SF_SET_OF(s_rec_line);
+  assign rec_waiting = |(waiting[REQUESTS-1:0] & rec_hot[REQUESTS-1:0]);
+
+  generate
+    for (entry = 0; entry < REQUESTS; entry = entry + 1) begin : g_wait_same
+      assign wait_same[entry] = waiting[entry] & (set[entry*SET_W+:SET_W] == rec_set)
+          & (cluster[entry*`KMR_CLUSTER_W+:`KMR_CLUSTER_W] == rec_fields[2+:`KMR_CLUSTER_W]);
+    end
+  endgenerate
+
+  kmr_ltt_select #(
+      .ENTRIES(REQUESTS),
+      .WIDTH  (REQUESTS)
+  ) u_older_select (
+      .s_one_hot(rec_hot[REQUESTS-1:0]),
+      .s_vector (older[REQUESTS*REQUESTS-1:0]),
+      .m_value  (rec_older)
+  );
+
   kmr_engine_decide #(
-      .ENTRIES(ENTRIES)
+      .ENTRIES (ENTRIES),
+      .REQUESTS(REQUESTS)
   ) u_decide (
       .socket_id(socket_id),
       .s_rec_valid(s_rec_valid),
@@ -357,6 +428,8 @@ module kmr_ltt (
       .s_rec_victim_presence(s_rec_victim_presence),
       .s_rec_bcast_valid(s_rec_bcast_valid),
       .s_rec_uncorrectable(s_rec_uncorrectable),
+      .s_rec_victim_state(s_rec_victim_state),
+      .s_contain(s_contain),
       .s_first(rec_fields[0]),
       .s_stale(rec_fields[1]),
       .s_cluster(rec_fields[2+:`KMR_CLUSTER_W]),
@@ -370,12 +443,16 @@ module kmr_ltt (
       .s_busy_ways(busy_decide_reg),
       .s_evict_free(free_evict_valid),
       .s_lendable(lendable),
+      .s_wait_same(wait_same),
+      .s_waiting(rec_waiting),
+      .s_older(rec_older),
       .m_write_valid(m_dec_write_valid),
       .m_write_way(m_dec_write_way),
       .m_write_mask(m_dec_write_mask),
       .m_write_value(m_dec_write_value),
       .m_hold_valid(m_dec_hold_valid),
       .m_evict_valid(d_evict_valid),
+      .m_evict_owned(d_evict_owned),
       .m_evict_cluster(d_evict_cluster),
       .m_evict_line(d_evict_line),
       .m_evict_targets(d_evict_targets),
@@ -415,13 +492,76 @@ module kmr_ltt (
       .m_answer_after(d_answer_after),
       .m_answer_state(d_answer_state),
       .m_answer_hit(d_answer_hit),
-      .m_wbsnp_pend(d_wbsnp_pend)
+      .m_wbsnp_pend(d_wbsnp_pend),
+      .m_owned(d_owned),
+      .m_fill_err(d_fill_err),
+      .m_rsp_err(d_rsp_err),
+      .m_holders_any(d_holders_any),
+      .m_park_room(d_park_room)
   );
 
+  // parked requests of the set look up again when a waiting request leaves, or when a younger one
+  // parked behind them although the set had room
+  assign set_wake = decide & (rec_waiting & (d_phase != PHASE_PARKED) | d_park_room);
+
   assign m_dec_hold_way = d_way;
-  assign m_dec_evict_valid = d_evict_valid;
-  assign m_dec_evict_cluster = d_evict_cluster;
+  // A link-down walk record offers a lost way in some clusters. The lowest one is taken into an
+  // eviction entry when one is free, and the others are offered again by the walk's revisit.
+  wire walk_record;
+  wire [CLUSTERS-1:0] walk_lowest;
+  wire walk_take;
+  wire [`KMR_CLUSTER_W-1:0] walk_cluster;
+  wire [LINE_W-1:0] walk_line;
+  wire [CORES-1:0] walk_presence;
+  wire [`KMR_SF_ST_W-1:0] walk_state;
+  wire [WAY_W-1:0] walk_way;
+  wire [HOLDERS-1:0] walk_targets;
+  wire evict_alloc_valid;
+  wire [`KMR_CLUSTER_W-1:0] evict_alloc_cluster;
+
+  assign walk_record = s_rec_valid & (s_rec_kind == KIND_WALK);
+  assign walk_lowest = s_rec_victim_valid & ~(s_rec_victim_valid - 1'b1);
+  assign walk_take = walk_record & |s_rec_victim_valid & free_evict_valid;
+  assign walk_cluster = {walk_lowest[3] | walk_lowest[2], walk_lowest[3] | walk_lowest[1]};
+
+  kmr_ltt_select #(
+      .ENTRIES(CLUSTERS),
+      .WIDTH  (LINE_W + CORES + `KMR_SF_ST_W + WAY_W)
+  ) u_walk_select (
+      .s_one_hot(walk_lowest),
+      .s_vector({
+        s_rec_victim_line[3*LINE_W+:LINE_W],
+        s_rec_victim_presence[3*CORES+:CORES],
+        s_rec_victim_state[3*`KMR_SF_ST_W+:`KMR_SF_ST_W],
+        s_rec_victim_way[3*WAY_W+:WAY_W],
+        s_rec_victim_line[2*LINE_W+:LINE_W],
+        s_rec_victim_presence[2*CORES+:CORES],
+        s_rec_victim_state[2*`KMR_SF_ST_W+:`KMR_SF_ST_W],
+        s_rec_victim_way[2*WAY_W+:WAY_W],
+        s_rec_victim_line[1*LINE_W+:LINE_W],
+        s_rec_victim_presence[1*CORES+:CORES],
+        s_rec_victim_state[1*`KMR_SF_ST_W+:`KMR_SF_ST_W],
+        s_rec_victim_way[1*WAY_W+:WAY_W],
+        s_rec_victim_line[0+:LINE_W],
+        s_rec_victim_presence[0+:CORES],
+        s_rec_victim_state[0+:`KMR_SF_ST_W],
+        s_rec_victim_way[0+:WAY_W]
+      }),
+      .m_value({walk_line, walk_presence, walk_state, walk_way})
+  );
+
+  generate
+    for (entry = 0; entry < HOLDERS; entry = entry + 1) begin : g_walk_targets
+      assign walk_targets[entry] = walk_lowest[entry/CORES] & walk_presence[entry%CORES];
+    end
+  endgenerate
+  assign evict_alloc_valid = d_evict_valid | walk_take;
+  assign evict_alloc_cluster = walk_record ? walk_cluster : d_evict_cluster;
+
+  assign m_dec_evict_valid = evict_alloc_valid;
+  assign m_dec_evict_cluster = evict_alloc_cluster;
   assign m_dec_evict_index = free_evict_index;
+  assign m_dec_walk_taken = walk_lowest & {CLUSTERS{walk_take}};
 
   wire snoop_decide;
   wire [3:0] snoop_slot;
@@ -461,6 +601,37 @@ module kmr_ltt (
     end
   endgenerate
 
+  // RSP up into the event path: a made-up message first, and messages of contained cores dropped
+  wire forge_rsp_valid;
+  wire [`KMR_CLUSTER_W-1:0] forge_rsp_cluster;
+  wire [`KMR_CRSPU_W-1:0] forge_rsp_msg;
+  wire rsp_drop;
+  wire [HOLDERS-1:0] rsp_contained;
+  wire event_rsp_valid;
+  wire event_rsp_ready;
+  wire [`KMR_CLUSTER_W-1:0] event_rsp_cluster;
+  wire [`KMR_CRSPU_W-1:0] event_rsp_msg;
+
+  generate
+    for (entry = 0; entry < HOLDERS; entry = entry + 1) begin : g_rsp_drop
+      assign rsp_contained[entry] = s_contain[entry]
+          & ({s_rsp_cluster, s_rsp_msg[`KMR_CRSPU_CORE]} == entry);
+    end
+  endgenerate
+
+  assign rsp_drop = |rsp_contained;
+  assign event_rsp_valid = forge_rsp_valid | s_rsp_valid & ~rsp_drop;
+  assign event_rsp_cluster = forge_rsp_valid ? forge_rsp_cluster : s_rsp_cluster;
+  assign event_rsp_msg = forge_rsp_valid ? forge_rsp_msg : s_rsp_msg;
+  assign s_rsp_ready = ~forge_rsp_valid & (rsp_drop | event_rsp_ready);
+
+  wire event_upd_valid;
+  wire [`KMR_CLUSTER_W-1:0] event_upd_cluster;
+  wire [SET_W-1:0] event_upd_set;
+  wire [WAY_W-1:0] event_upd_way;
+  wire [`KMR_SF_DATA_W-1:0] event_upd_mask;
+  wire [`KMR_SF_DATA_W-1:0] event_upd_value;
+
   kmr_ltt_event #(
       .ENTRIES (ENTRIES),
       .EVENT_W (EVENT_W),
@@ -475,10 +646,10 @@ module kmr_ltt (
       .s_map_cluster(s_map_cluster),
       .s_map_reqid(s_map_reqid),
       .m_map_index(m_map_index),
-      .s_rsp_valid(s_rsp_valid),
-      .s_rsp_ready(s_rsp_ready),
-      .s_rsp_cluster(s_rsp_cluster),
-      .s_rsp_msg(s_rsp_msg),
+      .s_rsp_valid(event_rsp_valid),
+      .s_rsp_ready(event_rsp_ready),
+      .s_rsp_cluster(event_rsp_cluster),
+      .s_rsp_msg(event_rsp_msg),
       .m_rsp_error(m_rsp_error),
       .s_event_fields(event_fields),
       .s_common(common),
@@ -486,20 +657,67 @@ module kmr_ltt (
       .m_answer(answer_event),
       .m_compack(compack_event),
       .m_wbhdr(wbhdr_event),
-      .m_upd_valid(upd_valid),
+      .m_upd_valid(event_upd_valid),
       .s_upd_space(s_upd_space),
-      .m_upd_cluster(m_upd_cluster),
-      .m_upd_set(m_upd_set),
-      .m_upd_way(m_upd_way),
-      .m_upd_mask(m_upd_mask),
-      .m_upd_value(m_upd_value)
+      .m_upd_cluster(event_upd_cluster),
+      .m_upd_set(event_upd_set),
+      .m_upd_way(event_upd_way),
+      .m_upd_mask(event_upd_mask),
+      .m_upd_value(event_upd_value)
   );
 
+  // the way freed by a walk entry is written when no event writes in the cycle
+  wire [ENTRIES-1:0] free_pend;
+  wire free_any;
+  wire [ENTRIES-1:0] free_grant;
+  wire [INDEX_W-1:0] free_index;
+  wire free_sent;
+  wire [`KMR_CLUSTER_W+SET_W+WAY_W-1:0] free_fields;
+  wire [ENTRIES*(`KMR_CLUSTER_W+SET_W+WAY_W)-1:0] free_vector_fields;
+
+  generate
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_free_fields
+      assign free_vector_fields[entry*(`KMR_CLUSTER_W+SET_W+WAY_W)+:`KMR_CLUSTER_W+SET_W+WAY_W] = {
+        cluster[entry*`KMR_CLUSTER_W+:`KMR_CLUSTER_W],
+        set[entry*SET_W+:SET_W],
+        way[entry*CLUSTERS*WAY_W+:WAY_W]
+      };
+    end
+  endgenerate
+
+  kmr_rr_arb #(
+      .N(ENTRIES)
+  ) u_free_arb (
+      .clk(clk),
+      .rst(rst),
+      .s_request(free_pend),
+      .s_accept(free_sent),
+      .m_valid(free_any),
+      .m_grant(free_grant),
+      .m_index(free_index)
+  );
+
+  kmr_ltt_select #(
+      .ENTRIES(ENTRIES),
+      .WIDTH  (`KMR_CLUSTER_W + SET_W + WAY_W)
+  ) u_free_select (
+      .s_one_hot(free_grant),
+      .s_vector (free_vector_fields),
+      .m_value  (free_fields)
+  );
+
+  assign free_sent = free_any & ~event_upd_valid & s_upd_space;
+  assign upd_valid = event_upd_valid | free_any;
   assign m_upd_valid = upd_valid;
-  assign rsp_op_in = s_rsp_msg[`KMR_CRSPU_OP];
-  assign answer_cluster = s_rsp_cluster;
-  assign answer_core = s_rsp_msg[`KMR_CRSPU_CORE];
-  assign answer_new_state = s_rsp_msg[`KMR_CRSPU_STATE];
+  assign m_upd_cluster = event_upd_valid ? event_upd_cluster : free_fields[SET_W+WAY_W+:`KMR_CLUSTER_W];
+  assign m_upd_set = event_upd_valid ? event_upd_set : free_fields[WAY_W+:SET_W];
+  assign m_upd_way = event_upd_valid ? event_upd_way : free_fields[0+:WAY_W];
+  assign m_upd_mask = event_upd_valid ? event_upd_mask : {`KMR_SF_DATA_W{1'b1}};
+  assign m_upd_value = event_upd_valid ? event_upd_value : {`KMR_SF_DATA_W{1'b0}};
+  assign rsp_op_in = event_rsp_msg[`KMR_CRSPU_OP];
+  assign answer_cluster = event_rsp_cluster;
+  assign answer_core = event_rsp_msg[`KMR_CRSPU_CORE];
+  assign answer_new_state = event_rsp_msg[`KMR_CRSPU_STATE];
 
   // picks
   wire [ENTRIES-1:0] free_vector;
@@ -650,7 +868,7 @@ module kmr_ltt (
 
   // snoops, completions and done of each port
   localparam SPEC_W = `KMR_CSNP_OP_W + `KMR_CORE_W + `KMR_CLUSTER_W;
-  localparam RSP_W = `KMR_CRSPD_OP_W + `KMR_CORE_ST_W;
+  localparam RSP_W = `KMR_CRSPD_OP_W + 1 + `KMR_CORE_ST_W;
 
   wire [CLUSTERS-1:0] snp_load;
   wire [CLUSTERS*INDEX_W-1:0] snp_index;
@@ -671,6 +889,7 @@ module kmr_ltt (
       };
       assign rsp_fields[entry*RSP_W+:RSP_W] = {
         rsp_op[entry*`KMR_CRSPD_OP_W+:`KMR_CRSPD_OP_W],
+        rsp_err[entry],
         rsp_state[entry*`KMR_CORE_ST_W+:`KMR_CORE_ST_W]
       };
     end
@@ -930,6 +1149,46 @@ module kmr_ltt (
       .m_out_index(out_index)
   );
 
+  // core timeout, containment and messages made up for contained cores
+  kmr_ltt_contain #(
+      .ENTRIES (ENTRIES),
+      .COMMON_W(COMMON_W),
+      .WAIT_W  (WAIT_W)
+  ) u_contain (
+      .clk(clk),
+      .rst(rst),
+      .slice_id(slice_id),
+      .cfg_timeout_core(cfg_timeout_core),
+      .m_tick(tick),
+      .m_wait_limit(wait_limit),
+      .s_forge(forge),
+      .s_forge_fields(forge_fields),
+      .s_common(common),
+      .s_timeout(timeout_pending),
+      .s_timeout_holder(timeout_holder),
+      .s_contain_request(contain_request),
+      .m_timeout_taken(timeout_taken),
+      .s_lost(lost_pending),
+      .m_lost_taken(lost_taken),
+      .m_rsp_valid(forge_rsp_valid),
+      .m_rsp_ready(event_rsp_ready),
+      .m_rsp_cluster(forge_rsp_cluster),
+      .m_rsp_msg(forge_rsp_msg),
+      .m_dat_valid(m_forge_dat_valid),
+      .m_dat_ready(s_forge_dat_ready),
+      .m_dat_index(m_forge_dat_index),
+      .m_dat_beat(m_forge_dat_beat),
+      .m_contain_core(m_contain_core),
+      .m_timeout_valid(m_timeout_valid),
+      .m_timeout_ready(m_timeout_ready),
+      .m_timeout_cluster(m_timeout_cluster),
+      .m_timeout_core(m_timeout_core),
+      .m_timeout_line(m_timeout_line),
+      .m_lost_valid(m_lost_valid),
+      .m_lost_ready(m_lost_ready),
+      .m_lost_line(m_lost_line)
+  );
+
   // entries
   generate
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_entry
@@ -947,26 +1206,27 @@ module kmr_ltt (
 
       assign is_new = s_new_valid & (s_new_index == entry);
       assign is_snoop_alloc = s_snoop_valid & (s_snoop_index == entry);
-      assign is_evict_alloc = d_evict_valid & (free_evict_index == entry);
+      assign is_evict_alloc = evict_alloc_valid & (free_evict_index == entry);
 
       kmr_ltt_entry #(
           .SNOOP  ((entry >= REQUESTS) && (entry < FIRST_EVICT)),
           .EVICT  (entry >= FIRST_EVICT),
-          .ENTRIES(ENTRIES)
+          .ENTRIES(ENTRIES),
+          .WAIT_W (WAIT_W)
       ) u_entry (
           .clk(clk),
           .rst(rst),
           .s_alloc((entry >= FIRST_EVICT) ? is_evict_alloc : is_new | is_snoop_alloc),
-          .s_alloc_line((entry >= FIRST_EVICT) ? d_evict_line
+          .s_alloc_line((entry >= FIRST_EVICT) ? (walk_record ? walk_line : d_evict_line)
               : is_new ? s_new_msg[`KMR_CREQ_LINE] : s_snoop_msg[`KMR_LMSG_LINE]),
-          .s_alloc_cluster((entry >= FIRST_EVICT) ? d_evict_cluster : s_new_cluster),
+          .s_alloc_cluster((entry >= FIRST_EVICT) ? evict_alloc_cluster : s_new_cluster),
           .s_alloc_core(s_new_msg[`KMR_CREQ_CORE]),
           .s_alloc_reqid(s_new_msg[`KMR_CREQ_REQID]),
           .s_alloc_op(s_new_msg[`KMR_CREQ_OP]),
           .s_alloc_link(s_snoop_link),
           .s_alloc_src_tag(s_snoop_msg[`KMR_LMSG_SRC_TAG]),
           .s_alloc_lop(s_snoop_msg[`KMR_LMSG_OP]),
-          .s_alloc_targets(d_evict_targets),
+          .s_alloc_targets(walk_record ? walk_targets : d_evict_targets),
           .s_issue(s_retry_taken & (retry_index == entry)),
           .s_wake(s_wake_valid & (s_wake_index == entry)),
           .s_successor(decide_successor & (s_rec_cam_pred == entry)),
@@ -974,6 +1234,9 @@ module kmr_ltt (
           .s_snoop_end_index(end_index[3:0]),
           .s_set_free_valid(set_free),
           .s_set_free_set(`KMR_SF_SET_OF(end_line)),
+          .s_set_wake_valid(set_wake),
+          .s_set_wake_set(rec_set),
+          .s_waiting(waiting[REQUESTS-1:0]),
           .s_blocking(blocking),
           .s_ended(end_grant & {ENTRIES{end_any}}),
           .s_line_end_valid(end_any),
@@ -1021,6 +1284,21 @@ module kmr_ltt (
           .d_lend_valid(d_lend_valid),
           .d_bcast(d_bcast),
           .d_bcast_alone(d_bcast_alone),
+          .d_owned(d_owned),
+          .d_fill_err(d_fill_err),
+          .d_rsp_err(d_rsp_err),
+          .d_holders_any(d_holders_any),
+          .s_alloc_owned(walk_record ? walk_state == `KMR_SF_ST_O : d_evict_owned),
+          .s_alloc_walk(walk_record),
+          .s_alloc_hold(walk_lowest & {CLUSTERS{walk_record}}),
+          .s_alloc_way(walk_way),
+          .s_free_sent(free_sent & free_grant[entry]),
+          .s_lost_taken(lost_taken[entry]),
+          .s_contain(s_contain),
+          .s_tick(tick),
+          .s_wait_limit(wait_limit),
+          .s_timeout_taken(timeout_taken[entry]),
+          .s_answer_forged(forge_rsp_valid),
           .s_wbq_valid(s_wbq_valid & (s_wbq_entry == entry)),
           .s_wbq_hit(s_wbq_hit),
           .s_wbq_index(s_wbq_index),
@@ -1029,11 +1307,11 @@ module kmr_ltt (
           .s_answer_core(answer_core),
           .s_answer_op(rsp_op_in),
           .s_answer_state(answer_new_state),
-          .s_answer_dirty(s_rsp_msg[`KMR_CRSPU_DIRTY]),
-          .s_answer_hit(s_rsp_msg[`KMR_CRSPU_HIT]),
+          .s_answer_dirty(event_rsp_msg[`KMR_CRSPU_DIRTY]),
+          .s_answer_hit(event_rsp_msg[`KMR_CRSPU_HIT]),
           .s_compack(compack_event & (rsp_index == entry)),
           .s_wbhdr(wbhdr_event & (rsp_index == entry)),
-          .s_wbhdr_cancel(s_rsp_msg[`KMR_CRSPU_CANCEL]),
+          .s_wbhdr_cancel(event_rsp_msg[`KMR_CRSPU_CANCEL]),
           .s_beat(s_beat_valid & (s_beat_index == entry)),
           .s_beat_index(s_beat_number),
           .s_grant(s_grant_valid & ({1'b0, s_grant_index} == entry)),
@@ -1117,7 +1395,22 @@ module kmr_ltt (
           .m_lendable(lendable[entry]),
           .m_bcast(bcast[entry]),
           .m_bcast_done(bcast_done[entry]),
-          .m_in_cam(in_cam[entry])
+          .m_in_cam(in_cam[entry]),
+          .m_rsp_err(rsp_err[entry]),
+          .m_contain(contain_request[entry*HOLDERS+:HOLDERS]),
+          .m_timeout(timeout_pending[entry]),
+          .m_timeout_holder(timeout_holder[entry*HOLDER_W+:HOLDER_W]),
+          .m_forge(forge[entry]),
+          .m_forge_kind(forge_fields[entry*FORGE_W+:2]),
+          .m_forge_holder(forge_fields[entry*FORGE_W+2+:HOLDER_W]),
+          .m_forge_data(forge_fields[entry*FORGE_W+2+HOLDER_W]),
+          .m_forge_beat(forge_fields[entry*FORGE_W+3+HOLDER_W]),
+          .m_forge_hit(forge_fields[entry*FORGE_W+4+HOLDER_W]),
+          .m_beat_drop(m_beat_drop[entry]),
+          .m_free_pend(free_pend[entry]),
+          .m_lost(lost_pending[entry]),
+          .m_waiting(waiting[entry]),
+          .m_older(older[entry*REQUESTS+:REQUESTS])
       );
     end
   endgenerate
@@ -1136,7 +1429,10 @@ module kmr_ltt (
     retry_common[COMMON_W-1:C_CORE],
     end_common[COMMON_W-1:C_CLUSTER],
     wbsnp_handler[6],
-    lrsp_handler[6]
+    lrsp_handler[6],
+    free_index,
+    waiting[ENTRIES-1:REQUESTS],
+    older[ENTRIES*REQUESTS-1:REQUESTS*REQUESTS]
   };
 
 endmodule

@@ -3,7 +3,8 @@
 module kmr_ltt_entry #(
     parameter SNOOP   = 0,
     parameter EVICT   = 0,
-    parameter ENTRIES = `KMR_LTT_ENTRIES
+    parameter ENTRIES = `KMR_LTT_ENTRIES,
+    parameter WAIT_W  = 17
 ) (
     input clk,
     input rst,
@@ -28,6 +29,9 @@ module kmr_ltt_entry #(
     input [3:0] s_snoop_end_index,
     input s_set_free_valid,
     input [`KMR_SF_SET_W-1:0] s_set_free_set,
+    input s_set_wake_valid,
+    input [`KMR_SF_SET_W-1:0] s_set_wake_set,
+    input [`KMR_LTT_REQ_ENTRIES-1:0] s_waiting,
     input [ENTRIES-1:0] s_blocking,
     input [ENTRIES-1:0] s_ended,
     input s_line_end_valid,
@@ -80,6 +84,23 @@ module kmr_ltt_entry #(
     input d_lend_valid,
     input d_bcast,
     input d_bcast_alone,
+    input d_owned,
+    input d_fill_err,
+    input d_rsp_err,
+    input d_holders_any,
+    input s_alloc_owned,
+    input s_alloc_walk,
+    input [`KMR_CLUSTERS-1:0] s_alloc_hold,
+    input [`KMR_SF_WAY_W-1:0] s_alloc_way,
+    input s_free_sent,
+    input s_lost_taken,
+
+    // contained cores and the core timeout
+    input [`KMR_CLUSTERS*`KMR_CORES-1:0] s_contain,
+    input s_tick,
+    input [WAIT_W-1:0] s_wait_limit,
+    input s_timeout_taken,
+    input s_answer_forged,
 
     // writeback buffer search result of a snoop
     input s_wbq_valid,
@@ -174,13 +195,60 @@ module kmr_ltt_entry #(
     output m_lendable,
     output m_bcast,
     output m_bcast_done,
-    output m_in_cam
+    output m_in_cam,
+    output m_rsp_err,
+    output [`KMR_CLUSTERS*`KMR_CORES-1:0] m_contain,
+    output m_timeout,
+    output [`KMR_CLUSTER_W+`KMR_CORE_W-1:0] m_timeout_holder,
+    output m_forge,
+    output [1:0] m_forge_kind,
+    output [`KMR_CLUSTER_W+`KMR_CORE_W-1:0] m_forge_holder,
+    output m_forge_data,
+    output m_forge_beat,
+    output m_forge_hit,
+    output m_beat_drop,
+    output m_free_pend,
+    output m_lost,
+    output m_waiting,
+    output [`KMR_LTT_REQ_ENTRIES-1:0] m_older
 );
 
   localparam CLUSTERS = `KMR_CLUSTERS;
   localparam CORES = `KMR_CORES;
   localparam WAY_W = `KMR_SF_WAY_W;
   localparam HOLDERS = CLUSTERS * CORES;
+  localparam HOLDER_W = `KMR_CLUSTER_W + `KMR_CORE_W;
+
+  localparam [1:0] FORGE_ANSWER = 2'd0;
+  localparam [1:0] FORGE_COMPACK = 2'd1;
+  localparam [1:0] FORGE_WBHDR = 2'd2;
+  localparam [1:0] FORGE_BEAT = 2'd3;
+
+  // Decodes are written as compares, because Yosys share takes shifts by a signal as candidates
+  // and cannot finish on the flattened table.
+  function [HOLDERS-1:0] holder_decode;
+    input [HOLDER_W-1:0] index;
+    integer position;
+    begin
+      holder_decode = {HOLDERS{1'b0}};
+      for (position = 0; position < HOLDERS; position = position + 1) begin
+        holder_decode[position] = index == position[HOLDER_W-1:0];
+      end
+    end
+  endfunction
+
+  function [HOLDER_W-1:0] lowest_holder;
+    input [HOLDERS-1:0] vector;
+    integer position;
+    begin
+      lowest_holder = {HOLDER_W{1'b0}};
+      for (position = HOLDERS - 1; position >= 0; position = position - 1) begin
+        if (vector[position]) begin
+          lowest_holder = position[HOLDER_W-1:0];
+        end
+      end
+    end
+  endfunction
 
   localparam [2:0] PHASE_FREE = 3'd0;
   localparam [2:0] PHASE_LOOKUP = 3'd1;
@@ -313,6 +381,27 @@ module kmr_ltt_entry #(
   reg in_cam_next;
   reg answer_hit_next;
   reg evict_alloc;
+  reg owned_reg;
+  reg rsp_err_reg;
+  reg flush_reg;
+  reg flush_next;
+  reg forged_dirty_reg;
+  reg forged_dirty_next;
+  reg [HOLDER_W-1:0] data_holder_reg;
+  reg [HOLDER_W-1:0] data_holder_next;
+  reg waiting_reg;
+  reg [`KMR_LTT_REQ_ENTRIES-1:0] older_reg;
+  reg walk_reg;
+  reg walk_flushed_reg;
+  reg walk_flushed_next;
+  reg free_pend_reg;
+  reg free_pend_next;
+  reg lost_reg;
+  reg lost_next;
+  reg [WAIT_W-1:0] wait_count_reg;
+  reg expired_reg;
+  reg timeout_reg;
+  reg [HOLDER_W-1:0] timeout_holder_reg;
 
   wire quiet;
   wire [HOLDERS-1:0] answer_bit;
@@ -326,16 +415,98 @@ module kmr_ltt_entry #(
   // a writeback is not over until the writeback buffer has its line, where a snoop's search finds it
   assign mwb_draining = &mwb_sent_reg & ~s_wb_idle;
 
-  assign answer_bit = {{(HOLDERS - 1) {1'b0}}, 1'b1} << {s_answer_cluster, s_answer_core};
-  assign spec_bit = {{(HOLDERS - 1) {1'b0}}, 1'b1} << {spec_cluster_reg, spec_core_reg};
+  assign answer_bit = holder_decode({s_answer_cluster, s_answer_core});
+  assign spec_bit = holder_decode({spec_cluster_reg, spec_core_reg});
 
-  genvar cluster;
+  genvar holder;
   generate
-    for (cluster = 0; cluster < CLUSTERS; cluster = cluster + 1) begin : g_sent
-      assign sent_bits[cluster*CORES+:CORES] = {{(CORES - 1) {1'b0}}, s_snp_sent[cluster]}
-          << s_snp_sent_core[cluster*`KMR_CORE_W+:`KMR_CORE_W];
+    for (holder = 0; holder < HOLDERS; holder = holder + 1) begin : g_sent
+      localparam integer CLUSTER = holder / CORES;
+      localparam integer CORE = holder % CORES;
+
+      assign sent_bits[holder] = s_snp_sent[CLUSTER]
+          & (s_snp_sent_core[CLUSTER*`KMR_CORE_W+:`KMR_CORE_W] == CORE[`KMR_CORE_W-1:0]);
     end
   endgenerate
+
+  // What the entry waits for from cores: answers of snoops already sent, the beats of a
+  // SnpRespData, the requester's CompAck once its completion has left, and its WbData after WbGo.
+  wire [HOLDERS-1:0] requester_bit;
+  wire [HOLDERS-1:0] data_bit;
+  wire [HOLDERS-1:0] answer_owed;
+  wire beats_owed;
+  wire ack_owed;
+  wire wb_owed;
+  wire [HOLDERS-1:0] owed;
+  wire [HOLDERS-1:0] owed_live;
+  wire wait_restart;
+  wire expire;
+  wire requester_contained;
+
+  assign requester_bit = holder_decode({cluster_reg, core_reg});
+  assign data_bit = holder_decode(data_holder_reg);
+  assign answer_owed = wait_reg & ~snoop_reg;
+  assign beats_owed = data_expected_reg & ~&data_beats_reg;
+  assign ack_owed = ack_wait_reg & ~fill_need_reg & ~rsp_pend_reg & ~rsp_after_wait_reg
+      & ~fwd_after_reg & ~|wait_reg;
+  assign wb_owed = wb_wait_reg & ~rsp_pend_reg;
+  assign owed = answer_owed | data_bit & {HOLDERS{beats_owed}}
+      | requester_bit & {HOLDERS{ack_owed | wb_owed}};
+  assign owed_live = owed & ~s_contain;
+  assign requester_contained = |(requester_bit & s_contain);
+
+  // A request is waiting from its first park until it decides anything else, and it keeps the
+  // requests that were waiting before it as older, so its age survives a repeated park.
+  always @(posedge clk) begin
+    if (rst | s_alloc) begin
+      waiting_reg <= 1'b0;
+    end else if (s_decide & (SNOOP == 0) & (EVICT == 0)) begin
+      waiting_reg <= d_phase == PHASE_PARKED;
+    end
+    if (s_decide & (d_phase == PHASE_PARKED) & ~waiting_reg) begin
+      older_reg <= s_waiting;
+    end else begin
+      older_reg <= older_reg & s_waiting;
+    end
+  end
+
+  // core timeout, in ticks of 256 cycles, started again by every message of a core for the entry
+  assign wait_restart = ~|owed_live | s_answer | s_beat | s_compack | s_wbhdr;
+  assign expire = ~wait_restart & ~expired_reg & |s_wait_limit & (wait_count_reg >= s_wait_limit);
+
+  always @(posedge clk) begin
+    if (rst | wait_restart) begin
+      wait_count_reg <= {WAIT_W{1'b0}};
+    end else if (s_tick & ~expired_reg) begin
+      wait_count_reg <= wait_count_reg + 1'b1;
+    end
+    if (rst) begin
+      expired_reg <= 1'b0;
+      timeout_reg <= 1'b0;
+    end else begin
+      expired_reg <= (expired_reg | expire) & ~wait_restart;
+      timeout_reg <= timeout_reg & ~s_timeout_taken | expire;
+    end
+    if (expire) begin
+      timeout_holder_reg <= lowest_holder(owed_live);
+    end
+  end
+
+  // Answers for contained cores are made up one message at a time and taken like the core's own:
+  // snoop answers first, then missing data beats, the WbData header and the CompAck.
+  wire [HOLDERS-1:0] answer_forge;
+  wire beats_forge;
+  wire wb_forge;
+  wire ack_forge;
+  wire [HOLDER_W-1:0] answer_holder;
+  wire [HOLDERS-1:0] answer_holder_bit;
+
+  assign answer_forge = answer_owed & s_contain;
+  assign beats_forge = beats_owed & |(data_bit & s_contain);
+  assign wb_forge = wb_owed & requester_contained;
+  assign ack_forge = ack_owed & requester_contained;
+  assign answer_holder = lowest_holder(answer_forge);
+  assign answer_holder_bit = holder_decode(answer_holder);
 
   // every snoop sent and answered, and any data that an answer announced has landed
   assign quiet = ~|snoop_reg & ~|wait_reg & (~data_expected_reg | &data_beats_reg);
@@ -392,6 +563,12 @@ module kmr_ltt_entry #(
     answer_hit_next = answer_hit_reg;
     evict_alloc = (EVICT != 0) & s_alloc;
     in_cam_next = in_cam_reg;
+    flush_next = flush_reg;
+    forged_dirty_next = forged_dirty_reg;
+    data_holder_next = data_holder_reg;
+    walk_flushed_next = walk_flushed_reg;
+    free_pend_next = free_pend_reg & ~s_free_sent;
+    lost_next = lost_reg & ~s_lost_taken;
 
     // waiting phases
     if (s_wake) begin
@@ -434,7 +611,8 @@ module kmr_ltt_entry #(
         end
       end
       PHASE_PARKED: begin
-        if (s_set_free_valid & (s_set_free_set == m_set) | park_evict_reg & s_evict_end_valid) begin
+        if (s_set_free_valid & (s_set_free_set == m_set) | park_evict_reg & s_evict_end_valid
+            | s_set_wake_valid & (s_set_wake_set == m_set)) begin
           phase_next = PHASE_RETRY;
         end
       end
@@ -459,13 +637,28 @@ module kmr_ltt_entry #(
       if (s_answer_op == `KMR_OP_SNP_RESP_DATA) begin
         data_expected_next = 1'b1;
         dirty_next = dirty_reg | s_answer_dirty;
+        data_holder_next = {s_answer_cluster, s_answer_core};
       end
       // a data or forwarding target that answers without data leaves the read without its line
       if ((SNOOP == 0) & (answer_bit == spec_bit) & (spec_op_reg != `KMR_OP_SNP_INV)
-          & (s_answer_op == `KMR_OP_SNP_RESP)) begin
+          & ((s_answer_op == `KMR_OP_SNP_RESP) | s_answer_forged)) begin
         fill_err_next  = 1'b1;
         fill_need_next = 1'b1;
       end
+      // The poisoned line of a contained owner goes home from a read, which itself fails, and an
+      // eviction drops it if its own lookup finds other holders.
+      if (s_answer_forged & (s_answer_op == `KMR_OP_SNP_RESP_DATA)) begin
+        flush_next = (SNOOP == 0) & (EVICT == 0);
+        forged_dirty_next = 1'b1;
+        lost_next = EVICT == 0;
+      end
+    end
+    if (s_wbhdr & s_answer_forged & ~s_wbhdr_cancel) begin
+      lost_next = 1'b1;
+    end
+    if (flush_reg & &data_beats_reg) begin
+      flush_next = 1'b0;
+      mwb_pend_next = 1'b1;
     end
     if (s_beat) begin
       data_beats_next[s_beat_index] = 1'b1;
@@ -573,8 +766,17 @@ module kmr_ltt_entry #(
     if (s_decide & (EVICT != 0)) begin
       phase_next = PHASE_ACTIVE;
       check_pend_next = 1'b0;
-      mwb_pend_next = dirty_reg;
+      mwb_pend_next = dirty_reg & ~(forged_dirty_reg & d_holders_any);
       evict_pend_next = ~dirty_reg & d_evict_pend;
+      lost_next = forged_dirty_reg & ~d_holders_any;
+    end
+
+    // A link-down walk drops the line of a lost home. Dirty data is reported lost, and the way is
+    // freed by one write once every holder has answered.
+    if ((EVICT != 0) & walk_reg & quiet & ~walk_flushed_reg) begin
+      walk_flushed_next = 1'b1;
+      free_pend_next = 1'b1;
+      lost_next = dirty_reg;
     end
     if (s_decide & (EVICT == 0)) begin
       phase_next = d_phase;
@@ -598,7 +800,9 @@ module kmr_ltt_entry #(
         dirty_next = 1'b0;
         fill_need_next = d_fill_need;
         fill_sent_next = 2'b00;
-        fill_err_next = 1'b0;
+        fill_err_next = d_fill_err;
+        flush_next = 1'b0;
+        forged_dirty_next = 1'b0;
         rsp_pend_next = d_rsp_pend;
         rsp_after_wait_next = d_rsp_after_wait;
         ack_wait_next = d_ack_wait;
@@ -645,7 +849,6 @@ module kmr_ltt_entry #(
       presence_next = s_alloc_targets;
       snoop_next = s_alloc_targets;
       wait_next = s_alloc_targets;
-      check_pend_next = 1'b1;
       lent_next = 1'b0;
       kept_next = 1'b0;
       fwd_after_next = 1'b0;
@@ -670,6 +873,11 @@ module kmr_ltt_entry #(
       lrsp_pend_next = 1'b0;
       ldat_pend_next = 1'b0;
       wbsnp_pend_next = 1'b0;
+      flush_next = 1'b0;
+      forged_dirty_next = 1'b0;
+      check_pend_next = ~s_alloc_walk;
+      hold_next = s_alloc_hold;
+      walk_flushed_next = 1'b0;
     end
 
     // A parked request gives up its cam entry, so that its line can be chosen as a victim and
@@ -681,6 +889,9 @@ module kmr_ltt_entry #(
       hold_next   = {CLUSTERS{1'b0}};
       in_cam_next = 1'b0;
     end
+
+    // a contained core is sent no more snoops
+    snoop_next = snoop_next & ~s_contain;
   end
 
   always @(posedge clk) begin
@@ -724,6 +935,12 @@ module kmr_ltt_entry #(
       bcast_flushed_reg <= 1'b0;
       bcast_done_reg <= 1'b0;
       in_cam_reg <= 1'b0;
+      flush_reg <= 1'b0;
+      forged_dirty_reg <= 1'b0;
+      walk_reg <= 1'b0;
+      walk_flushed_reg <= 1'b0;
+      free_pend_reg <= 1'b0;
+      lost_reg <= 1'b0;
     end else begin
       phase_reg <= phase_next;
       first_reg <= first_next;
@@ -763,6 +980,12 @@ module kmr_ltt_entry #(
       bcast_flushed_reg <= bcast_flushed_next;
       bcast_done_reg <= bcast_done_next;
       in_cam_reg <= in_cam_next;
+      flush_reg <= flush_next;
+      forged_dirty_reg <= forged_dirty_next;
+      walk_reg <= evict_alloc ? s_alloc_walk : walk_reg;
+      walk_flushed_reg <= walk_flushed_next;
+      free_pend_reg <= free_pend_next;
+      lost_reg <= lost_next;
       if (s_alloc) begin
         wbq_hit_reg <= 1'b0;
       end else if (s_wbq_valid) begin
@@ -780,6 +1003,7 @@ module kmr_ltt_entry #(
     wb_cancel_reg <= wb_cancel_next;
     answer_state_reg <= answer_state_next;
     answer_hit_reg <= answer_hit_next;
+    data_holder_reg <= data_holder_next;
     if (s_wbq_valid) begin
       wbq_index_reg <= s_wbq_index;
     end
@@ -804,6 +1028,9 @@ module kmr_ltt_entry #(
       rsp_state_reg <= `KMR_CORE_I;
       present_reg <= 1'b0;
       bcast_alone_reg <= 1'b0;
+      owned_reg <= s_alloc_owned;
+      rsp_err_reg <= 1'b0;
+      way_reg <= {CLUSTERS{s_alloc_way}};
     end
     if (s_decide & (EVICT == 0) & (d_phase == PHASE_ACTIVE)) begin
       way_reg <= d_way;
@@ -818,6 +1045,8 @@ module kmr_ltt_entry #(
       rsp_state_reg <= d_rsp_state;
       present_reg <= d_present;
       bcast_alone_reg <= d_bcast_alone;
+      owned_reg <= d_owned;
+      rsp_err_reg <= d_rsp_err;
     end
   end
 
@@ -858,7 +1087,8 @@ module kmr_ltt_entry #(
       & ~(escalated_reg & ~grant_in) & ~fill_need_reg & ~rsp_pend_reg & ~rsp_after_wait_reg
       & ~ack_wait_reg & ~ack_pend_reg & ~done_pend_reg & ~wb_wait_reg & ~mwb_pend_reg
       & ~evict_pend_reg & ~answer_after_reg & ~lrsp_pend_reg & ~ldat_pend_reg & ~wbsnp_pend_reg
-      & ~check_pend_reg & ~lent_reg & ~mwb_draining & ~s_stream_held
+      & ~check_pend_reg & ~lent_reg & ~mwb_draining & ~s_stream_held & ~flush_reg
+      & ~(walk_reg & ~walk_flushed_reg) & ~free_pend_reg & ~lost_reg
       & ~((SNOOP == 0) & (EVICT == 0) & bcast_reg);
   assign m_rsp_pend = rsp_pend_reg;
   assign m_rsp_op = rsp_op_reg;
@@ -889,6 +1119,25 @@ module kmr_ltt_entry #(
   assign m_bcast = bcast_reg;
   assign m_bcast_done = bcast_done_reg;
   assign m_in_cam = in_cam_reg;
+  assign m_rsp_err = rsp_err_reg;
+  assign m_contain = owed_live & {HOLDERS{expire}};
+  assign m_timeout = timeout_reg;
+  assign m_timeout_holder = timeout_holder_reg;
+  assign m_forge = |answer_forge | beats_forge | wb_forge | ack_forge;
+  assign m_forge_kind = |answer_forge ? FORGE_ANSWER : beats_forge | wb_forge & wb_header_reg ?
+      FORGE_BEAT : wb_forge ? FORGE_WBHDR : FORGE_COMPACK;
+  assign m_forge_holder = |answer_forge ? answer_holder : beats_forge ? data_holder_reg
+      : {cluster_reg, core_reg};
+  assign m_forge_data = |answer_forge ? owned_reg & (presence_reg == answer_holder_bit)
+      : present_reg;
+  assign m_forge_beat = data_beats_reg[0];
+  assign m_forge_hit = ~bcast_reg;
+  assign m_free_pend = free_pend_reg;
+  assign m_waiting = waiting_reg;
+  assign m_older = older_reg;
+  assign m_lost = lost_reg;
+  assign m_beat_drop = data_expected_reg & |(data_bit & s_contain)
+      | wb_wait_reg & requester_contained;
   assign m_lendable = (EVICT != 0) & (phase_reg == PHASE_ACTIVE) & ~check_pend_reg & mwb_pend_reg
       & ~|mwb_sent_reg & ~lent_reg;
 

@@ -164,8 +164,13 @@ module kmr_ltt_event #(
   assign event_core = event_common[C_CORE+:`KMR_CORE_W];
   assign event_request = rsp_index < REQUESTS;
   assign event_evict = rsp_index >= FIRST_EVICT;
-  assign answer_bit = {{(CORES - 1) {1'b0}}, 1'b1} << answer_core;
-  assign requester_bit = {{(CORES - 1) {1'b0}}, 1'b1} << event_core;
+  genvar core;
+  generate
+    for (core = 0; core < CORES; core = core + 1) begin : g_core
+      assign answer_bit[core] = answer_core == core;
+      assign requester_bit[core] = event_core == core;
+    end
+  endgenerate
   assign answer_presence = event_presence[answer_cluster*CORES+:CORES];
   assign answer_left = answer_presence & ~answer_bit;
 

@@ -9,12 +9,12 @@ module kmr_ltt_port #(
     input [`KMR_CLUSTER_W-1:0] s_port,
 
     // entry fields: snoop targets in this port, {op, core, cluster} of the special snoop,
-    // {src_tag, link, reqid, core, cluster, line} and {op, state} of the completion
+    // {src_tag, link, reqid, core, cluster, line} and {op, err, state} of the completion
     input [ENTRIES*`KMR_CORES-1:0] s_snoop,
     input [ENTRIES*(`KMR_CSNP_OP_W+`KMR_CORE_W+`KMR_CLUSTER_W)-1:0] s_spec,
     input [ENTRIES*(`KMR_TAG_W+`KMR_LINK_W+`KMR_REQID_W+`KMR_CORE_W+`KMR_CLUSTER_W+`KMR_LINE_W)-1:0] s_common,
     input [ENTRIES-1:0] s_rsp_request,
-    input [ENTRIES*(`KMR_CRSPD_OP_W+`KMR_CORE_ST_W)-1:0] s_rsp_fields,
+    input [ENTRIES*(`KMR_CRSPD_OP_W+1+`KMR_CORE_ST_W)-1:0] s_rsp_fields,
     input [ENTRIES-1:0] s_done_request,
 
     output m_snp_valid,
@@ -43,7 +43,7 @@ module kmr_ltt_port #(
   localparam C_CORE = LINE_W + `KMR_CLUSTER_W;
   localparam C_REQID = C_CORE + `KMR_CORE_W;
   localparam COMMON_W = C_REQID + `KMR_REQID_W + `KMR_LINK_W + `KMR_TAG_W;
-  localparam RSP_W = `KMR_CRSPD_OP_W + `KMR_CORE_ST_W;
+  localparam RSP_W = `KMR_CRSPD_OP_W + 1 + `KMR_CORE_ST_W;
 
   function [`KMR_CORE_W-1:0] lowest_core;
     input [CORES-1:0] vector;
@@ -206,11 +206,7 @@ module kmr_ltt_port #(
     end
     if (rsp_load) begin
       rsp_msg_reg <= {
-        rsp_fields[`KMR_CORE_ST_W+:`KMR_CRSPD_OP_W],
-        1'b0,
-        rsp_fields[0+:`KMR_CORE_ST_W],
-        rsp_common[C_CORE+:`KMR_CORE_W],
-        rsp_common[C_REQID+:`KMR_REQID_W]
+        rsp_fields, rsp_common[C_CORE+:`KMR_CORE_W], rsp_common[C_REQID+:`KMR_REQID_W]
       };
     end
   end

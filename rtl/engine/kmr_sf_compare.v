@@ -11,6 +11,8 @@ module kmr_sf_compare #(
     input [WAYS-1:0] s_rr_mask,
     input [`KMR_SF_SET_W-1:0] s_set,
     input [`KMR_SLICE_W-1:0] s_slice,
+    input s_walk,
+    input [`KMR_SOCKETS-1:0] s_lost_homes,
 
     output [WAYS-1:0] m_hit_ways,
     output m_hit,
@@ -27,7 +29,9 @@ module kmr_sf_compare #(
     output [$clog2(WAYS)-1:0] m_victim_way,
     output [`KMR_LINE_W-1:0] m_victim_line,
     output [`KMR_CORES-1:0] m_victim_presence,
-    output [`KMR_SF_ST_W-1:0] m_victim_state
+    output [`KMR_SF_ST_W-1:0] m_victim_state,
+    output m_walk_more,
+    output m_walk_busy
 );
 
   localparam WAY_W = $clog2(WAYS);
@@ -104,6 +108,7 @@ module kmr_sf_compare #(
   reg [WAYS-1:0] bcast;
   reg [WAYS-1:0] free;
   reg [WAYS-1:0] candidate;
+  reg [WAYS-1:0] lost;
   wire [WAYS*LINE_W-1:0] tag_lines;
 
   genvar way_index;
@@ -112,9 +117,11 @@ module kmr_sf_compare #(
       wire [DATA_W-1:0] entry;
       wire [`KMR_SF_ST_W-1:0] state;
       wire [LINE_W-1:0] tag_part;
+      wire lost_home;
 
       assign entry = s_data[way_index*DATA_W+:DATA_W];
       assign state = entry[`KMR_SF_E_STATE];
+      assign lost_home = s_lost_homes[entry[`KMR_SF_TAG_W-1-:`KMR_SOCKET_W]];
 
       // tag terms of each way's line
       assign tag_part = {entry[`KMR_SF_E_TAG], entry[SET_W-1:0] ^ entry[2*SET_W-1:SET_W], 2'b00};
@@ -126,8 +133,10 @@ module kmr_sf_compare #(
         valid[way_index] = ~s_bad[way_index] & (state == `KMR_SF_ST_S | state == `KMR_SF_ST_O);
         hit[way_index] = valid[way_index] & (entry[`KMR_SF_E_TAG] == s_tag);
         bcast[way_index] = ~s_bad[way_index] & (state == `KMR_SF_ST_BCAST);
-        free[way_index] = ~s_bad[way_index] & ~s_busy[way_index] & (state == `KMR_SF_ST_INV);
-        candidate[way_index] = valid[way_index] & ~s_busy[way_index];
+        lost[way_index] = valid[way_index] & lost_home;
+        free[way_index] = ~s_walk & ~s_bad[way_index] & ~s_busy[way_index]
+            & (state == `KMR_SF_ST_INV);
+        candidate[way_index] = valid[way_index] & ~s_busy[way_index] & (~s_walk | lost_home);
       end
 
       wire unused_presence;
@@ -157,7 +166,8 @@ module kmr_sf_compare #(
   assign m_bcast_way   = encode(bcast_one_hot);
   assign m_bcast_count = bcast_entry[7:0];
 
-  // victim, the lowest free way or else the first candidate at or above the pointer
+  // victim, the lowest free way or else the first candidate at or above the pointer, and for the
+  // link-down walk the lowest way of a lost home that is not busy
   wire [  WAYS-1:0] free_one_hot;
   wire [  WIDE-1:0] rotated_one_hot;
   wire [  WAYS-1:0] candidate_one_hot;
@@ -165,7 +175,7 @@ module kmr_sf_compare #(
   wire [DATA_W-1:0] victim_entry;
 
   assign free_one_hot = lowest(free);
-  assign rotated_one_hot = lowest_wide({candidate, candidate & s_rr_mask});
+  assign rotated_one_hot = lowest_wide({candidate, candidate & (s_rr_mask | {WAYS{s_walk}})});
   assign candidate_one_hot = rotated_one_hot[WAYS-1:0] | rotated_one_hot[WIDE-1:WAYS];
   assign victim_one_hot = |free ? free_one_hot : candidate_one_hot;
   assign victim_entry = select(victim_one_hot, s_data);
@@ -175,6 +185,8 @@ module kmr_sf_compare #(
   assign m_victim_way = encode(victim_one_hot);
   assign m_victim_presence = victim_entry[`KMR_SF_E_PRESENCE];
   assign m_victim_state = victim_entry[`KMR_SF_E_STATE];
+  assign m_walk_more = |(lost & ~s_busy & ~victim_one_hot);
+  assign m_walk_busy = |(lost & s_busy);
 
   // The slice hash is linear, so the set and slice terms of the victim line are added once here
   // and the hash of each way's tag runs beside the victim choice instead of after it.

@@ -6,6 +6,8 @@ module kmr_sf_lookup #(
     input clk,
     input rst,
     input [`KMR_SLICE_W-1:0] slice_id,
+    input [`KMR_SOCKET_W-1:0] socket_id,
+    input [`KMR_LINKS-1:0] link_down,
 
     input [23:0] cfg_scrub_interval,
     output m_init_done,
@@ -65,6 +67,7 @@ module kmr_sf_lookup #(
     input s_dec_evict_valid,
     input [`KMR_CLUSTER_W-1:0] s_dec_evict_cluster,
     input [$clog2(`KMR_LTT_ENTRIES)-1:0] s_dec_evict_index,
+    input [`KMR_CLUSTERS-1:0] s_dec_walk_taken,
 
     input s_upd_valid,
     output s_upd_ready,
@@ -109,6 +112,7 @@ module kmr_sf_lookup #(
   localparam [1:0] KIND_SNOOP = 2'd0;
   localparam [1:0] KIND_REQUEST = 2'd1;
   localparam [1:0] KIND_SCRUB = 2'd2;
+  localparam [1:0] KIND_WALK = 2'd3;
 
   function [INFLIGHT_W-1:0] ones;
     input [STAGES-1:0] vector;
@@ -195,6 +199,8 @@ module kmr_sf_lookup #(
   reg [CLUSTERS*STATE_W-1:0] d_victim_state_reg;
   reg [CLUSTERS*WAYS-1:0] d_corrected_reg;
   reg [CLUSTERS*WAYS-1:0] d_uncorrectable_reg;
+  reg [CLUSTERS-1:0] d_walk_more_reg;
+  reg [CLUSTERS-1:0] d_walk_busy_reg;
 
   reg b_valid_reg;
   reg [SET_W-1:0] b_set_reg;
@@ -240,10 +246,32 @@ module kmr_sf_lookup #(
   assign issue = c_valid_reg & init_done & issue_room & ~hold;
   assign c_ready = init_done & (~c_valid_reg | issue);
 
-  // sources, snoops first, then the scrubber, then requests
-  assign s_snp_ready = c_ready;
+  // sources, snoops first, then the scrubber, the link-down walk and requests
+  // The walk gives way to an offered request after three walk lookups in a row, so requests keep
+  // a quarter of the slots during a walk.
+  wire walk_valid;
+  wire walk_offer;
+  wire walk_accept;
+  wire [SET_W-1:0] walk_set;
+  wire [`KMR_SOCKETS-1:0] lost_homes;
+  wire walk_active;
+  reg [1:0] walk_run_reg;
+
+  assign walk_offer   = walk_valid & ~(&walk_run_reg & s_req_valid);
+  assign s_snp_ready  = c_ready;
   assign scrub_accept = c_ready & ~s_snp_valid;
-  assign s_req_ready = c_ready & ~s_snp_valid & ~scrub_valid;
+  assign walk_accept  = c_ready & ~s_snp_valid & ~scrub_valid & walk_offer;
+  assign s_req_ready  = c_ready & ~s_snp_valid & ~scrub_valid & ~walk_offer;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      walk_run_reg <= 2'd0;
+    end else if (walk_accept) begin
+      walk_run_reg <= walk_run_reg + 1'b1;
+    end else if (c_ready & (s_snp_valid | scrub_valid | s_req_valid)) begin
+      walk_run_reg <= 2'd0;
+    end
+  end
 
   kmr_scrub #(
       .INDEX_W   (SCRUB_W),
@@ -258,11 +286,34 @@ module kmr_sf_lookup #(
       .m_index(scrub_index)
   );
 
+  wire walk_record;
+  wire walk_again;
+  wire walk_later;
+
+  kmr_sf_lookup_walk #(
+      .SETS(SETS)
+  ) u_walk (
+      .clk(clk),
+      .rst(rst),
+      .s_enable(init_done),
+      .socket_id(socket_id),
+      .link_down(link_down),
+      .m_lost_homes(lost_homes),
+      .m_valid(walk_valid),
+      .m_ready(walk_accept),
+      .m_set(walk_set),
+      .s_record_valid(walk_record),
+      .s_record_set(d_set_reg),
+      .s_record_again(walk_again),
+      .s_record_later(walk_later),
+      .m_active(walk_active)
+  );
+
   always @(posedge clk) begin
     if (rst) begin
       c_valid_reg <= 1'b0;
     end else if (c_ready) begin
-      c_valid_reg <= s_snp_valid | scrub_valid | s_req_valid;
+      c_valid_reg <= s_snp_valid | scrub_valid | walk_offer | s_req_valid;
     end
     if (c_ready) begin
       if (s_snp_valid) begin
@@ -276,6 +327,12 @@ module kmr_sf_lookup #(
         c_index_reg  <= {INDEX_W{1'b0}};
         c_line_reg   <= {LINE_W{1'b0}};
         c_set_reg    <= scrub_index[SET_W-1:0];
+        c_insert_reg <= 1'b0;
+      end else if (walk_offer) begin
+        c_kind_reg   <= KIND_WALK;
+        c_index_reg  <= {INDEX_W{1'b0}};
+        c_line_reg   <= {LINE_W{1'b0}};
+        c_set_reg    <= walk_set;
         c_insert_reg <= 1'b0;
       end else begin
         c_kind_reg   <= KIND_REQUEST;
@@ -302,7 +359,7 @@ module kmr_sf_lookup #(
   wire search;
   wire head_insert;
 
-  assign search = issue & (c_kind_reg != KIND_SCRUB);
+  assign search = issue & (c_kind_reg != KIND_SCRUB) & (c_kind_reg != KIND_WALK);
   assign head_insert = b_valid_reg & b_evict_valid_reg;
 
   kmr_hazard_cam #(
@@ -484,6 +541,11 @@ module kmr_sf_lookup #(
   wire [CLUSTERS*LINE_W-1:0] compare_victim_line;
   wire [CLUSTERS*CORES-1:0] compare_victim_presence;
   wire [CLUSTERS*STATE_W-1:0] compare_victim_state;
+  wire [CLUSTERS-1:0] compare_walk_more;
+  wire [CLUSTERS-1:0] compare_walk_busy;
+  wire t_walk;
+
+  assign t_walk = t_kind_reg == KIND_WALK;
 
   genvar cluster;
   generate
@@ -537,6 +599,8 @@ module kmr_sf_lookup #(
           .s_rr_mask(rr_mask_reg),
           .s_set(t_set_reg),
           .s_slice(slice_reg),
+          .s_walk(t_walk),
+          .s_lost_homes(lost_homes),
           .m_hit_ways(hit_ways),
           .m_hit(compare_hit[cluster]),
           .m_hit_way(compare_hit_way[cluster*WAY_W+:WAY_W]),
@@ -550,7 +614,9 @@ module kmr_sf_lookup #(
           .m_victim_way(compare_victim_way[cluster*WAY_W+:WAY_W]),
           .m_victim_line(compare_victim_line[cluster*LINE_W+:LINE_W]),
           .m_victim_presence(compare_victim_presence[cluster*CORES+:CORES]),
-          .m_victim_state(compare_victim_state[cluster*STATE_W+:STATE_W])
+          .m_victim_state(compare_victim_state[cluster*STATE_W+:STATE_W]),
+          .m_walk_more(compare_walk_more[cluster]),
+          .m_walk_busy(compare_walk_busy[cluster])
       );
 
       wire unused_compare;
@@ -594,7 +660,7 @@ module kmr_sf_lookup #(
     d_set_reg <= t_set_reg;
     d_cam_hit_reg <= t_cam_hit_reg;
     d_cam_pred_reg <= t_cam_pred_reg;
-    d_hit_reg <= compare_hit;
+    d_hit_reg <= compare_hit & {CLUSTERS{~t_walk}};
     d_hit_way_reg <= compare_hit_way;
     d_presence_reg <= compare_presence;
     d_state_reg <= compare_state;
@@ -609,6 +675,8 @@ module kmr_sf_lookup #(
     d_victim_state_reg <= compare_victim_state;
     d_corrected_reg <= t_corrected_reg;
     d_uncorrectable_reg <= t_uncorrectable_reg;
+    d_walk_more_reg <= compare_walk_more & {CLUSTERS{t_walk}};
+    d_walk_busy_reg <= compare_walk_busy & {CLUSTERS{t_walk}};
   end
 
   assign m_busy_query_valid = f_valid_reg;
@@ -636,6 +704,12 @@ module kmr_sf_lookup #(
   assign m_rec_victim_state = d_victim_state_reg;
   assign m_rec_corrected = d_corrected_reg;
   assign m_rec_uncorrectable = d_uncorrectable_reg;
+
+  // A walk record asks for its set again at once while it leaves a lost way that could be taken,
+  // and later while the lost ways left are held by operations or their lines are in the CAM.
+  assign walk_record = d_valid_reg & (d_kind_reg == KIND_WALK);
+  assign walk_again = |(m_rec_victim_valid & ~s_dec_walk_taken) | (|d_walk_more_reg);
+  assign walk_later = |(d_victim_valid_reg & victim_locked) | (|d_walk_busy_reg);
 
   // build stage writes
   // A cluster where the lookup saw an error and the decision writes nothing gets a write of
@@ -683,6 +757,8 @@ module kmr_sf_lookup #(
   // The same-set spacing gives the transaction table time to show every hold in s_busy_ways, so
   // the hold of the build stage is not needed here.
   wire unused_stage;
-  assign unused_stage = ^{array_valid, update_result_valid, s_dec_hold_valid, s_dec_hold_way};
+  assign unused_stage = ^{
+    array_valid, update_result_valid, s_dec_hold_valid, s_dec_hold_way, walk_active
+  };
 
 endmodule

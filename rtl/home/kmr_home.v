@@ -200,12 +200,9 @@ module kmr_home (
 
   // scrub walk and the clean-up walk of contained links
   wire [LINE_W-1:0] clean_line;
-  wire clean_present;
   wire clean_alloc;
-  wire [WAY_W-1:0] clean_way;
-  wire [LINKS-1:0] clean_sharers;
-  wire clean_owned;
-  wire clean_poison;
+  wire clean_wait;
+  wire clean_busy;
   wire [LINKS-1:0] link_cleaning;
   wire [LINKS-1:0] cleanup_done;
   wire reserved_free;
@@ -229,16 +226,12 @@ module kmr_home (
       .s_result_op(result_op),
       .s_result_entries(dir_result_entries),
       .s_result_lost(dir_result_lost),
-      .s_result_busy(dir_result_busy),
       .m_clean_line(clean_line),
-      .s_clean_present(clean_present),
       .s_reserved_free(reserved_free),
       .s_victim_alloc(victim_alloc),
+      .s_clean_busy(clean_busy),
       .m_clean_alloc(clean_alloc),
-      .m_clean_way(clean_way),
-      .m_clean_sharers(clean_sharers),
-      .m_clean_owned(clean_owned),
-      .m_clean_poison(clean_poison),
+      .m_clean_wait(clean_wait),
       .m_cleaning(link_cleaning),
       .m_cleanup_done(cleanup_done)
   );
@@ -348,13 +341,6 @@ module kmr_home (
     end
   end
 
-  // lost lines, the walk's poisoned clean-ups first
-  wire walk_lost = clean_alloc & clean_poison;
-  wire table_lost_valid;
-  wire [LINE_W-1:0] table_lost_line;
-
-  assign m_lost_valid = walk_lost | table_lost_valid;
-  assign m_lost_line  = walk_lost ? clean_line : table_lost_line;
 
   // lookup issue and result tracking
   wire lookup_take;
@@ -392,7 +378,7 @@ module kmr_home (
       .s_victim_way(result_victim_way),
       .s_victim_sharers(result_victim_sharers),
       .s_victim_present(victim_present),
-      .s_reserved_free(reserved_free),
+      .s_reserved_free(reserved_free & ~clean_wait),
       .m_retry(decide_retry),
       .m_held(decide_held),
       .m_way(decide_way),
@@ -479,12 +465,8 @@ module kmr_home (
       .s_victim_owned(result_victim_owned),
       .s_victim_waiter(result_index),
       .s_clean_line(clean_line),
-      .m_clean_present(clean_present),
       .s_clean_alloc(clean_alloc),
-      .s_clean_way(clean_way),
-      .s_clean_sharers(clean_sharers),
-      .s_clean_owned(clean_owned),
-      .s_clean_poison(clean_poison),
+      .m_clean_busy(clean_busy),
       .s_lookup_take(lookup_take),
       .s_lookup_index(lookup_index),
       .s_lookup_release(lookup_pick_release),
@@ -564,9 +546,9 @@ module kmr_home (
       .m_timeout_ready(m_timeout_ready),
       .m_timeout_link(m_timeout_link),
       .m_timeout_line(m_timeout_line),
-      .m_lost_valid(table_lost_valid),
-      .m_lost_ready(~walk_lost),
-      .m_lost_line(table_lost_line),
+      .m_lost_valid(m_lost_valid),
+      .m_lost_ready(1'b1),
+      .m_lost_line(m_lost_line),
       .m_err_protocol(table_error)
   );
 

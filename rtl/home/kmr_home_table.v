@@ -29,14 +29,10 @@ module kmr_home_table #(
     input s_victim_owned,
     input [`KMR_ENTRY_W-1:0] s_victim_waiter,
 
-    // clean-up of a contained link's directory entry in a reserved entry
+    // clean-up of a contained link's directory entry in a reserved entry, queued behind its line
     input [`KMR_LINE_W-1:0] s_clean_line,
-    output m_clean_present,
     input s_clean_alloc,
-    input [`KMR_DIR_WAY_W-1:0] s_clean_way,
-    input [`KMR_LINKS-1:0] s_clean_sharers,
-    input s_clean_owned,
-    input s_clean_poison,
+    output m_clean_busy,
 
     // directory lookups and results
     input s_lookup_take,
@@ -129,7 +125,7 @@ module kmr_home_table #(
     output [`KMR_LINK_W-1:0] m_timeout_link,
     output [`KMR_LINE_W-1:0] m_timeout_line,
 
-    // a back-invalidated line that a lost socket owned, poisoned in memory
+    // a line that a lost socket owned, poisoned in memory by its clean-up
     output m_lost_valid,
     input m_lost_ready,
     output [`KMR_LINE_W-1:0] m_lost_line,
@@ -191,12 +187,15 @@ module kmr_home_table #(
   wire [ENTRIES-1:0] tail;
   wire [ENTRIES-1:0] victim_match;
   wire [ENTRIES-1:0] clean_match;
+  wire [ENTRIES-1:0] clean_predecessor;
+  wire [ENTRIES-1:0] cleaning_entry;
   wire [ENTRIES-1:0] insert_one_hot;
   wire [ENTRIES-1:0] reserved_one_hot;
   wire [ENTRIES-1:0] predecessor;
   wire [ENTRIES-1:0] ending;
   wire insert_accept;
   wire [INDEX_W-1:0] insert_index;
+  wire [INDEX_W-1:0] reserved_index;
   wire has_predecessor;
   wire insert_read;
 
@@ -210,29 +209,35 @@ module kmr_home_table #(
   assign insert_one_hot = lowest_one(free & {{RESERVED{1'b0}}, {NORMAL{1'b1}}});
   assign reserved_one_hot = lowest_one(free & {{RESERVED{1'b1}}, {NORMAL{1'b0}}});
   assign insert_index = encode(insert_one_hot);
+  assign reserved_index = encode(reserved_one_hot);
   assign s_insert_ready = (|insert_one_hot) & ~s_insert_block & ~rst;
   assign insert_accept = s_insert_valid & s_insert_ready;
   assign predecessor = same_line & tail & ~ending;
   assign has_predecessor = |predecessor;
   assign insert_read = is_read(s_insert_op);
   assign m_victim_present = |victim_match;
-  assign m_clean_present = |clean_match;
+  assign clean_predecessor = clean_match & tail & ~ending;
+  assign m_clean_busy = |cleaning_entry;
   assign m_reserved_free = |reserved_one_hot;
 
   wire [ENTRIES-1:0] next_valid;
   wire [ENTRIES*INDEX_W-1:0] next_index;
   wire [ENTRIES*INDEX_W-1:0] waiter_index;
   wire [ENTRIES-1:0] is_victim;
+  wire [ENTRIES-1:0] is_failed;
   wire wake_valid;
   wire [INDEX_W-1:0] wake_index;
   wire done_valid;
+  wire done_failed;
   wire [INDEX_W-1:0] done_index;
 
-  // the ending entry wakes its successor, and a reserved entry also frees the way of its waiter
-  assign wake_valid = s_end_take & next_valid[s_end_index];
-  assign wake_index = next_index[s_end_index*INDEX_W+:INDEX_W];
-  assign done_valid = s_end_take & is_victim[s_end_index];
-  assign done_index = waiter_index[s_end_index*INDEX_W+:INDEX_W];
+  // The ending entry wakes its successor, and a reserved entry also frees the way of its waiter. A
+  // back-invalidation that lost a socket frees nothing, so its waiter looks for another way.
+  assign wake_valid  = s_end_take & next_valid[s_end_index];
+  assign wake_index  = next_index[s_end_index*INDEX_W+:INDEX_W];
+  assign done_valid  = s_end_take & is_victim[s_end_index];
+  assign done_failed = is_failed[s_end_index];
+  assign done_index  = waiter_index[s_end_index*INDEX_W+:INDEX_W];
 
   // timeout and lost-line reports, lowest entry first
   wire wait_enable = |s_wait_limit;
@@ -269,6 +274,9 @@ module kmr_home_table #(
       reg [WAY_W-1:0] way_reg;
       reg [LINKS-1:0] sharers_reg;
       reg owned_reg;
+      reg [LINKS-1:0] read_sharers_reg;
+      reg read_owned_reg;
+      reg way_retry_reg;
       reg home_keep_reg;
       reg [TARGETS-1:0] snoop_send_reg;
       reg [TARGETS-1:0] snoop_wait_reg;
@@ -305,6 +313,7 @@ module kmr_home_table #(
       wire me_victim = s_victim_alloc & reserved_one_hot[entry];
       wire me_clean = s_clean_alloc & reserved_one_hot[entry];
       wire me_link = insert_accept & predecessor[entry];
+      wire me_clean_link = s_clean_alloc & clean_predecessor[entry];
       wire me_contend = insert_accept & insert_read & same_line[entry] & ~ending[entry]
           & (link_reg != s_insert_link) & (phase_reg == PHASE_WAIT);
       wire me_wake = wake_valid & (wake_index == entry);
@@ -332,14 +341,22 @@ module kmr_home_table #(
       wire [TARGETS-1:0] snoop_target = {{(TARGETS - 1) {1'b0}}, 1'b1} << s_snoop_link;
       wire [TARGETS-1:0] down_target = {1'b0, link_down};
       wire requester_down = remote & link_down[link_reg];
+      wire me_way_retry = me_done & done_failed & ~failed_reg & ~requester_down;
       wire victim = RESERVED_ENTRY & ~clean_reg;
 
-      // A back-invalidation keeps waiting for a lost socket until that socket's clean-up starts,
-      // because freeing the way earlier would let the line be granted while the socket may still
-      // hold it. A lost owner's line is then written to memory poisoned.
-      wire [TARGETS-1:0] gone_target = victim ? {1'b0, link_cleaning} : down_target;
-      wire gone_answer = |((snoop_send_reg | snoop_wait_reg) & gone_target);
-      wire owner_gone = victim & owned_reg & |(snoop_wait_reg[LINKS-1:0] & sharers_reg & link_cleaning);
+      // A transaction that needs an answer from a lost socket stops waiting for it and leaves the
+      // directory entry as it read it, so the clean-up walk still finds the lost socket there. A
+      // grant that has left for a lost requester is kept in the entry even without its CompAck,
+      // because the requester may have written the line, which the clean-up must then poison.
+      wire gone_answer = |((snoop_send_reg | snoop_wait_reg) & down_target);
+      wire needs_requester = (read_op & (~decided_reg | grant_send_reg)) | wbgo_send_reg
+          | wbdata_wait_reg;
+      wire fail = gone_answer | (requester_down & needs_requester);
+
+      // a clean-up drops the lost links, and a lost owner's line goes to memory poisoned
+      wire [LINKS-1:0] clean_sharers = s_result_sharers & ~link_cleaning;
+      wire clean_poison = clean_reg & s_result_owned & |(s_result_sharers & link_cleaning);
+      wire clean_lost = me_result & clean_poison;
 
       // socket timeout of the answers still awaited from live links
       wire [LINKS-1:0] wait_links = ((snoop_wait_reg[LINKS-1:0] & ~snoop_send_reg[LINKS-1:0])
@@ -391,21 +408,26 @@ module kmr_home_table #(
             tail_reg <= 1'b1;
             next_valid_reg <= 1'b0;
             phase_reg <= has_predecessor ? PHASE_WAIT : PHASE_LOOKUP;
-          end else if (me_victim | me_clean) begin
+          end else if (me_victim) begin
             valid_reg <= 1'b1;
             tail_reg <= 1'b1;
             next_valid_reg <= 1'b0;
             phase_reg <= PHASE_RUN;
+          end else if (me_clean) begin
+            valid_reg <= 1'b1;
+            tail_reg <= 1'b1;
+            next_valid_reg <= 1'b0;
+            phase_reg <= |clean_predecessor ? PHASE_WAIT : PHASE_LOOKUP;
           end else if (me_end) begin
             valid_reg <= 1'b0;
             tail_reg  <= 1'b0;
             phase_reg <= PHASE_WAIT;
           end else begin
-            if (me_link) begin
+            if (me_link | me_clean_link) begin
               tail_reg <= 1'b0;
               next_valid_reg <= 1'b1;
             end
-            if (me_wake) begin
+            if (me_wake | me_way_retry) begin
               phase_reg <= PHASE_LOOKUP;
             end else if (me_lookup & ~s_lookup_release) begin
               phase_reg <= PHASE_PENDING;
@@ -418,6 +440,8 @@ module kmr_home_table #(
         end
         if (me_link) begin
           next_reg <= insert_index;
+        end else if (me_clean_link) begin
+          next_reg <= reserved_index;
         end
       end
 
@@ -474,6 +498,7 @@ module kmr_home_table #(
           failed_reg <= 1'b0;
           grant_err_reg <= 1'b0;
           poison_reg <= 1'b0;
+          way_retry_reg <= 1'b0;
         end else begin
           error_reg <= (me_rsp & ~rsp_expected) | (me_data & ~data_expected)
               | (wb_data & data_last & ~wb_owner_reg & ~bcast_reg);
@@ -483,6 +508,9 @@ module kmr_home_table #(
             way_reg <= s_victim_way;
             sharers_reg <= s_victim_sharers;
             owned_reg <= s_victim_owned;
+            read_sharers_reg <= s_victim_sharers;
+            read_owned_reg <= s_victim_owned;
+            way_retry_reg <= 1'b0;
             home_keep_reg <= 1'b0;
             snoop_send_reg <= {1'b0, s_victim_sharers & ~link_down};
             snoop_wait_reg <= {1'b0, s_victim_sharers & ~link_down};
@@ -499,33 +527,25 @@ module kmr_home_table #(
             grant_err_reg <= 1'b0;
             poison_reg <= 1'b0;
           end else if (me_clean) begin
-            held_reg <= 1'b1;
-            way_reg <= s_clean_way;
-            sharers_reg <= s_clean_sharers;
-            owned_reg <= s_clean_owned;
-            home_keep_reg <= 1'b0;
-            snoop_send_reg <= {TARGETS{1'b0}};
-            snoop_wait_reg <= {TARGETS{1'b0}};
-            bcast_reg <= 1'b0;
-            wb_owner_reg <= 1'b0;
+            held_reg <= 1'b0;
             decided_reg <= 1'b0;
-            dirty_reg <= s_clean_poison;
-            beats_reg <= 2'b00;
             victim_wait_reg <= 1'b0;
             release_reg <= {COUNT_W{1'b0}};
             clean_reg <= 1'b1;
-            failed_reg <= 1'b0;
-            grant_err_reg <= 1'b0;
-            poison_reg <= s_clean_poison;
+            way_retry_reg <= 1'b0;
           end else if (me_insert) begin
             held_reg <= 1'b0;
             decided_reg <= 1'b0;
             victim_wait_reg <= 1'b0;
-          end else if (me_result & ~s_result_retry) begin
+            way_retry_reg <= 1'b0;
+          end else if (me_result & ~s_result_retry & ~way_retry_reg) begin
             held_reg <= s_result_held;
             way_reg <= s_result_way;
-            sharers_reg <= s_result_sharers;
-            owned_reg <= s_result_owned;
+            sharers_reg <= clean_reg ? (clean_poison ? {LINKS{1'b0}} : clean_sharers)
+                : s_result_sharers;
+            owned_reg <= s_result_owned & ~clean_poison;
+            read_sharers_reg <= s_result_sharers;
+            read_owned_reg <= s_result_owned;
             home_keep_reg <= 1'b0;
             snoop_send_reg <= s_result_snoop & ~down_target;
             snoop_wait_reg <= s_result_snoop & ~down_target;
@@ -533,26 +553,22 @@ module kmr_home_table #(
             bcast_reg <= s_result_bcast;
             wb_owner_reg <= s_result_wb_owner;
             decided_reg <= 1'b0;
-            dirty_reg <= 1'b0;
+            dirty_reg <= clean_poison;
             beats_reg <= 2'b00;
             wbgo_send_reg <= op_reg == `KMR_LOP_WRITE_BACK;
             wbdata_wait_reg <= op_reg == `KMR_LOP_WRITE_BACK;
             victim_wait_reg <= s_result_victim_wait;
             failed_reg <= |(s_result_snoop & down_target);
             grant_err_reg <= 1'b0;
-            poison_reg <= 1'b0;
+            poison_reg <= clean_poison;
           end else begin
-            snoop_send_reg <= snoop_send_reg & ~(snoop_target &{TARGETS{me_snoop}}) & ~gone_target;
+            snoop_send_reg <= snoop_send_reg & ~(snoop_target &{TARGETS{me_snoop}}) & ~down_target;
 
             // snoop answers, a SnpResp and the last beat of a SnpRespData can meet in one cycle
-            snoop_wait_reg <= snoop_wait_reg & ~answer_clear & ~gone_target;
+            snoop_wait_reg <= snoop_wait_reg & ~answer_clear & ~down_target;
             sharers_reg <= sharers_reg & ~sharer_clear;
             owned_reg <= owned_reg & ~owned_clear;
-            failed_reg <= failed_reg | gone_answer;
-            if (owner_gone) begin
-              dirty_reg  <= 1'b1;
-              poison_reg <= 1'b1;
-            end
+            failed_reg <= failed_reg | fail;
             if (rsp_answer & (s_rsp_link == `KMR_LINK_LOCAL)) begin
               home_keep_reg <= s_rsp_keep;
             end
@@ -633,6 +649,18 @@ module kmr_home_table #(
             if (me_done) begin
               victim_wait_reg <= 1'b0;
             end
+
+            // a waiter whose back-invalidation failed looks for a way again, and only for a way
+            if (me_done & done_failed) begin
+              held_reg <= 1'b0;
+              way_retry_reg <= me_way_retry;
+            end
+            if (me_result & ~s_result_retry & way_retry_reg) begin
+              held_reg <= s_result_held;
+              way_reg <= s_result_way;
+              victim_wait_reg <= s_result_victim_wait;
+              way_retry_reg <= 1'b0;
+            end
             release_reg <= release_reg + {{(COUNT_W - 1) {1'b0}}, release_up_rsp}
                 + {{(COUNT_W - 1) {1'b0}}, release_up_data}
                 - {{(COUNT_W - 1) {1'b0}}, release_down};
@@ -663,18 +691,24 @@ module kmr_home_table #(
         end else begin
           expired_reg <= (expired_reg | expire) & ~wait_restart;
           timeout_report_reg <= (timeout_report_reg | expire) & ~timeout_taken[entry] & ~me_end;
-          lost_report_reg <= (lost_report_reg | owner_gone) & ~lost_taken[entry];
+          lost_report_reg <= (lost_report_reg | clean_lost) & ~lost_taken[entry];
         end
         if (expire) begin
           timeout_link_reg <= wait_links[0] ? 2'd0 : wait_links[1] ? 2'd1 : 2'd2;
         end
       end
 
-      // a back-invalidation frees its way, others write what is left
-      assign update_entry = (victim | ~|sharers_reg) ? {DATA_W{1'b0}}
-          : {`KMR_DIR_ST_VALID, owned_reg, sharers_reg,
-          `KMR_DIR_TAG_OF(line_reg)
-          };
+      // a back-invalidation frees its way, others write what is left, and a failed transaction
+      // writes back what it read
+      wire [DATA_W-1:0] read_entry = {
+        `KMR_DIR_ST_VALID, read_owned_reg, read_sharers_reg, `KMR_DIR_TAG_OF(line_reg)
+      };
+      wire [DATA_W-1:0] left_entry = {
+        `KMR_DIR_ST_VALID, owned_reg, sharers_reg, `KMR_DIR_TAG_OF(line_reg)
+      };
+
+      assign update_entry = failed_reg ? (|read_sharers_reg ? read_entry : {DATA_W{1'b0}})
+          : (victim | ~|sharers_reg) ? {DATA_W{1'b0}} : left_entry;
 
       assign free[entry] = ~valid_reg;
       assign same_line[entry] = valid_reg & (line_reg == s_insert_line);
@@ -684,6 +718,8 @@ module kmr_home_table #(
       assign next_index[entry*INDEX_W+:INDEX_W] = next_reg;
       assign waiter_index[entry*INDEX_W+:INDEX_W] = waiter_reg;
       assign is_victim[entry] = RESERVED_ENTRY & ~clean_reg;
+      assign is_failed[entry] = failed_reg;
+      assign cleaning_entry[entry] = valid_reg & clean_reg;
       assign protocol_error[entry] = error_reg;
       assign busy_vector[entry*WAYS+:WAYS] = {{(WAYS - 1) {1'b0}}, held_reg & valid_reg
           & (set_reg == s_busy_set)} << way_reg;

@@ -22,18 +22,14 @@ module kmr_home_walk #(
     input [1:0] s_result_op,
     input [`KMR_DIR_WAYS*`KMR_DIR_DATA_W-1:0] s_result_entries,
     input [`KMR_DIR_WAYS-1:0] s_result_lost,
-    input [`KMR_DIR_WAYS-1:0] s_result_busy,
 
-    // clean-up of one way in a reserved entry of the table
+    // clean-up of one line in a reserved entry of the table, which victims wait for
     output [`KMR_LINE_W-1:0] m_clean_line,
-    input s_clean_present,
     input s_reserved_free,
     input s_victim_alloc,
+    input s_clean_busy,
     output m_clean_alloc,
-    output [`KMR_DIR_WAY_W-1:0] m_clean_way,
-    output [`KMR_LINKS-1:0] m_clean_sharers,
-    output m_clean_owned,
-    output m_clean_poison,
+    output m_clean_wait,
 
     // links whose hold has passed, and links whose clean-up has ended
     output [`KMR_LINKS-1:0] m_cleaning,
@@ -42,7 +38,6 @@ module kmr_home_walk #(
 
   localparam LINKS = `KMR_LINKS;
   localparam WAYS = `KMR_DIR_WAYS;
-  localparam WAY_W = `KMR_DIR_WAY_W;
   localparam SET_W = `KMR_DIR_SET_W;
   localparam DATA_W = `KMR_DIR_DATA_W;
   localparam TAG_W = 24;
@@ -89,33 +84,34 @@ module kmr_home_walk #(
     end
   endgenerate
 
-  // A pass walks every set of the slice for the links whose hold had passed when it began. A set
-  // is read again after each clean-up it starts, and while a way to clean is busy, until none is
-  // left, so the walk never overtakes a transaction that still changes the line.
+  // A pass walks every set of the slice for the links whose hold had passed when it began. A
+  // clean-up joins the tail of its line's chain and reads the entry again when its turn comes, so
+  // the walk never overtakes a transaction that still changes the line. The set is read again once
+  // the clean-up has ended, until no way of the pass is left in it.
   reg running_reg;
   reg issue_reg;
   reg wait_reg;
   reg candidate_reg;
+  reg clean_wait_reg;
   reg [SET_W-1:0] set_reg;
   reg [LINKS-1:0] pass_reg;
   reg [LINKS-1:0] done_reg;
   reg [LATENCY-1:0] flight_reg;
   reg [LINE_W-1:0] clean_line_reg;
-  reg [WAY_W-1:0] clean_way_reg;
-  reg [LINKS-1:0] clean_sharers_reg;
-  reg clean_owned_reg;
-  reg clean_poison_reg;
   reg scrub_valid_reg;
+  reg offer_held_reg;
+  reg offer_scrub_reg;
   reg [SET_W-1:0] scrub_set_reg;
 
-  wire walk_take = (issue_reg | scrub_valid_reg) & s_walk_ready;
-  wire walk_mine = issue_reg & s_walk_ready;
+  // the walk goes first, but a set offered and not yet taken stays offered
+  wire offer_scrub = offer_held_reg ? offer_scrub_reg : ~issue_reg;
+  wire scrub_take = scrub_valid_reg & offer_scrub & s_walk_ready;
+  wire walk_mine = issue_reg & ~offer_scrub & s_walk_ready;
   wire start = ~running_reg & |(cleaning_reg & ~done_reg);
   wire result_mine = s_result_valid & (s_result_op == OP_WALK) & flight_reg[LATENCY-1];
 
   // ways that still name a link of this pass
   reg [WAYS-1:0] need;
-  reg [WAYS-1:0] candidate;
   reg [WAYS-1:0] first;
 
   always @* begin : b_need
@@ -125,27 +121,21 @@ module kmr_home_walk #(
       need[way] = (s_result_entries[way*DATA_W+STATE_LSB+:2] == `KMR_DIR_ST_VALID) & ~s_result_lost[way]
           & |(s_result_entries[way*DATA_W+SHARERS_LSB+:LINKS] & pass_reg);
     end
-    candidate = need & ~s_result_busy;
-    first = candidate & ~(candidate - 1'b1);
+    first = need & ~(need - 1'b1);
   end
 
-  reg [DATA_W-1:0] first_entry;
-  reg [ WAY_W-1:0] first_way;
+  reg [TAG_W-1:0] first_tag;
 
   always @* begin : b_first
     integer way;
 
-    first_entry = {DATA_W{1'b0}};
-    first_way   = {WAY_W{1'b0}};
+    first_tag = {TAG_W{1'b0}};
     for (way = 0; way < WAYS; way = way + 1) begin
-      first_entry = first_entry | (s_result_entries[way*DATA_W+:DATA_W] & {DATA_W{first[way]}});
-      first_way   = first_way | (way[WAY_W-1:0] & {WAY_W{first[way]}});
+      first_tag = first_tag | (s_result_entries[way*DATA_W+:TAG_W] & {TAG_W{first[way]}});
     end
   end
 
-  wire [LINKS-1:0] first_sharers = first_entry[`KMR_DIR_E_SHARERS];
-  wire first_poison = first_entry[`KMR_DIR_E_OWNED] & |(first_sharers & pass_reg);
-  wire allocate = candidate_reg & s_reserved_free & ~s_clean_present & ~s_victim_alloc;
+  wire allocate = candidate_reg & s_reserved_free & ~s_victim_alloc;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -153,13 +143,15 @@ module kmr_home_walk #(
       issue_reg <= 1'b0;
       wait_reg <= 1'b0;
       candidate_reg <= 1'b0;
+      clean_wait_reg <= 1'b0;
       pass_reg <= {LINKS{1'b0}};
       done_reg <= {LINKS{1'b0}};
       flight_reg <= {LATENCY{1'b0}};
       scrub_valid_reg <= 1'b0;
+      offer_held_reg <= 1'b0;
     end else begin
+      offer_held_reg <= (issue_reg | scrub_valid_reg) & ~s_walk_ready;
       flight_reg <= {flight_reg[LATENCY-2:0], walk_mine};
-      candidate_reg <= 1'b0;
 
       if (start) begin
         running_reg <= 1'b1;
@@ -171,7 +163,7 @@ module kmr_home_walk #(
         wait_reg  <= 1'b1;
       end
 
-      // the set is done, clean one way and read it again, or read it again later
+      // the set is done, or one line of it is cleaned and the set read again after the clean-up
       if (wait_reg & result_mine) begin
         wait_reg <= 1'b0;
         if (~|need) begin
@@ -181,20 +173,23 @@ module kmr_home_walk #(
           end else begin
             issue_reg <= 1'b1;
           end
-        end else if (|candidate) begin
-          candidate_reg <= 1'b1;
         end else begin
-          issue_reg <= 1'b1;
+          candidate_reg <= 1'b1;
         end
       end
-      if (candidate_reg) begin
+      if (allocate) begin
+        candidate_reg  <= 1'b0;
+        clean_wait_reg <= 1'b1;
+      end
+      if (clean_wait_reg & ~s_clean_busy) begin
+        clean_wait_reg <= 1'b0;
         issue_reg <= 1'b1;
       end
 
       // scrub sets wait behind the clean-up walk
       if (s_scrub_valid & ~scrub_valid_reg) begin
         scrub_valid_reg <= 1'b1;
-      end else if (walk_take & ~issue_reg) begin
+      end else if (scrub_take) begin
         scrub_valid_reg <= 1'b0;
       end
     end
@@ -207,26 +202,18 @@ module kmr_home_walk #(
     if (s_scrub_valid & ~scrub_valid_reg) begin
       scrub_set_reg <= s_scrub_set;
     end
+    offer_scrub_reg <= offer_scrub;
     if (wait_reg & result_mine) begin
-      clean_line_reg <= entry_line(first_entry[`KMR_DIR_E_TAG], set_reg, socket_id, slice_id);
-      clean_way_reg <= first_way;
-      clean_sharers_reg <= first_poison ? {LINKS{1'b0}} : first_sharers & ~pass_reg;
-      clean_owned_reg <= first_entry[`KMR_DIR_E_OWNED] & ~first_poison;
-      clean_poison_reg <= first_poison;
+      clean_line_reg <= entry_line(first_tag, set_reg, socket_id, slice_id);
     end
   end
 
   assign m_walk_valid = issue_reg | scrub_valid_reg;
-  assign m_walk_set = issue_reg ? set_reg : scrub_set_reg;
+  assign m_walk_set = offer_scrub ? scrub_set_reg : set_reg;
   assign m_clean_line = clean_line_reg;
   assign m_clean_alloc = allocate;
-  assign m_clean_way = clean_way_reg;
-  assign m_clean_sharers = clean_sharers_reg;
-  assign m_clean_owned = clean_owned_reg;
-  assign m_clean_poison = clean_poison_reg;
+  assign m_clean_wait = candidate_reg;
   assign m_cleaning = cleaning_reg;
   assign m_cleanup_done = done_reg;
-
-  wire unused_result = ^first_entry[`KMR_DIR_E_STATE];
 
 endmodule

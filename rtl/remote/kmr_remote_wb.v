@@ -351,19 +351,27 @@ module kmr_remote_wb #(
   wire unused_out_ready;
   wire unused_out_full;
   wire unused_out_empty;
+  wire out_writeback_end;
+  wire [INDEX_W-1:0] out_entry;
 
   kmr_fifo #(
-      .WIDTH(LINK_W + HDR_W + BEAT_W),
+      .WIDTH(1 + INDEX_W + LINK_W + HDR_W + BEAT_W),
       .DEPTH(OUT_DEPTH)
   ) u_out (
       .clk(clk),
       .rst(rst),
       .s_valid(read_valid[0]),
       .s_ready(unused_out_ready),
-      .s_data({pending_link, out_hdr, read_data[BEAT_W-1:0] & {BEAT_W{~pending_zero}}}),
+      .s_data({
+        pending_writeback_end,
+        pending_entry,
+        pending_link,
+        out_hdr,
+        read_data[BEAT_W-1:0] & {BEAT_W{~pending_zero}}
+      }),
       .m_valid(m_dat_valid),
       .m_ready(m_dat_ready),
-      .m_data({m_dat_link, m_dat_hdr, m_dat_beat}),
+      .m_data({out_writeback_end, out_entry, m_dat_link, m_dat_hdr, m_dat_beat}),
       .count(out_count),
       .full(unused_out_full),
       .empty(unused_out_empty)
@@ -467,12 +475,17 @@ module kmr_remote_wb #(
   assign m_lost_valid = lost_valid_reg;
   assign m_lost_line  = lost_line_reg;
 
-  // state update
+  // state update, a WriteBack entry ends when its last beat leaves
   wire retire;
+  wire retire_lost;
   wire snoop_done;
 
-  assign retire = read_valid[0] & pending_writeback_end;
+  assign retire = m_dat_valid & m_dat_ready & out_writeback_end;
   assign snoop_done = read_valid[0] & pending_snoop_end;
+
+  // WbData that leaves after its home was lost went nowhere, so the entry stays for the drop and
+  // its report
+  assign retire_lost = entry_down[out_entry];
 
   always @* begin
     valid_next = valid_reg & ~dropping;
@@ -502,8 +515,10 @@ module kmr_remote_wb #(
     if (snoop_done) begin
       snooping_next[pending_entry] = 1'b0;
     end
-    if (retire) begin
-      valid_next[pending_entry] = 1'b0;
+    if (retire & retire_lost) begin
+      launched_next[out_entry] = 1'b0;
+    end else if (retire) begin
+      valid_next[out_entry] = 1'b0;
     end
 
     if (allocate) begin

@@ -16,6 +16,8 @@ module kmr_slice (
     input cfg_inject_double,
     input [`KMR_CLUSTER_W-1:0] cfg_inject_cluster,
     input [5:0] cfg_inject_bit,
+    input [23:0] cfg_timeout_core,
+    input [`KMR_CLUSTERS*`KMR_CORES-1:0] contain_core_mask,
     output m_init_done,
     output m_home_open,
 
@@ -109,9 +111,12 @@ module kmr_slice (
 
     // timeouts, lost data and the home's clean-up of contained links
     output [`KMR_LINKS-1:0] m_contain_link,
+    output [`KMR_CLUSTERS*`KMR_CORES-1:0] m_contain_core,
     output m_err_timeout,
     output [1:0] m_err_timeout_level,
     output [`KMR_LINK_W-1:0] m_err_timeout_link,
+    output [`KMR_CLUSTER_W-1:0] m_err_timeout_cluster,
+    output [`KMR_CORE_W-1:0] m_err_timeout_core,
     output [`KMR_LINE_W-1:0] m_err_timeout_line,
     output m_err_poison_lost,
     output [`KMR_LINE_W-1:0] m_err_poison_lost_line,
@@ -127,6 +132,7 @@ module kmr_slice (
   localparam WB_INDEX_W = $clog2(`KMR_WB_ENTRIES);
   localparam LINKS = `KMR_LINKS;
   localparam LINE_W = `KMR_LINE_W;
+  localparam [1:0] LEVEL_CORE = 2'd0;
   localparam [1:0] LEVEL_SOCKET = 2'd1;
   localparam [1:0] LEVEL_REQUEST = 2'd2;
   // opcode position in a message and in a dat transfer, whose header sits at the bottom
@@ -260,6 +266,16 @@ module kmr_slice (
   wire [HDR_W-1:0] home_dat_hdr;
   wire [BEAT_W-1:0] home_dat_beat;
 
+  // core timeouts and lost data of contained cores
+  wire engine_timeout_valid;
+  wire engine_timeout_ready;
+  wire [`KMR_CLUSTER_W-1:0] engine_timeout_cluster;
+  wire [`KMR_CORE_W-1:0] engine_timeout_core;
+  wire [LINE_W-1:0] engine_timeout_line;
+  wire engine_lost_valid;
+  wire engine_lost_ready;
+  wire [LINE_W-1:0] engine_lost_line;
+
   // units
   kmr_engine u_engine (
       .clk(clk),
@@ -272,6 +288,17 @@ module kmr_slice (
       .cfg_inject_cluster(cfg_inject_cluster),
       .cfg_inject_bit(cfg_inject_bit),
       .cfg_inject_double(cfg_inject_double),
+      .cfg_timeout_core(cfg_timeout_core),
+      .contain_core_mask(contain_core_mask),
+      .m_contain_core(m_contain_core),
+      .m_timeout_valid(engine_timeout_valid),
+      .m_timeout_ready(engine_timeout_ready),
+      .m_timeout_cluster(engine_timeout_cluster),
+      .m_timeout_core(engine_timeout_core),
+      .m_timeout_line(engine_timeout_line),
+      .m_lost_valid(engine_lost_valid),
+      .m_lost_ready(engine_lost_ready),
+      .m_lost_line(engine_lost_line),
       .m_init_done(engine_init_done),
       .s_cl_req_valid(s_cl_req_valid),
       .s_cl_req_ready(s_cl_req_ready),
@@ -501,18 +528,24 @@ module kmr_slice (
 
   assign m_init_done = engine_init_done & home_init_done;
 
-  // timeout and lost-line events, the home's first because its own cannot wait
+  // timeout and lost-line events, the home's first because its own cannot wait, the engine's last
   reg [LINKS-1:0] contain_reg;
   reg timeout_reg;
   reg [1:0] timeout_level_reg;
   reg [LINK_W-1:0] timeout_link_reg;
+  reg [`KMR_CLUSTER_W-1:0] timeout_cluster_reg;
+  reg [`KMR_CORE_W-1:0] timeout_core_reg;
   reg [LINE_W-1:0] timeout_line_reg;
   reg lost_reg;
   reg [LINE_W-1:0] lost_line_reg;
 
+  wire core_timeout = ~home_timeout_valid & ~remote_timeout_valid;
+
   assign home_timeout_ready = 1'b1;
   assign remote_timeout_ready = ~home_timeout_valid;
+  assign engine_timeout_ready = core_timeout;
   assign remote_lost_ready = ~home_lost_valid;
+  assign engine_lost_ready = ~home_lost_valid & ~remote_lost_valid;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -521,19 +554,27 @@ module kmr_slice (
       lost_reg <= 1'b0;
     end else begin
       contain_reg <= remote_contain | home_contain;
-      timeout_reg <= home_timeout_valid | remote_timeout_valid;
-      lost_reg <= home_lost_valid | remote_lost_valid;
+      timeout_reg <= home_timeout_valid | remote_timeout_valid | engine_timeout_valid;
+      lost_reg <= home_lost_valid | remote_lost_valid | engine_lost_valid;
     end
-    timeout_level_reg <= home_timeout_valid ? LEVEL_SOCKET : LEVEL_REQUEST;
-    timeout_link_reg <= home_timeout_valid ? home_timeout_link : remote_timeout_link;
-    timeout_line_reg <= home_timeout_valid ? home_timeout_line : remote_timeout_line;
-    lost_line_reg <= home_lost_valid ? home_lost_line : remote_lost_line;
+    timeout_level_reg <= home_timeout_valid ? LEVEL_SOCKET
+        : remote_timeout_valid ? LEVEL_REQUEST : LEVEL_CORE;
+    timeout_link_reg <= home_timeout_valid ? home_timeout_link
+        : remote_timeout_valid ? remote_timeout_link : {LINK_W{1'b0}};
+    timeout_cluster_reg <= core_timeout ? engine_timeout_cluster : {`KMR_CLUSTER_W{1'b0}};
+    timeout_core_reg <= core_timeout ? engine_timeout_core : {`KMR_CORE_W{1'b0}};
+    timeout_line_reg <= home_timeout_valid ? home_timeout_line
+        : remote_timeout_valid ? remote_timeout_line : engine_timeout_line;
+    lost_line_reg <= home_lost_valid ? home_lost_line
+        : remote_lost_valid ? remote_lost_line : engine_lost_line;
   end
 
   assign m_contain_link = contain_reg;
   assign m_err_timeout = timeout_reg;
   assign m_err_timeout_level = timeout_level_reg;
   assign m_err_timeout_link = timeout_link_reg;
+  assign m_err_timeout_cluster = timeout_cluster_reg;
+  assign m_err_timeout_core = timeout_core_reg;
   assign m_err_timeout_line = timeout_line_reg;
   assign m_err_poison_lost = lost_reg;
   assign m_err_poison_lost_line = lost_line_reg;

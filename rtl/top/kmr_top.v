@@ -80,23 +80,16 @@ module kmr_top (
     output irq
 );
 
+
   localparam CLUSTERS = `KMR_CLUSTERS;
   localparam SLICES = `KMR_SLICES;
   localparam LINKS = `KMR_LINKS;
   localparam LINK_W = `KMR_LINK_W;
-  localparam REQ_W = `KMR_CREQ_W;
-  localparam RSPU_W = `KMR_CRSPU_W;
-  localparam DATU_W = `KMR_CDATU_W;
-  localparam SNP_W = `KMR_CSNP_W;
-  localparam RSPD_W = `KMR_CRSPD_W;
-  localparam DATD_W = `KMR_CDATD_W;
-  localparam REQID_W = `KMR_REQID_W;
   localparam MSG_W = `KMR_LMSG_W;
   localparam HDR_W = `KMR_LDAT_HDR_W;
   localparam BEAT_W = `KMR_BEAT_W;
   localparam LINE_W = `KMR_LINE_W;
   localparam TAG_W = `KMR_TAG_W;
-  localparam FLIT_W = `KMR_FLIT_W;
   localparam SF_SET_W = `KMR_SF_SET_W;
   localparam INFO_W = 29;
 
@@ -115,8 +108,7 @@ module kmr_top (
   wire [15:0] cfg_replay_timeout;
   wire [15:0] cfg_retrain_timeout;
   wire [LINKS-1:0] cfg_link_enable;
-  wire [SLICES-1:0] slice_init_done;
-  wire [SLICES-1:0] slice_home_open;
+  wire [CLUSTERS*`KMR_CORES-1:0] contain_core_mask;
   wire sweep_done;
   wire home_open;
   wire [LINKS-1:0] layer_up;
@@ -128,139 +120,6 @@ module kmr_top (
   wire [LINKS-1:0] contained_by_init;
   wire [LINKS-1:0] evt_link_down;
   wire [LINKS-1:0] evt_link_contain;
-
-  // the bridge is initialized once every slice has finished its sweep
-  assign sweep_done = &slice_init_done;
-  assign home_open  = &slice_home_open;
-
-  // port and slice sides of the crossbar, port k and slice s at [k*4+s] in port order and
-  // [s*4+k] in slice order
-  wire [CLUSTERS*SLICES-1:0] port_req_valid;
-  wire [CLUSTERS*SLICES-1:0] port_req_ready;
-  wire [CLUSTERS*SLICES*REQ_W-1:0] port_req_msg;
-  wire [SLICES*CLUSTERS-1:0] slice_req_valid;
-  wire [SLICES*CLUSTERS-1:0] slice_req_ready;
-  wire [SLICES*CLUSTERS*REQ_W-1:0] slice_req_msg;
-  wire [CLUSTERS*SLICES-1:0] port_rsp_valid;
-  wire [CLUSTERS*SLICES-1:0] port_rsp_ready;
-  wire [CLUSTERS*SLICES*RSPU_W-1:0] port_rsp_msg;
-  wire [SLICES*CLUSTERS-1:0] slice_rsp_valid;
-  wire [SLICES*CLUSTERS-1:0] slice_rsp_ready;
-  wire [SLICES*CLUSTERS*RSPU_W-1:0] slice_rsp_msg;
-  wire [CLUSTERS*SLICES-1:0] port_dat_valid;
-  wire [CLUSTERS*SLICES-1:0] port_dat_ready;
-  wire [CLUSTERS*SLICES*DATU_W-1:0] port_dat_msg;
-  wire [SLICES*CLUSTERS-1:0] slice_dat_valid;
-  wire [SLICES*CLUSTERS-1:0] slice_dat_ready;
-  wire [SLICES*CLUSTERS*DATU_W-1:0] slice_dat_msg;
-  wire [CLUSTERS*SLICES-1:0] port_snp_valid;
-  wire [CLUSTERS*SLICES-1:0] port_snp_ready;
-  wire [CLUSTERS*SLICES*SNP_W-1:0] port_snp_msg;
-  wire [SLICES*CLUSTERS-1:0] slice_snp_valid;
-  wire [SLICES*CLUSTERS-1:0] slice_snp_ready;
-  wire [SLICES*CLUSTERS*SNP_W-1:0] slice_snp_msg;
-  wire [CLUSTERS*SLICES-1:0] port_rspd_valid;
-  wire [CLUSTERS*SLICES-1:0] port_rspd_ready;
-  wire [CLUSTERS*SLICES*RSPD_W-1:0] port_rspd_msg;
-  wire [SLICES*CLUSTERS-1:0] slice_rspd_valid;
-  wire [SLICES*CLUSTERS-1:0] slice_rspd_ready;
-  wire [SLICES*CLUSTERS*RSPD_W-1:0] slice_rspd_msg;
-  wire [CLUSTERS*SLICES-1:0] port_datd_valid;
-  wire [CLUSTERS*SLICES-1:0] port_datd_ready;
-  wire [CLUSTERS*SLICES*DATD_W-1:0] port_datd_msg;
-  wire [SLICES*CLUSTERS-1:0] slice_datd_valid;
-  wire [SLICES*CLUSTERS-1:0] slice_datd_ready;
-  wire [SLICES*CLUSTERS*DATD_W-1:0] slice_datd_msg;
-  wire [CLUSTERS*SLICES-1:0] port_done_valid;
-  wire [CLUSTERS*SLICES*REQID_W-1:0] port_done_reqid;
-  wire [SLICES*CLUSTERS-1:0] slice_done_valid;
-  wire [SLICES*CLUSTERS*REQID_W-1:0] slice_done_reqid;
-  wire [CLUSTERS-1:0] port_protocol;
-
-  genvar port;
-  genvar slice;
-  genvar link;
-  generate
-    for (port = 0; port < CLUSTERS; port = port + 1) begin : g_cross_port
-      for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_cross_slice
-        localparam P = port * SLICES + slice;
-        localparam S = slice * CLUSTERS + port;
-
-        assign slice_req_valid[S] = port_req_valid[P];
-        assign slice_req_msg[S*REQ_W+:REQ_W] = port_req_msg[P*REQ_W+:REQ_W];
-        assign port_req_ready[P] = slice_req_ready[S];
-        assign slice_rsp_valid[S] = port_rsp_valid[P];
-        assign slice_rsp_msg[S*RSPU_W+:RSPU_W] = port_rsp_msg[P*RSPU_W+:RSPU_W];
-        assign port_rsp_ready[P] = slice_rsp_ready[S];
-        assign slice_dat_valid[S] = port_dat_valid[P];
-        assign slice_dat_msg[S*DATU_W+:DATU_W] = port_dat_msg[P*DATU_W+:DATU_W];
-        assign port_dat_ready[P] = slice_dat_ready[S];
-        assign port_snp_valid[P] = slice_snp_valid[S];
-        assign port_snp_msg[P*SNP_W+:SNP_W] = slice_snp_msg[S*SNP_W+:SNP_W];
-        assign slice_snp_ready[S] = port_snp_ready[P];
-        assign port_rspd_valid[P] = slice_rspd_valid[S];
-        assign port_rspd_msg[P*RSPD_W+:RSPD_W] = slice_rspd_msg[S*RSPD_W+:RSPD_W];
-        assign slice_rspd_ready[S] = port_rspd_ready[P];
-        assign port_datd_valid[P] = slice_datd_valid[S];
-        assign port_datd_msg[P*DATD_W+:DATD_W] = slice_datd_msg[S*DATD_W+:DATD_W];
-        assign slice_datd_ready[S] = port_datd_ready[P];
-        assign port_done_valid[P] = slice_done_valid[S];
-        assign port_done_reqid[P*REQID_W+:REQID_W] = slice_done_reqid[S*REQID_W+:REQID_W];
-      end
-    end
-  endgenerate
-
-  // cluster ports
-  generate
-    for (port = 0; port < CLUSTERS; port = port + 1) begin : g_port
-      localparam LOW = port * SLICES;
-
-      kmr_port u_port (
-          .clk(clk),
-          .rst(rst),
-          .init_done(sweep_done),
-          .s_cl_req_valid(s_cl_req_valid[port]),
-          .s_cl_req_msg(s_cl_req_msg[port*REQ_W+:REQ_W]),
-          .s_cl_req_credit(s_cl_req_credit[port]),
-          .s_cl_rsp_valid(s_cl_rsp_valid[port]),
-          .s_cl_rsp_msg(s_cl_rsp_msg[port*RSPU_W+:RSPU_W]),
-          .s_cl_rsp_credit(s_cl_rsp_credit[port]),
-          .s_cl_dat_valid(s_cl_dat_valid[port]),
-          .s_cl_dat_msg(s_cl_dat_msg[port*DATU_W+:DATU_W]),
-          .s_cl_dat_credit(s_cl_dat_credit[port]),
-          .m_cl_snp_valid(m_cl_snp_valid[port]),
-          .m_cl_snp_msg(m_cl_snp_msg[port*SNP_W+:SNP_W]),
-          .m_cl_snp_credit(m_cl_snp_credit[port]),
-          .m_cl_rsp_valid(m_cl_rsp_valid[port]),
-          .m_cl_rsp_msg(m_cl_rsp_msg[port*RSPD_W+:RSPD_W]),
-          .m_cl_rsp_credit(m_cl_rsp_credit[port]),
-          .m_cl_dat_valid(m_cl_dat_valid[port]),
-          .m_cl_dat_msg(m_cl_dat_msg[port*DATD_W+:DATD_W]),
-          .m_cl_dat_credit(m_cl_dat_credit[port]),
-          .p2s_req_valid(port_req_valid[LOW+:SLICES]),
-          .p2s_req_ready(port_req_ready[LOW+:SLICES]),
-          .p2s_req_msg(port_req_msg[LOW*REQ_W+:SLICES*REQ_W]),
-          .p2s_rsp_valid(port_rsp_valid[LOW+:SLICES]),
-          .p2s_rsp_ready(port_rsp_ready[LOW+:SLICES]),
-          .p2s_rsp_msg(port_rsp_msg[LOW*RSPU_W+:SLICES*RSPU_W]),
-          .p2s_dat_valid(port_dat_valid[LOW+:SLICES]),
-          .p2s_dat_ready(port_dat_ready[LOW+:SLICES]),
-          .p2s_dat_msg(port_dat_msg[LOW*DATU_W+:SLICES*DATU_W]),
-          .s2p_snp_valid(port_snp_valid[LOW+:SLICES]),
-          .s2p_snp_ready(port_snp_ready[LOW+:SLICES]),
-          .s2p_snp_msg(port_snp_msg[LOW*SNP_W+:SLICES*SNP_W]),
-          .s2p_rsp_valid(port_rspd_valid[LOW+:SLICES]),
-          .s2p_rsp_ready(port_rspd_ready[LOW+:SLICES]),
-          .s2p_rsp_msg(port_rspd_msg[LOW*RSPD_W+:SLICES*RSPD_W]),
-          .s2p_dat_valid(port_datd_valid[LOW+:SLICES]),
-          .s2p_dat_ready(port_datd_ready[LOW+:SLICES]),
-          .s2p_dat_msg(port_datd_msg[LOW*DATD_W+:SLICES*DATD_W]),
-          .s2p_done_valid(port_done_valid[LOW+:SLICES]),
-          .s2p_done_reqid(port_done_reqid[LOW*REQID_W+:SLICES*REQID_W]),
-          .err_protocol(port_protocol[port])
-      );
-    end
-  endgenerate
 
   // slice streams to and from the link switch and the memory adapter, slice s at [s*W +: W]
   wire [SLICES-1:0] s2l_req_valid;
@@ -335,206 +194,144 @@ module kmr_top (
   wire [SLICES*LINE_W-1:0] slice_timeout_line;
   wire [SLICES-1:0] slice_poison_lost;
   wire [SLICES*LINE_W-1:0] slice_poison_lost_line;
-  wire [SLICES*LINKS-1:0] slice_contain_link;
-  wire [SLICES*LINKS-1:0] slice_cleanup_done;
   wire [LINKS-1:0] slice_link_timeout;
   wire [LINKS-1:0] cleanup_done;
-
-  wire [SLICES-1:0] slice_inject_arm;
-  wire [SLICES-1:0] slice_inject_done;
-
-  // Core timeouts and core containment requests are not yet ports of the slice units, so these inputs
-  // of the event merge and the RAS unit are tied off.
   wire [CLUSTERS*`KMR_CORES-1:0] slice_contain_core;
+  wire inject_done;
+  wire [CLUSTERS-1:0] port_protocol;
+  wire [CLUSTERS-1:0] port_poison;
 
-  assign slice_timeout_cluster = {SLICES * `KMR_CLUSTER_W{1'b0}};
-  assign slice_timeout_core = {SLICES * `KMR_CORE_W{1'b0}};
-  assign slice_contain_core = {CLUSTERS * `KMR_CORES{1'b0}};
-
-  // a link is contained when any slice times out on it, and cleaned up when every slice has
-  generate
-    for (link = 0; link < LINKS; link = link + 1) begin : g_link_report
-      wire [SLICES-1:0] timed_out;
-      wire [SLICES-1:0] cleaned;
-
-      for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_timed_out
-        assign timed_out[slice] = slice_contain_link[slice*LINKS+link];
-        assign cleaned[slice]   = slice_cleanup_done[slice*LINKS+link];
-      end
-
-      assign slice_link_timeout[link] = |timed_out;
-      assign cleanup_done[link] = &cleaned;
-    end
-  endgenerate
-
-  // address slices
-  generate
-    for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_slice
-      localparam LOW = slice * CLUSTERS;
-      localparam [`KMR_SLICE_W-1:0] SLICE_NUMBER = slice;
-
-      kmr_slice u_slice (
-          .clk(clk),
-          .rst(rst),
-          .slice_id(SLICE_NUMBER),
-          .socket_id(socket_id),
-          .cfg_scrub_interval(cfg_scrub_interval),
-          .cfg_hold(cfg_hold),
-          .link_up(slice_link_up),
-          .link_down(slice_link_down),
-          .cfg_timeout_snoop(cfg_timeout_snoop),
-          .cfg_timeout_req(cfg_timeout_req),
-          .cfg_inject_arm(slice_inject_arm[slice]),
-          .cfg_inject_target(cfg_inject_target),
-          .cfg_inject_double(cfg_inject_double),
-          .cfg_inject_cluster(cfg_inject_cluster),
-          .cfg_inject_bit(cfg_inject_bit),
-          .m_init_done(slice_init_done[slice]),
-          .m_home_open(slice_home_open[slice]),
-          .s_cl_req_valid(slice_req_valid[LOW+:CLUSTERS]),
-          .s_cl_req_ready(slice_req_ready[LOW+:CLUSTERS]),
-          .s_cl_req_msg(slice_req_msg[LOW*REQ_W+:CLUSTERS*REQ_W]),
-          .s_cl_rsp_valid(slice_rsp_valid[LOW+:CLUSTERS]),
-          .s_cl_rsp_ready(slice_rsp_ready[LOW+:CLUSTERS]),
-          .s_cl_rsp_msg(slice_rsp_msg[LOW*RSPU_W+:CLUSTERS*RSPU_W]),
-          .s_cl_dat_valid(slice_dat_valid[LOW+:CLUSTERS]),
-          .s_cl_dat_ready(slice_dat_ready[LOW+:CLUSTERS]),
-          .s_cl_dat_msg(slice_dat_msg[LOW*DATU_W+:CLUSTERS*DATU_W]),
-          .m_cl_snp_valid(slice_snp_valid[LOW+:CLUSTERS]),
-          .m_cl_snp_ready(slice_snp_ready[LOW+:CLUSTERS]),
-          .m_cl_snp_msg(slice_snp_msg[LOW*SNP_W+:CLUSTERS*SNP_W]),
-          .m_cl_rsp_valid(slice_rspd_valid[LOW+:CLUSTERS]),
-          .m_cl_rsp_ready(slice_rspd_ready[LOW+:CLUSTERS]),
-          .m_cl_rsp_msg(slice_rspd_msg[LOW*RSPD_W+:CLUSTERS*RSPD_W]),
-          .m_cl_dat_valid(slice_datd_valid[LOW+:CLUSTERS]),
-          .m_cl_dat_ready(slice_datd_ready[LOW+:CLUSTERS]),
-          .m_cl_dat_msg(slice_datd_msg[LOW*DATD_W+:CLUSTERS*DATD_W]),
-          .m_cl_done_valid(slice_done_valid[LOW+:CLUSTERS]),
-          .m_cl_done_reqid(slice_done_reqid[LOW*REQID_W+:CLUSTERS*REQID_W]),
-          .m_ln_req_valid(s2l_req_valid[slice]),
-          .m_ln_req_ready(s2l_req_ready[slice]),
-          .m_ln_req_link(s2l_req_link[slice*LINK_W+:LINK_W]),
-          .m_ln_req_msg(s2l_req_msg[slice*MSG_W+:MSG_W]),
-          .m_ln_snp_valid(s2l_snp_valid[slice]),
-          .m_ln_snp_ready(s2l_snp_ready[slice]),
-          .m_ln_snp_link(s2l_snp_link[slice*LINK_W+:LINK_W]),
-          .m_ln_snp_msg(s2l_snp_msg[slice*MSG_W+:MSG_W]),
-          .m_ln_rsp_valid(s2l_rsp_valid[slice]),
-          .m_ln_rsp_ready(s2l_rsp_ready[slice]),
-          .m_ln_rsp_link(s2l_rsp_link[slice*LINK_W+:LINK_W]),
-          .m_ln_rsp_msg(s2l_rsp_msg[slice*MSG_W+:MSG_W]),
-          .m_ln_dat_valid(s2l_dat_valid[slice]),
-          .m_ln_dat_ready(s2l_dat_ready[slice]),
-          .m_ln_dat_link(s2l_dat_link[slice*LINK_W+:LINK_W]),
-          .m_ln_dat_hdr(s2l_dat_hdr[slice*HDR_W+:HDR_W]),
-          .m_ln_dat_beat(s2l_dat_beat[slice*BEAT_W+:BEAT_W]),
-          .s_ln_req_valid(l2s_req_valid[slice]),
-          .s_ln_req_ready(l2s_req_ready[slice]),
-          .s_ln_req_link(l2s_req_link[slice*LINK_W+:LINK_W]),
-          .s_ln_req_msg(l2s_req_msg[slice*MSG_W+:MSG_W]),
-          .s_ln_snp_valid(l2s_snp_valid[slice]),
-          .s_ln_snp_ready(l2s_snp_ready[slice]),
-          .s_ln_snp_link(l2s_snp_link[slice*LINK_W+:LINK_W]),
-          .s_ln_snp_msg(l2s_snp_msg[slice*MSG_W+:MSG_W]),
-          .s_ln_rsp_valid(l2s_rsp_valid[slice]),
-          .s_ln_rsp_ready(l2s_rsp_ready[slice]),
-          .s_ln_rsp_link(l2s_rsp_link[slice*LINK_W+:LINK_W]),
-          .s_ln_rsp_msg(l2s_rsp_msg[slice*MSG_W+:MSG_W]),
-          .s_ln_dat_valid(l2s_dat_valid[slice]),
-          .s_ln_dat_ready(l2s_dat_ready[slice]),
-          .s_ln_dat_link(l2s_dat_link[slice*LINK_W+:LINK_W]),
-          .s_ln_dat_hdr(l2s_dat_hdr[slice*HDR_W+:HDR_W]),
-          .s_ln_dat_beat(l2s_dat_beat[slice*BEAT_W+:BEAT_W]),
-          .m_mem_rd_valid(mem_rd_valid[slice]),
-          .m_mem_rd_ready(mem_rd_ready[slice]),
-          .m_mem_rd_tag(mem_rd_tag[slice*TAG_W+:TAG_W]),
-          .m_mem_rd_line(mem_rd_line[slice*LINE_W+:LINE_W]),
-          .m_mem_wr_valid(mem_wr_valid[slice]),
-          .m_mem_wr_ready(mem_wr_ready[slice]),
-          .m_mem_wr_tag(mem_wr_tag[slice*TAG_W+:TAG_W]),
-          .m_mem_wr_line(mem_wr_line[slice*LINE_W+:LINE_W]),
-          .m_mem_wr_data(mem_wr_data[slice*2*BEAT_W+:2*BEAT_W]),
-          .m_mem_wr_poison(mem_wr_poison[slice*2+:2]),
-          .s_mem_rdata_valid(mem_rdata_valid[slice]),
-          .s_mem_rdata_tag(mem_rdata_tag[slice*TAG_W+:TAG_W]),
-          .s_mem_rdata_beat(mem_rdata_beat[slice]),
-          .s_mem_rdata_data(mem_rdata_data[slice*BEAT_W+:BEAT_W]),
-          .s_mem_rdata_poison(mem_rdata_poison[slice]),
-          .s_mem_wresp_valid(mem_wresp_valid[slice]),
-          .s_mem_wresp_tag(mem_wresp_tag[slice*TAG_W+:TAG_W]),
-          .s_mem_wresp_err(mem_wresp_err[slice]),
-          .m_err_sf_ce(slice_sf_ce[LOW+:CLUSTERS]),
-          .m_err_sf_ue(slice_sf_ue[LOW+:CLUSTERS]),
-          .m_err_sf_set(slice_sf_set[LOW*SF_SET_W+:CLUSTERS*SF_SET_W]),
-          .m_err_dir_ce(slice_dir_ce[slice]),
-          .m_err_dir_ue(slice_dir_ue[slice]),
-          .m_err_dir_line(slice_dir_line[slice*LINE_W+:LINE_W]),
-          .m_err_protocol(slice_protocol[slice]),
-          .m_perf_lookup(slice_perf_lookup[LOW+:CLUSTERS]),
-          .m_contain_link(slice_contain_link[slice*LINKS+:LINKS]),
-          .m_err_timeout(slice_timeout[slice]),
-          .m_err_timeout_level(slice_timeout_level[slice*2+:2]),
-          .m_err_timeout_link(slice_timeout_link[slice*LINK_W+:LINK_W]),
-          .m_err_timeout_line(slice_timeout_line[slice*LINE_W+:LINE_W]),
-          .m_err_poison_lost(slice_poison_lost[slice]),
-          .m_err_poison_lost_line(slice_poison_lost_line[slice*LINE_W+:LINE_W]),
-          .m_cleanup_done(slice_cleanup_done[slice*LINKS+:LINKS]),
-          .m_inject_done(slice_inject_done[slice])
-      );
-    end
-  endgenerate
-
-  // link switch and link layers, link k at [k*W +: W]
-  wire [LINKS-1:0] tx_req_valid;
-  wire [LINKS-1:0] tx_req_ready;
-  wire [LINKS*MSG_W-1:0] tx_req_msg;
-  wire [LINKS-1:0] tx_snp_valid;
-  wire [LINKS-1:0] tx_snp_ready;
-  wire [LINKS*MSG_W-1:0] tx_snp_msg;
-  wire [LINKS-1:0] tx_rsp_valid;
-  wire [LINKS-1:0] tx_rsp_ready;
-  wire [LINKS*MSG_W-1:0] tx_rsp_msg;
-  wire [LINKS-1:0] tx_dat_valid;
-  wire [LINKS-1:0] tx_dat_ready;
-  wire [LINKS*HDR_W-1:0] tx_dat_hdr;
-  wire [LINKS*BEAT_W-1:0] tx_dat_beat;
-  wire [LINKS-1:0] rx_req_valid;
-  wire [LINKS-1:0] rx_req_ready;
-  wire [LINKS*MSG_W-1:0] rx_req_msg;
-  wire [LINKS-1:0] rx_snp_valid;
-  wire [LINKS-1:0] rx_snp_ready;
-  wire [LINKS*MSG_W-1:0] rx_snp_msg;
-  wire [LINKS-1:0] rx_rsp_valid;
-  wire [LINKS-1:0] rx_rsp_ready;
-  wire [LINKS*MSG_W-1:0] rx_rsp_msg;
-  wire [LINKS-1:0] rx_dat_valid;
-  wire [LINKS-1:0] rx_dat_ready;
-  wire [LINKS*HDR_W-1:0] rx_dat_hdr;
-  wire [LINKS*BEAT_W-1:0] rx_dat_beat;
-  wire [LINKS-1:0] switch_rx_req_valid;
-  wire [LINKS-1:0] switch_rx_req_ready;
-  wire [LINKS-1:0] switch_rx_snp_valid;
-  wire [LINKS-1:0] switch_rx_snp_ready;
-  wire [LINKS-1:0] switch_rx_rsp_valid;
-  wire [LINKS-1:0] switch_rx_rsp_ready;
-  wire [LINKS-1:0] switch_rx_dat_valid;
-  wire [LINKS-1:0] switch_rx_dat_ready;
-
-  // no message is taken from a link until the sweep has ended
-  assign switch_rx_req_valid = rx_req_valid & {LINKS{sweep_done}};
-  assign switch_rx_snp_valid = rx_snp_valid & {LINKS{sweep_done}};
-  assign switch_rx_rsp_valid = rx_rsp_valid & {LINKS{sweep_done}};
-  assign switch_rx_dat_valid = rx_dat_valid & {LINKS{sweep_done}};
-  assign rx_req_ready = switch_rx_req_ready & {LINKS{sweep_done}};
-  assign rx_snp_ready = switch_rx_snp_ready & {LINKS{sweep_done}};
-  assign rx_rsp_ready = switch_rx_rsp_ready & {LINKS{sweep_done}};
-  assign rx_dat_ready = switch_rx_dat_ready & {LINKS{sweep_done}};
-
-  kmr_link_switch u_switch (
+  // cluster ports and address slices
+  kmr_top_slices u_slices (
       .clk(clk),
       .rst(rst),
-      .link_down(layer_down),
-      .l2s_link_down(slice_link_down),
+      .socket_id(socket_id),
+      .cfg_scrub_interval(cfg_scrub_interval),
+      .cfg_hold(cfg_hold),
+      .cfg_timeout_core(cfg_timeout_core),
+      .cfg_timeout_snoop(cfg_timeout_snoop),
+      .cfg_timeout_req(cfg_timeout_req),
+      .cfg_inject_arm(cfg_inject_arm),
+      .cfg_inject_target(cfg_inject_target),
+      .cfg_inject_double(cfg_inject_double),
+      .cfg_inject_slice(cfg_inject_slice),
+      .cfg_inject_cluster(cfg_inject_cluster),
+      .cfg_inject_bit(cfg_inject_bit),
+      .contain_core_mask(contain_core_mask),
+      .link_up(slice_link_up),
+      .link_down(slice_link_down),
+      .m_sweep_done(sweep_done),
+      .m_home_open(home_open),
+      .s_cl_req_valid(s_cl_req_valid),
+      .s_cl_req_msg(s_cl_req_msg),
+      .s_cl_req_credit(s_cl_req_credit),
+      .s_cl_rsp_valid(s_cl_rsp_valid),
+      .s_cl_rsp_msg(s_cl_rsp_msg),
+      .s_cl_rsp_credit(s_cl_rsp_credit),
+      .s_cl_dat_valid(s_cl_dat_valid),
+      .s_cl_dat_msg(s_cl_dat_msg),
+      .s_cl_dat_credit(s_cl_dat_credit),
+      .m_cl_snp_valid(m_cl_snp_valid),
+      .m_cl_snp_msg(m_cl_snp_msg),
+      .m_cl_snp_credit(m_cl_snp_credit),
+      .m_cl_rsp_valid(m_cl_rsp_valid),
+      .m_cl_rsp_msg(m_cl_rsp_msg),
+      .m_cl_rsp_credit(m_cl_rsp_credit),
+      .m_cl_dat_valid(m_cl_dat_valid),
+      .m_cl_dat_msg(m_cl_dat_msg),
+      .m_cl_dat_credit(m_cl_dat_credit),
+      .m_ln_req_valid(s2l_req_valid),
+      .m_ln_req_ready(s2l_req_ready),
+      .m_ln_req_link(s2l_req_link),
+      .m_ln_req_msg(s2l_req_msg),
+      .m_ln_snp_valid(s2l_snp_valid),
+      .m_ln_snp_ready(s2l_snp_ready),
+      .m_ln_snp_link(s2l_snp_link),
+      .m_ln_snp_msg(s2l_snp_msg),
+      .m_ln_rsp_valid(s2l_rsp_valid),
+      .m_ln_rsp_ready(s2l_rsp_ready),
+      .m_ln_rsp_link(s2l_rsp_link),
+      .m_ln_rsp_msg(s2l_rsp_msg),
+      .m_ln_dat_valid(s2l_dat_valid),
+      .m_ln_dat_ready(s2l_dat_ready),
+      .m_ln_dat_link(s2l_dat_link),
+      .m_ln_dat_hdr(s2l_dat_hdr),
+      .m_ln_dat_beat(s2l_dat_beat),
+      .s_ln_req_valid(l2s_req_valid),
+      .s_ln_req_ready(l2s_req_ready),
+      .s_ln_req_link(l2s_req_link),
+      .s_ln_req_msg(l2s_req_msg),
+      .s_ln_snp_valid(l2s_snp_valid),
+      .s_ln_snp_ready(l2s_snp_ready),
+      .s_ln_snp_link(l2s_snp_link),
+      .s_ln_snp_msg(l2s_snp_msg),
+      .s_ln_rsp_valid(l2s_rsp_valid),
+      .s_ln_rsp_ready(l2s_rsp_ready),
+      .s_ln_rsp_link(l2s_rsp_link),
+      .s_ln_rsp_msg(l2s_rsp_msg),
+      .s_ln_dat_valid(l2s_dat_valid),
+      .s_ln_dat_ready(l2s_dat_ready),
+      .s_ln_dat_link(l2s_dat_link),
+      .s_ln_dat_hdr(l2s_dat_hdr),
+      .s_ln_dat_beat(l2s_dat_beat),
+      .m_mem_rd_valid(mem_rd_valid),
+      .m_mem_rd_ready(mem_rd_ready),
+      .m_mem_rd_tag(mem_rd_tag),
+      .m_mem_rd_line(mem_rd_line),
+      .m_mem_wr_valid(mem_wr_valid),
+      .m_mem_wr_ready(mem_wr_ready),
+      .m_mem_wr_tag(mem_wr_tag),
+      .m_mem_wr_line(mem_wr_line),
+      .m_mem_wr_data(mem_wr_data),
+      .m_mem_wr_poison(mem_wr_poison),
+      .s_mem_rdata_valid(mem_rdata_valid),
+      .s_mem_rdata_tag(mem_rdata_tag),
+      .s_mem_rdata_beat(mem_rdata_beat),
+      .s_mem_rdata_data(mem_rdata_data),
+      .s_mem_rdata_poison(mem_rdata_poison),
+      .s_mem_wresp_valid(mem_wresp_valid),
+      .s_mem_wresp_tag(mem_wresp_tag),
+      .s_mem_wresp_err(mem_wresp_err),
+      .m_err_sf_ce(slice_sf_ce),
+      .m_err_sf_ue(slice_sf_ue),
+      .m_err_sf_set(slice_sf_set),
+      .m_err_dir_ce(slice_dir_ce),
+      .m_err_dir_ue(slice_dir_ue),
+      .m_err_dir_line(slice_dir_line),
+      .m_err_slice_protocol(slice_protocol),
+      .m_err_port_protocol(port_protocol),
+      .m_err_port_poison(port_poison),
+      .m_perf_lookup(slice_perf_lookup),
+      .m_err_timeout(slice_timeout),
+      .m_err_timeout_level(slice_timeout_level),
+      .m_err_timeout_cluster(slice_timeout_cluster),
+      .m_err_timeout_core(slice_timeout_core),
+      .m_err_timeout_link(slice_timeout_link),
+      .m_err_timeout_line(slice_timeout_line),
+      .m_err_poison_lost(slice_poison_lost),
+      .m_err_poison_lost_line(slice_poison_lost_line),
+      .m_link_timeout(slice_link_timeout),
+      .m_cleanup_done(cleanup_done),
+      .m_contain_core(slice_contain_core),
+      .m_inject_done(inject_done)
+  );
+
+  // link switch and link layers
+  wire [LINKS-1:0] link_crc_error;
+  wire [LINKS-1:0] link_replay;
+  wire [LINKS-1:0] link_retrain;
+  wire [LINKS-1:0] link_poison;
+
+  kmr_top_links u_links (
+      .clk(clk),
+      .rst(rst),
+      .sweep_done(sweep_done),
+      .cfg_replay_timeout(cfg_replay_timeout),
+      .cfg_retrain_timeout(cfg_retrain_timeout),
+      .s_contain(link_contain),
+      .m_layer_up(layer_up),
+      .m_layer_down(layer_down),
+      .m_slice_link_down(slice_link_down),
       .s2l_req_valid(s2l_req_valid),
       .s2l_req_ready(s2l_req_ready),
       .s2l_req_link(s2l_req_link),
@@ -569,112 +366,19 @@ module kmr_top (
       .l2s_dat_link(l2s_dat_link),
       .l2s_dat_hdr(l2s_dat_hdr),
       .l2s_dat_beat(l2s_dat_beat),
-      .m_link_req_valid(tx_req_valid),
-      .m_link_req_ready(tx_req_ready),
-      .m_link_req_msg(tx_req_msg),
-      .m_link_snp_valid(tx_snp_valid),
-      .m_link_snp_ready(tx_snp_ready),
-      .m_link_snp_msg(tx_snp_msg),
-      .m_link_rsp_valid(tx_rsp_valid),
-      .m_link_rsp_ready(tx_rsp_ready),
-      .m_link_rsp_msg(tx_rsp_msg),
-      .m_link_dat_valid(tx_dat_valid),
-      .m_link_dat_ready(tx_dat_ready),
-      .m_link_dat_hdr(tx_dat_hdr),
-      .m_link_dat_beat(tx_dat_beat),
-      .s_link_req_valid(switch_rx_req_valid),
-      .s_link_req_ready(switch_rx_req_ready),
-      .s_link_req_msg(rx_req_msg),
-      .s_link_snp_valid(switch_rx_snp_valid),
-      .s_link_snp_ready(switch_rx_snp_ready),
-      .s_link_snp_msg(rx_snp_msg),
-      .s_link_rsp_valid(switch_rx_rsp_valid),
-      .s_link_rsp_ready(switch_rx_rsp_ready),
-      .s_link_rsp_msg(rx_rsp_msg),
-      .s_link_dat_valid(switch_rx_dat_valid),
-      .s_link_dat_ready(switch_rx_dat_ready),
-      .s_link_dat_hdr(rx_dat_hdr),
-      .s_link_dat_beat(rx_dat_beat)
+      .m_phy_tx_valid(m_phy_tx_valid),
+      .m_phy_tx_flit(m_phy_tx_flit),
+      .s_phy_rx_valid(s_phy_rx_valid),
+      .s_phy_rx_flit(s_phy_rx_flit),
+      .s_phy_ready(s_phy_ready),
+      .m_phy_retrain_req(m_phy_retrain_req),
+      .s_phy_retrain_done(s_phy_retrain_done),
+      .s_phy_retrain_ok(s_phy_retrain_ok),
+      .m_evt_crc_error(link_crc_error),
+      .m_evt_replay(link_replay),
+      .m_evt_retrain(link_retrain),
+      .m_evt_poison(link_poison)
   );
-
-  wire [LINKS-1:0] link_crc_error;
-  wire [LINKS-1:0] link_replay;
-  wire [LINKS-1:0] link_retrain;
-
-  generate
-    for (link = 0; link < LINKS; link = link + 1) begin : g_link
-      kmr_link u_link (
-          .clk(clk),
-          .rst(rst),
-          .cfg_replay_timeout(cfg_replay_timeout),
-          .cfg_retrain_timeout(cfg_retrain_timeout),
-          .s_contain(link_contain[link]),
-          .link_up(layer_up[link]),
-          .link_down(layer_down[link]),
-          .evt_crc_error(link_crc_error[link]),
-          .evt_replay(link_replay[link]),
-          .evt_retrain(link_retrain[link]),
-          .s_req_valid(tx_req_valid[link]),
-          .s_req_ready(tx_req_ready[link]),
-          .s_req_msg(tx_req_msg[link*MSG_W+:MSG_W]),
-          .s_snp_valid(tx_snp_valid[link]),
-          .s_snp_ready(tx_snp_ready[link]),
-          .s_snp_msg(tx_snp_msg[link*MSG_W+:MSG_W]),
-          .s_rsp_valid(tx_rsp_valid[link]),
-          .s_rsp_ready(tx_rsp_ready[link]),
-          .s_rsp_msg(tx_rsp_msg[link*MSG_W+:MSG_W]),
-          .s_dat_valid(tx_dat_valid[link]),
-          .s_dat_ready(tx_dat_ready[link]),
-          .s_dat_hdr(tx_dat_hdr[link*HDR_W+:HDR_W]),
-          .s_dat_beat(tx_dat_beat[link*BEAT_W+:BEAT_W]),
-          .m_req_valid(rx_req_valid[link]),
-          .m_req_ready(rx_req_ready[link]),
-          .m_req_msg(rx_req_msg[link*MSG_W+:MSG_W]),
-          .m_snp_valid(rx_snp_valid[link]),
-          .m_snp_ready(rx_snp_ready[link]),
-          .m_snp_msg(rx_snp_msg[link*MSG_W+:MSG_W]),
-          .m_rsp_valid(rx_rsp_valid[link]),
-          .m_rsp_ready(rx_rsp_ready[link]),
-          .m_rsp_msg(rx_rsp_msg[link*MSG_W+:MSG_W]),
-          .m_dat_valid(rx_dat_valid[link]),
-          .m_dat_ready(rx_dat_ready[link]),
-          .m_dat_hdr(rx_dat_hdr[link*HDR_W+:HDR_W]),
-          .m_dat_beat(rx_dat_beat[link*BEAT_W+:BEAT_W]),
-          .m_phy_tx_valid(m_phy_tx_valid[link]),
-          .m_phy_tx_flit(m_phy_tx_flit[link*FLIT_W+:FLIT_W]),
-          .s_phy_rx_valid(s_phy_rx_valid[link]),
-          .s_phy_rx_flit(s_phy_rx_flit[link*FLIT_W+:FLIT_W]),
-          .s_phy_ready(s_phy_ready[link]),
-          .m_phy_retrain_req(m_phy_retrain_req[link]),
-          .s_phy_retrain_done(s_phy_retrain_done[link]),
-          .s_phy_retrain_ok(s_phy_retrain_ok[link])
-      );
-    end
-  endgenerate
-
-  // poisoned beats as the slices take them from a cluster port or a link
-  wire [CLUSTERS-1:0] port_poison;
-  wire [LINKS-1:0] link_poison;
-
-  generate
-    for (port = 0; port < CLUSTERS; port = port + 1) begin : g_port_poison
-      wire [SLICES-1:0] taken;
-
-      for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_taken
-        localparam P = port * SLICES + slice;
-
-        assign taken[slice] = port_dat_valid[P] & port_dat_ready[P]
-            & port_dat_msg[P*DATU_W+`KMR_CDATU_POISON];
-      end
-
-      assign port_poison[port] = |taken;
-    end
-
-    for (link = 0; link < LINKS; link = link + 1) begin : g_link_poison
-      assign link_poison[link] = rx_dat_valid[link] & rx_dat_ready[link]
-          & rx_dat_hdr[link*HDR_W+`KMR_LDAT_POISON];
-    end
-  endgenerate
 
   // link containment and the initialization limit
   wire [LINKS-1:0] contained_by_timeout;
@@ -768,7 +472,6 @@ module kmr_top (
   );
 
   // error events, merged per class
-  wire [CLUSTERS*`KMR_CORES-1:0] contain_core_mask;
   wire [`KMR_ERR_CLASSES-1:0] evt_valid;
   wire [`KMR_ERR_CLASSES*LINE_W-1:0] evt_line;
   wire [`KMR_ERR_CLASSES*INFO_W-1:0] evt_info;
@@ -846,7 +549,7 @@ module kmr_top (
       .contain_link_timeout(contained_by_timeout),
       .contain_link_init(contained_by_init),
       .perf_lookup(slice_perf_lookup),
-      .inject_done(|slice_inject_done),
+      .inject_done(inject_done),
       .cfg_timeout_core(cfg_timeout_core),
       .cfg_timeout_snoop(cfg_timeout_snoop),
       .cfg_timeout_req(cfg_timeout_req),
@@ -862,19 +565,5 @@ module kmr_top (
       .cfg_inject_cluster(cfg_inject_cluster),
       .cfg_inject_bit(cfg_inject_bit)
   );
-
-  // INJECT is armed only in the selected slice
-  generate
-    for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_inject
-      localparam [`KMR_SLICE_W-1:0] SLICE_NUMBER = slice;
-
-      assign slice_inject_arm[slice] = cfg_inject_arm & (cfg_inject_slice == SLICE_NUMBER);
-    end
-  endgenerate
-
-  // The slice units have no TO_CORE or contained-core inputs yet, so these settings end here.
-  wire unused_config;
-
-  assign unused_config = ^{cfg_timeout_core, contain_core_mask};
 
 endmodule

@@ -103,6 +103,18 @@ module tb_engine;
   logic [CLUSTERS*11-1:0] err_set;
   logic err_protocol;
   logic [CLUSTERS-1:0] perf_lookup;
+  logic [CLUSTERS*CORES-1:0] contain_mask;
+  logic [CLUSTERS*CORES-1:0] contain_request;
+  logic timeout_valid;
+  logic timeout_ready;
+  logic [1:0] timeout_cluster;
+  logic [2:0] timeout_core;
+  logic [LINE_W-1:0] timeout_line;
+  logic lost_valid;
+  logic lost_ready;
+  logic [LINE_W-1:0] lost_line;
+  int to_core;
+  logic [2:0] link_down;
 
   kmr_engine dut (
       .clk(clk),
@@ -115,7 +127,9 @@ module tb_engine;
       .cfg_inject_bit(6'd0),
       .cfg_inject_double(1'b0),
       .m_inject_done(),
-      .link_down(3'b000),
+      .link_down(link_down),
+      .cfg_timeout_core(24'(to_core)),
+      .contain_core_mask(contain_mask),
       .m_init_done(init_done),
       .s_cl_req_valid(req_valid),
       .s_cl_req_ready(req_ready),
@@ -190,8 +204,43 @@ module tb_engine;
       .m_err_sf_ue(err_ue),
       .m_err_sf_set(err_set),
       .m_err_protocol(err_protocol),
-      .m_perf_lookup(perf_lookup)
+      .m_perf_lookup(perf_lookup),
+      .m_contain_core(contain_request),
+      .m_timeout_valid(timeout_valid),
+      .m_timeout_ready(timeout_ready),
+      .m_timeout_cluster(timeout_cluster),
+      .m_timeout_core(timeout_core),
+      .m_timeout_line(timeout_line),
+      .m_lost_valid(lost_valid),
+      .m_lost_ready(lost_ready),
+      .m_lost_line(lost_line)
   );
+
+  // the RAS unit holds a requested containment from the next cycle until reset
+  bit contained[CLUSTERS][CORES];
+  longint contained_at[CLUSTERS][CORES];
+  int contain_pulses[CLUSTERS][CORES];
+  logic [CLUSTERS*CORES-1:0] contain_force;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      contain_mask <= '0;
+    end else begin
+      contain_mask <= contain_mask | contain_request | contain_force;
+    end
+  end
+
+  // reports of the core timeout and of lines poisoned by containment
+  typedef struct {
+    int cluster;
+    int core;
+    int line;
+    longint at;
+  } timeout_item_t;
+  timeout_item_t timeout_q[$];
+  int lost_q[$];
+  longint lost_at[$];
+
 
   // knobs
   int seed;
@@ -218,6 +267,8 @@ module tb_engine;
   logic [LINE_W-1:0] lines[MAX_LINES];
   longint latest[MAX_LINES];
   longint memory[MAX_LINES];
+  bit mem_poison[MAX_LINES];
+  bit line_poisoned[MAX_LINES];
   int socket_state[MAX_LINES];
   int line_of[logic [LINE_W-1:0]];
   longint version;
@@ -263,6 +314,7 @@ module tb_engine;
     longint issued;
     longint sent_at;
     bit done_early;
+    bit poisoned;
   } request_t;
 
   int state[CLUSTERS][CORES][MAX_LINES];
@@ -270,6 +322,28 @@ module tb_engine;
   request_t request[CLUSTERS][CORES];
   bit snoop_out[CLUSTERS][CORES][MAX_LINES];
   int reqid_next[CLUSTERS];
+  bit stall_snoop[CLUSTERS][CORES];
+  bit stall_ack[CLUSTERS][CORES];
+  bit stall_wb[CLUSTERS][CORES];
+  bit expect_contain;
+  bit poison_ok[MAX_LINES];
+  int poisoned_wb[MAX_LINES];
+  int poisoned_answer[MAX_LINES];
+  int error_fills;
+  int error_comps;
+  bit wb_beat0_poison;
+  longint snp_appeared[CLUSTERS];
+  bit snp_was_valid[CLUSTERS];
+  bit snp_was_taken[CLUSTERS];
+  longint fill_done_at[CLUSTERS][CORES];
+  longint wbgo_at[CLUSTERS][CORES];
+  typedef struct {
+    int cluster;
+    int core;
+    int snpid;
+    longint at;
+  } held_t;
+  held_t held_q[$];
   int ops_issued;
   int ops_done;
   longint idle_after[CLUSTERS][CORES];
@@ -359,6 +433,7 @@ module tb_engine;
   int wb_last_beat0_line;
   int acks;
   bit evict_pending[MAX_LINES];
+  bit grant_hold[MAX_LINES];
 
   always_comb begin
     wbq_hit = 1'b0;
@@ -376,6 +451,7 @@ module tb_engine;
     shared = 0;
     for (int c = 0; c < CLUSTERS; c++) begin
       for (int k = 0; k < CORES; k++) begin
+        if (contained[c][k]) continue;
         if (state[c][k][li] == CE || state[c][k][li] == CM) exclusive++;
         if (state[c][k][li] == CS) shared++;
       end
@@ -494,8 +570,13 @@ module tb_engine;
     request[c][k].filled = 1;
     if (error) begin
       state[c][k][li] = CI;
+      if (!request[c][k].poisoned) fail($sformatf("error fill of core %0d.%0d not poisoned", c, k));
     end else begin
-      if (data !== line_data(latest[li]))
+      if (line_poisoned[li]) begin
+        if (!request[c][k].poisoned) fail($sformatf("fill of poisoned line %0d without poison", li));
+      end else if (request[c][k].poisoned) begin
+        fail($sformatf("fill of line %0d poisoned", li));
+      end else if (data !== line_data(latest[li]))
         fail($sformatf("core %0d.%0d line %0d read %0h, latest %0h", c, k, li, data[63:0],
                        latest[li]));
       if (request[c][k].op == RU && !(st == CE || st == CM))
@@ -509,7 +590,10 @@ module tb_engine;
         latest[li] = version;
       end
     end
-    send_rsp(c, `KMR_OP_COMP_ACK, request[c][k].reqid, k, 0, 0, 0, 0, $urandom_range(2, 1));
+    if (error) error_fills++;
+    fill_done_at[c][k] = cycle;
+    if (!stall_ack[c][k] && !contained[c][k])
+      send_rsp(c, `KMR_OP_COMP_ACK, request[c][k].reqid, k, 0, 0, 0, 0, $urandom_range(2, 1));
     request[c][k].phase = 2;
   endtask
 
@@ -533,6 +617,13 @@ module tb_engine;
     end
     li = line_of[msg[`KMR_CSNP_LINE]];
     snoops_to[c][li]++;
+    if (contained[c][k] && snp_appeared[c] > contained_at[c][k] + 1)
+      fail($sformatf("snoop to core %0d.%0d, contained since cycle %0d", c, k, contained_at[c][k]));
+    if (stall_snoop[c][k] || contained[c][k]) begin
+      if (trace) $display("%0d SNP %0d.%0d op %0d line %0d held", cycle, c, k, op, li);
+      held_q.push_back('{c, k, snpid, cycle});
+      return;
+    end
     if (trace) $display("%0d SNP %0d.%0d op %0d line %0d id %0d state %0d for %0d", cycle, c, k,
                         op, li, snpid, state[c][k][li], rk);
     if (snpid[8:7] != 0) fail("snoop id of another slice");
@@ -612,17 +703,31 @@ module tb_engine;
     li = request[c][k].line;
     if (trace) $display("%0d RSPD %0d.%0d op %0d state %0d line %0d", cycle, c, k,
                         msg[`KMR_CRSPD_OP], msg[`KMR_CRSPD_STATE], li);
-    if (msg[`KMR_CRSPD_OP] == `KMR_OP_WB_GO) begin
+    if (msg[`KMR_CRSPD_ERR]) begin
+      error_comps++;
+      if (!contained[c][k] || msg[`KMR_CRSPD_OP] != `KMR_OP_COMP || request[c][k].op < WB
+          || msg[`KMR_CRSPD_STATE] != CI)
+        fail($sformatf("completion with ERR to core %0d.%0d op %0d", c, k, request[c][k].op));
+      request[c][k].phase = 3;
+    end else if (contained[c][k] && request[c][k].op >= WB && request[c][k].issued > contained_at[c][k]) begin
+      fail($sformatf("contained core %0d.%0d got a completion without ERR", c, k));
+    end else if (msg[`KMR_CRSPD_OP] == `KMR_OP_WB_GO) begin
       if (request[c][k].op != WB || request[c][k].phase != 0) fail("WbGo without a WriteBack");
-      if (request[c][k].cancel || state[c][k][li] != CM) begin
-        send_rsp(c, `KMR_OP_WB_DATA, request[c][k].reqid, k, 0, 0, 1, 0, 1);
+      wbgo_at[c][k] = cycle;
+      if (stall_wb[c][k] || contained[c][k]) begin
+        // the WbData never comes
+        request[c][k].phase = 1;
       end else begin
-        send_rsp(c, `KMR_OP_WB_DATA, request[c][k].reqid, k, 0, 0, 0, 0, 1);
-        send_data(c, request[c][k].reqid, 1, line_data(value[c][k][li]), $urandom_range(3));
-        count_wb++;
+        if (request[c][k].cancel || state[c][k][li] != CM) begin
+          send_rsp(c, `KMR_OP_WB_DATA, request[c][k].reqid, k, 0, 0, 1, 0, 1);
+        end else begin
+          send_rsp(c, `KMR_OP_WB_DATA, request[c][k].reqid, k, 0, 0, 0, 0, 1);
+          send_data(c, request[c][k].reqid, 1, line_data(value[c][k][li]), $urandom_range(3));
+          count_wb++;
+        end
+        state[c][k][li] = CI;
+        request[c][k].phase = 2;
       end
-      state[c][k][li] = CI;
-      request[c][k].phase = 2;
     end else if (request[c][k].op == EV) begin
       if (msg[`KMR_CRSPD_STATE] != CI) fail("Comp of an Evict with a state");
       state[c][k][li] = CI;
@@ -657,6 +762,7 @@ module tb_engine;
     if (request[c][k].beats[beat]) fail("fill beat twice");
     request[c][k].beats[beat] = 1;
     request[c][k].data[beat*256+:256] = msg[`KMR_CDATD_DATA];
+    if (msg[`KMR_CDATD_POISON]) request[c][k].poisoned = 1;
     if (request[c][k].beats == 2'b11)
       fill_done(c, k, msg[`KMR_CDATD_STATE], request[c][k].data, msg[`KMR_CDATD_ERR]);
   endtask
@@ -679,7 +785,7 @@ module tb_engine;
       request[c][k].done_early = 1;
       return;
     end
-    if (request[c][k].phase != 3)
+    if (request[c][k].phase != 3 && !contained[c][k])
       fail($sformatf("done before the last message of core %0d.%0d (phase %0d)", c, k,
                      request[c][k].phase));
     request[c][k].active = 0;
@@ -736,6 +842,36 @@ module tb_engine;
   bit hsnp_pending;
 
   task automatic cycle_step();
+    // containment, timeout and lost-line reports of the cycle that ended
+    for (int c = 0; c < CLUSTERS; c++) begin
+      for (int k = 0; k < CORES; k++) begin
+        if (contain_request[c*CORES+k]) begin
+          contain_pulses[c][k]++;
+          if (!expect_contain) fail($sformatf("containment of core %0d.%0d requested", c, k));
+        end
+        if (contain_mask[c*CORES+k] && !contained[c][k]) begin
+          contained[c][k] = 1;
+          contained_at[c][k] = cycle;
+          if (trace) $display("%0d CONTAINED %0d.%0d", cycle, c, k);
+        end
+      end
+      if (snp_valid[c] && (!snp_was_valid[c] || snp_was_taken[c])) snp_appeared[c] = cycle;
+      snp_was_valid[c] = snp_valid[c];
+      snp_was_taken[c] = snp_valid[c] && snp_ready[c];
+    end
+    if (timeout_valid && timeout_ready) begin
+      timeout_q.push_back('{timeout_cluster, timeout_core,
+                           line_of.exists(timeout_line) ? line_of[timeout_line] : -1, cycle});
+      if (trace) $display("%0d TIMEOUT %0d.%0d line %0d", cycle, timeout_cluster, timeout_core,
+                          line_of.exists(timeout_line) ? line_of[timeout_line] : -1);
+      if (!expect_contain) fail("core timeout reported");
+    end
+    if (lost_valid && lost_ready) begin
+      lost_q.push_back(line_of.exists(lost_line) ? line_of[lost_line] : -1);
+      lost_at.push_back(cycle);
+      if (!expect_contain) fail("lost line reported");
+    end
+
     // handshakes of the cycle that ended
     for (int c = 0; c < CLUSTERS; c++) begin
       if (req_valid[c] && req_ready[c]) begin
@@ -855,12 +991,21 @@ module tb_engine;
       if (wb_beat != 1'(wb_expect_beat)) fail("m_wb beats out of order");
       if (wb_beat == 0) begin
         wb_last_beat0_line = li;
-        if (wb_data !== line_data(latest[li])[255:0]) fail("m_wb data is not the latest");
+        wb_beat0_poison = wb_poison;
+        if (wb_poison) begin
+          if (!poison_ok[li]) fail($sformatf("m_wb of line %0d poisoned", li));
+        end else if (wb_data !== line_data(latest[li])[255:0]) fail("m_wb data is not the latest");
       end else begin
         if (wb_last_beat0_line != li) fail("m_wb beat 1 of another line");
+        if (wb_poison != wb_beat0_poison) fail("m_wb with one beat poisoned");
         sent_wb_q.push_back(li);
         sent_wb_at[li] = cycle;
         memory[li] = latest[li];
+        mem_poison[li] = wb_poison;
+        if (wb_poison) begin
+          poisoned_wb[li]++;
+          line_poisoned[li] = 1;
+        end
         socket_state[li] = LST_I;
         for (int slot = 0; slot < WB_SLOTS; slot++) begin
           if (!wb_slot[slot].valid) begin
@@ -902,11 +1047,18 @@ module tb_engine;
       beat = ldat_hdr[`KMR_LDAT_BEAT];
       if (!home_snoop[li].active) fail("SnpRespData without a snoop");
       else begin
-        if (ldat_beat !== line_data(latest[li])[beat*256+:256])
+        if (ldat_hdr[`KMR_LDAT_POISON]) begin
+          if (!poison_ok[li]) fail($sformatf("SnpRespData of line %0d poisoned", li));
+        end else if (ldat_beat !== line_data(latest[li])[beat*256+:256])
           fail($sformatf("SnpRespData of line %0d is not the latest", li));
         home_snoop[li].beats[beat] = 1;
         if (home_snoop[li].beats == 2'b11) begin
           memory[li] = latest[li];
+          mem_poison[li] = ldat_hdr[`KMR_LDAT_POISON];
+          if (ldat_hdr[`KMR_LDAT_POISON]) begin
+            poisoned_answer[li]++;
+            line_poisoned[li] = 1;
+          end
           snoop_answer_data[li]++;
           home_snoop_end(li, LST_I, 1);
         end
@@ -918,7 +1070,7 @@ module tb_engine;
     // grants
     if (grant_beat_q.size() == 0) begin
       foreach (esc_q[i]) begin
-        if (esc_q[i].due <= cycle && !line_busy[esc_q[i].line]) begin
+        if (esc_q[i].due <= cycle && !line_busy[esc_q[i].line] && !grant_hold[esc_q[i].line]) begin
           int li;
           int st;
           li = esc_q[i].line;
@@ -1009,19 +1161,21 @@ module tb_engine;
         grant_state <= 2'(grant_state_q[0]);
         grant_data <= line_data(memory[grant_line_q[0]])[grant_beat_q[0]*256+:256];
         grant_err <= 0;
-        grant_poison <= 0;
+        grant_poison <= mem_poison[grant_line_q[0]];
       end
       esc_ready <= $urandom_range(99) < ready_rate;
       ack_ready <= $urandom_range(99) < ready_rate;
       wb_ready <= wb_expect_beat == 1 || $urandom_range(99) < ready_rate;
       evict_ready <= $urandom_range(99) < ready_rate;
+      timeout_ready <= $urandom_range(99) < ready_rate;
+      lost_ready <= $urandom_range(99) < ready_rate;
       wbsnp_ready <= $urandom_range(99) < ready_rate;
       lrsp_ready <= $urandom_range(99) < ready_rate;
       ldat_ready <= $urandom_range(99) < ready_rate;
       cycle++;
       if (err_protocol) fail("protocol error reported by the engine");
-      if ((mode.substr(0, 4) == "evict" || mode == "bcast" || mode == "park_cycle")
-          && cycle > 200000) begin
+      if ((mode.substr(0, 4) == "evict" || mode == "bcast" || mode == "park_cycle"
+          || mode == "park_order" || expect_contain) && cycle > 200000) begin
         fail("directed test still running after 200000 cycles");
         $finish;
       end
@@ -1284,6 +1438,201 @@ module tb_engine;
     if (worst > 4000) fail($sformatf("a read took %0d cycles", worst));
   endtask
 
+  // Twenty reads of cluster 0 hold every way of one set while their grants are held back. Read A
+  // parks, and read B parks after it in a lower request entry, which the retry arbiter serves
+  // first. When one grant is let through and its way can be evicted, A must take it before B.
+  task automatic park_order_test();
+    int id_a;
+    int id_b;
+    int id_x;
+    for (int li = 0; li < 20; li++) grant_hold[li] = 1;
+    for (int li = 0; li < 20; li++) issue_extra(0, li % CORES, li);
+    wait (count_escalate == 20);
+    repeat (50) @(posedge clk);
+    id_x = 16 + extra_reqid[1];
+    issue_extra(1, 0, 40);
+    repeat (4) @(posedge clk);
+    id_a = 16 + extra_reqid[0];
+    issue_extra(0, 0, 20);
+    wait (!extra[1][id_x].active);
+    id_b = 16 + extra_reqid[0];
+    issue_extra(0, 1, 21);
+    repeat (300) @(posedge clk);
+    if (extra[0][id_a].phase != 0 || extra[0][id_b].phase != 0) fail("a read did not park");
+    grant_hold[0] = 0;
+    wait (extra[0][id_a].phase != 0 || extra[0][id_b].phase != 0);
+    $display("parking: read A %0s, read B %0s when the first way came free",
+             extra[0][id_a].phase != 0 ? "filled" : "parked",
+             extra[0][id_b].phase != 0 ? "filled" : "parked");
+    if (extra[0][id_a].phase == 0) fail("the younger parked read took the way first");
+    for (int li = 0; li < 20; li++) grant_hold[li] = 0;
+    wait_quiet();
+  endtask
+
+  // the report of a core timeout, against the wait that it ended
+  task automatic check_timeout(int c, int k, int li, longint began, string what);
+    longint delay;
+    if (timeout_q.size() != 1) begin
+      fail($sformatf("%0d core timeouts reported instead of one", timeout_q.size()));
+      return;
+    end
+    if (timeout_q[0].cluster != c || timeout_q[0].core != k || timeout_q[0].line != li)
+      fail($sformatf("timeout reported for core %0d.%0d line %0d", timeout_q[0].cluster,
+                     timeout_q[0].core, timeout_q[0].line));
+    delay = timeout_q[0].at - began;
+    $display("%s: timeout reported %0d cycles after the wait began, limit %0d", what, delay, to_core);
+    if (delay < to_core - 4 || delay > to_core + 512 + 8)
+      fail($sformatf("timeout after %0d cycles, outside %0d to %0d", delay, to_core,
+                     to_core + 512));
+    foreach (contain_pulses[cl, co])
+      if (contain_pulses[cl][co] != ((cl == c && co == k) ? 1 : 0))
+        fail($sformatf("%0d containment requests for core %0d.%0d", contain_pulses[cl][co], cl,
+                       co));
+    if (!contained[c][k]) fail("the core was not contained");
+  endtask
+
+  // Core 0.0 holds line 0 in S and never answers the SnpShared of a read by core 1.0. The core is
+  // contained, the read completes with an error fill, the answer that the core sends late is
+  // dropped, and a later read escalates without snooping the contained core.
+  task automatic contain_snoop_test();
+    issue(0, 0, RS, 0);
+    wait_quiet();
+    if (state[0][0][0] != CS) fail("line 0 not held in S");
+    stall_snoop[0][0] = 1;
+    issue(1, 0, RS, 0);
+    wait_quiet();
+    if (held_q.size() != 1) fail($sformatf("%0d snoops to the stalled core", held_q.size()));
+    else check_timeout(0, 0, 0, held_q[0].at, "snoop");
+    if (error_fills != 1 || state[1][0][0] != CI) fail("the read of core 1.0 did not fail");
+    if (lost_q.size() != 0 || sent_wb_q.size() != 0) fail("a clean line was reported lost");
+    if (held_q.size() > 0) send_rsp(0, `KMR_OP_SNP_RESP, held_q[0].snpid, 0, CI, 0, 0, 1, 1);
+    repeat (100) @(posedge clk);
+    issue(2, 0, RS, 0);
+    wait_quiet();
+    if (held_q.size() != 1) fail("the contained core was snooped again");
+    if (state[2][0][0] == CI || error_fills != 1) fail("the later read of core 2.0 failed");
+  endtask
+
+  // Core 0.0 never sends the CompAck of its fill in O. The CompAck is taken as received, the
+  // grant is acknowledged to the home, and a home SnpUnique of the line is answered with two
+  // poisoned beats because the contained core was the socket's only holder.
+  task automatic contain_ack_test();
+    stall_ack[0][0] = 1;
+    issue(0, 0, RS, 0);
+    wait_quiet();
+    check_timeout(0, 0, 0, fill_done_at[0][0], "CompAck");
+    if (acks != 1) fail("the grant was not acknowledged to the home");
+    if (error_fills != 0 || lost_q.size() != 0) fail("error fill or lost line");
+    poison_ok[0] = 1;
+    inject_snoop = 0;
+    wait_quiet();
+    if (poisoned_answer[0] != 1) fail("the home snoop was not answered with poisoned data");
+    if (lost_q.size() != 1 || lost_q[0] != 0) fail("the poisoned line was not reported lost");
+  endtask
+
+  // Core 0.0 never sends the WbData of its WriteBack. Two poisoned beats go home instead.
+  task automatic contain_wb_test();
+    issue(0, 0, RU, 0);
+    wait_quiet();
+    if (state[0][0][0] != CM) fail("line 0 not held in M");
+    stall_wb[0][0] = 1;
+    poison_ok[0] = 1;
+    issue(0, 0, WB, 0);
+    wait_quiet();
+    check_timeout(0, 0, 0, wbgo_at[0][0], "WbData");
+    if (sent_wb_q.size() != 1 || poisoned_wb[0] != 1) fail("no poisoned writeback of line 0");
+    if (lost_q.size() != 1 || lost_q[0] != 0) fail("the poisoned line was not reported lost");
+    issue(1, 0, RS, 0);
+    wait_quiet();
+    if (state[1][0][0] == CI) fail("the later read of core 1.0 failed");
+  endtask
+
+  // Core 0.0 is the only holder of line 0, which the socket holds in O, when it is contained. A
+  // read of core 1.0 fails and the line goes home poisoned. Then the contained core's own read,
+  // WriteBack and Evict complete with errors.
+  task automatic contain_owned_test();
+    issue(0, 0, RU, 0);
+    wait_quiet();
+    if (state[0][0][0] != CM) fail("line 0 not held in M");
+    poison_ok[0] = 1;
+    contain_force[0] = 1'b1;
+    repeat (2) @(posedge clk);
+    contain_force[0] = 1'b0;
+    repeat (10) @(posedge clk);
+    issue(1, 0, RS, 0);
+    wait_quiet();
+    if (held_q.size() != 0) fail("the contained core was snooped");
+    if (error_fills != 1 || state[1][0][0] != CI) fail("the read of core 1.0 did not fail");
+    if (sent_wb_q.size() != 1 || poisoned_wb[0] != 1) fail("no poisoned writeback of line 0");
+    if (lost_q.size() != 1 || lost_q[0] != 0) fail("the poisoned line was not reported lost");
+    issue(0, 0, RS, 1);
+    wait_quiet();
+    if (error_fills != 2) fail("the read of the contained core did not fail");
+    issue(0, 0, WB, 0);
+    wait_quiet();
+    issue(0, 0, EV, 2);
+    wait_quiet();
+    if (error_comps != 2) fail("WriteBack and Evict of the contained core not completed with ERR");
+    if (timeout_q.size() != 0) fail("core timeout reported");
+    foreach (contain_pulses[cl, co])
+      if (contain_pulses[cl][co] != 0) fail("containment requested by the engine");
+  endtask
+
+  // Lines 0, 2, 4 and 6 are homed at socket 1 (link 0), lines 1 and 3 at socket 2. Link 0 goes
+  // down while the cores hold them, and the walk of the snoop filters takes lines 0 to 6 of
+  // socket 1 from every core, reports the dirty ones lost and frees their ways, without any
+  // message toward the homes. The lines of socket 2 stay where they are.
+  task automatic walk_test();
+    longint start;
+    longint last;
+    int total;
+    int exclusive;
+    int shared;
+    int lost_seen[MAX_LINES];
+    issue(0, 0, RU, 0);
+    wait_quiet();
+    issue(1, 1, RU, 2);
+    wait_quiet();
+    grant_o_rate = 0;
+    issue(2, 2, RS, 4);
+    wait_quiet();
+    issue(3, 3, RS, 4);
+    wait_quiet();
+    issue(0, 4, RS, 6);
+    wait_quiet();
+    grant_o_rate = 100;
+    issue(0, 5, RU, 1);
+    wait_quiet();
+    grant_o_rate = 0;
+    issue(1, 6, RS, 3);
+    wait_quiet();
+    if (state[0][0][0] != CM || state[1][1][2] != CM || state[0][5][1] != CM)
+      fail("lines 0, 2 and 1 not held in M");
+    count_evict_snoop = 0;
+    start = cycle;
+    link_down <= 3'b001;
+    last = 0;
+    do begin
+      @(posedge clk);
+      total = 0;
+      for (int li = 0; li < 8; li += 2) total += holders_of(li, exclusive, shared);
+    end while (total != 0 && cycle - start < 20000);
+    repeat (200) @(posedge clk);
+    $display("walk: %0d snoops, lines of the lost home gone after %0d cycles, %0d lost reports",
+             count_evict_snoop, cycle - 200 - start, lost_q.size());
+    if (total != 0) fail("lines of the lost home still cached");
+    if (cycle - 200 - start > 4096 + 2 * 8 + 100) fail("walk slower than its bound");
+    if (count_evict_snoop != 5) fail($sformatf("%0d walk snoops instead of 5", count_evict_snoop));
+    foreach (lost_q[i]) if (lost_q[i] >= 0) lost_seen[lost_q[i]]++;
+    if (lost_q.size() != 2 || lost_seen[0] != 1 || lost_seen[2] != 1)
+      fail("the dirty lines 0 and 2 were not reported lost once each");
+    if (sent_wb_q.size() != 0 || sent_evict_q.size() != 0) fail("the walk sent a message home");
+    if (state[0][5][1] != CM || state[1][6][3] != CS) fail("a line of another home was taken");
+    issue(1, 0, RS, 4);
+    wait_quiet();
+    if (state[1][0][4] == CI) fail("line 4 not filled after the walk");
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("ops=%d", ops_total)) ops_total = 2000;
@@ -1295,6 +1644,7 @@ module tb_engine;
     if (!$value$plusargs("trace=%d", trace)) trace = 0;
     if (!$value$plusargs("alias=%d", alias_set)) alias_set = -1;
     if (!$value$plusargs("grant_o=%d", grant_o_rate)) grant_o_rate = 50;
+    if (!$value$plusargs("to_core=%d", to_core)) to_core = 0;
     evict_delay = 0;
     inject_snoop = -1;
     void'($urandom(seed));
@@ -1302,7 +1652,10 @@ module tb_engine;
     cycle = 0;
     version = 0;
     for (int li = 0; li < MAX_LINES; li++) begin
-      if (alias_set >= 0) begin
+      if (mode == "walk") begin
+        lines[li] = make_line(1 + li % 2);
+        while (line_of.exists(lines[li])) lines[li] = make_line(1 + li % 2);
+      end else if (alias_set >= 0) begin
         lines[li] = make_alias_line($urandom_range(99) < own_home_rate ? 0 : $urandom_range(3, 1));
         while (line_of.exists(lines[li])) lines[li] = make_alias_line($urandom_range(3, 1));
       end else begin
@@ -1329,14 +1682,22 @@ module tb_engine;
     wb_ready = 0;
     evict_ready = 0;
     wbsnp_ready = 0;
+    timeout_ready = 0;
+    lost_ready = 0;
+    contain_force = '0;
     lrsp_ready = 0;
     ldat_ready = 0;
     wb_expect_beat = 0;
-    if (mode == "latency" || mode.substr(0, 4) == "evict" || mode == "bcast" || mode == "park_cycle") begin
+    expect_contain = mode.substr(0, 6) == "contain" || mode == "walk";
+    link_down = 3'b000;
+    if (mode == "latency" || mode.substr(0, 4) == "evict" || mode == "bcast" || mode == "park_cycle"
+        || mode == "park_order" || expect_contain) begin
       ready_rate = 100;
       snoop_rate = 0;
     end
-    if (mode.substr(0, 4) == "evict" || mode == "bcast" || mode == "park_cycle") ops_total = 0;
+    if (mode.substr(0, 4) == "evict" || mode == "bcast" || mode == "park_cycle"
+        || mode == "park_order" || expect_contain)
+      ops_total = 0;
     repeat (5) @(posedge clk);
     rst <= 0;
     wait (init_done);
@@ -1356,6 +1717,18 @@ module tb_engine;
       bcast_test();
     end else if (mode == "park_cycle") begin
       park_cycle_test();
+    end else if (mode == "contain_snoop") begin
+      contain_snoop_test();
+    end else if (mode == "contain_ack") begin
+      contain_ack_test();
+    end else if (mode == "contain_wb") begin
+      contain_wb_test();
+    end else if (mode == "contain_owned") begin
+      contain_owned_test();
+    end else if (mode == "walk") begin
+      walk_test();
+    end else if (mode == "park_order") begin
+      park_order_test();
     end else begin
       fork
         begin
@@ -1364,9 +1737,21 @@ module tb_engine;
           wait (ops_done >= ops_issued && !hsnp_valid);
           repeat (300) @(posedge clk);
         end
+        // watchdog: every operation completes well within 20,000 cycles of the one before
         begin
-          repeat (400 * ops_total + 20000) @(posedge clk);
-          fail($sformatf("hang: %0d of %0d operations done", ops_done, ops_issued));
+          longint progress_at;
+          int done_seen;
+          progress_at = cycle;
+          done_seen = ops_done;
+          while (cycle - progress_at < 20000) begin
+            @(posedge clk);
+            if (ops_done != done_seen || ops_done >= ops_total) begin
+              done_seen = ops_done;
+              progress_at = cycle;
+            end
+          end
+          fail($sformatf("hang: no operation done for 20000 cycles, %0d of %0d done", ops_done,
+                         ops_issued));
         end
       join_any
     end

@@ -25,6 +25,8 @@ module tb_engine_lookup;
   localparam int KIND_SNOOP = 0;
   localparam int KIND_REQUEST = 1;
   localparam int KIND_SCRUB = 2;
+  localparam int KIND_WALK = 3;
+  localparam int SOCKET = 1;
 
   localparam int ERR_NONE = 0;
   localparam int ERR_CE = 1;
@@ -93,6 +95,8 @@ module tb_engine_lookup;
   logic dec_evict_valid;
   logic [1:0] dec_evict_cluster;
   logic [INDEX_W-1:0] dec_evict_index;
+  logic [CLUSTERS-1:0] dec_walk_taken;
+  logic [`KMR_LINKS-1:0] link_down;
   logic upd_valid;
   logic upd_ready;
   logic [1:0] upd_cluster;
@@ -114,6 +118,8 @@ module tb_engine_lookup;
       .clk(clk),
       .rst(rst),
       .slice_id(2'(SLICE)),
+      .socket_id(2'(SOCKET)),
+      .link_down(link_down),
       .cfg_scrub_interval(cfg_scrub_interval),
       .m_init_done(init_done),
       .s_snp_valid(snp_valid),
@@ -165,6 +171,7 @@ module tb_engine_lookup;
       .s_dec_evict_valid(dec_evict_valid),
       .s_dec_evict_cluster(dec_evict_cluster),
       .s_dec_evict_index(dec_evict_index),
+      .s_dec_walk_taken(dec_walk_taken),
       .s_upd_valid(upd_valid),
       .s_upd_ready(upd_ready),
       .s_upd_cluster(upd_cluster),
@@ -226,11 +233,44 @@ module tb_engine_lookup;
     return 27'($urandom_range(32'h7ff_ffff)) | 27'h100;
   endfunction
 
+  // homes lost through the links that the test takes down; the compare stage of a record seen
+  // in cycle c used the links driven in cycle c - 2
+  logic [`KMR_LINKS-1:0] link_down_want;
+  logic [3:0] lost_hist[longint];
+  logic [3:0] check_lost;
+
+  function automatic logic [3:0] lost_of(input logic [`KMR_LINKS-1:0] down);
+    logic [3:0] lost;
+    lost = '0;
+    for (int link = 0; link < `KMR_LINKS; link++) if (down[link]) lost[(SOCKET+link+1)%4] = 1;
+    return lost;
+  endfunction
+
+  function automatic logic [3:0] lost_at(input longint at);
+    return lost_hist.exists(at) ? lost_hist[at] : '0;
+  endfunction
+
+  // the engine completes requests of a lost home with error fills, so new lines avoid them
+  function automatic line_t pick_line();
+    line_t line;
+    for (int attempt = 0; attempt < 64; attempt++) begin
+      line = pick_any_line();
+      if (!lost_of(link_down_want)[line[39:38]]) return line;
+    end
+    for (int home = 0; home < 4; home++) begin
+      if (!lost_of(link_down_want)[home]) begin
+        line[39:38] = 2'(home);
+        return line_of(tag_of(line), set_of(line));
+      end
+    end
+    return line;
+  endfunction
+
   // a few sets hold many more lines than ways, so victims, evictions and holds meet on them
   int hot_sets[4];
   line_t hot_lines[4][48];
 
-  function automatic line_t pick_line();
+  function automatic line_t pick_any_line();
     if ($urandom_range(99) < hot_percent) begin
       int hot;
       hot = $urandom_range(3);
@@ -291,7 +331,7 @@ module tb_engine_lookup;
     lost_count = 0;
     maybe_bcast_lost = 0;
     lost_lines = 0;
-    for (int other = 0; other < WAYS; other++) begin
+    /*verilator unroll_disable*/ for (int other = 0; other < WAYS; other++) begin
       int other_key;
       entry_t other_value;
       other_key = key_of(cluster, set, other);
@@ -309,13 +349,13 @@ module tb_engine_lookup;
         bcast_way = other;
       end
     end
-    for (int other = 0; other < WAYS; other++) begin
+    /*verilator unroll_disable*/ for (int other = 0; other < WAYS; other++) begin
       if (err_at(key_of(cluster, set, other)) == ERR_CE) model_err[key_of(cluster, set, other)] = ERR_NONE;
     end
     had_bcast = bcast_way >= 0;
     count = had_bcast ? int'(value_at(key_of(cluster, set, bcast_way)) [7:0]) : 0;
     if (lost_count > 0) begin
-      for (int other = 0; other < WAYS; other++) begin
+      /*verilator unroll_disable*/ for (int other = 0; other < WAYS; other++) begin
         int other_key;
         other_key = key_of(cluster, set, other);
         if (bad_at(other_key) && !(other == way && &mask)) begin
@@ -444,7 +484,7 @@ module tb_engine_lookup;
     record.way = way;
     record.mask = mask;
     record.value = value;
-    for (int other = 0; other < WAYS; other++) begin
+    /*verilator unroll_disable*/ for (int other = 0; other < WAYS; other++) begin
       key = key_of(cluster, set, other);
       record.values[other] = value_at(key);
       record.errs[other] = 2'(err_at(key));
@@ -466,7 +506,7 @@ module tb_engine_lookup;
   endfunction
 
   function automatic void restore(input int cluster, input int set, input logged_t record);
-    for (int other = 0; other < WAYS; other++) begin
+    /*verilator unroll_disable*/ for (int other = 0; other < WAYS; other++) begin
       int key;
       key = key_of(cluster, set, other);
       model_value[key] = record.values[other];
@@ -561,7 +601,7 @@ module tb_engine_lookup;
     end else if (done_due == cycle) begin
       fail("no inject done after the injected write");
     end
-    for (int cluster = 0; cluster < CLUSTERS; cluster++) begin
+    /*verilator unroll_disable*/ for (int cluster = 0; cluster < CLUSTERS; cluster++) begin
       int set;
       logged_t record;
       bit armed;
@@ -624,7 +664,7 @@ module tb_engine_lookup;
           note(key_of(item.cluster, item.set, item.way), $sformatf("error %0d", item.err_class));
         end
         default: begin
-          for (int way = 0; way < WAYS; way++) begin
+          /*verilator unroll_disable*/ for (int way = 0; way < WAYS; way++) begin
             int key;
             key = key_of(item.cluster, item.set, way);
             if (item.corrected[way] && err_at(key) == ERR_CE) model_err[key] = ERR_NONE;
@@ -675,7 +715,7 @@ module tb_engine_lookup;
 
   // an eviction goes ahead only of lookups still in flight that insert a new entry
   function automatic bit line_settled(input line_t line);
-    for (int index = 0; index < ENTRIES; index++) begin
+    /*verilator unroll_disable*/ for (int index = 0; index < ENTRIES; index++) begin
       if (phase[index] != FREE && entry_line[index] == line
           && !(phase[index] == IN_FLIGHT && entry_inserting[index]))
         return 1;
@@ -684,7 +724,7 @@ module tb_engine_lookup;
   endfunction
 
   function automatic bit line_in_flight(input line_t line);
-    for (int index = 0; index < ENTRIES; index++) begin
+    /*verilator unroll_disable*/ for (int index = 0; index < ENTRIES; index++) begin
       if (phase[index] == IN_FLIGHT && entry_inserting[index] && entry_line[index] == line)
         return 1;
     end
@@ -696,7 +736,7 @@ module tb_engine_lookup;
                                                          input longint to);
     logic [CLUSTERS*WAYS-1:0] busy;
     busy = '0;
-    for (int index = 0; index < ENTRIES; index++) begin
+    /*verilator unroll_disable*/ for (int index = 0; index < ENTRIES; index++) begin
       foreach (holds[index][hold]) begin
         if (holds[index][hold].set == set && holds[index][hold].decided >= from
             && holds[index][hold].decided <= to)
@@ -728,7 +768,7 @@ module tb_engine_lookup;
   int victims_locked;
 
   function automatic bit line_locked(input line_t line, input longint at);
-    for (int index = 0; index < ENTRIES; index++) begin
+    /*verilator unroll_disable*/ for (int index = 0; index < ENTRIES; index++) begin
       if (phase[index] != FREE && entry_line[index] == line && cam_from[index] <= at) return 1;
     end
     return 0;
@@ -810,9 +850,12 @@ module tb_engine_lookup;
   task automatic check_record(input lookup_t lookup, input logic [CLUSTERS*WAYS-1:0] busy,
                               input int pointer);
     logic [26:0] tag;
+    bit walk;
+    walk = lookup.kind == KIND_WALK;
+    if (walk) pointer = 0;
     tag = lookup.kind == KIND_SCRUB ? '0 : tag_of(lookup.line);
     if (int'(rec_kind) != lookup.kind || rec_set != SET_W'(lookup.set)
-        || lookup.kind != KIND_SCRUB && (rec_line != lookup.line || int'(rec_index) != lookup.index))
+        || lookup.kind < KIND_SCRUB && (rec_line != lookup.line || int'(rec_index) != lookup.index))
       fail($sformatf(
            "record kind %0d set %0h line %h index %0d, expected kind %0d set %0h line %h index %0d",
            rec_kind,
@@ -824,7 +867,7 @@ module tb_engine_lookup;
            lookup.line,
            lookup.index
            ));
-    for (int cluster = 0; cluster < CLUSTERS; cluster++) begin
+    /*verilator unroll_disable*/ for (int cluster = 0; cluster < CLUSTERS; cluster++) begin
       logic [WAYS-1:0] hit;
       logic [WAYS-1:0] bcast;
       logic [WAYS-1:0] free;
@@ -834,7 +877,7 @@ module tb_engine_lookup;
       int hit_way;
       int bcast_way;
       int victim;
-      for (int way = 0; way < WAYS; way++) begin
+      /*verilator unroll_disable*/ for (int way = 0; way < WAYS; way++) begin
         int key;
         entry_t value;
         logic busy_way;
@@ -843,17 +886,19 @@ module tb_engine_lookup;
         bad[way] = bad_at(key);
         corrected[way] = err_at(key) == ERR_CE;
         busy_way = busy[cluster*WAYS+way];
-        hit[way] = !bad[way] && (value[36:35] == 1 || value[36:35] == 2) && value[26:0] == tag;
+        hit[way] = !walk && !bad[way] && (value[36:35] == 1 || value[36:35] == 2)
+            && value[26:0] == tag;
         bcast[way] = !bad[way] && value[36:35] == 3;
-        free[way] = !bad[way] && !busy_way && value[36:35] == 0;
-        candidate[way] = !bad[way] && !busy_way && (value[36:35] == 1 || value[36:35] == 2);
+        free[way] = !walk && !bad[way] && !busy_way && value[36:35] == 0;
+        candidate[way] = !bad[way] && !busy_way && (value[36:35] == 1 || value[36:35] == 2)
+            && (!walk || check_lost[value[26:25]]);
       end
       if ($countones(hit) > 1) fail($sformatf("model: line found twice in cluster %0d", cluster));
       hit_way = lowest(hit);
       bcast_way = lowest(bcast);
       victim = lowest(free);
       if (victim < 0) begin
-        for (int step = 0; step < WAYS; step++) begin
+        /*verilator unroll_disable*/ for (int step = 0; step < WAYS; step++) begin
           if (candidate[(pointer+step)%WAYS]) begin
             victim = (pointer + step) % WAYS;
             break;
@@ -952,7 +997,7 @@ module tb_engine_lookup;
   endtask
 
   function automatic void dump_set(input int cluster, input int set);
-    for (int way = 0; way < WAYS; way++) begin
+    /*verilator unroll_disable*/ for (int way = 0; way < WAYS; way++) begin
       int key;
       key = key_of(cluster, set, way);
       $display("  model cluster %0d set %0h way %0d: state %0d presence %h tag %h err %0d",
@@ -1014,6 +1059,10 @@ module tb_engine_lookup;
     int index;
     index = lookup.index;
     if (lookup.kind == KIND_SCRUB) return;
+    if (lookup.kind == KIND_WALK) begin
+      decide_walk(lookup);
+      return;
+    end
 
     // a new request behind an active line waits for its wake
     if (lookup.kind == KIND_REQUEST && lookup.insert && chained) begin
@@ -1027,11 +1076,18 @@ module tb_engine_lookup;
     phase[index] = ACTIVE;
     ends_at[index] = cycle + 8 + $urandom_range(life);
 
+    // a request of a lost home gets an error fill and changes no entry
+    if (lookup.kind == KIND_REQUEST && check_lost[lookup.line[39:38]]) begin
+      lost_requests++;
+      return;
+    end
+
     // directed lookups keep what they saw, and a parked request holds nothing
     if (lookup.kind == KIND_REQUEST && action[index] != ACT_RANDOM) begin
       directed_seen[index] = 1;
       directed_victim_valid[index] = rec_victim_valid;
       directed_victim_way[index] = rec_victim_way;
+      directed_victim_presence[index] = rec_victim_presence;
       directed_bcast_valid[index] = rec_bcast_valid;
       directed_bcast_way[index] = rec_bcast_way;
       directed_bcast_count[index] = rec_bcast_count;
@@ -1043,7 +1099,7 @@ module tb_engine_lookup;
       end
     end
 
-    for (int cluster = 0; cluster < CLUSTERS; cluster++) begin
+    /*verilator unroll_disable*/ for (int cluster = 0; cluster < CLUSTERS; cluster++) begin
       entry_t mask;
       entry_t value;
       if (rec_hit[cluster]) begin
@@ -1101,6 +1157,69 @@ module tb_engine_lookup;
     if (lookup.kind == KIND_REQUEST && action[index] == ACT_END) ends_at[index] = cycle + 4;
   endtask
 
+  // The engine stand-in takes each offered way of a walk record with walk_take_percent when an
+  // eviction entry is free, and enters the first taken line into the cam.
+  int walk_take_percent;
+  int walk_taken;
+  int walk_offers;
+  int lost_requests;
+  bit walk_freed[ENTRIES];
+  bit walk_cam[ENTRIES];
+  bit walk_write_due[ENTRIES];
+  longint walk_freed_at[ENTRIES];
+  int walk_cluster[ENTRIES];
+  int walk_set[ENTRIES];
+  int walk_way[ENTRIES];
+  int walk_write_index;
+
+  task automatic decide_walk(input lookup_t lookup);
+    bit cam_used;
+    cam_used = 0;
+    /*verilator unroll_disable*/ for (int cluster = 0; cluster < CLUSTERS; cluster++) begin
+      int index;
+      int way;
+      line_t line;
+      bit settled;
+      if (!rec_victim_valid[cluster]) continue;
+      walk_offers++;
+      if ($urandom_range(99) >= walk_take_percent) continue;
+      index = free_index(EVICT_FIRST, ENTRIES - EVICT_FIRST);
+      if (index < 0) continue;
+      way = rec_victim_way[cluster*WAY_W+:WAY_W];
+      line = rec_victim_line[cluster*LINE_W+:LINE_W];
+      settled = line_settled(line);
+      dec_walk_taken[cluster] = 1;
+      phase[index] = ACTIVE;
+      kind_of[index] = KIND_WALK;
+      entry_line[index] = line;
+      entry_inserting[index] = 0;
+      action[index] = ACT_RANDOM;
+      set_hold(index, cluster, way, lookup.set);
+      // a back-invalidation of every holder, about two cycles per snoop
+      ends_at[index] = cycle + 8 + 2 * $countones(rec_victim_presence[cluster*CORES+:CORES])
+          + $urandom_range(4);
+      walk_freed[index] = 0;
+      walk_write_due[index] = 0;
+      walk_cluster[index] = cluster;
+      walk_set[index] = lookup.set;
+      walk_way[index] = way;
+      walk_cam[index] = 0;
+      cam_from[index] = WATCHDOG_CYCLES;
+      walk_taken++;
+      if (!cam_used && !settled) begin
+        cam_used = 1;
+        walk_cam[index] = 1;
+        if (line_in_flight(line)) evict_fixups++;
+        dec_evict_valid = 1;
+        dec_evict_cluster = 2'(cluster);
+        dec_evict_index = INDEX_W'(index);
+        head_log_index[cycle+1] = index;
+        head_log_line[cycle+1] = line;
+        cam_from[index] = cycle + 2;
+      end
+    end
+  endtask
+
   // directed lookups: one request offered at a time, with the decision the test chooses
   localparam int ACT_RANDOM = 0;
   localparam int ACT_KEEP = 1;
@@ -1111,6 +1230,8 @@ module tb_engine_lookup;
   bit directed_seen[ENTRIES];
   logic [CLUSTERS-1:0] directed_victim_valid[ENTRIES];
   logic [CLUSTERS*WAY_W-1:0] directed_victim_way[ENTRIES];
+  logic [CLUSTERS*CORES-1:0] directed_victim_presence[ENTRIES];
+  int end_on_write = -1;
   logic [CLUSTERS-1:0] directed_bcast_valid[ENTRIES];
   logic [CLUSTERS*WAY_W-1:0] directed_bcast_way[ENTRIES];
   logic [CLUSTERS*8-1:0] directed_bcast_count[ENTRIES];
@@ -1248,7 +1369,7 @@ module tb_engine_lookup;
     wake_seen.delete();
     accepted_lookups.delete();
     busy_expected.delete();
-    for (int index = 0; index < ENTRIES; index++) begin
+    /*verilator unroll_disable*/ for (int index = 0; index < ENTRIES; index++) begin
       phase[index] = FREE;
       action[index] = ACT_RANDOM;
       woken_early[index] = 0;
@@ -1260,6 +1381,9 @@ module tb_engine_lookup;
     directory_scrubs.delete();
     busy_query_seen = 0;
     busy_due = 0;
+    link_down_want = '0;
+    lost_hist.delete();
+    walk_reads.delete();
   endtask
 
   int directory_scrubs[$];
@@ -1288,12 +1412,12 @@ module tb_engine_lookup;
     end
 
     // error reports of the update path
-    for (int cluster = 0; cluster < CLUSTERS; cluster++) begin
+    /*verilator unroll_disable*/ for (int cluster = 0; cluster < CLUSTERS; cluster++) begin
       if (err_valid[cluster]) begin
         item_t item;
         int set;
         set = err_set[cluster*SET_W+:SET_W];
-        for (int way = 0; way < WAYS; way++) begin
+        /*verilator unroll_disable*/ for (int way = 0; way < WAYS; way++) begin
           int key;
           key = key_of(cluster, set, way);
           if (err_corrected[cluster*WAYS+way] || err_uncorrectable[cluster*WAYS+way]) begin
@@ -1340,7 +1464,9 @@ module tb_engine_lookup;
     dec_write_valid = '0;
     dec_hold_valid = '0;
     dec_evict_valid = 0;
+    dec_walk_taken = '0;
     searched = 0;
+    check_lost = lost_at(cycle - 2);
     if (rec_valid) begin
       int pointer;
       if (accepted_lookups.size() == 0) fail("record without a lookup");
@@ -1351,8 +1477,8 @@ module tb_engine_lookup;
       records_seen++;
       check_record(lookup, busy_expected[cycle], pointer);
       busy_expected.delete(cycle);
-      searched = lookup.kind != KIND_SCRUB;
-      for (int cluster = 0; cluster < CLUSTERS; cluster++) begin
+      searched = lookup.kind < KIND_SCRUB;
+      /*verilator unroll_disable*/ for (int cluster = 0; cluster < CLUSTERS; cluster++) begin
         if ((rec_corrected[cluster*WAYS+:WAYS] | rec_uncorrectable[cluster*WAYS+:WAYS]) != 0)
           last_touch[cluster*SETS+lookup.set] = cycle;
       end
@@ -1384,7 +1510,7 @@ module tb_engine_lookup;
     if (rec_valid) begin
       decide(lookup, hit);
       // a cluster whose entries showed an error gets a write of nothing, so its set is rewritten
-      for (int cluster = 0; cluster < CLUSTERS; cluster++) begin
+      /*verilator unroll_disable*/ for (int cluster = 0; cluster < CLUSTERS; cluster++) begin
         if (!dec_write_valid[cluster]
             && (rec_corrected[cluster*WAYS+:WAYS] | rec_uncorrectable[cluster*WAYS+:WAYS]) != 0)
           add_write(cycle + 1, ORDER_BUILD, cluster, lookup.set, 0, '0, '0);
@@ -1406,6 +1532,19 @@ module tb_engine_lookup;
     snp_valid = 0;
     req_valid = 0;
     upd_valid = 0;
+    link_down = link_down_want;
+    lost_hist[cycle] = lost_of(link_down_want);
+    lost_hist.delete(cycle - 16);
+
+    // a walk entry without a cam entry ends the cycle after its free write was taken
+    /*verilator unroll_disable*/ for (int index = EVICT_FIRST; index < ENTRIES; index++) begin
+      if (phase[index] == ACTIVE && kind_of[index] == KIND_WALK && walk_freed[index]
+          && !walk_cam[index] && walk_freed_at[index] < cycle) begin
+        holds[index].delete();
+        phase[index] = FREE;
+        removed_at[index] = cycle;
+      end
+    end
 
     // busy ways for the compare stage of this cycle: holds decided three or more cycles ago; the
     // slice adds the one decided two cycles ago
@@ -1421,10 +1560,12 @@ module tb_engine_lookup;
     // removal of one entry that has run its course, never on a line whose eviction entry is
     // written in this cycle
     remove_pick = -1;
-    for (int step = 0; step < ENTRIES; step++) begin
+    /*verilator unroll_disable*/ for (int step = 0; step < ENTRIES; step++) begin
       int index;
       index = (int'(cycle) + step) % ENTRIES;
-      if (phase[index] == ACTIVE && ends_at[index] <= cycle && !(head_log_index.exists(
+      if (phase[index] == ACTIVE && ends_at[index] <= cycle
+          && (kind_of[index] != KIND_WALK || walk_cam[index] && walk_freed[index]
+          && walk_freed_at[index] < cycle) && !(head_log_index.exists(
               cycle
           ) && head_log_line[cycle] == entry_line[index])) begin
         remove_pick = index;
@@ -1450,6 +1591,24 @@ module tb_engine_lookup;
       upd_mask = race_mask;
       upd_value = race_value;
     end
+    // a walk entry frees its way before it ends
+    walk_write_index = -1;
+    if (!race_write_due) begin
+      /*verilator unroll_disable*/ for (int index = EVICT_FIRST; index < ENTRIES; index++) begin
+        if (phase[index] == ACTIVE && kind_of[index] == KIND_WALK && !walk_freed[index]
+            && ends_at[index] <= cycle) begin
+          walk_write_index = index;
+          upd_valid = 1;
+          upd_cluster = 2'(walk_cluster[index]);
+          upd_set = SET_W'(walk_set[index]);
+          upd_way = WAY_W'(walk_way[index]);
+          upd_mask = '1;
+          upd_value = '0;
+          break;
+        end
+      end
+    end
+
     if (race_lookup_due) begin
       int index;
       index = free_index(REQ_FIRST, SNP_FIRST - REQ_FIRST);
@@ -1506,10 +1665,10 @@ module tb_engine_lookup;
     end
 
     // completions and fills write the ways of active entries
-    if (!race_write_due && $urandom_range(99) < direct_percent) begin
+    if (!race_write_due && walk_write_index < 0 && $urandom_range(99) < direct_percent) begin
       int index;
       index = $urandom_range(ENTRIES - 1);
-      if (phase[index] == ACTIVE && holds[index].size() > 0) begin
+      if (phase[index] == ACTIVE && holds[index].size() > 0 && kind_of[index] != KIND_WALK) begin
         hold_t  hold;
         entry_t mask;
         entry_t value;
@@ -1534,8 +1693,10 @@ module tb_engine_lookup;
   // handshakes of this cycle, once the inputs have settled
   task automatic settle();
     #1;
-    if (snp_valid && snp_ready || dut.scrub_valid && dut.scrub_accept || req_valid && req_ready)
-    begin
+    // a new lost home starts a new pass of the sweep
+    if (dut.u_walk.rise) sweep_reads.delete();
+    if (snp_valid && snp_ready || dut.scrub_valid && dut.scrub_accept || dut.walk_accept
+        || req_valid && req_ready) begin
       lookups_accepted++;
       if (inject_on && inject_lookups > 0 && $urandom_range(inject_lookups - 1) == 0)
         injections_owed++;
@@ -1553,6 +1714,15 @@ module tb_engine_lookup;
       accepted_lookups.push_back('{KIND_SCRUB, 0, '0, scrub_counter % SETS, 0});
       directory_scrubs.push_back(scrub_counter % (1 << `KMR_DIR_SET_W));
       scrub_counter++;
+    end else if (dut.walk_accept) begin
+      accepted_lookups.push_back('{KIND_WALK, 0, '0, int'(dut.walk_set), 0});
+      walk_lookups++;
+      walk_reads[int'(dut.walk_set)] = 1;
+      if (dut.u_walk.take_sweep && !dut.u_walk.rise) begin
+        if (sweep_reads.exists(int'(dut.walk_set)))
+          fail($sformatf("the sweep read set %0h twice in one pass", dut.walk_set));
+        sweep_reads[int'(dut.walk_set)] = 1;
+      end
     end else if (req_valid && req_ready) begin
       int index;
       index = req_index;
@@ -1569,7 +1739,15 @@ module tb_engine_lookup;
     end
     if (upd_valid && upd_ready) begin
       add_write(cycle + 1, ORDER_DIRECT, upd_cluster, upd_set, upd_way, upd_mask, upd_value);
+      if (walk_write_index >= 0) begin
+        walk_freed[walk_write_index] = 1;
+        walk_freed_at[walk_write_index] = cycle;
+      end
       if (race_write_due) race_write_cycle = cycle;
+      if (race_write_due && end_on_write >= 0) begin
+        ends_at[end_on_write] = cycle + 1;
+        end_on_write = -1;
+      end
       race_write_due = 0;
     end
     if (req_valid && req_ready && race_lookup_due) race_lookup_due = 0;
@@ -1582,6 +1760,10 @@ module tb_engine_lookup;
     end
     if (snp_valid && snp_ready) action[snp_index] = ACT_RANDOM;
   endtask
+
+  longint walk_lookups;
+  bit walk_reads[int];
+  bit sweep_reads[int];
 
   // the per-cycle work runs in one process, so that it is compiled once
   bit engine_on;
@@ -1777,7 +1959,7 @@ module tb_engine_lookup;
       hot = $urandom_range(3);
       cluster = $urandom_range(CLUSTERS - 1);
       way = -1;
-      for (int step = 0; step < WAYS; step++) begin
+      /*verilator unroll_disable*/ for (int step = 0; step < WAYS; step++) begin
         int candidate;
         entry_t value;
         candidate = (round + step) % WAYS;
@@ -1861,7 +2043,7 @@ module tb_engine_lookup;
     int waited;
     waited = 0;
     drain();
-    for (int index = 0; index < ENTRIES; index++) begin
+    /*verilator unroll_disable*/ for (int index = 0; index < ENTRIES; index++) begin
       if (phase[index] == ACTIVE) ends_at[index] = cycle;
     end
     while (entries_in_use() > 0) begin
@@ -1906,7 +2088,7 @@ module tb_engine_lookup;
 
   // way of the lowest valid entry of a set in the model
   function automatic int model_way_of(input int cluster, input int set, input line_t line);
-    for (int way = 0; way < WAYS; way++) begin
+    /*verilator unroll_disable*/ for (int way = 0; way < WAYS; way++) begin
       entry_t value;
       value = value_at(key_of(cluster, set, way));
       if ((value[36:35] == 1 || value[36:35] == 2) && value[26:0] == tag_of(line)) return way;
@@ -1919,7 +2101,7 @@ module tb_engine_lookup;
   int next_directed;
 
   task automatic fill_set(input int cluster, input int set, input line_t last);
-    for (int way = 0; way < WAYS - 1; way++) begin
+    /*verilator unroll_disable*/ for (int way = 0; way < WAYS - 1; way++) begin
       offer(next_directed, line_of(random_tag(), set), 1, cluster, ACT_KEEP);
       next_directed++;
     end
@@ -2207,6 +2389,177 @@ module tb_engine_lookup;
     $display("lookups after a free write of their line %0d", freed_seen);
   endtask
 
+  // Link-down walk: every valid way of a lost home is handed over and freed, every set is read,
+  // and the walk ends within 4,096 + 2P cycles of the last containment, P being the largest number
+  // of copies held in one cluster of the slice when it began. With traffic, requests and snoops
+  // keep coming, and the ways and cam entries of operations in flight hold the walk back.
+  function automatic int lost_ways(input logic [3:0] lost);
+    int count;
+    count = 0;
+    /*verilator unroll_disable*/ for (int cluster = 0; cluster < CLUSTERS; cluster++) begin
+      for (int set = 0; set < SETS; set++) begin
+        /*verilator unroll_disable*/ for (int way = 0; way < WAYS; way++) begin
+          int key;
+          entry_t value;
+          key = key_of(cluster, set, way);
+          value = value_at(key);
+          if (!bad_at(key) && (value[36:35] == 1 || value[36:35] == 2) && lost[value[26:25]])
+            count++;
+        end
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic int largest_copies();
+    int largest;
+    largest = 0;
+    /*verilator unroll_disable*/ for (int cluster = 0; cluster < CLUSTERS; cluster++) begin
+      int copies;
+      copies = 0;
+      for (int set = 0; set < SETS; set++) begin
+        /*verilator unroll_disable*/ for (int way = 0; way < WAYS; way++) begin
+          entry_t value;
+          value = value_at(key_of(cluster, set, way));
+          if (value[36:35] == 1 || value[36:35] == 2) copies += $countones(value[34:27]);
+        end
+      end
+      if (copies > largest) largest = copies;
+    end
+    return largest;
+  endfunction
+
+  task automatic walk_run(input bit traffic, input int downs);
+    int links[$];
+    int copies;
+    int lost_before;
+    int bound;
+    longint start;
+    longint taken_before;
+    longint lookups_before;
+    links = '{0, 1, 2};
+    links.shuffle();
+    for (int down = 0; down < downs; down++) begin
+      if (down > 0) run(200 + $urandom_range(1500), traffic, 0);
+      copies = largest_copies();
+      link_down_want[links[down]] = 1;
+      lost_before = lost_ways(lost_of(link_down_want));
+      start = cycle;
+      walk_reads.delete();
+      taken_before = walk_taken;
+      lookups_before = walk_lookups;
+      $display("link %0d down at cycle %0d: %0d lost ways, P %0d", links[down], cycle,
+               lost_before, copies);
+      run(4, traffic, 0);
+      if (!dut.walk_active) fail("no walk after the containment");
+    end
+    bound = 4096 + 2 * copies;
+    while (dut.walk_active) begin
+      run(1, traffic, 0);
+      if (cycle - start > bound)
+        fail($sformatf(
+             "walk not done within %0d cycles: %0d lost ways left, %0d walk lookups, %0d ways taken",
+             bound, lost_ways(lost_of(link_down_want)), walk_lookups - lookups_before,
+             walk_taken - taken_before));
+    end
+    $display("MEASURED walk_cycles %0d bound %0d (P %0d), walk lookups %0d, ways taken %0d",
+             cycle - start, bound, copies, walk_lookups - lookups_before,
+             walk_taken - taken_before);
+    if (walk_reads.size() != SETS || sweep_reads.size() != SETS)
+      fail($sformatf("the walk read %0d of %0d sets, %0d of them in its sweep", walk_reads.size(),
+                     SETS, sweep_reads.size()));
+    if (lost_before < 100) fail($sformatf("only %0d lost ways to walk", lost_before));
+    run(4, traffic, 0);
+    drain();
+    run(100, 0, 0);
+    if (lost_ways(lost_of(link_down_want)) != 0)
+      fail($sformatf("%0d ways of a lost home left after the walk",
+                     lost_ways(lost_of(link_down_want))));
+  endtask
+
+  // An operation whose last completion write changes the presence bits of its way ends in the
+  // first cycle after the write is taken, while a request of another line of the set, whose only
+  // possible victim is that way, is offered from eight cycles before the write to eight after.
+  // The request either finds the way busy or reads the written presence bits.
+  task automatic end_gap();
+    int set;
+    int cluster;
+    int way;
+    int holder;
+    int request;
+    int busy_seen;
+    int victim_seen;
+    line_t last;
+    set = hot_sets[2];
+    cluster = 1;
+    next_directed = 0;
+    remove_percent = 100;
+    last = line_of(random_tag(), set);
+    fill_set(cluster, set, last);
+    way = model_way_of(cluster, set, last);
+    if (way < 0) fail("the ended line has no entry");
+    holder = next_directed;
+    request = next_directed + 1;
+    busy_seen = 0;
+    victim_seen = 0;
+    for (int round = 0; round < 34; round++) begin
+      int gap;
+      logic [CORES-1:0] written;
+      gap = round % 17 - 8;
+      offer(holder, last, 1, cluster, ACT_KEEP);
+      run(20, 0, 0);
+      written = 8'(1 << (round % CORES)) | 8'(1 << ((round + 3) % CORES));
+      race_cluster = cluster;
+      race_set = set;
+      race_way = way;
+      race_mask = '0;
+      race_mask[34:27] = '1;
+      race_value = '0;
+      race_value[34:27] = written;
+      end_on_write = holder;
+      action[request] = ACT_PARK;
+      directed_seen[request] = 0;
+      directed_index = request;
+      directed_line = line_of(random_tag(), set);
+      directed_insert = 1;
+      directed_requester = cluster;
+      if (gap < 0) begin
+        directed_due = 1;
+        run(-gap, 0, 0);
+        race_write_due = 1;
+      end else begin
+        race_write_due = 1;
+        run(gap, 0, 0);
+        directed_due = 1;
+      end
+      for (int waited = 0; directed_due || race_write_due || !directed_seen[request]
+           || phase[holder] != FREE; waited++) begin
+        run(1, 0, 0);
+        if (waited > 400) fail("the directed request or the ending operation did not finish");
+      end
+      race_way = -1;
+      if (directed_victim_valid[request][cluster]) begin
+        victim_seen++;
+        if (int'(directed_victim_way[request][cluster*WAY_W+:WAY_W]) != way)
+          fail($sformatf("victim way %0d, the only candidate is %0d",
+                         directed_victim_way[request][cluster*WAY_W+:WAY_W], way));
+        if (directed_victim_presence[request][cluster*CORES+:CORES] != written)
+          fail($sformatf(
+               "request accepted %0d cycles after the ending write took way %0d with presence %h, written %h",
+               directed_accepted[request] - race_write_cycle, way,
+               directed_victim_presence[request][cluster*CORES+:CORES], written));
+      end else begin
+        busy_seen++;
+      end
+      finish_entry(request);
+      run(10, 0, 0);
+    end
+    $display("ending operation: victim with the written presence %0d, way busy %0d", victim_seen,
+             busy_seen);
+    if (victim_seen < 8 || busy_seen < 4)
+      fail("the gaps did not cover both outcomes");
+  endtask
+
   task automatic direct_write(input int cluster, input int set, input int way, input entry_t mask,
                               input entry_t value);
     race_cluster = cluster;
@@ -2336,6 +2689,9 @@ module tb_engine_lookup;
     dec_write_valid = '0;
     dec_hold_valid = '0;
     dec_evict_valid = 0;
+    dec_walk_taken = '0;
+    link_down = '0;
+    walk_take_percent = 100;
     reset_model();
     rst = 1;
     do_reset(5);
@@ -2495,6 +2851,11 @@ module tb_engine_lookup;
         free_gap();
         drain();
       end
+      "end_gap": begin
+        quiet();
+        end_gap();
+        drain();
+      end
       "free_lost": begin
         quiet();
         free_lost();
@@ -2534,6 +2895,15 @@ module tb_engine_lookup;
                single_flips,
                injections_placed - single_flips
                ));
+      end
+      "walk", "walk_traffic", "walk_two": begin
+        hot_percent = 20;
+        walk_take_percent = mode == "walk" ? 100 : 70;
+        run(cycles_limit, 1, 0);
+        if (mode == "walk") quiet();
+        walk_run(mode != "walk", mode == "walk_two" ? 2 : 1);
+        $display("walk offers %0d taken %0d, lost requests %0d", walk_offers, walk_taken,
+                 lost_requests);
       end
       default: fail($sformatf("unknown mode %s", mode));
     endcase

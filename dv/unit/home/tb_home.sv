@@ -269,6 +269,27 @@ module tb_home;
   int loss_victim = 0;
   int hang_line;
 
+  // races with the loss: a transaction that it fails writes back the directory entry it read, and
+  // a back-invalidation in flight ends without waiting for the clean-up walk
+  localparam int RESERVED_FIRST = 60;
+  localparam longint VICTIM_LIMIT = 400;
+  bit lose_on;
+  bit race_victim;
+  bit race_read;
+  bit fail_entry[64];
+  bit victim_open[64];
+  longint count_failed_checked = 0;
+  longint count_victims_at_loss = 0;
+  longint count_way_retries = 0;
+
+  // the clean-up walk with traffic running on, its time and the cycles it waited for clean-ups
+  localparam longint WALK_LIMIT = 150000;
+  bit hot_walk;
+  longint walk_start = 0;
+  longint walk_end = 0;
+  longint walk_waits = 0;
+  longint count_cleaned = 0;
+
   msg_t req_q[AGENTS][$];
   msg_t rsp_q[AGENTS][$];
   beat_t dat_q[AGENTS][$];
@@ -470,6 +491,7 @@ module tb_home;
       if (lost_socket < 0 || !involved[l])
         fail($sformatf("socket %0d line %0d error fill without a lost holder", a, l));
       count_error_fills++;
+      fail_entry[fill_hdr_src[a][t][5:0]] = 1'b1;
       pending[a][l] = PEND_NONE;
       ack_q[a].push_back('{cycle + $urandom_range(1, 6),
                          make_msg(lines[l], fill_hdr_src[a][t], 8'(t), `KMR_LOP_COMP_ACK, 2'd0, 1'b0)
@@ -558,7 +580,12 @@ module tb_home;
         holders[a] = state[a][l] != ST_I;
         owners[a]  = state[a][l] == ST_O;
       end
-      if (entry[`KMR_DIR_E_SHARERS] != holders ||
+      // a transaction failed by the loss leaves live sockets that it invalidated in the entry, so
+      // a line the lost socket was involved in may name sockets that no longer hold it
+      if (involved[l] && owners == 3'b000 && (holders & ~entry[`KMR_DIR_E_SHARERS]) == 3'b000) begin
+        if (entry[`KMR_DIR_E_SHARERS] & (3'b001 << lost_socket))
+          fail($sformatf("line %0d still names the lost socket", l));
+      end else if (entry[`KMR_DIR_E_SHARERS] != holders ||
           (entry[`KMR_DIR_E_OWNED] ? entry[`KMR_DIR_E_SHARERS] : 3'b000) != owners)
         fail($sformatf(
              "line %0d directory sharers %b owned %b, sockets hold %b own %b",
@@ -742,8 +769,13 @@ module tb_home;
 
       // directory shadow from the update port
       if (u_dut.update_valid && u_dut.update_ready) begin
+        check_failed_update();
         shadow[int'(u_dut.update_set)*WAYS+int'(u_dut.update_way)] = u_dut.update_entry;
       end
+      if (u_dut.end_take) fail_entry[int'(u_dut.end_index)] = 1'b0;
+      if (u_dut.u_table.done_valid && u_dut.u_table.done_failed) count_way_retries++;
+      check_victims();
+      watch_walk();
       if (u_dut.u_table.s_victim_alloc) count_victims++;
       if (err_protocol) fail("protocol error event");
       if (err_ce) count_ce++;
@@ -810,6 +842,11 @@ module tb_home;
         end
       end
       if (mode == "lost" && cycle == loss_due && lost_socket < 0) lose_socket(loss_victim);
+      if (hot_walk && cycle >= loss_due && lost_socket < 0 && holds_line(loss_victim)) lose_socket(loss_victim);
+      if ((race_victim || race_read) && cycle >= loss_due && lost_socket < 0) begin
+        automatic int racer = race_socket();
+        if (racer >= 0) lose_socket(racer);
+      end
       if (lost_socket >= 0 && cycle == lost_at) begin
         if (req_link == 2'(lost_socket)) req_valid <= 1'b0;
         if (rsp_in_link == 2'(lost_socket)) rsp_in_valid <= 1'b0;
@@ -861,21 +898,118 @@ module tb_home;
     end
   end
 
+  // a remote socket with a snoop still to answer, while another remote socket has one of the same
+  // transaction to answer too, a back-invalidation or a read as the mode asks
+  function automatic int race_socket();
+    for (int a = 0; a < REMOTES; a++) begin
+      foreach (snoop_q[a][i]) begin
+        automatic logic [7:0] src = snoop_q[a][i].msg[`KMR_LMSG_SRC_TAG];
+        if ((int'(src[5:0]) >= RESERVED_FIRST) != race_victim) continue;
+        for (int b = 0; b < REMOTES; b++) begin
+          if (b == a) continue;
+          foreach (snoop_q[b][j]) if (snoop_q[b][j].msg[`KMR_LMSG_SRC_TAG] == src) return a;
+        end
+      end
+    end
+    return -1;
+  endfunction
+
+  // the directory write of an entry that the loss failed, against the entry it read
+  task automatic check_failed_update();
+    automatic int e = int'(u_dut.end_index);
+    automatic int key = int'(u_dut.update_set) * WAYS + int'(u_dut.update_way);
+    logic [DATA_W-1:0] read_entry;
+    logic [DATA_W-1:0] written_entry;
+    logic [39:0] line;
+    bit read_mine;
+    bit written_mine;
+    if (!fail_entry[e]) return;
+    fail_entry[e] = 1'b0;
+    line = u_dut.u_table.m_line[e*40+:40];
+    read_entry = shadow.exists(key) ? shadow[key] : '0;
+    written_entry = u_dut.update_entry;
+    read_mine = read_entry[`KMR_DIR_E_STATE] == `KMR_DIR_ST_VALID && read_entry[`KMR_DIR_E_TAG] == `KMR_DIR_TAG_OF(line);
+    written_mine = written_entry[`KMR_DIR_E_STATE] == `KMR_DIR_ST_VALID && written_entry[`KMR_DIR_E_TAG] == `KMR_DIR_TAG_OF(line);
+    count_failed_checked++;
+    if (read_mine ? written_entry != read_entry : written_mine)
+      fail($sformatf("failed transaction of line %h changed its directory entry from %h to %h", line,
+                     read_entry, written_entry));
+  endtask
+
+  // back-invalidations open at the loss end without waiting for the lost socket's clean-up
+  task automatic check_victims();
+    if (u_dut.end_take) victim_open[int'(u_dut.end_index)] = 1'b0;
+    if (lost_socket >= 0 && cycle == lost_at + VICTIM_LIMIT) begin
+      for (int e = RESERVED_FIRST; e < 64; e++)
+        if (victim_open[e]) fail($sformatf("back-invalidation in entry %0d open %0d cycles after the loss", e, VICTIM_LIMIT));
+    end
+  endtask
+
+  // the walk's time, and the cycles in which it waited for a clean-up or a reserved entry
+  task automatic watch_walk();
+    if (lost_socket < 0) return;
+    if (walk_start == 0 && u_dut.link_cleaning[lost_socket]) walk_start = cycle;
+    if (walk_start != 0 && walk_end == 0) begin
+      if (cleanup_done[lost_socket]) walk_end = cycle;
+      else if (u_dut.clean_busy || u_dut.clean_wait) walk_waits++;
+      if (u_dut.clean_alloc) count_cleaned++;
+    end
+  endtask
+
+  // the directory entry of a line as the update port last wrote it, zero without one
+  function automatic logic [DATA_W-1:0] shadow_entry(int l);
+    logic [11:0] set;
+    logic [23:0] tag;
+    set = `KMR_DIR_SET_OF(lines[l]);
+    tag = `KMR_DIR_TAG_OF(lines[l]);
+    for (int w = 0; w < WAYS; w++) begin
+      automatic int key = int'(set) * WAYS + w;
+      if (shadow.exists(key) && shadow[key][`KMR_DIR_E_STATE] == `KMR_DIR_ST_VALID &&
+          shadow[key][`KMR_DIR_E_TAG] == tag)
+        return shadow[key];
+    end
+    return '0;
+  endfunction
+
+  function automatic bit holds_line(int a);
+    for (int l = 0; l < line_count; l++) if (state[a][l] != ST_I && pending[a][l] == PEND_NONE) return 1;
+    return 0;
+  endfunction
+
+  function automatic void mark_maybe(int l);
+    involved[l] = 1'b1;
+    lost_maybe[l] = 1'b1;
+  endfunction
+
   // a socket whose link goes down: its copies and messages are gone, and what it owned is lost
   task automatic lose_socket(int a);
     lost_socket = a;
     lost_at = cycle;
     link_down[a] <= 1'b1;
+    for (int e = RESERVED_FIRST; e < 64; e++) begin
+      victim_open[e] = u_dut.u_table.m_valid[e];
+      if (victim_open[e]) count_victims_at_loss++;
+    end
     for (int l = 0; l < line_count; l++) begin
+      automatic logic [DATA_W-1:0] entry = shadow_entry(l);
       involved[l] = state[a][l] != ST_I || pending[a][l] != PEND_NONE;
       lost_owned[l] = state[a][l] == ST_O;
       lost_maybe[l] = pending[a][l] != PEND_NONE;
+      // an Evict or an answer still on its way leaves the socket in the entry
+      if (entry[`KMR_DIR_E_SHARERS] & (3'b001 << a)) begin
+        involved[l] = 1'b1;
+        if (entry[`KMR_DIR_E_OWNED]) lost_maybe[l] = 1'b1;
+      end
       if (state[a][l] == ST_O) lost[l] = 1'b1;
       if (window[l] == a) window[l] = -1;
       state[a][l] = ST_I;
       dirty[a][l] = 1'b0;
       pending[a][l] = PEND_NONE;
     end
+    // lines with answers, data or snoops of the socket still on their way may have been left with it
+    foreach (snoop_q[a][i]) mark_maybe(line_index(snoop_q[a][i].msg[`KMR_LMSG_LINE]));
+    foreach (rsp_q[a][i]) mark_maybe(line_index(rsp_q[a][i][`KMR_LMSG_LINE]));
+    foreach (dat_q[a][i]) mark_maybe(line_index(u_dut.u_table.m_line[dat_q[a][i].hdr[5:0]*40+:40]));
     for (int t = 0; t < TAGS; t++) tag_line[a][t] = -1;
     outstanding[a] = 0;
     req_q[a].delete();
@@ -936,16 +1070,20 @@ module tb_home;
     if (!$value$plusargs("lines=%d", line_count)) line_count = 48;
     process::self().srandom(seed);
     writes_on = mode != "read" && mode != "read_local";
-    if (mode == "lost" || mode == "timeout") writes_on = 1'b1;
+    lose_on = mode == "lost" || mode == "lost_victim" || mode == "lost_read" || mode == "lost_hot";
+    race_victim = mode == "lost_victim";
+    race_read = mode == "lost_read";
+    hot_walk = mode == "lost_hot";
+    if (lose_on || mode == "timeout") writes_on = 1'b1;
     local_on  = mode != "read";
     if (mode == "reset") writes_on = 1'b1;
-    scrub_on = mode == "victim" || mode == "scrub" || mode == "inject";
+    scrub_on = mode == "victim" || mode == "scrub" || mode == "inject" || race_victim;
     generate_on = 1'b0;
     if (line_count > MAX_LINES) line_count = MAX_LINES;
 
     // victim mode puts every line of the pool in two directory sets
     for (int l = 0; l < line_count; l++) begin
-      dir_set = mode == "victim" ? 12'h5A0 + (l % 2) : $urandom_range(4095);
+      dir_set = mode == "victim" || race_victim ? 12'h5A0 + (l % 2) : $urandom_range(4095);
       do lines[l] = make_line(dir_set); while (index_of.exists(lines[l]));
       index_of[lines[l]] = l;
       latest[l] = {16{32'(l) ^ 32'hC0DE_0000}};
@@ -969,9 +1107,10 @@ module tb_home;
     inject_bit = 6'($urandom_range(36));
     timeout_ready = 1'b0;
     rdata_poison = 1'b0;
-    if (mode == "lost") begin
+    if (lose_on) begin
       loss_due = 150 + cycles_limit / phases / 2;
       loss_victim = $urandom_range(REMOTES - 1);
+      if (hot_walk) loss_victim = 0;
     end
     if (mode == "timeout") begin
       stall_socket = $urandom_range(REMOTES - 1);
@@ -1032,11 +1171,13 @@ module tb_home;
         generate_on = 1'b1;
         repeat (cycles_limit / phases) @(posedge clk);
       end
-      generate_on = 1'b0;
+      // in hot_walk mode the sockets go on requesting through the whole clean-up walk
+      if (!hot_walk) generate_on = 1'b0;
       if (lost_socket >= 0) begin
         for (int waited = 0; waited < 200000 && !cleanup_done[lost_socket]; waited++) @(posedge clk);
         if (!cleanup_done[lost_socket]) fail("clean-up of the lost socket did not end");
       end
+      generate_on = 1'b0;
       for (int waited = 0; waited < 2 * BOUND && !idle(); waited++) @(posedge clk);
       if (!idle()) fail("home did not drain");
       repeat (4) @(posedge clk);
@@ -1052,8 +1193,22 @@ module tb_home;
                lost_socket, lost_at, contained_at, stall_at, count_timeouts, count_error_fills,
                count_poisoned_fills, count_lost, cleanup_done);
     if (count_reads == 0) fail("no request was served");
-    if ((mode == "lost" || mode == "timeout") && (lost_socket < 0 || count_error_fills + count_lost == 0))
+    if ((lose_on || mode == "timeout") && (lost_socket < 0 || count_error_fills + count_lost == 0))
       fail("the lost socket changed nothing");
+    if (lost_socket >= 0) begin
+      $display("failed directory writes checked %0d, back-invalidations open at the loss %0d, ways looked up again %0d",
+               count_failed_checked, count_victims_at_loss, count_way_retries);
+      $display("walk %0d cycles from hold to done, %0d of them waiting for clean-ups, %0d lines cleaned",
+               walk_end - walk_start, walk_waits, count_cleaned);
+      // a set costs at most 12 cycles when the walk does not wait for a clean-up
+      if (walk_end == 0 || walk_end - walk_start - walk_waits > 4096 * 12 + 12 * count_cleaned)
+        fail("the clean-up walk took longer than its bound");
+    end
+    if (hot_walk && (walk_end == 0 || walk_end - walk_start > WALK_LIMIT))
+      fail("the clean-up walk did not end under traffic");
+    if (race_read && count_failed_checked == 0) fail("no failed read wrote the directory");
+    if (race_victim && (count_victims_at_loss == 0 || count_way_retries == 0))
+      fail("no back-invalidation open at the loss sent its waiter back");
     if (mode == "timeout" && (contained_at == 0 || count_timeouts == 0)) fail("the stalled socket never timed out");
     if (mode == "inject") begin
       $display("injected %0d corrected %0d", count_inject, count_ce);

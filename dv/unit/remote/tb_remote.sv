@@ -255,6 +255,8 @@ module tb_remote;
   // a home that stops answering before its link goes down, and beats still arriving from it after
   int hold_link;
   longint hold_at;
+  longint hold_until;
+  longint local_longest;
   bit stale_beats;
   // a held home is contained by its request timeout rather than at down_at
   bit contain_by_timeout;
@@ -263,6 +265,10 @@ module tb_remote;
   longint n_lost;
   longint n_lost_intake;
   longint n_lost_buffered;
+  longint n_lost_expected;
+  // the loss comes while the WbData of a writeback to that home leaves
+  bit down_in_wbdata;
+  int down_link;
 
   // engine model
   int ltt_state[LTTS];
@@ -337,7 +343,8 @@ module tb_remote;
 
   // a home that has stopped answering, its link still up
   function automatic bit held(input int link);
-    return hold_link >= 0 && link == hold_link && cycle >= hold_at && !down(link);
+    return hold_link >= 0 && link == hold_link && cycle >= hold_at && !down(link)
+        && (hold_until == 0 || cycle < hold_until);
   endfunction
 
   // a down link on which nothing may leave any more
@@ -623,6 +630,10 @@ module tb_remote;
           if (int'(hdr[`KMR_LDAT_SRC_TAG]) != ((SLICE << 6) | wbs[id].wb)) fail("WbData from the wrong entry");
           if (wbs[id].state != WB_GO_SENT) fail("WbData before WbGo");
           if (wbs[id].link != link || int'(hdr[`KMR_LDAT_TAG]) != wbs[id].ht) fail("WbData on the wrong link or TAG");
+          if (down_in_wbdata && down_at == 0 && !wbs[id].cancelled && beat == 0 && cycle > cycles_limit / 3) begin
+            down_at = cycle;
+            down_link = link;
+          end
           if (wbs[id].cancelled) begin
             if (!hdr[`KMR_LDAT_CANCEL] || beat != 0 || m_ln_dat_beat != '0) fail("snooped writeback sent uncancelled");
             wbs[id].state = WB_DONE;
@@ -865,6 +876,14 @@ module tb_remote;
     m_timeout_ready <= 1'($urandom_range(99) < 50);
   endtask
 
+  // the longest wait of a read for Data from this socket's own home
+  task automatic local_wait_check();
+    for (int ltt = 0; ltt < LTTS; ltt++) begin
+      if (ltt_state[ltt] == LTT_WAITING && ltt_link[ltt] == LOCAL && cycle - ltt_since[ltt] > local_longest)
+        local_longest = cycle - ltt_since[ltt];
+    end
+  endtask
+
   // every read of a lost home completes within FAIL_LIMIT of the loss or of its escalation
   task automatic fail_check();
     for (int ltt = 0; ltt < LTTS; ltt++) begin
@@ -876,7 +895,12 @@ module tb_remote;
       end
     end
     if (cycle == down_at + 1) begin
-      foreach (wbs[id]) if (wbs[id].state != WB_DONE && down(wbs[id].link)) n_lost_wbs++;
+      foreach (wbs[id]) begin
+        if (wbs[id].state != WB_DONE && down(wbs[id].link)) begin
+          n_lost_wbs++;
+          if (!wbs[id].cancelled) n_lost_expected++;
+        end
+      end
       n_lost_buffered = n_lost_wbs;
     end
   endtask
@@ -973,8 +997,11 @@ module tb_remote;
       engine_sample();
       home_sample();
       drive();
-      if (down_at != 0 && cycle == down_at) link_down <= 3'(1 << (hold_link >= 0 ? hold_link : $urandom_range(2)));
+      if (down_at != 0 && cycle == down_at) begin
+        link_down <= 3'(1 << (hold_link >= 0 ? hold_link : down_link >= 0 ? down_link : $urandom_range(2)));
+      end
       if (down_at != 0) fail_check();
+      if (hold_link == LOCAL) local_wait_check();
       if (reset_every != 0 && generating() && cycle % reset_every == reset_every - 1) begin
         rst <= 1'b1;
         reset_until = cycle + 2 + $urandom_range(6);
@@ -989,15 +1016,22 @@ module tb_remote;
           $display("reads waiting at the loss %0d writebacks waiting %0d longest wait for an error fill %0d",
                    n_lost_waiting, n_lost_wbs, max_fail_wait);
         end
-        if (hold_link >= 0 && (n_lost_waiting == 0 || n_lost_wbs == 0)) fail("nothing waited for the lost home");
+        if (hold_link >= 0 && hold_link != LOCAL && (n_lost_waiting == 0 || n_lost_wbs == 0)) fail("nothing waited for the lost home");
+        // entries bound for the loopback wait on this socket's own home and have no request timeout
+        if (hold_link == LOCAL) begin
+          $display("longest wait for Data from the own home %0d, request timeout %0d", local_longest, cfg_timeout_req);
+          if (local_longest <= longint'(cfg_timeout_req) + 512) fail("no read waited past the request timeout");
+        end
         if (down_at != 0) begin
           $display("timeouts %0d contained at %0d lost lines %0d (dropped at intake %0d, buffered at the loss %0d)",
                    n_timeouts, contained_at - hold_at, n_lost, n_lost_intake, n_lost_buffered);
         end
         if (contain_by_timeout && (contained_at == 0 || n_timeouts == 0)) fail("held home never timed out");
-        if (n_lost < n_lost_intake || n_lost > n_lost_intake + n_lost_buffered) begin
-          fail($sformatf("%0d lines reported lost", n_lost));
+        // every dirty line of the lost home that had not reached it is reported, a snooped one not
+        if (n_lost != n_lost_intake + n_lost_expected) begin
+          fail($sformatf("%0d lines reported lost, %0d expected", n_lost, n_lost_intake + n_lost_expected));
         end
+        if (down_in_wbdata && down_at == 0) fail("no WbData left when the loss was due");
         if (reuse_rate != 0 && n_same_line == 0) fail("no request right behind a message of its line");
         if (n_esc == 0 || n_compack == 0 || n_wbdata == 0) fail("no traffic");
         if (snoop_rate != 0 && n_cancelled == 0) fail("no snooped writeback");
@@ -1028,6 +1062,10 @@ module tb_remote;
     down_at = 0;
     reset_every = 0;
     hold_link = -1;
+    hold_until = 0;
+    local_longest = 0;
+    down_link = -1;
+    down_in_wbdata = 0;
     hold_at = 0;
     stale_beats = 0;
     contain_by_timeout = 0;
@@ -1055,6 +1093,11 @@ module tb_remote;
         wb_rate = 30;
       end
       "down": down_at = cycles_limit / 3;
+      "down_wbdata": begin
+        wb_rate = 30;
+        snoop_rate = 10;
+        down_in_wbdata = 1;
+      end
       "down_wait": begin
         // the home stops answering, then its link goes down while Data from other homes and stale
         // beats of the lost one keep the DAT input busy
@@ -1076,6 +1119,14 @@ module tb_remote;
         hold_at = cycles_limit / 4;
         cfg_timeout_req = 20'd3000 + 20'($urandom_range(255));
         contain_by_timeout = 1;
+      end
+      "hold_local": begin
+        // the own home stops answering for longer than the request timeout, which must not fire
+        local_share = 60;
+        hold_link = LOCAL;
+        hold_at = cycles_limit / 4;
+        hold_until = hold_at + 4000;
+        cfg_timeout_req = 20'd2000;
       end
       "reset": reset_every = 3001;
       "protocol": protocol_rate = 20;

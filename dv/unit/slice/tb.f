@@ -1,5 +1,4 @@
 --timescale 1ns/1ps
--CFLAGS -O0
 --output-groups 8
 -f rtl/kmr_slice.f
 dv/checkers/kmr_link_switch_buffer_chk.sv

@@ -11,6 +11,8 @@ module tb_slice;
   localparam int SLICE = 2;
   localparam int SOCKET = 1;
   localparam longint BOUND = 4000;
+  localparam longint HANG_CYCLES = 5 * BOUND;
+  localparam longint PROGRESS_CYCLES = 50000;
 
   localparam int CI = 0;
   localparam int CS = 1;
@@ -123,10 +125,17 @@ module tb_slice;
   logic err_timeout;
   logic [1:0] err_timeout_level;
   logic [1:0] err_timeout_link;
+  logic [`KMR_CLUSTER_W-1:0] err_timeout_cluster;
+  logic [`KMR_CORE_W-1:0] err_timeout_core;
+  logic [CLUSTERS*CORES-1:0] contain_core;
   logic [LINE_W-1:0] err_timeout_line;
   logic err_lost;
   logic [LINE_W-1:0] err_lost_line;
   logic [2:0] cleanup_done;
+  logic inject_arm;
+  logic inject_double_bit;
+  logic [1:0] inject_cluster;
+  logic [5:0] inject_bit;
   logic inject_done;
 
   kmr_slice dut (
@@ -136,13 +145,15 @@ module tb_slice;
       .socket_id(2'(SOCKET)),
       .cfg_scrub_interval(24'd1024),
       .cfg_hold(16'd128),
-      .cfg_timeout_snoop(20'd24576),
-      .cfg_timeout_req(20'd32768),
-      .cfg_inject_arm(1'b0),
+      .cfg_timeout_snoop(24'd24576),
+      .cfg_timeout_req(24'd32768),
+      .cfg_timeout_core(24'd16384),
+      .contain_core_mask('0),
+      .cfg_inject_arm(inject_arm),
       .cfg_inject_target(1'b0),
-      .cfg_inject_double(1'b0),
-      .cfg_inject_cluster(2'd0),
-      .cfg_inject_bit(6'd0),
+      .cfg_inject_double(inject_double_bit),
+      .cfg_inject_cluster(inject_cluster),
+      .cfg_inject_bit(inject_bit),
       .link_up(3'b111),
       .link_down(3'b000),
       .m_init_done(init_done),
@@ -231,6 +242,9 @@ module tb_slice;
       .m_err_timeout(err_timeout),
       .m_err_timeout_level(err_timeout_level),
       .m_err_timeout_link(err_timeout_link),
+      .m_err_timeout_cluster(err_timeout_cluster),
+      .m_err_timeout_core(err_timeout_core),
+      .m_contain_core(contain_core),
       .m_err_timeout_line(err_timeout_line),
       .m_err_poison_lost(err_lost),
       .m_err_poison_lost_line(err_lost_line),
@@ -252,6 +266,7 @@ module tb_slice;
   int inject_period;
   int wb_delay;
   int home_wb_delay;
+  int read_rate;
   string mode;
   longint cycle;
   int errors;
@@ -260,6 +275,7 @@ module tb_slice;
   task automatic fail(string text);
     errors++;
     $display("TEST FAILED at cycle %0d: %s", cycle, text);
+    $fflush();
     if (errors > 5) $finish;
   endtask
 
@@ -342,6 +358,15 @@ module tb_slice;
   int reqid_next[CLUSTERS];
   int ops_issued;
   int ops_done;
+  longint last_end;
+  bit hang_seen;
+  int alias_held_most;
+
+  // array errors armed through INJECT
+  bit inject_pending;
+  int inject_reports;
+  int inject_fill_cluster;
+  int inject_fill_core;
   longint idle_after[CLUSTERS][CORES];
 
   typedef struct {
@@ -369,6 +394,14 @@ module tb_slice;
   dat_item_t dat_q[CLUSTERS][$];
   fwd_item_t fwd_q[CLUSTERS][$];
 
+  // RSP down on its way through the cluster port, which queues it apart from SNP
+  typedef struct {
+    logic [`KMR_CRSPD_W-1:0] msg;
+    longint due;
+  } rspd_item_t;
+  rspd_item_t rspd_q[CLUSTERS][$];
+  int rspd_delay;
+
   // event counts
   int count_snoop[8];
   int count_forward;
@@ -388,6 +421,8 @@ module tb_slice;
   int count_sf_ue;
   int count_injected;
   int count_window[3];
+  int snoop_seen[CLUSTERS][MAX_LINES];
+  int count_comp_crossed;
   longint worst_latency;
 
   // memory of this socket's home lines
@@ -502,6 +537,21 @@ module tb_slice;
     end
   endtask
 
+  // the most lines of the aliasing set that one cluster holds at once
+  task automatic count_alias_held();
+    int held;
+    bit cached;
+    for (int c = 0; c < CLUSTERS; c++) begin
+      held = 0;
+      for (int li = 3; li < 3 + alias_count; li++) begin
+        cached = 0;
+        for (int k = 0; k < CORES; k++) if (state[c][k][li] != CI) cached = 1;
+        held += int'(cached);
+      end
+      if (held > alias_held_most) alias_held_most = held;
+    end
+  endtask
+
   task automatic completed(int c, int k);
     longint latency;
     latency = cycle - request[c][k].issued;
@@ -545,6 +595,14 @@ module tb_slice;
     int li;
     int op;
     li = $urandom_range(pool - 1);
+
+    // a read-mostly mix keeps shared copies, so that one cluster can fill a set
+    if (read_rate > 0 && state[c][k][li] == CI) begin
+      issue(c, k, ($urandom_range(99) < read_rate) ? RS : RU, li);
+      return;
+    end
+    if (read_rate > 0 && state[c][k][li] == CS && $urandom_range(99) < read_rate) return;
+
     case (state[c][k][li])
       CI: op = ($urandom_range(1)) ? RU : RS;
       CS: op = ($urandom_range(2) == 0) ? EV : RU;
@@ -610,6 +668,10 @@ module tb_slice;
     if (request[c][k].filled) fail($sformatf("core %0d.%0d filled twice", c, k));
     request[c][k].filled = 1;
     request[c][k].forwarded = forwarded;
+    if (c == inject_fill_cluster && k == inject_fill_core) begin
+      inject_pending = 1;
+      inject_fill_core = -1;
+    end
     request[c][k].fill_state = st;
     completed(c, k);
     if (error) begin
@@ -655,6 +717,10 @@ module tb_slice;
       return;
     end
     count_snoop[op]++;
+    snoop_seen[c][li]++;
+    if (request[c][k].active && request[c][k].op == EV && request[c][k].line == li)
+      foreach (rspd_q[c][i])
+        if (rspd_q[c][i].msg[`KMR_CRSPD_REQID] == 6'(request[c][k].reqid)) count_comp_crossed++;
     if (snpid[6:0] >= 80) count_evict_snoop++;
     if (snpid[8:7] != SLICE) fail("snoop id of another slice");
     if (snoop_out[c][k][li]) fail($sformatf("second snoop for line %0d at core %0d.%0d", li, c, k));
@@ -822,6 +888,7 @@ module tb_slice;
     if (trace) $display("%0d DONE %0d.%0d", cycle, c, k);
     request[c][k].active = 0;
     ops_done++;
+    last_end = cycle;
     idle_after[c][k] = cycle + $urandom_range(6);
   endtask
 
@@ -1098,9 +1165,13 @@ module tb_slice;
       end
       if (datu_valid[c] && datu_ready[c]) void'(dat_q[c].pop_front());
       if (snp_valid[c] && snp_ready[c]) snoop_arrives(c, snp_msg[c*`KMR_CSNP_W+:`KMR_CSNP_W]);
-      if (rspd_valid[c] && rspd_ready[c]) completion(c, rspd_msg[c*`KMR_CRSPD_W+:`KMR_CRSPD_W]);
+      if (rspd_valid[c] && rspd_ready[c])
+        rspd_q[c].push_back('{rspd_msg[c*`KMR_CRSPD_W+:`KMR_CRSPD_W], cycle + rspd_delay});
       if (datd_valid[c] && datd_ready[c]) fill_beat(c, datd_msg[c*`KMR_CDATD_W+:`KMR_CDATD_W]);
     end
+
+    for (int c = 0; c < CLUSTERS; c++)
+      while (rspd_q[c].size() > 0 && rspd_q[c][0].due <= cycle) completion(c, rspd_q[c].pop_front().msg);
 
     // WbData has left once its header and beats are taken
     for (int c = 0; c < CLUSTERS; c++) begin
@@ -1164,6 +1235,19 @@ module tb_slice;
 
     check_lines();
     check_bound();
+    if (alias_count > 0) count_alias_held();
+
+    // a random test whose requests stop ending has hung, so it ends here with a verdict
+    if (mode == "random" && !hang_seen && ops_done < ops_issued && cycle - last_end > HANG_CYCLES)
+    begin
+      hang_seen = 1;
+      fail($sformatf("hang: no request ended for %0d cycles, %0d of %0d ended", HANG_CYCLES,
+                     ops_done, ops_issued));
+    end
+    if (cycle % PROGRESS_CYCLES == 0 && cycle > 0) begin
+      $display("cycle %0d: %0d of %0d requests ended", cycle, ops_done, ops_issued);
+      $fflush();
+    end
   endtask
 
   // drive
@@ -1226,7 +1310,9 @@ module tb_slice;
   // nothing in flight anywhere in the testbench's models
   function automatic bit quiet();
     for (int c = 0; c < CLUSTERS; c++) begin
-      if (req_q[c].size() || rsp_q[c].size() || dat_q[c].size() || fwd_q[c].size()) return 0;
+      if (req_q[c].size() || rsp_q[c].size() || dat_q[c].size() || fwd_q[c].size()
+          || rspd_q[c].size())
+        return 0;
       for (int k = 0; k < CORES; k++) if (request[c][k].active) return 0;
     end
     for (int li = 0; li < pool; li++) if (home_txn[li].active || home_q[li].size()) return 0;
@@ -1296,6 +1382,10 @@ module tb_slice;
   task automatic expect_fill(string step, int c, int k, int st, bit forwarded);
     expect_equal({step, ": fill state"}, request[c][k].fill_state, st);
     expect_equal({step, ": forwarded inside the cluster"}, request[c][k].forwarded, forwarded);
+  endtask
+
+  task automatic expect_held(string step, int c, int k, int li);
+    if (state[c][k][li] == CI) fail($sformatf("%s: core %0d.%0d does not hold line %0d", step, c, k, li));
   endtask
 
   task automatic expect_state(string step, int c, int k, int li, int st);
@@ -1466,6 +1556,85 @@ module tb_slice;
   end
 
   always @(posedge clk) if (!rst) count_sf_ue += $countones(err_sf_ue);
+
+  // INJECT as the register drives it: ARM rises once and falls with the report
+
+  always @(posedge clk) begin
+    if (rst) begin
+      inject_arm <= 0;
+    end else if (inject_done) begin
+      inject_arm <= 0;
+      inject_reports++;
+    end else if (inject_pending && !inject_arm) begin
+      inject_arm <= 1;
+      inject_pending = 0;
+    end
+  end
+
+  // A double error for the write of a core's CompAck, armed when its fill arrives. The CompAck write
+  // is the last one of the read, so nothing rewrites the way whole afterwards. The two bits stay
+  // below the state field, so the lost way never reads as a broadcast way.
+  task automatic arm_inject_at_fill(int c, int k, int set);
+    inject_cluster = 2'(c);
+    inject_bit = 6'($urandom_range(33));
+    inject_double_bit = 1;
+    injected_set[c][set] = 1;
+    inject_fill_cluster = c;
+    inject_fill_core = k;
+  endtask
+
+  task automatic expect_injected(string step, int reports_before);
+    if (inject_arm || inject_reports != reports_before + 1)
+      fail($sformatf("%s: armed error not injected (%0d reports, ARM %0d)", step,
+                     inject_reports - reports_before, inject_arm));
+  endtask
+
+  // the broadcast ways of a set and the count of the last one, read from the macro rows
+  task automatic read_broadcast(int c, int set, output int ways, output int count);
+    logic [`KMR_SF_DATA_W-1:0] entry;
+    flip_cluster = c;
+    flip_set = set;
+    ->peek_event;
+    @(posedge clk);
+    ways = 0;
+    count = -1;
+    for (int w = 0; w < `KMR_SF_WAYS; w++) begin
+      entry = peek_row[w*SF_ENTRY_W+:`KMR_SF_DATA_W];
+      if (entry[`KMR_SF_E_STATE] == `KMR_SF_ST_BCAST) begin
+        ways++;
+        count = int'(entry[7:0]);
+      end
+    end
+  endtask
+
+  task automatic expect_broadcast(string step, int c, int set, int ways, int count);
+    int seen_ways;
+    int seen_count;
+    read_broadcast(c, set, seen_ways, seen_count);
+    expect_equal({step, ": broadcast ways"}, seen_ways, ways);
+    if (ways > 0) expect_equal({step, ": broadcast count"}, seen_count, count);
+  endtask
+
+  // an aliasing line whose lost entry cannot be mistaken for a lost broadcast way, so its count
+  // does not saturate
+  function automatic int distinct_alias(int from, int skip);
+    for (int li = from; li < 3 + alias_count; li++)
+      if (li != skip && $countones(lines[li][39:21]) >= 5) return li;
+    return -1;
+  endfunction
+
+  // aliasing lines held by the cores of one cluster, leaving out two lines
+  function automatic int held_in_cluster(int c, int skip_first, int skip_second);
+    int held;
+    bit cached;
+    held = 0;
+    for (int li = 3; li < 3 + alias_count; li++) begin
+      cached = 0;
+      for (int k = 0; k < CORES; k++) if (state[c][k][li] != CI) cached = 1;
+      if (li != skip_first && li != skip_second) held += int'(cached);
+    end
+    return held;
+  endfunction
 
   // two bits of one stored entry, which leaves it uncorrectable
   task automatic inject_double(int c, int set, int way);
@@ -1671,6 +1840,219 @@ module tb_slice;
              count_sf_ue, count_bcast_stray);
   endtask
 
+  // two lost entries in a set of aliasing lines: one broadcast way with count 2, which is never a
+  // victim, releases one count per core that reports a lost line, and lets requests evict past it
+  task automatic directed_ue_alias_set();
+    int c;
+    int other;
+    int first;
+    int second;
+    int reports;
+    int ue;
+    int seen;
+    int next;
+    int busy;
+    int rest[$];
+    c = 1;
+    other = 2;
+    first = distinct_alias(3, -1);
+    second = first < 0 ? -1 : distinct_alias(first + 1, -1);
+    if (alias_count < `KMR_SF_WAYS + 2 || second < 0) begin
+      fail("the test needs more aliasing lines than ways, two of them with tags far from a broadcast way");
+      return;
+    end
+
+    // the entry of the first line is lost with its last write
+    reports = inject_reports;
+    arm_inject_at_fill(c, 0, alias_set);
+    run(c, 0, RS, first);
+    expect_injected("first lost entry", reports);
+
+    // the next read of the set sees the lost way, snoops all eight cores and turns the way into the
+    // broadcast way, and its own entry is lost in the same way
+    seen = snoop_seen[c][second];
+    ue = count_sf_ue;
+    reports = inject_reports;
+    arm_inject_at_fill(c, 1, alias_set);
+    run(c, 1, RS, second);
+    expect_injected("second lost entry", reports);
+    if (count_sf_ue == ue) fail("second lost entry: no uncorrectable error reported");
+    expect_equal("second lost entry: broadcast snoops", snoop_seen[c][second] - seen, CORES);
+    expect_broadcast("second lost entry", c, alias_set, 1, 1);
+    expect_held("second lost entry", c, 0, first);
+    expect_held("second lost entry", c, 1, second);
+    ue = count_sf_ue;
+
+    // the other aliasing lines overfill the 19 ways left, so requests evict and never park for good
+    foreach (lines[li]) if (li >= 3 && li < 3 + alias_count && li != first && li != second) rest.push_back(li);
+    mark();
+    next = 0;
+    busy = 1;
+    while (next < rest.size() || busy) begin
+      busy = 0;
+      for (int k = 0; k < CORES; k++) begin
+        if (!request[c][k].active && idle_after[c][k] <= cycle && next < rest.size()) begin
+          issue(c, k, RS, rest[next]);
+          next++;
+        end
+        if (request[c][k].active) busy = 1;
+      end
+      @(posedge clk);
+    end
+    settle(BOUND);
+    if (count_sf_ue == ue) fail("overfilled set: second lost entry not reported");
+    if (count_evict_snoop == 0) fail("overfilled set: no eviction");
+    if (held_in_cluster(c, first, second) > `KMR_SF_WAYS - 1)
+      fail($sformatf("overfilled set: %0d lines held beside the broadcast way, more than ways",
+                     held_in_cluster(c, first, second)));
+    expect_broadcast("overfilled set", c, alias_set, 1, 2);
+    expect_held("overfilled set", c, 0, first);
+    expect_held("overfilled set", c, 1, second);
+
+    // a ReadUnique of another cluster finds the first lost line by broadcast, and the count falls
+    seen = snoop_seen[c][first];
+    run(other, 0, RU, first);
+    expect_equal("ReadUnique of a lost line: broadcast snoops", snoop_seen[c][first] - seen, CORES);
+    expect_state("ReadUnique of a lost line", c, 0, first, CI);
+    expect_broadcast("ReadUnique of a lost line", c, alias_set, 1, 1);
+
+    // the holder of the second lost line evicts it, its broadcast finds the line and frees the way
+    seen = snoop_seen[c][second];
+    run(c, 1, EV, second);
+    expect_equal("Evict of a lost line: broadcast snoops", snoop_seen[c][second] - seen, CORES);
+    expect_state("Evict of a lost line", c, 1, second, CI);
+    expect_broadcast("Evict of a lost line", c, alias_set, 0, 0);
+
+    // with the way released, a miss in the set snoops no core
+    seen = snoop_seen[c][second];
+    run(c, 2, RS, second);
+    expect_equal("read after the release: snoops of the line", snoop_seen[c][second] - seen, 0);
+    $display("evictions %0d, uncorrectable errors reported %0d, broadcast snoops to cores without the line %0d",
+             count_evict_snoop, count_sf_ue, count_bcast_stray);
+  endtask
+
+  // an Evict whose entry a snoop removed first meets a set whose broadcast way covers a dirty lost
+  // line; it snoops the whole cluster, releases nothing, and the dirty line is found later
+  task automatic directed_bcast_stale_evict(int rounds);
+    int c;
+    int other;
+    int lost;
+    int line;
+    int reports;
+    int offset;
+    int seen;
+    int total;
+    int j;
+    int k;
+    int stale;
+    c = 1;
+    other = 3;
+    lost = distinct_alias(3, -1);
+    if (lost < 0 || alias_count < 2) begin
+      fail("the test needs aliasing lines, one with a tag far from a broadcast way");
+      return;
+    end
+
+    // a dirty line whose entry is lost with its last write; the first read of the set in the loop
+    // below turns it into the broadcast way
+    reports = inject_reports;
+    arm_inject_at_fill(c, 0, alias_set);
+    run(c, 0, RU, lost);
+    expect_injected("lost dirty line", reports);
+    store(c, 0, lost);
+
+    stale = 0;
+    for (int round = 0; round < rounds; round++) begin
+      line = 3 + round % alias_count;
+      if (line == lost) continue;
+      j = 1 + round % (CORES - 1);
+      k = round % CORES;
+      offset = round % 12;
+
+      // a tracked clean copy, then a ReadUnique of another cluster and the copy's Evict
+      if (state[c][j][line] == CI) run(c, j, RS, line);
+      expect_held($sformatf("round %0d", round), c, j, line);
+      seen = snoop_seen[c][line];
+      issue(other, k, RU, line);
+      repeat (offset) @(posedge clk);
+      if (state[c][j][line] == CS || state[c][j][line] == CE) issue(c, j, EV, line);
+      settle(BOUND);
+      total = snoop_seen[c][line] - seen;
+
+      // 8: the Evict came first and the ReadUnique broadcast; 9: the snoop came first and the stale
+      // Evict broadcast; 1: the snoop came before the Evict was sent
+      if (total == CORES + 1) stale++;
+      else if (total != CORES && total != 1)
+        fail($sformatf("round %0d: %0d snoops of line %0d in cluster %0d", round, total, line, c));
+      expect_state("after the Evict", c, j, line, CI);
+      expect_broadcast($sformatf("round %0d", round), c, alias_set, 1, 1);
+      make_state(other, k, line, CI);
+    end
+    $display("stale Evicts that broadcast %0d of %0d rounds", stale, rounds);
+    if (stale == 0) fail("no Evict met the snoop that removed its line");
+
+    // the dirty lost line is found by the next read of another cluster
+    seen = snoop_seen[c][lost];
+    run(other, 7, RS, lost);
+    expect_equal("read of the lost dirty line: broadcast snoops", snoop_seen[c][lost] - seen, CORES);
+    expect_state("read of the lost dirty line", c, 0, lost, CI);
+    expect_broadcast("read of the lost dirty line", c, alias_set, 0, 0);
+  endtask
+
+  // A broadcast snoop overtakes the Comp of an Evict that the slice has finished, as the separate
+  // RSP down and SNP queues of a cluster port allow. The evicting core still holds its line, but
+  // its HIT must not release the count that covers another, dirty lost line.
+  task automatic directed_bcast_evict_comp(int rounds);
+    int c;
+    int other;
+    int lost;
+    int line;
+    int reports;
+    int waited;
+    int crossed;
+    c = 1;
+    other = 2;
+    lost = distinct_alias(3, -1);
+    if (lost < 0 || alias_count < 2) begin
+      fail("the test needs aliasing lines, one with a tag far from a broadcast way");
+      return;
+    end
+    reports = inject_reports;
+    arm_inject_at_fill(c, 0, alias_set);
+    run(c, 0, RU, lost);
+    expect_injected("lost dirty line", reports);
+    store(c, 0, lost);
+
+    crossed = 0;
+    for (int round = 0; round < rounds; round++) begin
+      line = 3 + round % alias_count;
+      if (line == lost) continue;
+      if (state[c][1][line] == CI) run(c, 1, RS, line);
+      expect_broadcast($sformatf("round %0d", round), c, alias_set, 1, 1);
+
+      // the Comp waits in the port while another cluster's read of the line broadcasts
+      rspd_delay = 60;
+      issue(c, 1, EV, line);
+      waited = 0;
+      while (rspd_q[c].size() == 0 && waited < BOUND) begin
+        @(posedge clk);
+        waited++;
+      end
+      issue(other, round % CORES, RS, line);
+      settle(BOUND);
+      rspd_delay = 0;
+      crossed = count_comp_crossed;
+      make_state(other, round % CORES, line, CI);
+      if (crossed > 0) break;
+    end
+    if (crossed == 0) fail("no snoop reached a core while its Evict's Comp was on its way");
+
+    // the dirty lost line must still be found by the next read of another cluster
+    run(other, 7, RS, lost);
+    expect_state("read of the lost dirty line", c, 0, lost, CI);
+    $display("reads that crossed an Evict's Comp %0d", crossed);
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("ops=%d", ops_total)) ops_total = 2000;
@@ -1686,7 +2068,13 @@ module tb_slice;
     if (!$value$plusargs("inject=%d", inject_period)) inject_period = 0;
     if (!$value$plusargs("wb_delay=%d", wb_delay)) wb_delay = 0;
     if (!$value$plusargs("home_wb_delay=%d", home_wb_delay)) home_wb_delay = 0;
+    if (!$value$plusargs("reads=%d", read_rate)) read_rate = 0;
+    if (!$value$plusargs("rspd_delay=%d", rspd_delay)) rspd_delay = 0;
     race_core = -1;
+    inject_fill_core = -1;
+    last_end = 0;
+    hang_seen = 0;
+    alias_held_most = 0;
     void'($urandom(seed));
     alias_set = 11'($urandom);
     errors = 0;
@@ -1727,6 +2115,10 @@ module tb_slice;
     mem_wr_ready = 0;
     rdata_valid = 0;
     wresp_valid = 0;
+    inject_arm = 0;
+    inject_double_bit = 0;
+    inject_cluster = '0;
+    inject_bit = '0;
     repeat (5) @(posedge clk);
     rst <= 0;
     fork
@@ -1748,6 +2140,9 @@ module tb_slice;
       "wb_snoop": directed_wb_snoop(ops_total);
       "ru_snoop": directed_ru_snoop(ops_total);
       "bcast": directed_bcast();
+      "ue_alias_set": directed_ue_alias_set();
+      "bcast_stale_evict": directed_bcast_stale_evict(ops_total);
+      "bcast_evict_comp": directed_bcast_evict_comp(ops_total);
       "random": begin
         fork
           begin
@@ -1759,6 +2154,7 @@ module tb_slice;
             repeat (400 * ops_total + 20000) @(posedge clk);
             fail($sformatf("hang: %0d of %0d operations done", ops_done, ops_issued));
           end
+          wait (hang_seen);
         join_any
       end
       default: fail({"unknown mode ", mode});
@@ -1778,7 +2174,10 @@ module tb_slice;
              worst_latency, cycle, count_stray);
     $display("eviction snoops %0d, injected errors %0d, uncorrectable errors reported %0d, broadcast snoops to cores without the line %0d",
              count_evict_snoop, count_injected, count_sf_ue, count_bcast_stray);
-    if (alias_count > `KMR_SF_WAYS && count_evict_snoop == 0)
+    if (alias_count > 0)
+      $display("aliasing lines %0d, most of them held in one cluster at once %0d",
+               alias_count, alias_held_most);
+    if (mode == "random" && alias_count > `KMR_SF_WAYS && count_evict_snoop == 0)
       fail("no snoop filter eviction in a set shared by more lines than ways");
     if (errors == 0) $display("TEST PASSED");
     $finish;
@@ -1787,8 +2186,8 @@ module tb_slice;
   // protocol errors are pulses, so they are caught as they happen
   always @(posedge clk) if (!rst && err_protocol) fail("the slice reported a protocol error");
   always @(posedge clk)
-    if (!rst && (err_timeout || err_lost || contain_link != 0))
-      fail($sformatf("timeout, lost line or link containment reported (line %0h)",
-                     err_timeout ? err_timeout_line : err_lost_line));
+    if (!rst && (err_timeout || err_lost || contain_link != 0 || contain_core != 0))
+      fail($sformatf("timeout, lost line or containment reported (line %0h, cores %0h)",
+                     err_timeout ? err_timeout_line : err_lost_line, contain_core));
 
 endmodule

@@ -46,6 +46,7 @@ module tb_top_ras;
   logic [CLUSTERS-1:0] port_poison;
   logic [LINKS-1:0] link_poison;
   logic [CLUSTERS*8-1:0] contain_core_mask;
+  logic [CLUSTERS*8-1:0] events_core_mask;
   logic [LINKS-1:0] link_crc;
   logic [LINKS-1:0] link_replay;
   logic [LINKS-1:0] link_retrain;
@@ -89,7 +90,7 @@ module tb_top_ras;
       .s_link_down(link_down_event),
       .s_link_contain(link_contain_event),
       .s_link_poison(link_poison),
-      .s_contain_core_mask(contain_core_mask),
+      .s_contain_core_mask(events_core_mask),
       .s_mem_valid(mem_valid),
       .s_mem_line(mem_line),
       .s_mem_info(mem_info),
@@ -130,6 +131,85 @@ module tb_top_ras;
       .m_by_timeout(by_timeout),
       .m_evt_down(evt_down),
       .m_evt_contain(evt_contain)
+  );
+
+  // registers, with the contained-core mask fed back to the event merge in core mode
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [11:0] paddr;
+  logic [31:0] pwdata;
+  logic [3:0] pstrb;
+  logic pready;
+  logic [31:0] prdata;
+  logic pslverr;
+  logic irq;
+  logic [CLUSTERS*8-1:0] core_request;
+  logic [CLUSTERS*8-1:0] ras_core_mask;
+  logic [23:0] cfg_timeout_core;
+  logic [23:0] cfg_timeout_snoop;
+  logic [23:0] cfg_timeout_req;
+  logic [15:0] cfg_replay_timeout;
+  logic [15:0] cfg_retrain_timeout;
+  logic [23:0] cfg_scrub_interval;
+  logic [15:0] cfg_hold;
+  logic [LINKS-1:0] cfg_link_enable;
+  logic cfg_inject_arm;
+  logic cfg_inject_target;
+  logic cfg_inject_double;
+  logic [1:0] cfg_inject_slice;
+  logic [1:0] cfg_inject_cluster;
+  logic [5:0] cfg_inject_bit;
+  bit core_mode;
+
+  assign events_core_mask = core_mode ? ras_core_mask : contain_core_mask;
+
+  kmr_ras #(
+      .INFO_W(INFO_W)
+  ) u_ras (
+      .clk(clk),
+      .rst(rst),
+      .socket_id(2'd1),
+      .s_apb_psel(psel),
+      .s_apb_penable(penable),
+      .s_apb_pwrite(pwrite),
+      .s_apb_paddr(paddr),
+      .s_apb_pwdata(pwdata),
+      .s_apb_pstrb(pstrb),
+      .s_apb_pprot(3'd0),
+      .s_apb_pready(pready),
+      .s_apb_prdata(prdata),
+      .s_apb_pslverr(pslverr),
+      .irq(irq),
+      .evt_valid(evt_valid),
+      .evt_line(evt_line),
+      .evt_info(evt_info),
+      .sweep_done(sweep_done),
+      .home_open(1'b0),
+      .link_up(layer_up),
+      .link_down(layer_down),
+      .cleanup_done('0),
+      .contain_core_set(core_request),
+      .contain_core_mask(ras_core_mask),
+      .contain_link(contained),
+      .contain_link_timeout(by_timeout),
+      .contain_link_init(by_init),
+      .perf_lookup('0),
+      .inject_done(1'b0),
+      .cfg_timeout_core(cfg_timeout_core),
+      .cfg_timeout_snoop(cfg_timeout_snoop),
+      .cfg_timeout_req(cfg_timeout_req),
+      .cfg_replay_timeout(cfg_replay_timeout),
+      .cfg_retrain_timeout(cfg_retrain_timeout),
+      .cfg_scrub_interval(cfg_scrub_interval),
+      .cfg_hold(cfg_hold),
+      .cfg_link_enable(cfg_link_enable),
+      .cfg_inject_arm(cfg_inject_arm),
+      .cfg_inject_target(cfg_inject_target),
+      .cfg_inject_double(cfg_inject_double),
+      .cfg_inject_slice(cfg_inject_slice),
+      .cfg_inject_cluster(cfg_inject_cluster),
+      .cfg_inject_bit(cfg_inject_bit)
   );
 
   task automatic fail(input string reason);
@@ -482,6 +562,189 @@ module tb_top_ras;
     if (slice_link_up !== 3'b100) fail("slices see the wrong links up");
   endtask
 
+
+  // register accesses, driven after a clock edge and sampled at the edge that completes them
+  localparam logic [11:0] ADDR_TO_CORE = 12'h010;
+  localparam logic [11:0] ADDR_IRQ_STATUS = 12'h034;
+  localparam logic [11:0] ADDR_CONTAIN_CORE = 12'h040;
+  localparam logic [11:0] ADDR_LOG = 12'h100;
+
+  task automatic apb(input bit write, input logic [11:0] address, input logic [31:0] data,
+                     output logic [31:0] read_data, output bit error);
+    @(posedge clk);
+    psel <= 1;
+    penable <= 0;
+    pwrite <= write;
+    paddr <= address;
+    pwdata <= data;
+    pstrb <= write ? 4'hF : 4'h0;
+    @(posedge clk);
+    penable <= 1;
+    @(posedge clk);
+    while (pready !== 1) @(posedge clk);
+    read_data = prdata;
+    error = pslverr;
+    psel <= 0;
+    penable <= 0;
+  endtask
+
+  task automatic read_register(input logic [11:0] address, output logic [31:0] data);
+    bit error;
+    apb(0, address, 0, data, error);
+    if (error) fail($sformatf("read of %h refused", address));
+  endtask
+
+  // the log of a class against the events given since the last reset
+  task automatic check_log(input int class_number, input int count, input logic [INFO_W-1:0] info,
+                           input logic [LINE_W-1:0] line);
+    logic [11:0] base = ADDR_LOG + 12'(16 * class_number);
+    logic [31:0] status;
+    logic [31:0] data;
+    read_register(base, status);
+    if (status[0] !== 1'b1 || status[1] !== (count > 1) || status[31:16] !== 16'(count))
+      fail($sformatf("class %0d: LOG_STATUS %h after %0d events", class_number, status, count));
+    read_register(base + 12'hC, data);
+    if (data !== 32'(info))
+      fail($sformatf("class %0d: LOG_INFO %h, expected %h", class_number, data, info));
+    read_register(base + 12'h4, data);
+    if (data !== line[31:0]) fail($sformatf("class %0d: LOG_ADDR_LO %h", class_number, data));
+    read_register(base + 12'h8, data);
+    if (data !== {24'd0, line[39:32]})
+      fail($sformatf("class %0d: LOG_ADDR_HI %h", class_number, data));
+  endtask
+
+  // Core containment and core timeouts as the slices report them. Each slice asks for cores to be
+  // contained with one-cycle requests, which are ORed as at the top, and times out on cores with
+  // level 0. The mask must rise in the cycle after a request and hold until reset, each core must be
+  // logged once in CONTAIN, and every timeout in TIMEOUT with its core.
+  logic [CLUSTERS*8-1:0] expected_core_mask;
+  logic [CLUSTERS*8-1:0] previous_core_mask;
+  int phase_contains;
+  int phase_timeouts;
+  logic [INFO_W-1:0] phase_contain_info;
+  logic [INFO_W-1:0] phase_timeout_info;
+  logic [LINE_W-1:0] phase_timeout_line;
+
+  task automatic core_cycle(input int rate, input bit timeouts_on, input bit reset = 0,
+                            input int forced_core = -1);
+    logic [CLUSTERS*8-1:0] rising;
+    logic [CLUSTERS*8-1:0] slice_request[SLICES];
+    @(negedge clk);
+    observe();
+    if (ras_core_mask !== expected_core_mask)
+      fail($sformatf("contained-core mask %h, expected %h", ras_core_mask, expected_core_mask));
+    rising = ras_core_mask & ~previous_core_mask;
+    previous_core_mask = ras_core_mask;
+    for (int core = 0; core < CLUSTERS * 8; core++) begin
+      if (!rising[core]) continue;
+      if (phase_contains == 0) phase_contain_info = info_of(`KMR_ERR_CONTAIN, LINKS + core, '0, '0);
+      phase_contains++;
+      inject(`KMR_ERR_CONTAIN, LINKS + core, info_of(`KMR_ERR_CONTAIN, LINKS + core, '0, '0), '0);
+    end
+
+    // requests, often for a core that is already contained or that another slice names too
+    core_request = '0;
+    timeout = '0;
+    for (int slice = 0; slice < SLICES; slice++) begin
+      slice_request[slice] = '0;
+      if ($urandom_range(99) < rate) slice_request[slice][$urandom_range(CLUSTERS*8-1)] = 1'b1;
+      if ($urandom_range(99) < rate / 4) slice_request[slice] |= slice_request[(slice+1)%SLICES];
+      if ($urandom_range(99) < rate / 4) slice_request[slice][$urandom_range(CLUSTERS*8-1)] = 1'b1;
+      core_request |= slice_request[slice];
+    end
+    if (forced_core >= 0) core_request[forced_core] = 1'b1;
+
+    // core timeouts, lowest slice first
+    for (int slice = 0; slice < SLICES; slice++) begin
+      timeout_level[slice*2+:2] = 2'd0;
+      timeout_cluster[slice*2+:2] = 2'($urandom());
+      timeout_core[slice*3+:3] = 3'($urandom());
+      timeout_link[slice*2+:2] = 2'd0;
+      timeout_line[slice*LINE_W+:LINE_W] = {8'($urandom()), 32'($urandom())};
+      if (!timeouts_on || $urandom_range(99) >= rate) continue;
+      timeout[slice] = 1;
+      if (phase_timeouts == 0) begin
+        phase_timeout_info = info_of(`KMR_ERR_TIMEOUT, slice, '0, '0);
+        phase_timeout_line = timeout_line[slice*LINE_W+:LINE_W];
+      end
+      phase_timeouts++;
+      inject(`KMR_ERR_TIMEOUT, slice, info_of(`KMR_ERR_TIMEOUT, slice, '0, '0),
+             timeout_line[slice*LINE_W+:LINE_W]);
+    end
+    rst = reset;
+    expected_core_mask = rst ? '0 : expected_core_mask | core_request;
+    cycle++;
+  endtask
+
+  task automatic core_drain();
+    for (int step = 0; step < 2000; step++) begin
+      bit busy = 0;
+      for (int class_number = 0; class_number < CLASSES; class_number++)
+      busy |= emitted[class_number] != injected[class_number];
+      if (!busy) break;
+      core_cycle(0, 0);
+    end
+    repeat (4) core_cycle(0, 0);
+  endtask
+
+  task automatic core_registers();
+    logic [31:0] data;
+    read_register(ADDR_CONTAIN_CORE, data);
+    if (data !== expected_core_mask)
+      fail($sformatf("CONTAIN_CORE %h, expected %h", data, expected_core_mask));
+    check_log(`KMR_ERR_CONTAIN, phase_contains, phase_contain_info, '0);
+    check_log(`KMR_ERR_TIMEOUT, phase_timeouts, phase_timeout_info, phase_timeout_line);
+    read_register(ADDR_IRQ_STATUS, data);
+    if (data !== (32'd1 << `KMR_ERR_CONTAIN | 32'd1 << `KMR_ERR_TIMEOUT))
+      fail($sformatf("IRQ_STATUS %h", data));
+    $display("contained cores %h, %0d CONTAIN and %0d TIMEOUT events logged", expected_core_mask,
+             phase_contains, phase_timeouts);
+  endtask
+
+  task automatic core_phase(input int cycles);
+    for (int step = 0; step < cycles; step++) begin
+      // bursts, then quiet stretches in which few cores are left to contain
+      core_cycle((step / 300) % 3 == 0 ? 25 : 2, 1);
+    end
+    core_drain();
+    core_registers();
+  endtask
+
+  task automatic core_test();
+    logic [31:0] data;
+    bit error;
+    core_mode = 1;
+    phase_contains = 0;
+    phase_timeouts = 0;
+    expected_core_mask = '0;
+    previous_core_mask = '0;
+
+    // TO_CORE reaches the slices, and a limit too close to TO_SNOOP is refused
+    @(negedge clk);
+    if (cfg_timeout_core !== 24'd16384)
+      fail($sformatf("TO_CORE %0d after reset", cfg_timeout_core));
+    apb(1, ADDR_TO_CORE, 32'd5000, data, error);
+    if (error) fail("TO_CORE of 5,000 refused");
+    @(negedge clk);
+    if (cfg_timeout_core !== 24'd5000)
+      fail($sformatf("TO_CORE %0d, expected 5,000", cfg_timeout_core));
+    apb(1, ADDR_TO_CORE, 32'd21000, data, error);
+    if (!error) fail("TO_CORE of 21,000 taken with TO_SNOOP at 24,576");
+    @(negedge clk);
+    if (cfg_timeout_core !== 24'd5000) fail("a refused TO_CORE write changed the limit");
+
+    core_phase(3000);
+
+    // reset under requests, then a request in the first cycle after it
+    phase_contains = 0;
+    phase_timeouts = 0;
+    for (int step = 0; step < 4; step++) core_cycle(50, 0, step < 3);
+    if (ras_core_mask !== '0) fail("contained cores survive reset");
+    previous_core_mask = '0;
+    core_cycle(0, 0, 0, 13);
+    core_phase(3000);
+  endtask
+
   initial begin
     cycle = 0;
     downs = '{0, 0, 0};
@@ -493,6 +756,14 @@ module tb_top_ras;
     layer_down = '0;
     link_timeout = '0;
     contain_core_mask = '0;
+    core_mode = 0;
+    core_request = '0;
+    psel = 0;
+    penable = 0;
+    pwrite = 0;
+    paddr = '0;
+    pwdata = '0;
+    pstrb = '0;
     for (int class_number = 0; class_number < CLASSES; class_number++) begin
       injected[class_number] = 0;
       emitted[class_number] = 0;
@@ -506,6 +777,7 @@ module tb_top_ras;
     case (mode)
       "events":  events_test(20000);
       "contain": contain_test();
+      "core":    core_test();
       default:   fail($sformatf("unknown mode %s", mode));
     endcase
     $display("TEST PASSED");
