@@ -19,6 +19,7 @@ typedef struct {
   int undefined;
   int valid_count;
   int exclusive_count;
+  int held_sockets;
   uint8_t state[KMR_REF_ALL_CORES];
   uint8_t poison[KMR_REF_ALL_CORES];
   uint64_t version[KMR_REF_ALL_CORES];
@@ -183,8 +184,16 @@ static int decode(line_t *entry, const uint32_t *data, uint64_t *version, const 
 }
 
 /* core state bookkeeping */
+static int cut_off(const line_t *entry, int index);
+
+/* A copy granted across a lost link after the loss was declared (the link carries traffic until it
+   actually goes down) may later cost an error completion at the home, as one held before it. */
 static void set_state(line_t *entry, int index, int state) {
   int old = entry->state[index];
+  if (state != KMR_REF_I) {
+    entry->held_sockets |= 1 << (index / (KMR_REF_CLUSTERS * KMR_REF_CORES));
+    if (cut_off(entry, index)) entry->may_poison = 1;
+  }
   if (old != KMR_REF_I) entry->valid_count--;
   if (old == KMR_REF_E || old == KMR_REF_M) entry->exclusive_count--;
   entry->state[index] = (uint8_t)state;
@@ -511,6 +520,10 @@ int kmr_ref_lose_link(int socket_a, int socket_b) {
   for (slot = 0; slot < table_size; slot++) {
     line_t *entry = table[slot];
     if (!entry) continue;
+    /* An Evict or WriteBack of a socket that has let the line go may die in the failing link, and
+       the home then still lists that socket, so its later transactions may end with an error. */
+    if (lost_pair[socket_a][home_of(entry)] && (entry->held_sockets >> socket_a & 1)) entry->may_poison = 1;
+    if (lost_pair[socket_b][home_of(entry)] && (entry->held_sockets >> socket_b & 1)) entry->may_poison = 1;
     for (index = 0; index < KMR_REF_ALL_CORES; index++) {
       if (entry->state[index] == KMR_REF_I || !cut_off(entry, index)) continue;
       entry->may_poison = 1;
@@ -537,6 +550,7 @@ int kmr_ref_reset_socket(int socket) {
       entry->undefined = 1;
       entry->may_poison = 1;
     }
+    if (entry->held_sockets >> socket & 1) entry->may_poison = 1;
     for (index = 0; index < KMR_REF_ALL_CORES; index++) {
       if (entry->state[index] == KMR_REF_I) continue;
       if (socket_of(index) == socket) {

@@ -1,19 +1,11 @@
-bind kmr_sf_lookup kmr_sys_sf_slice u_sys_slice (
-    .clk(clk),
-    .slice_id(slice_id)
-);
-
-bind kmr_set_array kmr_sys_sf_image #(
-    .WAYS  (WAYS),
-    .DATA_W(DATA_W),
-    .SETS  (SETS)
-) u_sys_image (
+bind kmr_sf_lookup kmr_sys_sf_image u_sys_image (
     .clk(clk),
     .rst(rst),
-    .s_write_valid(s_write_valid),
-    .s_write_ready(s_write_ready),
-    .s_write_set(s_write_set),
-    .s_write_data(s_write_data)
+    .slice_id(slice_id),
+    .s_write_valid(write_valid),
+    .s_write_ready(write_ready),
+    .s_write_set(write_set),
+    .s_write_data(write_data)
 );
 
 bind kmr_dir kmr_sys_dir_image u_sys_image (

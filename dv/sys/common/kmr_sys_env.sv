@@ -577,11 +577,13 @@ module kmr_sys_env
 
   // reset one socket alone, with its clusters, PHY ends and memory
   task automatic reset_socket_alone(int s, int cycles);
-    check_ref(kmr_ref_reset_socket(s), $sformatf("reset of socket %0d", s));
     for (int c = 0; c < CLUSTERS; c++) cluster_commands[s][c].delete();
     apb_queue[s].delete();
     @(negedge clk);
     lone_rst[s] = 1'b1;
+    // The reference model forgets the socket only now. Done at the calling clock edge, it raced the
+    // cluster models, whose accesses in that same edge were then checked against an empty socket.
+    check_ref(kmr_ref_reset_socket(s), $sformatf("reset of socket %0d", s));
     step(cycles);
     @(negedge clk);
     lone_rst[s] = 1'b0;
@@ -772,17 +774,25 @@ module kmr_sys_env
     string found;
     if (!inclusion_enable) return;
     step(64);
-    if (sf_image_problem != "") fail({"inclusion check: ", sf_image_problem});
-    if (dir_image_problem != "") fail({"inclusion check: ", dir_image_problem});
+    if (kmr_sys_image_pkg::kmr_sys_image_problem() != "")
+      fail({"inclusion check: ", kmr_sys_image_pkg::kmr_sys_image_problem()});
+    if (kmr_sys_image_pkg::kmr_sys_image_sizes(
+            `KMR_SF_SLICE_SETS,
+            `KMR_SF_WAYS * `KMR_SF_DATA_W,
+            1 << `KMR_DIR_SET_W,
+            `KMR_DIR_WAYS,
+            `KMR_DIR_DATA_W
+        ) == 0)
+      fail("inclusion check: the array sizes differ from those of the C images");
     for (int s = 0; s < SOCKETS; s++)
       for (int q = 0; q < `KMR_SLICES; q++) begin
-        directories += int'(dir_image_known[s][q]);
-        for (int c = 0; c < CLUSTERS; c++) arrays += int'(sf_image_known[s][q][c]);
+        directories += kmr_sys_image_pkg::kmr_sys_image_dir_known(s, q);
+        arrays += kmr_sys_image_pkg::kmr_sys_image_sf_known(s, q);
       end
-    if (arrays != SOCKETS * `KMR_SLICES * CLUSTERS || directories != SOCKETS * `KMR_SLICES)
+    if (arrays != SOCKETS * `KMR_SLICES || directories != SOCKETS * `KMR_SLICES)
       fail($sformatf(
-           "inclusion check %s sees %0d snoop filter arrays and %0d directories, expected %0d and %0d",
-           when, arrays, directories, SOCKETS * `KMR_SLICES * CLUSTERS, SOCKETS * `KMR_SLICES));
+           "inclusion check %s sees the snoop filters of %0d slices and %0d directories, expected %0d",
+           when, arrays, directories, SOCKETS * `KMR_SLICES));
 
     copies.delete();
     snapshot_request++;

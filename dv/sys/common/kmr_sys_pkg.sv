@@ -372,19 +372,27 @@ package kmr_sys_pkg;
   link_stats_t link_stats[PAIRS_MAX][2];
   bit link_lost[PAIRS_MAX];
 
-  // array images for the inclusion check, filled by the checkers bound to the arrays
-  typedef bit [`KMR_SF_WAYS*`KMR_SF_DATA_W-1:0] sf_set_image_t;
-  typedef bit [`KMR_DIR_DATA_W-1:0] dir_entry_t;
+  // array images for the inclusion check, kept in C by the images bound to the arrays
+  typedef kmr_sys_image_pkg::sf_set_image_t sf_set_image_t;
+  typedef kmr_sys_image_pkg::dir_entry_t dir_entry_t;
 
-  int sf_slice_paths[string];
-  string sf_array_paths[$];
-  string sf_image_problem = "";
-  bit sf_image_known[SOCKETS_MAX][`KMR_SLICES][CLUSTERS];
-  sf_set_image_t sf_image[SOCKETS_MAX][`KMR_SLICES][CLUSTERS][int];
-  string dir_image_problem = "";
-  bit dir_image_known[SOCKETS_MAX][`KMR_SLICES];
-  dir_entry_t dir_image[SOCKETS_MAX][`KMR_SLICES][int];
-  bit dir_broadcast[SOCKETS_MAX][`KMR_SLICES][int];
+  function automatic bit sf_image_read(int socket, int slice, int cluster, int set,
+                                       output sf_set_image_t image);
+    return kmr_sys_image_pkg::kmr_sys_image_sf_read(socket, slice, cluster, set, image) != 0;
+  endfunction
+
+  function automatic void sf_image_write(int socket, int slice, int cluster, int set,
+                                         sf_set_image_t image);
+    kmr_sys_image_pkg::kmr_sys_image_sf_write(socket, slice, cluster, set, image);
+  endfunction
+
+  function automatic bit dir_image_read(int socket, int slice, int key, output dir_entry_t entry);
+    return kmr_sys_image_pkg::kmr_sys_image_dir_read(socket, slice, key, entry) != 0;
+  endfunction
+
+  function automatic void dir_image_write(int socket, int slice, int key, dir_entry_t entry);
+    kmr_sys_image_pkg::kmr_sys_image_dir_write(socket, slice, key, entry);
+  endfunction
 
   // copies held by the core models, taken on request by the socket wrappers
   typedef struct {
@@ -460,8 +468,7 @@ package kmr_sys_pkg;
     int set = int'(sf_set_of(copy.line));
     sf_set_image_t image;
     found = "no entry";
-    if (!sf_image[copy.socket][slice][copy.cluster].exists(set)) return 1'b0;
-    image = sf_image[copy.socket][slice][copy.cluster][set];
+    if (!sf_image_read(copy.socket, slice, copy.cluster, set, image)) return 1'b0;
     for (int way = 0; way < `KMR_SF_WAYS; way++) begin
       bit [`KMR_SF_DATA_W-1:0] entry = image[way*`KMR_SF_DATA_W+:`KMR_SF_DATA_W];
       bit [  `KMR_SF_ST_W-1:0] state = entry[`KMR_SF_E_STATE];
@@ -482,12 +489,11 @@ package kmr_sys_pkg;
     int set = int'(dir_set_of(copy.line));
     int link = (copy.socket - home + 3) % 4;
     found = "no entry";
-    if (dir_broadcast[home][slice].exists(set)) return 1'b1;
+    if (kmr_sys_image_pkg::kmr_sys_image_dir_is_broadcast(home, slice, set) != 0) return 1'b1;
     for (int way = 0; way < `KMR_DIR_WAYS; way++) begin
       int key = (set << `KMR_DIR_WAY_W) | way;
       dir_entry_t entry;
-      if (!dir_image[home][slice].exists(key)) continue;
-      entry = dir_image[home][slice][key];
+      if (!dir_image_read(home, slice, key, entry)) continue;
       if (entry[`KMR_DIR_E_STATE] == `KMR_DIR_ST_BCAST && entry[`KMR_DIR_E_TAG] != 0) return 1'b1;
       if (entry[`KMR_DIR_E_STATE] != `KMR_DIR_ST_VALID) continue;
       if (entry[`KMR_DIR_E_TAG] != `KMR_DIR_TAG_OF(copy.line)) continue;

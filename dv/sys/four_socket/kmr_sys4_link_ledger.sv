@@ -396,6 +396,25 @@ module kmr_sys4_link_ledger
     return "";
   endfunction
 
+  // a reset of the whole system drops every flit in flight and every open transaction
+  function automatic void restart();
+    for (int p = 0; p < PAIRS; p++) begin
+      lane_was_up[p] = 1'b0;
+      for (int d = 0; d < 2; d++) begin
+        in_flight[p][d].delete();
+        next_new[p][d] = 0;
+        expected[p][d] = 0;
+        last_was_new[p][d] = 1'b1;
+        outage[p][d] = 1'b0;
+        ack_seen[p][d] = WINDOW - 1;
+        for (int vc = 0; vc < VCS; vc++) sent[p][d][vc] = delivered[p][d][vc];
+      end
+    end
+    reads.delete();
+    writebacks.delete();
+    snoops.delete();
+  endfunction
+
   function automatic void summary();
     longint total = 0;
     for (int p = 0; p < PAIRS; p++)

@@ -378,6 +378,15 @@ module kmr_sys4_race_count
   endfunction
 
   // link messages, from socket f to socket t
+  // reads of one line that a socket has open at a home
+  function automatic int reads_of(int requester, int home, line_t line);
+    int count = 0;
+    foreach (link_reads[key])
+    if (key / TAGS == requester && link_reads[key].home == home && link_reads[key].line == line)
+      count++;
+    return count;
+  endfunction
+
   function automatic void on_link_message(int f, int t, lmsg_t msg);
     int op = int'(msg[`KMR_LMSG_OP]);
     line_t line = msg[`KMR_LMSG_LINE];
@@ -417,7 +426,8 @@ module kmr_sys4_race_count
         link_snoop_t snoop = '{line: line, invalidating: op != LOP_SNP_SHARED};
         link_snoops[(f*TAGS+source)*4+t] = snoop;
 
-        // a SnpInv that no request of the line at the home explains is a directory eviction
+        // A SnpInv that no request of the line at the home explains is a directory eviction, and so
+        // is one sent to a socket whose own read of the line is the only one open at the home.
         if (op == LOP_SNP_INV && open_of(
                 W_REMOTE_READ, f, line
             ) == 0 && open_of(
@@ -425,6 +435,9 @@ module kmr_sys4_race_count
             ) == 0 && open_of(
                 W_READ, t, line
             ) > 0)
+          hit(RC_DIR_EVICT);
+        if (op == LOP_SNP_INV && open_of(W_REMOTE_READ, f, line) == 1 && open_of(W_READ, f, line) == 0 &&
+            reads_of(t, f, line) == 1)
           hit(RC_DIR_EVICT);
         home_arrives(t, line, snoop.invalidating);
       end

@@ -27,6 +27,8 @@ module tb_four_socket
   localparam int RACE_WRITEBACK = 2;
   localparam int RACE_EVICT = 3;
   localparam int RACE_UPGRADE = 4;
+  localparam int RACE_SF_EVICT = 5;
+  localparam int RACE_DIR_EVICT = 6;
 
   kmr_sys_env #(.SOCKETS(SOCKETS)) u_env ();
 
@@ -1081,6 +1083,880 @@ module tb_four_socket
     endcase
   endfunction
 
+
+  // one core operation of a crossing, at a cycle relative to the others
+  typedef struct {
+    race_op_t op;
+    line_t line;
+    int at;
+  } timed_op_t;
+
+  function automatic timed_op_t timed(int s, int c, int k, command_e kind, line_t line, int at);
+    timed_op_t item;
+    item.op = u_env.race_op(s, c, k, kind);
+    item.line = line;
+    item.at = at;
+    return item;
+  endfunction
+
+  // Operations are handed to their cores in the order of their cycles, the earliest at once, and in
+  // the given order among equal cycles.
+  task automatic issue_timed(timed_op_t ops[$]);
+    timed_op_t ordered[$];
+    longint start;
+    int first;
+    ordered.delete();
+    foreach (ops[i]) begin
+      int place;
+      place = ordered.size();
+      while (place > 0 && ordered[place-1].at > ops[i].at) place--;
+      ordered.insert(place, ops[i]);
+    end
+    if (ordered.size() == 0) return;
+    first = ordered[0].at;
+    start = u_env.cycle_now();
+    foreach (ordered[i]) begin
+      while (u_env.cycle_now() < start + longint'(ordered[i].at) - longint'(first)) u_env.step(1);
+      u_env.race_issue(ordered[i].op, ordered[i].line);
+    end
+  endtask
+
+  // distinct cores of one cluster that were sent a snoop of one kind for a line since a cycle
+  function automatic int snooped_cores(int s, int c, line_t line, int op, longint since);
+    bit [CORES-1:0] seen = '0;
+    foreach (port_log[index]) begin
+      port_event_t entry = port_log[index];
+      if (entry.socket == s && entry.cluster == c && entry.channel == CH_SNP && entry.op == op &&
+          entry.line == line && entry.cycle >= since)
+        seen[entry.core] = 1'b1;
+    end
+    return $countones(seen);
+  endfunction
+
+  function automatic int link_messages_since(int from_socket, int to_socket, int op, line_t line,
+                                             longint since);
+    int count = 0;
+    foreach (link_log[index]) begin
+      link_event_t entry = link_log[index];
+      if (!entry.data && entry.from_socket == from_socket && entry.to_socket == to_socket &&
+          entry.op == op && entry.line == line && entry.cycle >= since)
+        count++;
+    end
+    return count;
+  endfunction
+
+  // The cycle of the CompAck that ends the request of one core for one line, found through the
+  // request id of its REQ transfer no later than a given cycle.
+  function automatic longint compack_after(int s, int c, int k, line_t line, longint latest);
+    int reqid = -1;
+    longint sent = -1;
+    foreach (port_log[index]) begin
+      port_event_t entry = port_log[index];
+      if (entry.socket == s && entry.cluster == c && entry.channel == CH_REQ && entry.core == k &&
+          entry.line == line && entry.cycle <= latest && entry.cycle > sent) begin
+        reqid = entry.id;
+        sent  = entry.cycle;
+      end
+    end
+    if (reqid < 0) return -1;
+    foreach (port_log[index]) begin
+      port_event_t entry = port_log[index];
+      if (entry.socket == s && entry.cluster == c && entry.channel == CH_RSPU &&
+          entry.op == OP_COMP_ACK && entry.core == k && entry.id == reqid && entry.cycle > latest)
+        return entry.cycle;
+    end
+    return -1;
+  endfunction
+
+  // A snoop filter eviction must not choose a line whose forward is between its SnpFwd and the
+  // requester's CompAck. Returns the number of lines of the list that were back-invalidated.
+  function automatic int check_evictions_avoid_forwards(int s, int c, line_t lines[$],
+                                                        longint since, string what);
+    int evicted = 0;
+    foreach (lines[i]) begin
+      bit hit;
+      hit = 1'b0;
+      foreach (port_log[index]) begin
+        port_event_t entry = port_log[index];
+        if (entry.socket != s || entry.cluster != c || entry.channel != CH_SNP ||
+            entry.op != OP_SNP_INV || entry.line != lines[i] || entry.cycle < since)
+          continue;
+        hit = 1'b1;
+        foreach (port_log[other]) begin
+          port_event_t forward = port_log[other];
+          longint ack;
+          if (forward.socket != s || forward.cluster != c || forward.channel != CH_SNP ||
+              (forward.op != OP_SNP_FWD_SHARED && forward.op != OP_SNP_FWD_UNIQUE) ||
+              forward.line != lines[i] || forward.cycle < since || forward.cycle > entry.cycle)
+            continue;
+          ack = compack_after(s, c, forward.req_core, lines[i], forward.cycle);
+          if (ack < 0 || ack > entry.cycle)
+            fail($sformatf(
+                 "%s: SnpInv of line %h to core %0d.%0d.%0d at cycle %0d falls inside its forward to core %0d (SnpFwd at %0d, CompAck at %0d)",
+                 what,
+                 lines[i],
+                 s,
+                 c,
+                 entry.core,
+                 entry.cycle,
+                 forward.req_core,
+                 forward.cycle,
+                 ack
+                 ));
+        end
+      end
+      evicted += int'(hit);
+    end
+    return evicted;
+  endfunction
+
+  // Cluster 0 of socket 0 fills one snoop filter set with twenty lines of socket 2, every other one
+  // dirty. Its cores then read the lines from each other, one per cycle, and a read of a
+  // twenty-first line, which needs a victim, is offered at each offset from 8 cycles before the
+  // first forward to 8 cycles after the last, each time on a fresh set.
+  task automatic race_sf_evict_vs_forward();
+    localparam int WAYS = `KMR_SF_WAYS;
+    line_t swept[$];
+    int sweeps = 0;
+    int evicted = 0;
+    u_env.start_system();
+    u_env.start_log();
+    for (int offset = -8; offset <= WAYS + 8; offset += 4) begin
+      line_t lines[$];
+      line_t held[$];
+      timed_op_t ops[$];
+      longint start;
+      int count;
+      lines.delete();
+      held.delete();
+      ops.delete();
+      for (int i = 0; i <= WAYS; i++) lines.push_back(sf_alias_line(2, 1, 'h140 + sweeps, i));
+      for (int i = 0; i < WAYS; i++) begin
+        held.push_back(lines[i]);
+        if (i % 2 == 0) u_env.st(0, 0, i % CORES, lines[i]);
+        else u_env.ld(0, 0, i % CORES, lines[i]);
+      end
+      u_env.wait_idle();
+      start = u_env.cycle_now();
+      for (int i = 0; i < WAYS; i++)
+        ops.push_back(timed(0, 0, (i + 1) % CORES, CMD_LOAD, lines[i], i));
+      ops.push_back(timed(0, 0, 4, CMD_LOAD, lines[WAYS], offset));
+      issue_timed(ops);
+      u_env.wait_idle();
+      count = check_evictions_avoid_forwards(0, 0, held, start,
+                                             $sformatf("offset %0d", offset));
+      $display("RACE race_sf_evict_vs_forward offset %0d: %0d lines back-invalidated", offset,
+               count);
+      if (count == 0)
+        fail($sformatf(
+             "offset %0d: a read into a full snoop filter set back-invalidated none of its lines",
+             offset
+             ));
+      evicted += count;
+      foreach (lines[i]) swept.push_back(lines[i]);
+      sweeps++;
+    end
+    $display("RACE race_sf_evict_vs_forward: %0d sweeps, %0d lines back-invalidated", sweeps,
+             evicted);
+    u_env.check_inclusion("after the eviction sweeps");
+    u_env.coherence_sweep(swept, 3, 3, 7);
+    if (u_races.hits_of(RACE_SF_EVICT) == 0)
+      fail("no snoop filter eviction met a forward of its line");
+    u_env.finish_test();
+  endtask
+
+  // The same crossing with a home snoop: cluster 0 of socket 0 holds twenty dirty lines of socket 2
+  // in one set, a read of a twenty-first line needs a victim, and a core of socket 3 stores to every
+  // line, one every two cycles, starting at each offset from -8 to 16 cycles of the read.
+  task automatic race_home_snoop_vs_sf_evict();
+    localparam int WAYS = `KMR_SF_WAYS;
+    line_t swept[$];
+    int sweeps = 0;
+    u_env.start_system();
+    u_env.start_log();
+    for (int offset = -8; offset <= 16; offset += 4) begin
+      line_t lines[$];
+      timed_op_t ops[$];
+      lines.delete();
+      ops.delete();
+      for (int i = 0; i <= WAYS; i++) lines.push_back(sf_alias_line(2, 1, 'h1c0 + sweeps, i));
+      for (int i = 0; i < WAYS; i++) u_env.st(0, 0, i % CORES, lines[i]);
+      u_env.wait_idle();
+      ops.push_back(timed(0, 0, 0, CMD_LOAD, lines[WAYS], 0));
+      for (int i = 0; i < WAYS; i++)
+        ops.push_back(timed(3, i % CLUSTERS, i % CORES, CMD_STORE, lines[i], offset + 2 * i));
+      issue_timed(ops);
+      u_env.wait_idle();
+      for (int i = 0; i < WAYS; i++)
+        u_env.expect_only(3, i % CLUSTERS, i % CORES, lines[i], $sformatf("offset %0d", offset));
+      foreach (lines[i]) swept.push_back(lines[i]);
+      sweeps++;
+    end
+    u_env.check_inclusion("after the eviction sweeps");
+    u_env.coherence_sweep(swept, 1, 3, 7);
+    if (u_races.hits_of(RACE_SF_EVICT) == 0)
+      fail("no snoop filter eviction met a home snoop or request of its line");
+    u_env.finish_test();
+  endtask
+
+  // Sockets 0 and 3 share sixteen lines of socket 1 that fill one directory set of slice 3. Cores of
+  // both sockets upgrade them, one line per cycle and socket, while socket 2 reads two more lines of
+  // the set, which must evict ways. The reads are offered at each offset from 8 cycles before the
+  // first upgrade to 8 cycles after the last, each time on a fresh set.
+  task automatic race_dir_evict_vs_request();
+    localparam int WAYS = `KMR_DIR_WAYS;
+    localparam int HALF = `KMR_DIR_WAYS / 2;
+    line_t swept[$];
+    int sweeps = 0;
+    int evicted = 0;
+    u_env.start_system();
+    u_env.start_log();
+    for (int offset = -8; offset <= HALF + 8; offset += 4) begin
+      line_t lines[$];
+      timed_op_t ops[$];
+      longint start;
+      int count;
+      lines.delete();
+      ops.delete();
+      count = 0;
+      for (int i = 0; i < WAYS + 2; i++) lines.push_back(dir_alias_line(1, 3, 'h2c0 + sweeps, i));
+      for (int i = 0; i < WAYS; i++) begin
+        u_env.ld(0, i % CLUSTERS, i % CORES, lines[i]);
+        u_env.ld(3, i % CLUSTERS, (i + 3) % CORES, lines[i]);
+      end
+      u_env.wait_idle();
+      start = u_env.cycle_now();
+      for (int i = 0; i < HALF; i++) begin
+        ops.push_back(timed(0, i % CLUSTERS, i % CORES, CMD_STORE, lines[i], i));
+        ops.push_back(timed(3, (i + HALF) % CLUSTERS, (i + HALF + 3) % CORES, CMD_STORE,
+                            lines[i+HALF], i));
+      end
+      ops.push_back(timed(2, 0, 0, CMD_LOAD, lines[WAYS], offset));
+      ops.push_back(timed(2, 1, 0, CMD_LOAD, lines[WAYS+1], offset + 1));
+      issue_timed(ops);
+      u_env.wait_idle();
+
+      // the upgrading socket is sent a SnpInv for its own line only by a back-invalidation
+      for (int i = 0; i < WAYS; i++)
+        count += int'(link_messages_since(1, i < HALF ? 0 : 3, LOP_SNP_INV, lines[i], start) != 0);
+      $display("RACE race_dir_evict_vs_request offset %0d: %0d upgraded lines back-invalidated",
+               offset, count);
+      evicted += count;
+      foreach (lines[i]) swept.push_back(lines[i]);
+      sweeps++;
+    end
+    $display("RACE race_dir_evict_vs_request: %0d sweeps, %0d upgraded lines back-invalidated",
+             sweeps, evicted);
+    if (evicted == 0) fail("no directory eviction chose a line that was being upgraded");
+    u_env.check_inclusion("after the directory sweeps");
+    u_env.coherence_sweep(swept, 2, 3, 7);
+    if (u_races.hits_of(RACE_DIR_EVICT) == 0)
+      fail("no directory eviction met an outstanding request of its line");
+    u_env.finish_test();
+  endtask
+
+  // array errors placed through INJECT into one chosen entry
+  localparam int INJECT_BIT = 4;
+
+  task automatic arm_double_error(int s, bit directory, line_t line, int c);
+    arm_error(s, directory, 1'b1, line, c);
+  endtask
+
+  task automatic arm_error(int s, bit directory, bit double, line_t line, int c);
+    bit [31:0] value = '0;
+    value[INJECT_ARM] = 1'b1;
+    value[INJECT_TARGET] = directory;
+    value[INJECT_DOUBLE] = double;
+    value[INJECT_SLICE_LO+:2] = slice_of(line);
+    value[INJECT_CLUSTER_LO+:2] = 2'(c);
+    value[INJECT_BIT_LO+:6] = 6'(INJECT_BIT);
+    u_env.apb_write(s, REG_INJECT, value);
+  endtask
+
+  // the armed error must have gone into the entry that the last operation changed
+  task automatic expect_injected(int s, string what);
+    bit [31:0] data;
+    u_env.apb_read(s, REG_INJECT, data);
+    if (data[INJECT_ARM]) begin
+      u_env.apb_write(s, REG_INJECT, 0);
+      fail($sformatf("socket %0d: %s changed no entry of the armed array, INJECT still armed", s,
+                     what));
+    end
+  endtask
+
+  task automatic expect_log_count(int s, int class_index, int expected, string what);
+    int count;
+    u_env.log_count(s, class_index, count);
+    if (count != expected)
+      fail($sformatf(
+           "socket %0d logged %0d %s errors %s, expected %0d",
+           s,
+           count,
+           class_name(
+               class_index
+           ),
+           what,
+           expected
+           ));
+  endtask
+
+  // count of the broadcast way of the snoop filter set of a line, or -1 when the set has none
+  function automatic int sf_broadcast_count(int s, int c, line_t line);
+    sf_set_image_t image;
+    int slice = int'(slice_of(line));
+    int set = int'(sf_set_of(line));
+    if (!sf_image_read(s, slice, c, set, image)) return -1;
+    for (int way = 0; way < `KMR_SF_WAYS; way++) begin
+      bit [`KMR_SF_DATA_W-1:0] entry = image[way*`KMR_SF_DATA_W+:`KMR_SF_DATA_W];
+      if (entry[`KMR_SF_E_STATE] == `KMR_SF_ST_BCAST) return int'(entry[7:0]);
+    end
+    return -1;
+  endfunction
+
+  task automatic expect_broadcast_snoop(int s, int c, line_t line, longint since, int requester,
+                                        string what);
+    int cores = snooped_cores(s, c, line, OP_SNP_INV, since);
+    int needed = requester >= 0 ? CORES - 1 : CORES;
+    if (cores < needed)
+      fail($sformatf(
+           "%s: %0d cores of cluster %0d.%0d were sent SnpInv for line %h, a broadcast snoop reaches %0d",
+           what,
+           cores,
+           s,
+           c,
+           line,
+           needed
+           ));
+  endtask
+
+  // A single-bit error placed in a snoop filter entry and one in a directory entry are found by
+  // the scrubber, logged once with their place and written back corrected, so that a second pass
+  // finds nothing.
+  task automatic ce_scrubbed();
+    localparam int PASS = 2 * `KMR_DIR_SLICE_SETS + 1000;
+    line_t sf_line = home_line(2, 1620);
+    line_t dir_line = home_line(1, 1621);
+    line_t used[$];
+    bit [31:0] info;
+
+    u_env.allowed_classes[ERR_SF_CE]  = 1'b1;
+    u_env.allowed_classes[ERR_DIR_CE] = 1'b1;
+    u_env.scrub = 0;
+    u_env.start_system();
+    u_env.ld(0, 2, 0, sf_line);
+    u_env.ld(0, 0, 0, dir_line);
+    u_env.wait_idle();
+    arm_error(0, 1'b0, 1'b0, sf_line, 2);
+    u_env.ld(0, 2, 1, sf_line);
+    u_env.wait_idle();
+    expect_injected(0, "the forward of the line");
+    arm_error(1, 1'b1, 1'b0, dir_line, 0);
+    u_env.ld(3, 0, 0, dir_line);
+    u_env.wait_idle();
+    expect_injected(1, "the second sharer's read");
+
+    // one pass of the scrubber finds both, a second pass finds them corrected
+    for (int s = 0; s < SOCKETS; s++) u_env.apb_write(s, REG_SCRUB, 1);
+    u_env.step(PASS);
+    expect_log_count(0, ERR_SF_CE, 1, "after one scrub pass");
+    expect_log_count(1, ERR_DIR_CE, 1, "after one scrub pass");
+    u_env.log_info(0, ERR_SF_CE, info);
+    if (info[INFO_SLICE_LO+:2] != slice_of(sf_line) || info[INFO_CLUSTER_LO+:2] != 2'd2 ||
+        info[14+:`KMR_SF_SET_W] != sf_set_of(sf_line))
+      fail($sformatf(
+           "SF_CE log info %h, expected slice %0d, cluster 2 and set %h",
+           info,
+           slice_of(
+               sf_line
+           ),
+           sf_set_of(
+               sf_line
+           )
+           ));
+    u_env.log_info(1, ERR_DIR_CE, info);
+    if (info[INFO_SLICE_LO+:2] != slice_of(dir_line) ||
+        info[14+:`KMR_DIR_SET_W] != dir_set_of(dir_line))
+      fail($sformatf(
+           "DIR_CE log info %h, expected slice %0d and set %h",
+           info,
+           slice_of(
+               dir_line
+           ),
+           dir_set_of(
+               dir_line
+           )
+           ));
+    u_env.step(PASS);
+    for (int s = 0; s < SOCKETS; s++) begin
+      expect_log_count(s, ERR_SF_CE, s == 0 ? 1 : 0, "after a second scrub pass");
+      expect_log_count(s, ERR_DIR_CE, s == 1 ? 1 : 0, "after a second scrub pass");
+    end
+    u_env.check_inclusion("after the scrub passes");
+    used.push_back(sf_line);
+    used.push_back(dir_line);
+    u_env.coherence_sweep(used, 2, 3, 7);
+    u_env.finish_test();
+  endtask
+
+  // An uncorrectable snoop filter entry in socket 0 is found by a home snoop of clean copies, by a
+  // home snoop of a dirty copy and by a request of its own cluster. Each time the cluster is
+  // snooped whole, every copy goes, the error is logged once and the broadcast way is released.
+  task automatic sf_ue_broadcast();
+    line_t clean_line = home_line(1, 1600);
+    line_t dirty_line = home_line(3, 1601);
+    line_t local_line = home_line(2, 1602);
+    line_t used[$];
+    longint start;
+
+    u_env.allowed_classes[ERR_SF_UE] = 1'b1;
+    u_env.start_system();
+    u_env.start_log();
+
+    // clean copies in cluster 1, the error placed by the last forward's update
+    for (int k = 0; k < 4; k++) u_env.ld(0, 1, k, clean_line);
+    u_env.wait_idle();
+    arm_double_error(0, 1'b0, clean_line, 1);
+    u_env.ld(0, 1, 4, clean_line);
+    u_env.wait_idle();
+    expect_injected(0, "the forward of the clean line");
+    start = u_env.cycle_now();
+    u_env.st(2, 0, 0, clean_line);
+    u_env.wait_idle();
+    expect_broadcast_snoop(0, 1, clean_line, start, -1, "home snoop of the clean line");
+    u_env.expect_only(2, 0, 0, clean_line, "store after the lost entry");
+    expect_log_count(0, ERR_SF_UE, 1, "after the clean line");
+    u_env.check_inclusion("after the clean line");
+    if (sf_broadcast_count(0, 1, clean_line) >= 0)
+      fail($sformatf("the broadcast way of the clean line still counts %0d lost lines",
+                     sf_broadcast_count(0, 1, clean_line)));
+
+    // a dirty copy in cluster 2, moved by a forward that places the error
+    u_env.st(0, 2, 0, dirty_line);
+    u_env.wait_idle();
+    arm_double_error(0, 1'b0, dirty_line, 2);
+    u_env.ld(0, 2, 5, dirty_line);
+    u_env.wait_idle();
+    expect_injected(0, "the forward of the dirty line");
+    u_env.expect_state(0, 2, 5, dirty_line, CORE_M, "forward of the dirty line");
+    start = u_env.cycle_now();
+    u_env.ld(2, 2, 0, dirty_line);
+    u_env.wait_idle();
+    expect_broadcast_snoop(0, 2, dirty_line, start, -1, "home snoop of the dirty line");
+    u_env.expect_state(0, 2, 5, dirty_line, CORE_I, "home read after the lost entry");
+    expect_log_count(0, ERR_SF_UE, 2, "after the dirty line");
+    u_env.check_inclusion("after the dirty line");
+    if (sf_broadcast_count(0, 2, dirty_line) >= 0)
+      fail($sformatf("the broadcast way of the dirty line still counts %0d lost lines",
+                     sf_broadcast_count(0, 2, dirty_line)));
+
+    // shared copies in cluster 3, found by a store of another core of the cluster
+    for (int k = 0; k < 3; k++) u_env.ld(0, 3, k, local_line);
+    u_env.wait_idle();
+    arm_double_error(0, 1'b0, local_line, 3);
+    u_env.ld(0, 3, 3, local_line);
+    u_env.wait_idle();
+    expect_injected(0, "the forward of the shared line");
+    start = u_env.cycle_now();
+    u_env.st(0, 3, 7, local_line);
+    u_env.wait_idle();
+    expect_broadcast_snoop(0, 3, local_line, start, 7, "store in the cluster of the lost entry");
+    u_env.expect_only(0, 3, 7, local_line, "store after the lost entry");
+    expect_log_count(0, ERR_SF_UE, 3, "after the shared line");
+    for (int s = 1; s < SOCKETS; s++) expect_log_count(s, ERR_SF_UE, 0, "in other sockets");
+    used.push_back(clean_line);
+    used.push_back(dirty_line);
+    used.push_back(local_line);
+    u_env.coherence_sweep(used, 1, 0, 6);
+    u_env.finish_test();
+  endtask
+
+  // An uncorrectable directory entry at home socket 1 is found by a request for its own line, and
+  // through a neighbour line of the same set. The home sends SnpInv to all three other sockets
+  // before it grants the line, the error is logged once each time and every read sees the latest
+  // value.
+  task automatic dir_ue_invalidate();
+    localparam int HOME = 1;
+    line_t shared_line = home_line(HOME, 1700);
+    line_t owned_line = home_line(HOME, 1701);
+    line_t lost_line = dir_alias_line(HOME, 2, 'h5d3, 0);
+    line_t neighbour = dir_alias_line(HOME, 2, 'h5d3, 1);
+    line_t used[$];
+    longint start;
+
+    u_env.allowed_classes[ERR_DIR_UE] = 1'b1;
+    u_env.start_system();
+    u_env.start_log();
+
+    // shared by three sockets, the error placed by the third socket's read, found by a home store
+    u_env.ld(0, 0, 0, shared_line);
+    u_env.ld(2, 0, 0, shared_line);
+    u_env.wait_idle();
+    arm_double_error(HOME, 1'b1, shared_line, 0);
+    u_env.ld(3, 0, 0, shared_line);
+    u_env.wait_idle();
+    expect_injected(HOME, "the third sharer's read");
+    start = u_env.cycle_now();
+    u_env.st(HOME, 2, 0, shared_line);
+    u_env.wait_idle();
+    expect_three_invalidations(shared_line, start, "store at the home");
+    u_env.expect_only(HOME, 2, 0, shared_line, "home store after the lost entry");
+    expect_log_count(HOME, ERR_DIR_UE, 1, "after the shared line");
+
+    // owned by socket 2, the error placed by its own grant, found by a read of socket 3
+    arm_double_error(HOME, 1'b1, owned_line, 0);
+    u_env.st(2, 1, 0, owned_line);
+    u_env.wait_idle();
+    expect_injected(HOME, "the owner's grant");
+    start = u_env.cycle_now();
+    u_env.ld(3, 1, 0, owned_line);
+    u_env.wait_idle();
+    expect_three_invalidations(owned_line, start, "read of socket 3");
+    u_env.expect_state(2, 1, 0, owned_line, CORE_I, "read after the lost entry");
+    expect_log_count(HOME, ERR_DIR_UE, 2, "after the owned line");
+
+    // a line lost through a read of a neighbour in its set, recovered at its next request
+    u_env.ld(0, 0, 1, lost_line);
+    u_env.ld(2, 0, 1, lost_line);
+    u_env.wait_idle();
+    arm_double_error(HOME, 1'b1, lost_line, 0);
+    u_env.ld(3, 0, 1, lost_line);
+    u_env.wait_idle();
+    expect_injected(HOME, "the third sharer's read of the lost line");
+    u_env.ld(0, 1, 1, neighbour);
+    u_env.wait_idle();
+    expect_log_count(HOME, ERR_DIR_UE, 3, "after the neighbour's read");
+    u_env.check_inclusion("with the lost line covered by the broadcast way");
+    start = u_env.cycle_now();
+    u_env.st(HOME, 1, 1, lost_line);
+    u_env.wait_idle();
+    expect_three_invalidations(lost_line, start, "store at the home");
+    u_env.expect_only(HOME, 1, 1, lost_line, "home store of the lost line");
+    expect_log_count(HOME, ERR_DIR_UE, 3, "at the end");
+    for (int s = 0; s < SOCKETS; s++)
+      if (s != HOME) expect_log_count(s, ERR_DIR_UE, 0, "in other sockets");
+    used.push_back(shared_line);
+    used.push_back(owned_line);
+    used.push_back(lost_line);
+    used.push_back(neighbour);
+    u_env.coherence_sweep(used, 0, 3, 7);
+    u_env.finish_test();
+  endtask
+
+  function automatic void expect_three_invalidations(line_t line, longint since, string what);
+    for (int s = 0; s < SOCKETS; s++) begin
+      if (s == home_of(line)) continue;
+      if (link_messages_since(home_of(line), s, LOP_SNP_INV, line, since) == 0)
+        fail($sformatf(
+             "%s: home %0d sent no SnpInv for line %h with a lost directory entry to socket %0d",
+             what,
+             home_of(
+                 line
+             ),
+             line,
+             s
+             ));
+    end
+  endfunction
+
+  // Core 0.0.3 holds dirty lines of every home, a clean line in O and a line shared with socket 1,
+  // and stops answering snoops. Socket 0 alone contains it; readers in other sockets receive
+  // poisoned data for what it held dirty or in O, the reader in its own socket an error fill, and no
+  // link times out.
+  task automatic stalled_core_three_homes();
+    localparam int STALLED = 3;
+    line_t dirty[SOCKETS];
+    line_t clean = home_line(2, 1510);
+    line_t shared = home_line(3, 1511);
+    line_t late = home_line(1, 1512);
+    longint phase_two;
+    int beats;
+    int errors;
+    int poisoned;
+    int count;
+    bit [31:0] info;
+
+    u_env.to_core = `KMR_TIMEOUT_GAP;
+    u_env.to_snoop = 2 * `KMR_TIMEOUT_GAP;
+    u_env.to_req = 3 * `KMR_TIMEOUT_GAP;
+    u_env.allowed_classes[ERR_TIMEOUT] = 1'b1;
+    u_env.allowed_classes[ERR_CONTAIN] = 1'b1;
+    u_env.allowed_classes[ERR_POISON] = 1'b1;
+    u_env.contain_core_allowed[0] = 32'd1 << STALLED;
+    u_env.hang_limit = 30000;
+    u_env.all_clusters_knob(KNOB_LATENCY_LIMIT, 0);
+    u_env.all_clusters_knob(KNOB_ALLOW_ERRORS, 1);
+    u_env.start_system();
+    u_env.start_log();
+
+    for (int h = 0; h < SOCKETS; h++) begin
+      dirty[h] = home_line(h, 1500 + h);
+      u_env.st(0, 0, STALLED, dirty[h]);
+    end
+    u_env.ld(0, 0, STALLED, clean);
+    u_env.ld(0, 0, STALLED, late);
+    u_env.ld(1, 1, 1, shared);
+    u_env.ld(0, 0, STALLED, shared);
+    u_env.wait_idle();
+    u_env.expect_state(0, 0, STALLED, clean, CORE_E, "setup");
+    u_env.expect_state(0, 0, STALLED, shared, CORE_S, "setup");
+
+    // every home, and the core's own socket, needs the stalled core at once
+    u_env.stall(0, 0, STALLED, 1'b1, 1'b0, 1'b0);
+    for (int h = 1; h < SOCKETS; h++) u_env.ld(h, 0, 0, dirty[h]);
+    u_env.ld(0, 2, 0, dirty[0]);
+    u_env.st(3, 1, 0, clean);
+    u_env.st(2, 2, 0, shared);
+    u_env.wait_idle(60000);
+
+    for (int h = 1; h < SOCKETS; h++) begin
+      u_env.fills_of(h, 0, 0, dirty[h], beats, errors, poisoned);
+      if (beats != 2 || errors != 0 || poisoned != 2)
+        fail($sformatf(
+             "socket %0d read of its line held dirty by the contained core got %0d beats, %0d with ERR, %0d poisoned, expected a poisoned fill",
+             h,
+             beats,
+             errors,
+             poisoned
+             ));
+    end
+    u_env.fills_of(0, 2, 0, dirty[0], beats, errors, poisoned);
+    if (beats != 2 || errors != 2 || poisoned != 2)
+      fail($sformatf(
+           "read in the contained core's socket got %0d beats, %0d with ERR, %0d poisoned, expected an error fill",
+           beats,
+           errors,
+           poisoned
+           ));
+    u_env.fills_of(3, 1, 0, clean, beats, errors, poisoned);
+    if (beats != 2 || errors != 0 || poisoned != 2)
+      fail($sformatf(
+           "store to the line the contained core held alone in O got %0d beats, %0d with ERR, %0d poisoned, expected a poisoned fill",
+           beats,
+           errors,
+           poisoned
+           ));
+    u_env.fills_of(2, 2, 0, shared, beats, errors, poisoned);
+    if (beats != 2 || errors != 0 || poisoned != 0)
+      fail($sformatf(
+           "store to the line the contained core shared got %0d beats, %0d with ERR, %0d poisoned, expected clean data",
+           beats,
+           errors,
+           poisoned
+           ));
+
+    // a contained core is no longer snooped, and what it held alone in O comes back poisoned
+    phase_two = u_env.cycle_now();
+    u_env.st(3, 2, 0, late);
+    u_env.wait_idle();
+    foreach (port_log[index]) begin
+      port_event_t entry = port_log[index];
+      if (entry.socket == 0 && entry.cluster == 0 && entry.core == STALLED &&
+          entry.channel == CH_SNP && entry.cycle >= phase_two)
+        fail($sformatf(
+             "the contained core was sent snoop %0d for line %h at cycle %0d", entry.op, entry.line,
+             entry.cycle));
+    end
+    u_env.fills_of(3, 2, 0, late, beats, errors, poisoned);
+    if (beats != 2 || errors != 0 || poisoned != 2)
+      fail($sformatf(
+           "store after the containment to a line the contained core held in O got %0d beats, %0d with ERR, %0d poisoned",
+           beats,
+           errors,
+           poisoned
+           ));
+
+    // the core is contained once, by its own socket, and no link is
+    u_env.expect_register(0, REG_CONTAIN_CORE, 32'd1 << STALLED, '1, "CONTAIN_CORE");
+    for (int s = 0; s < SOCKETS; s++) begin
+      if (s != 0) u_env.expect_register(s, REG_CONTAIN_CORE, 0, '1, "CONTAIN_CORE");
+      u_env.expect_register(s, REG_CONTAIN_LINK, 0, 32'h77, "CONTAIN_LINK");
+    end
+    u_env.log_count(0, ERR_TIMEOUT, count);
+    if (count < 1) fail("socket 0 logged no timeout");
+    u_env.log_info(0, ERR_TIMEOUT, info);
+    if (info[INFO_DETAIL_LO+:2] != 0 || info[INFO_CLUSTER_LO+:2] != 0 ||
+        info[INFO_CORE_LO+:3] != 3'(STALLED))
+      fail($sformatf("socket 0 first TIMEOUT log info %h, expected level 0 for core 0.0.%0d", info,
+                     STALLED));
+    expect_log_count(0, ERR_CONTAIN, 1, "for one stalled core");
+    for (int s = 1; s < SOCKETS; s++) begin
+      expect_log_count(s, ERR_TIMEOUT, 0, "while a core of socket 0 stalled");
+      expect_log_count(s, ERR_CONTAIN, 0, "while a core of socket 0 stalled");
+    end
+    u_env.finish_test();
+  endtask
+
+  // one bridge reset alone in mid-traffic, with accesses queued for its first cycle out of reset
+  task automatic lone_reset_socket(int reset, int count);
+    line_t lines[$];
+    line_t own_line = home_line(reset, 1800);
+    line_t own_store = home_line(reset, 1801);
+    line_t other_line = home_line((reset + 1) % SOCKETS, 1802);
+    line_t other_store = home_line((reset + 2) % SOCKETS, 1803);
+    bit [2:0] partner_links;
+    bit [31:0] data;
+
+    u_env.hold_units = 8;
+    u_env.allowed_classes[ERR_LINK_DOWN] = 1'b1;
+    u_env.allowed_classes[ERR_CONTAIN] = 1'b1;
+    u_env.allowed_classes[ERR_POISON] = 1'b1;
+    u_env.allowed_classes[ERR_LINK_REPLAY] = 1'b1;
+    for (int s = 0; s < SOCKETS; s++)
+      u_env.contain_link_allowed[s] = s == reset ? 3'b111 : 3'(1 << u_env.link_toward(s, reset));
+    u_env.hang_limit  = 120000;
+    u_env.drain_limit = 400000;
+    u_env.all_clusters_knob(KNOB_LATENCY_LIMIT, 0);
+    u_env.all_clusters_knob(KNOB_ALLOW_ERRORS, 1);
+    u_env.start_system();
+    u_env.hot_pool(lines);
+    u_env.start_random_all(lines, count);
+    u_env.step(3000);
+
+    u_env.note($sformatf("resetting socket %0d alone", reset));
+    for (int p = 0; p < PAIRS; p++)
+      if (u_env.pair_a_socket(p) == reset || u_env.pair_b_socket(p) == reset) link_lost[p] = 1'b1;
+    u_env.reset_socket_alone(reset, 16);
+
+    // accesses waiting for the first credit, and a register read in the first cycle
+    u_env.expect_register(reset, REG_ID, ID_VALUE, '1, "ID in the first cycle after reset");
+    u_env.ld(reset, 0, 0, own_line);
+    u_env.st(reset, 2, 0, own_store);
+    u_env.ld(reset, 1, 0, other_line);
+    u_env.st(reset, 3, 1, other_store);
+    u_env.configure_socket(reset);
+    u_env.wait_register(reset, REG_STATUS, 32'h1, 32'h1, 5000, "sweep after the lone reset");
+    expect_first_requests(reset);
+
+    for (int s = 0; s < SOCKETS; s++) begin
+      if (s == reset) continue;
+      partner_links = 3'(1 << u_env.link_toward(s, reset));
+      u_env.wait_register(s, REG_CONTAIN_LINK, 32'(partner_links), 32'(partner_links), 20000,
+                          "containment of the reset socket");
+      u_env.wait_register(s, REG_STATUS, 32'(partner_links) << STATUS_CLEANUP_DONE,
+                          32'(partner_links) << STATUS_CLEANUP_DONE, 60000,
+                          "directory cleanup of the reset socket");
+    end
+    u_env.wait_register(reset, REG_CONTAIN_LINK, 32'h7 << CONTAIN_BY_INIT, 32'h7 << CONTAIN_BY_INIT,
+                        80000, "links contained by initialization");
+    u_env.wait_register(reset, REG_STATUS, 32'h2, 32'h2, 40000, "home open after the lone reset");
+    u_env.wait_idle(u_env.drain_limit);
+
+    // the reset socket serves its own lines again and fails lines of the others
+    u_env.start_log();
+    u_env.ld(reset, 0, 5, home_line(reset, 1804));
+    u_env.ld(reset, 1, 5, home_line((reset + 3) % SOCKETS, 1805));
+    u_env.wait_idle();
+    expect_good_fill(reset, 0, 5, home_line(reset, 1804), "own line after the home opened");
+    expect_error_fill(reset, 1, 5, home_line((reset + 3) % SOCKETS, 1805),
+                      "line of a lost home after the lone reset");
+    u_env.apb_read(reset, REG_STATUS, data);
+    u_env.note($sformatf("socket %0d STATUS %h after the lone reset", reset, data));
+    u_env.finish_test();
+  endtask
+
+  // a cluster that holds a credit sends its queued request within two cycles of the first credit
+  task automatic expect_first_requests(int s);
+    for (int c = 0; c < CLUSTERS; c++) begin
+      longint start = u_env.cycle_now();
+      while (socket_status[s].first_request[c] < 0) begin
+        if (u_env.cycle_now() - start > 2000)
+          fail($sformatf("cluster %0d.%0d sent no request within 2000 cycles of the sweep", s, c));
+        u_env.step(1);
+      end
+    end
+    for (int c = 0; c < CLUSTERS; c++) begin
+      longint credit = socket_status[s].first_credit[c];
+      longint request = socket_status[s].first_request[c];
+      if (credit < 0 || request > credit + 2)
+        fail($sformatf(
+             "cluster %0d.%0d sent its first request at cycle %0d, its first REQ credit came at %0d",
+             s,
+             c,
+             request,
+             credit
+             ));
+    end
+  endtask
+
+  function automatic void expect_good_fill(int s, int c, int k, line_t line, string what);
+    int beats;
+    int errors;
+    int poisoned;
+    u_env.fills_of(s, c, k, line, beats, errors, poisoned);
+    if (beats != 2 || errors != 0 || poisoned != 0)
+      fail($sformatf(
+           "%s: core %0d.%0d.%0d got %0d beats for line %h, %0d with ERR and %0d poisoned, expected a clean fill",
+           what,
+           s,
+           c,
+           k,
+           beats,
+           line,
+           errors,
+           poisoned
+           ));
+  endfunction
+
+  // Every bridge is reset together in mid-traffic. Requests and a register read wait for the first
+  // cycle after the reset, and traffic on fresh lines then runs as after the first reset.
+  task automatic system_reset_mid_traffic(int count);
+    line_t lines[$];
+    line_t fresh[$];
+    bit [31:0] data;
+
+    u_env.all_clusters_knob(KNOB_LATENCY_LIMIT, 4000);
+    u_env.start_system();
+    u_env.hot_pool(lines);
+    u_env.start_random_all(lines, count);
+    u_env.step(2500);
+
+    // The reference model, the link counts and the ledger restart with the system, because every
+    // copy, every flit in flight and every open transaction is gone.
+    u_env.note("resetting every socket in mid-traffic");
+    u_env.running = 1'b0;
+    for (int s = 0; s < SOCKETS; s++)
+      for (int c = 0; c < CLUSTERS; c++) cluster_commands[s][c].delete();
+    @(negedge u_env.clk);
+    u_env.system_rst = 1'b1;
+    u_env.step(16);
+    u_env.check_ref(kmr_ref_init(), "restart of the reference model");
+    for (int p = 0; p < PAIRS; p++)
+      for (int d = 0; d < 2; d++) link_stats[p][d].new_flits = link_stats[p][d].accepted;
+    u_ledger.restart();
+    @(negedge u_env.clk);
+    u_env.system_rst = 1'b0;
+
+    // a register read and requests of every cluster in the first cycle
+    for (int s = 0; s < SOCKETS; s++) begin
+      fork
+        automatic int socket = s;
+        u_env.expect_register(socket, REG_ID, ID_VALUE, '1, "ID in the first cycle after reset");
+      join_none
+    end
+    u_env.hot_pool(fresh, 64, 512);
+    for (int s = 0; s < SOCKETS; s++)
+      for (int c = 0; c < CLUSTERS; c++) u_env.ld(s, c, 0, fresh[(4 * s + c) % fresh.size()]);
+    wait fork;
+    for (int s = 0; s < SOCKETS; s++) u_env.configure_socket(s);
+    for (int s = 0; s < SOCKETS; s++) u_env.wait_socket_ready(s, 20000);
+    for (int s = 0; s < SOCKETS; s++) expect_first_requests(s);
+    u_env.last_progress = u_env.cycle_now();
+    u_env.last_completions = u_env.total_completions();
+    u_env.running = 1'b1;
+    u_env.wait_idle();
+    for (int s = 0; s < SOCKETS; s++) begin
+      u_env.apb_read(s, REG_STATUS, data);
+      if (data[STATUS_LINK_DOWN+:3] != 0)
+        fail($sformatf("socket %0d shows links down after the system reset: STATUS %h", s, data));
+    end
+
+    u_env.start_random_all(fresh, count);
+    u_env.wait_idle();
+    u_env.check_inclusion("after the system reset");
+    u_env.coherence_sweep(fresh, 0, 3, 7);
+    u_env.finish_test();
+  endtask
+
   initial begin
     line_t lines[$];
     string path;
@@ -1112,6 +1988,19 @@ module tb_four_socket
       "link_retrain_resume": link_retrain_resume(count);
       "link_error_links": link_error_links(count);
       "retrain_fail_errors": retrain_fail_errors(count);
+      "race_sf_evict_vs_forward": race_sf_evict_vs_forward();
+      "race_home_snoop_vs_sf_evict": race_home_snoop_vs_sf_evict();
+      "race_dir_evict_vs_request": race_dir_evict_vs_request();
+      "ce_scrubbed": ce_scrubbed();
+      "sf_ue_broadcast": sf_ue_broadcast();
+      "dir_ue_invalidate": dir_ue_invalidate();
+      "stalled_core_three_homes": stalled_core_three_homes();
+      "lone_reset_socket": begin
+        int reset;
+        if (!$value$plusargs("reset_socket=%d", reset)) reset = 0;
+        lone_reset_socket(reset, count);
+      end
+      "system_reset_mid_traffic": system_reset_mid_traffic(count);
       "case": begin
         if (!$value$plusargs("case=%s", path)) fail("+test=case without +case=<file>");
         u_env.test_case(path);

@@ -1056,11 +1056,11 @@ module tb_two_socket
     entry[`KMR_SF_E_STATE] = `KMR_SF_ST_S;
     entry[`KMR_SF_E_PRESENCE] = 8'h10;
     image[7*`KMR_SF_DATA_W+:`KMR_SF_DATA_W] = entry;
-    sf_image[0][slice][2][set] = image;
+    sf_image_write(0, slice, 2, set, image);
     if (sf_covers(copy, found)) fail("a copy without its presence bit is taken as covered");
     entry[`KMR_SF_E_PRESENCE] = 8'h30;
     image[7*`KMR_SF_DATA_W+:`KMR_SF_DATA_W] = entry;
-    sf_image[0][slice][2][set] = image;
+    sf_image_write(0, slice, 2, set, image);
     if (!sf_covers(copy, found)) fail($sformatf("a covered copy fails (%s)", found));
     copy.state = CORE_M;
     if (sf_covers(copy, found)) fail("a copy in M under an entry in S is taken as covered");
@@ -1071,11 +1071,11 @@ module tb_two_socket
     entry = '0;
     entry[`KMR_SF_E_STATE] = `KMR_SF_ST_BCAST;
     image[3*`KMR_SF_DATA_W+:`KMR_SF_DATA_W] = entry;
-    sf_image[0][slice][1][set] = image;
+    sf_image_write(0, slice, 1, set, image);
     if (sf_covers(copy, found)) fail("a broadcast way with a zero count is taken as covering");
     entry[7:0] = 8'd2;
     image[3*`KMR_SF_DATA_W+:`KMR_SF_DATA_W] = entry;
-    sf_image[0][slice][1][set] = image;
+    sf_image_write(0, slice, 1, set, image);
     if (!sf_covers(copy, found)) fail("a broadcast way with a count does not cover");
 
     // directory of the home, socket 0 is reached through link 2 of socket 1
@@ -1083,63 +1083,161 @@ module tb_two_socket
     directory[`KMR_DIR_E_TAG] = `KMR_DIR_TAG_OF(line);
     directory[`KMR_DIR_E_STATE] = `KMR_DIR_ST_VALID;
     directory[`KMR_DIR_E_SHARERS] = 3'b001;
-    dir_image[1][slice][key] = directory;
+    dir_image_write(1, slice, key, directory);
     if (dir_covers(copy, found)) fail("a directory entry without the holder is taken as covering");
     directory[`KMR_DIR_E_SHARERS] = 3'b101;
-    dir_image[1][slice][key] = directory;
+    dir_image_write(1, slice, key, directory);
     if (!dir_covers(copy, found)) fail($sformatf("a shared copy fails the directory (%s)", found));
     copy.state = CORE_E;
     if (dir_covers(copy, found))
       fail("an E copy under an entry that is not owned is taken as covered");
     directory[`KMR_DIR_E_SHARERS] = 3'b100;
     directory[`KMR_DIR_E_OWNED] = 1'b1;
-    dir_image[1][slice][key] = directory;
+    dir_image_write(1, slice, key, directory);
     if (!dir_covers(copy, found)) fail($sformatf("an owned copy fails the directory (%s)", found));
 
-    for (int c = 0; c < CLUSTERS; c++) sf_image[0][slice][c].delete();
-    dir_image[1][slice].delete();
+    for (int c = 0; c < CLUSTERS; c++) kmr_sys_image_pkg::kmr_sys_image_sf_clear(0, slice, c);
+    kmr_sys_image_pkg::kmr_sys_image_dir_clear(1, slice);
     $display("TEST PASSED");
     $finish;
   endtask
 
-  initial begin
-    line_t lines[$];
-    string path;
+  function automatic int ops_count();
     int count;
-
-    @(posedge u_env.clk);
     if (!$value$plusargs("ops=%d", count)) count = 200;
+    return count;
+  endfunction
+
+  initial begin
+    @(posedge u_env.clk);
     $display("test %s on two sockets", u_env.test_name);
     case (u_env.test_name)
-      "inclusion_rules": inclusion_rules();
-      "read_remote": read_remote();
-      "intra_cluster_forward": intra_cluster_forward();
-      "cross_cluster_read": cross_cluster_read();
-      "read_unique_invalidate": read_unique_invalidate();
-      "writeback_evict": writeback_evict();
-      "home_snoop": home_snoop();
-      "read_after_store_cross_cluster": read_after_store_cross_cluster();
-      "upgrade_sole_sharer": upgrade_sole_sharer();
-      "inval_before_forward": inval_before_forward();
-      "dirty_evict_vs_snoop_full": dirty_evict_vs_snoop_full();
-      "snoop_in_wbgo_window": snoop_in_wbgo_window();
-      "writeback_then_read_slow_bresp": writeback_then_read_slow_bresp();
-      "alias_set_back_to_back": alias_set_back_to_back();
-      "fill_writeback_throughput": fill_writeback_throughput(count);
-      "link_init_limit": link_init_limit();
-      "random_hot64": begin
-        u_env.hot_pool(lines);
-        u_env.test_random(lines, count, 4000);
-      end
-      "stalled_core_contained": u_env.test_stalled_core_contained();
-      "lone_reset_mid_traffic": u_env.test_lone_reset_mid_traffic(count);
-      "retrain_fail_shared_owned": u_env.test_retrain_fail_shared_owned(count);
-      "case": begin
-        if (!$value$plusargs("case=%s", path)) fail("+test=case without +case=<file>");
-        u_env.test_case(path);
-      end
+      "inclusion_rules", "read_remote", "intra_cluster_forward",
+      "cross_cluster_read", "read_unique_invalidate", "writeback_evict",
+      "home_snoop", "read_after_store_cross_cluster", "upgrade_sole_sharer",
+      "inval_before_forward", "dirty_evict_vs_snoop_full", "snoop_in_wbgo_window",
+      "writeback_then_read_slow_bresp", "alias_set_back_to_back", "fill_writeback_throughput",
+      "link_init_limit", "random_hot64", "stalled_core_contained",
+      "lone_reset_mid_traffic", "retrain_fail_shared_owned", "case":
+      ;
       default: fail($sformatf("unknown test '%s'", u_env.test_name));
     endcase
+  end
+
+  // Each test runs in a process of its own. One process that called them all became a single
+  // C++ function of several megabytes, which the compiler takes most of an hour to optimize.
+  initial begin
+    @(posedge u_env.clk);
+    if (u_env.test_name == "inclusion_rules") inclusion_rules();
+  end
+
+  initial begin
+    @(posedge u_env.clk);
+    if (u_env.test_name == "read_remote") read_remote();
+  end
+
+  initial begin
+    @(posedge u_env.clk);
+    if (u_env.test_name == "intra_cluster_forward") intra_cluster_forward();
+  end
+
+  initial begin
+    @(posedge u_env.clk);
+    if (u_env.test_name == "cross_cluster_read") cross_cluster_read();
+  end
+
+  initial begin
+    @(posedge u_env.clk);
+    if (u_env.test_name == "read_unique_invalidate") read_unique_invalidate();
+  end
+
+  initial begin
+    @(posedge u_env.clk);
+    if (u_env.test_name == "writeback_evict") writeback_evict();
+  end
+
+  initial begin
+    @(posedge u_env.clk);
+    if (u_env.test_name == "home_snoop") home_snoop();
+  end
+
+  initial begin
+    @(posedge u_env.clk);
+    if (u_env.test_name == "read_after_store_cross_cluster") read_after_store_cross_cluster();
+  end
+
+  initial begin
+    @(posedge u_env.clk);
+    if (u_env.test_name == "upgrade_sole_sharer") upgrade_sole_sharer();
+  end
+
+  initial begin
+    @(posedge u_env.clk);
+    if (u_env.test_name == "inval_before_forward") inval_before_forward();
+  end
+
+  initial begin
+    @(posedge u_env.clk);
+    if (u_env.test_name == "dirty_evict_vs_snoop_full") dirty_evict_vs_snoop_full();
+  end
+
+  initial begin
+    @(posedge u_env.clk);
+    if (u_env.test_name == "snoop_in_wbgo_window") snoop_in_wbgo_window();
+  end
+
+  initial begin
+    @(posedge u_env.clk);
+    if (u_env.test_name == "writeback_then_read_slow_bresp") writeback_then_read_slow_bresp();
+  end
+
+  initial begin
+    @(posedge u_env.clk);
+    if (u_env.test_name == "alias_set_back_to_back") alias_set_back_to_back();
+  end
+
+  initial begin
+    @(posedge u_env.clk);
+    if (u_env.test_name == "link_init_limit") link_init_limit();
+  end
+
+  initial begin
+    @(posedge u_env.clk);
+    if (u_env.test_name == "fill_writeback_throughput") fill_writeback_throughput(ops_count());
+  end
+
+  initial begin
+    line_t lines[$];
+    @(posedge u_env.clk);
+    if (u_env.test_name == "random_hot64") begin
+      u_env.hot_pool(lines);
+      u_env.test_random(lines, ops_count(), 4000);
+    end
+  end
+
+  initial begin
+    @(posedge u_env.clk);
+    if (u_env.test_name == "stalled_core_contained") u_env.test_stalled_core_contained();
+  end
+
+  initial begin
+    @(posedge u_env.clk);
+    if (u_env.test_name == "lone_reset_mid_traffic") u_env.test_lone_reset_mid_traffic(ops_count());
+  end
+
+  initial begin
+    @(posedge u_env.clk);
+    if (u_env.test_name == "retrain_fail_shared_owned")
+      u_env.test_retrain_fail_shared_owned(ops_count());
+  end
+
+  initial begin
+    string path;
+    @(posedge u_env.clk);
+    if (u_env.test_name == "case") begin
+      if (!$value$plusargs("case=%s", path)) fail("+test=case without +case=<file>");
+      u_env.test_case(path);
+    end
   end
 
 endmodule
