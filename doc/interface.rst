@@ -603,6 +603,8 @@ The bridge relies on the following. A cluster that breaks one is outside this sp
 * Every core answers every snoop as the table gives, without waiting for its own requests, and the
   cluster returns SNP credits whatever the progress of any single core.
 * It accepts every RSP down and DAT down transfer.
+* Every core receives the RSP down and SNP messages addressed to it in the order in which the port
+  sent them.
 * A core has at most one outstanding request per line and never evicts a line for which it has a
   request outstanding.
 * A core acknowledges every fill and every dataless grant with CompAck.
@@ -625,6 +627,9 @@ Guarantees of the bridge
 * Dirty data always has exactly one holder in the system.
 * Every WriteBack receives WbGo and every Evict receives Comp, except from a contained core, which
   receives Comp with ERR.
+* A Comp or WbGo and a later snoop to the same core leave the port in that order, so a core that
+  waits for the Comp of its Evict never answers a later snoop of the line with HIT. RSP down never
+  waits for SNP, and the wait of a snoop is bounded by the cluster's RSP down credits.
 * A failed read completes with a fill with ERR set, STATE I and both beats poisoned.
 * The bridge takes every RSP up and DAT up transfer and returns its credit.
 

@@ -28,8 +28,10 @@ module kmr_port_chk (
     input logic [`KMR_SLICES*`KMR_CDATU_W-1:0] p2s_dat_msg,
     input logic [`KMR_SLICES-1:0] s2p_snp_valid,
     input logic [`KMR_SLICES-1:0] s2p_snp_ready,
+    input logic [`KMR_SLICES*`KMR_CSNP_W-1:0] s2p_snp_msg,
     input logic [`KMR_SLICES-1:0] s2p_rsp_valid,
     input logic [`KMR_SLICES-1:0] s2p_rsp_ready,
+    input logic [`KMR_SLICES*`KMR_CRSPD_W-1:0] s2p_rsp_msg,
     input logic [`KMR_SLICES-1:0] s2p_dat_valid,
     input logic [`KMR_SLICES-1:0] s2p_dat_ready,
     input logic [`KMR_SLICES*`KMR_CDATD_W-1:0] s2p_dat_msg,
@@ -152,10 +154,10 @@ module kmr_port_chk (
   // that sends its fills in pairs sees their beats leave back to back.
   always @(posedge clk) begin
     if (rst) begin
-      dat_held <= 1'b0;
+      dat_held   <= 1'b0;
       dat_holder <= '0;
     end else if (s2p_dat_ready != 0) begin
-      dat_held <= !dat_beat(s2p_dat_ready, s2p_dat_msg) && !dat_held;
+      dat_held   <= !dat_beat(s2p_dat_ready, s2p_dat_msg) && !dat_held;
       dat_holder <= s2p_dat_ready;
     end
   end
@@ -170,6 +172,62 @@ module kmr_port_chk (
     if (ready[slice]) return messages[slice*DATD_W+`KMR_CDATD_BEAT];
     return 1'b0;
   endfunction
+
+  // A snoop leaves after every RSP down to its core that a slice offered in an earlier cycle, so that
+  // a core never sees a snoop ahead of the Comp of its own Evict. Messages are stamped with the cycle
+  // in which their slice first offered them.
+  longint unsigned now;
+  longint unsigned snp_offered[SLICES];
+  longint unsigned rsp_offered[SLICES];
+  logic [SLICES-1:0] snp_waited;
+  logic [SLICES-1:0] rsp_waited;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      now <= 0;
+      snp_waited <= '0;
+      rsp_waited <= '0;
+    end else begin
+      now <= now + 1;
+      snp_waited <= s2p_snp_valid & ~s2p_snp_ready;
+      rsp_waited <= s2p_rsp_valid & ~s2p_rsp_ready;
+      for (int slice = 0; slice < SLICES; slice++) begin
+        if (s2p_snp_valid[slice] && !snp_waited[slice]) snp_offered[slice] <= now;
+        if (s2p_rsp_valid[slice] && !rsp_waited[slice]) rsp_offered[slice] <= now;
+      end
+    end
+  end
+
+  for (genvar snoop = 0; snoop < SLICES; snoop++) begin : g_snp_order
+    logic [`KMR_CSNP_W-1:0] snp_message;
+    longint unsigned snp_stamp;
+    assign snp_message = s2p_snp_msg[snoop*`KMR_CSNP_W+:`KMR_CSNP_W];
+    assign snp_stamp   = snp_waited[snoop] ? snp_offered[snoop] : now;
+
+    for (genvar older = 0; older < SLICES; older++) begin : g_older
+      logic [`KMR_CRSPD_W-1:0] rsp_message;
+      longint unsigned rsp_stamp;
+      logic same_core;
+      logic ahead;
+      assign rsp_message = s2p_rsp_msg[older*`KMR_CRSPD_W+:`KMR_CRSPD_W];
+      assign rsp_stamp = rsp_waited[older] ? rsp_offered[older] : now;
+      assign same_core = rsp_message[`KMR_CRSPD_CORE] == snp_message[`KMR_CSNP_CORE];
+      assign ahead = s2p_rsp_valid[older] && same_core && rsp_stamp < snp_stamp;
+
+      a_snp_after_rsp_down :
+      assert property (@(posedge clk) disable iff (rst) !(s2p_snp_ready[snoop] && ahead))
+      else
+        $error(
+            "kmr_port_chk: SNP of slice %0d to core %0d ahead of an older RSP down of slice %0d",
+            snoop,
+            snp_message[`KMR_CSNP_CORE],
+            older
+        );
+
+      c_snp_waits_for_rsp_down :
+      cover property (@(posedge clk) disable iff (rst) s2p_snp_valid[snoop] && ahead);
+    end
+  end
 
   c_dat_down_fills_interleaved :
   cover property (@(posedge clk) disable iff (rst)
@@ -205,8 +263,10 @@ bind kmr_port kmr_port_chk u_kmr_port_chk (
     .p2s_dat_msg(p2s_dat_msg),
     .s2p_snp_valid(s2p_snp_valid),
     .s2p_snp_ready(s2p_snp_ready),
+    .s2p_snp_msg(s2p_snp_msg),
     .s2p_rsp_valid(s2p_rsp_valid),
     .s2p_rsp_ready(s2p_rsp_ready),
+    .s2p_rsp_msg(s2p_rsp_msg),
     .s2p_dat_valid(s2p_dat_valid),
     .s2p_dat_ready(s2p_dat_ready),
     .s2p_dat_msg(s2p_dat_msg),

@@ -54,6 +54,9 @@ module kmr_port (
   localparam ERROR_W = 3;
   localparam BACKLOG_W = 6;
   localparam [BACKLOG_W:0] BACKLOG_MAX = {1'b0, {BACKLOG_W{1'b1}}};
+  localparam SLICES = `KMR_SLICES;
+  localparam CORES = `KMR_CORES;
+  localparam CORE_W = `KMR_CORE_W;
 
   reg [BACKLOG_W-1:0] error_backlog_reg;
   reg [BACKLOG_W-1:0] error_backlog_next;
@@ -63,9 +66,18 @@ module kmr_port (
   reg error_out_reg;
   reg [ERRORS-1:0] errors_reg;
 
+  reg [SLICES*CORES-1:0] rsp_queued_reg;
+  reg [CORES-1:0] core_queued_reg;
+  reg [SLICES-1:0] snp_waiting_reg;
+  reg [SLICES*SLICES-1:0] snp_behind_reg;
+  reg [CORES-1:0] core_queued_next;
+
   wire [ROUTE_W-1:0] route_slice;
   wire [ERRORS-1:0] errors;
   wire error_now;
+  wire [SLICES*CORES-1:0] rsp_queued_next;
+  wire [SLICES*SLICES-1:0] snp_behind;
+  wire [SLICES-1:0] snp_hold;
 
   // requests
   kmr_port_req u_req (
@@ -114,6 +126,74 @@ module kmr_port (
       .m_err_no_credit(errors[3])
   );
 
+  // RSP down waiting for the cluster, by slice and by core
+  generate
+    genvar queued;
+    for (queued = 0; queued < SLICES; queued = queued + 1) begin : g_rsp_queued
+      // only the CORE field of the message is read here
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [`KMR_CRSPD_W-1:0] message;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire waiting;
+
+      assign message = s2p_rsp_msg[queued*`KMR_CRSPD_W+:`KMR_CRSPD_W];
+      assign waiting = s2p_rsp_valid[queued] & ~s2p_rsp_ready[queued];
+      assign rsp_queued_next[queued*CORES+:CORES] = {{(CORES - 1) {1'b0}}, waiting} << message[`KMR_CRSPD_CORE];
+    end
+  endgenerate
+
+  always @* begin : core_queued_update
+    integer slice;
+    core_queued_next = {CORES{1'b0}};
+    for (slice = 0; slice < SLICES; slice = slice + 1) begin
+      core_queued_next = core_queued_next | rsp_queued_next[slice*CORES+:CORES];
+    end
+  end
+
+  // A snoop leaves only after every RSP down to its core that a slice offered before it, because a
+  // core that still waits for the Comp of its Evict would answer the snoop with HIT. A snoop that
+  // arrives records the slices whose RSP down it must follow, and RSP down never waits for SNP.
+  generate
+    genvar snoop;
+    genvar older;
+    for (snoop = 0; snoop < SLICES; snoop = snoop + 1) begin : g_snp_order
+      // only the CORE field of the message is read here
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [`KMR_CSNP_W-1:0] message;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [CORE_W-1:0] core;
+      wire arrived;
+
+      assign message = s2p_snp_msg[snoop*`KMR_CSNP_W+:`KMR_CSNP_W];
+      assign core = message[`KMR_CSNP_CORE];
+      assign arrived = s2p_snp_valid[snoop] & ~snp_waiting_reg[snoop];
+      assign snp_hold[snoop] = arrived ? core_queued_reg[core] : |snp_behind_reg[snoop*SLICES+:SLICES];
+
+      for (older = 0; older < SLICES; older = older + 1) begin : g_older
+        assign snp_behind[snoop*SLICES+older] = arrived ? rsp_queued_reg[older*CORES+core]
+            : snp_behind_reg[snoop*SLICES+older];
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin : order_registers
+    integer slice;
+    if (rst) begin
+      rsp_queued_reg  <= {(SLICES * CORES) {1'b0}};
+      core_queued_reg <= {CORES{1'b0}};
+      snp_waiting_reg <= {SLICES{1'b0}};
+      snp_behind_reg  <= {(SLICES * SLICES) {1'b0}};
+    end else begin
+      rsp_queued_reg  <= rsp_queued_next;
+      core_queued_reg <= core_queued_next;
+      snp_waiting_reg <= s2p_snp_valid & ~s2p_snp_ready;
+      for (slice = 0; slice < SLICES; slice = slice + 1) begin
+        snp_behind_reg[slice*SLICES+:SLICES] <= snp_behind[slice*SLICES+:SLICES] & ~s2p_rsp_ready
+            & {SLICES{s2p_snp_valid[slice] & ~s2p_snp_ready[slice]}};
+      end
+    end
+  end
+
   // channels to the cluster
   kmr_port_down #(
       .MSG_W(`KMR_CSNP_W),
@@ -122,7 +202,7 @@ module kmr_port (
   ) u_snp (
       .clk(clk),
       .rst(rst),
-      .s2p_valid(s2p_snp_valid),
+      .s2p_valid(s2p_snp_valid & ~snp_hold),
       .s2p_ready(s2p_snp_ready),
       .s2p_msg(s2p_snp_msg),
       .m_cl_valid(m_cl_snp_valid),

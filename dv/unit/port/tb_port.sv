@@ -200,6 +200,12 @@ module tb_port;
   int pool[3];
   int init_delay;
   bit strict_pairs;
+  bit credit_hold[3];
+
+  // a core whose RSP down every SNP to it must follow
+  int order_core;
+  longint order_rsp_at;
+  int order_others;
 
   // cluster side
   longint cycle;
@@ -392,6 +398,11 @@ module tb_port;
     int slice = snpid >> 7;
     int kind = $urandom_range(9);
     longint at = cycle + longint'($urandom_range(response_delay));
+    if (order_core >= 0) begin
+      if (int'(msg[`KMR_CSNP_CORE]) != order_core) order_others++;
+      else if (order_rsp_at < 0)
+        fail($sformatf("SNP %h to core %0d before the RSP down offered ahead of it", msg, order_core));
+    end
     if (expect_snp[slice].size() == 0)
       fail($sformatf("SNP %h from slice %0d not sent by the slice", msg, slice));
     if (expect_snp[slice][0].msg != msg)
@@ -424,6 +435,7 @@ module tb_port;
     longint at = cycle + longint'($urandom_range(response_delay));
     if (!txn_live[id])
       fail($sformatf("RSP down %h for request %0d, which no slice holds", msg, id));
+    if (order_core >= 0 && int'(msg[`KMR_CRSPD_CORE]) == order_core) order_rsp_at = cycle;
     if (expect_rspd[slice].size() == 0 || expect_rspd[slice][0].msg != msg)
       fail($sformatf("RSP down %h from slice %0d out of order", msg, slice));
     void'(expect_rspd[slice].pop_front());
@@ -646,7 +658,7 @@ module tb_port;
     end
   endfunction
 
-  function automatic void slice_new_snoop(int slice);
+  function automatic void slice_new_snoop(int slice, int core = -1);
     int entry;
     logic [SNP_W-1:0] msg = '0;
     if (snoops_open[slice] >= SNOOPS_PER_SLICE) return;
@@ -661,7 +673,7 @@ module tb_port;
     msg[`KMR_CSNP_SNPID] = 9'((slice << 7) | entry);
     msg[`KMR_CSNP_REQID] = ID_W'($urandom());
     msg[`KMR_CSNP_REQ_CORE] = 3'($urandom());
-    msg[`KMR_CSNP_CORE] = 3'($urandom());
+    msg[`KMR_CSNP_CORE] = core < 0 ? 3'($urandom()) : 3'(core);
     msg[`KMR_CSNP_OP] = 3'($urandom_range(4));
     snp_queue[slice].push_back('{msg, cycle + longint'($urandom_range(2))});
   endfunction
@@ -913,6 +925,8 @@ module tb_port;
           force_credit[channel] = 1'b0;
           credit[channel] = 1'b1;
           expected_errors++;
+        end else if (credit_hold[channel]) begin
+          credit[channel] = 1'b0;
         end else if (cluster_running && initial_owed[channel] > 0) begin
           initial_owed[channel]--;
           given[channel]++;
@@ -1287,6 +1301,60 @@ module tb_port;
     $display("no_credit: %0d protocol errors reported, %0d expected", errors_seen, expected_errors);
   endtask
 
+  function automatic bit rsp_offered(int slice, int core, int id);
+    logic [RSPD_W-1:0] msg = s2p_rsp_msg[slice*RSPD_W+:RSPD_W];
+    return s2p_rsp_valid[slice] && int'(msg[`KMR_CRSPD_CORE]) == core
+        && int'(msg[`KMR_CRSPD_REQID]) == id;
+  endfunction
+
+  // An Evict's Comp for core k waits for RSP down credits, then the slices offer a snoop to core k
+  // from the Comp's own slice and from another one, and a snoop to another core. Only the last may
+  // reach the cluster before the Comp.
+  task automatic test_rsp_order();
+    for (int round = 0; round < 8; round++) begin
+      int slice = $urandom_range(SLICES - 1);
+      int core = $urandom_range(7);
+      int other = (core + 1 + $urandom_range(6)) % 8;
+      int id;
+      int waited = 0;
+      gen_enable = 1'b0;
+      snoop_enable = 1'b0;
+      credit_hold[RSPD] = 1'b1;
+      reset_port($urandom_range(4, 1), $urandom_range(20, 5));
+      wait_cycles(40);
+      if (given[RSPD] != 0) fail("RSP down credit returned while held");
+      order_core = core;
+      order_rsp_at = -1;
+      order_others = 0;
+
+      id = free_ids.pop_front();
+      force_req_msg = req_message(OP_EVICT, core, id, line_for(slice));
+      force_req_expected = 1'b1;
+      force_req = 1'b1;
+      while (!rsp_offered(slice, core, id)) begin
+        wait_cycles(1);
+        if (++waited > 200) fail("the Evict's Comp never reached the port");
+      end
+      wait_cycles($urandom_range(3, 1));
+
+      slice_new_snoop(slice, core);
+      slice_new_snoop((slice + 1) % SLICES, core);
+      slice_new_snoop((slice + 2) % SLICES, other);
+      wait_cycles(60);
+      if (order_rsp_at >= 0) fail("RSP down left without a credit");
+      if (order_others != 1)
+        fail($sformatf("%0d snoops to core %0d reached the cluster while the Comp waited", order_others,
+                       other));
+
+      credit_hold[RSPD] = 1'b0;
+      drain($sformatf("rsp_order round %0d", round));
+      if (order_rsp_at < 0) fail("the Evict's Comp never reached the cluster");
+      $display("rsp_order: round %0d, Comp to core %0d from slice %0d at cycle %0d, snoops to it after",
+               round, core, slice, order_rsp_at);
+      order_core = -1;
+    end
+  endtask
+
   task automatic test_reset();
     reset_noise_enable = 1'b1;
     for (int round = 0; round < 4; round++) begin
@@ -1343,6 +1411,8 @@ module tb_port;
     first_request_id = -1;
     first_request_phase = 0;
     send_on_first_credit = 1'b0;
+    order_core = -1;
+    for (int channel = 0; channel < 3; channel++) credit_hold[channel] = 1'b0;
     for (int slice = 0; slice < SLICES; slice++) delivered[slice] = 0;
     set_defaults();
     if (test_name == "one_credit" || test_name == "two_credits") begin
@@ -1374,6 +1444,7 @@ module tb_port;
       "no_credit": test_no_credit();
       "reset": test_reset();
       "interleave": test_interleave();
+      "rsp_order": test_rsp_order();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
