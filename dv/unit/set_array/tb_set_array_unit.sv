@@ -122,7 +122,7 @@ module tb_set_array_unit #(
 
   function automatic line_t random_line();
     line_t line;
-    for (int way = 0; way < WAYS; way++) begin
+    /*verilator unroll_disable*/ for (int way = 0; way < WAYS; way++) begin
       logic [63:0] value;
       value = {$urandom(), $urandom()};
       // some ways stay empty, as in a real set
@@ -151,7 +151,7 @@ module tb_set_array_unit #(
     expected.cycle = cycle;
     expected.set   = set;
     expected.data  = model.exists(set) ? model[set] : '0;
-    for (int way = 0; way < WAYS; way++) begin
+    /*verilator unroll_disable*/ for (int way = 0; way < WAYS; way++) begin
       int count;
       count = flips.exists(set * WAYS + way) ? flips[set*WAYS+way] : 0;
       expected.corrected[way] = count == 1;
@@ -184,7 +184,7 @@ module tb_set_array_unit #(
              expected.uncorrectable
              ));
       end
-      for (int way = 0; way < WAYS; way++) begin
+      /*verilator unroll_disable*/ for (int way = 0; way < WAYS; way++) begin
         if (data[way*DATA_W+:DATA_W] !== expected.data[way*DATA_W+:DATA_W]) begin
           fail($sformatf(
                "%s read of set %0d way %0d: data %h, expected %h",
@@ -364,12 +364,12 @@ module tb_set_array_unit #(
   // the bank, then cleared by a clean write; the double wraps from the top check bit to bit 0 in
   // every fourth round
   task automatic directed_injection();
-    for (int round = 0; round < 16; round++) begin
+    /*verilator unroll_disable*/ for (int round = 0; round < 16; round++) begin
       int set;
       int way;
       int first;
       set = round < 8 ? hot_sets[round] : $urandom_range(SETS - 1);
-      for (int count = 1; count <= 2; count++) begin
+      /*verilator unroll_disable*/ for (int count = 1; count <= 2; count++) begin
         way = $urandom_range(WAYS - 1);
         first = count == 2 && round % 4 == 0 ? ENTRY_W - 1 : $urandom_range(ENTRY_W - 1);
         offer_write(set);
@@ -459,7 +459,7 @@ module tb_set_array_unit #(
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
 
     // hot sets in banks 0 and 1
-    for (int index = 0; index < 8; index++) begin
+    /*verilator unroll_disable*/ for (int index = 0; index < 8; index++) begin
       hot_sets[index] = ($urandom_range(SETS / BANKS - 1) * BANKS) + (index % 2);
     end
 
@@ -478,7 +478,7 @@ module tb_set_array_unit #(
                          injected_double));
       end
       "reset": begin
-        for (int round = 0; round < 8; round++) begin
+        /*verilator unroll_disable*/ for (int round = 0; round < 8; round++) begin
           random_traffic(cycles / 8, 50, 85, 50, 60);
           reset_and_init(1 + $urandom_range(4));
 
