@@ -111,7 +111,12 @@ another. RSP up and DAT up transfers are routed by the slice field of their snoo
 request table for CompAck and WbData, to the entry that waits for them.
 
 On the way out, each port channel has a round-robin arbiter over the four slices and a credit counter
-for the cluster's credits. SNP, RSP down and DAT down have separate queues, so none waits for another.
+for the cluster's credits. SNP, RSP down and DAT down have separate queues, and RSP down and DAT
+down never wait for another channel. A snoop waits while an RSP down message to its core, offered by a
+slice in an earlier cycle, has not left, so a core receives the Comp of its Evict before any later
+snoop of the line. The port registers the core of every waiting RSP down message, and an arriving
+snoop records which of them it must follow. The check adds no cycle to a snoop that has nothing to
+wait for.
 The DAT down arbiter keeps the channel for a slice from a beat 0 of that slice until its next beat,
 whichever fill that beat belongs to. A slice that offers both beats of a fill in turn therefore sees
 them leave back to back, and the other slices wait meanwhile. A slice that offers beat 0 of another
@@ -188,6 +193,37 @@ one cycle apart could both choose one free way of a full set. Lookups two or mor
 hold, because the forwarding finds the older one's updates in the snoop build stage or in the update
 queue.
 
+When a link is contained, the link-down walk (``kmr_sf_lookup_walk``) removes from the snoop filters
+of the slice every line homed at the socket behind it. Link k leads to home
+``(socket + k + 1) mod 4``, and each rise of a ``link_down`` bit starts a pass over the 2,048 sets of
+the slice from the set that the walk has reached. A rise during a pass starts it again with the larger
+set of lost homes. Walk lookups rank below home snoops and the scrubber and above requests, but after
+three walk lookups in a row an offered request goes first, so requests keep at least one slot in four.
+A walk lookup reads one set of all four clusters and gives a record of kind 3, which belongs to no LTT
+entry. In each cluster the record offers the lowest way in state S or O whose tag names a lost home
+and which is readable, not busy and not the line of a CAM entry.
+
+The engine decides nothing else for a walk record. When an eviction entry is free, it takes the way
+offered in the lowest cluster and leaves the other offers to a later read of the set. The eviction
+entry enters the line in the hazard CAM, where requests for it are chained behind the walk, and holds
+the way busy. It sends SnpInv to every core of the offered presence vector, answers for contained
+cores as for any snoop, and discards the data of every SnpRespData. When all answers are in, a dirty
+answer is reported as lost data (POISON class, DETAIL 3), one direct update write frees the way, and
+the entry ends. The walk sends no Evict, uses no writeback buffer entry and sends nothing over the
+links.
+
+A set is read again at once while it has a lost way that can be taken, an offer not taken included,
+and after 32 cycles while its remaining lost ways are busy or their lines are in the CAM. A taken way
+is busy by the next read of its set, so each lost way is taken once. A way that a walk entry has taken
+but not yet freed still counts as lost, and the pass ends only when every set has been read with no
+lost way left. Lines that only a broadcast count covers cannot be found and are not snooped.
+
+Because one way is taken per record, a pass needs about 2,048 walk lookups plus one for each lost way
+of the slice. The specification's limit of 4,096 + 2P cycles allows two cycles for each of 2,048 + P
+lookups. With a walk lookup in at least every other cycle, a pass therefore meets the limit only while
+the lost ways of the slice, counted over its four clusters, number no more than P. A slice whose
+clusters hold more lost lines than that can exceed the limit.
+
 Hazard CAM and transaction table
 ================================
 
@@ -241,7 +277,8 @@ WbData and their beats find their entry without a search.
    * - wait snoop
      - a request that found a home snoop of its line in the slice, until that snoop ends
    * - parked
-     - a request that found no free way in its set, until an operation holding a way of the set ends
+     - a request that needs a way of its set and cannot take one yet, until it is woken (see
+       Victims, evictions and parking)
    * - snoop wait
      - a home snoop that found a local-only or undecided operation ahead of it
    * - active
@@ -259,6 +296,55 @@ Answers, CompAck, WbData headers and grants change the entry directly. Each such
 most one snoop filter entry, through a four-entry queue in front of the update path. One operation ends
 per cycle, and only while that queue is empty, so the lookup of a woken successor always sees the
 writes of the operation that woke it.
+
+Every LTT entry that waits directly on a core has a core timeout (TO_CORE). It waits on a core for the
+answer of a snoop already sent, for the beats that a SnpRespData announced, for the requester's
+CompAck once its fill, Comp or forward has been delivered, and for the requester's WbData once WbGo
+has left. The wait is counted in steps of 256 cycles against ceil(TO_CORE / 256) + 1 steps, and it
+starts again from zero whenever an answer, data beat, CompAck or WbData header arrives for the entry.
+An entry therefore expires between TO_CORE and TO_CORE + 512 cycles after its wait began. A limit of 0
+turns the timeout off. On expiry the entry asks for one cycle for the containment of every core that
+it still waits on (``m_contain_core``, bit ``8c + k``) and reports a TIMEOUT with level 0 (core), the
+lowest of those cores and its line. The reports of the slice's entries are taken in round-robin order
+and held until the slice takes them, after the reports of the home tracker and the remote side. The
+entry then keeps waiting, and it expires only once in each wait.
+
+A core whose bit is set in ``contain_core_mask`` (the CONTAIN_CORE register) is sent no more snoops.
+The pending snoops of every entry lose the core, and the engine makes up each message that an entry
+still needs from it, whether the snoop was sent or not. A snoop that was already on its way to the
+port when the bit rose still reaches the core, and its answer is made up too. The made-up messages
+enter the RSP up and DAT up paths of the slice ahead of the cluster's own, one per cycle, and the
+entries take them as the core's. RSP up and DAT up transfers that a contained core still sends are
+taken and dropped.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - owed by the contained core
+     - made up by the engine
+   * - snoop answer
+     - SnpResp with STATE I, and HIT set unless the snoop is a broadcast snoop
+   * - snoop answer, when the socket holds the line in O and the core is its only holder left in the
+       socket
+     - SnpRespData with DIRTY and HIT set, followed by two poisoned beats of zero data
+   * - missing beats of a SnpRespData
+     - poisoned beats of zero data
+   * - WbData after WbGo
+     - WbData with two poisoned beats of zero data, or cancelled when the lookup of the WriteBack
+       found that the core no longer held the line
+   * - CompAck
+     - CompAck
+
+A read whose data or forward was to come from a contained core completes with an error fill (ERR,
+STATE I, both beats poisoned). When the made-up answer carries data, the poisoned line also goes home
+as a WriteBack of the socket, in place of the dirty line that was lost. A home snoop passes the
+poisoned data to the home in its answer, and an eviction drops the made-up line when its repeated
+lookup finds other holders and otherwise writes it back. Every made-up dirty line that is sent home in
+one of these ways, and every made-up WbData that is not cancelled, is reported as lost data (POISON
+class, DETAIL 3) on ``m_lost_line``. A read from a contained core completes with an error fill at its
+decision, without a snoop or a snoop filter write, and its CompAck is made up. A WriteBack or Evict
+from a contained core completes with Comp, STATE I and ERR set, and a WriteBack receives no WbGo.
 
 Snoop filter update path
 ========================
@@ -350,11 +436,32 @@ is refused, so the request finds no way and parks. A new line whose CAM search i
 cycle of the probe is not yet in the CAM, and it is placed behind the eviction entry that the build
 stage writes a cycle later.
 
+A request that needs a way in its own cluster parks when it finds no way that it can take, when its
+victim needs an eviction entry and none is free, or when older requests already wait for a way of the
+same set in the same cluster. Waiting requests are served oldest first per set and cluster. A request
+counts as waiting from its first park until one of its lookups decides anything else. At that first
+park it records which requests were already waiting, and each of them leaves the record when it stops
+waiting, so the age of a request survives every repeated park. A request that has not parked before
+parks behind every waiting request of its set and cluster, and a waiting request parks again while any
+request of its record still waits. A request whose lookup decides anything else in the meantime, for
+instance to wait for a home snoop of its line, stops waiting and loses its age.
+
+Every parked request of a set, in any cluster, is woken and repeats its lookup when one of the
+following happens:
+
+* an operation that held a way of the set ends,
+* a waiting request of the set decides anything but a park, usually because it has taken its way,
+* a request parks behind older ones although the set had a way for it.
+
+A request that parked while its set offered a victim is also woken when any eviction entry is
+freed. Woken requests repeat their lookups in any order, and the younger ones park again behind
+the oldest, which takes the way.
+
 A parked request gives up its hazard CAM entry through the end arbiter, so its line's entries in the
 other clusters can be chosen as victims while it waits. When it repeats its lookup it inserts itself
 again at the tail of its line, behind any eviction of the line that started meanwhile. Two requests
 of different clusters whose sets are full of each other's lines therefore never park for each other
-for ever. Parking is not fair, because a woken request is not necessarily the oldest parked one.
+for ever.
 
 When the chosen way holds a line, the request also takes one of the slice's 16 eviction entries, which
 starts an eviction transaction on the victim line. The eviction sends SnpInv to every holder of the
@@ -369,11 +476,7 @@ after a home snoop has invalidated the requester's own copy, because the grant w
 into it. A new way is written at the decision with the tag, an empty presence vector and state S, and
 the requester's CompAck writes the final entry (presence of the requester only, and S or O as
 granted). A home snoop does not free a way that another operation holds, and clears only presence bits
-in it. A request that finds every way of its set busy, or no eviction entry free, is parked. It
-keeps its LTT and CAM entries, so later requests for its line stay chained behind it. It is woken,
-oldest first, when an operation holding a way of that set ends or an eviction entry is freed, and it
-repeats its lookup. While requests are parked on a set, new requests that need a way of that set park
-behind them, so the oldest parked request gets the next free way.
+in it.
 
 Home tracker and directory
 ==========================

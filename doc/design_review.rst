@@ -57,8 +57,8 @@ yet, and one marked not yet passing exists but has not passed against the design
      - high
      - Broadcast only on a miss of every valid way, one broadcast way per set with a count, release
        when the count reaches zero, dirty data found goes home.
-     - dv/unit/engine_lookup tests count_race and two_lost for the count, and dv/unit/engine test
-       ue_alias_set (planned)
+     - dv/unit/engine_lookup tests count_race and two_lost for the count, and dv/unit/slice test
+       ue_alias_set
    * - A7
      - A link goes down while the lost socket holds lines of this home. A later ReadUnique either
        grants M while the lost socket still reads, or fails forever, and directory sets fill up.
@@ -148,7 +148,7 @@ yet, and one marked not yet passing exists but has not passed against the design
      - One broadcast way per set with a count of lost lines. An Evict of an untracked line broadcasts
        and releases only when a core reports the line. The suggested set-wide snoop is not adopted,
        because no core can find every line of a snoop filter set without walking its cache.
-     - dv/unit/engine test bcast_stale_evict (planned)
+     - dv/unit/slice test bcast_stale_evict
    * - B5
      - After a bridge reset alone, the home grants its lines from memory while another socket still
        holds them in M, before that socket's walk has reached them.

@@ -206,6 +206,28 @@ Cover points
      - ``*/retrain_fail_shared_owned``
    * - fills of several slices interleaved on a cluster port, beat 0 first
      - ``port/interleave``
+   * - a snoop to a core held behind an older RSP down message to the same core
+     - ``port/rsp_order``
+   * - core timeout for a missing snoop answer, CompAck or WbData, the answers made up for a
+       contained core, and a read of a line whose only holder in an O socket is contained
+     - ``engine/contain_snoop``, ``engine/contain_ack``, ``engine/contain_wb``,
+       ``engine/contain_owned``, ``engine/hot_timeout``, ``top_ras/core``
+   * - link-down walk of the snoop filters, alone, under traffic and with a second link lost in the
+       middle of a pass, within 4,096 + 2P cycles
+     - ``engine_lookup/walk``, ``engine_lookup/walk_traffic``, ``engine_lookup/walk_two``,
+       ``engine/walk``
+   * - parked requests of one set woken oldest first
+     - ``engine/park_order``, ``engine/park_cycle``
+   * - a victim chosen next to the end of the operation that held its way
+     - ``engine_lookup/end_gap``
+   * - home transactions failed by a lost socket, back-invalidations open at the loss, and the
+       clean-up walk under traffic
+     - ``home/lost_read``, ``home/lost_victim``, ``home/lost_hot``
+   * - writeback data leaving while its home is lost, and a held own home without TO_REQ
+     - ``remote/down_wbdata``, ``remote/down_wbdata_2``, ``remote/hold_local``
+   * - two uncorrectable ways in one aliased set, a stale Evict of a line a broadcast snoop removed,
+       and a broadcast snoop crossing an Evict's Comp
+     - ``slice/ue_alias_set``, ``slice/bcast_stale_evict``, ``slice/bcast_evict_comp``
    * - reset in mid-traffic and an access in the first cycle after it, at the cluster port (with
        transfers and credits driven during reset), the link, the memory adapter and the register port
      - ``port/reset``, ``link/partner_reset``, ``link/reset_both``, ``mem/reset``,

@@ -8,13 +8,13 @@ on one 533 MHz clock, and the testbench is SystemVerilog with a C reference mode
 Verilator 5.052.
 
 The block is not complete. Every unit of the top level `kmr_top` exists, passes lint and elaboration
-and passes its own tests, except the slice tests listed in `dv/known_failures` and the home tests,
-whose testbench did not finish compiling within the build limit in the last CI run. In the two-socket system
-testbench, requests travel end to end through two `kmr_top` instances (a remote read, an
-intra-cluster forward, a cross-cluster read, a ReadUnique with invalidations, a WriteBack and Evict, a
-home snoop and the upgrade of a line held shared pass), on a build made before the latest engine,
-lookup and slice changes. The four-socket testbench builds against `kmr_top`, but none of its tests
-has passed yet. The features and checks still missing are listed under Known issues.
+and passes its own tests, except the tests listed in `dv/known_failures`. In the two-socket system
+testbench, requests travel end to end through two `kmr_top` instances with no stand-in: on the
+committed system testbench, with `kmr_engine` verilated as a hierarchical block, assertions on and the
+RTL of the previous landing, the remote read, the idle intra-cluster forward and the cross-cluster
+read pass. On a build with the slice as the block and assertions off, 31 of the 36 two-socket tests
+passed, the six two-socket race cases among them. The four-socket testbench has not yet passed a
+test. The features and checks still missing are listed under Known issues.
 
 ```
              cluster 0..3 (REQ, SNP, RSP, DAT, credited)
@@ -61,11 +61,11 @@ has passed yet. The features and checks still missing are listed under Known iss
 | unit | module | what is built |
 | --- | --- | --- |
 | common library | `kmr_fifo`, `kmr_credit_tx`, `kmr_credit_rx`, `kmr_rr_arb`, `kmr_secded_enc`, `kmr_secded_dec`, `kmr_crc32`, `kmr_crc32_pipe`, `kmr_ram_sp`, `kmr_ram_1r1w` | FIFOs, credit counters, round-robin arbiter, SECDED, zlib-compatible CRC-32, RAM wrappers that map arrays over 4,096 bits to ASAP7 macros |
-| cluster port (x4) | `kmr_port` | six credited channels, 64-entry request table, routing to slices without head-of-line blocking, per-channel arbitration of the slices, protocol error detection |
-| lookup path (x4) | `kmr_sf_lookup` | hazard CAM, one lookup per cycle over the four clusters' snoop filter sets, SECDED correction, tag compare, victim choice that refuses lines with active operations, update path with a 12-write queue per cluster that holds lookups of sets with pending writes, broadcast way with a count of lost lines, scrubber, error injection through INJECT |
+| cluster port (x4) | `kmr_port` | six credited channels, 64-entry request table, routing to slices without head-of-line blocking, per-channel arbitration of the slices, snoops held behind older RSP down messages to the same core, protocol error detection |
+| lookup path (x4) | `kmr_sf_lookup` | hazard CAM, one lookup per cycle over the four clusters' snoop filter sets, SECDED correction, tag compare, victim choice that refuses lines with active operations, update path with a 12-write queue per cluster that holds lookups of sets with pending writes, broadcast way with a count of lost lines, scrubber, the link-down walk that offers the ways of a lost home's lines, error injection through INJECT |
 | snoop filter and directory storage | `kmr_set_array` | banked set-associative array with per-entry SECDED, staged whole-set writes, initialization sweep |
-| engine (x4) | `kmr_engine` | transaction table of 64 request, 16 snoop and 16 eviction entries, the decision for ReadShared, ReadUnique, WriteBack and Evict (intra-cluster forward, cross-cluster read, invalidations before any forward or E/M grant, dataless grant, escalation), snoop filter evictions with back-invalidation, clean-victim Evict and dirty-victim writeback, broadcast snooping of sets with a broadcast or uncorrectable way, parking that gives up the hazard CAM entry, home snoops with chaining and answers, port egress, 96 line buffers |
-| home tracker (x4) | `kmr_home` | 64 entries with 4 kept for directory back-invalidations, home CAM with one chain per line, directory lookup and update, snoops to remote sockets and own clusters, memory reads and writes, line blocked until CompAck and write responses, opening after reset, TO_SNOOP timeout, error completions for a lost socket and the directory clean-up walk after HOLD, 64 line buffers |
+| engine (x4) | `kmr_engine` | transaction table of 64 request, 16 snoop and 16 eviction entries, the decision for ReadShared, ReadUnique, WriteBack and Evict (intra-cluster forward, cross-cluster read, invalidations before any forward or E/M grant, dataless grant, escalation), snoop filter evictions with back-invalidation, clean-victim Evict and dirty-victim writeback, broadcast snooping of sets with a broadcast or uncorrectable way, parking oldest first per set that gives up the hazard CAM entry, home snoops with chaining and answers, the core timeout TO_CORE and contained cores, invalidation of a lost home's lines after link down, port egress, 96 line buffers |
+| home tracker (x4) | `kmr_home` | 64 entries with 4 kept for directory back-invalidations, home CAM with one chain per line, directory lookup and update, snoops to remote sockets and own clusters, memory reads and writes, line blocked until CompAck and write responses, opening after reset, TO_SNOOP timeout, error completions for a lost socket that leave the directory entry as read, and the directory clean-up walk after HOLD with at most 12 cycles per set besides clean-ups, 64 line buffers |
 | directory (x4) | `kmr_dir` | per-way directory slice with lookup, victim choice, correction, broadcast-way recovery and walk |
 | remote side (x4) | `kmr_remote` | 48 remote tracker entries, 32-line writeback buffer answering home snoops, posted Evicts, one request queue per home, TO_REQ timeout, lost-line reports for a lost home |
 | slice (x4) | `kmr_slice` | engine, remote side and home tracker, with the routing of their link streams and the loopback that serves this socket's own lines |
@@ -74,7 +74,7 @@ has passed yet. The features and checks still missing are listed under Known iss
 | link switch | `kmr_link_switch` | per-link and per-VC arbitration of the four slices, a request queue per link and slice |
 | memory adapter | `kmr_mem` | two AXI4 256-bit master ports, two-beat bursts, poison on RUSER and WUSER, error events |
 | RAS unit | `kmr_ras` | APB4 register port, per-class error logs, interrupt, timeout configuration with the nesting check, CONTAIN_CORE mask, INJECT per slice; `sw/kmr_regs.h` is checked by the test `ras/header` |
-| top level | `kmr_top` | the units above, the error event merge that counts every event of a class (TIMEOUT and POISON from the slices, ports and links included), link containment after the initialization limit or a slice's timeout, ports idle in reset |
+| top level | `kmr_top` | the units above, the error event merge that counts every event of a class (TIMEOUT and POISON from the slices, ports and links included), link containment after the initialization limit or a slice's timeout, core containment from the slices' TO_CORE, ports idle in reset |
 
 ## Measured results
 
@@ -91,6 +91,7 @@ Every figure comes from the make target named beside it, at the seed in the test
 | request on the slice's port to forwarded snoop, idle intra-cluster forward | 14 cycles from the cluster port, of which the port takes about 3 | 8 cycles at the slice | `make test UNITS=engine` (test latency) |
 | request accepted at the cluster port to forwarded snoop issued, idle intra-cluster forward through `kmr_top` | at most 14 cycles | 12 cycles | `make test UNITS=two_socket` (test intra_cluster_forward) |
 | link switch transfers per cycle | 1 | 1.000 | `make test UNITS=link_switch` (test rate) |
+| link-down walk of one slice's snoop filters, quiet, under traffic, and with a second link lost during the pass | within 4,096 + 2P cycles (12,616, 12,356 and 11,980 for the copies held) | 3,682, 6,707 and 11,231 cycles | `make test UNITS=engine_lookup` (tests walk, walk_traffic, walk_two) |
 | worst setup slack after synthesis at 1,876 ps, slow corner | 0 or more | kmr_link +1,024 ps, kmr_mem +1,138 ps, kmr_port +763 ps, kmr_ras +708 ps, kmr_set_array +702 ps, kmr_dbuf +547.5 ps, kmr_link_switch +698.9 ps, kmr_sf_update +265.8 ps, kmr_home +202.3 ps, kmr_remote +395.5 ps | `make synth UNIT=<unit>` |
 | cells after synthesis | the update path of one slice at most 40,000 | kmr_sf_update 38,298, kmr_dbuf 91,422 (80 macros), kmr_link_switch 57,801 (3 macros), kmr_home 224,706 (112 macros), kmr_remote 168,025 (no macros) | `make synth UNIT=<unit>` |
 
@@ -126,27 +127,26 @@ weakness found while the units were built.
 
 | issue | reason |
 | --- | --- |
-| system simulation is too slow to run most system tests | with the C++ compiled at -O0 on a loaded machine, the two-socket testbench ran about 5 cycles per second (read_remote took 580 s) and the four-socket one about 3 cycles per second, whose bring-up alone takes 2,132 cycles; the four-socket conversion peaks at 8.5 GB and its compile took 85 minutes, and a -O1 compile of the two-socket build took over two hours |
-| the system tests have not run on the landed engine, lookup path and slice back end | on a build of the tree before this landing, the two-socket tests read_remote, intra_cluster_forward (12 cycles), cross_cluster_read, read_unique_invalidate, writeback_evict, home_snoop, read_after_store_cross_cluster, upgrade_sole_sharer, inclusion_rules and writeback_then_read_slow_bresp passed; snoop_in_wbgo_window read stale data (the WriteBack entry ended before the writeback buffer held the line, since fixed in the engine); fill_writeback_throughput and alias_set_back_to_back stopped on the former DAT down rule of the port checker, since reduced to the interface's rule; inval_before_forward and case_sys_forward_vs_home_inv gave no verdict within 1,800 s; the other two-socket tests, the six new two-socket race cases and link_init_limit have not run |
-| no four-socket test has passed | on a build of the tree before this landing, random_hot64 and link_retrain_resume stopped on the former port checker rule, case_sys_sf_evict_vs_forward hung on a read that needed a snoop filter victim (that tree had no snoop filter evictions), and race_forward_m_vs_home did not finish; the race class counts, the per-message link ledger and the tests link_error_links, link_retrain_resume and retrain_fail_errors have not run against the design |
-| the engine's timeouts and core containment are not built | TO_CORE, the contained-core answers and the slices' containment requests do not exist; `kmr_top` holds the CONTAIN_CORE mask but does not connect it to the slices, and ties their requests to zero |
-| TO_SNOOP and TO_REQ are counted in steps of 256 cycles | an entry expires between its limit and the limit plus 512 cycles, a tolerance that Kenmare-SCB Interface does not state; loopback entries of the remote side have no TO_REQ |
-| the home's link-down handling differs from Kenmare-SCB Interface in three places | snoop answers from live sockets in a failed transaction still clear their sharer bits, a directory back-invalidation waiting on the lost socket waits until that socket's clean-up walk starts instead of completing at once, and a writeback buffer entry whose WbData was being read out when its home was lost is dropped without a lost-line report |
-| the clean-up walk has no bound under traffic | it reads one set at a time and rereads a set while a way is busy, about 10 cycles per set when idle (worked out from the RTL, not measured) |
+| system simulation is slow | a flat two-socket build keeps one copy of the slice's C++ per instance (750 MB) and ran about 5 cycles per second; with `kmr_slice` as a Verilator hierarchical block it converted in 3 min 45 s (0.72 GB) and ran 87 to 100 cycles per CPU-second, but the bound `kmr_slice_chk` then also lands on Verilator's port wrapper and fails falsely, so those runs had assertions off; the committed testbench verilates `kmr_engine` as the block instead (`dv/sys/common/kmr_sys_hier.vlt`), whose build converted in 33 minutes (1.9 GB) and compiled in 21 minutes on a loaded machine, and ran read_remote in 220 s |
+| the system tests have not run on this landing's RTL | on the engine-block build of the previous landing's RTL with assertions on, read_remote, intra_cluster_forward, cross_cluster_read and inclusion_rules pass, and read_unique_invalidate and home_snoop stop on `a_snoop_own_slice` of `kmr_engine_chk` (not yet analysed whether the design or the hierarchical build is at fault); on the slice-block build with assertions off, 31 of the 36 two-socket tests passed (the six pair race cases among them), lone_reset_mid_traffic failed on a testbench race since fixed, retrain_fail_shared_owned on a reference model gap since fixed (its rerun did not finish in 2,400 s), case_sys_stall_snoop_home and stalled_core_contained on the missing core timeout of that RTL, and link_init_limit did not finish in 2,400 s |
+| no four-socket test has passed | the four-socket testbench was not built in this landing; its 17 new tests (races swept over crossing offsets, array errors through INJECT, a core stalled on lines of all four homes, lone and system resets) were checked by a lint against a stub of `kmr_top` only |
+| core containment has open windows | a snoop already queued toward the port can still reach a core contained after it was built; a read decided before its requester was contained gets a normal fill; a contained core's new request waits behind the line's other operations; the line of a core TIMEOUT report is read when the report is taken; the made-up WbData of a requester that no longer held the line and the dropping of late DAT beats are not tested; none of this has run at the slice or system level |
+| TO_CORE, TO_SNOOP and TO_REQ are counted in steps of 256 cycles | an entry expires between its limit and the limit plus 512 cycles, a tolerance that Kenmare-SCB Interface does not state |
+| the home's link-down handling differs from Kenmare-SCB Interface in two places | a read whose grant had left for a requester that is then lost records the grant, so that the clean-up walk poisons a line the requester may have written (the specification says such a transaction changes no directory state), and a failed transaction waits for the answers of live sockets instead of completing at once |
+| the link-down walk of the snoop filters can pass its bound | the engine takes one offered way per walk record, so a pass stays within 4,096 + 2P cycles only while the slice's lost ways over all four clusters are no more than P, and lines covered only by a broadcast way's count are not found by the walk |
 | a ReadUnique that escalated although the socket held the line in O is fixed only from the case's walk-through | no engine test reproduces it, and the slice test random_snoop that showed it has not run on the landed engine |
 | the stale read seen once under another random order of grants was not reproduced | the engine testbench can no longer reach that order; grant rates 30, 49, 51 and 70 pass |
-| a request lookup issued just before an operation ends might choose that line's way as a victim with old presence bits | found by reading the lookup path, not shown by any test |
-| the slice tests evict_alias, evict_alias_hot, random_hot, random_snoop_hot and random_wide are listed as known failures | evict_alias sees no snoop filter eviction in a set shared by more lines than ways (not yet analysed), and the other four do not finish, or only sometimes finish, within the 600 s per-test limit on the loaded CI machine; in a CI run of the previous commit, stopped before its end, the other twelve slice tests that had finished passed (wb_snoop, ru_snoop, bcast, random_snoop and random_wide among them); the slice testbench sends no requests from the links and reaches the snoop filter macros by hierarchical name |
-| the inclusion check of the system testbench has not been shown to fire | the copy with a deliberately dropped presence-bit update converted, but its compile did not finish, so the run the review table asks for has not been made |
+| a broadcast snoop could overtake an Evict's Comp and free the count of a lost dirty line | fixed in the cluster port, which holds a snoop behind an older RSP down message to the same core (port test rsp_order); the slice test bcast_evict_comp that showed the fault models the port's order only from this landing on |
+| the slice testbench sends no requests from the links | it reaches the snoop filter macros by hierarchical name to count lost lines, and its tests each run on one seed |
+| the inclusion check of the system testbench has not been shown to fire | the copy with a deliberately dropped presence-bit update (a test bug applied to a copy) has not been built with the new testbench |
 | poison from a cluster or a link is logged with line address 0 | the line is not known where the beat is taken |
 | Kenmare-SCB Interface is silent on four reset and RAS details | whether memory is reset with the bridge, `m_phy_retrain_req` being dropped in reset before `s_phy_retrain_done`, a write to INJECT in the cycle of an injection (it arms the next one), and PSLVERR and `irq` in reset (held low) |
-| the engine and slice mutant rows are not in CI | the engine's m028 is killed by random_2 on an older tree, m029 and m030 and the slice's m031 to m033 have not run; rows of home, snoop filter, directory, RAS and port were not rerun after their files changed in this landing |
-| mutants m024, m027 and m034 are waived as equivalent | m024 is proved by a SymbiYosys induction that assumes the engine's stream rule (formal/mutants/m024.sby), m027 and m034 by Yosys equivalence of every register and output (formal/mutants/m027.ys, m034.ys); m027 was last proved on an earlier remote tracker |
-| the hierarchical synthesis of `kmr_sf_lookup` did not finish after the victim line moved into the compare stage | it was stopped after 27 minutes in ABC; the last result, +57.4 ps and 412,101 cells, predates the change, and the flat run did not finish within its limit |
-| `kmr_engine`, `kmr_slice` and `kmr_top` have not been through `make synth` | synthesis of an earlier `kmr_engine` spent over 40 minutes in Yosys's SAT-based resource sharing and was stopped |
-| several files are longer than the 600-line split guideline | `kmr_ltt.v` (1,142 lines), `kmr_ltt_entry.v` (895), `kmr_top.v` (880), `kmr_home_table.v` (764), `kmr_engine.v` (717), `kmr_home.v` (712) and `kmr_engine_decide.v` (624) |
+| the engine and slice mutant rows are not in CI | the engine's m030 is killed by random_2, while m028 and m029 ran past the 600 s test limit before the engine testbench had its progress watchdog and have not been rerun since; the slice rows m031 to m033 have not run |
+| mutants m024, m027 and m034 are waived as equivalent | m024 is proved by a SymbiYosys induction that assumes the engine's stream rule (formal/mutants/m024.sby), m027 and m034 by Yosys equivalence of every register and output (formal/mutants/m027.ys, m034.ys); m024 and m027 were last proved before this landing changed `kmr_remote_wb.v` |
+| `kmr_sf_lookup` misses 533 MHz by 4.5 ps at the slow corner | with the CAM compares split into `kmr_hazard_cam_match` and hierarchical synthesis, the flow's synthesis steps (run outside `make synth`, which was not rerun) gave 423,124 cells, 128 macros and -4.5 ps setup slack; every failing endpoint lies on one path from `c_set_reg` through the update queue's pending check and the issue hold to the bank select and SRAM address |
+| `kmr_engine`, `kmr_slice` and `kmr_top` have not been through `make synth` | the resource-sharing stall of `kmr_engine` came from shift decodes in every transaction table entry, now written as compares (share on the flattened engine then took 39 s), but no whole run was made |
+| several files are longer than the 600-line split guideline | `kmr_ltt.v` (1,438 lines), `kmr_ltt_entry.v` (1,144), `kmr_home_table.v` (800), `kmr_engine.v` (778), `kmr_slice.v` (774), `kmr_sf_lookup.v` (764), `kmr_home.v` (694), `kmr_engine_decide.v` (676), `kmr_dir_resolve.v` (675) and `kmr_ras.v` (601) |
 | a duplicate search before landing (`duplicates --change`) found repeated code | the timeout counter and report block appears in both `kmr_remote_tracker.v` and `kmr_remote_wb.v`, the at-most-two-bits function in both `kmr_dir_resolve.v` and `kmr_sf_update_queue.v`, set scanning in both `kmr_home_walk.v` and `kmr_dir_resolve.v`, blocks of the same shape in the transaction table and home tracker files, repeated sequences in the system testbenches and the race counter, and the same credit accounting in the checkers of `kmr_port_datu` and `kmr_port_rspu`; none is yet folded into shared code |
-| parking is not fair | a woken request is not the oldest parked one, and new requests do not park behind parked ones |
 | a set whose free way or near-empty entry takes a double error can broadcast until reset | such a way is within two bits of the broadcast pattern and is taken as a lost broadcast way with the count 255 |
 | a WriteBack stays local-only until the writeback buffer takes its data | the specification answers a home snoop from the engine's buffer instead, so such a snoop waits on writeback buffer room |
 | the slice has one REQ stream toward the link switch | a request for a link without a REQ credit holds every request behind it, loopback ones included; this costs latency, not a deadlock |
@@ -166,5 +166,5 @@ weakness found while the units were built.
 | no unit has completed `make pnr` | kmr_mem reached global routing with positive setup and hold slack at both corners on estimated wires, and detailed routing ran out of memory at 11.8 GB; the larger units need reduced sizes, not yet chosen |
 | the RAM wrapper keeps arrays of 4,096 bits or fewer in flops | the 64 x 64 RSP receive buffer of the link layer is 4,180 flops although a register-file macro fits it, and each 32-line writeback buffer keeps 32,768 data bits in flops |
 | testbench files of the link layer are not formatted by Verible | the formatter stops on a macro token in `tb_link.sv` |
-| the system testbenches are not run by `make test` or CI | one build of the two-socket system converts in about 10 minutes into 750 MB of C++, and its compile took over two hours on the loaded machine; they run only when named |
-| CI does not finish and the home unit tests fail in it | in the last clean `.ci/run` (stopped unfinished after 35 minutes, during the mutants) lint passed 30 of 30 and elaboration 15 of 15, and `make test` ended 163 passed, 17 failed: all 16 home tests, because the home testbench's C++ compile (one 9.8 MB function at -Os) passed the 1,800 s build limit of `dv/bin/run`, and slice random_wide, which ran past the 600 s test limit and is now listed in `dv/known_failures`; the home tests passed 16 of 16 in the designer's own build the same day; lint and elaboration run beside the tests, which adds to the load |
+| the system testbenches are not run by `make test` or CI | they run only when named, because no system build has yet been shown to finish within a CI budget |
+| CI takes about 40 minutes | a whole `make ci` of this landing's units on the 8-core development machine, loaded by other builds, took 2,467 s (lint 1,311 s, elaboration 1,849 s, tests 2,444 s, mutants beside them) against an aim of ten minutes; the slice testbench compile and the Yosys elaboration of `kmr_top` (about 10 GB) set the length |
