@@ -398,9 +398,20 @@ module tb_slice;
   typedef struct {
     logic [`KMR_CRSPD_W-1:0] msg;
     longint due;
+    longint taken;
   } rspd_item_t;
   rspd_item_t rspd_q[CLUSTERS][$];
   int rspd_delay;
+
+  // snoops that the port holds behind older RSP down to their core
+  typedef struct {
+    logic [`KMR_CSNP_W-1:0] msg;
+    longint taken;
+    int older;
+  } snp_item_t;
+  snp_item_t snp_q[CLUSTERS][$];
+  int rspd_taken[CLUSTERS][CORES];
+  int rspd_given[CLUSTERS][CORES];
 
   // event counts
   int count_snoop[8];
@@ -423,6 +434,7 @@ module tb_slice;
   int count_window[3];
   int snoop_seen[CLUSTERS][MAX_LINES];
   int count_comp_crossed;
+  int count_comp_held;
   longint worst_latency;
 
   // memory of this socket's home lines
@@ -691,6 +703,64 @@ module tb_slice;
     request[c][k].phase = 2;
   endtask
 
+  function automatic bit evict_comp_queued(int c, int k);
+    if (!request[c][k].active || request[c][k].op != EV) return 0;
+    foreach (rspd_q[c][i])
+      if (rspd_q[c][i].msg[`KMR_CRSPD_CORE] == k
+          && rspd_q[c][i].msg[`KMR_CRSPD_REQID] == 6'(request[c][k].reqid))
+        return 1;
+    return 0;
+  endfunction
+
+  // the port's order: a snoop follows every RSP down to its core taken in an earlier cycle
+  function automatic bit snoop_held(int c, int i);
+    int k;
+    k = snp_q[c][i].msg[`KMR_CSNP_CORE];
+    for (int j = 0; j < i; j++) if (snp_q[c][j].msg[`KMR_CSNP_CORE] == k) return 1;
+    foreach (rspd_q[c][j])
+      if (rspd_q[c][j].msg[`KMR_CRSPD_CORE] == k && rspd_q[c][j].taken < snp_q[c][i].taken)
+        return 1;
+    return 0;
+  endfunction
+
+  task automatic snoop_taken(int c, logic [`KMR_CSNP_W-1:0] msg);
+    int k;
+    k = msg[`KMR_CSNP_CORE];
+    snp_q[c].push_back('{msg, cycle, rspd_taken[c][k]});
+    if (!snoop_held(c, snp_q[c].size() - 1)) begin
+      snoop_delivered(c, snp_q[c].pop_back());
+    end else begin
+      if (trace) $display("%0d SNP %0d.%0d held behind RSP down", cycle, c, k);
+      if (evict_comp_queued(c, k)) count_comp_held++;
+    end
+  endtask
+
+  task automatic snoop_delivered(int c, snp_item_t item);
+    int k;
+    k = item.msg[`KMR_CSNP_CORE];
+    if (rspd_given[c][k] < item.older)
+      fail($sformatf("snoop reached core %0d.%0d ahead of an older RSP down (%0d of %0d delivered)",
+                     c, k, rspd_given[c][k], item.older));
+    snoop_arrives(c, item.msg);
+  endtask
+
+  task automatic snoops_released();
+    for (int c = 0; c < CLUSTERS; c++) begin
+      int i;
+      i = 0;
+      while (i < snp_q[c].size()) begin
+        if (snoop_held(c, i)) begin
+          i++;
+        end else begin
+          snp_item_t item;
+          item = snp_q[c][i];
+          snp_q[c].delete(i);
+          snoop_delivered(c, item);
+        end
+      end
+    end
+  endtask
+
   // a snoop arrives at a core
   task automatic snoop_arrives(int c, logic [`KMR_CSNP_W-1:0] msg);
     int k;
@@ -718,9 +788,9 @@ module tb_slice;
     end
     count_snoop[op]++;
     snoop_seen[c][li]++;
-    if (request[c][k].active && request[c][k].op == EV && request[c][k].line == li)
-      foreach (rspd_q[c][i])
-        if (rspd_q[c][i].msg[`KMR_CRSPD_REQID] == 6'(request[c][k].reqid)) count_comp_crossed++;
+    if (request[c][k].active && request[c][k].op == EV && request[c][k].line == li
+        && evict_comp_queued(c, k))
+      count_comp_crossed++;
     if (snpid[6:0] >= 80) count_evict_snoop++;
     if (snpid[8:7] != SLICE) fail("snoop id of another slice");
     if (snoop_out[c][k][li]) fail($sformatf("second snoop for line %0d at core %0d.%0d", li, c, k));
@@ -1164,14 +1234,25 @@ module tb_slice;
         if (item.msg[`KMR_CRSPU_OP] == `KMR_OP_COMP_ACK) request[c][k].phase = 3;
       end
       if (datu_valid[c] && datu_ready[c]) void'(dat_q[c].pop_front());
-      if (snp_valid[c] && snp_ready[c]) snoop_arrives(c, snp_msg[c*`KMR_CSNP_W+:`KMR_CSNP_W]);
-      if (rspd_valid[c] && rspd_ready[c])
-        rspd_q[c].push_back('{rspd_msg[c*`KMR_CRSPD_W+:`KMR_CRSPD_W], cycle + rspd_delay});
+      if (snp_valid[c] && snp_ready[c]) snoop_taken(c, snp_msg[c*`KMR_CSNP_W+:`KMR_CSNP_W]);
+      if (rspd_valid[c] && rspd_ready[c]) begin
+        logic [`KMR_CRSPD_W-1:0] msg;
+        msg = rspd_msg[c*`KMR_CRSPD_W+:`KMR_CRSPD_W];
+        rspd_taken[c][msg[`KMR_CRSPD_CORE]]++;
+        rspd_q[c].push_back('{msg, cycle + rspd_delay, cycle});
+      end
       if (datd_valid[c] && datd_ready[c]) fill_beat(c, datd_msg[c*`KMR_CDATD_W+:`KMR_CDATD_W]);
     end
 
-    for (int c = 0; c < CLUSTERS; c++)
-      while (rspd_q[c].size() > 0 && rspd_q[c][0].due <= cycle) completion(c, rspd_q[c].pop_front().msg);
+    for (int c = 0; c < CLUSTERS; c++) begin
+      while (rspd_q[c].size() > 0 && rspd_q[c][0].due <= cycle) begin
+        rspd_item_t item;
+        item = rspd_q[c].pop_front();
+        rspd_given[c][item.msg[`KMR_CRSPD_CORE]]++;
+        completion(c, item.msg);
+      end
+    end
+    snoops_released();
 
     // WbData has left once its header and beats are taken
     for (int c = 0; c < CLUSTERS; c++) begin
@@ -1311,7 +1392,7 @@ module tb_slice;
   function automatic bit quiet();
     for (int c = 0; c < CLUSTERS; c++) begin
       if (req_q[c].size() || rsp_q[c].size() || dat_q[c].size() || fwd_q[c].size()
-          || rspd_q[c].size())
+          || rspd_q[c].size() || snp_q[c].size())
         return 0;
       for (int k = 0; k < CORES; k++) if (request[c][k].active) return 0;
     end
@@ -1571,7 +1652,7 @@ module tb_slice;
     end
   end
 
-  // A double error for the write of a core's CompAck, armed when its fill arrives. The CompAck write
+  // a double error for the write of a core's CompAck, armed when its fill arrives. The CompAck write
   // is the last one of the read, so nothing rewrites the way whole afterwards. The two bits stay
   // below the state field, so the lost way never reads as a broadcast way.
   task automatic arm_inject_at_fill(int c, int k, int set);
@@ -1932,7 +2013,7 @@ module tb_slice;
   endtask
 
   // an Evict whose entry a snoop removed first meets a set whose broadcast way covers a dirty lost
-  // line; it snoops the whole cluster, releases nothing, and the dirty line is found later
+  // line. It snoops the whole cluster and releases nothing, and the dirty line is found later.
   task automatic directed_bcast_stale_evict(int rounds);
     int c;
     int other;
@@ -1953,8 +2034,8 @@ module tb_slice;
       return;
     end
 
-    // a dirty line whose entry is lost with its last write; the first read of the set in the loop
-    // below turns it into the broadcast way
+    // a dirty line whose entry is lost with its last write, which the first read of the set in the
+    // loop below turns into the broadcast way
     reports = inject_reports;
     arm_inject_at_fill(c, 0, alias_set);
     run(c, 0, RU, lost);
@@ -1979,8 +2060,8 @@ module tb_slice;
       settle(BOUND);
       total = snoop_seen[c][line] - seen;
 
-      // 8: the Evict came first and the ReadUnique broadcast; 9: the snoop came first and the stale
-      // Evict broadcast; 1: the snoop came before the Evict was sent
+      // eight snoops mean the Evict came first and the ReadUnique broadcast, nine that the snoop came
+      // first and the stale Evict broadcast, one that the snoop came before the Evict was sent.
       if (total == CORES + 1) stale++;
       else if (total != CORES && total != 1)
         fail($sformatf("round %0d: %0d snoops of line %0d in cluster %0d", round, total, line, c));
@@ -1999,9 +2080,9 @@ module tb_slice;
     expect_broadcast("read of the lost dirty line", c, alias_set, 0, 0);
   endtask
 
-  // A broadcast snoop overtakes the Comp of an Evict that the slice has finished, as the separate
-  // RSP down and SNP queues of a cluster port allow. The evicting core still holds its line, but
-  // its HIT must not release the count that covers another, dirty lost line.
+  // a broadcast snoop meets an Evict whose Comp still waits in the port. The port holds the snoop
+  // until the Comp has reached the core, so the core answers without HIT and the count that covers
+  // another, dirty lost line stays.
   task automatic directed_bcast_evict_comp(int rounds);
     int c;
     int other;
@@ -2009,7 +2090,7 @@ module tb_slice;
     int line;
     int reports;
     int waited;
-    int crossed;
+    int held;
     c = 1;
     other = 2;
     lost = distinct_alias(3, -1);
@@ -2023,7 +2104,7 @@ module tb_slice;
     expect_injected("lost dirty line", reports);
     store(c, 0, lost);
 
-    crossed = 0;
+    held = 0;
     for (int round = 0; round < rounds; round++) begin
       line = 3 + round % alias_count;
       if (line == lost) continue;
@@ -2041,16 +2122,18 @@ module tb_slice;
       issue(other, round % CORES, RS, line);
       settle(BOUND);
       rspd_delay = 0;
-      crossed = count_comp_crossed;
+      held = count_comp_held;
       make_state(other, round % CORES, line, CI);
-      if (crossed > 0) break;
+      if (held > 0) break;
     end
-    if (crossed == 0) fail("no snoop reached a core while its Evict's Comp was on its way");
+    if (held == 0) fail("no snoop met a core while its Evict's Comp was in the port");
+    if (count_comp_crossed > 0)
+      fail($sformatf("%0d snoops reached a core ahead of its Evict's Comp", count_comp_crossed));
 
     // the dirty lost line must still be found by the next read of another cluster
     run(other, 7, RS, lost);
     expect_state("read of the lost dirty line", c, 0, lost, CI);
-    $display("reads that crossed an Evict's Comp %0d", crossed);
+    $display("snoops held behind an Evict's Comp %0d, ahead of it %0d", held, count_comp_crossed);
   endtask
 
   initial begin

@@ -136,7 +136,8 @@ weakness found while the units were built.
 | the link-down walk of the snoop filters can pass its bound | the engine takes one offered way per walk record, so a pass stays within 4,096 + 2P cycles only while the slice's lost ways over all four clusters are no more than P, and lines covered only by a broadcast way's count are not found by the walk |
 | a ReadUnique that escalated although the socket held the line in O is fixed only from the case's walk-through | no engine test reproduces it, and the slice test random_snoop that showed it has not run on the landed engine |
 | the stale read seen once under another random order of grants was not reproduced | the engine testbench can no longer reach that order; grant rates 30, 49, 51 and 70 pass |
-| a broadcast snoop could overtake an Evict's Comp and free the count of a lost dirty line | fixed in the cluster port, which holds a snoop behind an older RSP down message to the same core (port test rsp_order); the slice test bcast_evict_comp that showed the fault models the port's order only from this landing on |
+| a broadcast snoop could overtake an Evict's Comp and free the count of a lost dirty line | fixed in the cluster port, which holds a snoop behind an older RSP down message to the same core (port test rsp_order), and modelled in the slice testbench |
+| the socket's Evict of a line can reach its home before the evicting core has its Comp | the core keeps the clean line until the Comp arrives, so for a few dozen cycles the home lists the socket as I while a core holds the line in E; the slice test bcast_evict_comp shows it and is listed in `dv/known_failures`, and Kenmare-SCB Interface does not yet say whether such a core still counts as a holder |
 | the slice testbench sends no requests from the links | it reaches the snoop filter macros by hierarchical name to count lost lines, and its tests each run on one seed |
 | the inclusion check of the system testbench has not been shown to fire | the copy with a deliberately dropped presence-bit update (a test bug applied to a copy) has not been built with the new testbench |
 | poison from a cluster or a link is logged with line address 0 | the line is not known where the beat is taken |
