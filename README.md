@@ -11,8 +11,8 @@ The block is not complete. Every unit of the top level `kmr_top` exists, passes 
 and passes its own tests, except the tests listed in `dv/known_failures`. In the two-socket system
 testbench, requests travel end to end through two `kmr_top` instances with no stand-in: on the
 committed system testbench, with `kmr_engine` verilated as a hierarchical block, assertions on and the
-RTL of the previous landing, the remote read, the idle intra-cluster forward and the cross-cluster
-read pass. On a build with the slice as the block and assertions off, 31 of the 36 two-socket tests
+RTL of the previous landing, the remote read, the idle intra-cluster forward, the cross-cluster
+read, a WriteBack and Evict and the upgrade of a line held shared pass. On a build with the slice as the block and assertions off, 31 of the 36 two-socket tests
 passed, the six two-socket race cases among them. The four-socket testbench has not yet passed a
 test. The features and checks still missing are listed under Known issues.
 
@@ -128,7 +128,7 @@ weakness found while the units were built.
 | issue | reason |
 | --- | --- |
 | system simulation is slow | a flat two-socket build keeps one copy of the slice's C++ per instance (750 MB) and ran about 5 cycles per second; with `kmr_slice` as a Verilator hierarchical block it converted in 3 min 45 s (0.72 GB) and ran 87 to 100 cycles per CPU-second, but the bound `kmr_slice_chk` then also lands on Verilator's port wrapper and fails falsely, so those runs had assertions off; the committed testbench verilates `kmr_engine` as the block instead (`dv/sys/common/kmr_sys_hier.vlt`), whose build converted in 33 minutes (1.9 GB) and compiled in 21 minutes on a loaded machine, and ran read_remote in 220 s |
-| the system tests have not run on this landing's RTL | on the engine-block build of the previous landing's RTL with assertions on, read_remote, intra_cluster_forward, cross_cluster_read and inclusion_rules pass, and read_unique_invalidate and home_snoop stop on `a_snoop_own_slice` of `kmr_engine_chk` (not yet analysed whether the design or the hierarchical build is at fault); on the slice-block build with assertions off, 31 of the 36 two-socket tests passed (the six pair race cases among them), lone_reset_mid_traffic failed on a testbench race since fixed, retrain_fail_shared_owned on a reference model gap since fixed (its rerun did not finish in 2,400 s), case_sys_stall_snoop_home and stalled_core_contained on the missing core timeout of that RTL, and link_init_limit did not finish in 2,400 s |
+| the system tests have not run on this landing's RTL | on the engine-block build of the previous landing's RTL with assertions on, read_remote, intra_cluster_forward, cross_cluster_read, writeback_evict, upgrade_sole_sharer, read_after_store_cross_cluster and inclusion_rules pass, and read_unique_invalidate, home_snoop, snoop_in_wbgo_window, case_pair_sf_evict_vs_forward and case_pair_home_snoop_vs_sf_evict stop on `a_snoop_own_slice` of `kmr_engine_chk` on port 0 (not yet analysed whether the design or the hierarchical build is at fault); the other tests were not run on that build; on the slice-block build with assertions off, 31 of the 36 two-socket tests passed (the six pair race cases among them), lone_reset_mid_traffic failed on a testbench race since fixed, retrain_fail_shared_owned on a reference model gap since fixed (its rerun did not finish in 2,400 s), case_sys_stall_snoop_home and stalled_core_contained on the missing core timeout of that RTL, and link_init_limit did not finish in 2,400 s |
 | no four-socket test has passed | the four-socket testbench was not built in this landing; its 17 new tests (races swept over crossing offsets, array errors through INJECT, a core stalled on lines of all four homes, lone and system resets) were checked by a lint against a stub of `kmr_top` only |
 | core containment has open windows | a snoop already queued toward the port can still reach a core contained after it was built; a read decided before its requester was contained gets a normal fill; a contained core's new request waits behind the line's other operations; the line of a core TIMEOUT report is read when the report is taken; the made-up WbData of a requester that no longer held the line and the dropping of late DAT beats are not tested; none of this has run at the slice or system level |
 | TO_CORE, TO_SNOOP and TO_REQ are counted in steps of 256 cycles | an entry expires between its limit and the limit plus 512 cycles, a tolerance that Kenmare-SCB Interface does not state |
