@@ -168,4 +168,4 @@ weakness found while the units were built.
 | the RAM wrapper keeps arrays of 4,096 bits or fewer in flops | the 64 x 64 RSP receive buffer of the link layer is 4,180 flops although a register-file macro fits it, and each 32-line writeback buffer keeps 32,768 data bits in flops |
 | testbench files of the link layer are not formatted by Verible | the formatter stops on a macro token in `tb_link.sv` |
 | the system testbenches are not run by `make test` or CI | they run only when named, because no system build has yet been shown to finish within a CI budget |
-| CI takes about 20 minutes | a clean `.ci/run` of this landing on the 8-core development machine took 1,195 s and ended 275 passed, 0 failed, against an aim of ten minutes; the slice testbench compile and the Yosys elaboration of `kmr_top` (about 10 GB) set the length |
+| CI takes about 20 minutes | a clean `.ci/run` of this landing, made before the slice testbench took the port's order (that change was run on the slice tests alone), took 1,195 s on the 8-core development machine and ended 275 passed, 0 failed, against an aim of ten minutes; the slice testbench compile and the Yosys elaboration of `kmr_top` (about 10 GB) set the length |
