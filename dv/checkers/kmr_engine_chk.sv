@@ -72,7 +72,7 @@ module kmr_engine_chk (
       a_no_request_before_init :
       assert property (!m_init_done |-> !s_cl_req_ready[port]);
       a_snoop_own_slice :
-      assert property (m_cl_snp_valid[port] |-> m_cl_snp_msg[port*64+47-:7] < 7'd96);
+      assert property (m_cl_snp_valid[port] |-> m_cl_snp_msg[port*64+40+:7] < 7'd96);
 
       // A snoop is built a cycle before it shows, from pending bits that the mask cleared a cycle
       // earlier still, so only a core contained at least two cycles ago is safe from new snoops.
