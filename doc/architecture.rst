@@ -197,8 +197,10 @@ When a link is contained, the link-down walk (``kmr_sf_lookup_walk``) removes fr
 of the slice every line homed at the socket behind it. Link k leads to home
 ``(socket + k + 1) mod 4``, and each rise of a ``link_down`` bit starts a pass over the 2,048 sets of
 the slice from the set that the walk has reached. A rise during a pass starts it again with the larger
-set of lost homes. Walk lookups rank below home snoops and the scrubber and above requests, but after
-three walk lookups in a row an offered request goes first, so requests keep at least one slot in four.
+set of lost homes. A walk lookup goes first in any slot that follows a lookup of another source, so
+the walk has at least every other slot under any load of home snoops. Otherwise walk lookups rank
+below home snoops and the scrubber and above requests, and after three walk lookups in a row an
+offered request goes first, so that requests keep at least one slot in four against the walk.
 A walk lookup reads one set of all four clusters and gives a record of kind 3, which belongs to no LTT
 entry. In each cluster the record offers the lowest way in state S or O whose tag names a lost home
 and which is readable, not busy and not the line of a CAM entry.
@@ -212,17 +214,28 @@ answer is reported as lost data (POISON class, DETAIL 3), one direct update writ
 the entry ends. The walk sends no Evict, uses no writeback buffer entry and sends nothing over the
 links.
 
-A set is read again at once while it has a lost way that can be taken, an offer not taken included,
-and after 32 cycles while its remaining lost ways are busy or their lines are in the CAM. A taken way
-is busy by the next read of its set, so each lost way is taken once. A way that a walk entry has taken
-but not yet freed still counts as lost, and the pass ends only when every set has been read with no
-lost way left. Lines that only a broadcast count covers cannot be found and are not snooped.
+A set is read again at once when its record took no way but offered one, which happens when no
+eviction entry is free. It is read again after 16 cycles when its record took a way and lost ways are
+left, and while its remaining lost ways are busy or their lines are in the CAM. The delay after a take
+lets the write that frees the taken way usually reach the array first. A read of the set would
+otherwise wait at issue for that write and hold every lookup behind it. Up to 32 sets wait out the
+delay, and a set that finds that queue full is read again at once. A taken way is busy by the next
+read of its set, so each lost way is taken once. A way that a walk entry has taken but not yet freed
+still counts as lost, and the pass ends only when every set has been read with no lost way left.
 
 Because one way is taken per record, a pass needs about 2,048 walk lookups plus one for each lost way
-of the slice. The specification's limit of 4,096 + 2P cycles allows two cycles for each of 2,048 + P
-lookups. With a walk lookup in at least every other cycle, a pass therefore meets the limit only while
-the lost ways of the slice, counted over its four clusters, number no more than P. A slice whose
-clusters hold more lost lines than that can exceed the limit.
+of the slice, W in the bound of Kenmare-SCB Interface, section Link down. That bound allows two cycles
+for each of 2,048 + W lookups, and the walk has at least every other slot, so the bound holds for any
+number of lost ways as long as the engine takes an offer with each record. The reads of one set are
+also spaced by the delay after each take, so a set with K lost ways needs about 25K cycles from its
+first read. The 32K term of the bound covers this for the set that the sweep reaches last. The 16
+eviction entries keep up with one take in every other cycle while a walk entry lasts no more than 32
+cycles. An entry lasts longer when the cluster answers its SnpInv slowly. Its offers are then left for
+later reads of the set, and the walk runs at the pace of the answers.
+
+A set with a broadcast way may hold lines of the lost home that no way names. Without their
+addresses they cannot be snooped, so the walk leaves the broadcast way and its count unchanged, and
+such a line stays in its core until the core evicts it.
 
 Hazard CAM and transaction table
 ================================
@@ -239,7 +252,8 @@ socket alone:
   decision to its end,
 * the invalidation phase of an escalated ReadUnique, until every invalidation has been answered,
 * an escalated request whose grant has arrived, until its CompAck,
-* a core WriteBack, from its decision (and WbGo) until its WbData header and beats have arrived,
+* a core WriteBack, from its decision (and WbGo) until its WbData header and beats have arrived, and
+  a cancelled WriteBack until it ends,
 * the back-invalidation phase of a snoop filter eviction,
 * the broadcast snoop of any operation.
 
@@ -311,8 +325,10 @@ entry then keeps waiting, and it expires only once in each wait.
 
 A core whose bit is set in ``contain_core_mask`` (the CONTAIN_CORE register) is sent no more snoops.
 The pending snoops of every entry lose the core, and the engine makes up each message that an entry
-still needs from it, whether the snoop was sent or not. A snoop that was already on its way to the
-port when the bit rose still reaches the core, and its answer is made up too. The made-up messages
+still needs from it, whether the snoop was sent or not. A snoop that is still held in the engine's
+snoop register toward the port when the bit rises is withdrawn, and the register then stays empty for
+one cycle so that the port's ordering state starts clean. Its answer is made up like any other. The
+made-up messages
 enter the RSP up and DAT up paths of the slice ahead of the cluster's own, one per cycle, and the
 entries take them as the core's. RSP up and DAT up transfers that a contained core still sends are
 taken and dropped.
@@ -345,6 +361,17 @@ one of these ways, and every made-up WbData that is not cancelled, is reported a
 class, DETAIL 3) on ``m_lost_line``. A read from a contained core completes with an error fill at its
 decision, without a snoop or a snoop filter write, and its CompAck is made up. A WriteBack or Evict
 from a contained core completes with Comp, STATE I and ERR set, and a WriteBack receives no WbGo.
+
+The decision checks containment of the requester before anything else, so a contained core's request
+never waits behind other operations on its line or for a home snoop. A request that is already
+waiting when its core is contained (chained, waiting for a snoop, or parked for a way) is decided
+again at once and fails the same way. A read decided before its requester was contained completes
+with an error fill if beat 0 of its fill has not yet left, and its CompAck is made up. A forward or a
+dataless grant already sent is not taken back, and the contained core then counts as holding what
+the read granted it. Beats still missing behind a SnpRespData or WbData header that the contained core
+sent itself are made up as poisoned beats and reported as lost data, and later WbData beats of a
+WriteBack are dropped once its header has been made up. An entry ends only after its TIMEOUT report
+has been taken, so the reported line is always the entry's own.
 
 Snoop filter update path
 ========================
@@ -540,16 +567,18 @@ The entry keeps waiting until the link is contained and then completes as for a 
 
 When a link is contained, the home tracker takes and drops every request, response and data beat that
 arrives from it. A transaction that still needs a snoop answer, CompAck or WbData from the lost socket
-stops waiting for it and is marked failed. A failed read completes with an error grant, which gives
-the requester no state, and dirty data that it has received still goes to memory. A failed transaction
-still waits for the answers of live sockets, so that their data lands, but its end writes the
-directory entry back as its lookup read it. Answers of live sockets therefore clear no sharer bit, and
-the lost socket stays in the entry for the clean-up walk. A read whose grant has already left for the
-lost requester is not failed. It stops waiting for the CompAck and records the grant, because the
-requester may have written the line, and the clean-up walk then poisons it if the requester was made
-the owner. A contended RdShared for a line that a lost socket holds in S is not turned into RdUnique,
-so it is granted S without a snoop of the lost socket. A way whose entry names a lost sharer is not
-chosen as a victim, and the transaction looks up again.
+stops waiting for it and is marked failed. A failed read decides at once and sends an error grant,
+which gives the requester no state, without waiting for the answers of live sockets. The entry itself
+still waits for those answers, so that their data lands and the line stays blocked, and dirty data
+that reaches it before or after the error grant goes to memory. Its end writes the directory entry
+back as its lookup read it. Answers of live sockets therefore clear no sharer bit, and the lost socket
+stays in the entry for the clean-up walk. A read whose grant has already left for the lost requester
+is not failed. It stops waiting for the CompAck and records the grant, because the requester may have
+written the line, and the clean-up walk then poisons it if the requester was made the owner. A read
+that still waits for its memory data has sent no grant, so it fails. A contended RdShared for a line
+that a lost socket holds in S is not turned into RdUnique, so it is granted S without a snoop of the
+lost socket. A way whose entry names a lost sharer is not chosen as a victim, and the transaction
+looks up again.
 
 A back-invalidation that is under way when a sharer's link is contained fails in the same way. It
 ends once the live sharers have answered, writes any dirty data to memory and leaves the victim's
@@ -604,13 +633,15 @@ error of their data header, in the order they arrive, and land in the buffer of 
 fills the core once its invalidations are answered. After the core's CompAck the entry sends CompAck
 to the home, with TAG set to the SRC_TAG of the Data, and is freed.
 
-The remote side keeps one REQ queue of eight messages for each of links 0 to 2 and the loopback.
-Requests, WriteBacks and posted Evicts enter the queue of their home in the order in which the engine
-hands them over, so they leave in decision order. In one cycle a WriteBack goes ahead of an Evict and
-an Evict ahead of a request. A round-robin arbiter moves the queue heads into a two-entry output stage,
-so a full queue never holds back the engine's messages for another home. The slice has only one REQ
-stream toward the link switch, and a message for a link without REQ credit therefore holds the
-messages behind it until the credit returns.
+The remote side keeps a queue of unsent entries for each of links 0 to 2 and the loopback, deep
+enough for every tracker and writeback buffer entry, so an escalation is taken as soon as a tracker
+entry is free and a WriteBack line as soon as a writeback buffer entry is free. Posted Evicts wait in
+an eight-message queue of their home. Each home has its own REQ stream out of the slice, through a
+two-entry buffer, and the link switch carries the stream of slice s and link k on its input 3s + k,
+so a link without REQ credit holds back only its own requests. Requests for one line keep their
+order, and a read never passes an earlier WriteBack or Evict of its line. An Evict may pass a
+WriteBack or read of another line to the same home. The queues of a home are cleared while its link
+is down.
 
 The writeback buffer takes dirty lines from core WriteBacks and from evictions when the line leaves
 the socket. It has 32 entries and a line buffer of its own with one line per entry. Beat 0 of a line
@@ -750,6 +781,73 @@ exactly one sharer bit is set and that socket holds the line in O. State 0 is a 
 entry and 3 the broadcast way. The request tables, CAMs, tracker state and link receive buffers are
 flops.
 
+Configurations
+==============
+
+The sizes of every slice are set in ``rtl/include/kmr_defs.vh``, and each width, index and entry field
+position is derived from them. The shipped configuration is the default, and it is what ``make synth``
+and ``make pnr`` build. A testbench selects the reduced configuration with the define ``KMR_SMALL``.
+It shrinks the arrays and trackers of every slice so that full trackers, snoop filter evictions and
+directory evictions occur within a few hundred requests, and so that the verilated model is several
+times smaller.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - size per slice
+     - shipped
+     - ``KMR_SMALL``
+   * - snoop filter sets per cluster
+     - 2,048
+     - 16
+   * - snoop filter ways
+     - 20
+     - 4
+   * - snoop filter banks per cluster
+     - 8
+     - 8
+   * - snoop filter tag and entry with check bits
+     - 27 and 44 bits
+     - 34 and 51 bits
+   * - directory sets
+     - 4,096
+     - 32
+   * - directory ways
+     - 16
+     - 4
+   * - directory tag and entry with check bits
+     - 24 and 37 bits
+     - 31 and 44 bits
+   * - home tracker entries, of which kept for back-invalidations
+     - 64, 4
+     - 16, 4
+   * - remote tracker entries
+     - 48
+     - 12
+   * - writeback buffer entries
+     - 32
+     - 8
+   * - LTT request, snoop (snoop handler) and eviction entries
+     - 64, 16, 16
+     - 16, 4, 4
+   * - line buffers of the engine, home tracker and writeback buffer
+     - 96, 64, 32
+     - 24, 16, 8
+   * - REQ credits of each cluster port
+     - 64
+     - 16
+
+The set hash of both arrays is the XOR of three set-wide groups of the line address above the slice
+bits, and the tag holds the remaining address bits (the home bits excepted for the directory). Tag,
+set and slice therefore give the line back at either size. The message fields keep their widths (REQID,
+SNPID, the link TAG and its entry field), and an index narrower than its field is zero-extended into
+it. The request table of a cluster port keeps its 64 entries at both sizes, because it is indexed by
+the 6-bit REQID, which the cluster may choose freely among its outstanding requests. Only the REQ
+credits are reduced. Link credits, the replay buffer, the scrubber and the timeouts are the same in
+both configurations. In the reduced configuration every array of a slice holds 4,096 bits or fewer,
+so the RAM wrappers keep it in flops.
+
 Link layer
 ==========
 
@@ -789,9 +887,11 @@ RAS unit
 The RAS unit holds the registers of Kenmare-SCB Interface, section Registers. It takes one-cycle error
 events from the slices, the ports, the links and the memory adapter, with their source fields, and
 keeps the per-class logs, the interrupt status and the containment state. The timeout limits are
-checked for their order when written. Per cycle, at most one event of each class is logged. Events of
-one class that occur in the same cycle are all counted, and the one from the lowest-numbered source
-becomes the first if the log is empty.
+checked for their order when written. Each class carries a count of its events per cycle through two
+register stages of adders, sums over groups of eight sources and then the class total, so every event
+is counted and the log sees it two cycles after it happened. The event of the lowest-numbered source
+becomes the first if the log is empty. The memory adapter passes its counts once per cycle and drops
+none.
 
 The events reach the RAS unit through ``kmr_top_events``, which merges the sources of each class and
 fills in their LOG_INFO fields. The classes with sources of several kinds take them in this order.
@@ -876,7 +976,10 @@ Kenmare-SCB Interface.
 * The home keeps a line blocked until the write response of every memory write it issued for the line,
   as well as the CompAck, so memory is never read before an earlier write has completed.
 * A core WriteBack is local-only from WbGo until its data arrives, so a home snoop in that window
-  waits and takes the data from the LTT entry's buffer.
+  waits and takes the data from the LTT entry's buffer. Once the data has arrived the WriteBack no
+  longer waits on writeback buffer room: a home snoop takes the line from the LTT entry's buffer, or
+  from the engine's outgoing WriteBack queue, where the line is then dropped. The engine offers a line
+  to the remote side only while a writeback buffer entry is free, so an offer never waits on a home.
 * A request parked for a way is not local-only, and home snoops pass it. Two sockets that each wait
   for ways in a set that the other's pending snoops would free therefore cannot block each other.
 * A set has at most one broadcast way with a count of lost lines, released only by a broadcast snoop

@@ -457,11 +457,12 @@ request for a line is outstanding the core sends no other request for that line.
 ReadShared is sent only from I. ReadUnique is sent from I or S. WriteBack is sent only from M and
 Evict only from E or S, so no line is ever dropped without a request. A core that sends WriteBack
 keeps the dirty line and answers snoops for it until WbGo arrives. It then sends the WbData header
-with the request id, with CANCEL set if a snoop has meanwhile taken the line, and otherwise two DAT up
-beats with WB set, and goes to I. A core that sends Evict keeps the clean line and answers snoops for
-it until the Comp arrives, and then goes to I. A core acknowledges every fill and every dataless grant
-with CompAck, including error fills. A request id may be used again once the request is no longer
-outstanding.
+with the request id, with CANCEL set if a snoop has meanwhile taken the line, and otherwise two DAT
+up beats with WB set, and goes to I. A core that sends Evict goes to I in the cycle in which it
+sends it. From then on it holds no copy of the line and does not read it, and it answers every snoop
+of the line as a core in I does, with SnpResp, STATE I and HIT clear. The Comp only ends the
+request. A core acknowledges every fill and every dataless grant with CompAck, including error
+fills. A request id may be used again once the request is no longer outstanding.
 
 How the bridge serves a read depends on the holders of the line in the socket, which the snoop filters
 record, and on the socket-level state (I, S or O, where O means the home has granted this socket
@@ -589,10 +590,17 @@ requester treats it as its fill.
      - 
 
 STATE carries the new state, and HIT is set when the core state was not I. A core whose WriteBack
-waits for WbGo is in M, and a core whose Evict waits for its Comp is in E or S. Only broadcast snoops
-(see Array errors) reach cores that do not hold the line. Any other snoop that a core answers from I
-is a protocol error, which the bridge logs. It then completes the operation as if the core had
-answered with I, and a read that depended on the data completes with an error fill.
+waits for WbGo is in M, and a core whose Evict waits for its Comp is in I.
+
+A snoop can reach a core that no longer holds the line when the core has sent Evict of the line in or
+before the cycle in which the snoop arrives. The bridge has then received that Evict before the
+answer, and the answer is not an error. The operation goes on as if the core had not held the line. A
+read that was to receive the line from that core, through a forward or the data of SnpShared or
+SnpUnique, is served from the holders left in the socket, or escalates to the home when none is left,
+and it receives the latest value in a state that the request table allows. Broadcast snoops (see Array
+errors) also reach cores that do not hold the line. Any other snoop that a core answers from I is a
+protocol error, which the bridge logs. It then completes the operation as if the core had answered
+with I, and a read that depended on the data completes with an error fill.
 
 Rules for the cluster
 ---------------------
@@ -611,6 +619,8 @@ The bridge relies on the following. A cluster that breaks one is outside this sp
 * WriteBack has two phases. The core holds the line until WbGo and then sends WbData, cancelled and
   without beats if a snoop has taken the line.
 * Evict and WriteBack are the only ways a core gives up a line outside a snoop.
+* A core that sends Evict holds no copy of the line from that cycle on, does not read it, and answers
+  every snoop of it as a core in I.
 * A forwarding target sends the data straight to the requester inside the cluster, with the state that
   the snoop table gives.
 
@@ -627,8 +637,7 @@ Guarantees of the bridge
 * Dirty data always has exactly one holder in the system.
 * Every WriteBack receives WbGo and every Evict receives Comp, except from a contained core, which
   receives Comp with ERR.
-* A Comp or WbGo and a later snoop to the same core leave the port in that order, so a core that
-  waits for the Comp of its Evict never answers a later snoop of the line with HIT. RSP down never
+* A Comp or WbGo and a later snoop to the same core leave the port in that order. RSP down never
   waits for SNP, and the wait of a snoop is bounded by the cluster's RSP down credits.
 * A failed read completes with a fill with ERR set, STATE I and both beats poisoned.
 * The bridge takes every RSP up and DAT up transfer and returns its credit.
@@ -1047,7 +1056,7 @@ Registers
 =========
 
 The register port is an APB4 slave on ``clk``. It completes every access with no wait states, except
-while ``rst`` is asserted, when PREADY is low. It answers with PSLVERR for an address that is not in
+while ``rst`` is asserted, when PREADY, PSLVERR, PRDATA and ``irq`` are low. It answers with PSLVERR for an address that is not in
 the map, for a write with PSTRB other than ``4'hF`` and for a write that is refused. A refused write
 changes nothing. PPROT is ignored. Reserved bits read as zero and ignore writes.
 
@@ -1188,7 +1197,9 @@ TO_CORE, TO_SNOOP and TO_REQ must satisfy ``TO_CORE >= 4,000``, ``TO_SNOOP >= TO
 ``TO_REQ >= TO_SNOOP + 4,000``. A write that would break any of the three is refused, so limits are
 raised outermost first and lowered innermost first.
 
-INJECT arms one array error. ARM is cleared by the hardware when the error has been injected. The
+INJECT arms one array error. ARM is cleared by the hardware when the error has been injected. A write
+to INJECT in the cycle of that injection takes effect after the clear, so a write that sets ARM then
+arms the next error. The
 error goes into the next entry whose content the bridge changes in the selected array (TARGET 0 the
 snoop filter of CLUSTER in SLICE, TARGET 1 the directory of SLICE), that is the way named by the next
 snoop filter update or directory update there, whatever its set. Ways that a read-modify-write writes
@@ -1202,10 +1213,15 @@ PERF_LOOKUP k counts every snoop filter lookup made for a request of port k, fir
 repeated lookups alike. CLEAR sets PERF_CYCLES and every PERF_LOOKUP to zero.
 
 Each error class n has a log of four registers. COUNT counts every error of the class and stops at
-65,535. The first error sets VALID and records its line address (zero when it is not known) and its
-source. An error while VALID is set sets OVERFLOW and changes nothing else but COUNT. Writing 1 to
-VALID clears the whole log of the class. Every logged error sets its class bit in IRQ_STATUS, and
-``irq`` is high while any bit is set in both IRQ_STATUS and IRQ_ENABLE.
+65,535. The first error sets VALID and records its line address and its source. The line address is
+that of the line concerned for DIR_CE, DIR_UE, TIMEOUT, MEM and POISON (for poisoned data from a
+cluster or a link, the line of the transaction that receives it) and zero for the other classes. An
+error while VALID is set sets OVERFLOW and changes nothing else but COUNT. Several errors of one class
+can arrive in the same cycle, from different sources or from one source. Each of them is counted,
+and they are taken one after the other in an order that is not specified, so an empty log records one
+of them and sets OVERFLOW. Writing 1 to VALID clears the whole log of the class. Every logged error
+sets its class bit in IRQ_STATUS, and ``irq`` is high while any bit is set in both IRQ_STATUS and
+IRQ_ENABLE.
 
 .. list-table::
    :header-rows: 1
@@ -1277,8 +1293,12 @@ is not up 65,536 cycles after the sweep ends is contained (BY_INIT) as if it had
 for lines of another socket wait for their link to come up, or complete with an error once it is
 contained.
 
-A socket's clusters are reset together with its bridge. The registers are accessible from the first
-cycle after ``rst`` falls, also during the sweep.
+A socket's clusters are reset together with its bridge, and so are the memory controllers behind its
+AXI ports. They keep their contents, but no response to a request made before the reset may arrive
+after it, because the bridge uses every AXI ID again from the first cycle after ``rst`` falls. A
+retrain request (``m_phy_retrain_req``) falls when ``rst`` is asserted, also before
+``s_phy_retrain_done`` has answered it. The registers are accessible from the first cycle after
+``rst`` falls, also during the sweep.
 
 Errors, poison and containment
 ==============================
@@ -1298,7 +1318,12 @@ Timeouts
 --------
 
 Only entries that wait directly on a core or on another socket have a timeout. Each counts the cycles
-for which it has waited for its current answer and starts again from zero when the answer arrives.
+for which it has waited for its current answer and starts again from zero when the answer arrives. A
+wait begins when the entry starts to wait, which is no later than the cycle in which the bridge sends
+the snoop, grant, WbGo or request that the answer belongs to, and it begins again with every answer
+that the entry receives, each data beat included. The count advances in steps of 256 cycles, so an
+entry times out no earlier than its limit and no later than its limit plus 512 cycles after its wait
+began.
 
 .. list-table::
    :header-rows: 1
@@ -1338,8 +1363,34 @@ socket that waited for the contained core's data or forward completes with an er
 CompAck of a contained core is taken as received, and a missing WbData as two poisoned beats, which go
 home like any written-back line. A contained core is expected to stay silent, and one that later
 forwards data to another core is outside this specification. Reads from a contained core complete with
-an error fill, and its WriteBacks and Evicts with Comp and ERR. The bridge takes and drops later
-messages from the core. A core stays contained until ``rst``.
+an error fill, and its WriteBacks and Evicts with Comp and ERR. A core stays contained until ``rst``.
+
+The port sends a contained core no SNP message after the first cycle in which its CONTAIN_CORE bit is
+set. A snoop that was built for the core but had not yet left the port is withdrawn and answered for
+the core as above.
+
+Requests of a contained core complete at their decision and change no snoop filter state. They do
+not wait behind other operations on their line or for a home snoop. A request that still waits in
+one of these ways, or for a snoop filter way, when its core is contained is decided again at once and
+completes in the same way.
+
+A read that was decided before its requester was contained completes with an error fill if the first
+beat of its fill has not left by then, and its CompAck is made up. A forward or dataless grant is
+still sent as decided. The core is taken to hold the line that the read granted it, so a later snoop
+of the line is answered for it as above, and the line goes home poisoned if the socket holds it in O
+and no other core holds it.
+
+When the core has sent the SnpRespData or WbData header and is contained before all its beats have
+arrived, the missing beats are made up as poisoned beats and used as the core's. The requester is then
+filled in the state that the answer gives, and a home snoop answer or writeback carries the poisoned
+beats. A missing WbData is taken as cancelled, and nothing goes home, when the WriteBack was decided
+after a snoop had taken the line from the core. Every line that containment poisons is logged once in
+the POISON class as lost data.
+
+The bridge takes every later RSP up message of a contained core and drops it, which it can tell from
+CORE. A DAT up beat carries no core, so a beat of a contained core is dropped by its ID while the
+operation that waited for it is still open. A beat that the core sends after that operation has ended
+is outside this specification.
 
 Link down
 ---------
@@ -1352,23 +1403,36 @@ every message sent to it.
 As a requester, the socket completes every transaction bound for the lost home at once. Reads receive
 error fills, and writebacks drop their data, which is logged as lost. New requests for lines of the
 lost home complete with error fills, even when the line is cached in the socket. The socket walks its
-snoop filters and invalidates every line homed at the lost socket, dropping any dirty data and logging
-it as lost. The walk ends within ``4,096 + 2P`` cycles, where P is the largest number of copies (core
-and line pairs) held in one cluster, so within 266,240 cycles.
+snoop filters and invalidates every line homed at the lost socket that a snoop filter way holds,
+dropping any dirty data and logging it as lost. The walk ends within ``4,096 + 2M + 32K`` cycles of
+the last containment, where M is the larger of W and P. W is the number of snoop filter ways in S or
+O that hold a line of a lost home, counted over the four clusters in the slice that has the most. P
+is the largest number of copies (core and line pairs) held in one cluster, and K the largest number
+of such ways in one set index of one slice, over its four clusters. W is at most 163,840, P at most
+131,072 and K at most 80, so the walk ends within 334,336 cycles whatever the snoop filters hold.
+
+Lines that only a broadcast way's count covers (see Array errors) have no known address, so the walk
+cannot snoop them. It leaves the broadcast way and its count as they are. A core may therefore keep
+such a line of the lost home until it evicts it, and its own requests for the line complete with
+error fills as above.
 
 As a home, the socket waits for HOLD (524,288 cycles by default), which covers the detection of the
 failure at the far end and the far end's walk. HOLD must be at least
 ``18 x REPLAY + 2 x RETRAIN + 4,096`` cycles, with the effective values of the LINK_TIMEOUT fields,
 and a write to HOLD or LINK_TIMEOUT that breaks this is refused. The reset value also covers the walk
 of a far end whose clusters are full. A smaller value is safe only when
-``18 x REPLAY + 2 x RETRAIN + 4,096 + 2P`` stays within it, P being the largest number of copies held
-in one cluster of the other sockets. Until HOLD expires, a transaction that needs an answer from the
-lost socket (a snoop answer, CompAck or WbData) completes at once, the requester receiving an error
-completion, and changes no directory state. A RdShared for a line that the lost socket holds only in S
-is granted S without a snoop of the lost socket. When HOLD expires, the home walks its directory,
-removes the lost socket from every entry and writes two poisoned beats to memory for every line that
-the lost socket owned, keeping each such line blocked until its write response. CLEANUP_DONE is set
-when the walk ends.
+``18 x REPLAY + 2 x RETRAIN + 4,096 + 2M + 32K`` stays within it, with M and K taken as above over
+the other sockets. Until HOLD expires, a transaction that needs an answer from the lost socket (a snoop answer,
+CompAck or WbData) completes at once, the requester receiving an error
+completion, and changes no directory state. It does not wait for the answers of live sockets, but its
+line stays blocked until they have arrived and any dirty data in them has been written to memory. A
+read whose grant the home has already sent when its requester is lost is not such a transaction. Its
+grant is recorded as if the CompAck had arrived, because the requester may have written the line, so
+the clean-up walk poisons the line when the grant was O. A RdShared for a line that the lost socket
+holds only in S is granted S without a snoop of the lost socket. When HOLD expires, the home walks its
+directory, removes the lost socket from every entry and writes two poisoned beats to memory for every
+line that the lost socket owned, keeping each such line blocked until its write response.
+CLEANUP_DONE is set when the walk ends.
 
 The other sockets keep running throughout.
 
@@ -1398,11 +1462,11 @@ covering all four clusters' snoop filter sets of that index and the directory se
 and treats what it finds in the same way.
 
 A snoop filter entry with an uncorrectable error has lost its line, so the cores of its cluster may
-hold a line that no entry covers. Each snoop filter set has at most one broadcast way (state 3), whose
-tag bits 7:0 hold a count of such lost lines, with the other tag bits and the presence vector zero.
-Lost entries are counted when the set is next rewritten, which follows at once when a lookup or the
-scrubber has seen them. When the set has a readable broadcast way, every uncorrectable way is freed
-and the count increases by the number of uncorrectable ways. Otherwise the lowest-numbered
+hold a line that no entry covers. Each snoop filter set has at most one broadcast way (state 3),
+whose tag bits 7:0 hold a count of such lost lines, with the other tag bits and the presence vector
+zero. Lost entries are counted when the set is next rewritten, which follows at once when a lookup
+or the scrubber has seen them. When the set has a readable broadcast way, every uncorrectable way is
+freed and the count increases by the number of uncorrectable ways. Otherwise the lowest-numbered
 uncorrectable way becomes the broadcast way, with that number as its count, and the other
 uncorrectable ways are freed. Two ways of one set that become uncorrectable together therefore give
 one broadcast way with count 2, and three or more found in one rewrite set the count to 255. A way
@@ -1410,26 +1474,26 @@ that is written whole in the same rewrite is not counted. A broadcast way is nev
 victim, and a count that reaches 255 stays at 255. A broadcast way that becomes uncorrectable loses
 its count. Because a double error changes at most two bits, a lost way whose bits 36:8 differ from
 those of a broadcast way (state 3, the presence vector and tag bits 26:8 zero) in at most two places
-may have been the broadcast way. When a set without a readable broadcast way has such a lost way, the
-new broadcast way takes the count 255 whatever the number of lost ways, so the set keeps it until
-reset. The rule looks only at the bits as read, so a free way or an entry with few bits set in 36:8
-that takes a double error can also saturate its set. Such a set broadcasts on every miss until
+may have been the broadcast way. When a set without a readable broadcast way has such a lost way,
+the new broadcast way takes the count 255 whatever the number of lost ways, so the set keeps it
+until reset. The rule looks only at the bits as read, so a free way or an entry with few bits set in
+36:8 that takes a double error can also saturate its set. Such a set broadcasts on every miss until
 reset, which costs snoops but loses no line. No release is defined for it, because its lost way
-cannot be told from a lost broadcast way.
-
-An operation on a line that misses every valid way of a set with a broadcast way treats every core of
-that cluster as a possible holder, and so does one whose lookup saw an uncorrectable way in the set,
-which has no broadcast way for it until the rewrite. Before it goes on, it sends SnpInv for the line
-to all eight cores of the cluster (a broadcast snoop). Dirty data found in this way goes home as a
-WriteBack of the socket. When a core answers with HIT and no other cluster tracks the line, the socket
-gives up its last copy and sends Evict for a line of another home, except when the operation is itself
-a home snoop, whose answer reports it. The count falls by one when a broadcast snoop receives an
-answer with HIT, and when a WriteBack of a line that no valid way covers brings data that is not
-cancelled. An Evict of such a line makes a broadcast snoop of its own, so that an Evict that lost its
-entry to an earlier snoop releases nothing. Increases and decreases are applied in the order in which
-they reach the set, so none is lost when two meet. The broadcast way is freed when its count reaches
-zero. Each line that the count covers is therefore cached in no core of the cluster once it is
-released.
+cannot be told from a lost broadcast way. An operation on a line that misses every valid way of a
+set with a broadcast way treats every core of that cluster as a possible holder, and so does one
+whose lookup saw an uncorrectable way in the set, which has no broadcast way for it until the
+rewrite. Before it goes on, it sends SnpInv for the line to all eight cores of the cluster (a
+broadcast snoop). Dirty data found in this way goes home as a WriteBack of the socket. When a core
+answers with HIT and no other cluster tracks the line, the socket gives up its last copy and sends
+Evict for a line of another home, except when the operation is itself a home snoop, whose answer
+reports it. The count falls by one when a broadcast snoop receives an answer with HIT, and when a
+WriteBack of a line that no valid way covers brings data that is not cancelled. An Evict of such a
+line makes a broadcast snoop of its own, so that an Evict that lost its entry to an earlier snoop
+releases nothing. The core that sent the Evict no longer holds the line and answers that snoop
+without HIT, so its own copy lowers no count. Increases and decreases are applied in the order in
+which they reach the set, so none is lost when two meet. The broadcast way is freed when its count
+reaches zero. Each line that the count covers is therefore cached in no core of the cluster once it
+is released.
 
 The directory recovers in the same way, with a count in tag bits 7:0 of its broadcast way (state 3)
 that saturates in the same way. There the bits compared are 29:8, which are zero in a broadcast way
@@ -1494,9 +1558,10 @@ outcome wherever two operations can meet on one line or one resource.
      - The second is held one cycle and sees the first one's way, so they take different ways.
    * - a snoop follows a request for the same line by one cycle
      - The snoop sees the request's operation and is ordered behind or around it as above.
-   * - an Evict follows a snoop that removed the line
-     - The snoop found the core still holding the line and invalidated it. The Evict then changes
-       nothing, and the core receives Comp.
+   * - a snoop of a line reaches a core after the core has sent Evict of it
+     - The core answers as a core in I, without HIT, and the snoop goes on as if the core had not held
+       the line (see Snoops and answers). The Evict later removes the core from the snoop filter entry
+       if the snoop has not already done so, and the core receives Comp.
    * - a core requests a line whose dirty data waits in the socket's writeback buffer
      - The request escalates behind the WriteBack on the same REQ channel. The home completes the
        WriteBack, including its memory write, before it serves the request.

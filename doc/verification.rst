@@ -212,6 +212,23 @@ Cover points
        contained core, and a read of a line whose only holder in an O socket is contained
      - ``engine/contain_snoop``, ``engine/contain_ack``, ``engine/contain_wb``,
        ``engine/contain_owned``, ``engine/hot_timeout``, ``top_ras/core``
+   * - every error counted, several of one class in one cycle from different sources included, with
+       saturation and the first record, and an error storm at the memory adapter with no event lost
+     - ``top_ras/several``, ``top_ras/several_2``, ``top_ras/events``, ``mem/error_storm``
+   * - timeout expiry between the limit and the limit plus 512 cycles
+     - ``remote/timeout``, ``remote/timeout_2``, ``remote/timeout_3``
+   * - a link or the loopback that takes no request for thousands of cycles while the other homes'
+       requests complete
+     - ``remote/req_hold``, ``link_switch/req_hold``, ``link_switch/stall``
+   * - a home snoop answered from the LTT entry's buffer or the outgoing WriteBack queue while the
+       writeback buffer is full
+     - ``engine/wb_full_snoop``, ``engine/wb_full_transit``
+   * - containment windows: a snoop withdrawn before it leaves, a read decided before its requester
+       was contained, a contained core's chained request, late beats behind a made-up header, a
+       cancelled made-up WbData and a TIMEOUT report held until taken
+     - ``engine/contain_queued``, ``engine/contain_requester``, ``engine/contain_chained``,
+       ``engine/contain_late_data``, ``engine/contain_late_wb``, ``engine/contain_wb_cancel``,
+       ``engine/contain_report_held``
    * - link-down walk of the snoop filters, alone, under traffic and with a second link lost in the
        middle of a pass, within 4,096 + 2P cycles
      - ``engine_lookup/walk``, ``engine_lookup/walk_traffic``, ``engine_lookup/walk_two``,
@@ -222,7 +239,8 @@ Cover points
      - ``engine_lookup/end_gap``
    * - home transactions failed by a lost socket, back-invalidations open at the loss, and the
        clean-up walk under traffic
-     - ``home/lost_read``, ``home/lost_victim``, ``home/lost_hot``
+     - ``home/lost_read``, ``home/lost_victim``, ``home/lost_hot``, ``home/lost_memory_wait``,
+       ``home/lost_grant_sent``, ``home/lost_error_at_once``, ``home/lost_requester_dirty``
    * - writeback data leaving while its home is lost, and a held own home without TO_REQ
      - ``remote/down_wbdata``, ``remote/down_wbdata_2``, ``remote/hold_local``
    * - two uncorrectable ways in one aliased set, a stale Evict of a line a broadcast snoop removed,

@@ -1,3 +1,5 @@
+`include "kmr_defs.vh"
+
 module kmr_engine_chk (
     input logic clk,
     input logic rst,
@@ -24,6 +26,7 @@ module kmr_engine_chk (
     input logic m_wb_ready,
     input logic m_wb_beat,
     input logic [39:0] m_wb_line,
+    input logic s_wb_room,
     input logic m_evict_valid,
     input logic m_evict_ready,
     input logic [39:0] m_evict_line,
@@ -47,22 +50,15 @@ module kmr_engine_chk (
   endclocking
   default disable iff (rst);
 
-  // the contained-core mask two cycles ago
-  logic [31:0] mask_last;
-  logic [31:0] mask_before;
-
-  always_ff @(posedge clk) begin
-    mask_last   <= rst ? 32'd0 : contain_core_mask;
-    mask_before <= rst ? 32'd0 : mask_last;
-  end
-
   // streams hold their fields while stalled
   genvar port;
   generate
     for (port = 0; port < 4; port++) begin : g_port
+      // a waiting snoop is withdrawn only when its core has been contained
       a_snp_stable :
       assert property (m_cl_snp_valid[port] && !m_cl_snp_ready[port]
-          |=> m_cl_snp_valid[port] && $stable(m_cl_snp_msg[port*64+:64]));
+          |=> $stable(m_cl_snp_msg[port*64+:64])
+          && (m_cl_snp_valid[port] || contain_core_mask[port*8+m_cl_snp_msg[port*64+60-:3]]));
       a_rsp_stable :
       assert property (m_cl_rsp_valid[port] && !m_cl_rsp_ready[port]
           |=> m_cl_rsp_valid[port] && $stable(m_cl_rsp_msg[port*14+:14]));
@@ -72,15 +68,9 @@ module kmr_engine_chk (
       a_no_request_before_init :
       assert property (!m_init_done |-> !s_cl_req_ready[port]);
       a_snoop_own_slice :
-      assert property (m_cl_snp_valid[port] |-> m_cl_snp_msg[port*64+40+:7] < 7'd96);
-
-      // A snoop is built a cycle before it shows, from pending bits that the mask cleared a cycle
-      // earlier still, so only a core contained at least two cycles ago is safe from new snoops.
-      logic snp_new;
-      assign snp_new = m_cl_snp_valid[port]
-          && (!$past(m_cl_snp_valid[port]) || $past(m_cl_snp_ready[port]));
+      assert property (m_cl_snp_valid[port] |-> m_cl_snp_msg[port*64+40+:7] < 7'(`KMR_LTT_ENTRIES));
       a_no_snoop_to_contained :
-      assert property (snp_new |-> !mask_before[port*8+m_cl_snp_msg[port*64+60-:3]]);
+      assert property (m_cl_snp_valid[port] |-> !contain_core_mask[port*8+m_cl_snp_msg[port*64+60-:3]]);
     end
   endgenerate
 
@@ -104,6 +94,10 @@ module kmr_engine_chk (
   assert property (m_wbsnp_valid && !m_wbsnp_ready |=> m_wbsnp_valid && $stable(m_wbsnp_index));
   a_wb_stable :
   assert property (m_wb_valid && !m_wb_ready |=> m_wb_valid && $stable({m_wb_beat, m_wb_line}));
+
+  // a line is offered to the writeback buffer only while it has a free entry
+  a_wb_offered_with_room :
+  assert property (m_wb_valid && !m_wb_beat |-> s_wb_room);
 
   // the two beats of a writeback leave back to back and in order
   a_wb_back_to_back :

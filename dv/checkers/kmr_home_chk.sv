@@ -31,9 +31,7 @@ module kmr_home_chk (
     input logic [`KMR_TAG_W-1:0] m_mem_wr_tag,
     input logic [`KMR_LINE_W-1:0] m_mem_wr_line,
     input logic [2*`KMR_BEAT_W-1:0] m_mem_wr_data,
-    input logic [1:0] m_mem_wr_poison,
-    input logic update_valid,
-    input logic data_overflow
+    input logic [1:0] m_mem_wr_poison
 );
 
   // nothing moves in reset, and requests wait for the home to open
@@ -47,7 +45,7 @@ module kmr_home_chk (
   assert property (@(posedge clk) $fell(
       rst
   ) |-> !m_ln_snp_valid && !m_ln_rsp_valid && !m_ln_dat_valid && !m_mem_rd_valid &&
-      !m_mem_wr_valid && !update_valid);
+      !m_mem_wr_valid);
 
   // output streams hold while stalled
   a_snp_stable :
@@ -91,9 +89,31 @@ module kmr_home_chk (
       && m_ln_dat_hdr[`KMR_LDAT_POISON] && m_ln_dat_beat == '0
       : m_ln_dat_hdr[`KMR_LDAT_STATE] inside {`KMR_LST_S, `KMR_LST_O}));
 
+endmodule
+
+// The checks on nets inside kmr_home are bound to the submodules that drive them, because kmr_home
+// is a hierarchical block of the system builds and Verilator binds its checker to the port-only
+// wrapper as well.
+module kmr_home_issue_chk (
+    input logic clk,
+    input logic rst,
+    input logic m_update_valid
+);
+
+  a_quiet_after_reset :
+  assert property (@(posedge clk) $fell(rst) |-> !m_update_valid);
+
+endmodule
+
+module kmr_home_data_chk (
+    input logic clk,
+    input logic rst,
+    input logic m_err_overflow
+);
+
   // data queues never overflow, their room is checked before a read is issued
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (rst) !data_overflow);
+  assert property (@(posedge clk) disable iff (rst) !m_err_overflow);
 
 endmodule
 
@@ -127,7 +147,17 @@ bind kmr_home kmr_home_chk u_kmr_home_chk (
     .m_mem_wr_tag(m_mem_wr_tag),
     .m_mem_wr_line(m_mem_wr_line),
     .m_mem_wr_data(m_mem_wr_data),
-    .m_mem_wr_poison(m_mem_wr_poison),
-    .update_valid(update_valid),
-    .data_overflow(data_overflow)
+    .m_mem_wr_poison(m_mem_wr_poison)
+);
+
+bind kmr_home_issue kmr_home_issue_chk u_kmr_home_issue_chk (
+    .clk(clk),
+    .rst(rst),
+    .m_update_valid(m_update_valid)
+);
+
+bind kmr_home_data kmr_home_data_chk u_kmr_home_data_chk (
+    .clk(clk),
+    .rst(rst),
+    .m_err_overflow(m_err_overflow)
 );

@@ -4,9 +4,8 @@ module kmr_link_switch_chk (
     input logic clk,
     input logic rst,
     input logic [`KMR_LINKS-1:0] down,
-    input logic [`KMR_SLICES-1:0] s2l_req_valid,
-    input logic [`KMR_SLICES-1:0] s2l_req_ready,
-    input logic [`KMR_SLICES*`KMR_LINK_W-1:0] s2l_req_link,
+    input logic [`KMR_SLICES*`KMR_LINKS-1:0] s2l_req_valid,
+    input logic [`KMR_SLICES*`KMR_LINKS-1:0] s2l_req_ready,
     input logic [`KMR_SLICES-1:0] l2s_req_valid,
     input logic [`KMR_SLICES-1:0] l2s_req_ready,
     input logic [`KMR_SLICES*`KMR_LINK_W-1:0] l2s_req_link,
@@ -104,9 +103,6 @@ module kmr_link_switch_chk (
       assign tx_link  = s2l_dat_link[slice*LINK_W+:LINK_W];
 
       // the slices keep their own loopback link, which never reaches the switch
-      a_req_not_local :
-      assert property (@(posedge clk) disable iff (rst)
-          s2l_req_valid[slice] |-> s2l_req_link[slice*LINK_W+:LINK_W] != `KMR_LINK_LOCAL);
       a_snp_not_local :
       assert property (@(posedge clk) disable iff (rst)
           s2l_snp_valid[slice] |-> s2l_snp_link[slice*LINK_W+:LINK_W] != `KMR_LINK_LOCAL);
@@ -278,7 +274,6 @@ bind kmr_link_switch kmr_link_switch_chk u_kmr_link_switch_chk (
     .down(l2s_link_down),
     .s2l_req_valid(s2l_req_valid),
     .s2l_req_ready(s2l_req_ready),
-    .s2l_req_link(s2l_req_link),
     .l2s_req_valid(l2s_req_valid),
     .l2s_req_ready(l2s_req_ready),
     .l2s_req_link(l2s_req_link),

@@ -1,18 +1,19 @@
 `include "kmr_defs.vh"
 
 module kmr_link_switch_vc_chk #(
-    parameter int WIDTH  = `KMR_LMSG_W,
-    parameter int ROUTE  = 0,
-    parameter int PAIRS  = 0,
-    parameter int QUEUES = 0
+    parameter int WIDTH   = `KMR_LMSG_W,
+    parameter int ROUTE   = 0,
+    parameter int PAIRS   = 0,
+    parameter int QUEUES  = 0,
+    parameter int STREAMS = 1
 ) (
     input logic clk,
     input logic rst,
     input logic [`KMR_LINKS-1:0] s_down,
-    input logic [`KMR_SLICES-1:0] s_tx_valid,
-    input logic [`KMR_SLICES-1:0] s_tx_ready,
-    input logic [`KMR_SLICES*`KMR_LINK_W-1:0] s_tx_link,
-    input logic [`KMR_SLICES*WIDTH-1:0] s_tx_data,
+    input logic [`KMR_SLICES*STREAMS-1:0] s_tx_valid,
+    input logic [`KMR_SLICES*STREAMS-1:0] s_tx_ready,
+    input logic [`KMR_SLICES*STREAMS*`KMR_LINK_W-1:0] s_tx_link,
+    input logic [`KMR_SLICES*STREAMS*WIDTH-1:0] s_tx_data,
     input logic [`KMR_SLICES-1:0] m_rx_valid,
     input logic [`KMR_SLICES-1:0] m_rx_ready,
     input logic [`KMR_SLICES*`KMR_LINK_W-1:0] m_rx_link,
@@ -28,6 +29,7 @@ module kmr_link_switch_vc_chk #(
   localparam int SLICES = `KMR_SLICES;
   localparam int LINKS = `KMR_LINKS;
   localparam int LINK_W = `KMR_LINK_W;
+  localparam int TX = SLICES * STREAMS;
 
   // slice a message from a link goes to: by line, by message tag or by data header tag
   function automatic int slice_of(input logic [WIDTH-1:0] data);
@@ -74,11 +76,14 @@ module kmr_link_switch_vc_chk #(
           else void'(outbound[found][l].pop_front());
         end
       end
-      for (int s = 0; s < SLICES; s++) begin
+      for (int s = 0; s < TX; s++) begin
         if (s_tx_valid[s] && s_tx_ready[s]) begin
           link = int'(s_tx_link[s*LINK_W+:LINK_W]);
-          if (link < LINKS) outbound[s][link].push_back(s_tx_data[s*WIDTH+:WIDTH]);
-          else tx_error <= 1'b1;
+          if (link < LINKS && (STREAMS == 1 || link == s % STREAMS)) begin
+            outbound[s/STREAMS][link].push_back(s_tx_data[s*WIDTH+:WIDTH]);
+          end else begin
+            tx_error <= 1'b1;
+          end
         end
       end
 
@@ -120,17 +125,20 @@ module kmr_link_switch_vc_chk #(
     assert property (@(posedge clk) disable iff (rst) s_down[link] ##1 s_down[link] |-> s_link_ready[link]);
   end
 
-  for (genvar slice = 0; slice < SLICES; slice++) begin : g_slice
+  for (genvar stream = 0; stream < TX; stream++) begin : g_stream
     a_tx_held :
     assert property (@(posedge clk) disable iff (rst)
-        s_tx_valid[slice] && !s_tx_ready[slice]
-        |=> (s_tx_valid[slice] && $stable(
-        s_tx_data[slice*WIDTH+:WIDTH]
+        s_tx_valid[stream] && !s_tx_ready[stream]
+        |=> (s_tx_valid[stream] && $stable(
+        s_tx_data[stream*WIDTH+:WIDTH]
     ) && $stable(
-        s_tx_link[slice*LINK_W+:LINK_W]
+        s_tx_link[stream*LINK_W+:LINK_W]
     )) || s_down[$past(
-        s_tx_link[slice*LINK_W+:LINK_W]
+        s_tx_link[stream*LINK_W+:LINK_W]
     )]);
+  end
+
+  for (genvar slice = 0; slice < SLICES; slice++) begin : g_slice
     a_rx_held :
     assert property (@(posedge clk) disable iff (rst)
         m_rx_valid[slice] && !m_rx_ready[slice]
@@ -143,9 +151,15 @@ module kmr_link_switch_vc_chk #(
     )]);
   end
 
-  c_all_slices_one_link :
-  cover property (@(posedge clk) disable iff (rst)
-      s_tx_valid == '1 && s_tx_link == {SLICES{s_tx_link[LINK_W-1:0]}});
+  if (STREAMS == 1) begin : g_one_stream
+    c_all_slices_one_link :
+    cover property (@(posedge clk) disable iff (rst)
+        s_tx_valid == '1 && s_tx_link == {SLICES{s_tx_link[LINK_W-1:0]}});
+  end else begin : g_link_streams
+    c_stream_passes_stalled :
+    cover property (@(posedge clk) disable iff (rst)
+        (s_tx_valid & ~s_tx_ready) != 0 && (s_tx_valid & s_tx_ready) != 0);
+  end
   c_rx_stalled :
   cover property (@(posedge clk) disable iff (rst) (m_rx_valid & ~m_rx_ready) != 0);
   c_link_stalled :
@@ -156,10 +170,11 @@ module kmr_link_switch_vc_chk #(
 endmodule
 
 bind kmr_link_switch_vc kmr_link_switch_vc_chk #(
-    .WIDTH (WIDTH),
-    .ROUTE (ROUTE),
-    .PAIRS (PAIRS),
-    .QUEUES(QUEUES)
+    .WIDTH  (WIDTH),
+    .ROUTE  (ROUTE),
+    .PAIRS  (PAIRS),
+    .QUEUES (QUEUES),
+    .STREAMS(STREAMS)
 ) u_kmr_link_switch_vc_chk (
     .clk(clk),
     .rst(rst),

@@ -1,25 +1,42 @@
+`include "kmr_defs.vh"
+
 module kmr_ltt_chk #(
-    parameter int ENTRIES = 96
+    parameter int ENTRIES = `KMR_LTT_ENTRIES
 ) (
     input logic clk,
     input logic rst,
     input logic [ENTRIES-1:0] valid,
-    input logic [ENTRIES*4-1:0] hold,
-    input logic [ENTRIES*20-1:0] way,
-    input logic [ENTRIES*11-1:0] set,
-    input logic [ENTRIES*32-1:0] snoop,
-    input logic [ENTRIES*40-1:0] line,
+    input logic [ENTRIES*`KMR_CLUSTERS-1:0] hold,
+    input logic [ENTRIES*`KMR_CLUSTERS*`KMR_SF_WAY_W-1:0] way,
+    input logic [ENTRIES*`KMR_SF_SET_W-1:0] set,
+    input logic [ENTRIES*`KMR_CLUSTERS*`KMR_CORES-1:0] snoop,
+    input logic [ENTRIES*`KMR_LINE_W-1:0] line,
     input logic [ENTRIES-1:0] end_ready,
     input logic m_remove_valid,
-    input logic [6:0] m_remove_index
+    input logic [$clog2(ENTRIES)-1:0] m_remove_index,
+    input logic [`KMR_CLUSTERS*`KMR_CORES-1:0] s_contain,
+    input logic decide,
+    input logic [2:0] d_phase,
+    input logic [$clog2(ENTRIES)-1:0] s_rec_index,
+    input logic [`KMR_CLUSTER_W+`KMR_CORE_W-1:0] rec_requester,
+    input logic rec_lookup,
+    input logic m_fill_read_valid,
+    input logic m_fill_read_beat,
+    input logic [`KMR_CLUSTER_W-1:0] m_fill_read_cluster,
+    input logic [`KMR_CDATD_W-1:0] m_fill_read_header
 );
 
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (rst);
 
-  localparam int REQUESTS = 64;
-  localparam int SNOOPS = 16;
+  localparam int REQUESTS = `KMR_LTT_REQ_ENTRIES;
+  localparam int SNOOPS = `KMR_LTT_SNP_ENTRIES;
+  localparam int CLUSTERS = `KMR_CLUSTERS;
+  localparam int HOLDERS = `KMR_CLUSTERS * `KMR_CORES;
+  localparam int SET_W = `KMR_SF_SET_W;
+  localparam int WAY_W = `KMR_SF_WAY_W;
+  localparam int LINE_W = `KMR_LINE_W;
 
   // no two active requests or evictions use one snoop filter way
   function automatic bit way_shared();
@@ -28,10 +45,11 @@ module kmr_ltt_chk #(
       for (int second = first + 1; second < ENTRIES; second++) begin
         if (second >= REQUESTS && second < REQUESTS + SNOOPS) continue;
         if (!valid[first] || !valid[second]) continue;
-        if (set[first*11+:11] != set[second*11+:11]) continue;
-        for (int cluster = 0; cluster < 4; cluster++) begin
-          if (hold[first*4+cluster] && hold[second*4+cluster]
-              && way[(first*4+cluster)*5+:5] == way[(second*4+cluster)*5+:5])
+        if (set[first*SET_W+:SET_W] != set[second*SET_W+:SET_W]) continue;
+        for (int cluster = 0; cluster < CLUSTERS; cluster++) begin
+          if (hold[first*CLUSTERS+cluster] && hold[second*CLUSTERS+cluster]
+              && way[(first*CLUSTERS+cluster)*WAY_W+:WAY_W]
+              == way[(second*CLUSTERS+cluster)*WAY_W+:WAY_W])
             return 1;
         end
       end
@@ -43,10 +61,10 @@ module kmr_ltt_chk #(
   // that wait in the chain and hold no way
   function automatic bit two_snooping();
     for (int first = 0; first < ENTRIES; first++) begin
-      if (!valid[first] || snoop[first*32+:32] == 0) continue;
+      if (!valid[first] || snoop[first*HOLDERS+:HOLDERS] == 0) continue;
       for (int second = first + 1; second < ENTRIES; second++) begin
-        if (valid[second] && snoop[second*32+:32] != 0
-            && line[first*40+:40] == line[second*40+:40])
+        if (valid[second] && snoop[second*HOLDERS+:HOLDERS] != 0
+            && line[first*LINE_W+:LINE_W] == line[second*LINE_W+:LINE_W])
           return 1;
       end
     end
@@ -66,6 +84,21 @@ module kmr_ltt_chk #(
   a_remove_only_ended :
   assert property (m_remove_valid |-> valid[m_remove_index] && end_ready[m_remove_index]);
 
+  // a contained core's request completes from its first decision, behind nothing
+  a_contained_request_at_once :
+  assert property (decide && rec_lookup && s_rec_index < REQUESTS && s_contain[rec_requester]
+      |-> d_phase == 3'd7);
+
+  // a fill that starts after its requester was contained is an error fill
+  a_contained_fill_fails :
+  assert property (m_fill_read_valid && !m_fill_read_beat
+      && s_contain[{m_fill_read_cluster, m_fill_read_header[`KMR_CDATD_CORE]}]
+      |-> m_fill_read_header[`KMR_CDATD_ERR]);
+
 endmodule
 
-bind kmr_ltt kmr_ltt_chk u_kmr_ltt_chk (.*);
+bind kmr_ltt kmr_ltt_chk u_kmr_ltt_chk (
+    .*,
+    .rec_requester({rec_fields[2+:`KMR_CLUSTER_W], rec_fields[2+`KMR_CLUSTER_W+:`KMR_CORE_W]}),
+    .rec_lookup(u_decide.lookup_record)
+);

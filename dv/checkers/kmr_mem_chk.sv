@@ -1,7 +1,8 @@
 `include "kmr_defs.vh"
 
 module kmr_mem_chk #(
-    parameter int INFO_W = 29
+    parameter int INFO_W = 29,
+    parameter int EVENTS_W = 6
 ) (
     input logic clk,
     input logic rst,
@@ -41,8 +42,8 @@ module kmr_mem_chk #(
     input logic [`KMR_AXI_PORTS-1:0] m_axi_rready,
     input logic [`KMR_AXI_PORTS*`KMR_AXI_ID_W-1:0] m_axi_rid,
     input logic [`KMR_AXI_PORTS-1:0] m_axi_rlast,
-    input logic err_mem_valid,
-    input logic err_poison_valid
+    input logic [EVENTS_W-1:0] err_mem_count,
+    input logic [EVENTS_W-1:0] err_poison_count
 );
 
   localparam int SLICES = `KMR_SLICES;
@@ -58,8 +59,8 @@ module kmr_mem_chk #(
   a_quiet_in_reset :
   assert property (@(posedge clk) rst |-> s2m_rd_ready == 0 && s2m_wr_ready == 0
       && m2s_rdata_valid == 0 && m2s_wresp_valid == 0 && m_axi_awvalid == 0 && m_axi_wvalid == 0
-      && m_axi_arvalid == 0 && m_axi_rready == 0 && m_axi_bready == 0 && !err_mem_valid
-      && !err_poison_valid);
+      && m_axi_arvalid == 0 && m_axi_rready == 0 && m_axi_bready == 0 && err_mem_count == 0
+      && err_poison_count == 0);
 
   // responses always sink out of reset, from its first cycle on
   a_responses_sink :
@@ -195,7 +196,8 @@ module kmr_mem_chk #(
 endmodule
 
 bind kmr_mem kmr_mem_chk #(
-    .INFO_W(INFO_W)
+    .INFO_W  (INFO_W),
+    .EVENTS_W(EVENTS_W)
 ) u_kmr_mem_chk (
     .clk(clk),
     .rst(rst),
@@ -235,6 +237,6 @@ bind kmr_mem kmr_mem_chk #(
     .m_axi_rready(m_axi_rready),
     .m_axi_rid(m_axi_rid),
     .m_axi_rlast(m_axi_rlast),
-    .err_mem_valid(err_mem_valid),
-    .err_poison_valid(err_poison_valid)
+    .err_mem_count(err_mem_count),
+    .err_poison_count(err_poison_count)
 );

@@ -14,7 +14,7 @@ module kmr_ras_chk (
     input logic irq,
     input logic [`KMR_ERR_CLASSES-1:0] irq_status_reg,
     input logic [`KMR_ERR_CLASSES-1:0] irq_enable_reg,
-    input logic [`KMR_ERR_CLASSES-1:0] evt_valid_reg,
+    input logic [`KMR_ERR_CLASSES-1:0] evt_any_reg,
     input logic write_ok,
     input logic [23:0] cfg_timeout_core,
     input logic [23:0] cfg_timeout_snoop,
@@ -72,10 +72,10 @@ module kmr_ras_chk (
   a_irq_level :
   assert property (@(posedge clk) disable iff (rst) irq == ((irq_status_reg & irq_enable_reg) != 0));
   a_logged_class_raises_status :
-  assert property (@(posedge clk) disable iff (rst) evt_valid_reg != 0 |=> (irq_status_reg & $past(
-      evt_valid_reg
+  assert property (@(posedge clk) disable iff (rst) evt_any_reg != 0 |=> (irq_status_reg & $past(
+      evt_any_reg
   )) == $past(
-      evt_valid_reg
+      evt_any_reg
   ));
 
   // the configuration never leaves the nesting and hold rules
@@ -115,7 +115,7 @@ bind kmr_ras kmr_ras_chk u_kmr_ras_chk (
     .irq(irq),
     .irq_status_reg(irq_status_reg),
     .irq_enable_reg(irq_enable_reg),
-    .evt_valid_reg(evt_valid_reg),
+    .evt_any_reg(evt_any_reg),
     .write_ok(write_ok),
     .cfg_timeout_core(cfg_timeout_core),
     .cfg_timeout_snoop(cfg_timeout_snoop),

@@ -24,10 +24,9 @@ module kmr_remote_chk (
     input logic m_wbq_hit,
     input logic s_wbsnp_valid,
     input logic s_wbsnp_ready,
-    input logic m_ln_req_valid,
-    input logic m_ln_req_ready,
-    input logic [1:0] m_ln_req_link,
-    input logic [63:0] m_ln_req_msg,
+    input logic [3:0] m_ln_req_valid,
+    input logic [3:0] m_ln_req_ready,
+    input logic [4*64-1:0] m_ln_req_msg,
     input logic m_ln_rsp_valid,
     input logic m_ln_rsp_ready,
     input logic [1:0] m_ln_rsp_link,
@@ -51,16 +50,13 @@ module kmr_remote_chk (
   assert property (@(posedge clk) rst |-> !s_esc_ready && !s_ack_ready && !s_wb_ready && !s_evict_ready
       && !s_wbsnp_ready && !s_ln_rsp_ready && !s_ln_dat_ready);
   a_no_output_in_reset :
-  assert property (@(posedge clk) rst |-> !m_grant_valid && !m_ln_req_valid && !m_ln_rsp_valid
+  assert property (@(posedge clk) rst |-> !m_grant_valid && m_ln_req_valid == '0 && !m_ln_rsp_valid
       && !m_ln_dat_valid);
 
   // outputs hold while stalled
   a_grant_held :
   assert property (@(posedge clk) disable iff (rst) m_grant_valid && !m_grant_ready |=> m_grant_valid
       && $stable({m_grant_index, m_grant_state, m_grant_err, m_grant_beat, m_grant_data, m_grant_poison}));
-  a_req_held :
-  assert property (@(posedge clk) disable iff (rst) m_ln_req_valid && !m_ln_req_ready |=> m_ln_req_valid
-      && $stable({m_ln_req_link, m_ln_req_msg}));
   a_rsp_held :
   assert property (@(posedge clk) disable iff (rst) m_ln_rsp_valid && !m_ln_rsp_ready |=> m_ln_rsp_valid
       && $stable({m_ln_rsp_link, m_ln_rsp_msg}));
@@ -68,10 +64,17 @@ module kmr_remote_chk (
   assert property (@(posedge clk) disable iff (rst) m_ln_dat_valid && !m_ln_dat_ready |=> m_ln_dat_valid
       && $stable({m_ln_dat_link, m_ln_dat_hdr, m_ln_dat_beat}));
 
-  // requests carry no TAG, state, error or hit
-  a_req_fields :
-  assert property (@(posedge clk) disable iff (rst) m_ln_req_valid |-> m_ln_req_msg[47:40] == 8'd0
-      && m_ln_req_msg[63:60] == 4'd0 && m_ln_req_msg[59:56] <= 4'd3);
+  // per home: held while stalled, and requests carry no TAG, state, error or hit
+  for (genvar home = 0; home < 4; home++) begin : g_home
+    a_req_held :
+    assert property (@(posedge clk) disable iff (rst)
+        m_ln_req_valid[home] && !m_ln_req_ready[home] |=> m_ln_req_valid[home]
+        && $stable(m_ln_req_msg[home*64+:64]));
+    a_req_fields :
+    assert property (@(posedge clk) disable iff (rst)
+        m_ln_req_valid[home] |-> m_ln_req_msg[home*64+40+:8] == 8'd0
+        && m_ln_req_msg[home*64+60+:4] == 4'd0 && m_ln_req_msg[home*64+56+:4] <= 4'd3);
+  end
   a_rsp_is_compack :
   assert property (@(posedge clk) disable iff (rst) m_ln_rsp_valid |-> m_ln_rsp_msg[59:56] == 4'd9);
 
@@ -143,7 +146,10 @@ module kmr_remote_chk (
   c_search_hit :
   cover property (@(posedge clk) disable iff (rst) m_wbq_hit);
   c_local_request :
-  cover property (@(posedge clk) disable iff (rst) m_ln_req_valid && m_ln_req_ready && m_ln_req_link == 2'd3);
+  cover property (@(posedge clk) disable iff (rst) m_ln_req_valid[3] && m_ln_req_ready[3]);
+  c_request_past_stalled_home :
+  cover property (@(posedge clk) disable iff (rst)
+      (m_ln_req_valid & ~m_ln_req_ready) != 0 && (m_ln_req_valid & m_ln_req_ready) != 0);
   c_down :
   cover property (@(posedge clk) disable iff (rst) |link_down && m_grant_valid && m_grant_err);
   c_esc_stall :
@@ -182,7 +188,6 @@ bind kmr_remote kmr_remote_chk u_kmr_remote_chk (
     .s_wbsnp_ready(s_wbsnp_ready),
     .m_ln_req_valid(m_ln_req_valid),
     .m_ln_req_ready(m_ln_req_ready),
-    .m_ln_req_link(m_ln_req_link),
     .m_ln_req_msg(m_ln_req_msg),
     .m_ln_rsp_valid(m_ln_rsp_valid),
     .m_ln_rsp_ready(m_ln_rsp_ready),

@@ -1,12 +1,14 @@
+`include "kmr_defs.vh"
+
 module kmr_remote_tracker_chk (
     input logic clk,
     input logic rst,
-    input logic [47:0] valid_reg,
-    input logic [47:0] seen0_reg,
-    input logic [47:0] seen1_reg,
-    input logic [63:0] ltt_active_reg,
+    input logic [`KMR_RT_ENTRIES-1:0] valid_reg,
+    input logic [`KMR_RT_ENTRIES-1:0] seen0_reg,
+    input logic [`KMR_RT_ENTRIES-1:0] seen1_reg,
+    input logic [`KMR_LTT_REQ_ENTRIES-1:0] ltt_active_reg,
     input logic allocate,
-    input logic [5:0] free_entry,
+    input logic [$clog2(`KMR_RT_ENTRIES)-1:0] free_entry,
     input logic grant_push,
     input logic grant_ready,
     input logic rsp_push,
@@ -14,9 +16,9 @@ module kmr_remote_tracker_chk (
     input logic dat_push,
     input logic fail_push,
     input logic fail_turn_reg,
-    input logic [47:0] failing,
-    input logic [47:0] expire,
-    input logic [47:0] waiting,
+    input logic [`KMR_RT_ENTRIES-1:0] failing,
+    input logic [`KMR_RT_ENTRIES-1:0] expire,
+    input logic [`KMR_RT_ENTRIES-1:0] waiting,
     input logic [2:0] link_down,
     input logic [2:0] m_contain_link
 );

@@ -1,3 +1,5 @@
+`include "kmr_defs.vh"
+
 module kmr_sf_lookup_chk #(
     parameter int CLUSTERS = 4,
     parameter int SET_W = 11,
@@ -52,8 +54,10 @@ module kmr_sf_lookup_chk #(
     input logic [CLUSTERS-1:0] m_rec_victim_valid,
     input logic [CLUSTERS-1:0] m_rec_victim_free,
     input logic [CLUSTERS-1:0] victim_locked,
+    input logic walk_valid,
     input logic walk_accept,
-    input logic [1:0] walk_run_reg
+    input logic [1:0] walk_run_reg,
+    input logic walk_last_reg
 );
 
   // no transfer before the initialization sweep has ended
@@ -150,6 +154,15 @@ module kmr_sf_lookup_chk #(
   a_walk_yields :
   assert property (@(posedge clk) disable iff (rst) walk_run_reg == 3 && s_req_valid |-> !walk_accept);
 
+  // an offered walk lookup takes the slot after any other source's lookup
+  a_walk_every_other :
+  assert property (@(posedge clk) disable iff (rst)
+      init_done && (!c_valid_reg || issue) && walk_valid && !walk_last_reg |-> walk_accept);
+  a_walk_last :
+  assert property (@(posedge clk) disable iff (rst) walk_accept |=> walk_last_reg);
+
+  c_walk_before_snoop :
+  cover property (@(posedge clk) disable iff (rst) walk_accept && s_snp_valid);
   c_walk_beside_request :
   cover property (@(posedge clk) disable iff (rst) walk_run_reg == 3 && s_req_valid && s_req_ready);
   c_hold :
@@ -168,12 +181,12 @@ module kmr_sf_lookup_chk #(
 endmodule
 
 bind kmr_sf_lookup kmr_sf_lookup_chk #(
-    .CLUSTERS(4),
-    .SET_W(11),
-    .BANK_W(3),
+    .CLUSTERS(`KMR_CLUSTERS),
+    .SET_W(`KMR_SF_SET_W),
+    .BANK_W(`KMR_SF_BANK_W),
     .COUNT_W($clog2(QUEUE_DEPTH + 1)),
-    .WAYS(20),
-    .WAY_W(5)
+    .WAYS(`KMR_SF_WAYS),
+    .WAY_W(`KMR_SF_WAY_W)
 ) u_kmr_sf_lookup_chk (
     .clk(clk),
     .rst(rst),
@@ -219,6 +232,8 @@ bind kmr_sf_lookup kmr_sf_lookup_chk #(
     .m_rec_victim_valid(m_rec_victim_valid),
     .m_rec_victim_free(m_rec_victim_free),
     .victim_locked(victim_locked),
+    .walk_valid(walk_valid),
     .walk_accept(walk_accept),
-    .walk_run_reg(walk_run_reg)
+    .walk_run_reg(walk_run_reg),
+    .walk_last_reg(walk_last_reg)
 );

@@ -1,9 +1,8 @@
 module kmr_slice_chk (
     input logic clk,
     input logic rst,
-    input logic m_ln_req_valid,
-    input logic [1:0] m_ln_req_link,
-    input logic [63:0] m_ln_req_msg,
+    input logic [2:0] m_ln_req_valid,
+    input logic [3*64-1:0] m_ln_req_msg,
     input logic m_ln_snp_valid,
     input logic [1:0] m_ln_snp_link,
     input logic [63:0] m_ln_snp_msg,
@@ -30,7 +29,7 @@ module kmr_slice_chk (
     input logic home_init_done,
 
     // streams of the slice ports
-    input logic m_ln_req_ready,
+    input logic [2:0] m_ln_req_ready,
     input logic m_ln_snp_ready,
     input logic m_ln_rsp_ready,
     input logic m_ln_dat_ready,
@@ -97,9 +96,9 @@ module kmr_slice_chk (
     input logic engine_dat_valid,
     input logic engine_dat_ready,
     input logic [283:0] engine_dat,
-    input logic remote_req_valid,
-    input logic remote_req_ready,
-    input logic [65:0] remote_req,
+    input logic [3:0] remote_req_valid,
+    input logic [3:0] remote_req_ready,
+    input logic [4*64-1:0] remote_req,
     input logic remote_rsp_valid,
     input logic remote_rsp_ready,
     input logic [65:0] remote_rsp,
@@ -119,18 +118,25 @@ module kmr_slice_chk (
     input logic [2:0] m_contain_link,
     input logic m_err_timeout,
     input logic [1:0] m_err_timeout_level,
-    input logic [2:0] m_cleanup_done
+    input logic [2:0] m_cleanup_done,
+    input logic [31:0] contain_core_mask
 );
 
   // only links 0-2 leave the slice
   a_no_loop_outside :
-  assert property (@(posedge clk) disable iff (rst) (m_ln_req_valid |-> m_ln_req_link != 2'd3)
-      and (m_ln_snp_valid |-> m_ln_snp_link != 2'd3) and (m_ln_rsp_valid |-> m_ln_rsp_link != 2'd3)
+  assert property (@(posedge clk) disable iff (rst) (m_ln_snp_valid |-> m_ln_snp_link != 2'd3) and (m_ln_rsp_valid |-> m_ln_rsp_link != 2'd3)
       and (m_ln_dat_valid |-> m_ln_dat_link != 2'd3));
 
   // each channel carries its own opcodes out
-  a_req_ops_out :
-  assert property (@(posedge clk) disable iff (rst) m_ln_req_valid |-> m_ln_req_msg[59:56] <= 4'd3);
+  for (genvar link = 0; link < 3; link++) begin : g_req_link
+    a_req_ops_out :
+    assert property (@(posedge clk) disable iff (rst)
+        m_ln_req_valid[link] |-> m_ln_req_msg[link*64+56+:4] <= 4'd3);
+    a_ln_req_held :
+    assert property (@(posedge clk) disable iff (rst)
+        m_ln_req_valid[link] && !m_ln_req_ready[link] |=> m_ln_req_valid[link]
+        && $stable(m_ln_req_msg[link*64+:64]));
+  end
   a_snp_ops_out :
   assert property (@(posedge clk) disable iff (rst) m_ln_snp_valid |-> m_ln_snp_msg[59:56] inside {4'd4, 4'd5, 4'd6});
   a_rsp_ops_out :
@@ -168,7 +174,6 @@ module kmr_slice_chk (
 `define KMR_SLICE_HELD(name, valid, ready, message) \
   name : assert property (@(posedge clk) disable iff (rst) (valid) && !(ready) |=> (valid) && $stable(message));
 
-  `KMR_SLICE_HELD(a_ln_req_held, m_ln_req_valid, m_ln_req_ready, {m_ln_req_link, m_ln_req_msg})
   `KMR_SLICE_HELD(a_ln_snp_held, m_ln_snp_valid, m_ln_snp_ready, {m_ln_snp_link, m_ln_snp_msg})
   `KMR_SLICE_HELD(a_ln_rsp_held, m_ln_rsp_valid, m_ln_rsp_ready, {m_ln_rsp_link, m_ln_rsp_msg})
   `KMR_SLICE_HELD(a_ln_dat_held, m_ln_dat_valid, m_ln_dat_ready, {m_ln_dat_link, m_ln_dat_hdr, m_ln_dat_beat})
@@ -182,7 +187,10 @@ module kmr_slice_chk (
   `KMR_SLICE_HELD(a_wbsnp_held, wbsnp_valid, wbsnp_ready, wbsnp)
   `KMR_SLICE_HELD(a_engine_rsp_held, engine_rsp_valid, engine_rsp_ready, engine_rsp)
   `KMR_SLICE_HELD(a_engine_dat_held, engine_dat_valid, engine_dat_ready, engine_dat)
-  `KMR_SLICE_HELD(a_remote_req_held, remote_req_valid, remote_req_ready, remote_req)
+  for (genvar home = 0; home < 4; home++) begin : g_remote_req
+    `KMR_SLICE_HELD(a_remote_req_held, remote_req_valid[home], remote_req_ready[home],
+                    remote_req[home*64+:64])
+  end
   `KMR_SLICE_HELD(a_remote_rsp_held, remote_rsp_valid, remote_rsp_ready, remote_rsp)
   `KMR_SLICE_HELD(a_remote_dat_held, remote_dat_valid, remote_dat_ready, remote_dat)
   `KMR_SLICE_HELD(a_home_snp_held, home_snp_valid, home_snp_ready, home_snp)
@@ -201,7 +209,12 @@ module kmr_slice_chk (
       `KMR_SLICE_HELD(a_cl_req_held, s_cl_req_valid[port], s_cl_req_ready[port], s_cl_req_msg[port*51+:51])
       `KMR_SLICE_HELD(a_cl_rspu_held, s_cl_rsp_valid[port], s_cl_rsp_ready[port], s_cl_rsp_msg[port*20+:20])
       `KMR_SLICE_HELD(a_cl_datu_held, s_cl_dat_valid[port], s_cl_dat_ready[port], s_cl_dat_msg[port*268+:268])
-      `KMR_SLICE_HELD(a_cl_snp_held, m_cl_snp_valid[port], m_cl_snp_ready[port], m_cl_snp_msg[port*64+:64])
+      // a snoop to a core contained meanwhile is withdrawn
+      a_cl_snp_held :
+      assert property (@(posedge clk) disable iff (rst)
+          m_cl_snp_valid[port] && !m_cl_snp_ready[port]
+          |=> $stable(m_cl_snp_msg[port*64+:64])
+          && (m_cl_snp_valid[port] || contain_core_mask[port*8+m_cl_snp_msg[port*64+60-:3]]));
       `KMR_SLICE_HELD(a_cl_rspd_held, m_cl_rsp_valid[port], m_cl_rsp_ready[port], m_cl_rsp_msg[port*14+:14])
       `KMR_SLICE_HELD(a_cl_datd_held, m_cl_dat_valid[port], m_cl_dat_ready[port], m_cl_dat_msg[port*270+:270])
     end
@@ -215,7 +228,6 @@ bind kmr_slice kmr_slice_chk u_kmr_slice_chk (
     .clk(clk),
     .rst(rst),
     .m_ln_req_valid(m_ln_req_valid),
-    .m_ln_req_link(m_ln_req_link),
     .m_ln_req_msg(m_ln_req_msg),
     .m_ln_snp_valid(m_ln_snp_valid),
     .m_ln_snp_link(m_ln_snp_link),
@@ -308,7 +320,7 @@ bind kmr_slice kmr_slice_chk u_kmr_slice_chk (
     .engine_dat({engine_dat_link, engine_dat_hdr, engine_dat_beat}),
     .remote_req_valid(remote_req_valid),
     .remote_req_ready(remote_req_ready),
-    .remote_req({remote_req_link, remote_req_msg}),
+    .remote_req(remote_req_msg),
     .remote_rsp_valid(remote_rsp_valid),
     .remote_rsp_ready(remote_rsp_ready),
     .remote_rsp({remote_rsp_link, remote_rsp_msg}),
@@ -328,5 +340,6 @@ bind kmr_slice kmr_slice_chk u_kmr_slice_chk (
     .m_contain_link(m_contain_link),
     .m_err_timeout(m_err_timeout),
     .m_err_timeout_level(m_err_timeout_level),
-    .m_cleanup_done(m_cleanup_done)
+    .m_cleanup_done(m_cleanup_done),
+    .contain_core_mask(contain_core_mask)
 );

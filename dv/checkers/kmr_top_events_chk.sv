@@ -1,7 +1,8 @@
 `include "kmr_defs.vh"
 
 module kmr_top_events_chk #(
-    parameter int INFO_W = 29
+    parameter int INFO_W   = 29,
+    parameter int EVENTS_W = 6
 ) (
     input logic clk,
     input logic rst,
@@ -9,7 +10,7 @@ module kmr_top_events_chk #(
     input logic [`KMR_SLICES*`KMR_CLUSTERS-1:0] s_sf_ue,
     input logic [`KMR_SLICES-1:0] s_dir_ce,
     input logic [`KMR_SLICES-1:0] s_dir_ue,
-    input logic [`KMR_SLICES-1:0] s_slice_protocol,
+    input logic [`KMR_SLICES*2-1:0] s_slice_protocol,
     input logic [`KMR_SLICES-1:0] s_timeout,
     input logic [`KMR_SLICES-1:0] s_poison_lost,
     input logic [`KMR_CLUSTERS-1:0] s_port_protocol,
@@ -21,13 +22,13 @@ module kmr_top_events_chk #(
     input logic [`KMR_LINKS-1:0] s_link_contain,
     input logic [`KMR_LINKS-1:0] s_link_poison,
     input logic [`KMR_CLUSTERS*`KMR_CORES-1:0] s_contain_core_mask,
-    input logic s_mem_valid,
+    input logic [EVENTS_W-1:0] s_mem_count,
     input logic [`KMR_LINE_W-1:0] s_mem_line,
     input logic [INFO_W-1:0] s_mem_info,
-    input logic s_poison_valid,
+    input logic [EVENTS_W-1:0] s_poison_count,
     input logic [`KMR_LINE_W-1:0] s_poison_line,
     input logic [INFO_W-1:0] s_poison_info,
-    input logic [`KMR_ERR_CLASSES-1:0] m_evt_valid,
+    input logic [`KMR_ERR_CLASSES*EVENTS_W-1:0] m_evt_count,
     input logic [`KMR_ERR_CLASSES*`KMR_LINE_W-1:0] m_evt_line,
     input logic [`KMR_ERR_CLASSES*INFO_W-1:0] m_evt_info
 );
@@ -41,9 +42,6 @@ module kmr_top_events_chk #(
   localparam int INFO_SET = 14;
   localparam int INFO_DETAIL = 26;
 
-  // events of each class not yet passed on
-  longint waiting[CLASSES];
-
   // cores contained since the last cycle
   logic [`KMR_CLUSTERS*`KMR_CORES-1:0] mask_last;
   logic [`KMR_CLUSTERS*`KMR_CORES-1:0] new_cores;
@@ -55,6 +53,12 @@ module kmr_top_events_chk #(
     else mask_last <= s_contain_core_mask;
   end
 
+  function automatic int slice_protocol_errors();
+    int sum = 0;
+    for (int slice = 0; slice < `KMR_SLICES; slice++) sum += int'(s_slice_protocol[slice*2+:2]);
+    return sum;
+  endfunction
+
   function automatic int arrivals(input int class_number);
     case (4'(class_number))
       `KMR_ERR_SF_CE: return $countones(s_sf_ce);
@@ -64,25 +68,33 @@ module kmr_top_events_chk #(
       `KMR_ERR_LINK_REPLAY: return $countones({s_link_replay, s_link_crc});
       `KMR_ERR_LINK_RETRAIN: return $countones(s_link_retrain);
       `KMR_ERR_LINK_DOWN: return $countones(s_link_down);
-      `KMR_ERR_PROTOCOL: return $countones({s_slice_protocol, s_port_protocol});
+      `KMR_ERR_PROTOCOL: return slice_protocol_errors() + $countones(s_port_protocol);
       `KMR_ERR_TIMEOUT: return $countones(s_timeout);
       `KMR_ERR_POISON:
-      return $countones({s_poison_lost, s_link_poison, s_port_poison, s_poison_valid});
+      return $countones({s_poison_lost, s_link_poison, s_port_poison}) + int'(s_poison_count);
       `KMR_ERR_CONTAIN: return $countones({new_cores, s_link_contain});
+      `KMR_ERR_MEM: return int'(s_mem_count);
       default: return 0;
     endcase
   endfunction
 
+  // arrivals of the last two cycles, which the merges pass on two cycles later
+  int arrived[2][CLASSES];
+  int history;
+
   always_ff @(posedge clk) begin
+    if (rst) history <= 0;
+    else if (history < 2) history <= history + 1;
     for (int class_number = 0; class_number < CLASSES; class_number++) begin
-      if (rst) begin
-        waiting[class_number] <= 0;
-      end else begin
-        waiting[class_number] <= waiting[class_number] + longint'(arrivals(class_number)) -
-            longint'(m_evt_valid[class_number]);
-      end
+      arrived[0][class_number] <= arrivals(class_number);
+      arrived[1][class_number] <= arrived[0][class_number];
     end
   end
+
+  function automatic int count_of(input int class_number,
+                                  input logic [CLASSES*EVENTS_W-1:0] count);
+    return int'(count[class_number*EVENTS_W+:EVENTS_W]);
+  endfunction
 
   function automatic logic [INFO_W-1:0] info_of(input int class_number,
                                                 input logic [CLASSES*INFO_W-1:0] info);
@@ -142,11 +154,13 @@ module kmr_top_events_chk #(
   // every event passed on once and none invented
   for (genvar class_number = 0; class_number < CLASSES; class_number++) begin : g_class
     if (class_number != `KMR_ERR_MEM) begin : g_merged
-      a_exactly_once :
+      a_every_event_counted :
       assert property (@(posedge clk) disable iff (rst)
-          waiting[class_number] >= 0 && m_evt_valid[class_number] == (waiting[class_number] != 0));
+          history == 2 |-> count_of(class_number, m_evt_count) == arrived[1][class_number]);
       a_fields :
-      assert property (@(posedge clk) disable iff (rst) m_evt_valid[class_number] |-> info_fits(
+      assert property (@(posedge clk) disable iff (rst) count_of(
+          class_number, m_evt_count
+      ) != 0 |-> info_fits(
           class_number, info_of(class_number, m_evt_info), line_of(class_number, m_evt_line)
       ));
     end
@@ -154,34 +168,33 @@ module kmr_top_events_chk #(
 
   a_mem_passed :
   assert property (@(posedge clk) disable iff (rst)
-      m_evt_valid[`KMR_ERR_MEM] == s_mem_valid
-      && (!s_mem_valid || (line_of(
+      count_of(`KMR_ERR_MEM, m_evt_count) == int'(s_mem_count)
+      && (s_mem_count == 0 || (line_of(
       `KMR_ERR_MEM, m_evt_line
   ) == s_mem_line && info_of(
       `KMR_ERR_MEM, m_evt_info
   ) == s_mem_info)));
   a_poison_first_from_memory :
   assert property (@(posedge clk) disable iff (rst)
-      s_poison_valid && waiting[`KMR_ERR_POISON] == 0 |=> m_evt_valid[`KMR_ERR_POISON]
-      && line_of(
+      s_poison_count != 0 ##2 history == 2 |-> line_of(
       `KMR_ERR_POISON, m_evt_line
   ) == $past(
-      s_poison_line
+      s_poison_line, 2
   ) && info_of(
       `KMR_ERR_POISON, m_evt_info
   ) == $past(
-      s_poison_info
+      s_poison_info, 2
   ));
 
   c_sf_burst :
   cover property (@(posedge clk) disable iff (rst) $countones(s_sf_ce) > 1);
   c_backlog :
-  cover property (@(posedge clk) disable iff (rst) waiting[`KMR_ERR_LINK_REPLAY] > 1);
+  cover property (@(posedge clk) disable iff (rst) count_of(`KMR_ERR_LINK_REPLAY, m_evt_count) > 1);
   c_core_contained :
   cover property (@(posedge clk) disable iff (rst) new_cores != 0);
   c_poison_sources :
   cover property (@(posedge clk) disable iff (rst) $countones(
-      {s_poison_lost, s_link_poison, s_port_poison, s_poison_valid}
+      {s_poison_lost, s_link_poison, s_port_poison, s_poison_count != 0}
   ) > 1);
   c_protocol_both :
   cover property (@(posedge clk) disable iff (rst) s_slice_protocol != 0 && s_port_protocol != 0);
@@ -189,7 +202,8 @@ module kmr_top_events_chk #(
 endmodule
 
 bind kmr_top_events kmr_top_events_chk #(
-    .INFO_W(INFO_W)
+    .INFO_W  (INFO_W),
+    .EVENTS_W(EVENTS_W)
 ) u_kmr_top_events_chk (
     .clk(clk),
     .rst(rst),
@@ -209,13 +223,13 @@ bind kmr_top_events kmr_top_events_chk #(
     .s_link_contain(s_link_contain),
     .s_link_poison(s_link_poison),
     .s_contain_core_mask(s_contain_core_mask),
-    .s_mem_valid(s_mem_valid),
+    .s_mem_count(s_mem_count),
     .s_mem_line(s_mem_line),
     .s_mem_info(s_mem_info),
-    .s_poison_valid(s_poison_valid),
+    .s_poison_count(s_poison_count),
     .s_poison_line(s_poison_line),
     .s_poison_info(s_poison_info),
-    .m_evt_valid(m_evt_valid),
+    .m_evt_count(m_evt_count),
     .m_evt_line(m_evt_line),
     .m_evt_info(m_evt_info)
 );

@@ -80,6 +80,7 @@ module kmr_dir_resolve #(
   localparam [COUNT_W-1:0] COUNT_FULL = {COUNT_W{1'b1}};
   localparam [COUNT_W-1:0] COUNT_ONE = 1;
   localparam PATTERN_W = DATA_W - COUNT_W;
+  localparam LEAVES = 1 << $clog2(PATTERN_W);
 
   function automatic [WAYS-1:0] lowest_way;
     input [WAYS-1:0] vector;
@@ -127,18 +128,18 @@ module kmr_dir_resolve #(
     end
   endfunction
 
-  // at most two ones among 32, by flags of one, two and three or more per subtree
+  // at most two ones among the leaves, by flags of one, two and three or more per subtree
   function automatic at_most_two;
-    input [31:0] vector;
+    input [LEAVES-1:0] vector;
     integer node;
-    reg [63:0] one;
-    reg [63:0] two;
-    reg [63:0] three;
+    reg [2*LEAVES-1:0] one;
+    reg [2*LEAVES-1:0] two;
+    reg [2*LEAVES-1:0] three;
     begin
-      one   = {vector, 32'd0};
-      two   = 64'd0;
-      three = 64'd0;
-      for (node = 31; node >= 1; node = node - 1) begin
+      one   = {vector, {LEAVES{1'b0}}};
+      two   = {2 * LEAVES{1'b0}};
+      three = {2 * LEAVES{1'b0}};
+      for (node = LEAVES - 1; node >= 1; node = node - 1) begin
         one[node] = one[2*node] | one[2*node+1];
         two[node] = two[2*node] | two[2*node+1] | (one[2*node] & one[2*node+1]);
         three[node] = three[2*node] | three[2*node+1] | (two[2*node] & one[2*node+1])
@@ -154,13 +155,10 @@ module kmr_dir_resolve #(
     input [SET_W-1:0] set;
     input [`KMR_SOCKET_W-1:0] socket;
     input [`KMR_SLICE_W-1:0] slice;
+    reg [LINE_W-1:0] upper;
     begin
-      entry_line = {
-        socket,
-        tag,
-        set ^ tag[SET_W-1:0] ^ tag[TAG_W-1:SET_W],
-        slice ^ socket ^ set[1:0] ^ set[3:2] ^ set[5:4] ^ set[7:6] ^ set[9:8] ^ set[11:10]
-      };
+      upper = {socket, tag, set ^ tag[SET_W-1:0] ^ tag[2*SET_W-1:SET_W], 2'b00};
+      entry_line = {upper[LINE_W-1:2], slice ^ `KMR_SLICE_OF(upper)};
     end
   endfunction
 
@@ -301,8 +299,8 @@ module kmr_dir_resolve #(
           & (s_update_way == way_index[WAY_W-1:0]);
       // A lost way reads raw, and one within two bits of the broadcast pattern may have held the
       // count, which a double error on the state alone would hide.
-      a_near_bcast[way_index] = at_most_two({{(32 - PATTERN_W) {1'b0}}, ~entry[`KMR_DIR_E_STATE],
-                                             entry[DATA_W-3:COUNT_W]});
+      a_near_bcast[way_index] = at_most_two({{(LEAVES - PATTERN_W) {1'b0}},
+                                             ~entry[`KMR_DIR_E_STATE], entry[DATA_W-3:COUNT_W]});
     end
     a_bcast_first = lowest_way(a_bcast);
     a_bcast_entry = select_entry(a_bcast_first, a_image);

@@ -50,7 +50,7 @@ module kmr_dir_write #(
   localparam ROW_W = SET_W - 1;
   localparam HALF = SET_W - 1;
   localparam WAIT_W = 3;
-  localparam [5:0] LAST_BIT = ENTRY_W - 1;
+  localparam [5:0] LAST_BIT = ENTRY_W[5:0] - 1'b1;
 
   function automatic [STAGE-1:0] lowest_slot;
     input [STAGE-1:0] vector;

@@ -72,6 +72,7 @@ module kmr_engine (
     output m_wb_beat,
     output [`KMR_BEAT_W-1:0] m_wb_data,
     output m_wb_poison,
+    input s_wb_room,
     output m_evict_valid,
     input m_evict_ready,
     output [`KMR_LINE_W-1:0] m_evict_line,
@@ -111,6 +112,7 @@ module kmr_engine (
   localparam ENTRIES = `KMR_LTT_ENTRIES;
   localparam INDEX_W = $clog2(ENTRIES);
   localparam REQUESTS = `KMR_LTT_REQ_ENTRIES;
+  localparam REQUEST_W = $clog2(REQUESTS);
   localparam WAYS = `KMR_SF_WAYS;
   localparam WAY_W = `KMR_SF_WAY_W;
   localparam DATA_W = `KMR_SF_DATA_W;
@@ -443,7 +445,7 @@ module kmr_engine (
       .rst(rst),
       .s_write_valid({grant_taken, beat_write & write_ready}),
       .s_write_ready(write_ready),
-      .s_write_entry({{1'b0, s_grant_index}, beat_entry}),
+      .s_write_entry({{(INDEX_W - REQUEST_W) {1'b0}}, s_grant_index[REQUEST_W-1:0], beat_entry}),
       .s_write_beat({s_grant_beat, beat_number}),
       .s_write_data({s_grant_data, dat_msg[`KMR_CDATU_DATA] & {BEAT_W{~forge_dat_valid}}}),
       .s_write_poison({s_grant_poison, dat_msg[`KMR_CDATU_POISON] | forge_dat_valid}),
@@ -554,7 +556,12 @@ module kmr_engine (
   wire [`KMR_CDATD_W-1:0] fill_read_header;
   wire ldat_space;
   wire wb_space;
-  wire wb_idle;
+  wire [ENTRIES-1:0] wb_drop;
+  wire lend_valid;
+  wire [INDEX_W-1:0] lend_index;
+  wire wb_left;
+  wire [INDEX_W-1:0] wb_left_index;
+  wire wb_left_beat;
   wire out_read_valid;
   wire [INDEX_W-1:0] out_read_index;
   wire out_read_beat;
@@ -689,7 +696,12 @@ module kmr_engine (
       .m_fill_read_header(fill_read_header),
       .s_ldat_space(ldat_space),
       .s_wb_space(wb_space),
-      .s_wb_idle(wb_idle),
+      .s_wb_left(wb_left),
+      .s_wb_left_index(wb_left_index),
+      .s_wb_left_beat(wb_left_beat),
+      .m_wb_drop(wb_drop),
+      .m_lend_valid(lend_valid),
+      .m_lend_index(lend_index),
       .m_out_read_valid(out_read_valid),
       .m_out_read_index(out_read_index),
       .m_out_read_beat(out_read_beat),
@@ -723,6 +735,7 @@ module kmr_engine (
       .s_fill_read_cluster(fill_read_cluster),
       .s_fill_read_header(fill_read_header),
       .s_out_read_valid(out_read_valid),
+      .s_out_read_index(out_read_index),
       .s_out_read_wb(out_read_wb),
       .s_out_read_link(out_read_link),
       .s_out_read_header(out_read_header),
@@ -732,7 +745,13 @@ module kmr_engine (
       .m_fill_space(fill_space),
       .m_ldat_space(ldat_space),
       .m_wb_space(wb_space),
-      .m_wb_idle(wb_idle),
+      .s_wb_room(s_wb_room),
+      .s_wb_drop(wb_drop),
+      .s_lend_valid(lend_valid),
+      .s_lend_index(lend_index),
+      .m_wb_left(wb_left),
+      .m_wb_left_index(wb_left_index),
+      .m_wb_left_beat(wb_left_beat),
       .m_cl_dat_valid(m_cl_dat_valid),
       .m_cl_dat_ready(m_cl_dat_ready),
       .m_cl_dat_msg(m_cl_dat_msg),
@@ -765,14 +784,15 @@ module kmr_engine (
 
   wire unused_engine;
   assign unused_engine = ^{
-    snoop_line[LINE_W-1:35],
+    snoop_line[LINE_W-1:3*`KMR_SF_SET_W+2],
     snoop_line[1:0],
     rec_set,
     rec_bcast_way,
     rec_bcast_count,
     rec_corrected,
     read_result_valid,
-    dat_msg[266:265]
+    dat_msg[`KMR_CDATU_WB-1:258+INDEX_W],
+    s_grant_index
   };
 
 endmodule

@@ -51,7 +51,7 @@ module kmr_engine_decide #(
     output [`KMR_CLUSTERS*`KMR_SF_DATA_W-1:0] m_write_value,
     output [`KMR_CLUSTERS-1:0] m_hold_valid,
 
-    // eviction of the victim, and a home snoop that takes an eviction's dirty line
+    // eviction of the victim, and a home snoop that takes another entry's dirty line
     output m_evict_valid,
     output m_evict_owned,
     output [`KMR_CLUSTER_W-1:0] m_evict_cluster,
@@ -67,7 +67,7 @@ module kmr_engine_decide #(
     output m_decide,
     output m_successor,
     output [2:0] m_phase,
-    output [3:0] m_waitsnp_index,
+    output [$clog2(`KMR_LTT_SNP_ENTRIES)-1:0] m_waitsnp_index,
     output [ENTRIES-1:0] m_ahead,
     output [`KMR_CLUSTERS-1:0] m_hold,
     output [`KMR_CLUSTERS*`KMR_SF_WAY_W-1:0] m_way,
@@ -108,8 +108,11 @@ module kmr_engine_decide #(
   localparam WAYS = `KMR_SF_WAYS;
   localparam WAY_W = `KMR_SF_WAY_W;
   localparam DATA_W = `KMR_SF_DATA_W;
+  localparam TAG_W = `KMR_SF_TAG_W;
+  localparam PRESENCE_PAD_W = DATA_W - TAG_W - `KMR_CORES;
   localparam HOLDERS = CLUSTERS * CORES;
   localparam SNOOPS = `KMR_LTT_SNP_ENTRIES;
+  localparam SNOOP_W = $clog2(SNOOPS);
 
   localparam [1:0] KIND_SCRUB = 2'd2;
   localparam [1:0] KIND_WALK = 2'd3;
@@ -290,14 +293,14 @@ module kmr_engine_decide #(
   assign blocked = |(ahead & s_blocking);
   assign lend = ahead & s_lendable;
 
-  reg [3:0] snoop_index;
+  reg [SNOOP_W-1:0] snoop_index;
   integer snoop;
 
   always @* begin
-    snoop_index = 4'd0;
+    snoop_index = {SNOOP_W{1'b0}};
     for (snoop = SNOOPS - 1; snoop >= 0; snoop = snoop - 1) begin
       if (snoop_on_line[snoop]) begin
-        snoop_index = snoop[3:0];
+        snoop_index = snoop[SNOOP_W-1:0];
       end
     end
   end
@@ -390,15 +393,10 @@ module kmr_engine_decide #(
     write_value = {CLUSTERS * DATA_W{1'b0}};
 
     if (is_request) begin
-      if (s_first & s_rec_cam_hit) begin
-        phase = PHASE_CHAINED;
-        successor = 1'b1;
-        hold = {CLUSTERS{1'b0}};
-      end else if (|snoop_on_line) begin
-        phase = PHASE_WAIT_SNOOP;
-        hold  = {CLUSTERS{1'b0}};
-      end else if (|(requester_bit & s_contain)) begin
-        // a contained core's reads fail, and its WriteBacks and Evicts complete with ERR
+      if (|(requester_bit & s_contain)) begin
+        // A contained core's reads fail, and its WriteBacks and Evicts complete with ERR. They
+        // neither wait in the chain of their line nor for a home snoop, because they change no
+        // snoop filter state.
         hold = {CLUSTERS{1'b0}};
         if ((s_op == `KMR_OP_WRITE_BACK) | (s_op == `KMR_OP_EVICT)) begin
           rsp_pend  = 1'b1;
@@ -409,6 +407,13 @@ module kmr_engine_decide #(
           fill_need = 1'b1;
           fill_err  = 1'b1;
         end
+      end else if (s_first & s_rec_cam_hit) begin
+        phase = PHASE_CHAINED;
+        successor = 1'b1;
+        hold = {CLUSTERS{1'b0}};
+      end else if (|snoop_on_line) begin
+        phase = PHASE_WAIT_SNOOP;
+        hold  = {CLUSTERS{1'b0}};
       end else if (~s_bcast_done & |bcast_clusters & (s_op != `KMR_OP_WRITE_BACK)) begin
         // the request repeats its lookup once the broadcast snoop is answered
         bcast = 1'b1;
@@ -476,7 +481,9 @@ module kmr_engine_decide #(
               if (own_presence == requester_bit[s_cluster*CORES+:CORES]) begin
                 own_mask = MASK_ALL;
               end else begin
-                own_mask = {{(DATA_W - 35) {1'b0}}, requester_bit[s_cluster*CORES+:CORES], 27'd0};
+                own_mask = {
+                  {PRESENCE_PAD_W{1'b0}}, requester_bit[s_cluster*CORES+:CORES], {TAG_W{1'b0}}
+                };
               end
             end
           end

@@ -9,6 +9,7 @@ module kmr_engine_egress (
     input [`KMR_CLUSTER_W-1:0] s_fill_read_cluster,
     input [`KMR_CDATD_W-1:0] s_fill_read_header,
     input s_out_read_valid,
+    input [$clog2(`KMR_LTT_ENTRIES)-1:0] s_out_read_index,
     input s_out_read_wb,
     input [`KMR_LINK_W-1:0] s_out_read_link,
     input [`KMR_LDAT_HDR_W-1:0] s_out_read_header,
@@ -16,11 +17,22 @@ module kmr_engine_egress (
     input [2*`KMR_BEAT_W-1:0] s_read_data,
     input [1:0] s_read_poison,
 
-    // room for the reads, and no writeback on its way out
+    // room for the reads
     output [`KMR_CLUSTERS-1:0] m_fill_space,
     output m_ldat_space,
     output m_wb_space,
-    output m_wb_idle,
+
+    // Writeback beats by LTT entry. Beat 0 is offered only while the writeback buffer has a free
+    // entry, so that an offer is taken without waiting for a home, and not in the cycle in which a
+    // home snoop decides to take the line. A line that its entry lent to a home snoop is dropped.
+    // The offer of beat 0 and every beat that leaves are reported.
+    input s_wb_room,
+    input [`KMR_LTT_ENTRIES-1:0] s_wb_drop,
+    input s_lend_valid,
+    input [$clog2(`KMR_LTT_ENTRIES)-1:0] s_lend_index,
+    output m_wb_left,
+    output [$clog2(`KMR_LTT_ENTRIES)-1:0] m_wb_left_index,
+    output m_wb_left_beat,
 
     output [`KMR_CLUSTERS-1:0] m_cl_dat_valid,
     input [`KMR_CLUSTERS-1:0] m_cl_dat_ready,
@@ -43,6 +55,7 @@ module kmr_engine_egress (
   localparam BEAT_W = `KMR_BEAT_W;
   localparam OUT_DEPTH = 4;
   localparam COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam INDEX_W = $clog2(`KMR_LTT_ENTRIES);
 
   // reads in flight, two cycles to the data
   reg [1:0] fill_stage_valid_reg;
@@ -53,6 +66,7 @@ module kmr_engine_egress (
   reg [2*`KMR_LINK_W-1:0] out_stage_link_reg;
   reg [2*`KMR_LDAT_HDR_W-1:0] out_stage_header_reg;
   reg [2*LINE_W-1:0] out_stage_line_reg;
+  reg [2*INDEX_W-1:0] out_stage_index_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -68,6 +82,7 @@ module kmr_engine_egress (
     out_stage_link_reg <= {out_stage_link_reg[0+:`KMR_LINK_W], s_out_read_link};
     out_stage_header_reg <= {out_stage_header_reg[0+:`KMR_LDAT_HDR_W], s_out_read_header};
     out_stage_line_reg <= {out_stage_line_reg[0+:LINE_W], s_out_read_line};
+    out_stage_index_reg <= {out_stage_index_reg[0+:INDEX_W], s_out_read_index};
   end
 
   // fill queues of the four ports
@@ -133,7 +148,7 @@ module kmr_engine_egress (
   wire ldat_fifo_valid;
   wire wb_fifo_valid;
   wire [`KMR_LINK_W+`KMR_LDAT_HDR_W+BEAT_W-1:0] ldat_fifo_data;
-  wire [LINE_W+2+BEAT_W-1:0] wb_fifo_data;
+  wire [INDEX_W+LINE_W+2+BEAT_W-1:0] wb_fifo_data;
   wire unused_ldat_ready;
   wire ldat_full;
   wire ldat_empty;
@@ -153,9 +168,6 @@ module kmr_engine_egress (
       + {{(COUNT_W - 1) {1'b0}}, wb_push};
   assign m_ldat_space = ldat_count + ldat_inflight < OUT_DEPTH;
   assign m_wb_space = wb_count + wb_inflight + 1'b1 < OUT_DEPTH;
-
-  // nothing on its way to the writeback buffer, which a home snoop's search would miss
-  assign m_wb_idle = wb_empty & ~|(out_stage_valid_reg & out_stage_wb_reg);
 
   kmr_fifo #(
       .WIDTH(`KMR_LINK_W + `KMR_LDAT_HDR_W + BEAT_W),
@@ -181,8 +193,13 @@ module kmr_engine_egress (
   assign m_ln_dat_hdr   = ldat_fifo_data[BEAT_W+:`KMR_LDAT_HDR_W];
   assign m_ln_dat_beat  = ldat_fifo_data[0+:BEAT_W];
 
+  wire [INDEX_W-1:0] wb_entry;
+  wire wb_dropped;
+  wire wb_held;
+  wire wb_pop;
+
   kmr_fifo #(
-      .WIDTH(LINE_W + 2 + BEAT_W),
+      .WIDTH(INDEX_W + LINE_W + 2 + BEAT_W),
       .DEPTH(OUT_DEPTH)
   ) u_wb_fifo (
       .clk(clk),
@@ -190,13 +207,14 @@ module kmr_engine_egress (
       .s_valid(wb_push),
       .s_ready(unused_wb_ready),
       .s_data({
+        out_stage_index_reg[INDEX_W+:INDEX_W],
         out_stage_line_reg[LINE_W+:LINE_W],
         out_stage_header_reg[`KMR_LDAT_HDR_W+24],
         s_read_poison[1],
         s_read_data[BEAT_W+:BEAT_W]
       }),
       .m_valid(wb_fifo_valid),
-      .m_ready(m_wb_ready & m_wb_valid),
+      .m_ready(wb_pop),
       .m_data(wb_fifo_data),
       .count(wb_count),
       .full(wb_full),
@@ -204,11 +222,19 @@ module kmr_engine_egress (
   );
 
   // beat 0 waits in the queue until beat 1 is behind it
-  assign m_wb_valid  = wb_fifo_valid & (wb_fifo_data[BEAT_W+1] | (wb_count > 1));
-  assign m_wb_line   = wb_fifo_data[BEAT_W+2+:LINE_W];
-  assign m_wb_beat   = wb_fifo_data[BEAT_W+1];
+  assign wb_entry = wb_fifo_data[BEAT_W+2+LINE_W+:INDEX_W];
+  assign wb_dropped = s_wb_drop[wb_entry];
+  assign wb_held = s_lend_valid & (s_lend_index == wb_entry) & ~wb_fifo_data[BEAT_W+1];
+  assign m_wb_valid = wb_fifo_valid & ~wb_dropped & ~wb_held
+      & (wb_fifo_data[BEAT_W+1] | (wb_count > 1) & s_wb_room);
+  assign wb_pop = wb_fifo_valid & wb_dropped | m_wb_valid & m_wb_ready;
+  assign m_wb_left = wb_pop | m_wb_valid & ~wb_fifo_data[BEAT_W+1];
+  assign m_wb_left_index = wb_entry;
+  assign m_wb_left_beat = wb_fifo_data[BEAT_W+1];
+  assign m_wb_line = wb_fifo_data[BEAT_W+2+:LINE_W];
+  assign m_wb_beat = wb_fifo_data[BEAT_W+1];
   assign m_wb_poison = wb_fifo_data[BEAT_W];
-  assign m_wb_data   = wb_fifo_data[0+:BEAT_W];
+  assign m_wb_data = wb_fifo_data[0+:BEAT_W];
 
   wire unused_egress;
   assign unused_egress = ^{
@@ -218,7 +244,8 @@ module kmr_engine_egress (
     out_stage_header_reg[2*`KMR_LDAT_HDR_W-1],
     ldat_full,
     ldat_empty,
-    wb_full
+    wb_full,
+    wb_empty
   };
 
 endmodule

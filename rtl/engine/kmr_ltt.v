@@ -144,7 +144,15 @@ module kmr_ltt (
     output [`KMR_CDATD_W-1:0] m_fill_read_header,
     input s_ldat_space,
     input s_wb_space,
-    input s_wb_idle,
+
+    // writeback beats that left the egress by entry, lines lent to a home snoop on their way out,
+    // and the entry whose line a home snoop takes now
+    input s_wb_left,
+    input [$clog2(`KMR_LTT_ENTRIES)-1:0] s_wb_left_index,
+    input s_wb_left_beat,
+    output [`KMR_LTT_ENTRIES-1:0] m_wb_drop,
+    output m_lend_valid,
+    output [$clog2(`KMR_LTT_ENTRIES)-1:0] m_lend_index,
     output m_out_read_valid,
     output [$clog2(`KMR_LTT_ENTRIES)-1:0] m_out_read_index,
     output m_out_read_beat,
@@ -174,6 +182,9 @@ module kmr_ltt (
   localparam REQUESTS = `KMR_LTT_REQ_ENTRIES;
   localparam SNOOPS = `KMR_LTT_SNP_ENTRIES;
   localparam EVICTS = `KMR_LTT_EVICT_ENTRIES;
+  localparam REQUEST_W = $clog2(REQUESTS);
+  localparam SNOOP_W = $clog2(SNOOPS);
+  localparam ID_PAD_W = `KMR_ENTRY_W - SNOOP_W;
   localparam FIRST_EVICT = REQUESTS + SNOOPS;
   localparam CLUSTERS = `KMR_CLUSTERS;
   localparam CORES = `KMR_CORES;
@@ -226,6 +237,7 @@ module kmr_ltt (
   wire [ENTRIES-1:0] fill_beat;
   wire [ENTRIES*`KMR_CORE_ST_W-1:0] fill_state;
   wire [ENTRIES-1:0] fill_err;
+  wire [ENTRIES-1:0] fill_contained;
   wire [ENTRIES-1:0] escalated;
   wire [ENTRIES-1:0] esc_pend;
   wire [ENTRIES-1:0] unique_read;
@@ -266,7 +278,7 @@ module kmr_ltt (
   wire decide;
   wire decide_successor;
   wire [2:0] d_phase;
-  wire [3:0] d_waitsnp_index;
+  wire [SNOOP_W-1:0] d_waitsnp_index;
   wire [ENTRIES-1:0] d_ahead;
   wire [CLUSTERS-1:0] d_hold;
   wire [CLUSTERS*WAY_W-1:0] d_way;
@@ -350,7 +362,7 @@ module kmr_ltt (
       };
       assign common_fill[entry*(COMMON_W+`KMR_CORE_ST_W+2)+:COMMON_W+`KMR_CORE_ST_W+2] = {
         fill_beat[entry],
-        fill_err[entry],
+        fill_err[entry] | fill_contained[entry],
         fill_state[entry*`KMR_CORE_ST_W+:`KMR_CORE_ST_W],
         common[entry*COMMON_W+:COMMON_W]
       };
@@ -564,10 +576,12 @@ module kmr_ltt (
   assign m_dec_walk_taken = walk_lowest & {CLUSTERS{walk_take}};
 
   wire snoop_decide;
-  wire [3:0] snoop_slot;
+  wire [SNOOP_W-1:0] snoop_slot;
 
   assign snoop_decide = decide & (s_rec_index >= REQUESTS) & (s_rec_index < FIRST_EVICT);
-  assign snoop_slot   = s_rec_index[3:0];
+  assign m_lend_valid = decide & d_lend_valid;
+  assign m_lend_index = d_lend_index;
+  assign snoop_slot   = s_rec_index[SNOOP_W-1:0];
 
   // entry of an RSP up message and its snoop filter write
   localparam EVENT_W = CLUSTERS * WAY_W + HOLDERS + CLUSTERS + `KMR_LOP_W + 8;
@@ -925,6 +939,7 @@ module kmr_ltt (
           .s_rsp_request(rsp_request),
           .s_rsp_fields(rsp_fields),
           .s_done_request(done_request),
+          .s_contain(s_contain[port*CORES+:CORES]),
           .m_snp_valid(m_cl_snp_valid[port]),
           .m_snp_ready(m_cl_snp_ready[port]),
           .m_snp_msg(m_cl_snp_msg[port*`KMR_CSNP_W+:`KMR_CSNP_W]),
@@ -992,7 +1007,7 @@ module kmr_ltt (
       .m_fields(esc_message)
   );
 
-  assign m_esc_index  = esc_index[`KMR_ENTRY_W-1:0];
+  assign m_esc_index  = {{(`KMR_ENTRY_W - REQUEST_W) {1'b0}}, esc_index[REQUEST_W-1:0]};
   assign m_esc_line   = esc_message[0+:LINE_W];
   assign m_esc_unique = esc_message[LINE_W];
 
@@ -1017,7 +1032,7 @@ module kmr_ltt (
       .m_fields(ack_message)
   );
 
-  assign m_ack_index = ack_index[`KMR_ENTRY_W-1:0];
+  assign m_ack_index = {{(`KMR_ENTRY_W - REQUEST_W) {1'b0}}, ack_index[REQUEST_W-1:0]};
 
   wire evict_load;
   wire [INDEX_W-1:0] evict_pick;
@@ -1065,7 +1080,7 @@ module kmr_ltt (
   assign m_wbsnp_index = wbsnp_message[WBSNP_W-1-:WB_W];
   assign m_wbsnp_link = wbsnp_message[0+:`KMR_LINK_W];
   assign m_wbsnp_tag = wbsnp_message[`KMR_LINK_W+:`KMR_TAG_W];
-  assign m_wbsnp_src_tag = {slice_id, wbsnp_handler[5:0]};
+  assign m_wbsnp_src_tag = {slice_id, {ID_PAD_W{1'b0}}, wbsnp_handler[SNOOP_W-1:0]};
 
   wire lrsp_load;
   wire [INDEX_W-1:0] lrsp_pick;
@@ -1097,7 +1112,8 @@ module kmr_ltt (
     lrsp_message[LRSP_W-2-:2],
     `KMR_LOP_SNP_RESP,
     slice_id,
-    lrsp_handler[5:0],
+    {ID_PAD_W{1'b0}},
+    lrsp_handler[SNOOP_W-1:0],
     lrsp_message[LINE_W+`KMR_LINK_W+:`KMR_TAG_W],
     lrsp_message[0+:LINE_W]
   };
@@ -1231,7 +1247,7 @@ module kmr_ltt (
           .s_wake(s_wake_valid & (s_wake_index == entry)),
           .s_successor(decide_successor & (s_rec_cam_pred == entry)),
           .s_snoop_end_valid(snoop_end),
-          .s_snoop_end_index(end_index[3:0]),
+          .s_snoop_end_index(end_index[SNOOP_W-1:0]),
           .s_set_free_valid(set_free),
           .s_set_free_set(`KMR_SF_SET_OF(end_line)),
           .s_set_wake_valid(set_wake),
@@ -1247,7 +1263,8 @@ module kmr_ltt (
           .s_lend(decide & d_lend_valid & (d_lend_index == entry)),
           .s_snoop_waits(snoop_decide & d_ahead[entry] & ~d_lend_valid),
           .s_lend_snoop(snoop_slot),
-          .s_wb_idle(s_wb_idle),
+          .s_wb_left(s_wb_left & (s_wb_left_index == entry)),
+          .s_wb_left_beat(s_wb_left_beat),
           .s_stream_held(m_evict_valid & (evict_index == entry) | m_ack_valid & (ack_index == entry)),
           .s_decide(decide & (s_rec_index == entry)),
           .d_phase(d_phase),
@@ -1375,6 +1392,7 @@ module kmr_ltt (
           .m_fill_beat(fill_beat[entry]),
           .m_fill_state(fill_state[entry*`KMR_CORE_ST_W+:`KMR_CORE_ST_W]),
           .m_fill_err(fill_err[entry]),
+          .m_fill_contained(fill_contained[entry]),
           .m_escalated(escalated[entry]),
           .m_esc_pend(esc_pend[entry]),
           .m_unique(unique_read[entry]),
@@ -1393,6 +1411,7 @@ module kmr_ltt (
           .m_answer_hit(answer_hit[entry]),
           .m_wbsnp_pend(wbsnp_pend[entry]),
           .m_lendable(lendable[entry]),
+          .m_wb_drop(m_wb_drop[entry]),
           .m_bcast(bcast[entry]),
           .m_bcast_done(bcast_done[entry]),
           .m_in_cam(in_cam[entry]),
@@ -1418,8 +1437,8 @@ module kmr_ltt (
   wire unused_picks;
   assign unused_picks = ^{
     ack_message,
-    esc_index[INDEX_W-1],
-    ack_index[INDEX_W-1],
+    esc_index[INDEX_W-1:REQUEST_W],
+    ack_index[INDEX_W-1:REQUEST_W],
     retry_grant,
     end_grant,
     phase,
@@ -1428,8 +1447,8 @@ module kmr_ltt (
     s_snoop_msg[47:40],
     retry_common[COMMON_W-1:C_CORE],
     end_common[COMMON_W-1:C_CLUSTER],
-    wbsnp_handler[6],
-    lrsp_handler[6],
+    wbsnp_handler[INDEX_W-1:SNOOP_W],
+    lrsp_handler[INDEX_W-1:SNOOP_W],
     free_index,
     waiting[ENTRIES-1:REQUESTS],
     older[ENTRIES*REQUESTS-1:REQUESTS*REQUESTS]

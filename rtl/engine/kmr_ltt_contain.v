@@ -237,7 +237,9 @@ module kmr_ltt_contain #(
     rsp_msg = {`KMR_CRSPU_W{1'b0}};
     rsp_msg[`KMR_CRSPU_CORE] = forge_holder[0+:`KMR_CORE_W];
     if (forge_answer) begin
-      rsp_msg[`KMR_CRSPU_ID] = {slice_id, forge_index};
+      rsp_msg[`KMR_CRSPU_ID] = {
+        slice_id, {(`KMR_SNPID_W - `KMR_SLICE_W - INDEX_W) {1'b0}}, forge_index
+      };
       rsp_msg[`KMR_CRSPU_STATE] = `KMR_CORE_I;
       rsp_msg[`KMR_CRSPU_DIRTY] = forge_data;
       rsp_msg[`KMR_CRSPU_OP] = forge_data ? `KMR_OP_SNP_RESP_DATA : `KMR_OP_SNP_RESP;

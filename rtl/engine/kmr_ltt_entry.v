@@ -26,7 +26,7 @@ module kmr_ltt_entry #(
     input s_wake,
     input s_successor,
     input s_snoop_end_valid,
-    input [3:0] s_snoop_end_index,
+    input [$clog2(`KMR_LTT_SNP_ENTRIES)-1:0] s_snoop_end_index,
     input s_set_free_valid,
     input [`KMR_SF_SET_W-1:0] s_set_free_set,
     input s_set_wake_valid,
@@ -40,18 +40,19 @@ module kmr_ltt_entry #(
     input [`KMR_SF_SET_W-1:0] s_set_write_set,
     input s_evict_end_valid,
 
-    // a home snoop takes the eviction's dirty line, and the entry's writeback, Evict and CompAck
+    // a home snoop takes the entry's dirty line, and the entry's writeback, Evict and CompAck
     // have left
     input s_lend,
     input s_snoop_waits,
-    input [3:0] s_lend_snoop,
-    input s_wb_idle,
+    input [$clog2(`KMR_LTT_SNP_ENTRIES)-1:0] s_lend_snoop,
+    input s_wb_left,
+    input s_wb_left_beat,
     input s_stream_held,
 
     // decision
     input s_decide,
     input [2:0] d_phase,
-    input [3:0] d_waitsnp_index,
+    input [$clog2(`KMR_LTT_SNP_ENTRIES)-1:0] d_waitsnp_index,
     input [ENTRIES-1:0] d_ahead,
     input [`KMR_CLUSTERS-1:0] d_hold,
     input [`KMR_CLUSTERS*`KMR_SF_WAY_W-1:0] d_way,
@@ -175,6 +176,7 @@ module kmr_ltt_entry #(
     output m_fill_beat,
     output [`KMR_CORE_ST_W-1:0] m_fill_state,
     output m_fill_err,
+    output m_fill_contained,
     output m_escalated,
     output m_esc_pend,
     output m_unique,
@@ -193,6 +195,7 @@ module kmr_ltt_entry #(
     output m_answer_hit,
     output m_wbsnp_pend,
     output m_lendable,
+    output m_wb_drop,
     output m_bcast,
     output m_bcast_done,
     output m_in_cam,
@@ -218,6 +221,7 @@ module kmr_ltt_entry #(
   localparam WAY_W = `KMR_SF_WAY_W;
   localparam HOLDERS = CLUSTERS * CORES;
   localparam HOLDER_W = `KMR_CLUSTER_W + `KMR_CORE_W;
+  localparam SNOOP_W = $clog2(`KMR_LTT_SNP_ENTRIES);
 
   localparam [1:0] FORGE_ANSWER = 2'd0;
   localparam [1:0] FORGE_COMPACK = 2'd1;
@@ -269,8 +273,8 @@ module kmr_ltt_entry #(
   reg successor_next;
   reg stale_reg;
   reg stale_next;
-  reg [3:0] waitsnp_index_reg;
-  reg [3:0] waitsnp_index_next;
+  reg [SNOOP_W-1:0] waitsnp_index_reg;
+  reg [SNOOP_W-1:0] waitsnp_index_next;
   reg [ENTRIES-1:0] ahead_reg;
   reg [ENTRIES-1:0] ahead_next;
 
@@ -347,6 +351,10 @@ module kmr_ltt_entry #(
   reg mwb_pend_next;
   reg [1:0] mwb_sent_reg;
   reg [1:0] mwb_sent_next;
+  reg [1:0] wb_left_reg;
+  reg [1:0] wb_left_next;
+  reg drop_reg;
+  reg drop_next;
   reg evict_pend_reg;
   reg evict_pend_next;
   reg answer_after_reg;
@@ -387,6 +395,10 @@ module kmr_ltt_entry #(
   reg flush_next;
   reg forged_dirty_reg;
   reg forged_dirty_next;
+  reg forged_lost_reg;
+  reg forged_lost_next;
+  reg fill_contained_reg;
+  reg fill_contained_next;
   reg [HOLDER_W-1:0] data_holder_reg;
   reg [HOLDER_W-1:0] data_holder_next;
   reg waiting_reg;
@@ -411,9 +423,11 @@ module kmr_ltt_entry #(
   wire grant_in;
   wire local_only;
   wire mwb_draining;
+  wire core_wb;
 
   // a writeback is not over until the writeback buffer has its line, where a snoop's search finds it
-  assign mwb_draining = &mwb_sent_reg & ~s_wb_idle;
+  assign mwb_draining = |mwb_sent_reg & ~wb_left_reg[1];
+  assign core_wb = (SNOOP == 0) & (EVICT == 0) & (op_reg == `KMR_OP_WRITE_BACK);
 
   assign answer_bit = holder_decode({s_answer_cluster, s_answer_core});
   assign spec_bit = holder_decode({spec_cluster_reg, spec_core_reg});
@@ -453,7 +467,7 @@ module kmr_ltt_entry #(
   assign owed = answer_owed | data_bit & {HOLDERS{beats_owed}}
       | requester_bit & {HOLDERS{ack_owed | wb_owed}};
   assign owed_live = owed & ~s_contain;
-  assign requester_contained = |(requester_bit & s_contain);
+  assign requester_contained = (SNOOP == 0) & (EVICT == 0) & |(requester_bit & s_contain);
 
   // A request is waiting from its first park until it decides anything else, and it keeps the
   // requests that were waiting before it as older, so its age survives a repeated park.
@@ -545,6 +559,8 @@ module kmr_ltt_entry #(
     wb_header_next = wb_header_reg;
     wb_cancel_next = wb_cancel_reg;
     mwb_pend_next = mwb_pend_reg;
+    wb_left_next = wb_left_reg;
+    drop_next = drop_reg;
     mwb_sent_next = mwb_sent_reg;
     evict_pend_next = evict_pend_reg & ~s_evict_sent;
     answer_after_next = answer_after_reg;
@@ -565,6 +581,8 @@ module kmr_ltt_entry #(
     in_cam_next = in_cam_reg;
     flush_next = flush_reg;
     forged_dirty_next = forged_dirty_reg;
+    forged_lost_next = forged_lost_reg;
+    fill_contained_next = fill_contained_reg | requester_contained & ~fill_sent_reg[0];
     data_holder_next = data_holder_reg;
     walk_flushed_next = walk_flushed_reg;
     free_pend_next = free_pend_reg & ~s_free_sent;
@@ -601,18 +619,19 @@ module kmr_ltt_entry #(
         end
       end
       PHASE_CHAINED: begin
-        if (s_wake | woken_reg) begin
+        if (s_wake | woken_reg | requester_contained) begin
           phase_next = PHASE_RETRY;
         end
       end
       PHASE_WAIT_SNOOP: begin
-        if (s_snoop_end_valid & (s_snoop_end_index == waitsnp_index_reg)) begin
+        if (s_snoop_end_valid & (s_snoop_end_index == waitsnp_index_reg)
+            | requester_contained) begin
           phase_next = PHASE_RETRY;
         end
       end
       PHASE_PARKED: begin
         if (s_set_free_valid & (s_set_free_set == m_set) | park_evict_reg & s_evict_end_valid
-            | s_set_wake_valid & (s_set_wake_set == m_set)) begin
+            | s_set_wake_valid & (s_set_wake_set == m_set) | requester_contained) begin
           phase_next = PHASE_RETRY;
         end
       end
@@ -650,11 +669,19 @@ module kmr_ltt_entry #(
       if (s_answer_forged & (s_answer_op == `KMR_OP_SNP_RESP_DATA)) begin
         flush_next = (SNOOP == 0) & (EVICT == 0);
         forged_dirty_next = 1'b1;
+        forged_lost_next = 1'b1;
         lost_next = EVICT == 0;
       end
     end
     if (s_wbhdr & s_answer_forged & ~s_wbhdr_cancel) begin
       lost_next = 1'b1;
+      forged_lost_next = 1'b1;
+    end
+    // beats made up behind a header that the core sent itself poison the line as well
+    if ((beats_forge | wb_forge & wb_header_reg & ~wb_cancel_reg) & ~forged_lost_reg & ~walk_reg)
+    begin
+      lost_next = 1'b1;
+      forged_lost_next = 1'b1;
     end
     if (flush_reg & &data_beats_reg) begin
       flush_next = 1'b0;
@@ -714,14 +741,19 @@ module kmr_ltt_entry #(
     if ((EVICT != 0) & (phase_reg == PHASE_ACTIVE) & check_pend_reg & quiet) begin
       phase_next = PHASE_RETRY;
     end
-    // A home snoop that waits for the eviction keeps the dirty line in the buffer, so that the
-    // snoop takes it instead of the writeback buffer.
-    if ((EVICT != 0) & s_snoop_waits) begin
+    // A home snoop that waits for the eviction or core WriteBack keeps the dirty line in the
+    // buffer, so that the snoop takes it instead of the writeback buffer.
+    if (((EVICT != 0) | core_wb & (phase_reg == PHASE_ACTIVE)) & s_snoop_waits) begin
       kept_next = 1'b1;
       waitsnp_index_next = s_lend_snoop;
     end
+    if (s_wb_left) begin
+      wb_left_next[s_wb_left_beat] = 1'b1;
+    end
+    // a line lent on its way to the writeback buffer is dropped there
     if (s_lend) begin
       mwb_pend_next = 1'b0;
+      drop_next = &mwb_sent_reg;
       lent_next = 1'b1;
       kept_next = 1'b0;
       waitsnp_index_next = s_lend_snoop;
@@ -768,7 +800,7 @@ module kmr_ltt_entry #(
       check_pend_next = 1'b0;
       mwb_pend_next = dirty_reg & ~(forged_dirty_reg & d_holders_any);
       evict_pend_next = ~dirty_reg & d_evict_pend;
-      lost_next = forged_dirty_reg & ~d_holders_any;
+      lost_next = lost_next | forged_dirty_reg & ~d_holders_any;
     end
 
     // A link-down walk drops the line of a lost home. Dirty data is reported lost, and the way is
@@ -801,6 +833,8 @@ module kmr_ltt_entry #(
         fill_need_next = d_fill_need;
         fill_sent_next = 2'b00;
         fill_err_next = d_fill_err;
+        fill_contained_next = 1'b0;
+        forged_lost_next = 1'b0;
         flush_next = 1'b0;
         forged_dirty_next = 1'b0;
         rsp_pend_next = d_rsp_pend;
@@ -813,6 +847,8 @@ module kmr_ltt_entry #(
         wb_cancel_next = 1'b0;
         mwb_pend_next = 1'b0;
         mwb_sent_next = 2'b00;
+        wb_left_next = 2'b00;
+        drop_next = 1'b0;
         evict_pend_next = d_evict_pend;
         answer_after_next = d_answer_after;
         lrsp_pend_next = d_answer_now;
@@ -834,6 +870,8 @@ module kmr_ltt_entry #(
     if (s_alloc) begin
       phase_next = PHASE_LOOKUP;
       stale_next = 1'b0;
+      lent_next = 1'b0;
+      kept_next = 1'b0;
       first_next = 1'b1;
       woken_next = 1'b0;
       successor_next = 1'b0;
@@ -868,6 +906,8 @@ module kmr_ltt_entry #(
       wb_wait_next = 1'b0;
       mwb_pend_next = 1'b0;
       mwb_sent_next = 2'b00;
+      wb_left_next = 2'b00;
+      drop_next = 1'b0;
       evict_pend_next = 1'b0;
       answer_after_next = 1'b0;
       lrsp_pend_next = 1'b0;
@@ -875,6 +915,7 @@ module kmr_ltt_entry #(
       wbsnp_pend_next = 1'b0;
       flush_next = 1'b0;
       forged_dirty_next = 1'b0;
+      forged_lost_next = 1'b0;
       check_pend_next = ~s_alloc_walk;
       hold_next = s_alloc_hold;
       walk_flushed_next = 1'b0;
@@ -920,6 +961,8 @@ module kmr_ltt_entry #(
       wb_header_reg <= 1'b0;
       mwb_pend_reg <= 1'b0;
       mwb_sent_reg <= 2'b00;
+      wb_left_reg <= 2'b00;
+      drop_reg <= 1'b0;
       evict_pend_reg <= 1'b0;
       answer_after_reg <= 1'b0;
       lrsp_pend_reg <= 1'b0;
@@ -937,6 +980,8 @@ module kmr_ltt_entry #(
       in_cam_reg <= 1'b0;
       flush_reg <= 1'b0;
       forged_dirty_reg <= 1'b0;
+      forged_lost_reg <= 1'b0;
+      fill_contained_reg <= 1'b0;
       walk_reg <= 1'b0;
       walk_flushed_reg <= 1'b0;
       free_pend_reg <= 1'b0;
@@ -966,6 +1011,8 @@ module kmr_ltt_entry #(
       wb_header_reg <= wb_header_next;
       mwb_pend_reg <= mwb_pend_next;
       mwb_sent_reg <= mwb_sent_next;
+      wb_left_reg <= wb_left_next;
+      drop_reg <= drop_next;
       evict_pend_reg <= evict_pend_next;
       answer_after_reg <= answer_after_next;
       lrsp_pend_reg <= lrsp_pend_next;
@@ -982,6 +1029,8 @@ module kmr_ltt_entry #(
       in_cam_reg <= in_cam_next;
       flush_reg <= flush_next;
       forged_dirty_reg <= forged_dirty_next;
+      forged_lost_reg <= forged_lost_next;
+      fill_contained_reg <= fill_contained_next;
       walk_reg <= evict_alloc ? s_alloc_walk : walk_reg;
       walk_flushed_reg <= walk_flushed_next;
       free_pend_reg <= free_pend_next;
@@ -1050,10 +1099,18 @@ module kmr_ltt_entry #(
     end
   end
 
-  // local-only phases, which a home snoop waits for; an eviction is local-only during its
-  // back-invalidation and its own lookup, and once it has started its writeback
-  assign local_only = SNOOP ? 1'b0 : EVICT ? check_pend_reg | ~quiet | |mwb_sent_reg
-      : ~escalated_reg | ~quiet | fwd_after_reg | grant_in;
+  // Local-only phases, which a home snoop waits for. An eviction is local-only during its
+  // back-invalidation and its own lookup, and again while its beats are read and once beat 0 is
+  // offered to the writeback buffer. A core WriteBack is local-only except while its line waits,
+  // in the entry's buffer or in the egress, for the writeback buffer. In those windows a home
+  // snoop takes the line from the entry.
+  wire handing;
+  wire lendable;
+
+  assign handing = mwb_sent_reg[0] & ~mwb_sent_reg[1] | wb_left_reg[0] & ~drop_reg;
+  assign lendable = mwb_pend_reg & ~|mwb_sent_reg | &mwb_sent_reg & ~wb_left_reg[0] & ~drop_reg;
+  assign local_only = SNOOP ? 1'b0 : EVICT ? check_pend_reg | ~quiet | handing
+      : core_wb ? ~lendable : ~escalated_reg | ~quiet | fwd_after_reg | grant_in;
 
   assign m_valid = phase_reg != PHASE_FREE;
   assign m_phase = phase_reg;
@@ -1088,7 +1145,7 @@ module kmr_ltt_entry #(
       & ~ack_wait_reg & ~ack_pend_reg & ~done_pend_reg & ~wb_wait_reg & ~mwb_pend_reg
       & ~evict_pend_reg & ~answer_after_reg & ~lrsp_pend_reg & ~ldat_pend_reg & ~wbsnp_pend_reg
       & ~check_pend_reg & ~lent_reg & ~mwb_draining & ~s_stream_held & ~flush_reg
-      & ~(walk_reg & ~walk_flushed_reg) & ~free_pend_reg & ~lost_reg
+      & ~(walk_reg & ~walk_flushed_reg) & ~free_pend_reg & ~lost_reg & ~timeout_reg
       & ~((SNOOP == 0) & (EVICT == 0) & bcast_reg);
   assign m_rsp_pend = rsp_pend_reg;
   assign m_rsp_op = rsp_op_reg;
@@ -1099,6 +1156,7 @@ module kmr_ltt_entry #(
   assign m_fill_state = escalated_reg ? (grant_state_reg == `KMR_LST_O ? `KMR_CORE_E : `KMR_CORE_S)
       : dirty_reg ? `KMR_CORE_M : fill_state_reg;
   assign m_fill_err = escalated_reg ? grant_err_reg : fill_err_reg;
+  assign m_fill_contained = fill_contained_reg | requester_contained & ~fill_sent_reg[0];
   assign m_escalated = escalated_reg;
   assign m_esc_pend = esc_pend_reg;
   assign m_unique = (op_reg == `KMR_OP_READ_UNIQUE) | successor_reg;
@@ -1137,8 +1195,9 @@ module kmr_ltt_entry #(
   assign m_older = older_reg;
   assign m_lost = lost_reg;
   assign m_beat_drop = data_expected_reg & |(data_bit & s_contain)
-      | wb_wait_reg & requester_contained;
-  assign m_lendable = (EVICT != 0) & (phase_reg == PHASE_ACTIVE) & ~check_pend_reg & mwb_pend_reg
-      & ~|mwb_sent_reg & ~lent_reg;
+      | (wb_wait_reg | wb_header_reg) & requester_contained;
+  assign m_lendable = ((EVICT != 0) | core_wb) & (phase_reg == PHASE_ACTIVE) & ~check_pend_reg
+      & lendable & ~lent_reg;
+  assign m_wb_drop = drop_reg;
 
 endmodule

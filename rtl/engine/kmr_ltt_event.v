@@ -50,6 +50,8 @@ module kmr_ltt_event #(
   localparam HOLDERS = CLUSTERS * CORES;
   localparam WAY_W = `KMR_SF_WAY_W;
   localparam DATA_W = `KMR_SF_DATA_W;
+  localparam TAG_W = `KMR_SF_TAG_W;
+  localparam PRESENCE_PAD_W = DATA_W - TAG_W - `KMR_CORES;
   localparam LINE_W = `KMR_LINE_W;
   localparam IDS = 1 << `KMR_REQID_W;
   localparam C_CLUSTER = LINE_W;
@@ -184,7 +186,7 @@ module kmr_ltt_event #(
     upd_valid = 1'b0;
     upd_cluster = answer_cluster;
     upd_way = event_way[answer_cluster*WAY_W+:WAY_W];
-    upd_mask = {{(DATA_W - 35) {1'b0}}, answer_bit, 27'd0};
+    upd_mask = {{PRESENCE_PAD_W{1'b0}}, answer_bit, {TAG_W{1'b0}}};
     upd_value = {DATA_W{1'b0}};
     // the victim's way already belongs to the new line, so eviction answers write nothing
     if (answer_event & ~event_evict) begin
@@ -221,8 +223,8 @@ module kmr_ltt_event #(
         end
       end else begin
         upd_valid = ~event_fill_err;
-        upd_mask  = {{(DATA_W - 35) {1'b0}}, requester_bit, 27'd0};
-        upd_value = {{(DATA_W - 35) {1'b0}}, requester_bit, 27'd0};
+        upd_mask  = {{PRESENCE_PAD_W{1'b0}}, requester_bit, {TAG_W{1'b0}}};
+        upd_value = {{PRESENCE_PAD_W{1'b0}}, requester_bit, {TAG_W{1'b0}}};
       end
     end
     if (wbhdr_event) begin
@@ -232,7 +234,7 @@ module kmr_ltt_event #(
       if (event_presence[event_cluster*CORES+:CORES] == requester_bit) begin
         upd_mask = MASK_ALL;
       end else begin
-        upd_mask = {{(DATA_W - 35) {1'b0}}, requester_bit, 27'd0};
+        upd_mask = {{PRESENCE_PAD_W{1'b0}}, requester_bit, {TAG_W{1'b0}}};
       end
       // the data of a line that no valid way covers lowers the count of the broadcast way
       if (!event_present) begin
@@ -256,6 +258,6 @@ module kmr_ltt_event #(
   assign m_wbhdr = wbhdr_event;
 
   wire unused_event;
-  assign unused_event = ^{s_rsp_msg[`KMR_CRSPU_DIRTY], event_line[1:0], event_common[COMMON_W-1:C_CORE+`KMR_CORE_W]};
+  assign unused_event = ^{s_rsp_msg[`KMR_CRSPU_DIRTY], s_rsp_msg[`KMR_CRSPU_ID], event_line[1:0], event_common[COMMON_W-1:C_CORE+`KMR_CORE_W]};
 
 endmodule

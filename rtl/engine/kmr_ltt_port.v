@@ -16,6 +16,7 @@ module kmr_ltt_port #(
     input [ENTRIES-1:0] s_rsp_request,
     input [ENTRIES*(`KMR_CRSPD_OP_W+1+`KMR_CORE_ST_W)-1:0] s_rsp_fields,
     input [ENTRIES-1:0] s_done_request,
+    input [`KMR_CORES-1:0] s_contain,
 
     output m_snp_valid,
     input m_snp_ready,
@@ -125,14 +126,19 @@ module kmr_ltt_port #(
       & (spec[`KMR_CLUSTER_W+:`KMR_CORE_W] == target);
   assign snoop_op = special ? spec[SPEC_W-1-:`KMR_CSNP_OP_W] : `KMR_OP_SNP_INV;
   assign forwarding = (snoop_op == `KMR_OP_SNP_FWD_SHARED) | (snoop_op == `KMR_OP_SNP_FWD_UNIQUE);
-  assign snp_load = snp_any & (~snp_valid_reg | m_snp_ready);
+  // A snoop that waits here when its core is contained is withdrawn, and its answer is made up.
+  // The cycle without valid tells the port that the next snoop is a new one.
+  wire snp_drop;
+
+  assign snp_drop = snp_valid_reg & s_contain[snp_msg_reg[`KMR_CSNP_CORE]];
+  assign snp_load = snp_any & (~snp_valid_reg | m_snp_ready | snp_drop);
 
   always @(posedge clk) begin
     if (rst) begin
       snp_valid_reg <= 1'b0;
     end else if (snp_load) begin
       snp_valid_reg <= 1'b1;
-    end else if (m_snp_ready) begin
+    end else if (m_snp_ready | snp_drop) begin
       snp_valid_reg <= 1'b0;
     end
     if (snp_load) begin
@@ -142,13 +148,14 @@ module kmr_ltt_port #(
         forwarding ? snp_common[C_CORE+:`KMR_CORE_W] : {`KMR_CORE_W{1'b0}},
         forwarding ? snp_common[C_REQID+:`KMR_REQID_W] : {`KMR_REQID_W{1'b0}},
         slice_id,
+        {(`KMR_SNPID_W - `KMR_SLICE_W - INDEX_W) {1'b0}},
         snp_pick,
         snp_common[0+:LINE_W]
       };
     end
   end
 
-  assign m_snp_valid = snp_valid_reg;
+  assign m_snp_valid = snp_valid_reg & ~snp_drop;
   assign m_snp_msg   = snp_msg_reg;
   assign m_snp_sent  = snp_load;
   assign m_snp_index = snp_pick;

@@ -22,9 +22,9 @@ module kmr_ltt_read #(
     input [ENTRIES-1:0] s_mwb_hold,
     input [ENTRIES*(COMMON_W+2)-1:0] s_common_out,
 
-    // a home snoop's decision, and the eviction whose buffer it reads
+    // a home snoop's decision, and the eviction or WriteBack whose buffer it reads
     input s_lend_valid,
-    input [3:0] s_lend_slot,
+    input [$clog2(`KMR_LTT_SNP_ENTRIES)-1:0] s_lend_slot,
     input s_lend_taken,
     input [$clog2(ENTRIES)-1:0] s_lend_index,
 
@@ -52,6 +52,7 @@ module kmr_ltt_read #(
   localparam INDEX_W = $clog2(ENTRIES);
   localparam REQUESTS = `KMR_LTT_REQ_ENTRIES;
   localparam SNOOPS = `KMR_LTT_SNP_ENTRIES;
+  localparam SNOOP_W = $clog2(SNOOPS);
   localparam FIRST_SNOOP = REQUESTS;
   localparam FIRST_EVICT = REQUESTS + SNOOPS;
   localparam LINE_W = `KMR_LINE_W;
@@ -200,7 +201,7 @@ module kmr_ltt_read #(
     end
   end
 
-  // a home snoop answered from an eviction's line buffer reads that buffer
+  // a home snoop answered from another entry's line buffer reads that buffer
   reg [ SNOOPS-1:0] lend_valid_reg;
   reg [INDEX_W-1:0] lend_index_reg [0:SNOOPS-1];
 
@@ -221,9 +222,9 @@ module kmr_ltt_read #(
   endgenerate
 
   wire out_lent;
-  wire [3:0] out_slot;
+  wire [SNOOP_W-1:0] out_slot;
 
-  assign out_slot = out_index[3:0];
+  assign out_slot = out_index[SNOOP_W-1:0];
   assign out_lent = (out_index >= REQUESTS) & (out_index < FIRST_EVICT) & lend_valid_reg[out_slot];
 
   assign m_out_read_valid = out_take;
@@ -240,7 +241,8 @@ module kmr_ltt_read #(
     `KMR_LST_I,
     `KMR_LOP_SNP_RESP_DATA,
     slice_id,
-    out_handler[5:0],
+    {(`KMR_ENTRY_W - SNOOP_W) {1'b0}},
+    out_handler[SNOOP_W-1:0],
     out_common[C_TAG+:`KMR_TAG_W]
   };
 
@@ -258,7 +260,7 @@ module kmr_ltt_read #(
     fill_common[COMMON_W-1:C_LINK],
     fill_common[C_CLUSTER-1:0],
     out_common[C_LINK-1:C_CLUSTER],
-    out_handler[INDEX_W-1]
+    out_handler[INDEX_W-1:SNOOP_W]
   };
 
 endmodule

@@ -92,6 +92,7 @@ module kmr_sf_lookup #(
   localparam CLUSTERS = `KMR_CLUSTERS;
   localparam WAYS = `KMR_SF_WAYS;
   localparam WAY_W = `KMR_SF_WAY_W;
+  localparam [WAY_W-1:0] LAST_WAY = WAYS[WAY_W-1:0] - 1'b1;
   localparam DATA_W = `KMR_SF_DATA_W;
   localparam SETS = `KMR_SF_SLICE_SETS;
   localparam SET_W = `KMR_SF_SET_W;
@@ -247,29 +248,36 @@ module kmr_sf_lookup #(
   assign c_ready = init_done & (~c_valid_reg | issue);
 
   // sources, snoops first, then the scrubber, the link-down walk and requests
-  // The walk gives way to an offered request after three walk lookups in a row, so requests keep
-  // a quarter of the slots during a walk.
+  // The walk goes ahead of every source in a slot that follows another source's lookup, so it has
+  // at least every other slot and its bound holds under any snoop load. It gives way to an offered
+  // request after three walk lookups in a row, so requests keep a quarter of the slots.
   wire walk_valid;
+  wire walk_first;
   wire walk_offer;
   wire walk_accept;
   wire [SET_W-1:0] walk_set;
   wire [`KMR_SOCKETS-1:0] lost_homes;
   wire walk_active;
   reg [1:0] walk_run_reg;
+  reg walk_last_reg;
 
-  assign walk_offer   = walk_valid & ~(&walk_run_reg & s_req_valid);
-  assign s_snp_ready  = c_ready;
-  assign scrub_accept = c_ready & ~s_snp_valid;
-  assign walk_accept  = c_ready & ~s_snp_valid & ~scrub_valid & walk_offer;
+  assign walk_first   = walk_valid & ~walk_last_reg;
+  assign walk_offer   = walk_first | walk_valid & ~(&walk_run_reg & s_req_valid);
+  assign s_snp_ready  = c_ready & ~walk_first;
+  assign scrub_accept = c_ready & ~walk_first & ~s_snp_valid;
+  assign walk_accept  = c_ready & walk_offer & (walk_first | ~s_snp_valid & ~scrub_valid);
   assign s_req_ready  = c_ready & ~s_snp_valid & ~scrub_valid & ~walk_offer;
 
   always @(posedge clk) begin
     if (rst) begin
-      walk_run_reg <= 2'd0;
+      walk_run_reg  <= 2'd0;
+      walk_last_reg <= 1'b0;
     end else if (walk_accept) begin
-      walk_run_reg <= walk_run_reg + 1'b1;
+      walk_run_reg  <= walk_run_reg + 1'b1;
+      walk_last_reg <= 1'b1;
     end else if (c_ready & (s_snp_valid | scrub_valid | s_req_valid)) begin
-      walk_run_reg <= 2'd0;
+      walk_run_reg  <= 2'd0;
+      walk_last_reg <= 1'b0;
     end
   end
 
@@ -316,13 +324,13 @@ module kmr_sf_lookup #(
       c_valid_reg <= s_snp_valid | scrub_valid | walk_offer | s_req_valid;
     end
     if (c_ready) begin
-      if (s_snp_valid) begin
+      if (s_snp_valid & ~walk_first) begin
         c_kind_reg   <= KIND_SNOOP;
         c_index_reg  <= s_snp_index;
         c_line_reg   <= s_snp_line;
         c_set_reg    <= `KMR_SF_SET_OF(s_snp_line);
         c_insert_reg <= 1'b1;
-      end else if (scrub_valid) begin
+      end else if (scrub_valid & ~walk_first) begin
         c_kind_reg   <= KIND_SCRUB;
         c_index_reg  <= {INDEX_W{1'b0}};
         c_line_reg   <= {LINE_W{1'b0}};
@@ -637,7 +645,7 @@ module kmr_sf_lookup #(
       rr_pointer_reg <= {WAY_W{1'b0}};
       rr_mask_reg <= {WAYS{1'b1}};
     end else if (t_valid_reg) begin
-      if (rr_pointer_reg == WAYS - 1) begin
+      if (rr_pointer_reg == LAST_WAY) begin
         rr_pointer_reg <= {WAY_W{1'b0}};
         rr_mask_reg <= {WAYS{1'b1}};
       end else begin
@@ -705,11 +713,20 @@ module kmr_sf_lookup #(
   assign m_rec_corrected = d_corrected_reg;
   assign m_rec_uncorrectable = d_uncorrectable_reg;
 
-  // A walk record asks for its set again at once while it leaves a lost way that could be taken,
-  // and later while the lost ways left are held by operations or their lines are in the CAM.
+  // A walk record asks for its set again at once when it took nothing and leaves a lost way that
+  // could be taken. After a take it asks for the set later, so that the write freeing the taken way
+  // has usually reached the array before the next read, which would otherwise wait at issue for
+  // it and hold every lookup behind it. It also asks later while the lost ways left are held by
+  // operations or their lines are in the CAM.
+  wire walk_took;
+  wire walk_left;
+
   assign walk_record = d_valid_reg & (d_kind_reg == KIND_WALK);
-  assign walk_again = |(m_rec_victim_valid & ~s_dec_walk_taken) | (|d_walk_more_reg);
-  assign walk_later = |(d_victim_valid_reg & victim_locked) | (|d_walk_busy_reg);
+  assign walk_took = |s_dec_walk_taken;
+  assign walk_left = |(m_rec_victim_valid & ~s_dec_walk_taken) | (|d_walk_more_reg);
+  assign walk_again = ~walk_took & walk_left;
+  assign walk_later = walk_took & walk_left | (|(d_victim_valid_reg & victim_locked))
+      | (|d_walk_busy_reg);
 
   // build stage writes
   // A cluster where the lookup saw an error and the decision writes nothing gets a write of

@@ -3,8 +3,8 @@
 module kmr_sf_lookup_walk #(
     parameter SETS        = `KMR_SF_SLICE_SETS,
     parameter DEPTH       = 8,
-    parameter LATER_DEPTH = 16,
-    parameter DELAY       = 32
+    parameter LATER_DEPTH = 32,
+    parameter DELAY       = 16
 ) (
     input clk,
     input rst,
@@ -66,9 +66,10 @@ module kmr_sf_lookup_walk #(
 
   assign m_lost_homes = lost_reg;
 
-  // Sets whose lookup left a way that can be taken are read again at once. Sets whose lost ways
-  // are all held by operations, the walk's own included, wait DELAY cycles in a second queue, so
-  // that they do not take the lookup slots of the sweep while those operations run.
+  // Sets whose lookup took nothing but left a way that can be taken are read again at once. Sets
+  // whose lookup took a way, and sets whose lost ways are all held by operations, wait DELAY
+  // cycles in a second queue, so that they do not take the lookup slots of the sweep while the
+  // writes and operations on their ways run.
   reg [SET_W-1:0] again_reg[0:DEPTH-1];
   reg [SLOT_W-1:0] again_head_reg;
   reg [SLOT_W-1:0] again_tail_reg;

@@ -70,9 +70,11 @@ module kmr_sf_update_queue #(
   localparam [1:0] STATE_BCAST = `KMR_SF_ST_BCAST;
   localparam [7:0] COUNT_MAX = 8'd255;
   localparam PATTERN_W = DATA_W - 8;
+  localparam LEAVES = 1 << $clog2(PATTERN_W);
+  localparam WAY_LEAVES = 1 << $clog2(WAYS);
   localparam ENTRY_W = DATA_W + 7;
   localparam BIT_W = $clog2(ENTRY_W);
-  localparam [BIT_W-1:0] LAST_BIT = ENTRY_W - 1;
+  localparam [BIT_W-1:0] LAST_BIT = ENTRY_W[BIT_W-1:0] - 1'b1;
 
   function [DEPTH-1:0] lowest_slot;
     input [DEPTH-1:0] vector;
@@ -140,18 +142,18 @@ module kmr_sf_update_queue #(
     end
   endfunction
 
-  // number of set bits, 3 standing for three or more, summed in a tree of 32 leaves
+  // number of set bits, 3 standing for three or more, summed in a tree with a leaf per way
   function [1:0] lost_class;
     input [WAYS-1:0] vector;
     integer node;
-    reg [127:0] tree;
+    reg [4*WAY_LEAVES-1:0] tree;
     reg [2:0] sum;
     begin
-      tree = {128{1'b0}};
+      tree = {4 * WAY_LEAVES{1'b0}};
       for (node = 0; node < WAYS; node = node + 1) begin
-        tree[2*(32+node)+:2] = {1'b0, vector[node]};
+        tree[2*(WAY_LEAVES+node)+:2] = {1'b0, vector[node]};
       end
-      for (node = 31; node >= 1; node = node - 1) begin
+      for (node = WAY_LEAVES - 1; node >= 1; node = node - 1) begin
         sum = {1'b0, tree[4*node+:2]} + {1'b0, tree[4*node+2+:2]};
         tree[2*node+:2] = sum > 3'd3 ? 2'd3 : sum[1:0];
       end
@@ -159,18 +161,18 @@ module kmr_sf_update_queue #(
     end
   endfunction
 
-  // at most two ones among 32, by flags of one, two and three or more per subtree
+  // at most two ones among the leaves, by flags of one, two and three or more per subtree
   function at_most_two;
-    input [31:0] vector;
+    input [LEAVES-1:0] vector;
     integer node;
-    reg [63:0] one;
-    reg [63:0] two;
-    reg [63:0] three;
+    reg [2*LEAVES-1:0] one;
+    reg [2*LEAVES-1:0] two;
+    reg [2*LEAVES-1:0] three;
     begin
-      one   = {vector, 32'd0};
-      two   = 64'd0;
-      three = 64'd0;
-      for (node = 31; node >= 1; node = node - 1) begin
+      one   = {vector, {LEAVES{1'b0}}};
+      two   = {2 * LEAVES{1'b0}};
+      three = {2 * LEAVES{1'b0}};
+      for (node = LEAVES - 1; node >= 1; node = node - 1) begin
         one[node] = one[2*node] | one[2*node+1];
         two[node] = two[2*node] | two[2*node+1] | (one[2*node] & one[2*node+1]);
         three[node] = three[2*node] | three[2*node+1] | (two[2*node] & one[2*node+1])
@@ -305,8 +307,8 @@ module kmr_sf_update_queue #(
   reg [  WAYS-1:0] lost_bcast;
   reg [DATA_W-1:0] target;
 
-  // A double error flips at most two bits, so a lost way whose bits 36:8 differ from a broadcast
-  // way's in two places or fewer may have held the count of the set.
+  // A double error flips at most two bits, so a lost way whose bits above the count differ from a
+  // broadcast way's in two places or fewer may have held the count of the set.
   always @* begin : b_classify
     integer way;
     reg [DATA_W-1:0] entry;
@@ -316,8 +318,8 @@ module kmr_sf_update_queue #(
       entry = s_read_data[way*DATA_W+:DATA_W];
       lost[way] = s_read_uncorrectable[way] & ~(merge_way_hot[way] & full_write);
       bcast[way] = ~s_read_uncorrectable[way] & (entry[STATE_HI:STATE_LO] == STATE_BCAST);
-      lost_bcast[way] = lost[way] &
-          at_most_two({{(32 - PATTERN_W) {1'b0}}, ~entry[STATE_HI:STATE_LO], entry[STATE_LO-1:8]});
+      lost_bcast[way] = lost[way] & at_most_two({{(LEAVES - PATTERN_W) {1'b0}},
+                                                 ~entry[STATE_HI:STATE_LO], entry[STATE_LO-1:8]});
       target = target | (entry & {DATA_W{merge_way_hot[way]}});
     end
   end

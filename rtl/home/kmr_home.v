@@ -93,6 +93,7 @@ module kmr_home (
   localparam ENTRIES = `KMR_HT_ENTRIES;
   localparam RESERVED = `KMR_HT_RESERVED;
   localparam INDEX_W = `KMR_ENTRY_W;
+  localparam ENTRY_INDEX_W = $clog2(ENTRIES);
   localparam LINKS = `KMR_LINKS;
   localparam TARGETS = `KMR_LINKS + 1;
   localparam LINE_W = `KMR_LINE_W;
@@ -365,7 +366,7 @@ module kmr_home (
   kmr_home_decide u_decide (
       .s_op(entry_op[result_index*`KMR_LOP_W+:`KMR_LOP_W]),
       .s_link(entry_link[result_index*LINK_W+:LINK_W]),
-      .s_contended(entry_contended[result_index]),
+      .s_contended(entry_contended[result_index[ENTRY_INDEX_W-1:0]]),
       .s_lost(link_down),
       .s_cleaned(cleanup_done),
       .s_hit(result_hit),

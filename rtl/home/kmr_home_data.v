@@ -63,6 +63,7 @@ module kmr_home_data #(
 );
 
   localparam INDEX_W = `KMR_ENTRY_W;
+  localparam ENTRY_INDEX_W = $clog2(ENTRIES);
   localparam BEAT_W = `KMR_BEAT_W;
   localparam LINE_W = `KMR_LINE_W;
   localparam TAG_W = `KMR_TAG_W;
@@ -143,12 +144,12 @@ module kmr_home_data #(
       .rst(rst),
       .s_write_valid({s_ln_dat_valid & in_good & ~in_cancel, rdata_valid}),
       .s_write_ready(write_ready),
-      .s_write_entry({in_tag[INDEX_W-1:0], rdata_index}),
+      .s_write_entry({in_tag[ENTRY_INDEX_W-1:0], rdata_index[ENTRY_INDEX_W-1:0]}),
       .s_write_beat({s_ln_dat_hdr[`KMR_LDAT_BEAT], rdata[BEAT_W+1]}),
       .s_write_data({s_ln_dat_beat, rdata[BEAT_W-1:0]}),
       .s_write_poison({s_ln_dat_hdr[`KMR_LDAT_POISON], rdata[BEAT_W]}),
       .s_read_valid(read_valid),
-      .s_read_entry(read_entry),
+      .s_read_entry({read_entry[INDEX_W+:ENTRY_INDEX_W], read_entry[0+:ENTRY_INDEX_W]}),
       .s_read_beat(read_beat),
       .m_read_valid(data_valid),
       .m_read_data(data_beat),
@@ -159,6 +160,7 @@ module kmr_home_data #(
   wire grant_valid;
   wire [ENTRIES-1:0] grant_one_hot;
   wire [INDEX_W-1:0] grant_index;
+  wire [ENTRY_INDEX_W-1:0] grant_slot;
   wire [$clog2(OUT_DEPTH+1)-1:0] out_count;
   wire out_push;
   wire out_ready;
@@ -183,8 +185,10 @@ module kmr_home_data #(
       .s_accept(grant_pick),
       .m_valid(grant_valid),
       .m_grant(grant_one_hot),
-      .m_index(grant_index)
+      .m_index(grant_slot)
   );
+
+  assign grant_index = {{(INDEX_W - ENTRY_INDEX_W) {1'b0}}, grant_slot};
 
   assign m_grant_take = grant_pick;
   assign m_grant_index = grant_index;
@@ -221,11 +225,11 @@ module kmr_home_data #(
   assign out_hdr[`KMR_LDAT_TAG] = s_src_tag[out_index*TAG_W+:TAG_W];
   assign out_hdr[`KMR_LDAT_SRC_TAG] = {slice_id, out_index};
   assign out_hdr[`KMR_LDAT_OP] = `KMR_LOP_DATA;
-  wire out_err = s_grant_err[out_index];
+  wire out_err = s_grant_err[out_index[ENTRY_INDEX_W-1:0]];
 
   assign out_hdr[`KMR_LDAT_STATE] = out_err ?
       `KMR_LST_I
-      : s_grant_owned[out_index] ? `KMR_LST_O : `KMR_LST_S;
+      : s_grant_owned[out_index[ENTRY_INDEX_W-1:0]] ? `KMR_LST_O : `KMR_LST_S;
   assign out_hdr[`KMR_LDAT_ERR] = out_err;
   assign out_hdr[`KMR_LDAT_CANCEL] = 1'b0;
   assign out_hdr[`KMR_LDAT_BEAT] = out_beat;
@@ -258,6 +262,7 @@ module kmr_home_data #(
   wire write_valid;
   wire [ENTRIES-1:0] write_one_hot;
   wire [INDEX_W-1:0] write_index;
+  wire [ENTRY_INDEX_W-1:0] write_slot;
   wire [$clog2(WRITE_DEPTH+1)-1:0] write_count;
   wire write_push;
   wire write_in_ready;
@@ -283,8 +288,10 @@ module kmr_home_data #(
       .s_accept(write_pick),
       .m_valid(write_valid),
       .m_grant(write_one_hot),
-      .m_index(write_index)
+      .m_index(write_slot)
   );
+
+  assign write_index = {{(INDEX_W - ENTRY_INDEX_W) {1'b0}}, write_slot};
 
   assign m_write_take = write_pick;
   assign m_write_index = write_index;
@@ -314,7 +321,7 @@ module kmr_home_data #(
   end
 
   wire [INDEX_W-1:0] write_out_index = write_stage_index_reg[2*INDEX_W+:INDEX_W];
-  wire write_poison = s_poison[write_out_index];
+  wire write_poison = s_poison[write_out_index[ENTRY_INDEX_W-1:0]];
   wire unused_write = ^write_one_hot;
 
   kmr_fifo #(
@@ -347,7 +354,7 @@ module kmr_home_data #(
   assign m_mem_wr_data = write_data[2+:2*BEAT_W];
   assign m_mem_wr_poison = write_data[1:0];
 
-  wire unused = ^{rdata_count, rdata_full, rdata_empty, out_full, out_empty, write_full, write_empty,
+  wire unused = ^{rdata_index, read_entry, rdata_count, rdata_full, rdata_empty, out_full, out_empty, write_full, write_empty,
                   data_valid[0], s_ln_dat_hdr[`KMR_LDAT_SRC_TAG], s_ln_dat_hdr[`KMR_LDAT_ERR],
                   s_ln_dat_hdr[`KMR_LDAT_STATE], s_mem_rdata_tag[TAG_W-1:INDEX_W]};
 

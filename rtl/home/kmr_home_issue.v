@@ -70,6 +70,7 @@ module kmr_home_issue #(
 );
 
   localparam INDEX_W = `KMR_ENTRY_W;
+  localparam ENTRY_INDEX_W = $clog2(ENTRIES);
   localparam LINE_W = `KMR_LINE_W;
   localparam LINK_W = `KMR_LINK_W;
   localparam TAG_W = `KMR_TAG_W;
@@ -81,6 +82,7 @@ module kmr_home_issue #(
   wire lookup_valid;
   wire [ENTRIES-1:0] lookup_one_hot;
   wire [INDEX_W-1:0] lookup_index;
+  wire [ENTRY_INDEX_W-1:0] lookup_slot;
   reg lookup_valid_reg;
   reg [INDEX_W-1:0] lookup_index_reg;
   reg lookup_release_reg;
@@ -97,12 +99,14 @@ module kmr_home_issue #(
       .s_accept(lookup_load),
       .m_valid(lookup_valid),
       .m_grant(lookup_one_hot),
-      .m_index(lookup_index)
+      .m_index(lookup_slot)
   );
+
+  assign lookup_index = {{(INDEX_W - ENTRY_INDEX_W) {1'b0}}, lookup_slot};
 
   assign m_lookup_take = lookup_load & lookup_valid;
   assign m_lookup_index = lookup_index;
-  assign m_lookup_release = ~s_want_lookup[lookup_index];
+  assign m_lookup_release = ~s_want_lookup[lookup_slot];
 
   always @(posedge clk) begin
     if (rst) begin
@@ -112,7 +116,7 @@ module kmr_home_issue #(
     end
     if (lookup_load) begin
       lookup_index_reg <= lookup_index;
-      lookup_release_reg <= ~s_want_lookup[lookup_index];
+      lookup_release_reg <= ~s_want_lookup[lookup_slot];
       lookup_line_reg <= s_line[lookup_index*LINE_W+:LINE_W];
     end
   end
@@ -141,6 +145,7 @@ module kmr_home_issue #(
   wire snoop_valid;
   wire [ENTRIES-1:0] snoop_one_hot;
   wire [INDEX_W-1:0] snoop_index;
+  wire [ENTRY_INDEX_W-1:0] snoop_slot;
   wire [TARGETS-1:0] snoop_mask = s_snoop_mask[snoop_index*TARGETS+:TARGETS];
   wire [2*TARGETS-1:0] snoop_ops = s_snoop_op[snoop_index*2*TARGETS+:2*TARGETS];
   reg [LINK_W-1:0] snoop_link;
@@ -168,8 +173,10 @@ module kmr_home_issue #(
       .s_accept(snoop_load),
       .m_valid(snoop_valid),
       .m_grant(snoop_one_hot),
-      .m_index(snoop_index)
+      .m_index(snoop_slot)
   );
+
+  assign snoop_index   = {{(INDEX_W - ENTRY_INDEX_W) {1'b0}}, snoop_slot};
 
   assign m_snoop_take  = snoop_load & snoop_valid;
   assign m_snoop_index = snoop_index;
@@ -198,6 +205,7 @@ module kmr_home_issue #(
   wire wbgo_valid;
   wire [ENTRIES-1:0] wbgo_one_hot;
   wire [INDEX_W-1:0] wbgo_index;
+  wire [ENTRY_INDEX_W-1:0] wbgo_slot;
   reg wbgo_valid_reg;
   reg [LINK_W-1:0] wbgo_link_reg;
   reg [`KMR_LMSG_W-1:0] wbgo_msg_reg;
@@ -212,8 +220,10 @@ module kmr_home_issue #(
       .s_accept(wbgo_load),
       .m_valid(wbgo_valid),
       .m_grant(wbgo_one_hot),
-      .m_index(wbgo_index)
+      .m_index(wbgo_slot)
   );
+
+  assign wbgo_index   = {{(INDEX_W - ENTRY_INDEX_W) {1'b0}}, wbgo_slot};
 
   assign m_wbgo_take  = wbgo_load & wbgo_valid;
   assign m_wbgo_index = wbgo_index;
@@ -242,6 +252,7 @@ module kmr_home_issue #(
   wire read_valid;
   wire [ENTRIES-1:0] read_one_hot;
   wire [INDEX_W-1:0] read_index;
+  wire [ENTRY_INDEX_W-1:0] read_slot;
   reg read_valid_reg;
   reg [INDEX_W-1:0] read_index_reg;
   reg [LINE_W-1:0] read_line_reg;
@@ -256,8 +267,10 @@ module kmr_home_issue #(
       .s_accept(read_load),
       .m_valid(read_valid),
       .m_grant(read_one_hot),
-      .m_index(read_index)
+      .m_index(read_slot)
   );
+
+  assign read_index   = {{(INDEX_W - ENTRY_INDEX_W) {1'b0}}, read_slot};
 
   assign m_read_take  = read_load & read_valid;
   assign m_read_index = read_index;
@@ -282,6 +295,7 @@ module kmr_home_issue #(
   wire end_valid;
   wire [ENTRIES-1:0] end_one_hot;
   wire [INDEX_W-1:0] end_index;
+  wire [ENTRY_INDEX_W-1:0] end_slot;
   reg end_valid_reg;
   reg [INDEX_W-1:0] end_index_reg;
   reg end_held_reg;
@@ -302,8 +316,10 @@ module kmr_home_issue #(
       .s_accept(end_load),
       .m_valid(end_valid),
       .m_grant(end_one_hot),
-      .m_index(end_index)
+      .m_index(end_slot)
   );
+
+  assign end_index = {{(INDEX_W - ENTRY_INDEX_W) {1'b0}}, end_slot};
 
   always @(posedge clk) begin
     if (rst) begin
@@ -313,7 +329,7 @@ module kmr_home_issue #(
     end
     if (end_load) begin
       end_index_reg <= end_index;
-      end_held_reg  <= s_held[end_index];
+      end_held_reg  <= s_held[end_slot];
       end_set_reg   <= `KMR_DIR_SET_OF(end_line);
       end_way_reg   <= s_way[end_index*WAY_W+:WAY_W];
       end_entry_reg <= s_update_entry[end_index*DATA_W+:DATA_W];
@@ -327,6 +343,6 @@ module kmr_home_issue #(
   assign m_update_way = end_way_reg;
   assign m_update_entry = end_entry_reg;
 
-  wire unused = ^{end_line[LINE_W-1:LINE_W-2], end_line[1:0], lookup_one_hot, snoop_one_hot, wbgo_one_hot, read_one_hot, end_one_hot};
+  wire unused = ^{end_line[LINE_W-1:3*`KMR_DIR_SET_W+2], end_line[1:0], lookup_one_hot, snoop_one_hot, wbgo_one_hot, read_one_hot, end_one_hot};
 
 endmodule

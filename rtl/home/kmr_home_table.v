@@ -137,6 +137,7 @@ module kmr_home_table #(
   localparam TARGETS = `KMR_LINKS + 1;
   localparam LINE_W = `KMR_LINE_W;
   localparam INDEX_W = `KMR_ENTRY_W;
+  localparam ENTRY_INDEX_W = $clog2(ENTRIES);
   localparam WAYS = `KMR_DIR_WAYS;
   localparam WAY_W = `KMR_DIR_WAY_W;
   localparam SET_W = `KMR_DIR_SET_W;
@@ -233,10 +234,10 @@ module kmr_home_table #(
 
   // The ending entry wakes its successor, and a reserved entry also frees the way of its waiter. A
   // back-invalidation that lost a socket frees nothing, so its waiter looks for another way.
-  assign wake_valid  = s_end_take & next_valid[s_end_index];
+  assign wake_valid  = s_end_take & next_valid[s_end_index[ENTRY_INDEX_W-1:0]];
   assign wake_index  = next_index[s_end_index*INDEX_W+:INDEX_W];
-  assign done_valid  = s_end_take & is_victim[s_end_index];
-  assign done_failed = is_failed[s_end_index];
+  assign done_valid  = s_end_take & is_victim[s_end_index[ENTRY_INDEX_W-1:0]];
+  assign done_failed = is_failed[s_end_index[ENTRY_INDEX_W-1:0]];
   assign done_index  = waiter_index[s_end_index*INDEX_W+:INDEX_W];
 
   // timeout and lost-line reports, lowest entry first
@@ -347,10 +348,11 @@ module kmr_home_table #(
       // A transaction that needs an answer from a lost socket stops waiting for it and leaves the
       // directory entry as it read it, so the clean-up walk still finds the lost socket there. A
       // grant that has left for a lost requester is kept in the entry even without its CompAck,
-      // because the requester may have written the line, which the clean-up must then poison.
+      // because the requester may have written the line, which the clean-up must then poison. A
+      // read still waiting for memory has sent nothing, so it fails.
       wire gone_answer = |((snoop_send_reg | snoop_wait_reg) & down_target);
-      wire needs_requester = (read_op & (~decided_reg | grant_send_reg)) | wbgo_send_reg
-          | wbdata_wait_reg;
+      wire needs_requester = (read_op & (~decided_reg | read_send_reg | read_wait_reg
+          | grant_send_reg)) | wbgo_send_reg | wbdata_wait_reg;
       wire fail = gone_answer | (requester_down & needs_requester);
 
       // a clean-up drops the lost links, and a lost owner's line goes to memory poisoned
@@ -377,6 +379,7 @@ module kmr_home_table #(
       wire release_up_data = (snoop_data & data_last & bcast_reg)
           | (wb_data & data_last & bcast_reg);
       wire release_down = s_lookup_take & s_lookup_release & (s_lookup_index == entry);
+      wire decide = (phase_reg == PHASE_RUN) & ~decided_reg & (answered | (read_op & failed_reg));
       wire run_done = answered & decided_reg & ~read_send_reg & ~read_wait_reg
           & ~write_send_reg & ~write_wait_reg & ~grant_send_reg & ~ack_wait_reg
           & ~wbgo_send_reg & ~wbdata_wait_reg & ~victim_wait_reg & (release_reg == 0);
@@ -592,15 +595,16 @@ module kmr_home_table #(
               end
             end
 
-            // decision once every snoop has been answered
-            if ((phase_reg == PHASE_RUN) & answered & ~decided_reg) begin
+            // A failed read decides at once and grants the error without waiting for the answers
+            // of live sockets. The entry stays until those answers have come and their dirty data
+            // has been written, so the line stays blocked and no answer reaches a reused entry.
+            if (decide) begin
               decided_reg <= 1'b1;
               if (read_op & (failed_reg | requester_down)) begin
-                // error completion, the requester gains nothing and dirty data still goes home
                 ack_wait_reg   <= 1'b1;
                 grant_send_reg <= 1'b1;
                 grant_err_reg  <= 1'b1;
-                write_send_reg <= dirty_reg;
+                write_send_reg <= dirty_reg | data_answer;
               end else if (read_op) begin
                 ack_wait_reg <= 1'b1;
                 grant_owned_reg <= grant_owned;
@@ -616,6 +620,9 @@ module kmr_home_table #(
               end else if (RESERVED_ENTRY & dirty_reg) begin
                 write_send_reg <= 1'b1;
               end
+            end
+            if (decided_reg & data_answer) begin
+              write_send_reg <= 1'b1;
             end
 
             // memory and grant

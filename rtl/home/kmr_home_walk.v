@@ -40,10 +40,10 @@ module kmr_home_walk #(
   localparam WAYS = `KMR_DIR_WAYS;
   localparam SET_W = `KMR_DIR_SET_W;
   localparam DATA_W = `KMR_DIR_DATA_W;
-  localparam TAG_W = 24;
+  localparam TAG_W = `KMR_DIR_TAG_W;
   // entry fields, as KMR_DIR_E_STATE and KMR_DIR_E_SHARERS
-  localparam STATE_LSB = 28;
-  localparam SHARERS_LSB = 24;
+  localparam STATE_LSB = DATA_W - 2;
+  localparam SHARERS_LSB = TAG_W;
   localparam LINE_W = `KMR_LINE_W;
   localparam HOLD_W = 16 + 12;
   localparam [1:0] OP_WALK = 2'd2;
@@ -54,13 +54,10 @@ module kmr_home_walk #(
     input [SET_W-1:0] set;
     input [`KMR_SOCKET_W-1:0] socket;
     input [`KMR_SLICE_W-1:0] slice;
+    reg [LINE_W-1:0] upper;
     begin
-      entry_line = {
-        socket,
-        tag,
-        set ^ tag[SET_W-1:0] ^ tag[TAG_W-1:SET_W],
-        slice ^ socket ^ set[1:0] ^ set[3:2] ^ set[5:4] ^ set[7:6] ^ set[9:8] ^ set[11:10]
-      };
+      upper = {socket, tag, set ^ tag[SET_W-1:0] ^ tag[2*SET_W-1:SET_W], 2'b00};
+      entry_line = {upper[LINE_W-1:2], slice ^ `KMR_SLICE_OF(upper)};
     end
   endfunction
 

@@ -1,6 +1,35 @@
 `ifndef KMR_DEFS_VH
 `define KMR_DEFS_VH
 
+// sizes per slice, KMR_SMALL selects the reduced configuration of the testbenches
+`ifdef KMR_SMALL
+`define KMR_SF_SLICE_SETS 16
+`define KMR_SF_WAYS 4
+`define KMR_DIR_SLICE_SETS 32
+`define KMR_DIR_WAYS 4
+`define KMR_HT_ENTRIES 16
+`define KMR_RT_ENTRIES 12
+`define KMR_WB_ENTRIES 8
+`define KMR_LTT_REQ_ENTRIES 16
+`define KMR_LTT_SNP_ENTRIES 4
+`define KMR_LTT_EVICT_ENTRIES 4
+`define KMR_CL_REQ_CREDITS 16
+`else
+`define KMR_SF_SLICE_SETS 2048
+`define KMR_SF_WAYS 20
+`define KMR_DIR_SLICE_SETS 4096
+`define KMR_DIR_WAYS 16
+`define KMR_HT_ENTRIES 64
+`define KMR_RT_ENTRIES 48
+`define KMR_WB_ENTRIES 32
+`define KMR_LTT_REQ_ENTRIES 64
+`define KMR_LTT_SNP_ENTRIES 16
+`define KMR_LTT_EVICT_ENTRIES 16
+`define KMR_CL_REQ_CREDITS 64
+`endif
+`define KMR_SF_BANKS 8
+`define KMR_HT_RESERVED 4
+
 // system
 `define KMR_SOCKETS 4
 `define KMR_SOCKET_W 2
@@ -35,27 +64,25 @@
 `define KMR_CORE_E 2'd2
 `define KMR_CORE_M 2'd3
 
-// snoop filter
-`define KMR_SF_SETS 8192
-`define KMR_SF_WAYS 20
-`define KMR_SF_WAY_W 5
-`define KMR_SF_SLICE_SETS 2048
-`define KMR_SF_SET_W 11
-`define KMR_SF_TAG_W 27
-`define KMR_SF_BANKS 8
-`define KMR_SF_BANK_W 3
-`define KMR_SF_SET_OF(l) (l[12:2] ^ l[23:13] ^ l[34:24])
-`define KMR_SF_TAG_OF(l) (l[39:13])
+// snoop filter, set hash of three set-wide groups above the slice bits
+`define KMR_SF_SETS (`KMR_SLICES * `KMR_SF_SLICE_SETS)
+`define KMR_SF_WAY_W $clog2(`KMR_SF_WAYS)
+`define KMR_SF_SET_W $clog2(`KMR_SF_SLICE_SETS)
+`define KMR_SF_TAG_W (`KMR_LINE_W - 2 - `KMR_SF_SET_W)
+`define KMR_SF_BANK_W $clog2(`KMR_SF_BANKS)
+`define KMR_SF_SET_OF(l) (l[`KMR_SF_SET_W+1:2] ^ l[2*`KMR_SF_SET_W+1:`KMR_SF_SET_W+2] ^ \
+  l[3*`KMR_SF_SET_W+1:2*`KMR_SF_SET_W+2])
+`define KMR_SF_TAG_OF(l) (l[`KMR_LINE_W-1:`KMR_SF_SET_W+2])
 
 // snoop filter entry, check bits above the data bits
-`define KMR_SF_DATA_W 37
+`define KMR_SF_DATA_W (`KMR_SF_TAG_W + `KMR_CORES + 2)
 `define KMR_SF_CHECK_W 7
-`define KMR_SF_ENTRY_W 44
-`define KMR_SF_SET_BITS 880
-`define KMR_SF_E_TAG 26:0
-`define KMR_SF_E_PRESENCE 34:27
-`define KMR_SF_E_STATE 36:35
-`define KMR_SF_E_CHECK 43:37
+`define KMR_SF_ENTRY_W (`KMR_SF_DATA_W + `KMR_SF_CHECK_W)
+`define KMR_SF_SET_BITS (`KMR_SF_WAYS * `KMR_SF_ENTRY_W)
+`define KMR_SF_E_TAG `KMR_SF_TAG_W-1:0
+`define KMR_SF_E_PRESENCE `KMR_SF_TAG_W+`KMR_CORES-1:`KMR_SF_TAG_W
+`define KMR_SF_E_STATE `KMR_SF_DATA_W-1:`KMR_SF_DATA_W-2
+`define KMR_SF_E_CHECK `KMR_SF_ENTRY_W-1:`KMR_SF_DATA_W
 
 // socket-level state in a snoop filter entry
 `define KMR_SF_ST_W 2
@@ -64,50 +91,41 @@
 `define KMR_SF_ST_O 2'd2
 `define KMR_SF_ST_BCAST 2'd3
 
-// global directory
-`define KMR_DIR_SETS 16384
-`define KMR_DIR_WAYS 16
-`define KMR_DIR_WAY_W 4
-`define KMR_DIR_SLICE_SETS 4096
-`define KMR_DIR_SET_W 12
-`define KMR_DIR_TAG_W 24
-`define KMR_DIR_SET_OF(l) (l[13:2] ^ l[25:14] ^ l[37:26])
-`define KMR_DIR_TAG_OF(l) (l[37:14])
+// global directory, set hash of three set-wide groups between the slice and home bits
+`define KMR_DIR_SETS (`KMR_SLICES * `KMR_DIR_SLICE_SETS)
+`define KMR_DIR_WAY_W $clog2(`KMR_DIR_WAYS)
+`define KMR_DIR_SET_W $clog2(`KMR_DIR_SLICE_SETS)
+`define KMR_DIR_TAG_W (`KMR_LINE_W - 4 - `KMR_DIR_SET_W)
+`define KMR_DIR_SET_OF(l) (l[`KMR_DIR_SET_W+1:2] ^ l[2*`KMR_DIR_SET_W+1:`KMR_DIR_SET_W+2] ^ \
+  l[3*`KMR_DIR_SET_W+1:2*`KMR_DIR_SET_W+2])
+`define KMR_DIR_TAG_OF(l) (l[`KMR_LINE_W-3:`KMR_DIR_SET_W+2])
 
 // directory entry, sharer bit k is the socket reached through link k
-`define KMR_DIR_DATA_W 30
+`define KMR_DIR_DATA_W (`KMR_DIR_TAG_W + `KMR_LINKS + 3)
 `define KMR_DIR_CHECK_W 7
-`define KMR_DIR_ENTRY_W 37
-`define KMR_DIR_E_TAG 23:0
-`define KMR_DIR_E_SHARERS 26:24
-`define KMR_DIR_E_OWNED 27
-`define KMR_DIR_E_STATE 29:28
-`define KMR_DIR_E_CHECK 36:30
+`define KMR_DIR_ENTRY_W (`KMR_DIR_DATA_W + `KMR_DIR_CHECK_W)
+`define KMR_DIR_E_TAG `KMR_DIR_TAG_W-1:0
+`define KMR_DIR_E_SHARERS `KMR_DIR_TAG_W+`KMR_LINKS-1:`KMR_DIR_TAG_W
+`define KMR_DIR_E_OWNED (`KMR_DIR_TAG_W + `KMR_LINKS)
+`define KMR_DIR_E_STATE `KMR_DIR_DATA_W-1:`KMR_DIR_DATA_W-2
+`define KMR_DIR_E_CHECK `KMR_DIR_ENTRY_W-1:`KMR_DIR_DATA_W
 
 `define KMR_DIR_ST_W 2
 `define KMR_DIR_ST_INV 2'd0
 `define KMR_DIR_ST_VALID 2'd1
 `define KMR_DIR_ST_BCAST 2'd3
 
-// tracker sizes per slice
-`define KMR_HT_ENTRIES 64
-`define KMR_HT_RESERVED 4
-`define KMR_RT_ENTRIES 48
-`define KMR_WB_ENTRIES 32
-`define KMR_SH_ENTRIES 16
-`define KMR_LTT_REQ_ENTRIES 64
-`define KMR_LTT_SNP_ENTRIES 16
-`define KMR_LTT_EVICT_ENTRIES 16
-`define KMR_LTT_ENTRIES 96
-`define KMR_DBUF_LINES 192
-`define KMR_DBUF_ENGINE_LINES 96
-`define KMR_DBUF_HOME_LINES 64
-`define KMR_DBUF_WB_LINES 32
+// trackers and line buffers per slice, an entry id field of a message holds any tracker index
+`define KMR_SH_ENTRIES `KMR_LTT_SNP_ENTRIES
+`define KMR_LTT_ENTRIES (`KMR_LTT_REQ_ENTRIES + `KMR_LTT_SNP_ENTRIES + `KMR_LTT_EVICT_ENTRIES)
+`define KMR_DBUF_ENGINE_LINES `KMR_LTT_ENTRIES
+`define KMR_DBUF_HOME_LINES `KMR_HT_ENTRIES
+`define KMR_DBUF_WB_LINES `KMR_WB_ENTRIES
+`define KMR_DBUF_LINES (`KMR_DBUF_ENGINE_LINES + `KMR_DBUF_HOME_LINES + `KMR_DBUF_WB_LINES)
 `define KMR_ENTRY_W 6
 `define KMR_TAG_W 8
 
 // cluster port credits
-`define KMR_CL_REQ_CREDITS 64
 `define KMR_CL_RSP_CREDITS 16
 `define KMR_CL_DAT_CREDITS 16
 `define KMR_CL_DOWN_CREDITS_MAX 32

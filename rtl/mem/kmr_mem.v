@@ -1,7 +1,8 @@
 `include "kmr_defs.vh"
 
 module kmr_mem #(
-    parameter INFO_W = 29
+    parameter INFO_W   = 29,
+    parameter EVENTS_W = 6
 ) (
     input clk,
     input rst,
@@ -62,11 +63,11 @@ module kmr_mem #(
     input [`KMR_AXI_PORTS-1:0] m_axi_rlast,
     input [`KMR_AXI_PORTS*`KMR_AXI_USER_W-1:0] m_axi_ruser,
 
-    // RAS events of the MEM and POISON classes
-    output err_mem_valid,
+    // RAS events of the MEM and POISON classes, counted per cycle
+    output [EVENTS_W-1:0] err_mem_count,
     output [`KMR_LINE_W-1:0] err_mem_line,
     output [INFO_W-1:0] err_mem_info,
-    output err_poison_valid,
+    output [EVENTS_W-1:0] err_poison_count,
     output [`KMR_LINE_W-1:0] err_poison_line,
     output [INFO_W-1:0] err_poison_info
 );
@@ -91,9 +92,8 @@ module kmr_mem #(
   localparam [1:0] DETAIL_WRITE = 2'd1;
   localparam [1:0] DETAIL_MEMORY = 2'd0;
 
-  // queued event: line, slice, write, port
+  // event record: line, slice, write, port
   localparam EVENT_W = LINE_W + SLICE_W + 2;
-  localparam EVENT_QUEUE_DEPTH = 4;
 
   wire [PORTS-1:0] read_error;
   wire [PORTS-1:0] read_poison;
@@ -106,9 +106,7 @@ module kmr_mem #(
   wire [2*PORTS*EVENT_W-1:0] mem_event_data;
   wire [PORTS-1:0] poison_event_valid;
   wire [PORTS*EVENT_W-1:0] poison_event_data;
-  wire mem_out_valid;
   wire [EVENT_W-1:0] mem_out;
-  wire poison_out_valid;
   wire [EVENT_W-1:0] poison_out;
   wire unused_poison_write;
 
@@ -235,30 +233,30 @@ module kmr_mem #(
     end
   endgenerate
 
-  // events of one class leave one per cycle
+  // events of one class counted together
   kmr_mem_events #(
       .SOURCES(2 * PORTS),
       .WIDTH  (EVENT_W),
-      .DEPTH  (EVENT_QUEUE_DEPTH)
+      .COUNT_W(EVENTS_W)
   ) u_mem_events (
       .clk(clk),
       .rst(rst),
       .s_valid(mem_event_valid),
       .s_data(mem_event_data),
-      .m_valid(mem_out_valid),
+      .m_count(err_mem_count),
       .m_data(mem_out)
   );
 
   kmr_mem_events #(
       .SOURCES(PORTS),
       .WIDTH  (EVENT_W),
-      .DEPTH  (EVENT_QUEUE_DEPTH)
+      .COUNT_W(EVENTS_W)
   ) u_poison_events (
       .clk(clk),
       .rst(rst),
       .s_valid(poison_event_valid),
       .s_data(poison_event_data),
-      .m_valid(poison_out_valid),
+      .m_count(err_poison_count),
       .m_data(poison_out)
   );
 
@@ -274,12 +272,10 @@ module kmr_mem #(
     end
   endfunction
 
-  assign err_mem_valid = mem_out_valid;
   assign err_mem_line = mem_out[EVENT_W-1-:LINE_W];
   assign err_mem_info = event_info(
       mem_out[2+:SLICE_W], mem_out[1] ? DETAIL_WRITE : DETAIL_READ, mem_out[0]
   );
-  assign err_poison_valid = poison_out_valid;
   assign err_poison_line = poison_out[EVENT_W-1-:LINE_W];
   assign err_poison_info = event_info(poison_out[2+:SLICE_W], DETAIL_MEMORY, poison_out[0]);
   assign unused_poison_write = poison_out[1];

@@ -1,7 +1,8 @@
 `include "kmr_defs.vh"
 
 module kmr_ras #(
-    parameter INFO_W = 29
+    parameter INFO_W   = 29,
+    parameter EVENTS_W = 6
 ) (
     input clk,
     input rst,
@@ -20,8 +21,8 @@ module kmr_ras #(
     output s_apb_pslverr,
     output irq,
 
-    // error events, at most one per class and cycle, class n at [n*W +: W]
-    input [`KMR_ERR_CLASSES-1:0] evt_valid,
+    // errors per class and cycle with the line and source of the first, class n at [n*W +: W]
+    input [`KMR_ERR_CLASSES*EVENTS_W-1:0] evt_count,
     input [`KMR_ERR_CLASSES*`KMR_LINE_W-1:0] evt_line,
     input [`KMR_ERR_CLASSES*INFO_W-1:0] evt_info,
 
@@ -140,8 +141,10 @@ module kmr_ras #(
   localparam [15:0] REPLAY_DEFAULT = 16'd1024;
   localparam [15:0] RETRAIN_DEFAULT = 16'd4096;
   localparam [NEED_W-1:0] NEED_BASE = 22'd4096;
-  localparam [5:0] SF_ENTRY_BITS = `KMR_SF_ENTRY_W;
-  localparam [5:0] DIR_ENTRY_BITS = `KMR_DIR_ENTRY_W;
+  localparam SF_ENTRY_W = `KMR_SF_ENTRY_W;
+  localparam DIR_ENTRY_W = `KMR_DIR_ENTRY_W;
+  localparam [5:0] SF_ENTRY_BITS = SF_ENTRY_W[5:0];
+  localparam [5:0] DIR_ENTRY_BITS = DIR_ENTRY_W[5:0];
 
   // HOLD must cover 18 replay timeouts, 2 retrain timeouts and 4,096 cycles
   function automatic [NEED_W-1:0] link_need;
@@ -197,7 +200,8 @@ module kmr_ras #(
   reg [CYCLES_W-1:0] perf_lookup_count_reg[0:CLUSTERS-1];
 
   // registered inputs
-  reg [CLASSES-1:0] evt_valid_reg;
+  reg [CLASSES*EVENTS_W-1:0] evt_count_reg;
+  reg [CLASSES-1:0] evt_any_reg;
   reg [CLASSES*LINE_W-1:0] evt_line_reg;
   reg [CLASSES*INFO_W-1:0] evt_info_reg;
   reg sweep_done_reg;
@@ -239,12 +243,16 @@ module kmr_ras #(
   wire [2:0] unused_pprot;
   wire [CLUSTERS-1:0] lookup_select;
   wire [CLASSES-1:0] log_row_select;
+  wire [CLASSES-1:0] evt_any;
 
   assign unused_pprot = s_apb_pprot;
 
   // address decode
   genvar row;
   generate
+    for (row = 0; row < CLASSES; row = row + 1) begin : g_evt_any
+      assign evt_any[row] = evt_count[row*EVENTS_W+:EVENTS_W] != {EVENTS_W{1'b0}};
+    end
     for (row = 0; row < CLUSTERS; row = row + 1) begin : g_lookup_select
       localparam [ADDR_W-1:0] ADDRESS = ADDR_PERF_LOOKUP + 4 * row;
       assign lookup_select[row] = s_apb_paddr == ADDRESS;
@@ -351,7 +359,8 @@ module kmr_ras #(
   // registered inputs
   always @(posedge clk) begin
     if (rst) begin
-      evt_valid_reg <= {CLASSES{1'b0}};
+      evt_count_reg <= {(CLASSES * EVENTS_W) {1'b0}};
+      evt_any_reg <= {CLASSES{1'b0}};
       sweep_done_reg <= 1'b0;
       home_open_reg <= 1'b0;
       link_up_reg <= {LINKS{1'b0}};
@@ -363,7 +372,8 @@ module kmr_ras #(
       contain_link_init_reg <= {LINKS{1'b0}};
       perf_lookup_reg <= {(SLICES * CLUSTERS) {1'b0}};
     end else begin
-      evt_valid_reg <= evt_valid;
+      evt_count_reg <= evt_count;
+      evt_any_reg <= evt_any;
       sweep_done_reg <= sweep_done;
       home_open_reg <= home_open;
       link_up_reg <= link_up;
@@ -438,7 +448,7 @@ module kmr_ras #(
 
       // a class logged in the cycle of its clear stays set
       irq_status_reg <= (irq_status_reg
-          & ~(wdata_reg[CLASSES-1:0] & {CLASSES{write_select[SEL_IRQ_STATUS]}})) | evt_valid_reg;
+          & ~(wdata_reg[CLASSES-1:0] & {CLASSES{write_select[SEL_IRQ_STATUS]}})) | evt_any_reg;
 
       inject_done_reg <= inject_done;
       if (write_select[SEL_INJECT]) begin
@@ -492,11 +502,12 @@ module kmr_ras #(
   generate
     for (class_number = 0; class_number < CLASSES; class_number = class_number + 1) begin : g_log
       kmr_ras_log #(
-          .INFO_W(INFO_W)
+          .INFO_W  (INFO_W),
+          .EVENTS_W(EVENTS_W)
       ) u_log (
           .clk(clk),
           .rst(rst),
-          .s_event(evt_valid_reg[class_number]),
+          .s_event_count(evt_count_reg[class_number*EVENTS_W+:EVENTS_W]),
           .s_event_line(evt_line_reg[class_number*LINE_W+:LINE_W]),
           .s_event_info(evt_info_reg[class_number*INFO_W+:INFO_W]),
           .s_clear(log_clear[class_number]),

@@ -1,12 +1,14 @@
 `include "kmr_defs.vh"
 
 module kmr_ras_log #(
-    parameter INFO_W = 29
+    parameter INFO_W   = 29,
+    parameter EVENTS_W = 6
 ) (
     input clk,
     input rst,
 
-    input s_event,
+    // errors of the cycle, the line and source of the first of them
+    input [EVENTS_W-1:0] s_event_count,
     input [`KMR_LINE_W-1:0] s_event_line,
     input [INFO_W-1:0] s_event_info,
 
@@ -35,6 +37,10 @@ module kmr_ras_log #(
   reg [LINE_W-1:0] line_next;
   reg [INFO_W-1:0] info_reg;
   reg [INFO_W-1:0] info_next;
+  reg [COUNT_W:0] count_sum;
+
+  wire event_any = s_event_count != {EVENTS_W{1'b0}};
+  wire event_several = s_event_count > {{(EVENTS_W - 1) {1'b0}}, 1'b1};
 
   // a clear and an event in one cycle leave the event logged, so no error is lost to a clear
   always @* begin
@@ -52,13 +58,14 @@ module kmr_ras_log #(
       info_next = {INFO_W{1'b0}};
     end
 
-    if (s_event) begin
-      if (count_next != COUNT_MAX) begin
-        count_next = count_next + 1'b1;
-      end
-      if (valid_next) begin
+    // several errors in a cycle count as consecutive ones
+    count_sum  = {1'b0, count_next} + {{(COUNT_W + 1 - EVENTS_W) {1'b0}}, s_event_count};
+    count_next = count_sum[COUNT_W] ? COUNT_MAX : count_sum[COUNT_W-1:0];
+    if (event_any) begin
+      if (valid_next | event_several) begin
         overflow_next = 1'b1;
-      end else begin
+      end
+      if (~valid_next) begin
         valid_next = 1'b1;
         line_next  = s_event_line;
         info_next  = s_event_info;

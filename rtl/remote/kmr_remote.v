@@ -31,6 +31,7 @@ module kmr_remote (
     input s_wb_beat,
     input [`KMR_BEAT_W-1:0] s_wb_data,
     input s_wb_poison,
+    output m_wb_room,
     input s_evict_valid,
     output s_evict_ready,
     input [`KMR_LINE_W-1:0] s_evict_line,
@@ -44,11 +45,11 @@ module kmr_remote (
     input [`KMR_TAG_W-1:0] s_wbsnp_tag,
     input [`KMR_TAG_W-1:0] s_wbsnp_src_tag,
 
-    // link side out: RdShared, RdUnique, WriteBack, Evict; CompAck; WbData and SnpRespData
-    output m_ln_req_valid,
-    input m_ln_req_ready,
-    output [`KMR_LINK_W-1:0] m_ln_req_link,
-    output [`KMR_LMSG_W-1:0] m_ln_req_msg,
+    // link side out: RdShared, RdUnique, WriteBack and Evict on one stream per home (links 0-2
+    // and the loopback); CompAck; WbData and SnpRespData
+    output [`KMR_LINKS:0] m_ln_req_valid,
+    input [`KMR_LINKS:0] m_ln_req_ready,
+    output [(`KMR_LINKS+1)*`KMR_LMSG_W-1:0] m_ln_req_msg,
     output m_ln_rsp_valid,
     input m_ln_rsp_ready,
     output [`KMR_LINK_W-1:0] m_ln_rsp_link,
@@ -124,10 +125,9 @@ module kmr_remote (
   assign evict_link = home_link(s_evict_line[`KMR_LINE_HOME], socket_id);
 
   // remote tracker
-  wire esc_req_valid;
-  wire esc_req_ready;
-  wire [LINK_W-1:0] esc_req_link;
-  wire [MSG_W-1:0] esc_req_msg;
+  wire [LINKS:0] esc_req_valid;
+  wire [LINKS:0] esc_req_ready;
+  wire [(LINKS+1)*MSG_W-1:0] esc_req_msg;
   wire tracker_error;
   wire [LINKS-1:0] tracker_contain;
   wire tracker_timeout_valid;
@@ -147,7 +147,6 @@ module kmr_remote (
       .s_esc_link(esc_link),
       .m_req_valid(esc_req_valid),
       .m_req_ready(esc_req_ready),
-      .m_req_link(esc_req_link),
       .m_req_msg(esc_req_msg),
       .s_dat_valid(s_ln_dat_valid),
       .s_dat_ready(s_ln_dat_ready),
@@ -180,10 +179,9 @@ module kmr_remote (
   );
 
   // writeback buffer
-  wire wb_req_valid;
-  wire wb_req_ready;
-  wire [LINK_W-1:0] wb_req_link;
-  wire [MSG_W-1:0] wb_req_msg;
+  wire [LINKS:0] wb_req_valid;
+  wire [LINKS:0] wb_req_ready;
+  wire [(LINKS+1)*MSG_W-1:0] wb_req_msg;
   wire wb_error;
   wire [LINKS-1:0] wb_contain;
   wire wb_timeout_valid;
@@ -202,9 +200,9 @@ module kmr_remote (
       .s_wb_beat(s_wb_beat),
       .s_wb_data(s_wb_data),
       .s_wb_poison(s_wb_poison),
+      .m_wb_room(m_wb_room),
       .m_req_valid(wb_req_valid),
       .m_req_ready(wb_req_ready),
-      .m_req_link(wb_req_link),
       .m_req_msg(wb_req_msg),
       .s_wbq_line(s_wbq_line),
       .m_wbq_hit(m_wbq_hit),
@@ -253,13 +251,12 @@ module kmr_remote (
     evict_msg[`KMR_LMSG_OP] = `KMR_LOP_EVICT;
   end
 
-  // one queue per home
+  // one queue and one outgoing stream per home
   kmr_remote_reqq u_reqq (
       .clk(clk),
       .rst(rst),
       .s_wb_valid(wb_req_valid),
       .s_wb_ready(wb_req_ready),
-      .s_wb_link(wb_req_link),
       .s_wb_msg(wb_req_msg),
       .s_evict_valid(evict_req_valid),
       .s_evict_ready(evict_req_ready),
@@ -267,11 +264,9 @@ module kmr_remote (
       .s_evict_msg(evict_msg),
       .s_esc_valid(esc_req_valid),
       .s_esc_ready(esc_req_ready),
-      .s_esc_link(esc_req_link),
       .s_esc_msg(esc_req_msg),
       .m_valid(m_ln_req_valid),
       .m_ready(m_ln_req_ready),
-      .m_link(m_ln_req_link),
       .m_msg(m_ln_req_msg)
   );
 

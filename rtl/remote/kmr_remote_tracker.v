@@ -16,11 +16,10 @@ module kmr_remote_tracker #(
     input s_esc_unique,
     input [`KMR_LINK_W-1:0] s_esc_link,
 
-    // request message toward the per-home queues
-    output m_req_valid,
-    input m_req_ready,
-    output [`KMR_LINK_W-1:0] m_req_link,
-    output [`KMR_LMSG_W-1:0] m_req_msg,
+    // request messages toward the per-home queues, links 0-2 and the loopback
+    output [`KMR_LINKS:0] m_req_valid,
+    input [`KMR_LINKS:0] m_req_ready,
+    output [(`KMR_LINKS+1)*`KMR_LMSG_W-1:0] m_req_msg,
 
     // data from the home
     input s_dat_valid,
@@ -62,24 +61,27 @@ module kmr_remote_tracker #(
 
   localparam ENTRIES = `KMR_RT_ENTRIES;
   localparam ENTRY_W = `KMR_ENTRY_W;
+  localparam INDEX_W = $clog2(ENTRIES);
   localparam LTT_ENTRIES = `KMR_LTT_REQ_ENTRIES;
+  localparam LTT_INDEX_W = $clog2(LTT_ENTRIES);
   localparam LINE_W = `KMR_LINE_W;
   localparam LINK_W = `KMR_LINK_W;
   localparam LINKS = `KMR_LINKS;
+  localparam HOMES = LINKS + 1;
   localparam TAG_W = `KMR_TAG_W;
   localparam MSG_W = `KMR_LMSG_W;
   localparam BEAT_W = `KMR_BEAT_W;
   localparam GRANT_W = ENTRY_W + 2 + 1 + 1 + BEAT_W + 1;
   localparam [ENTRY_W-1:0] LAST_ENTRY = ENTRIES - 1;
 
-  function [ENTRY_W-1:0] lowest_index;
+  function [INDEX_W-1:0] lowest_index;
     input [ENTRIES-1:0] vector;
     integer index;
     begin
-      lowest_index = {ENTRY_W{1'b0}};
+      lowest_index = {INDEX_W{1'b0}};
       for (index = ENTRIES - 1; index >= 0; index = index - 1) begin
         if (vector[index]) begin
-          lowest_index = index[ENTRY_W-1:0];
+          lowest_index = index[INDEX_W-1:0];
         end
       end
     end
@@ -97,14 +99,15 @@ module kmr_remote_tracker #(
   reg [ENTRY_W-1:0] ltt_reg[0:ENTRIES-1];
   reg [LINE_W-1:0] line_reg[0:ENTRIES-1];
   reg [LINK_W-1:0] link_reg[0:ENTRIES-1];
+  reg [ENTRIES-1:0] unique_reg;
   reg [TAG_W-1:0] home_tag_reg[0:ENTRIES-1];
-  reg [ENTRY_W-1:0] entry_of_ltt_reg[0:LTT_ENTRIES-1];
+  reg [INDEX_W-1:0] entry_of_ltt_reg[0:LTT_ENTRIES-1];
   reg [WAIT_W-1:0] wait_count_reg[0:ENTRIES-1];
   reg error_reg;
 
   // allocation
   wire any_free;
-  wire [ENTRY_W-1:0] free_entry;
+  wire [INDEX_W-1:0] free_entry;
   wire esc_link_down;
   wire allocate;
 
@@ -112,27 +115,63 @@ module kmr_remote_tracker #(
   assign free_entry = lowest_index(~valid_reg);
   assign esc_link_down = (s_esc_link != `KMR_LINK_LOCAL) & link_down[s_esc_link];
 
-  // a home behind a down link gets no request, the entry completes with an error grant
-  assign m_req_valid = s_esc_valid & any_free & ~esc_link_down & ~rst;
-  assign s_esc_ready = any_free & (esc_link_down | m_req_ready) & ~rst;
+  assign s_esc_ready = any_free & ~rst;
   assign allocate = s_esc_valid & s_esc_ready;
-  assign m_req_link = s_esc_link;
 
-  reg [MSG_W-1:0] req_msg;
+  // Each home has its own queue of entries whose request is still to be sent, deep enough for
+  // every entry, so that an escalation never waits for the REQ credit of another home. A home
+  // behind a down link gets no request, and the entry completes with an error grant.
+  genvar home;
+  generate
+    for (home = 0; home < HOMES; home = home + 1) begin : g_home
+      localparam [LINK_W-1:0] THIS_LINK = home;
 
-  always @* begin
-    req_msg = {MSG_W{1'b0}};
-    req_msg[`KMR_LMSG_LINE] = s_esc_line;
-    req_msg[`KMR_LMSG_SRC_TAG] = {slice_id, free_entry};
-    req_msg[`KMR_LMSG_OP] = s_esc_unique ? `KMR_LOP_RD_UNIQUE : `KMR_LOP_RD_SHARED;
-  end
+      wire clear;
+      wire [INDEX_W-1:0] head;
+      wire unused_ready;
+      wire [$clog2(ENTRIES+1)-1:0] unused_count;
+      wire unused_full;
+      wire unused_empty;
+      reg [MSG_W-1:0] message;
 
-  assign m_req_msg = req_msg;
+      if (home < LINKS) begin : g_link
+        assign clear = rst | link_down[home];
+      end else begin : g_loop
+        assign clear = rst;
+      end
+
+      kmr_fifo #(
+          .WIDTH(INDEX_W),
+          .DEPTH(ENTRIES)
+      ) u_unsent (
+          .clk(clk),
+          .rst(clear),
+          .s_valid(allocate & ~esc_link_down & (s_esc_link == THIS_LINK)),
+          .s_ready(unused_ready),
+          .s_data(free_entry),
+          .m_valid(m_req_valid[home]),
+          .m_ready(m_req_ready[home]),
+          .m_data(head),
+          .count(unused_count),
+          .full(unused_full),
+          .empty(unused_empty)
+      );
+
+      always @* begin
+        message = {MSG_W{1'b0}};
+        message[`KMR_LMSG_LINE] = line_reg[head];
+        message[`KMR_LMSG_SRC_TAG] = {slice_id, {(ENTRY_W - INDEX_W) {1'b0}}, head};
+        message[`KMR_LMSG_OP] = unique_reg[head] ? `KMR_LOP_RD_UNIQUE : `KMR_LOP_RD_SHARED;
+      end
+
+      assign m_req_msg[home*MSG_W+:MSG_W] = message;
+    end
+  endgenerate
 
   // data beats from the link or loopback
   wire [TAG_W-1:0] dat_tag;
   wire dat_known;
-  wire [ENTRY_W-1:0] dat_entry;
+  wire [INDEX_W-1:0] dat_entry;
   wire dat_is_data;
   wire dat_beat;
   wire dat_good;
@@ -141,7 +180,7 @@ module kmr_remote_tracker #(
 
   assign dat_tag = s_dat_hdr[`KMR_LDAT_TAG];
   assign dat_known = (dat_tag[TAG_W-1:ENTRY_W] == slice_id) & (dat_tag[ENTRY_W-1:0] <= LAST_ENTRY);
-  assign dat_entry = dat_known ? dat_tag[ENTRY_W-1:0] : {ENTRY_W{1'b0}};
+  assign dat_entry = dat_known ? dat_tag[INDEX_W-1:0] : {INDEX_W{1'b0}};
   assign dat_is_data = s_dat_hdr[`KMR_LDAT_OP] == `KMR_LOP_DATA;
   assign dat_beat = s_dat_hdr[`KMR_LDAT_BEAT];
   assign dat_good = dat_is_data & dat_known & valid_reg[dat_entry]
@@ -152,7 +191,7 @@ module kmr_remote_tracker #(
 
   // error grants for entries whose home link is down
   reg [ENTRIES-1:0] failing;
-  wire [ENTRY_W-1:0] fail_entry;
+  wire [INDEX_W-1:0] fail_entry;
   wire fail_push;
 
   always @* begin : b_failing
@@ -226,7 +265,7 @@ module kmr_remote_tracker #(
   );
 
   // core CompAck, then CompAck home unless the home link went down
-  wire [ENTRY_W-1:0] ack_entry;
+  wire [INDEX_W-1:0] ack_entry;
   wire ack_good;
   wire ack_take;
   wire ack_link_down;
@@ -234,8 +273,8 @@ module kmr_remote_tracker #(
   wire rsp_push;
   reg [MSG_W-1:0] rsp_msg;
 
-  assign ack_entry = entry_of_ltt_reg[s_ack_index];
-  assign ack_good = ltt_active_reg[s_ack_index] & seen0_reg[ack_entry] & seen1_reg[ack_entry];
+  assign ack_entry = entry_of_ltt_reg[s_ack_index[LTT_INDEX_W-1:0]];
+  assign ack_good = ltt_active_reg[s_ack_index[LTT_INDEX_W-1:0]] & seen0_reg[ack_entry] & seen1_reg[ack_entry];
   assign ack_link_down = (link_reg[ack_entry] != `KMR_LINK_LOCAL) & link_down[link_reg[ack_entry]];
   assign s_ack_ready = ~rst & rsp_ready;
   assign ack_take = s_ack_valid & s_ack_ready;
@@ -245,7 +284,7 @@ module kmr_remote_tracker #(
     rsp_msg = {MSG_W{1'b0}};
     rsp_msg[`KMR_LMSG_LINE] = line_reg[ack_entry];
     rsp_msg[`KMR_LMSG_TAG] = home_tag_reg[ack_entry];
-    rsp_msg[`KMR_LMSG_SRC_TAG] = {slice_id, ack_entry};
+    rsp_msg[`KMR_LMSG_SRC_TAG] = {slice_id, {(ENTRY_W - INDEX_W) {1'b0}}, ack_entry};
     rsp_msg[`KMR_LMSG_OP] = `KMR_LOP_COMP_ACK;
   end
 
@@ -271,7 +310,7 @@ module kmr_remote_tracker #(
   );
 
   // entry and beat of the grant stage
-  wire [ENTRY_W-1:0] seen_entry;
+  wire [INDEX_W-1:0] seen_entry;
   wire seen_beat;
 
   assign seen_entry = dat_push ? dat_entry : fail_entry;
@@ -285,7 +324,7 @@ module kmr_remote_tracker #(
   reg [ENTRIES-1:0] expire;
   reg [LINKS-1:0] contain_next;
   reg [LINKS-1:0] contain_reg;
-  wire [ENTRY_W-1:0] report_entry;
+  wire [INDEX_W-1:0] report_entry;
   wire wait_enable;
 
   assign wait_enable = |s_wait_limit;
@@ -297,8 +336,8 @@ module kmr_remote_tracker #(
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
       waiting[entry] = valid_reg[entry] & ~(seen0_reg[entry] & seen1_reg[entry])
           & (link_reg[entry] != `KMR_LINK_LOCAL) & ~link_down[link_reg[entry]];
-      restart[entry] = (allocate & (free_entry == entry[ENTRY_W-1:0]))
-          | (grant_push & (seen_entry == entry[ENTRY_W-1:0]));
+      restart[entry] = (allocate & (free_entry == entry[INDEX_W-1:0]))
+          | (grant_push & (seen_entry == entry[INDEX_W-1:0]));
       expire[entry] = waiting[entry] & ~restart[entry] & ~expired_reg[entry] & wait_enable
           & (wait_count_reg[entry] == s_wait_limit);
       contain_next = contain_next | ({{(LINKS - 1) {1'b0}}, expire[entry]} << link_reg[entry]);
@@ -355,14 +394,14 @@ module kmr_remote_tracker #(
 
     if (ack_take & ack_good) begin
       valid_next[ack_entry] = 1'b0;
-      ltt_active_next[s_ack_index] = 1'b0;
+      ltt_active_next[s_ack_index[LTT_INDEX_W-1:0]] = 1'b0;
     end
 
     if (allocate) begin
       valid_next[free_entry] = 1'b1;
       seen0_next[free_entry] = 1'b0;
       seen1_next[free_entry] = 1'b0;
-      ltt_active_next[s_esc_index] = 1'b1;
+      ltt_active_next[s_esc_index[LTT_INDEX_W-1:0]] = 1'b1;
     end
   end
 
@@ -380,7 +419,7 @@ module kmr_remote_tracker #(
       seen1_reg <= seen1_next;
       ltt_active_reg <= ltt_active_next;
       error_reg <= (s_dat_valid & s_dat_ready & ~dat_good & ~dat_dropped) | (ack_take & ~ack_good)
-          | (allocate & ltt_active_reg[s_esc_index]);
+          | (allocate & ltt_active_reg[s_esc_index[LTT_INDEX_W-1:0]]);
       if (fail_push) begin
         fail_turn_reg <= 1'b0;
       end else if (dat_push & |failing) begin
@@ -395,7 +434,8 @@ module kmr_remote_tracker #(
       ltt_reg[free_entry] <= s_esc_index;
       line_reg[free_entry] <= s_esc_line;
       link_reg[free_entry] <= s_esc_link;
-      entry_of_ltt_reg[s_esc_index] <= free_entry;
+      unique_reg[free_entry] <= s_esc_unique;
+      entry_of_ltt_reg[s_esc_index[LTT_INDEX_W-1:0]] <= free_entry;
     end
     if (dat_push) begin
       home_tag_reg[dat_entry] <= s_dat_hdr[`KMR_LDAT_SRC_TAG];
@@ -405,6 +445,6 @@ module kmr_remote_tracker #(
   assign m_err_protocol = error_reg;
 
   wire unused_cancel;
-  assign unused_cancel = s_dat_hdr[`KMR_LDAT_CANCEL];
+  assign unused_cancel = ^{s_dat_hdr[`KMR_LDAT_CANCEL], s_ack_index};
 
 endmodule

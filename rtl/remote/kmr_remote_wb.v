@@ -17,11 +17,13 @@ module kmr_remote_wb #(
     input [`KMR_BEAT_W-1:0] s_wb_data,
     input s_wb_poison,
 
-    // WriteBack toward the per-home queues
-    output m_req_valid,
-    input m_req_ready,
-    output [`KMR_LINK_W-1:0] m_req_link,
-    output [`KMR_LMSG_W-1:0] m_req_msg,
+    // a free entry, so that a line offered now is taken whatever the homes do
+    output m_wb_room,
+
+    // WriteBack toward the per-home queues, links 0-2 and the loopback
+    output [`KMR_LINKS:0] m_req_valid,
+    input [`KMR_LINKS:0] m_req_ready,
+    output [(`KMR_LINKS+1)*`KMR_LMSG_W-1:0] m_req_msg,
 
     input [`KMR_LINE_W-1:0] s_wbq_line,
     output m_wbq_hit,
@@ -70,6 +72,7 @@ module kmr_remote_wb #(
   localparam LINE_W = `KMR_LINE_W;
   localparam LINK_W = `KMR_LINK_W;
   localparam LINKS = `KMR_LINKS;
+  localparam HOMES = LINKS + 1;
   localparam TAG_W = `KMR_TAG_W;
   localparam MSG_W = `KMR_LMSG_W;
   localparam HDR_W = `KMR_LDAT_HDR_W;
@@ -126,29 +129,67 @@ module kmr_remote_wb #(
   reg lost_valid_reg;
 
   assign any_free = |(~valid_reg);
+  assign m_wb_room = any_free & ~rst;
   assign free_entry = lowest_index(~valid_reg);
   assign wb_link_down = (s_wb_link != `KMR_LINK_LOCAL) & link_down[s_wb_link];
   assign lost_load = ~lost_valid_reg | m_lost_ready;
 
   // a line for a home behind a down link is taken and dropped
-  assign m_req_valid = s_wb_valid & ~s_wb_beat & any_free & write_ready & ~wb_link_down & ~rst;
   assign s_wb_ready = ~rst & (s_wb_beat ? (drop_reg | write_ready)
-      : (wb_link_down ? lost_load : (any_free & write_ready & m_req_ready)));
+      : (wb_link_down ? lost_load : (any_free & write_ready)));
   assign intake = s_wb_valid & s_wb_ready;
   assign allocate = intake & ~s_wb_beat & ~wb_link_down;
   assign write_beat = intake & (s_wb_beat ? ~drop_reg : ~wb_link_down);
-  assign m_req_link = s_wb_link;
 
-  reg [MSG_W-1:0] req_msg;
+  // Each home has its own queue of entries whose WriteBack is still to be sent, deep enough for
+  // every entry, so that a line is taken whatever the REQ credit of its home. The WriteBacks of
+  // a home behind a down link are never sent.
+  genvar home;
+  generate
+    for (home = 0; home < HOMES; home = home + 1) begin : g_home
+      localparam [LINK_W-1:0] THIS_LINK = home;
 
-  always @* begin
-    req_msg = {MSG_W{1'b0}};
-    req_msg[`KMR_LMSG_LINE] = s_wb_line;
-    req_msg[`KMR_LMSG_SRC_TAG] = {slice_id, {(ENTRY_W - INDEX_W) {1'b0}}, free_entry};
-    req_msg[`KMR_LMSG_OP] = `KMR_LOP_WRITE_BACK;
-  end
+      wire clear;
+      wire [INDEX_W-1:0] head;
+      wire unused_ready;
+      wire [$clog2(ENTRIES+1)-1:0] unused_count;
+      wire unused_full;
+      wire unused_empty;
+      reg [MSG_W-1:0] message;
 
-  assign m_req_msg = req_msg;
+      if (home < LINKS) begin : g_link
+        assign clear = rst | link_down[home];
+      end else begin : g_loop
+        assign clear = rst;
+      end
+
+      kmr_fifo #(
+          .WIDTH(INDEX_W),
+          .DEPTH(ENTRIES)
+      ) u_unsent (
+          .clk(clk),
+          .rst(clear),
+          .s_valid(allocate & (s_wb_link == THIS_LINK)),
+          .s_ready(unused_ready),
+          .s_data(free_entry),
+          .m_valid(m_req_valid[home]),
+          .m_ready(m_req_ready[home]),
+          .m_data(head),
+          .count(unused_count),
+          .full(unused_full),
+          .empty(unused_empty)
+      );
+
+      always @* begin
+        message = {MSG_W{1'b0}};
+        message[`KMR_LMSG_LINE] = line_reg[head];
+        message[`KMR_LMSG_SRC_TAG] = {slice_id, {(ENTRY_W - INDEX_W) {1'b0}}, head};
+        message[`KMR_LMSG_OP] = `KMR_LOP_WRITE_BACK;
+      end
+
+      assign m_req_msg[home*MSG_W+:MSG_W] = message;
+    end
+  endgenerate
 
   // entries of a lost home, which wait only to be dropped
   wire [ENTRIES-1:0] entry_down;

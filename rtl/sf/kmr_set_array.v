@@ -49,7 +49,7 @@ module kmr_set_array #(
   localparam ROW_W = SET_W - BANK_W;
   localparam WAY_W = $clog2(WAYS);
   localparam BIT_W = $clog2(ENTRY_W);
-  localparam [BIT_W-1:0] LAST_BIT = ENTRY_W - 1;
+  localparam [BIT_W-1:0] LAST_BIT = ENTRY_W[BIT_W-1:0] - 1'b1;
 
   // lowest set bit through a log-depth prefix or
   function [STAGE-1:0] lowest_one;

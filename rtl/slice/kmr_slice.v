@@ -43,11 +43,10 @@ module kmr_slice (
     output [`KMR_CLUSTERS-1:0] m_cl_done_valid,
     output [`KMR_CLUSTERS*`KMR_REQID_W-1:0] m_cl_done_reqid,
 
-    // link switch, this slice's streams (links 0-2 only)
-    output m_ln_req_valid,
-    input m_ln_req_ready,
-    output [`KMR_LINK_W-1:0] m_ln_req_link,
-    output [`KMR_LMSG_W-1:0] m_ln_req_msg,
+    // link switch, this slice's streams (links 0-2 only), requests on one stream per link
+    output [`KMR_LINKS-1:0] m_ln_req_valid,
+    input [`KMR_LINKS-1:0] m_ln_req_ready,
+    output [`KMR_LINKS*`KMR_LMSG_W-1:0] m_ln_req_msg,
     output m_ln_snp_valid,
     input m_ln_snp_ready,
     output [`KMR_LINK_W-1:0] m_ln_snp_link,
@@ -106,7 +105,7 @@ module kmr_slice (
     output m_err_dir_ce,
     output m_err_dir_ue,
     output [`KMR_LINE_W-1:0] m_err_dir_line,
-    output m_err_protocol,
+    output [1:0] m_err_protocol,
     output [`KMR_CLUSTERS-1:0] m_perf_lookup,
 
     // timeouts, lost data and the home's clean-up of contained links
@@ -162,6 +161,7 @@ module kmr_slice (
   wire wb_beat;
   wire [BEAT_W-1:0] wb_data;
   wire wb_poison;
+  wire wb_room;
   wire evict_valid;
   wire evict_ready;
   wire [`KMR_LINE_W-1:0] evict_line;
@@ -216,10 +216,9 @@ module kmr_slice (
   wire [HDR_W-1:0] engine_dat_hdr;
   wire [BEAT_W-1:0] engine_dat_beat;
 
-  wire remote_req_valid;
-  wire remote_req_ready;
-  wire [LINK_W-1:0] remote_req_link;
-  wire [MSG_W-1:0] remote_req_msg;
+  wire [LINKS:0] remote_req_valid;
+  wire [LINKS:0] remote_req_ready;
+  wire [(LINKS+1)*MSG_W-1:0] remote_req_msg;
   wire remote_rsp_valid;
   wire remote_rsp_ready;
   wire [LINK_W-1:0] remote_rsp_link;
@@ -355,6 +354,7 @@ module kmr_slice (
       .m_wb_beat(wb_beat),
       .m_wb_data(wb_data),
       .m_wb_poison(wb_poison),
+      .s_wb_room(wb_room),
       .m_evict_valid(evict_valid),
       .m_evict_ready(evict_ready),
       .m_evict_line(evict_line),
@@ -406,6 +406,7 @@ module kmr_slice (
       .s_wb_beat(wb_beat),
       .s_wb_data(wb_data),
       .s_wb_poison(wb_poison),
+      .m_wb_room(wb_room),
       .s_evict_valid(evict_valid),
       .s_evict_ready(evict_ready),
       .s_evict_line(evict_line),
@@ -420,7 +421,6 @@ module kmr_slice (
       .s_wbsnp_src_tag(wbsnp_src_tag),
       .m_ln_req_valid(remote_req_valid),
       .m_ln_req_ready(remote_req_ready),
-      .m_ln_req_link(remote_req_link),
       .m_ln_req_msg(remote_req_msg),
       .m_ln_rsp_valid(remote_rsp_valid),
       .m_ln_rsp_ready(remote_rsp_ready),
@@ -582,31 +582,44 @@ module kmr_slice (
   assign m_inject_done = engine_inject_done | home_inject_done;
 
   wire unused_config = ^{cfg_timeout_snoop[23:20], cfg_timeout_req[23:20]};
-  assign m_err_protocol = engine_protocol | remote_protocol | home_protocol;
+  // protocol errors of the cycle, counted
+  assign m_err_protocol = {1'b0, engine_protocol} + {1'b0, remote_protocol} + {1'b0, home_protocol};
 
-  // requests, remote side to the links or to the home tracker
+  // requests, remote side to the links or to the home tracker, each link and the loopback with
+  // its own buffer so that a link without credit holds no other
   wire loop_req_valid;
   wire loop_req_ready;
   wire [MSG_W-1:0] loop_req_msg;
 
-  kmr_slice_out #(
-      .N(1),
-      .WIDTH(MSG_W),
-      .PAIRS(0)
-  ) u_req_out (
+  genvar req_link;
+  generate
+    for (req_link = 0; req_link < LINKS; req_link = req_link + 1) begin : g_req_out
+      kmr_link_switch_buffer #(
+          .WIDTH(MSG_W)
+      ) u_req_out (
+          .clk(clk),
+          .rst(rst),
+          .s_valid(remote_req_valid[req_link]),
+          .s_ready(remote_req_ready[req_link]),
+          .s_data(remote_req_msg[req_link*MSG_W+:MSG_W]),
+          .m_valid(m_ln_req_valid[req_link]),
+          .m_ready(m_ln_req_ready[req_link]),
+          .m_data(m_ln_req_msg[req_link*MSG_W+:MSG_W])
+      );
+    end
+  endgenerate
+
+  kmr_link_switch_buffer #(
+      .WIDTH(MSG_W)
+  ) u_req_loop (
       .clk(clk),
       .rst(rst),
-      .s_valid(remote_req_valid),
-      .s_ready(remote_req_ready),
-      .s_link(remote_req_link),
-      .s_data(remote_req_msg),
-      .m_link_valid(m_ln_req_valid),
-      .m_link_ready(m_ln_req_ready),
-      .m_link_link(m_ln_req_link),
-      .m_link_data(m_ln_req_msg),
-      .m_loop_valid(loop_req_valid),
-      .m_loop_ready(loop_req_ready),
-      .m_loop_data(loop_req_msg)
+      .s_valid(remote_req_valid[LINKS]),
+      .s_ready(remote_req_ready[LINKS]),
+      .s_data(remote_req_msg[LINKS*MSG_W+:MSG_W]),
+      .m_valid(loop_req_valid),
+      .m_ready(loop_req_ready),
+      .m_data(loop_req_msg)
   );
 
   kmr_slice_in #(

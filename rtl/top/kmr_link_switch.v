@@ -7,10 +7,10 @@ module kmr_link_switch (
     input  [`KMR_LINKS-1:0] link_down,
     output [`KMR_LINKS-1:0] l2s_link_down,
 
-    input [`KMR_SLICES-1:0] s2l_req_valid,
-    output [`KMR_SLICES-1:0] s2l_req_ready,
-    input [`KMR_SLICES*`KMR_LINK_W-1:0] s2l_req_link,
-    input [`KMR_SLICES*`KMR_LMSG_W-1:0] s2l_req_msg,
+    // requests of slice s for link k at s*LINKS + k
+    input [`KMR_SLICES*`KMR_LINKS-1:0] s2l_req_valid,
+    output [`KMR_SLICES*`KMR_LINKS-1:0] s2l_req_ready,
+    input [`KMR_SLICES*`KMR_LINKS*`KMR_LMSG_W-1:0] s2l_req_msg,
 
     input [`KMR_SLICES-1:0] s2l_snp_valid,
     output [`KMR_SLICES-1:0] s2l_snp_ready,
@@ -86,6 +86,7 @@ module kmr_link_switch (
 
   localparam SLICES = `KMR_SLICES;
   localparam LINKS = `KMR_LINKS;
+  localparam LINK_W = `KMR_LINK_W;
   localparam HDR_W = `KMR_LDAT_HDR_W;
   localparam BEAT_W = `KMR_BEAT_W;
   localparam DAT_W = HDR_W + BEAT_W;
@@ -106,19 +107,38 @@ module kmr_link_switch (
 
   assign l2s_link_down = down_reg;
 
-  // requests and snoops by line, requests held per slice because a home tracker may be full
+  genvar slice;
+  genvar link;
+
+  // each request stream of a slice carries the messages of one link
+  wire [SLICES*LINKS*LINK_W-1:0] req_tx_link;
+
+  generate
+    for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_slice_req
+      for (link = 0; link < LINKS; link = link + 1) begin : g_link_req
+        localparam [LINK_W-1:0] THIS_LINK = link;
+
+        assign req_tx_link[(slice*LINKS+link)*LINK_W+:LINK_W] = THIS_LINK;
+      end
+    end
+  endgenerate
+
+  // Requests and snoops go by line. Requests leave each slice on one stream per link, so that a
+  // link without credit holds no other, and arrive held per slice, because a home tracker may be
+  // full.
   kmr_link_switch_vc #(
-      .WIDTH (`KMR_LMSG_W),
-      .ROUTE (ROUTE_LINE),
-      .PAIRS (0),
-      .QUEUES(1)
+      .WIDTH  (`KMR_LMSG_W),
+      .ROUTE  (ROUTE_LINE),
+      .PAIRS  (0),
+      .QUEUES (1),
+      .STREAMS(LINKS)
   ) u_req (
       .clk(clk),
       .rst(rst),
       .s_down(down_reg),
       .s_tx_valid(s2l_req_valid),
       .s_tx_ready(s2l_req_ready),
-      .s_tx_link(s2l_req_link),
+      .s_tx_link(req_tx_link),
       .s_tx_data(s2l_req_msg),
       .m_rx_valid(l2s_req_valid),
       .m_rx_ready(l2s_req_ready),
@@ -187,8 +207,6 @@ module kmr_link_switch (
   wire [ LINKS*DAT_W-1:0] link_tx_dat;
   wire [ LINKS*DAT_W-1:0] link_rx_dat;
 
-  genvar slice;
-  genvar link;
   generate
     for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_slice_dat
       assign tx_dat[slice*DAT_W+:DAT_W] = {

@@ -1,20 +1,23 @@
 `include "kmr_defs.vh"
 
 module kmr_link_switch_vc #(
-    parameter WIDTH  = `KMR_LMSG_W,
-    parameter ROUTE  = 0,
-    parameter PAIRS  = 0,
-    parameter QUEUES = 0
+    parameter WIDTH   = `KMR_LMSG_W,
+    parameter ROUTE   = 0,
+    parameter PAIRS   = 0,
+    parameter QUEUES  = 0,
+    parameter STREAMS = 1
 ) (
     input clk,
     input rst,
 
     input [`KMR_LINKS-1:0] s_down,
 
-    input [`KMR_SLICES-1:0] s_tx_valid,
-    output [`KMR_SLICES-1:0] s_tx_ready,
-    input [`KMR_SLICES*`KMR_LINK_W-1:0] s_tx_link,
-    input [`KMR_SLICES*WIDTH-1:0] s_tx_data,
+    // STREAMS per slice, stream k of slice s at s*STREAMS + k; with a stream per link, stream k
+    // carries only messages for link k
+    input [`KMR_SLICES*STREAMS-1:0] s_tx_valid,
+    output [`KMR_SLICES*STREAMS-1:0] s_tx_ready,
+    input [`KMR_SLICES*STREAMS*`KMR_LINK_W-1:0] s_tx_link,
+    input [`KMR_SLICES*STREAMS*WIDTH-1:0] s_tx_data,
 
     output [`KMR_SLICES-1:0] m_rx_valid,
     input [`KMR_SLICES-1:0] m_rx_ready,
@@ -55,19 +58,24 @@ module kmr_link_switch_vc #(
   generate
     for (link = 0; link < LINKS; link = link + 1) begin : g_tx
       localparam [LINK_W-1:0] THIS_LINK = link;
+      localparam STREAM = STREAMS > 1 ? link : 0;
 
-      reg  [SLICES-1:0] request;
-      reg  [SLICES-1:0] first;
-      reg  [SLICES-1:0] last;
+      reg [SLICES-1:0] request;
+      reg [SLICES-1:0] first;
+      reg [SLICES-1:0] last;
+      reg [SLICES*WIDTH-1:0] data;
       wire [SLICES-1:0] ready;
 
       always @* begin : b_request
         integer source;
+        integer index;
 
         for (source = 0; source < SLICES; source = source + 1) begin
-          request[source] = s_tx_valid[source] & (s_tx_link[source*LINK_W+:LINK_W] == THIS_LINK);
-          first[source] = ~s_tx_data[source*WIDTH+BEAT_BIT] & ~s_tx_data[source*WIDTH+CANCEL_BIT];
-          last[source] = s_tx_data[source*WIDTH+BEAT_BIT];
+          index = source * STREAMS + STREAM;
+          request[source] = s_tx_valid[index] & (s_tx_link[index*LINK_W+:LINK_W] == THIS_LINK);
+          first[source] = ~s_tx_data[index*WIDTH+BEAT_BIT] & ~s_tx_data[index*WIDTH+CANCEL_BIT];
+          last[source] = s_tx_data[index*WIDTH+BEAT_BIT];
+          data[source*WIDTH+:WIDTH] = s_tx_data[index*WIDTH+:WIDTH];
         end
       end
 
@@ -80,7 +88,7 @@ module kmr_link_switch_vc #(
           .rst(rst),
           .s_valid(request),
           .s_ready(ready),
-          .s_data(s_tx_data),
+          .s_data(data),
           .s_first(first),
           .s_last(last),
           .s_unlock({SLICES{s_down[link]}}),
@@ -93,17 +101,23 @@ module kmr_link_switch_vc #(
     end
   endgenerate
 
-  // each slice asks one link at a time, so at most one merge grants it
-  reg [SLICES-1:0] tx_ready;
+  // each stream asks one link at a time, so at most one merge grants it
+  reg [SLICES*STREAMS-1:0] tx_ready;
 
   always @* begin : b_tx_ready
     integer source;
+    integer stream;
     integer target;
 
     for (source = 0; source < SLICES; source = source + 1) begin
-      tx_ready[source] = 1'b0;
-      for (target = 0; target < LINKS; target = target + 1) begin
-        tx_ready[source] = tx_ready[source] | tx_taken[target*SLICES+source];
+      for (stream = 0; stream < STREAMS; stream = stream + 1) begin
+        tx_ready[source*STREAMS+stream] = 1'b0;
+        for (target = 0; target < LINKS; target = target + 1) begin
+          if ((STREAMS == 1) || (stream == target)) begin
+            tx_ready[source*STREAMS+stream] = tx_ready[source*STREAMS+stream]
+                | tx_taken[target*SLICES+source];
+          end
+        end
       end
     end
   end

@@ -92,6 +92,8 @@ module kmr_top (
   localparam TAG_W = `KMR_TAG_W;
   localparam SF_SET_W = `KMR_SF_SET_W;
   localparam INFO_W = 29;
+  // errors of one class in a cycle, at most 35 (CONTAIN)
+  localparam EVENTS_W = 6;
 
   // configuration and status
   wire [23:0] cfg_timeout_core;
@@ -122,10 +124,9 @@ module kmr_top (
   wire [LINKS-1:0] evt_link_contain;
 
   // slice streams to and from the link switch and the memory adapter, slice s at [s*W +: W]
-  wire [SLICES-1:0] s2l_req_valid;
-  wire [SLICES-1:0] s2l_req_ready;
-  wire [SLICES*LINK_W-1:0] s2l_req_link;
-  wire [SLICES*MSG_W-1:0] s2l_req_msg;
+  wire [SLICES*LINKS-1:0] s2l_req_valid;
+  wire [SLICES*LINKS-1:0] s2l_req_ready;
+  wire [SLICES*LINKS*MSG_W-1:0] s2l_req_msg;
   wire [SLICES-1:0] s2l_snp_valid;
   wire [SLICES-1:0] s2l_snp_ready;
   wire [SLICES*LINK_W-1:0] s2l_snp_link;
@@ -182,7 +183,7 @@ module kmr_top (
   wire [SLICES-1:0] slice_dir_ce;
   wire [SLICES-1:0] slice_dir_ue;
   wire [SLICES*LINE_W-1:0] slice_dir_line;
-  wire [SLICES-1:0] slice_protocol;
+  wire [SLICES*2-1:0] slice_protocol;
   wire [SLICES*CLUSTERS-1:0] slice_perf_lookup;
 
   // slice reports
@@ -242,7 +243,6 @@ module kmr_top (
       .m_cl_dat_credit(m_cl_dat_credit),
       .m_ln_req_valid(s2l_req_valid),
       .m_ln_req_ready(s2l_req_ready),
-      .m_ln_req_link(s2l_req_link),
       .m_ln_req_msg(s2l_req_msg),
       .m_ln_snp_valid(s2l_snp_valid),
       .m_ln_snp_ready(s2l_snp_ready),
@@ -334,7 +334,6 @@ module kmr_top (
       .m_slice_link_down(slice_link_down),
       .s2l_req_valid(s2l_req_valid),
       .s2l_req_ready(s2l_req_ready),
-      .s2l_req_link(s2l_req_link),
       .s2l_req_msg(s2l_req_msg),
       .s2l_snp_valid(s2l_snp_valid),
       .s2l_snp_ready(s2l_snp_ready),
@@ -401,15 +400,16 @@ module kmr_top (
   );
 
   // memory adapter
-  wire mem_err_valid;
-  wire [LINE_W-1:0] mem_err_line;
-  wire [INFO_W-1:0] mem_err_info;
-  wire poison_err_valid;
-  wire [LINE_W-1:0] poison_err_line;
-  wire [INFO_W-1:0] poison_err_info;
+  wire [EVENTS_W-1:0] mem_err_count;
+  wire [  LINE_W-1:0] mem_err_line;
+  wire [  INFO_W-1:0] mem_err_info;
+  wire [EVENTS_W-1:0] poison_err_count;
+  wire [  LINE_W-1:0] poison_err_line;
+  wire [  INFO_W-1:0] poison_err_info;
 
   kmr_mem #(
-      .INFO_W(INFO_W)
+      .INFO_W  (INFO_W),
+      .EVENTS_W(EVENTS_W)
   ) u_mem (
       .clk(clk),
       .rst(rst),
@@ -463,21 +463,22 @@ module kmr_top (
       .m_axi_rresp(m_axi_rresp),
       .m_axi_rlast(m_axi_rlast),
       .m_axi_ruser(m_axi_ruser),
-      .err_mem_valid(mem_err_valid),
+      .err_mem_count(mem_err_count),
       .err_mem_line(mem_err_line),
       .err_mem_info(mem_err_info),
-      .err_poison_valid(poison_err_valid),
+      .err_poison_count(poison_err_count),
       .err_poison_line(poison_err_line),
       .err_poison_info(poison_err_info)
   );
 
   // error events, merged per class
-  wire [`KMR_ERR_CLASSES-1:0] evt_valid;
-  wire [`KMR_ERR_CLASSES*LINE_W-1:0] evt_line;
-  wire [`KMR_ERR_CLASSES*INFO_W-1:0] evt_info;
+  wire [`KMR_ERR_CLASSES*EVENTS_W-1:0] evt_count;
+  wire [  `KMR_ERR_CLASSES*LINE_W-1:0] evt_line;
+  wire [  `KMR_ERR_CLASSES*INFO_W-1:0] evt_info;
 
   kmr_top_events #(
-      .INFO_W(INFO_W)
+      .INFO_W  (INFO_W),
+      .EVENTS_W(EVENTS_W)
   ) u_events (
       .clk(clk),
       .rst(rst),
@@ -505,13 +506,13 @@ module kmr_top (
       .s_link_contain(evt_link_contain),
       .s_link_poison(link_poison),
       .s_contain_core_mask(contain_core_mask),
-      .s_mem_valid(mem_err_valid),
+      .s_mem_count(mem_err_count),
       .s_mem_line(mem_err_line),
       .s_mem_info(mem_err_info),
-      .s_poison_valid(poison_err_valid),
+      .s_poison_count(poison_err_count),
       .s_poison_line(poison_err_line),
       .s_poison_info(poison_err_info),
-      .m_evt_valid(evt_valid),
+      .m_evt_count(evt_count),
       .m_evt_line(evt_line),
       .m_evt_info(evt_info)
   );
@@ -519,7 +520,8 @@ module kmr_top (
   // registers
 
   kmr_ras #(
-      .INFO_W(INFO_W)
+      .INFO_W  (INFO_W),
+      .EVENTS_W(EVENTS_W)
   ) u_ras (
       .clk(clk),
       .rst(rst),
@@ -535,7 +537,7 @@ module kmr_top (
       .s_apb_prdata(s_apb_prdata),
       .s_apb_pslverr(s_apb_pslverr),
       .irq(irq),
-      .evt_valid(evt_valid),
+      .evt_count(evt_count),
       .evt_line(evt_line),
       .evt_info(evt_info),
       .sweep_done(sweep_done),

@@ -1,7 +1,8 @@
 `include "kmr_defs.vh"
 
 module kmr_top_events #(
-    parameter INFO_W = 29
+    parameter INFO_W   = 29,
+    parameter EVENTS_W = 6
 ) (
     input clk,
     input rst,
@@ -13,7 +14,7 @@ module kmr_top_events #(
     input [`KMR_SLICES-1:0] s_dir_ce,
     input [`KMR_SLICES-1:0] s_dir_ue,
     input [`KMR_SLICES*`KMR_LINE_W-1:0] s_dir_line,
-    input [`KMR_SLICES-1:0] s_slice_protocol,
+    input [`KMR_SLICES*2-1:0] s_slice_protocol,
     input [`KMR_SLICES-1:0] s_timeout,
     input [`KMR_SLICES*2-1:0] s_timeout_level,
     input [`KMR_SLICES*`KMR_CLUSTER_W-1:0] s_timeout_cluster,
@@ -38,16 +39,16 @@ module kmr_top_events #(
     // contained cores, held by the RAS unit, core k of cluster c at bit 8c+k
     input [`KMR_CLUSTERS*`KMR_CORES-1:0] s_contain_core_mask,
 
-    // memory adapter, already one event per class and cycle
-    input s_mem_valid,
+    // memory adapter, events of the cycle per class
+    input [EVENTS_W-1:0] s_mem_count,
     input [`KMR_LINE_W-1:0] s_mem_line,
     input [INFO_W-1:0] s_mem_info,
-    input s_poison_valid,
+    input [EVENTS_W-1:0] s_poison_count,
     input [`KMR_LINE_W-1:0] s_poison_line,
     input [INFO_W-1:0] s_poison_info,
 
     // to the RAS unit, class n at [n*W +: W]
-    output [`KMR_ERR_CLASSES-1:0] m_evt_valid,
+    output [`KMR_ERR_CLASSES*EVENTS_W-1:0] m_evt_count,
     output [`KMR_ERR_CLASSES*`KMR_LINE_W-1:0] m_evt_line,
     output [`KMR_ERR_CLASSES*INFO_W-1:0] m_evt_info
 );
@@ -63,6 +64,10 @@ module kmr_top_events #(
   localparam CORES = CLUSTERS * `KMR_CORES;
   localparam CONTAIN_SOURCES = LINKS + CORES;
   localparam POISON_SOURCES = 1 + CLUSTERS + LINKS + SLICES;
+
+  // Slices count their protocol errors and the memory adapter its poisoned beats, at most three and
+  // two in a cycle, so these classes take a two-bit count from every source.
+  localparam COUNT_PAIR_W = 2;
 
   // LOG_INFO fields
   localparam INFO_SLICE = 0;
@@ -105,7 +110,7 @@ module kmr_top_events #(
 
       assign line = s_dir_line[slice_index*LINE_W+:LINE_W];
       assign dir_sets[slice_index*`KMR_DIR_SET_W+:`KMR_DIR_SET_W] = `KMR_DIR_SET_OF(line);
-      assign unused_line = ^{line[LINE_W-1:38], line[1:0]};
+      assign unused_line = ^{line[LINE_W-1:3*`KMR_DIR_SET_W+2], line[1:0]};
     end
   endgenerate
 
@@ -120,6 +125,11 @@ module kmr_top_events #(
   reg [POISON_SOURCES*INFO_W-1:0] poison_info;
   reg [POISON_SOURCES*LINE_W-1:0] poison_line;
   reg [REPLAY_SOURCES-1:0] replay_valid;
+  reg [PROTOCOL_SOURCES*COUNT_PAIR_W-1:0] protocol_count;
+  reg [POISON_SOURCES*COUNT_PAIR_W-1:0] poison_count;
+  wire unused_poison_count;
+
+  assign unused_poison_count = ^s_poison_count[EVENTS_W-1:COUNT_PAIR_W];
 
   always @* begin : b_info
     integer slice;
@@ -137,6 +147,8 @@ module kmr_top_events #(
     poison_info = {POISON_SOURCES * INFO_W{1'b0}};
     poison_line = {POISON_SOURCES * LINE_W{1'b0}};
     replay_valid = {REPLAY_SOURCES{1'b0}};
+    protocol_count = {PROTOCOL_SOURCES * COUNT_PAIR_W{1'b0}};
+    poison_count = {POISON_SOURCES * COUNT_PAIR_W{1'b0}};
 
     // snoop filter, source 4s+c
     for (slice = 0; slice < SLICES; slice = slice + 1) begin
@@ -153,15 +165,20 @@ module kmr_top_events #(
     // directory, source s
     for (slice = 0; slice < SLICES; slice = slice + 1) begin
       dir_info[slice*INFO_W+INFO_SLICE+:2] = slice[1:0];
-      dir_info[slice*INFO_W+INFO_SET+:INFO_SET_W] = dir_sets[slice*`KMR_DIR_SET_W+:`KMR_DIR_SET_W];
+      dir_info[slice*INFO_W+INFO_SET+:INFO_SET_W] = {
+        {(INFO_SET_W - `KMR_DIR_SET_W) {1'b0}}, dir_sets[slice*`KMR_DIR_SET_W+:`KMR_DIR_SET_W]
+      };
     end
 
     // protocol, ports 0 to 3 then slices 0 to 3
     for (cluster = 0; cluster < CLUSTERS; cluster = cluster + 1) begin
       protocol_info[cluster*INFO_W+INFO_CLUSTER+:2] = cluster[1:0];
+      protocol_count[cluster*COUNT_PAIR_W] = s_port_protocol[cluster];
     end
     for (slice = 0; slice < SLICES; slice = slice + 1) begin
       protocol_info[(CLUSTERS+slice)*INFO_W+INFO_SLICE+:2] = slice[1:0];
+      protocol_count[(CLUSTERS+slice)*COUNT_PAIR_W+:COUNT_PAIR_W] =
+          s_slice_protocol[slice*COUNT_PAIR_W+:COUNT_PAIR_W];
     end
 
     // links, a drop at 2k and a replay at 2k+1
@@ -196,16 +213,20 @@ module kmr_top_events #(
     // poison: memory, then ports 0 to 3, links 0 to 2 and lost data in slices 0 to 3
     poison_info[0+:INFO_W] = s_poison_info;
     poison_line[0+:LINE_W] = s_poison_line;
+    poison_count[0+:COUNT_PAIR_W] = s_poison_count[COUNT_PAIR_W-1:0];
     for (cluster = 0; cluster < CLUSTERS; cluster = cluster + 1) begin
       poison_info[(1+cluster)*INFO_W+INFO_CLUSTER+:2] = cluster[1:0];
-      poison_info[(1+cluster)*INFO_W+INFO_DETAIL+:2]  = DETAIL_CLUSTER_POISON;
+      poison_info[(1+cluster)*INFO_W+INFO_DETAIL+:2] = DETAIL_CLUSTER_POISON;
+      poison_count[(1+cluster)*COUNT_PAIR_W] = s_port_poison[cluster];
     end
     for (link = 0; link < LINKS; link = link + 1) begin
-      poison_info[(1+CLUSTERS+link)*INFO_W+INFO_LINK+:2]   = link[1:0];
+      poison_info[(1+CLUSTERS+link)*INFO_W+INFO_LINK+:2] = link[1:0];
       poison_info[(1+CLUSTERS+link)*INFO_W+INFO_DETAIL+:2] = DETAIL_LINK_POISON;
+      poison_count[(1+CLUSTERS+link)*COUNT_PAIR_W] = s_link_poison[link];
     end
     for (slice = 0; slice < SLICES; slice = slice + 1) begin
       source = 1 + CLUSTERS + LINKS + slice;
+      poison_count[source*COUNT_PAIR_W] = s_poison_lost[slice];
       poison_info[source*INFO_W+INFO_SLICE+:2] = slice[1:0];
       poison_info[source*INFO_W+INFO_DETAIL+:2] = DETAIL_LOST;
       poison_line[source*LINE_W+:LINE_W] = s_poison_lost_line[slice*LINE_W+:LINE_W];
@@ -214,172 +235,185 @@ module kmr_top_events #(
 
   // one merge per class with more than one source
   kmr_top_ras_merge #(
-      .SOURCES(SF_SOURCES),
-      .INFO_W (INFO_W),
-      .LINE   (0)
+      .SOURCES (SF_SOURCES),
+      .INFO_W  (INFO_W),
+      .EVENTS_W(EVENTS_W),
+      .LINE    (0)
   ) u_sf_ce (
       .clk(clk),
       .rst(rst),
-      .s_valid(s_sf_ce),
+      .s_count(s_sf_ce),
       .s_line({SF_SOURCES * LINE_W{1'b0}}),
       .s_info(sf_info),
-      .m_valid(m_evt_valid[`KMR_ERR_SF_CE]),
+      .m_count(m_evt_count[`KMR_ERR_SF_CE*EVENTS_W+:EVENTS_W]),
       .m_line(m_evt_line[`KMR_ERR_SF_CE*LINE_W+:LINE_W]),
       .m_info(m_evt_info[`KMR_ERR_SF_CE*INFO_W+:INFO_W])
   );
 
   kmr_top_ras_merge #(
-      .SOURCES(SF_SOURCES),
-      .INFO_W (INFO_W),
-      .LINE   (0)
+      .SOURCES (SF_SOURCES),
+      .INFO_W  (INFO_W),
+      .EVENTS_W(EVENTS_W),
+      .LINE    (0)
   ) u_sf_ue (
       .clk(clk),
       .rst(rst),
-      .s_valid(s_sf_ue),
+      .s_count(s_sf_ue),
       .s_line({SF_SOURCES * LINE_W{1'b0}}),
       .s_info(sf_info),
-      .m_valid(m_evt_valid[`KMR_ERR_SF_UE]),
+      .m_count(m_evt_count[`KMR_ERR_SF_UE*EVENTS_W+:EVENTS_W]),
       .m_line(m_evt_line[`KMR_ERR_SF_UE*LINE_W+:LINE_W]),
       .m_info(m_evt_info[`KMR_ERR_SF_UE*INFO_W+:INFO_W])
   );
 
   kmr_top_ras_merge #(
-      .SOURCES(SLICES),
-      .INFO_W (INFO_W),
-      .LINE   (1)
+      .SOURCES (SLICES),
+      .INFO_W  (INFO_W),
+      .EVENTS_W(EVENTS_W),
+      .LINE    (1)
   ) u_dir_ce (
       .clk(clk),
       .rst(rst),
-      .s_valid(s_dir_ce),
+      .s_count(s_dir_ce),
       .s_line(s_dir_line),
       .s_info(dir_info),
-      .m_valid(m_evt_valid[`KMR_ERR_DIR_CE]),
+      .m_count(m_evt_count[`KMR_ERR_DIR_CE*EVENTS_W+:EVENTS_W]),
       .m_line(m_evt_line[`KMR_ERR_DIR_CE*LINE_W+:LINE_W]),
       .m_info(m_evt_info[`KMR_ERR_DIR_CE*INFO_W+:INFO_W])
   );
 
   kmr_top_ras_merge #(
-      .SOURCES(SLICES),
-      .INFO_W (INFO_W),
-      .LINE   (1)
+      .SOURCES (SLICES),
+      .INFO_W  (INFO_W),
+      .EVENTS_W(EVENTS_W),
+      .LINE    (1)
   ) u_dir_ue (
       .clk(clk),
       .rst(rst),
-      .s_valid(s_dir_ue),
+      .s_count(s_dir_ue),
       .s_line(s_dir_line),
       .s_info(dir_info),
-      .m_valid(m_evt_valid[`KMR_ERR_DIR_UE]),
+      .m_count(m_evt_count[`KMR_ERR_DIR_UE*EVENTS_W+:EVENTS_W]),
       .m_line(m_evt_line[`KMR_ERR_DIR_UE*LINE_W+:LINE_W]),
       .m_info(m_evt_info[`KMR_ERR_DIR_UE*INFO_W+:INFO_W])
   );
 
   kmr_top_ras_merge #(
-      .SOURCES(REPLAY_SOURCES),
-      .INFO_W (INFO_W),
-      .LINE   (0)
+      .SOURCES (REPLAY_SOURCES),
+      .INFO_W  (INFO_W),
+      .EVENTS_W(EVENTS_W),
+      .LINE    (0)
   ) u_link_replay (
       .clk(clk),
       .rst(rst),
-      .s_valid(replay_valid),
+      .s_count(replay_valid),
       .s_line({REPLAY_SOURCES * LINE_W{1'b0}}),
       .s_info(replay_info),
-      .m_valid(m_evt_valid[`KMR_ERR_LINK_REPLAY]),
+      .m_count(m_evt_count[`KMR_ERR_LINK_REPLAY*EVENTS_W+:EVENTS_W]),
       .m_line(m_evt_line[`KMR_ERR_LINK_REPLAY*LINE_W+:LINE_W]),
       .m_info(m_evt_info[`KMR_ERR_LINK_REPLAY*INFO_W+:INFO_W])
   );
 
   kmr_top_ras_merge #(
-      .SOURCES(LINKS),
-      .INFO_W (INFO_W),
-      .LINE   (0)
+      .SOURCES (LINKS),
+      .INFO_W  (INFO_W),
+      .EVENTS_W(EVENTS_W),
+      .LINE    (0)
   ) u_link_retrain (
       .clk(clk),
       .rst(rst),
-      .s_valid(s_link_retrain),
+      .s_count(s_link_retrain),
       .s_line({LINKS * LINE_W{1'b0}}),
       .s_info(link_info),
-      .m_valid(m_evt_valid[`KMR_ERR_LINK_RETRAIN]),
+      .m_count(m_evt_count[`KMR_ERR_LINK_RETRAIN*EVENTS_W+:EVENTS_W]),
       .m_line(m_evt_line[`KMR_ERR_LINK_RETRAIN*LINE_W+:LINE_W]),
       .m_info(m_evt_info[`KMR_ERR_LINK_RETRAIN*INFO_W+:INFO_W])
   );
 
   kmr_top_ras_merge #(
-      .SOURCES(LINKS),
-      .INFO_W (INFO_W),
-      .LINE   (0)
+      .SOURCES (LINKS),
+      .INFO_W  (INFO_W),
+      .EVENTS_W(EVENTS_W),
+      .LINE    (0)
   ) u_link_down (
       .clk(clk),
       .rst(rst),
-      .s_valid(s_link_down),
+      .s_count(s_link_down),
       .s_line({LINKS * LINE_W{1'b0}}),
       .s_info(link_info),
-      .m_valid(m_evt_valid[`KMR_ERR_LINK_DOWN]),
+      .m_count(m_evt_count[`KMR_ERR_LINK_DOWN*EVENTS_W+:EVENTS_W]),
       .m_line(m_evt_line[`KMR_ERR_LINK_DOWN*LINE_W+:LINE_W]),
       .m_info(m_evt_info[`KMR_ERR_LINK_DOWN*INFO_W+:INFO_W])
   );
 
   kmr_top_ras_merge #(
-      .SOURCES(PROTOCOL_SOURCES),
-      .INFO_W (INFO_W),
-      .LINE   (0)
+      .SOURCES (PROTOCOL_SOURCES),
+      .SOURCE_W(COUNT_PAIR_W),
+      .INFO_W  (INFO_W),
+      .EVENTS_W(EVENTS_W),
+      .LINE    (0)
   ) u_protocol (
       .clk(clk),
       .rst(rst),
-      .s_valid({s_slice_protocol, s_port_protocol}),
+      .s_count(protocol_count),
       .s_line({PROTOCOL_SOURCES * LINE_W{1'b0}}),
       .s_info(protocol_info),
-      .m_valid(m_evt_valid[`KMR_ERR_PROTOCOL]),
+      .m_count(m_evt_count[`KMR_ERR_PROTOCOL*EVENTS_W+:EVENTS_W]),
       .m_line(m_evt_line[`KMR_ERR_PROTOCOL*LINE_W+:LINE_W]),
       .m_info(m_evt_info[`KMR_ERR_PROTOCOL*INFO_W+:INFO_W])
   );
 
   kmr_top_ras_merge #(
-      .SOURCES(CONTAIN_SOURCES),
-      .INFO_W (INFO_W),
-      .LINE   (0)
+      .SOURCES (CONTAIN_SOURCES),
+      .INFO_W  (INFO_W),
+      .EVENTS_W(EVENTS_W),
+      .LINE    (0)
   ) u_contain (
       .clk(clk),
       .rst(rst),
-      .s_valid({core_contained, s_link_contain}),
+      .s_count({core_contained, s_link_contain}),
       .s_line({CONTAIN_SOURCES * LINE_W{1'b0}}),
       .s_info(contain_info),
-      .m_valid(m_evt_valid[`KMR_ERR_CONTAIN]),
+      .m_count(m_evt_count[`KMR_ERR_CONTAIN*EVENTS_W+:EVENTS_W]),
       .m_line(m_evt_line[`KMR_ERR_CONTAIN*LINE_W+:LINE_W]),
       .m_info(m_evt_info[`KMR_ERR_CONTAIN*INFO_W+:INFO_W])
   );
 
   kmr_top_ras_merge #(
-      .SOURCES(SLICES),
-      .INFO_W (INFO_W),
-      .LINE   (1)
+      .SOURCES (SLICES),
+      .INFO_W  (INFO_W),
+      .EVENTS_W(EVENTS_W),
+      .LINE    (1)
   ) u_timeout (
       .clk(clk),
       .rst(rst),
-      .s_valid(s_timeout),
+      .s_count(s_timeout),
       .s_line(s_timeout_line),
       .s_info(timeout_info),
-      .m_valid(m_evt_valid[`KMR_ERR_TIMEOUT]),
+      .m_count(m_evt_count[`KMR_ERR_TIMEOUT*EVENTS_W+:EVENTS_W]),
       .m_line(m_evt_line[`KMR_ERR_TIMEOUT*LINE_W+:LINE_W]),
       .m_info(m_evt_info[`KMR_ERR_TIMEOUT*INFO_W+:INFO_W])
   );
 
   kmr_top_ras_merge #(
-      .SOURCES(POISON_SOURCES),
-      .INFO_W (INFO_W),
-      .LINE   (1)
+      .SOURCES (POISON_SOURCES),
+      .SOURCE_W(COUNT_PAIR_W),
+      .INFO_W  (INFO_W),
+      .EVENTS_W(EVENTS_W),
+      .LINE    (1)
   ) u_poison (
       .clk(clk),
       .rst(rst),
-      .s_valid({s_poison_lost, s_link_poison, s_port_poison, s_poison_valid}),
+      .s_count(poison_count),
       .s_line(poison_line),
       .s_info(poison_info),
-      .m_valid(m_evt_valid[`KMR_ERR_POISON]),
+      .m_count(m_evt_count[`KMR_ERR_POISON*EVENTS_W+:EVENTS_W]),
       .m_line(m_evt_line[`KMR_ERR_POISON*LINE_W+:LINE_W]),
       .m_info(m_evt_info[`KMR_ERR_POISON*INFO_W+:INFO_W])
   );
 
-  // memory errors come merged from the memory adapter
-  assign m_evt_valid[`KMR_ERR_MEM] = s_mem_valid;
+  // memory errors come counted from the memory adapter
+  assign m_evt_count[`KMR_ERR_MEM*EVENTS_W+:EVENTS_W] = s_mem_count;
   assign m_evt_line[`KMR_ERR_MEM*LINE_W+:LINE_W] = s_mem_line;
   assign m_evt_info[`KMR_ERR_MEM*INFO_W+:INFO_W] = s_mem_info;
 

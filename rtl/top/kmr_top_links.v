@@ -13,11 +13,11 @@ module kmr_top_links (
     output [`KMR_LINKS-1:0] m_layer_down,
     output [`KMR_LINKS-1:0] m_slice_link_down,
 
-    // slices, slice s at [s*W +: W]
-    input [`KMR_SLICES-1:0] s2l_req_valid,
-    output [`KMR_SLICES-1:0] s2l_req_ready,
-    input [`KMR_SLICES*`KMR_LINK_W-1:0] s2l_req_link,
-    input [`KMR_SLICES*`KMR_LMSG_W-1:0] s2l_req_msg,
+    // slices, slice s at [s*W +: W], and the requests of slice s for link k at
+    // [(s*LINKS + k)*W +: W]
+    input [`KMR_SLICES*`KMR_LINKS-1:0] s2l_req_valid,
+    output [`KMR_SLICES*`KMR_LINKS-1:0] s2l_req_ready,
+    input [`KMR_SLICES*`KMR_LINKS*`KMR_LMSG_W-1:0] s2l_req_msg,
     input [`KMR_SLICES-1:0] s2l_snp_valid,
     output [`KMR_SLICES-1:0] s2l_snp_ready,
     input [`KMR_SLICES*`KMR_LINK_W-1:0] s2l_snp_link,
@@ -125,7 +125,6 @@ module kmr_top_links (
       .l2s_link_down(m_slice_link_down),
       .s2l_req_valid(s2l_req_valid),
       .s2l_req_ready(s2l_req_ready),
-      .s2l_req_link(s2l_req_link),
       .s2l_req_msg(s2l_req_msg),
       .s2l_snp_valid(s2l_snp_valid),
       .s2l_snp_ready(s2l_snp_ready),

@@ -1,118 +1,123 @@
 `include "kmr_defs.vh"
 
 module kmr_top_ras_merge #(
-    parameter SOURCES = 4,
-    parameter INFO_W = 29,
-    parameter LINE = 1,
-    parameter PENDING_W = 16
+    parameter SOURCES  = 4,
+    parameter SOURCE_W = 1,
+    parameter INFO_W   = 29,
+    parameter LINE     = 1,
+    parameter EVENTS_W = 6,
+    parameter GROUP    = 8
 ) (
     input clk,
     input rst,
 
-    input [SOURCES-1:0] s_valid,
+    // events of each source in the cycle
+    input [SOURCES*SOURCE_W-1:0] s_count,
     input [SOURCES*`KMR_LINE_W-1:0] s_line,
     input [SOURCES*INFO_W-1:0] s_info,
 
-    output m_valid,
+    // events of the class in the cycle, with the lowest source among them first
+    output [EVENTS_W-1:0] m_count,
     output [`KMR_LINE_W-1:0] m_line,
     output [INFO_W-1:0] m_info
 );
 
   localparam LINE_W = `KMR_LINE_W;
-  localparam [PENDING_W-1:0] PENDING_ONE = 1;
-  localparam [PENDING_W-1:0] PENDING_MAX = {PENDING_W{1'b1}};
+  localparam GROUPS = (SOURCES + GROUP - 1) / GROUP;
 
-  // Every source keeps a count of its events not yet passed on, so events of one class that meet in a
-  // cycle are all counted one after the other. A source keeps the line and information of its oldest
-  // waiting event, which is the one that matters when the log is empty. A count saturates at 65,535
-  // waiting events, which is also where the COUNT field of a log stops.
-  reg [SOURCES*PENDING_W-1:0] pending_reg;
-  reg [SOURCES-1:0] waiting_reg;
-  reg [SOURCES-1:0] single_reg;
-  wire [SOURCES-1:0] pick;
+  // source counts and the lowest source with an event
+  reg [SOURCES-1:0] active;
+  reg [ LINE_W-1:0] first_line;
+  reg [ INFO_W-1:0] first_info;
 
-  // lowest waiting source first
-  assign pick = waiting_reg & ~(waiting_reg - 1'b1);
-  assign m_valid = |waiting_reg;
-
-  always @(posedge clk) begin : b_pending
+  always @* begin : b_first
     integer source;
-    reg [PENDING_W-1:0] count;
+    reg found;
 
-    if (rst) begin
-      pending_reg <= {SOURCES * PENDING_W{1'b0}};
-      waiting_reg <= {SOURCES{1'b0}};
-      single_reg  <= {SOURCES{1'b0}};
-    end else begin
-      for (source = 0; source < SOURCES; source = source + 1) begin
-        count = pending_reg[source*PENDING_W+:PENDING_W];
-        if (s_valid[source] & ~pick[source] & (count != PENDING_MAX)) begin
-          count = count + 1'b1;
-        end else if (~s_valid[source] & pick[source]) begin
-          count = count - 1'b1;
+    found = 1'b0;
+    first_line = {LINE_W{1'b0}};
+    first_info = {INFO_W{1'b0}};
+    for (source = 0; source < SOURCES; source = source + 1) begin
+      active[source] = s_count[source*SOURCE_W+:SOURCE_W] != {SOURCE_W{1'b0}};
+      if (active[source] & ~found) begin
+        first_info = s_info[source*INFO_W+:INFO_W];
+        if (LINE != 0) begin
+          first_line = s_line[source*LINE_W+:LINE_W];
         end
-        pending_reg[source*PENDING_W+:PENDING_W] <= count;
-        waiting_reg[source] <= count != {PENDING_W{1'b0}};
-        single_reg[source] <= count == PENDING_ONE;
+        found = 1'b1;
       end
     end
   end
 
-  // records of the oldest waiting event
-  wire [SOURCES-1:0] capture;
-  wire [SOURCES*INFO_W-1:0] infos;
-  wire [SOURCES*LINE_W-1:0] lines;
-
-  assign capture = s_valid & (~waiting_reg | (pick & single_reg));
-
-  genvar record;
   generate
-    for (record = 0; record < SOURCES; record = record + 1) begin : g_record
-      reg [INFO_W-1:0] info_reg;
+    if (LINE == 0) begin : g_no_line
+      wire unused_line;
 
-      always @(posedge clk) begin
-        if (capture[record]) begin
-          info_reg <= s_info[record*INFO_W+:INFO_W];
-        end
-      end
-
-      assign infos[record*INFO_W+:INFO_W] = info_reg;
-
-      if (LINE != 0) begin : g_line
-        reg [LINE_W-1:0] line_reg;
-
-        always @(posedge clk) begin
-          if (capture[record]) begin
-            line_reg <= s_line[record*LINE_W+:LINE_W];
-          end
-        end
-
-        assign lines[record*LINE_W+:LINE_W] = line_reg;
-      end else begin : g_no_line
-        wire unused_line;
-
-        assign unused_line = ^s_line[record*LINE_W+:LINE_W];
-        assign lines[record*LINE_W+:LINE_W] = {LINE_W{1'b0}};
-      end
+      assign unused_line = ^s_line;
     end
   endgenerate
 
-  // output select
-  reg [LINE_W-1:0] line;
-  reg [INFO_W-1:0] info;
+  // stage 1, group sums
+  reg [GROUPS*EVENTS_W-1:0] group_sum;
+  reg [GROUPS*EVENTS_W-1:0] group_sum_reg;
+  reg [LINE_W-1:0] first_line_reg;
+  reg [INFO_W-1:0] first_info_reg;
 
-  always @* begin : b_select
-    integer index;
+  always @* begin : b_group_sum
+    integer group_index;
+    integer member;
+    integer source;
+    reg [EVENTS_W-1:0] sum;
 
-    line = {LINE_W{1'b0}};
-    info = {INFO_W{1'b0}};
-    for (index = 0; index < SOURCES; index = index + 1) begin
-      line = line | (lines[index*LINE_W+:LINE_W] & {LINE_W{pick[index]}});
-      info = info | (infos[index*INFO_W+:INFO_W] & {INFO_W{pick[index]}});
+    for (group_index = 0; group_index < GROUPS; group_index = group_index + 1) begin
+      sum = {EVENTS_W{1'b0}};
+      for (member = 0; member < GROUP; member = member + 1) begin
+        source = group_index * GROUP + member;
+        if (source < SOURCES) begin
+          sum = sum + {{(EVENTS_W - SOURCE_W) {1'b0}}, s_count[source*SOURCE_W+:SOURCE_W]};
+        end
+      end
+      group_sum[group_index*EVENTS_W+:EVENTS_W] = sum;
     end
   end
 
-  assign m_line = line;
-  assign m_info = info;
+  always @(posedge clk) begin
+    if (rst) begin
+      group_sum_reg <= {(GROUPS * EVENTS_W) {1'b0}};
+    end else begin
+      group_sum_reg <= group_sum;
+    end
+    first_line_reg <= first_line;
+    first_info_reg <= first_info;
+  end
+
+  // stage 2, class total
+  reg [EVENTS_W-1:0] total;
+  reg [EVENTS_W-1:0] total_reg;
+  reg [  LINE_W-1:0] line_reg;
+  reg [  INFO_W-1:0] info_reg;
+
+  always @* begin : b_total
+    integer group_index;
+
+    total = {EVENTS_W{1'b0}};
+    for (group_index = 0; group_index < GROUPS; group_index = group_index + 1) begin
+      total = total + group_sum_reg[group_index*EVENTS_W+:EVENTS_W];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      total_reg <= {EVENTS_W{1'b0}};
+    end else begin
+      total_reg <= total;
+    end
+    line_reg <= first_line_reg;
+    info_reg <= first_info_reg;
+  end
+
+  assign m_count = total_reg;
+  assign m_line  = line_reg;
+  assign m_info  = info_reg;
 
 endmodule

@@ -186,6 +186,7 @@ module tb_engine;
       .m_wb_beat(wb_beat),
       .m_wb_data(wb_data),
       .m_wb_poison(wb_poison),
+      .s_wb_room(!wb_hold),
       .m_evict_valid(evict_valid),
       .m_evict_ready(evict_ready),
       .m_evict_line(evict_line),
@@ -326,6 +327,11 @@ module tb_engine;
   bit stall_ack[CLUSTERS][CORES];
   bit stall_wb[CLUSTERS][CORES];
   bit expect_contain;
+  bit snp_hold[CLUSTERS];
+  bit wb_hold;
+  bit report_hold;
+  int late_beats[CLUSTERS][CORES];
+  logic [`KMR_CSNP_W-1:0] held_msg_q[$];
   bit poison_ok[MAX_LINES];
   int poisoned_wb[MAX_LINES];
   int poisoned_answer[MAX_LINES];
@@ -622,6 +628,7 @@ module tb_engine;
     if (stall_snoop[c][k] || contained[c][k]) begin
       if (trace) $display("%0d SNP %0d.%0d op %0d line %0d held", cycle, c, k, op, li);
       held_q.push_back('{c, k, snpid, cycle});
+      held_msg_q.push_back(msg);
       return;
     end
     if (trace) $display("%0d SNP %0d.%0d op %0d line %0d id %0d state %0d for %0d", cycle, c, k,
@@ -672,14 +679,16 @@ module tb_engine;
           send_rsp(c, `KMR_OP_SNP_RESP, snpid, k, CI, 0, 0, 0, delay);
         end else begin
           send_rsp(c, `KMR_OP_SNP_RESP_DATA, snpid, k, state[c][k][li], st == CM, 0, 1, delay);
-          send_data(c, snpid, 0, data, delay + $urandom_range(2));
+          send_data(c, snpid, 0, data, late_beats[c][k] > 0 ? late_beats[c][k]
+                                                         : delay + $urandom_range(2));
         end
       end
       default: begin
         state[c][k][li] = CI;
         if (st == CM) begin
           send_rsp(c, `KMR_OP_SNP_RESP_DATA, snpid, k, CI, 1, 0, 1, delay);
-          send_data(c, snpid, 0, data, delay + $urandom_range(2));
+          send_data(c, snpid, 0, data, late_beats[c][k] > 0 ? late_beats[c][k]
+                                                         : delay + $urandom_range(2));
         end else begin
           send_rsp(c, `KMR_OP_SNP_RESP, snpid, k, CI, 0, 0, st != CI, delay);
         end
@@ -722,7 +731,8 @@ module tb_engine;
           send_rsp(c, `KMR_OP_WB_DATA, request[c][k].reqid, k, 0, 0, 1, 0, 1);
         end else begin
           send_rsp(c, `KMR_OP_WB_DATA, request[c][k].reqid, k, 0, 0, 0, 0, 1);
-          send_data(c, request[c][k].reqid, 1, line_data(value[c][k][li]), $urandom_range(3));
+          send_data(c, request[c][k].reqid, 1, line_data(value[c][k][li]),
+                    late_beats[c][k] > 0 ? late_beats[c][k] : $urandom_range(3));
           count_wb++;
         end
         state[c][k][li] = CI;
@@ -855,6 +865,9 @@ module tb_engine;
           if (trace) $display("%0d CONTAINED %0d.%0d", cycle, c, k);
         end
       end
+      if (snp_valid[c] && contain_mask[c*CORES+snp_msg[c*`KMR_CSNP_W+58+:3]])
+        fail($sformatf("snoop offered to contained core %0d.%0d", c,
+                       snp_msg[c*`KMR_CSNP_W+58+:3]));
       if (snp_valid[c] && (!snp_was_valid[c] || snp_was_taken[c])) snp_appeared[c] = cycle;
       snp_was_valid[c] = snp_valid[c];
       snp_was_taken[c] = snp_valid[c] && snp_ready[c];
@@ -1150,7 +1163,7 @@ module tb_engine;
         if (rsp_q[c].size() > 0) rspu_msg[c*`KMR_CRSPU_W+:`KMR_CRSPU_W] <= rsp_q[c][0].msg;
         datu_valid[c] <= dat_q[c].size() > 0 && dat_q[c][0].due <= cycle;
         if (dat_q[c].size() > 0) datu_msg[c*`KMR_CDATU_W+:`KMR_CDATU_W] <= dat_q[c][0].msg;
-        snp_ready[c] <= $urandom_range(99) < ready_rate;
+        snp_ready[c] <= !snp_hold[c] && $urandom_range(99) < ready_rate;
         rspd_ready[c] <= $urandom_range(99) < ready_rate;
         datd_ready[c] <= $urandom_range(99) < ready_rate;
       end
@@ -1165,9 +1178,9 @@ module tb_engine;
       end
       esc_ready <= $urandom_range(99) < ready_rate;
       ack_ready <= $urandom_range(99) < ready_rate;
-      wb_ready <= wb_expect_beat == 1 || $urandom_range(99) < ready_rate;
+      wb_ready <= wb_expect_beat == 1 || !wb_hold && $urandom_range(99) < ready_rate;
       evict_ready <= $urandom_range(99) < ready_rate;
-      timeout_ready <= $urandom_range(99) < ready_rate;
+      timeout_ready <= !report_hold && $urandom_range(99) < ready_rate;
       lost_ready <= $urandom_range(99) < ready_rate;
       wbsnp_ready <= $urandom_range(99) < ready_rate;
       lrsp_ready <= $urandom_range(99) < ready_rate;
@@ -1578,6 +1591,191 @@ module tb_engine;
       if (contain_pulses[cl][co] != 0) fail("containment requested by the engine");
   endtask
 
+  // holds containment of core c.k for two cycles, after which the engine holds it
+  task automatic contain_now(int c, int k);
+    contain_force[c*CORES+k] = 1'b1;
+    repeat (2) @(posedge clk);
+    contain_force[c*CORES+k] = 1'b0;
+  endtask
+
+  // a held snoop is answered as the core's state gives
+  task automatic release_snoop(int index);
+    stall_snoop[held_q[index].cluster][held_q[index].core] = 0;
+    snoop_arrives(held_q[index].cluster, held_msg_q[index]);
+  endtask
+
+  // Core 0.0 holds line 0 in S. The SnpShared of a read by core 1.0 waits at the port, which
+  // takes no snoop, when core 0.0 is contained. The snoop never reaches the core, its answer is
+  // made up, the read fails, and a later read of core 2.0 escalates without snooping core 0.0.
+  task automatic contain_queued_test();
+    issue(0, 0, RS, 0);
+    wait_quiet();
+    if (state[0][0][0] != CS) fail("line 0 not held in S");
+    snp_hold[0] = 1;
+    issue(1, 0, RS, 0);
+    wait (snp_valid[0]);
+    repeat (20) @(posedge clk);
+    if (!snp_valid[0]) fail("the snoop did not wait at the port");
+    contain_now(0, 0);
+    repeat (20) @(posedge clk);
+    snp_hold[0] = 0;
+    wait_quiet();
+    if (snoops_to[0][0] != 0 || held_q.size() != 0) fail("the queued snoop reached core 0.0");
+    if (error_fills != 1 || state[1][0][0] != CI) fail("the read of core 1.0 did not fail");
+    if (lost_q.size() != 0 || sent_wb_q.size() != 0) fail("a clean line was reported lost");
+    issue(2, 0, RS, 0);
+    wait_quiet();
+    if (snoops_to[0][0] != 0) fail("the contained core was snooped");
+    if (state[2][0][0] == CI || error_fills != 1) fail("the later read of core 2.0 failed");
+    if (timeout_q.size() != 0) fail("core timeout reported");
+    foreach (contain_pulses[cl, co])
+      if (contain_pulses[cl][co] != 0) fail("containment requested by the engine");
+  endtask
+
+  // Core 0.0 holds line 0 in M when core 1.0 reads it. Core 1.0 is contained while its read waits
+  // for the SnpRespData of core 0.0, so its fill fails and its CompAck is made up. Core 1.0 is
+  // then the line's only holder in the socket, which holds the line in O, so the read of core 2.0
+  // fails as well and the line goes home poisoned.
+  task automatic contain_requester_test();
+    issue(0, 0, RU, 0);
+    wait_quiet();
+    if (state[0][0][0] != CM) fail("line 0 not held in M");
+    stall_snoop[0][0] = 1;
+    issue(1, 0, RS, 0);
+    wait (held_q.size() == 1);
+    contain_now(1, 0);
+    poison_ok[0] = 1;
+    release_snoop(0);
+    wait_quiet();
+    if (state[0][0][0] != CI) fail("core 0.0 kept the line");
+    if (error_fills != 1 || !request[1][0].filled) fail("the read of core 1.0 did not fail");
+    if (lost_q.size() != 0 || sent_wb_q.size() != 0) fail("line 0 went home before it was snooped");
+    issue(2, 0, RS, 0);
+    wait_quiet();
+    if (snoops_to[1][0] != 0) fail("the contained core was snooped");
+    if (error_fills != 2 || state[2][0][0] != CI) fail("the read of core 2.0 did not fail");
+    if (sent_wb_q.size() != 1 || poisoned_wb[0] != 1) fail("no poisoned writeback of line 0");
+    if (lost_q.size() != 1 || lost_q[0] != 0) fail("the poisoned line was not reported lost");
+  endtask
+
+  // Core 2.0 keeps the SnpShared of the read of core 1.0 for line 0. A read of the contained core
+  // 0.0 for line 0 fails at once, and so does a read of core 3.0 that waited in the line's chain
+  // when core 3.0 was contained. The read of core 1.0 then completes.
+  task automatic contain_chained_test();
+    issue(2, 0, RS, 0);
+    wait_quiet();
+    contain_now(0, 0);
+    stall_snoop[2][0] = 1;
+    issue(1, 0, RS, 0);
+    wait (held_q.size() == 1);
+    issue(0, 0, RS, 0);
+    repeat (200) @(posedge clk);
+    if (request[0][0].active || error_fills != 1) fail("the read of core 0.0 did not fail at once");
+    issue(3, 0, RS, 0);
+    repeat (200) @(posedge clk);
+    if (!request[3][0].active || request[3][0].filled) fail("the read of core 3.0 did not wait");
+    contain_now(3, 0);
+    repeat (200) @(posedge clk);
+    if (request[3][0].active || error_fills != 2) fail("the chained read of core 3.0 did not fail");
+    if (!request[1][0].active || request[1][0].filled) fail("the read of core 1.0 did not wait");
+    release_snoop(0);
+    wait_quiet();
+    if (state[1][0][0] != CS || error_fills != 2) fail("the read of core 1.0 failed");
+    if (lost_q.size() != 0 || timeout_q.size() != 0) fail("lost line or timeout reported");
+  endtask
+
+  // Core 0.0 holds line 0 in M and answers the SnpShared of a read by core 1.0 with its
+  // SnpRespData header, but sends the beats late, after it was contained. The missing beats are
+  // made up poisoned, core 1.0 is filled in M with them, the line is reported lost once, and
+  // the late beats are dropped while the read waits for the CompAck.
+  task automatic contain_late_data_test();
+    issue(0, 0, RU, 0);
+    wait_quiet();
+    late_beats[0][0] = 300;
+    stall_ack[1][0] = 1;
+    line_poisoned[0] = 1;
+    issue(1, 0, RS, 0);
+    wait (request[1][0].active && state[0][0][0] == CI && rsp_q[0].size() == 0);
+    contain_now(0, 0);
+    wait (request[1][0].filled);
+    if (!request[1][0].poisoned || state[1][0][0] != CM) fail("core 1.0 not filled poisoned in M");
+    if (dat_q[0].size() != 2) fail("the late beats left too early");
+    wait (dat_q[0].size() == 0);
+    repeat (20) @(posedge clk);
+    send_rsp(1, `KMR_OP_COMP_ACK, request[1][0].reqid, 0, 0, 0, 0, 0, 1);
+    wait_quiet();
+    if (lost_q.size() != 1 || lost_q[0] != 0) fail("line 0 not reported lost once");
+    if (error_fills != 0 || timeout_q.size() != 0) fail("error fill or timeout");
+  endtask
+
+  // Core 0.0 sends the WbData header of its WriteBack of line 0 and the beats late, after it was
+  // contained. Two poisoned beats go home, the line is reported lost once, and the late beats are
+  // dropped while the writeback waits for the home.
+  task automatic contain_late_wb_test();
+    issue(0, 0, RU, 0);
+    wait_quiet();
+    late_beats[0][0] = 100;
+    poison_ok[0] = 1;
+    wb_hold = 1;
+    issue(0, 0, WB, 0);
+    wait (request[0][0].phase == 2 && rsp_q[0].size() == 0);
+    contain_now(0, 0);
+    wait (dat_q[0].size() == 0);
+    repeat (20) @(posedge clk);
+    if (sent_wb_q.size() != 0) fail("the writeback left while held");
+    wb_hold = 0;
+    wait_quiet();
+    if (sent_wb_q.size() != 1 || poisoned_wb[0] != 1) fail("no poisoned writeback of line 0");
+    if (lost_q.size() != 1 || lost_q[0] != 0) fail("line 0 not reported lost once");
+    if (timeout_q.size() != 0) fail("core timeout reported");
+  endtask
+
+  // Core 0.0 sends a WriteBack of line 0 while the SnpUnique of a read by core 1.0 waits at the
+  // core. The snoop takes the line, and the WriteBack finds that core 0.0 no longer holds it.
+  // Core 0.0 is contained after WbGo, and its made-up WbData is cancelled, so nothing goes home
+  // and core 1.0 keeps the latest data.
+  task automatic contain_wb_cancel_test();
+    issue(0, 0, RU, 0);
+    wait_quiet();
+    stall_snoop[0][0] = 1;
+    issue(1, 0, RU, 0);
+    wait (held_q.size() == 1);
+    stall_wb[0][0] = 1;
+    issue(0, 0, WB, 0);
+    repeat (50) @(posedge clk);
+    if (wbgo_at[0][0] != 0) fail("WbGo before the snoop was answered");
+    release_snoop(0);
+    wait (wbgo_at[0][0] != 0);
+    contain_now(0, 0);
+    wait_quiet();
+    if (state[1][0][0] != CM) fail("core 1.0 does not hold line 0 in M");
+    if (sent_wb_q.size() != 0 || lost_q.size() != 0) fail("a cancelled WbData went home");
+    issue(2, 0, RS, 0);
+    wait_quiet();
+    if (state[2][0][0] == CI || error_fills != 0) fail("the later read of core 2.0 failed");
+  endtask
+
+  // Core 0.0 never answers the SnpShared of a read by core 1.0, and its TIMEOUT report waits
+  // until a read of core 2.0 for line 1 has completed. The report still names line 0.
+  task automatic contain_report_held_test();
+    issue(0, 0, RS, 0);
+    wait_quiet();
+    stall_snoop[0][0] = 1;
+    report_hold = 1;
+    issue(1, 0, RS, 0);
+    wait (request[1][0].filled && !request[1][0].active);
+    issue(2, 0, RS, 1);
+    wait (request[2][0].filled && !request[2][0].active);
+    repeat (50) @(posedge clk);
+    report_hold = 0;
+    wait_quiet();
+    if (timeout_q.size() != 1) fail($sformatf("%0d core timeouts reported", timeout_q.size()));
+    else if (timeout_q[0].cluster != 0 || timeout_q[0].core != 0 || timeout_q[0].line != 0)
+      fail($sformatf("timeout reported for core %0d.%0d line %0d", timeout_q[0].cluster,
+                     timeout_q[0].core, timeout_q[0].line));
+    if (error_fills != 1 || state[2][0][1] == CI) fail("wrong outcome of the reads");
+  endtask
+
   // Lines 0, 2, 4 and 6 are homed at socket 1 (link 0), lines 1 and 3 at socket 2. Link 0 goes
   // down while the cores hold them, and the walk of the snoop filters takes lines 0 to 6 of
   // socket 1 from every core, reports the dirty ones lost and frees their ways, without any
@@ -1631,6 +1829,50 @@ module tb_engine;
     issue(1, 0, RS, 4);
     wait_quiet();
     if (state[1][0][4] == CI) fail("line 4 not filled after the walk");
+  endtask
+
+  // The writeback buffer takes no line while cores 0.0, 0.1 and 0.2 write back lines 0, 1 and 2.
+  // Lines 0 and 1 fill the queue toward the buffer, and line 2 stays in its LTT entry's buffer. A
+  // home SnpUnique of line 2, or of line 0 in the queue (variant transit), must be answered with
+  // the latest data while the buffer is still full, and the snooped line never reaches the buffer.
+  task automatic wb_full_test(bit transit);
+    int target;
+    longint asked;
+    int others[$];
+    for (int li = 0; li < 3; li++) begin
+      issue(0, li, RU, li);
+      wait_quiet();
+      if (state[0][li][li] != CM) fail($sformatf("line %0d not held in M", li));
+    end
+    wb_hold = 1;
+    for (int li = 0; li < 3; li++) begin
+      issue(0, li, WB, li);
+      wait_quiet();
+    end
+    if (sent_wb_q.size() != 0) fail("a line reached the writeback buffer while it was full");
+    target = transit ? 0 : 2;
+    asked = cycle;
+    inject_snoop = target;
+    wait (home_snoop[target].active);
+    while (home_snoop[target].active && cycle - asked < 4000) @(posedge clk);
+    if (home_snoop[target].active) begin
+      fail($sformatf("home snoop of line %0d waited for writeback buffer room", target));
+    end else begin
+      $display("home snoop of line %0d answered %0d cycles after it was sent", target, cycle - asked);
+    end
+    if (snoop_answer_data[target] != 1) fail("the home snoop was not answered with the data");
+    if (sent_wb_q.size() != 0) fail("a line reached the writeback buffer while it was full");
+    wb_hold = 0;
+    wait_quiet();
+    repeat (200) @(posedge clk);
+    for (int li = 0; li < 3; li++) if (li != target) others.push_back(li);
+    if (sent_wb_q.size() != 2 || sent_wb_q[0] != others[0] || sent_wb_q[1] != others[1])
+      fail($sformatf("%0d lines written back, the snooped line among them or others missing",
+                     sent_wb_q.size()));
+    if (count_wbsnp != 0) fail("answered from the writeback buffer");
+    issue(1, 0, RS, target);
+    wait_quiet();
+    if (state[1][0][target] == CI) fail("the later read of the snooped line was not filled");
   endtask
 
   initial begin
@@ -1725,6 +1967,24 @@ module tb_engine;
       contain_wb_test();
     end else if (mode == "contain_owned") begin
       contain_owned_test();
+    end else if (mode == "contain_queued") begin
+      contain_queued_test();
+    end else if (mode == "contain_requester") begin
+      contain_requester_test();
+    end else if (mode == "contain_chained") begin
+      contain_chained_test();
+    end else if (mode == "contain_late_data") begin
+      contain_late_data_test();
+    end else if (mode == "contain_late_wb") begin
+      contain_late_wb_test();
+    end else if (mode == "wb_full_snoop") begin
+      wb_full_test(0);
+    end else if (mode == "wb_full_transit") begin
+      wb_full_test(1);
+    end else if (mode == "contain_wb_cancel") begin
+      contain_wb_cancel_test();
+    end else if (mode == "contain_report_held") begin
+      contain_report_held_test();
     end else if (mode == "walk") begin
       walk_test();
     end else if (mode == "park_order") begin

@@ -282,6 +282,16 @@ module tb_home;
   longint count_victims_at_loss = 0;
   longint count_way_retries = 0;
 
+  // directed cases of a lost socket: answers held back and the completion of each read
+  bit directed;
+  bit hold_snoop[AGENTS];
+  bit hold_ack[AGENTS];
+  bit hold_rdata;
+  bit read_seen[MAX_LINES];
+  int snoops_of[MAX_LINES];
+  longint done_at[AGENTS][MAX_LINES];
+  bit done_err[AGENTS][MAX_LINES];
+
   // the clean-up walk with traffic running on, its time and the cycles it waited for clean-ups
   localparam longint WALK_LIMIT = 150000;
   bit hot_walk;
@@ -492,6 +502,8 @@ module tb_home;
         fail($sformatf("socket %0d line %0d error fill without a lost holder", a, l));
       count_error_fills++;
       fail_entry[fill_hdr_src[a][t][5:0]] = 1'b1;
+      done_at[a][l] = cycle;
+      done_err[a][l] = 1'b1;
       pending[a][l] = PEND_NONE;
       ack_q[a].push_back('{cycle + $urandom_range(1, 6),
                          make_msg(lines[l], fill_hdr_src[a][t], 8'(t), `KMR_LOP_COMP_ACK, 2'd0, 1'b0)
@@ -519,6 +531,8 @@ module tb_home;
     end
     copy[a][l] = fill[a][t];
     dirty[a][l] = 1'b0;
+    done_at[a][l] = cycle;
+    done_err[a][l] = 1'b0;
     pending[a][l] = PEND_NONE;
     window[l] = a;
     check_owner(l);
@@ -706,6 +720,7 @@ module tb_home;
       if (snp_valid && snp_ready && !(snp_link < REMOTES && link_down[snp_link])) begin
         automatic int l = line_index(snp_msg[`KMR_LMSG_LINE]);
         count_snoops++;
+        snoops_of[l]++;
         if (window[l] >= 0) fail($sformatf("snoop of line %0d before the CompAck", l));
         if (writes_out[l] != 0) fail($sformatf("snoop of line %0d before a write response", l));
         if (snp_msg[`KMR_LMSG_OP] < `KMR_LOP_SNP_SHARED || snp_msg[`KMR_LMSG_OP] > `KMR_LOP_SNP_INV)
@@ -748,6 +763,7 @@ module tb_home;
         automatic int l = line_index(mem_rd_line);
         automatic int latency = $urandom_range(8, 60);
         count_mem_reads++;
+        read_seen[l] = 1'b1;
         if (writes_out[l] != 0) fail($sformatf("read of line %0d before a write response", l));
         if (read_out[mem_rd_tag]) fail("second read on one tag");
         read_out[mem_rd_tag] = 1'b1;
@@ -789,11 +805,11 @@ module tb_home;
       hang_line = -1;
       for (int a = 0; a < AGENTS; a++) begin
         if (a == stall_socket && cycle >= stall_at) continue;
-        if (snoop_q[a].size() && snoop_q[a][0].due <= cycle) begin
+        if (snoop_q[a].size() && snoop_q[a][0].due <= cycle && !hold_snoop[a]) begin
           answer_snoop(a, snoop_q[a][0].msg);
           void'(snoop_q[a].pop_front());
         end
-        if (ack_q[a].size() && ack_q[a][0].due <= cycle) begin
+        if (ack_q[a].size() && ack_q[a][0].due <= cycle && !hold_ack[a]) begin
           rsp_q[a].push_back(ack_q[a][0].msg);
           void'(ack_q[a].pop_front());
         end
@@ -862,7 +878,7 @@ module tb_home;
       // memory answers, one read beat and one write response per cycle
       rdata_valid <= 1'b0;
       for (int i = 0; i < rdata_q.size(); i++) begin
-        if (rdata_q[i].due <= cycle) begin
+        if (rdata_q[i].due <= cycle && !hold_rdata) begin
           automatic bit earlier = 0;
           for (int j = 0; j < i; j++) if (rdata_q[j].tag == rdata_q[i].tag) earlier = 1;
           if (!earlier) begin
@@ -1019,6 +1035,163 @@ module tb_home;
     ack_q[a].delete();
   endtask
 
+  // a read of one socket for one line
+  function automatic void issue_read(int a, int l, logic [3:0] op);
+    automatic int t = free_tag(a);
+    tag_line[a][t] = l;
+    tag_since[a][t] = cycle;
+    fill_beats[a][t] = 2'b00;
+    pending[a][l] = PEND_READ;
+    outstanding[a]++;
+    count_reads++;
+    req_q[a].push_back(make_msg(lines[l], 8'd0, 8'(t), op, 2'd0, 1'b0));
+  endfunction
+
+  task automatic finish_read(int a, int l);
+    for (int waited = 0; waited < 2000 && pending[a][l] != PEND_NONE; waited++) @(negedge clk);
+    if (pending[a][l] != PEND_NONE) fail($sformatf("read of line %0d by socket %0d did not complete", l, a));
+  endtask
+
+  // idle before HOLD has passed, so the directory is as the transactions left it
+  task automatic settle();
+    for (int waited = 0; waited < 2 * BOUND && !idle(); waited++) @(negedge clk);
+    if (!idle()) fail("home did not drain");
+    if (lost_socket >= 0 && u_dut.link_cleaning[lost_socket]) fail("HOLD passed before the directory was checked");
+  endtask
+
+  task automatic drain();
+    for (int waited = 0; waited < 200000 && lost_socket >= 0 && !cleanup_done[lost_socket]; waited++)
+      @(negedge clk);
+    if (lost_socket >= 0 && !cleanup_done[lost_socket]) fail("clean-up of the lost socket did not end");
+    for (int waited = 0; waited < 2 * BOUND && !idle(); waited++) @(negedge clk);
+    if (!idle()) fail("home did not drain");
+    repeat (4) @(negedge clk);
+  endtask
+
+  // A requester lost while the memory read of its RdUnique is out has been sent nothing. The read
+  // fails, leaves no directory entry, and the clean-up walk has nothing of it to poison.
+  task automatic lost_memory_wait();
+    automatic logic [DATA_W-1:0] entry_before = shadow_entry(0);
+    hold_rdata = 1'b1;
+    issue_read(0, 0, `KMR_LOP_RD_UNIQUE);
+    for (int waited = 0; waited < 2000 && !read_seen[0]; waited++) @(negedge clk);
+    if (!read_seen[0]) fail("no memory read for the RdUnique of socket 0");
+    repeat (10) @(negedge clk);
+    lose_socket(0);
+    lost_maybe[0] = 1'b0;
+    repeat (20) @(negedge clk);
+    hold_rdata = 1'b0;
+    settle();
+    if (shadow_entry(0) != entry_before)
+      fail($sformatf("failed read changed the directory entry of line 0 from %h to %h", entry_before, shadow_entry(0)));
+    drain();
+    if (lost_seen[0] || mem_poison[0]) fail("line 0 poisoned by the clean-up of a read that was never granted");
+    issue_read(1, 0, `KMR_LOP_RD_SHARED);
+    finish_read(1, 0);
+    if (done_err[1][0] || state[1][0] != ST_O) fail("RdShared of line 0 by socket 1 not granted O");
+    drain();
+  endtask
+
+  // A grant that has left for a requester lost before its CompAck is recorded, because the
+  // requester may have written the line, so the clean-up walk poisons the line and reports it.
+  task automatic lost_grant_sent();
+    logic [DATA_W-1:0] entry;
+    hold_ack[0] = 1'b1;
+    issue_read(0, 1, `KMR_LOP_RD_UNIQUE);
+    finish_read(0, 1);
+    if (state[0][1] != ST_O) fail("RdUnique of line 1 by socket 0 not granted O");
+    repeat (10) @(negedge clk);
+    lose_socket(0);
+    hold_ack[0] = 1'b0;
+    settle();
+    entry = shadow_entry(1);
+    if (entry[`KMR_DIR_E_SHARERS] != 3'b001 || !entry[`KMR_DIR_E_OWNED])
+      fail($sformatf("directory entry %h of line 1 does not record the grant to socket 0", entry));
+    drain();
+    if (!lost_seen[1] || !mem_poison[1]) fail("line 1 granted to the lost socket not poisoned and reported");
+    issue_read(1, 1, `KMR_LOP_RD_SHARED);
+    finish_read(1, 1);
+    if (done_err[1][1] || state[1][1] != ST_O) fail("RdShared of line 1 by socket 1 not granted O");
+    drain();
+  endtask
+
+  // A RdUnique whose SnpInv went to a sharer that is then lost completes with an error at once,
+  // while another sharer still holds its answer back. The line stays blocked until that answer.
+  task automatic lost_error_at_once();
+    logic [DATA_W-1:0] entry_before;
+    int snoops;
+    issue_read(0, 2, `KMR_LOP_RD_SHARED);
+    finish_read(0, 2);
+    issue_read(1, 2, `KMR_LOP_RD_SHARED);
+    finish_read(1, 2);
+    settle();
+    entry_before = shadow_entry(2);
+    if (entry_before[`KMR_DIR_E_SHARERS] != 3'b011 || entry_before[`KMR_DIR_E_OWNED])
+      fail($sformatf("directory entry %h of line 2 is not shared by sockets 0 and 1", entry_before));
+
+    // both sharers hold their answers, then socket 0 is lost
+    hold_snoop[0] = 1'b1;
+    hold_snoop[1] = 1'b1;
+    issue_read(2, 2, `KMR_LOP_RD_UNIQUE);
+    for (int waited = 0; waited < 2000 && !(snoop_q[0].size() && snoop_q[1].size()); waited++)
+      @(negedge clk);
+    if (!(snoop_q[0].size() && snoop_q[1].size())) fail("RdUnique of line 2 did not snoop both sharers");
+    repeat (10) @(negedge clk);
+    lose_socket(0);
+    for (int waited = 0; waited < 1000 && pending[2][2] != PEND_NONE; waited++) @(negedge clk);
+    if (pending[2][2] != PEND_NONE || !done_err[2][2])
+      fail("RdUnique of line 2 did not complete with an error while socket 1 held its answer");
+    else if (done_at[2][2] - lost_at > 100)
+      fail($sformatf("error completion of line 2 came %0d cycles after the loss", done_at[2][2] - lost_at));
+    $display("error completion %0d cycles after the loss", done_at[2][2] - lost_at);
+
+    // a later read of the line waits for the held answer
+    repeat (10) @(negedge clk);
+    snoops = snoops_of[2];
+    issue_read(2, 2, `KMR_LOP_RD_SHARED);
+    repeat (300) @(negedge clk);
+    if (pending[2][2] == PEND_NONE || snoops_of[2] != snoops)
+      fail("line 2 served again before socket 1 answered the failed transaction's snoop");
+    hold_snoop[1] = 1'b0;
+    finish_read(2, 2);
+    if (done_err[2][2] || state[2][2] != ST_S) fail("RdShared of line 2 by socket 2 not granted S");
+    settle();
+    drain();
+  endtask
+
+  // A RdUnique whose requester is lost while the dirty owner holds its answer back fails at once.
+  // The owner's data still reaches memory, the directory entry stays as read, and the next read
+  // gets the data.
+  task automatic lost_requester_dirty();
+    logic [DATA_W-1:0] entry;
+    issue_read(1, 3, `KMR_LOP_RD_UNIQUE);
+    finish_read(1, 3);
+    for (int word = 0; word < 16; word++) copy[1][3][32*word+:32] = $urandom;
+    latest[3] = copy[1][3];
+    dirty[1][3] = 1'b1;
+    settle();
+
+    hold_snoop[1] = 1'b1;
+    issue_read(0, 3, `KMR_LOP_RD_UNIQUE);
+    for (int waited = 0; waited < 2000 && !snoop_q[1].size(); waited++) @(negedge clk);
+    if (!snoop_q[1].size()) fail("RdUnique of line 3 did not snoop its owner");
+    repeat (10) @(negedge clk);
+    lose_socket(0);
+    lost_maybe[3] = 1'b0;
+    repeat (200) @(negedge clk);
+    hold_snoop[1] = 1'b0;
+    settle();
+    if (memory[3] !== latest[3] || mem_poison[3]) fail("dirty data of line 3 from socket 1 did not reach memory");
+    entry = shadow_entry(3);
+    if (entry[`KMR_DIR_E_SHARERS] != 3'b010 || !entry[`KMR_DIR_E_OWNED])
+      fail($sformatf("failed read changed the directory entry of line 3 to %h", entry));
+
+    issue_read(2, 3, `KMR_LOP_RD_SHARED);
+    finish_read(2, 3);
+    if (done_err[2][3] || state[2][3] != ST_O) fail("RdShared of line 3 by socket 2 not granted O");
+    drain();
+  endtask
+
   // a reset of the home and its sockets drops every copy, dirty data is lost
   function automatic void reset_models();
     for (int l = 0; l < line_count; l++) begin
@@ -1073,6 +1246,9 @@ module tb_home;
     lose_on = mode == "lost" || mode == "lost_victim" || mode == "lost_read" || mode == "lost_hot";
     race_victim = mode == "lost_victim";
     race_read = mode == "lost_read";
+    directed = mode == "lost_memory_wait" || mode == "lost_grant_sent" || mode == "lost_error_at_once"
+        || mode == "lost_requester_dirty";
+    if (directed) phases = 0;
     hot_walk = mode == "lost_hot";
     if (lose_on || mode == "timeout") writes_on = 1'b1;
     local_on  = mode != "read";
@@ -1146,6 +1322,17 @@ module tb_home;
       repeat (100) @(posedge clk);
       link_up <= 3'b111;
       wait (home_open);
+    end
+
+    if (directed) begin
+      @(negedge clk);
+      case (mode)
+        "lost_memory_wait": lost_memory_wait();
+        "lost_grant_sent": lost_grant_sent();
+        "lost_requester_dirty": lost_requester_dirty();
+        default: lost_error_at_once();
+      endcase
+      check_directory();
     end
 
     for (int phase = 0; phase < phases; phase++) begin

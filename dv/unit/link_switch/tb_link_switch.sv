@@ -22,6 +22,9 @@ module tb_link_switch;
   // requests for one slice that the switch holds per link without stopping the other slices
   localparam int REQ_QUEUE = `KMR_LINK_REQ_CREDITS;
 
+  // a slice sends its requests on one stream per link, stream s*LINKS + k for link k
+  localparam int STREAMS = SLICES * LINKS;
+
   // message payloads sit in the low bits, a dat transfer is {beat, header}
   typedef logic [PAY_W-1:0] payload_t;
 
@@ -37,10 +40,10 @@ module tb_link_switch;
   // dut side of every channel, per vc
   logic [LINKS-1:0] link_down;
   logic [LINKS-1:0] slice_down;
-  logic [SLICES-1:0] tx_valid[VCS];
-  logic [SLICES-1:0] tx_ready[VCS];
-  logic [SLICES*2-1:0] tx_link[VCS];
-  payload_t tx_data[VCS][SLICES];
+  logic [STREAMS-1:0] tx_valid[VCS];
+  logic [STREAMS-1:0] tx_ready[VCS];
+  logic [STREAMS*2-1:0] tx_link[VCS];
+  payload_t tx_data[VCS][STREAMS];
   logic [SLICES-1:0] rx_valid[VCS];
   logic [SLICES-1:0] rx_ready[VCS];
   logic [SLICES*2-1:0] rx_link[VCS];
@@ -52,7 +55,7 @@ module tb_link_switch;
   logic [LINKS-1:0] in_ready[VCS];
   payload_t in_data[VCS][LINKS];
 
-  logic [SLICES*MSG_W-1:0] tx_msg_flat[3];
+  logic [STREAMS*MSG_W-1:0] tx_msg_flat[3];
   logic [SLICES*MSG_W-1:0] rx_msg_flat[3];
   logic [LINKS*MSG_W-1:0] out_msg_flat[3];
   logic [LINKS*MSG_W-1:0] in_msg_flat[3];
@@ -67,8 +70,10 @@ module tb_link_switch;
 
   always_comb begin
     for (int vc = 0; vc < 3; vc++) begin
+      for (int stream = 0; stream < STREAMS; stream++) begin
+        tx_msg_flat[vc][stream*MSG_W+:MSG_W] = tx_data[vc][stream][MSG_W-1:0];
+      end
       for (int slice = 0; slice < SLICES; slice++) begin
-        tx_msg_flat[vc][slice*MSG_W+:MSG_W] = tx_data[vc][slice][MSG_W-1:0];
         rx_data[vc][slice] = PAY_W'(rx_msg_flat[vc][slice*MSG_W+:MSG_W]);
       end
       for (int link = 0; link < LINKS; link++) begin
@@ -95,19 +100,18 @@ module tb_link_switch;
       .l2s_link_down(slice_down),
       .s2l_req_valid(tx_valid[REQ]),
       .s2l_req_ready(tx_ready[REQ]),
-      .s2l_req_link(tx_link[REQ]),
       .s2l_req_msg(tx_msg_flat[REQ]),
-      .s2l_snp_valid(tx_valid[SNP]),
-      .s2l_snp_ready(tx_ready[SNP]),
-      .s2l_snp_link(tx_link[SNP]),
-      .s2l_snp_msg(tx_msg_flat[SNP]),
-      .s2l_rsp_valid(tx_valid[RSP]),
-      .s2l_rsp_ready(tx_ready[RSP]),
-      .s2l_rsp_link(tx_link[RSP]),
-      .s2l_rsp_msg(tx_msg_flat[RSP]),
-      .s2l_dat_valid(tx_valid[DAT]),
-      .s2l_dat_ready(tx_ready[DAT]),
-      .s2l_dat_link(tx_link[DAT]),
+      .s2l_snp_valid(tx_valid[SNP][SLICES-1:0]),
+      .s2l_snp_ready(tx_ready[SNP][SLICES-1:0]),
+      .s2l_snp_link(tx_link[SNP][SLICES*2-1:0]),
+      .s2l_snp_msg(tx_msg_flat[SNP][SLICES*MSG_W-1:0]),
+      .s2l_rsp_valid(tx_valid[RSP][SLICES-1:0]),
+      .s2l_rsp_ready(tx_ready[RSP][SLICES-1:0]),
+      .s2l_rsp_link(tx_link[RSP][SLICES*2-1:0]),
+      .s2l_rsp_msg(tx_msg_flat[RSP][SLICES*MSG_W-1:0]),
+      .s2l_dat_valid(tx_valid[DAT][SLICES-1:0]),
+      .s2l_dat_ready(tx_ready[DAT][SLICES-1:0]),
+      .s2l_dat_link(tx_link[DAT][SLICES*2-1:0]),
       .s2l_dat_hdr(tx_hdr_flat),
       .s2l_dat_beat(tx_beat_flat),
       .l2s_req_valid(rx_valid[REQ]),
@@ -176,6 +180,8 @@ module tb_link_switch;
   longint link_stall_until;
   longint window_delivered[SLICES][VCS];
   longint window_sent[LINKS][VCS];
+  longint hold_sent[SLICES][LINKS];
+  longint next_hold;
   longint next_down;
 
   // home-full windows: one slice takes no request while the others must keep receiving theirs
@@ -230,6 +236,15 @@ module tb_link_switch;
       data[word*32+:32] = $urandom();
     end
     return data;
+  endfunction
+
+  // streams of a vc at the slices, and the slice that sends on a stream
+  function automatic int tx_streams(input int vc);
+    return vc == REQ ? STREAMS : SLICES;
+  endfunction
+
+  function automatic int tx_slice(input int vc, input int stream);
+    return vc == REQ ? stream / LINKS : stream;
   endfunction
 
   // the sending slice sits in the top bits, of the message or of the beat
@@ -293,7 +308,7 @@ module tb_link_switch;
       rx_ready[vc]  = '0;
       out_ready[vc] = '0;
       in_valid[vc]  = '0;
-      for (int slice = 0; slice < SLICES; slice++) tx_data[vc][slice] = '0;
+      for (int stream = 0; stream < STREAMS; stream++) tx_data[vc][stream] = '0;
       for (int link = 0; link < LINKS; link++) in_data[vc][link] = '0;
     end
     generating = 1;
@@ -301,6 +316,7 @@ module tb_link_switch;
     stalled_link = -1;
     held_slice = -1;
     next_down = 2000 + $urandom_range(4000);
+    next_hold = 1000;
     next_reset = 3000 + $urandom_range(3000);
     clear_all();
     cycle = 0;
@@ -374,13 +390,15 @@ module tb_link_switch;
   // every transfer that happened in the cycle that just ended
   task automatic observe();
     for (int vc = 0; vc < VCS; vc++) begin
-      for (int slice = 0; slice < SLICES; slice++) begin
-        if (tx_valid[vc][slice] && tx_ready[vc][slice]) begin
-          int link = int'(tx_link[vc][slice*2+:2]);
-          to_link[slice][vc][link].push_back(tx_data[vc][slice]);
+      for (int stream = 0; stream < tx_streams(vc); stream++) begin
+        int slice = tx_slice(vc, stream);
+        if (tx_valid[vc][stream] && tx_ready[vc][stream]) begin
+          int link = int'(tx_link[vc][stream*2+:2]);
+          if (vc == REQ && link != stream % LINKS) fail("a request on the stream of another link");
+          to_link[slice][vc][link].push_back(tx_data[vc][stream]);
           sent_by_slice[vc]++;
           if (vc == DAT) begin
-            if (!tx_data[vc][slice][BEAT_BIT] && !tx_data[vc][slice][CANCEL_BIT]) begin
+            if (!tx_data[vc][stream][BEAT_BIT] && !tx_data[vc][stream][CANCEL_BIT]) begin
               slice_pair_open[slice] = 1;
               slice_pair_link[slice] = link;
             end else begin
@@ -388,6 +406,8 @@ module tb_link_switch;
             end
           end
         end
+      end
+      for (int slice = 0; slice < SLICES; slice++) begin
         if (rx_valid[vc][slice] && rx_ready[vc][slice]) begin
           int link = int'(rx_link[vc][slice*2+:2]);
           payload_t want;
@@ -428,6 +448,7 @@ module tb_link_switch;
           end
           taken_by_link[vc]++;
           window_sent[link][vc]++;
+          if (vc == REQ) hold_sent[source][link]++;
           if (vc == DAT && out_data[vc][link][BEAT_BIT]) pairs_out++;
         end
         if (in_valid[vc][link] && in_ready[vc][link]) begin
@@ -449,9 +470,9 @@ module tb_link_switch;
       for (int link = 0; link < LINKS; link++) begin
         int asked = 0;
         int taken = 0;
-        for (int slice = 0; slice < SLICES; slice++) begin
-          if (tx_valid[vc][slice] && int'(tx_link[vc][slice*2+:2]) == link) asked++;
-          if (tx_valid[vc][slice] && tx_ready[vc][slice] && int'(tx_link[vc][slice*2+:2]) == link)
+        for (int stream = 0; stream < tx_streams(vc); stream++) begin
+          if (tx_valid[vc][stream] && int'(tx_link[vc][stream*2+:2]) == link) asked++;
+          if (tx_valid[vc][stream] && tx_ready[vc][stream] && int'(tx_link[vc][stream*2+:2]) == link)
             taken++;
         end
         if (asked != 0 && taken != 1)
@@ -552,8 +573,8 @@ module tb_link_switch;
         for (int vc = 0; vc < VCS; vc++) window_sent[link][vc] = 0;
       end else if (stalled_link >= 0 && now >= link_stall_until) begin
         for (int link = 0; link < LINKS; link++) begin
-          // a slice whose request waits for the held link holds its other requests too
-          for (int vc = SNP; vc < VCS; vc++) begin
+          for (int vc = REQ; vc < VCS; vc++) begin
+            if (vc == REQ && link == stalled_link) continue;
             if (window_sent[link][vc] < 50) begin
               fail($sformatf(
                    "only %0d vc %0d transfers on link %0d while link %0d held its requests",
@@ -567,6 +588,35 @@ module tb_link_switch;
         end
         link_stall_windows++;
         stalled_link = -1;
+      end
+    end
+
+    // one link takes no request for thousands of cycles, as in a retrain, while every slice's
+    // requests for the other links keep leaving
+    if (mode == "req_hold" && generating) begin
+      if (stalled_link < 0 && now >= next_hold) begin
+        stalled_link = $urandom_range(LINKS - 1);
+        link_stall_until = now + 5000 + $urandom_range(3000);
+        for (int slice = 0; slice < SLICES; slice++)
+        for (int link = 0; link < LINKS; link++) hold_sent[slice][link] = 0;
+      end else if (stalled_link >= 0 && now >= link_stall_until) begin
+        for (int slice = 0; slice < SLICES; slice++) begin
+          for (int link = 0; link < LINKS; link++) begin
+            if (link != stalled_link && hold_sent[slice][link] < 200) begin
+              fail($sformatf(
+                   "only %0d requests of slice %0d left on link %0d while link %0d took none",
+                   hold_sent[slice][link],
+                   slice,
+                   link,
+                   stalled_link
+                   ));
+            end
+          end
+          if (hold_sent[slice][stalled_link] != 0) fail("a request left on the held link");
+        end
+        link_stall_windows++;
+        stalled_link = -1;
+        next_hold = now + 1000;
       end
     end
 
@@ -590,10 +640,15 @@ module tb_link_switch;
       out_ready[vc] <= link_ready;
     end
 
-    // slice senders
+    // slice senders, on a request stream for its own link only
     for (int vc = 0; vc < VCS; vc++) begin
-      for (int slice = 0; slice < SLICES; slice++) begin
-        if (tx_valid[vc][slice] && !tx_ready[vc][slice]) continue;
+      for (int stream = 0; stream < tx_streams(vc); stream++) begin
+        int slice = tx_slice(vc, stream);
+        int fixed = vc == REQ ? stream % LINKS : -1;
+        bit offer;
+        if (tx_valid[vc][stream] && !tx_ready[vc][stream]) continue;
+        if (mode == "rate") offer = slice < LINKS && (fixed < 0 || fixed == slice);
+        else offer = $urandom_range(99) < (fixed < 0 ? 50 : 25);
         if (vc == DAT && slice_pair_open[slice]) begin
           // second beat, to the same link, after a short gap now and then
           if (slice_gap[slice] > 0) begin
@@ -603,24 +658,25 @@ module tb_link_switch;
             payload_t data = slice_message(DAT, slice);
             data[BEAT_BIT]   = 1'b1;
             data[CANCEL_BIT] = 1'b0;
-            tx_valid[vc][slice] <= 1'b1;
-            tx_link[vc][slice*2+:2] <= 2'(slice_pair_link[slice]);
-            tx_data[vc][slice] <= data;
+            tx_valid[vc][stream] <= 1'b1;
+            tx_link[vc][stream*2+:2] <= 2'(slice_pair_link[slice]);
+            tx_data[vc][stream] <= data;
           end
-        end else if (generating && (mode == "rate" ? slice < LINKS : $urandom_range(99) < 50)) begin
+        end else if (generating && offer) begin
           payload_t data = slice_message(vc, slice);
+          int link = mode == "rate" ? slice : $urandom_range(LINKS - 1);
           if (vc == DAT) begin
             data[BEAT_BIT]   = 1'b0;
             data[CANCEL_BIT] = $urandom_range(99) < 15;
             slice_gap[slice] = mode != "rate" && $urandom_range(99) < 20 ? $urandom_range(3) : 0;
           end
-          tx_valid[vc][slice] <= 1'b1;
-          tx_link[vc][slice*2+:2] <= 2'(mode == "rate" ? slice : $urandom_range(LINKS - 1));
-          tx_data[vc][slice] <= data;
+          tx_valid[vc][stream] <= 1'b1;
+          tx_link[vc][stream*2+:2] <= 2'(fixed >= 0 ? fixed : link);
+          tx_data[vc][stream] <= data;
         end else begin
-          tx_valid[vc][slice] <= 1'b0;
-          tx_link[vc][slice*2+:2] <= 2'($urandom_range(3));
-          tx_data[vc][slice] <= random_payload();
+          tx_valid[vc][stream] <= 1'b0;
+          tx_link[vc][stream*2+:2] <= 2'(fixed >= 0 ? fixed : $urandom_range(3));
+          tx_data[vc][stream] <= random_payload();
         end
       end
     end
@@ -714,6 +770,7 @@ module tb_link_switch;
       if (taken_by_link[vc] == 0 || taken_by_slice[vc] == 0) fail("a vc carried nothing");
     end
     if (mode == "stall" && (stall_windows == 0 || link_stall_windows == 0)) fail("no stall window");
+    if (mode == "req_hold" && link_stall_windows < 2) fail("fewer than two request hold windows");
     if (mode == "rate") begin
       // slice k sends only to link k and link k only to slice k, every channel offered every cycle
       for (int vc = 0; vc < VCS; vc++) begin

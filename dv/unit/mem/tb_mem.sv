@@ -11,6 +11,7 @@ module tb_mem;
   localparam int ADDR_W = `KMR_AXI_ADDR_W;
   localparam int ENTRIES = `KMR_HT_ENTRIES;
   localparam int INFO_W = 29;
+  localparam int EVENTS_W = 6;
   localparam int STALL_LIMIT = 20000;
   localparam int EVENT_LIMIT = 64;
   localparam int DRAIN_LIMIT = 50000;
@@ -120,10 +121,10 @@ module tb_mem;
   logic [PORTS-1:0] ruser;
 
   // events
-  logic err_mem_valid;
+  logic [EVENTS_W-1:0] err_mem_count;
   logic [LINE_W-1:0] err_mem_line;
   logic [INFO_W-1:0] err_mem_info;
-  logic err_poison_valid;
+  logic [EVENTS_W-1:0] err_poison_count;
   logic [LINE_W-1:0] err_poison_line;
   logic [INFO_W-1:0] err_poison_info;
 
@@ -180,10 +181,10 @@ module tb_mem;
       .m_axi_rresp(rresp),
       .m_axi_rlast(rlast),
       .m_axi_ruser(ruser),
-      .err_mem_valid(err_mem_valid),
+      .err_mem_count(err_mem_count),
       .err_mem_line(err_mem_line),
       .err_mem_info(err_mem_info),
-      .err_poison_valid(err_poison_valid),
+      .err_poison_count(err_poison_count),
       .err_poison_line(err_poison_line),
       .err_poison_info(err_poison_info)
   );
@@ -240,7 +241,6 @@ module tb_mem;
   int pool_size;
   int reset_gap;
   int measure;
-  int event_loss_ok;
 
   // line pools and reference memory
   line_t pool[SLICES][$];
@@ -270,7 +270,6 @@ module tb_mem;
   longint mem_events;
   longint poison_events;
   longint resets_done;
-  longint events_lost;
   longint first_cycle_requests;
   longint first_cycle_accepted;
   longint r_beats[PORTS];
@@ -573,13 +572,17 @@ module tb_mem;
     end
   endtask
 
-  task automatic match_event(ref event_t expected[$], input line_t line,
-                             input logic [INFO_W-1:0] info, input string name);
+  // the named event and count - 1 others of those waiting, oldest first
+  task automatic match_events(ref event_t expected[$], input int count, input line_t line,
+                              input logic [INFO_W-1:0] info, input string name);
     int found[$];
     found = expected.find_first_index with (item.line == line && item.info == info);
     if (found.size() == 0)
       fail($sformatf("%s event line %h info %h not expected", name, line, info));
     expected.delete(found[0]);
+    if (expected.size() < count - 1)
+      fail($sformatf("%s count %0d with %0d events waiting", name, count, expected.size() + 1));
+    repeat (count - 1) void'(expected.pop_front());
   endtask
 
   task automatic check_progress();
@@ -641,27 +644,19 @@ module tb_mem;
       for (int port = 0; port < PORTS; port++) watch_port(port);
       for (int slice = 0; slice < SLICES; slice++) watch_slice(slice);
 
-      if (err_mem_valid) begin
-        match_event(mem_expected, err_mem_line, err_mem_info, "MEM");
-        mem_events++;
+      if (err_mem_count != 0) begin
+        match_events(mem_expected, err_mem_count, err_mem_line, err_mem_info, "MEM");
+        mem_events += err_mem_count;
       end
-      if (err_poison_valid) begin
-        match_event(poison_expected, err_poison_line, err_poison_info, "POISON");
-        poison_events++;
+      if (err_poison_count != 0) begin
+        match_events(poison_expected, err_poison_count, err_poison_line, err_poison_info, "POISON");
+        poison_events += err_poison_count;
       end
-      // an event can only be lost where the test allows it, and then it is counted
-      while (mem_expected.size() != 0 && cycle - mem_expected[0].born > EVENT_LIMIT) begin
-        if (event_loss_ok == 0)
-          fail($sformatf("MEM event for line %h missing", mem_expected[0].line));
-        void'(mem_expected.pop_front());
-        events_lost++;
-      end
-      while (poison_expected.size() != 0 && cycle - poison_expected[0].born > EVENT_LIMIT) begin
-        if (event_loss_ok == 0)
-          fail($sformatf("POISON event for line %h missing", poison_expected[0].line));
-        void'(poison_expected.pop_front());
-        events_lost++;
-      end
+      // no event is dropped or late, however many meet in a cycle
+      if (mem_expected.size() != 0 && cycle - mem_expected[0].born > EVENT_LIMIT)
+        fail($sformatf("MEM event for line %h missing", mem_expected[0].line));
+      if (poison_expected.size() != 0 && cycle - poison_expected[0].born > EVENT_LIMIT)
+        fail($sformatf("POISON event for line %h missing", poison_expected[0].line));
 
       // drivers hold a request until it is taken
       for (int slice = 0; slice < SLICES; slice++) begin
@@ -697,7 +692,6 @@ module tb_mem;
     pool_size = 32;
     reset_gap = 0;
     measure = 0;
-    event_loss_ok = 0;
     void'($value$plusargs("cycles=%d", traffic_cycles));
     void'($value$plusargs("read_pct=%d", read_pct));
     void'($value$plusargs("write_pct=%d", write_pct));
@@ -705,11 +699,9 @@ module tb_mem;
     void'($value$plusargs("pool=%d", pool_size));
     void'($value$plusargs("reset_gap=%d", reset_gap));
     void'($value$plusargs("measure=%d", measure));
-    void'($value$plusargs("event_loss_ok=%d", event_loss_ok));
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
 
     cycle = 0;
-    events_lost = 0;
     issuing = 0;
     reset_pending = 0;
     reset_left = 0;
@@ -789,10 +781,6 @@ module tb_mem;
              writes_done, poisoned_beats, error_responses);
     $display("MEM events %0d POISON events %0d resets %0d first-cycle requests %0d accepted %0d",
              mem_events, poison_events, resets_done, first_cycle_requests, first_cycle_accepted);
-    if (event_loss_ok != 0) begin
-      $display("MEASURED mem_events_lost_share %0.4f",
-               real'(events_lost) / real'(events_lost + mem_events + poison_events));
-    end
     if (reads_done < traffic_cycles / 20 || writes_done < traffic_cycles / 40)
       fail("too little traffic completed");
     if (reset_gap != 0 && resets_done == 0) fail("no reset in traffic");

@@ -5,6 +5,8 @@ module tb_ras;
   localparam int CLASSES = `KMR_ERR_CLASSES;
   localparam int LINE_W = `KMR_LINE_W;
   localparam int INFO_W = 29;
+  localparam int EVENTS_W = 6;
+  localparam int EVENTS_MAX = (1 << EVENTS_W) - 1;
   localparam int LINKS = `KMR_LINKS;
   localparam int PORTS = `KMR_CLUSTERS;
   localparam int SLICES = `KMR_SLICES;
@@ -24,7 +26,7 @@ module tb_ras;
   logic [31:0] prdata;
   logic pslverr;
   logic irq;
-  logic [CLASSES-1:0] evt_valid;
+  logic [CLASSES*EVENTS_W-1:0] evt_count;
   logic [CLASSES*LINE_W-1:0] evt_line;
   logic [CLASSES*INFO_W-1:0] evt_info;
   logic sweep_done;
@@ -54,7 +56,9 @@ module tb_ras;
   logic [1:0] cfg_inject_cluster;
   logic [5:0] cfg_inject_bit;
 
-  kmr_ras dut (
+  kmr_ras #(
+      .EVENTS_W(EVENTS_W)
+  ) dut (
       .clk(clk),
       .rst(rst),
       .socket_id(socket_id),
@@ -69,7 +73,7 @@ module tb_ras;
       .s_apb_prdata(prdata),
       .s_apb_pslverr(pslverr),
       .irq(irq),
-      .evt_valid(evt_valid),
+      .evt_count(evt_count),
       .evt_line(evt_line),
       .evt_info(evt_info),
       .sweep_done(sweep_done),
@@ -107,6 +111,7 @@ module tb_ras;
 
   // stimulus settings, in percent per cycle
   int event_pct;
+  int several_pct;
   int status_pct;
   int lookup_pct;
   int inject_pct;
@@ -126,7 +131,7 @@ module tb_ras;
 
   // inputs of the previous cycle, as the unit registers them
   bit previous_in_reset;
-  bit [CLASSES-1:0] previous_events;
+  bit [CLASSES*EVENTS_W-1:0] previous_events;
   bit [CLASSES*LINE_W-1:0] previous_lines;
   bit [CLASSES*INFO_W-1:0] previous_infos;
   bit [SLICES*PORTS-1:0] previous_lookups;
@@ -180,6 +185,7 @@ module tb_ras;
     if (psel && penable) begin
       if (rst) begin
         if (pready !== 0) fail("PREADY high in reset");
+        if (pslverr !== 0 || prdata !== 0) fail("PSLVERR or PRDATA driven in reset");
       end else begin
         bit expected_error;
         if (pready !== 1) fail("wait state out of reset");
@@ -220,9 +226,10 @@ module tb_ras;
     end else begin
       if (!previous_rst) begin
         for (int n = 0; n < CLASSES; n++) begin
-          if (previous_events[n]) begin
-            model.log_event(n, previous_lines[n*LINE_W+:LINE_W], previous_infos[n*INFO_W+:INFO_W]);
-            events_applied++;
+          if (previous_events[n*EVENTS_W+:EVENTS_W] != 0) begin
+            model.log_event(n, previous_events[n*EVENTS_W+:EVENTS_W],
+                            previous_lines[n*LINE_W+:LINE_W], previous_infos[n*INFO_W+:INFO_W]);
+            events_applied += previous_events[n*EVENTS_W+:EVENTS_W];
           end
         end
       end
@@ -254,7 +261,7 @@ module tb_ras;
 
     previous_rst = rst;
     previous_inject_done = !rst && inject_done;
-    previous_events = evt_valid;
+    previous_events = evt_count;
     previous_lines = evt_line;
     previous_infos = evt_info;
     previous_lookups = perf_lookup;
@@ -268,7 +275,11 @@ module tb_ras;
       // driven by the test
     end else begin
       for (int n = 0; n < CLASSES; n++) begin
-        evt_valid[n] <= (event_class_only < 0 || event_class_only == n) && chance(event_pct);
+        // one event, or several from different sources in the cycle
+        if ((event_class_only < 0 || event_class_only == n) && chance(event_pct))
+          evt_count[n*EVENTS_W+:EVENTS_W] <= chance(several_pct) ? EVENTS_W'($urandom_range(
+              2, EVENTS_MAX)) : EVENTS_W'(1);
+        else evt_count[n*EVENTS_W+:EVENTS_W] <= '0;
         evt_line[n*LINE_W+:LINE_W] <= {$urandom, $urandom};
         evt_info[n*INFO_W+:INFO_W] <= $urandom;
       end
@@ -613,6 +624,30 @@ module tb_ras;
     end
     expect_write(12'h034, 32'hFFFF_FFFF, 0);
     expect_read(12'h034, 0);
+
+    // several errors of a class in one cycle
+    inputs_by_test = 1;
+    for (int n = 0; n < CLASSES; n++) begin
+      int several = $urandom_range(2, EVENTS_MAX);
+      logic [LINE_W-1:0] line = {$urandom, $urandom};
+      evt_count <= (CLASSES * EVENTS_W)'(several) << (n * EVENTS_W);
+      evt_line[n*LINE_W+:LINE_W] <= line;
+      idle(1);
+      evt_count <= '0;
+      idle(2);
+      expect_read(12'h100 + 16 * n, {16'(several), 14'd0, 2'b11});
+      expect_read(12'h104 + 16 * n, line[31:0]);
+      expect_write(12'h100 + 16 * n, 1, 0);
+    end
+
+    // COUNT stops at 65,535 under the most errors a cycle can bring
+    evt_count <= (CLASSES * EVENTS_W)'(EVENTS_MAX) << (9 * EVENTS_W);
+    idle(65535 / EVENTS_MAX + 2);
+    evt_count <= '0;
+    idle(3);
+    expect_read(12'h190, 32'hFFFF_0003);
+    expect_write(12'h190, 1, 0);
+    inputs_by_test = 0;
 
     // COUNT stops at 65,535
     event_class_only = 9;
@@ -1041,7 +1076,7 @@ module tb_ras;
 
     // every register after reset, read through the header's offsets
     inputs_by_test = 1;
-    evt_valid <= '0;
+    evt_count <= '0;
     perf_lookup <= '0;
     inject_done <= 0;
     sweep_done <= 0;
@@ -1240,11 +1275,11 @@ module tb_ras;
           | (value[7][0] << 28);
       line = {$urandom, $urandom};
       for (int count = 0; count < 2; count++) begin
-        evt_valid <= CLASSES'(1) << n;
+        evt_count <= (CLASSES * EVENTS_W)'(1) << (n * EVENTS_W);
         evt_line[n*LINE_W+:LINE_W] <= count == 0 ? line : ~line;
         evt_info[n*INFO_W+:INFO_W] <= count == 0 ? INFO_W'(info) : ~INFO_W'(info);
         idle(1);
-        evt_valid <= '0;
+        evt_count <= '0;
         idle(2);
         header_read(tb_header_log_status(n), data);
         header_expect($sformatf("LOG_STATUS %0d VALID", n), field_value(data, "KMR_LOG_STATUS_VALID"
@@ -1322,7 +1357,8 @@ module tb_ras;
     pwdata = 0;
     pstrb = 0;
     pprot = 0;
-    evt_valid = 0;
+    evt_count = 0;
+    several_pct = 20;
     perf_lookup = 0;
     inject_done = 0;
     sweep_done = 0;

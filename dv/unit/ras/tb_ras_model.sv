@@ -231,15 +231,17 @@ class tb_ras_model;
     return 0;
   endfunction
 
-  // an error of class n
-  function void log_event(int n, bit [39:0] line, bit [28:0] info);
-    if (log_count[n] != 16'hFFFF) log_count[n]++;
-    if (log_valid[n]) begin
-      log_overflow[n] = 1;
-    end else begin
-      log_valid[n] = 1;
-      log_line[n]  = line;
-      log_info[n]  = info;
+  // count errors of class n in one cycle, the first with the line and source given
+  function void log_event(int n, int count, bit [39:0] line, bit [28:0] info);
+    for (int index = 0; index < count; index++) begin
+      if (log_count[n] != 16'hFFFF) log_count[n]++;
+      if (log_valid[n]) begin
+        log_overflow[n] = 1;
+      end else begin
+        log_valid[n] = 1;
+        log_line[n]  = line;
+        log_info[n]  = info;
+      end
     end
     irq_status[n] = 1;
   endfunction

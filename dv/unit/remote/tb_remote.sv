@@ -79,6 +79,7 @@ module tb_remote;
     int snoop_src_tag;
     int snoop_beats;
     int wbdata_beats;
+    longint since;
   } writeback_t;
 
   typedef struct {
@@ -121,6 +122,7 @@ module tb_remote;
   logic s_wb_beat;
   beat_t s_wb_data;
   logic s_wb_poison;
+  logic m_wb_room;
   logic s_evict_valid;
   logic s_evict_ready;
   logic [LINE_W-1:0] s_evict_line;
@@ -133,10 +135,9 @@ module tb_remote;
   logic [1:0] s_wbsnp_link;
   logic [7:0] s_wbsnp_tag;
   logic [7:0] s_wbsnp_src_tag;
-  logic m_ln_req_valid;
-  logic m_ln_req_ready;
-  logic [1:0] m_ln_req_link;
-  logic [MSG_W-1:0] m_ln_req_msg;
+  logic [DESTS-1:0] m_ln_req_valid;
+  logic [DESTS-1:0] m_ln_req_ready;
+  logic [DESTS*MSG_W-1:0] m_ln_req_msg;
   logic m_ln_rsp_valid;
   logic m_ln_rsp_ready;
   logic [1:0] m_ln_rsp_link;
@@ -195,6 +196,7 @@ module tb_remote;
       .s_wb_beat(s_wb_beat),
       .s_wb_data(s_wb_data),
       .s_wb_poison(s_wb_poison),
+      .m_wb_room(m_wb_room),
       .s_evict_valid(s_evict_valid),
       .s_evict_ready(s_evict_ready),
       .s_evict_line(s_evict_line),
@@ -209,7 +211,6 @@ module tb_remote;
       .s_wbsnp_src_tag(s_wbsnp_src_tag),
       .m_ln_req_valid(m_ln_req_valid),
       .m_ln_req_ready(m_ln_req_ready),
-      .m_ln_req_link(m_ln_req_link),
       .m_ln_req_msg(m_ln_req_msg),
       .m_ln_rsp_valid(m_ln_rsp_valid),
       .m_ln_rsp_ready(m_ln_rsp_ready),
@@ -269,6 +270,17 @@ module tb_remote;
   // the loss comes while the WbData of a writeback to that home leaves
   bit down_in_wbdata;
   int down_link;
+  // One link takes no request for thousands of cycles, as in a retrain, while requests and
+  // writebacks for the other homes keep completing. The engine model keeps the reads and
+  // writebacks it has open for the held home below the counts that would fill the remote side, and
+  // sends it no Evict, because an Evict waits for room in its home's queue.
+  int req_hold_link;
+  longint req_hold_at;
+  longint req_hold_until;
+  longint req_hold_windows;
+  longint hold_requests[DESTS];
+  longint hold_compacks[DESTS];
+  longint hold_wbdata[DESTS];
 
   // engine model
   int ltt_state[LTTS];
@@ -278,6 +290,7 @@ module tb_remote;
   bit ltt_seen[LTTS][2];
   int ltt_read[LTTS];
   longint ltt_since[LTTS];
+  longint ltt_wait_start[LTTS];
   int ack_queue[$];
   longint ack_due[$];
   order_t expected[DESTS][$];
@@ -404,8 +417,17 @@ module tb_remote;
     s_ln_dat_valid <= 1'b0;
   endtask
 
+  // a line offered while the buffer reports room is taken within a few cycles
+  int room_waits;
+
   // engine side handshakes, in the order the remote side queues them within a cycle
   task automatic engine_sample();
+    if (s_wb_valid && !s_wb_beat && m_wb_room && !s_wb_ready && !down(link_of(s_wb_line))) begin
+      room_waits++;
+      if (room_waits > 8) fail("a line offered with room in the writeback buffer was not taken");
+    end else begin
+      room_waits = 0;
+    end
     if (s_wb_valid && s_wb_ready) begin
       if (!s_wb_beat) begin
         int id;
@@ -425,6 +447,7 @@ module tb_remote;
         record.poison[0] = s_wb_poison;
         record.snoop_beats = 0;
         record.wbdata_beats = 0;
+        record.since = cycle;
         wbs[id] = record;
         wb_owner = id;
         if (!down(record.link)) expected[record.link].push_back('{OP_WRITE_BACK, s_wb_line, id});
@@ -448,6 +471,7 @@ module tb_remote;
       ltt_seen[ltt][1] = 0;
       ltt_read[ltt] = -1;
       ltt_since[ltt] = cycle;
+      ltt_wait_start[ltt] = cycle;
       if (!down(ltt_link[ltt])) begin
         expected[ltt_link[ltt]].push_back('{s_esc_unique ? OP_RD_UNIQUE : OP_RD_SHARED, s_esc_line, ltt});
       end
@@ -504,17 +528,33 @@ module tb_remote;
 
   // home side of every link and of the loopback
   task automatic home_sample();
-    // requests in decision order per home
-    if (m_ln_req_valid && m_ln_req_ready) begin
-      int link = int'(m_ln_req_link);
-      logic [MSG_W-1:0] msg = m_ln_req_msg;
+    // Requests leave on the stream of their home. Reads, WriteBacks and Evicts each leave in
+    // decision order, and a message never leaves ahead of an earlier message of its own line,
+    // except a WriteBack or Evict ahead of a read, a pair that the engine never hands over.
+    for (int link = 0; link < DESTS; link++) begin
+      if (!(m_ln_req_valid[link] && m_ln_req_ready[link])) continue;
+      begin
+      logic [MSG_W-1:0] msg = m_ln_req_msg[link*MSG_W+:MSG_W];
       int op = int'(msg[`KMR_LMSG_OP]);
       int src_tag = int'(msg[`KMR_LMSG_SRC_TAG]);
+      int kind = op == OP_RD_UNIQUE ? OP_RD_SHARED : op;
+      if (link_of(msg[`KMR_LMSG_LINE]) != link) fail($sformatf("request for another home on link %0d", link));
       if (silent(link)) fail($sformatf("request on link %0d long after it went down", link));
       if (!down(link)) begin
         order_t head;
-        if (expected[link].size() == 0) fail($sformatf("request on link %0d that was never decided", link));
-        head = expected[link].pop_front();
+        int pick = -1;
+        foreach (expected[link][index]) begin
+          int decided = expected[link][index].op == OP_RD_UNIQUE ? OP_RD_SHARED : expected[link][index].op;
+          if (pick < 0 && decided == kind) pick = index;
+        end
+        if (pick < 0) fail($sformatf("request on link %0d that was never decided", link));
+        head = expected[link][pick];
+        for (int index = 0; index < pick; index++) begin
+          if (expected[link][index].line == head.line && (kind == OP_RD_SHARED
+              || !(expected[link][index].op inside {OP_RD_SHARED, OP_RD_UNIQUE})))
+            fail($sformatf("link %0d: op %0d of line %h ahead of an earlier message of its line", link, op, head.line));
+        end
+        expected[link].delete(pick);
         if (head.op != op || head.line != msg[`KMR_LMSG_LINE]) begin
           fail($sformatf("link %0d: op %0d line %h where op %0d line %h was decided first", link, op,
                          msg[`KMR_LMSG_LINE], head.op, head.line));
@@ -571,6 +611,7 @@ module tb_remote;
         end else begin
           fail($sformatf("opcode %0d on REQ", op));
         end
+      end
       end
     end
 
@@ -694,10 +735,13 @@ module tb_remote;
       s_esc_valid <= 1'b0;
       if (generating() && $urandom_range(99) < esc_rate) begin
         int ltt = $urandom_range(LTTS - 1);
-        if (ltt_state[ltt] == LTT_IDLE) begin
-          logic [LINE_W-1:0] line = random_line();
-          // a request right behind the WriteBack or Evict of its own line
-          if (recent_lines.size() != 0 && $urandom_range(99) < reuse_rate) line = recent_lines.pop_front();
+        logic [LINE_W-1:0] line = random_line();
+        // a request right behind the WriteBack or Evict of its own line
+        if (recent_lines.size() != 0 && $urandom_range(99) < reuse_rate) line = recent_lines.pop_front();
+        if (req_holding() && link_of(line) == req_hold_link && open_reads(req_hold_link) >= 16) begin
+          ltt = -1;
+        end
+        if (ltt >= 0 && ltt_state[ltt] == LTT_IDLE) begin
           ltt_state[ltt] = LTT_OFFERED;
           ltt_line[ltt] = line;
           ltt_link[ltt] = link_of(line);
@@ -738,7 +782,8 @@ module tb_remote;
         wb_second = 0;
       end else if (generating() && $urandom_range(99) < wb_rate) begin
         logic [LINE_W-1:0] line = random_line();
-        if (!line_in_buffer(line)) begin
+        bit held_full = req_holding() && link_of(line) == req_hold_link && open_wbs(req_hold_link) >= 12;
+        if (!line_in_buffer(line) && !held_full) begin
           s_wb_valid <= 1'b1;
           s_wb_beat <= 1'b0;
           s_wb_line <= line;
@@ -752,8 +797,12 @@ module tb_remote;
     if (!s_evict_valid || s_evict_ready) begin
       s_evict_valid <= 1'b0;
       if (generating() && $urandom_range(99) < evict_rate) begin
-        s_evict_valid <= 1'b1;
-        s_evict_line <= random_line();
+        logic [LINE_W-1:0] line = random_line();
+        if (!(req_hold_link >= 0 && link_of(line) == req_hold_link && cycle + 64 >= req_hold_at
+            && cycle < req_hold_until)) begin
+          s_evict_valid <= 1'b1;
+          s_evict_line <= line;
+        end
       end
     end
 
@@ -869,11 +918,68 @@ module tb_remote;
     end
 
     m_grant_ready <= 1'($urandom_range(99) < ready_rate);
-    m_ln_req_ready <= 1'($urandom_range(99) < ready_rate);
+    for (int link = 0; link < DESTS; link++) begin
+      m_ln_req_ready[link] <= !(req_holding() && link == req_hold_link) && $urandom_range(99) < ready_rate;
+    end
     m_ln_rsp_ready <= 1'($urandom_range(99) < ready_rate);
     m_ln_dat_ready <= 1'($urandom_range(99) < ready_rate);
     m_lost_ready <= 1'($urandom_range(99) < ready_rate);
     m_timeout_ready <= 1'($urandom_range(99) < 50);
+  endtask
+
+  function automatic bit req_holding();
+    return req_hold_link >= 0 && cycle >= req_hold_at && cycle < req_hold_until;
+  endfunction
+
+  function automatic int open_reads(input int link);
+    int count = 0;
+    for (int ltt = 0; ltt < LTTS; ltt++) if (ltt_state[ltt] != LTT_IDLE && ltt_link[ltt] == link) count++;
+    return count;
+  endfunction
+
+  function automatic int open_wbs(input int link);
+    int count = 0;
+    foreach (wbs[id]) if (wbs[id].link == link && wbs[id].state != WB_DONE) count++;
+    return count;
+  endfunction
+
+  // every other home and the loopback keep taking requests and finishing reads and writebacks
+  task automatic req_hold_check();
+    if (req_hold_link < 0) return;
+    if (cycle == req_hold_at) begin
+      for (int link = 0; link < DESTS; link++) begin
+        hold_requests[link] = 0;
+        hold_compacks[link] = 0;
+        hold_wbdata[link] = 0;
+      end
+    end
+    if (cycle >= req_hold_at && cycle < req_hold_until) begin
+      for (int link = 0; link < DESTS; link++) begin
+        if (m_ln_req_valid[link] && m_ln_req_ready[link]) hold_requests[link]++;
+      end
+      if (m_ln_rsp_valid && m_ln_rsp_ready) hold_compacks[int'(m_ln_rsp_link)]++;
+      if (m_ln_dat_valid && m_ln_dat_ready && m_ln_dat_hdr[`KMR_LDAT_OP] == `KMR_LOP_WB_DATA
+          && m_ln_dat_hdr[`KMR_LDAT_BEAT]) hold_wbdata[int'(m_ln_dat_link)]++;
+    end
+    if (cycle == req_hold_until) begin
+      $display("request hold of link %0d for %0d cycles: requests %0d %0d %0d %0d, CompAcks %0d %0d %0d %0d, WbData %0d %0d %0d %0d",
+               req_hold_link, req_hold_until - req_hold_at, hold_requests[0], hold_requests[1],
+               hold_requests[2], hold_requests[3], hold_compacks[0], hold_compacks[1],
+               hold_compacks[2], hold_compacks[3], hold_wbdata[0], hold_wbdata[1], hold_wbdata[2],
+               hold_wbdata[3]);
+      for (int link = 0; link < DESTS; link++) begin
+        if (link == req_hold_link) begin
+          if (hold_requests[link] != 0) fail("a request left on the held link");
+        end else if (hold_requests[link] < 200 || hold_compacks[link] < 100 || hold_wbdata[link] < 10) begin
+          fail($sformatf("home %0d stopped while link %0d took no request", link, req_hold_link));
+        end
+      end
+      req_hold_windows++;
+      req_hold_link = (req_hold_link + 1) % 3;
+      req_hold_at = cycle + 1000;
+      req_hold_until = req_hold_at + 6000;
+      if (req_hold_until > cycles_limit) req_hold_link = -1;
+    end
   endtask
 
   // the longest wait of a read for Data from this socket's own home
@@ -905,18 +1011,47 @@ module tb_remote;
     end
   endtask
 
+  // The oldest wait on the held home must time out no earlier than TO_REQ and no later than TO_REQ +
+  // 512 cycles after it began. A wait begins when the request or WriteBack is taken from the engine
+  // and begins again with every Data beat of the request.
+  task automatic wait_sample();
+    if (s_ln_dat_valid && s_ln_dat_ready) begin
+      for (int ltt = 0; ltt < LTTS; ltt++) begin
+        if (ltt_state[ltt] == LTT_WAITING && ltt_read[ltt] >= 0
+            && reads[ltt_read[ltt]].rt == int'(s_ln_dat_hdr[`KMR_LDAT_TAG]))
+          ltt_wait_start[ltt] = cycle;
+      end
+    end
+  endtask
+
+  function automatic longint oldest_wait(input int link);
+    longint oldest = cycle;
+    for (int ltt = 0; ltt < LTTS; ltt++) begin
+      if (ltt_state[ltt] == LTT_WAITING && ltt_link[ltt] == link
+          && !(ltt_seen[ltt][0] && ltt_seen[ltt][1]) && ltt_wait_start[ltt] < oldest)
+        oldest = ltt_wait_start[ltt];
+    end
+    foreach (wbs[id]) begin
+      if (wbs[id].link == link && (wbs[id].state == WB_ACCEPTED || wbs[id].state == WB_AT_HOME
+          || wbs[id].state == WB_SNOOPED) && wbs[id].since < oldest)
+        oldest = wbs[id].since;
+    end
+    return oldest;
+  endfunction
+
   // request timeouts only for a held home, and lost lines only of a lost home
   task automatic timeout_check();
     if (m_contain_link != 0) begin
-      longint early = hold_at + longint'(cfg_timeout_req) - 100;
-      longint late = hold_at + longint'(cfg_timeout_req) + 520;
       if (!contain_by_timeout || m_contain_link != 3'(1 << hold_link)) begin
         fail($sformatf("link containment %b requested", m_contain_link));
       end
       if (contained_at == 0) begin
-        if (cycle < early || cycle > late) begin
-          fail($sformatf("held home contained after %0d cycles, limit %0d", cycle - hold_at, cfg_timeout_req));
-        end
+        // the containment request follows the expiry by one cycle
+        longint waited = cycle - 1 - oldest_wait(hold_link);
+        $display("held home contained %0d cycles after the oldest wait began, TO_REQ %0d", waited,
+                 cfg_timeout_req);
+        if (waited < longint'(cfg_timeout_req) || waited > longint'(cfg_timeout_req) + 512)
+          fail($sformatf("a wait timed out after %0d cycles, limit %0d", waited, cfg_timeout_req));
         contained_at = cycle;
         down_at = cycle + 3;
       end
@@ -953,7 +1088,7 @@ module tb_remote;
     for (int ltt = 0; ltt < LTTS; ltt++) if (ltt_state[ltt] != LTT_IDLE) return 0;
     foreach (wbs[id]) if (wbs[id].state != WB_DONE && !down(wbs[id].link)) return 0;
     return !s_esc_valid && !s_wb_valid && !s_evict_valid && !s_wbsnp_valid && dut.u_tracker.valid_reg == '0
-        && dut.u_wb.valid_reg == '0 && !m_ln_req_valid && !m_ln_rsp_valid && !m_ln_dat_valid;
+        && dut.u_wb.valid_reg == '0 && m_ln_req_valid == '0 && !m_ln_rsp_valid && !m_ln_dat_valid;
   endfunction
 
   // main loop
@@ -992,8 +1127,10 @@ module tb_remote;
       if (s_ln_dat_valid && s_ln_dat_ready) dat_bogus = 0;
       if (cycle % 256 == 0) cleanup();
       if (errors_seen > errors_expected) fail("protocol error reported for legal traffic");
+      wait_sample();
       timeout_check();
       search_check();
+      req_hold_check();
       engine_sample();
       home_sample();
       drive();
@@ -1035,6 +1172,7 @@ module tb_remote;
         if (reuse_rate != 0 && n_same_line == 0) fail("no request right behind a message of its line");
         if (n_esc == 0 || n_compack == 0 || n_wbdata == 0) fail("no traffic");
         if (snoop_rate != 0 && n_cancelled == 0) fail("no snooped writeback");
+        if (mode == "req_hold" && req_hold_windows < 2) fail("fewer than two request hold windows");
         if (contain_by_timeout && snoop_rate == 0 && n_lost == n_lost_intake) fail("no buffered line reported lost");
         $display("TEST PASSED");
         $finish;
@@ -1063,6 +1201,8 @@ module tb_remote;
     reset_every = 0;
     hold_link = -1;
     hold_until = 0;
+    req_hold_link = -1;
+    req_hold_windows = 0;
     local_longest = 0;
     down_link = -1;
     down_in_wbdata = 0;
@@ -1129,6 +1269,15 @@ module tb_remote;
         cfg_timeout_req = 20'd2000;
       end
       "reset": reset_every = 3001;
+      "req_hold": begin
+        // the local share is raised so that the loopback carries as much as a link, and the
+        // request timeout lies beyond the hold
+        local_share = 40;
+        cfg_timeout_req = 20'd12000;
+        req_hold_link = $urandom_range(2);
+        req_hold_at = 2000;
+        req_hold_until = req_hold_at + 6000;
+      end
       "protocol": protocol_rate = 20;
       default: fail({"unknown mode ", mode});
     endcase
@@ -1138,7 +1287,7 @@ module tb_remote;
     reset_until = 8;
     rst = 1'b1;
     m_grant_ready = 1'b0;
-    m_ln_req_ready = 1'b0;
+    m_ln_req_ready = '0;
     m_ln_rsp_ready = 1'b0;
     m_ln_dat_ready = 1'b0;
     m_lost_ready = 1'b0;

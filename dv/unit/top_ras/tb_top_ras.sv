@@ -9,6 +9,7 @@ module tb_top_ras;
   localparam int LINE_W = `KMR_LINE_W;
   localparam int SET_W = `KMR_SF_SET_W;
   localparam int INFO_W = 29;
+  localparam int EVENTS_W = 6;
   localparam int INIT_LIMIT = `KMR_LINK_INIT_TIMEOUT;
 
   // LOG_INFO fields as the register table gives them
@@ -33,7 +34,7 @@ module tb_top_ras;
   logic [SLICES-1:0] dir_ce;
   logic [SLICES-1:0] dir_ue;
   logic [SLICES*LINE_W-1:0] dir_line;
-  logic [SLICES-1:0] slice_protocol;
+  logic [SLICES*2-1:0] slice_protocol;
   logic [SLICES-1:0] timeout;
   logic [SLICES*2-1:0] timeout_level;
   logic [SLICES*2-1:0] timeout_cluster;
@@ -52,18 +53,19 @@ module tb_top_ras;
   logic [LINKS-1:0] link_retrain;
   logic [LINKS-1:0] link_down_event;
   logic [LINKS-1:0] link_contain_event;
-  logic mem_valid;
+  logic [EVENTS_W-1:0] mem_count;
   logic [LINE_W-1:0] mem_line;
   logic [INFO_W-1:0] mem_info;
-  logic poison_valid;
+  logic [EVENTS_W-1:0] poison_count;
   logic [LINE_W-1:0] poison_line;
   logic [INFO_W-1:0] poison_info;
-  logic [CLASSES-1:0] evt_valid;
+  logic [CLASSES*EVENTS_W-1:0] evt_count;
   logic [CLASSES*LINE_W-1:0] evt_line;
   logic [CLASSES*INFO_W-1:0] evt_info;
 
   kmr_top_events #(
-      .INFO_W(INFO_W)
+      .INFO_W  (INFO_W),
+      .EVENTS_W(EVENTS_W)
   ) u_events (
       .clk(clk),
       .rst(rst),
@@ -91,13 +93,13 @@ module tb_top_ras;
       .s_link_contain(link_contain_event),
       .s_link_poison(link_poison),
       .s_contain_core_mask(events_core_mask),
-      .s_mem_valid(mem_valid),
+      .s_mem_count(mem_count),
       .s_mem_line(mem_line),
       .s_mem_info(mem_info),
-      .s_poison_valid(poison_valid),
+      .s_poison_count(poison_count),
       .s_poison_line(poison_line),
       .s_poison_info(poison_info),
-      .m_evt_valid(evt_valid),
+      .m_evt_count(evt_count),
       .m_evt_line(evt_line),
       .m_evt_info(evt_info)
   );
@@ -165,7 +167,8 @@ module tb_top_ras;
   assign events_core_mask = core_mode ? ras_core_mask : contain_core_mask;
 
   kmr_ras #(
-      .INFO_W(INFO_W)
+      .INFO_W  (INFO_W),
+      .EVENTS_W(EVENTS_W)
   ) u_ras (
       .clk(clk),
       .rst(rst),
@@ -181,7 +184,7 @@ module tb_top_ras;
       .s_apb_prdata(prdata),
       .s_apb_pslverr(pslverr),
       .irq(irq),
-      .evt_valid(evt_valid),
+      .evt_count(evt_count),
       .evt_line(evt_line),
       .evt_info(evt_info),
       .sweep_done(sweep_done),
@@ -271,7 +274,7 @@ module tb_top_ras;
       end
       `KMR_ERR_PROTOCOL: begin
         if (source < CLUSTERS) info[INFO_CLUSTER+:2] = 2'(source);
-        else info[INFO_SLICE+:2] = 2'(source - CLUSTERS);
+        else info[INFO_SLICE+:2] = 2'((source - CLUSTERS) / 3);
       end
       default: info = '0;
     endcase
@@ -286,7 +289,7 @@ module tb_top_ras;
       `KMR_ERR_LINK_REPLAY: return 2 * LINKS;
       `KMR_ERR_LINK_RETRAIN, `KMR_ERR_LINK_DOWN: return LINKS;
       `KMR_ERR_CONTAIN: return LINKS + CLUSTERS * 8;
-      `KMR_ERR_PROTOCOL: return CLUSTERS + SLICES;
+      `KMR_ERR_PROTOCOL: return CLUSTERS + 3 * SLICES;
       `KMR_ERR_TIMEOUT: return SLICES;
       `KMR_ERR_POISON: return 1 + CLUSTERS + LINKS + SLICES;
       `KMR_ERR_MEM: return 1;
@@ -294,79 +297,76 @@ module tb_top_ras;
     endcase
   endfunction
 
-  // scoreboard: every event of a class is emitted exactly once, with its information word, and the
-  // first one emitted is the lowest-numbered source of the first cycle with events of the class
+  // scoreboard: every event of a class is counted exactly once, each record passed on is one of the
+  // events given, and the first one logged is one of the events of the first cycle with any
   typedef struct {
     logic [INFO_W-1:0] info;
     logic [LINE_W-1:0] line;
+    longint born;
   } record_t;
 
   longint injected[CLASSES];
   longint emitted[CLASSES];
-  record_t first_expected[CLASSES];
+  longint first_cycle[CLASSES];
+  record_t first_expected[CLASSES][$];
   bit first_known[CLASSES];
   bit first_seen[CLASSES];
-  int expected_info[CLASSES][logic [INFO_W-1:0]];
-  longint max_backlog;
-
-  // A source keeps the set, line and fields of its oldest waiting event only, so later events of a
-  // source are matched by the fields that name the source, and the rest is checked on the first event
-  // of a class.
-  function automatic logic [INFO_W-1:0] source_key(input int class_number,
-                                                   input logic [INFO_W-1:0] info);
-    logic [INFO_W-1:0] key = info;
-    if (class_number <= `KMR_ERR_DIR_UE) key[INFO_SET+:12] = '0;
-    if (class_number == `KMR_ERR_TIMEOUT) key = info & INFO_W'(2'h3);
-    if (class_number == `KMR_ERR_POISON && info[INFO_DETAIL+:2] == 2'd0) key = '0;
-    return key;
-  endfunction
+  record_t waiting[CLASSES][$];
 
   // contained cores accumulate until reset
   logic [CLUSTERS*8-1:0] core_mask_next;
 
   task automatic inject(input int class_number, input int source, input logic [INFO_W-1:0] info,
                         input logic [LINE_W-1:0] line);
-    logic [INFO_W-1:0] key = source_key(class_number, info);
     injected[class_number]++;
     if (!first_known[class_number]) begin
       first_known[class_number] = 1;
-      first_expected[class_number] = '{info, line};
+      first_cycle[class_number] = cycle;
     end
-    if (expected_info[class_number].exists(key)) expected_info[class_number][key]++;
-    else expected_info[class_number][key] = 1;
+    if (first_cycle[class_number] == cycle)
+      first_expected[class_number].push_back('{info, line, cycle});
+    waiting[class_number].push_back('{info, line, cycle});
   endtask
 
   task automatic observe();
     for (int class_number = 0; class_number < CLASSES; class_number++) begin
       logic [INFO_W-1:0] info;
       logic [LINE_W-1:0] line;
-      if (!evt_valid[class_number]) continue;
+      int count;
+      int found[$];
+      count = int'(evt_count[class_number*EVENTS_W+:EVENTS_W]);
+      if (count == 0) continue;
       info = evt_info[class_number*INFO_W+:INFO_W];
       line = evt_line[class_number*LINE_W+:LINE_W];
-      emitted[class_number]++;
+      emitted[class_number] += count;
+      if (emitted[class_number] > injected[class_number])
+        fail($sformatf("class %0d: %0d events counted, %0d given", class_number,
+                       emitted[class_number], injected[class_number]));
       if (!first_seen[class_number]) begin
         first_seen[class_number] = 1;
-        if (info !== first_expected[class_number].info ||
-            line !== first_expected[class_number].line) begin
-          fail($sformatf(
-               "class %0d: first event info %h line %h, expected info %h line %h",
-               class_number,
-               info,
-               line,
-               first_expected[class_number].info,
-               first_expected[class_number].line
-               ));
-        end
+        found = first_expected[class_number].find_first_index with (
+            item.info === info && item.line === line);
+        if (found.size() == 0)
+          fail($sformatf("class %0d: first event info %h line %h is none of the first cycle's",
+                         class_number, info, line));
       end
-      info = source_key(class_number, info);
-      if (!expected_info[class_number].exists(info) || expected_info[class_number][info] == 0)
-        fail($sformatf("class %0d: unexpected event info %h", class_number, info));
-      expected_info[class_number][info]--;
+      // the events of one cycle are counted together, so the count takes exactly one cycle's events
+      if (waiting[class_number][count-1].born != waiting[class_number][0].born ||
+          (waiting[class_number].size() > count &&
+           waiting[class_number][count].born == waiting[class_number][0].born))
+        fail($sformatf("class %0d: count %0d for the events of one cycle", class_number, count));
+      found = waiting[class_number].find_first_index with (item.info === info && item.line === line);
+      if (found.size() == 0 || found[0] >= count)
+        fail($sformatf("class %0d: unexpected event info %h line %h", class_number, info, line));
+      repeat (count) void'(waiting[class_number].pop_front());
     end
   endtask
 
   // one cycle of random events, rate in percent per source
-  task automatic drive_events(input int rate);
+  // With only_class set, exactly several events of that class are given, from different sources.
+  task automatic drive_events(input int rate, input int only_class = -1, input int several = 0);
+    int order[$];
+    bit chosen[int];
     sf_ce = '0;
     sf_ue = '0;
     dir_ce = '0;
@@ -378,8 +378,8 @@ module tb_top_ras;
     link_retrain = '0;
     link_down_event = '0;
     link_contain_event = '0;
-    mem_valid = 0;
-    poison_valid = 0;
+    mem_count = 0;
+    poison_count = 0;
     timeout = '0;
     poison_lost = '0;
     port_poison = '0;
@@ -404,12 +404,21 @@ module tb_top_ras;
     poison_line = {8'($urandom()), 32'($urandom())};
     poison_info = INFO_W'($urandom_range(1)) << 28;
 
-    // lowest source of a cycle first, so the first record of a class is the lowest one
+    if (only_class >= 0) begin
+      for (int source = 0; source < sources_of(only_class); source++) order.push_back(source);
+      order.shuffle();
+      for (int index = 0; index < several && index < order.size(); index++) chosen[order[index]] = 1;
+    end
+
     for (int class_number = 0; class_number < CLASSES; class_number++) begin
       for (int source = 0; source < sources_of(class_number); source++) begin
         logic [ SET_W-1:0] set;
         logic [LINE_W-1:0] line;
-        if ($urandom_range(99) >= rate) continue;
+        if (only_class >= 0) begin
+          if (class_number != only_class || !chosen.exists(source)) continue;
+        end else if ($urandom_range(99) >= rate) begin
+          continue;
+        end
         set  = '0;
         line = '0;
         case (4'(class_number))
@@ -449,14 +458,17 @@ module tb_top_ras;
           end
           `KMR_ERR_PROTOCOL:
           if (source < CLUSTERS) port_protocol[source] = 1;
-          else slice_protocol[source-CLUSTERS] = 1;
+          else slice_protocol[(source-CLUSTERS)/3*2+:2] += 2'd1;
           `KMR_ERR_MEM: begin
-            mem_valid = 1;
+            // the memory adapter counts its own sources
+            mem_count = only_class == `KMR_ERR_MEM ? EVENTS_W'(several) : EVENTS_W'(1);
             line = mem_line;
+            for (int extra = 1; extra < int'(mem_count); extra++)
+            inject(class_number, source, mem_info, line);
           end
           default: begin
             if (source == 0) begin
-              poison_valid = 1;
+              poison_count = 1;
               line = poison_line;
             end else if (source <= CLUSTERS) begin
               port_poison[source-1] = 1;
@@ -501,6 +513,38 @@ module tb_top_ras;
                emitted[class_number]);
       if (emitted[class_number] != injected[class_number]) fail("events lost or repeated");
       if (injected[class_number] == 0) fail("a class had no event");
+      check_log(class_number, injected[class_number], first_expected[class_number]);
+    end
+  endtask
+
+  // several events of each class in one cycle, from different sources, then more while VALID is set
+  task automatic several_test();
+    longint given[CLASSES];
+    for (int class_number = 0; class_number < CLASSES; class_number++) begin
+      for (int round = 0; round < 2; round++) begin
+        int several = sources_of(class_number) == 1 ? $urandom_range(2, 2 * `KMR_AXI_PORTS)
+            : $urandom_range(2, sources_of(class_number));
+        @(negedge clk);
+        observe();
+        // a core contained in the first round is not contained again
+        drive_events(0, class_number, several);
+        given[class_number] = injected[class_number];
+        if (round == 0 && given[class_number] != several)
+          fail($sformatf("class %0d: %0d events given for %0d", class_number,
+                         given[class_number], several));
+        cycle++;
+        repeat (4) begin
+          @(negedge clk);
+          observe();
+          drive_events(0);
+          cycle++;
+        end
+        if (emitted[class_number] != given[class_number])
+          fail($sformatf("class %0d: %0d events counted, %0d given", class_number,
+                         emitted[class_number], given[class_number]));
+        check_log(class_number, given[class_number], first_expected[class_number]);
+      end
+      $display("class %0d: %0d events in two cycles counted", class_number, given[class_number]);
     end
   endtask
 
@@ -594,23 +638,27 @@ module tb_top_ras;
     if (error) fail($sformatf("read of %h refused", address));
   endtask
 
-  // the log of a class against the events given since the last reset
-  task automatic check_log(input int class_number, input int count, input logic [INFO_W-1:0] info,
-                           input logic [LINE_W-1:0] line);
+  // the log of a class against the events given since it was cleared, the first being one of those
+  // of the first cycle with any
+  task automatic check_log(input int class_number, input longint count, input record_t first[$]);
     logic [11:0] base = ADDR_LOG + 12'(16 * class_number);
     logic [31:0] status;
-    logic [31:0] data;
+    logic [31:0] info;
+    logic [31:0] line_low;
+    logic [31:0] line_high;
+    int found[$];
     read_register(base, status);
-    if (status[0] !== 1'b1 || status[1] !== (count > 1) || status[31:16] !== 16'(count))
+    if (status[0] !== 1'b1 || status[1] !== (count > 1)
+        || status[31:16] !== (count > 65535 ? 16'hFFFF : 16'(count)))
       fail($sformatf("class %0d: LOG_STATUS %h after %0d events", class_number, status, count));
-    read_register(base + 12'hC, data);
-    if (data !== 32'(info))
-      fail($sformatf("class %0d: LOG_INFO %h, expected %h", class_number, data, info));
-    read_register(base + 12'h4, data);
-    if (data !== line[31:0]) fail($sformatf("class %0d: LOG_ADDR_LO %h", class_number, data));
-    read_register(base + 12'h8, data);
-    if (data !== {24'd0, line[39:32]})
-      fail($sformatf("class %0d: LOG_ADDR_HI %h", class_number, data));
+    read_register(base + 12'hC, info);
+    read_register(base + 12'h4, line_low);
+    read_register(base + 12'h8, line_high);
+    found = first.find_first_index with (32'(item.info) === info
+        && item.line[31:0] === line_low && {24'd0, item.line[39:32]} === line_high);
+    if (found.size() == 0)
+      fail($sformatf("class %0d: LOG_INFO %h, LOG_ADDR %h_%h is none of the first cycle's",
+                     class_number, info, line_high, line_low));
   endtask
 
   // Core containment and core timeouts as the slices report them. Each slice asks for cores to be
@@ -621,9 +669,8 @@ module tb_top_ras;
   logic [CLUSTERS*8-1:0] previous_core_mask;
   int phase_contains;
   int phase_timeouts;
-  logic [INFO_W-1:0] phase_contain_info;
-  logic [INFO_W-1:0] phase_timeout_info;
-  logic [LINE_W-1:0] phase_timeout_line;
+  record_t phase_contain_first[$];
+  record_t phase_timeout_first[$];
 
   task automatic core_cycle(input int rate, input bit timeouts_on, input bit reset = 0,
                             input int forced_core = -1);
@@ -635,9 +682,13 @@ module tb_top_ras;
       fail($sformatf("contained-core mask %h, expected %h", ras_core_mask, expected_core_mask));
     rising = ras_core_mask & ~previous_core_mask;
     previous_core_mask = ras_core_mask;
+    if (rising != 0 && phase_contains == 0) phase_contain_first.delete();
     for (int core = 0; core < CLUSTERS * 8; core++) begin
       if (!rising[core]) continue;
-      if (phase_contains == 0) phase_contain_info = info_of(`KMR_ERR_CONTAIN, LINKS + core, '0, '0);
+      if (phase_contains == 0 || phase_contain_first.size() != 0 &&
+          phase_contain_first[0].born == cycle)
+        phase_contain_first.push_back(
+            '{info_of(`KMR_ERR_CONTAIN, LINKS + core, '0, '0), '0, cycle});
       phase_contains++;
       inject(`KMR_ERR_CONTAIN, LINKS + core, info_of(`KMR_ERR_CONTAIN, LINKS + core, '0, '0), '0);
     end
@@ -663,16 +714,24 @@ module tb_top_ras;
       timeout_line[slice*LINE_W+:LINE_W] = {8'($urandom()), 32'($urandom())};
       if (!timeouts_on || $urandom_range(99) >= rate) continue;
       timeout[slice] = 1;
-      if (phase_timeouts == 0) begin
-        phase_timeout_info = info_of(`KMR_ERR_TIMEOUT, slice, '0, '0);
-        phase_timeout_line = timeout_line[slice*LINE_W+:LINE_W];
-      end
+      if (phase_timeouts == 0) phase_timeout_first.delete();
+      if (phase_timeouts == 0 || phase_timeout_first[0].born == cycle)
+        phase_timeout_first.push_back(
+            '{info_of(`KMR_ERR_TIMEOUT, slice, '0, '0), timeout_line[slice*LINE_W+:LINE_W], cycle});
       phase_timeouts++;
       inject(`KMR_ERR_TIMEOUT, slice, info_of(`KMR_ERR_TIMEOUT, slice, '0, '0),
              timeout_line[slice*LINE_W+:LINE_W]);
     end
     rst = reset;
     expected_core_mask = rst ? '0 : expected_core_mask | core_request;
+
+    // a reset drops the events still in the merge, as it clears the logs
+    if (rst) begin
+      for (int class_number = 0; class_number < CLASSES; class_number++) begin
+        waiting[class_number].delete();
+        injected[class_number] = emitted[class_number];
+      end
+    end
     cycle++;
   endtask
 
@@ -692,8 +751,8 @@ module tb_top_ras;
     read_register(ADDR_CONTAIN_CORE, data);
     if (data !== expected_core_mask)
       fail($sformatf("CONTAIN_CORE %h, expected %h", data, expected_core_mask));
-    check_log(`KMR_ERR_CONTAIN, phase_contains, phase_contain_info, '0);
-    check_log(`KMR_ERR_TIMEOUT, phase_timeouts, phase_timeout_info, phase_timeout_line);
+    check_log(`KMR_ERR_CONTAIN, phase_contains, phase_contain_first);
+    check_log(`KMR_ERR_TIMEOUT, phase_timeouts, phase_timeout_first);
     read_register(ADDR_IRQ_STATUS, data);
     if (data !== (32'd1 << `KMR_ERR_CONTAIN | 32'd1 << `KMR_ERR_TIMEOUT))
       fail($sformatf("IRQ_STATUS %h", data));
@@ -777,6 +836,7 @@ module tb_top_ras;
     case (mode)
       "events":  events_test(20000);
       "contain": contain_test();
+      "several": several_test();
       "core":    core_test();
       default:   fail($sformatf("unknown mode %s", mode));
     endcase

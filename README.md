@@ -91,7 +91,7 @@ Every figure comes from the make target named beside it, at the seed in the test
 | request on the slice's port to forwarded snoop, idle intra-cluster forward | 14 cycles from the cluster port, of which the port takes about 3 | 8 cycles at the slice | `make test UNITS=engine` (test latency) |
 | request accepted at the cluster port to forwarded snoop issued, idle intra-cluster forward through `kmr_top` | at most 14 cycles | 12 cycles | `make test UNITS=two_socket` (test intra_cluster_forward) |
 | link switch transfers per cycle | 1 | 1.000 | `make test UNITS=link_switch` (test rate) |
-| link-down walk of one slice's snoop filters, quiet, under traffic, and with a second link lost during the pass | within 4,096 + 2P cycles (12,616, 12,356 and 11,980 for the copies held) | 3,682, 6,707 and 11,231 cycles | `make test UNITS=engine_lookup` (tests walk, walk_traffic, walk_two) |
+| link-down walk of one slice's snoop filters, quiet, under traffic, with a second link lost during the pass, with every way of 120 sets and of one to three clusters of 40 more lost under traffic, and the same quiet with a broadcast way kept in one cluster of each such set | within 4,096 + 2M + 32K cycles (13,256, 13,284, 14,728, 31,114 and 29,988 for the ways and copies held) | 3,832, 5,831, 8,640, 26,069 and 20,161 cycles | `make test UNITS=engine_lookup` (tests walk, walk_traffic, walk_two, walk_full, walk_bcast) |
 | worst setup slack after synthesis at 1,876 ps, slow corner | 0 or more | kmr_link +1,024 ps, kmr_mem +1,138 ps, kmr_port +763 ps, kmr_ras +708 ps, kmr_set_array +702 ps, kmr_dbuf +547.5 ps, kmr_link_switch +698.9 ps, kmr_sf_update +265.8 ps, kmr_home +202.3 ps, kmr_remote +395.5 ps | `make synth UNIT=<unit>` |
 | cells after synthesis | the update path of one slice at most 40,000 | kmr_sf_update 38,298, kmr_dbuf 91,422 (80 macros), kmr_link_switch 57,801 (3 macros), kmr_home 224,706 (112 macros), kmr_remote 168,025 (no macros) | `make synth UNIT=<unit>` |
 
@@ -130,28 +130,26 @@ weakness found while the units were built.
 | system simulation is slow | a flat two-socket build keeps one copy of the slice's C++ per instance (750 MB) and ran about 5 cycles per second; with `kmr_slice` as a Verilator hierarchical block it converted in 3 min 45 s (0.72 GB) and ran 87 to 100 cycles per CPU-second, but the bound `kmr_slice_chk` then also lands on Verilator's port wrapper and fails falsely, so those runs had assertions off; the committed testbench verilates `kmr_engine` as the block instead (`dv/sys/common/kmr_sys_hier.vlt`), whose build converted in 33 minutes (1.9 GB) and compiled in 21 minutes on a loaded machine, and ran read_remote in 220 s |
 | the system tests have not run on this landing's RTL | on the engine-block build of the previous landing's RTL with assertions on, read_remote, intra_cluster_forward, cross_cluster_read, writeback_evict, upgrade_sole_sharer, read_after_store_cross_cluster and inclusion_rules pass, and read_unique_invalidate, home_snoop, snoop_in_wbgo_window, case_pair_sf_evict_vs_forward and case_pair_home_snoop_vs_sf_evict stop on `a_snoop_own_slice` of `kmr_engine_chk` on port 0 (not yet analysed whether the design or the hierarchical build is at fault); the other tests were not run on that build; on the slice-block build with assertions off, 31 of the 36 two-socket tests passed (the six pair race cases among them), lone_reset_mid_traffic failed on a testbench race since fixed, retrain_fail_shared_owned on a reference model gap since fixed (its rerun did not finish in 2,400 s), case_sys_stall_snoop_home and stalled_core_contained on the missing core timeout of that RTL, and link_init_limit did not finish in 2,400 s |
 | no four-socket test has passed | the four-socket testbench was not built in this landing; its 17 new tests (races swept over crossing offsets, array errors through INJECT, a core stalled on lines of all four homes, lone and system resets) were checked by a lint against a stub of `kmr_top` only |
-| core containment has open windows | a snoop already queued toward the port can still reach a core contained after it was built; a read decided before its requester was contained gets a normal fill; a contained core's new request waits behind the line's other operations; the line of a core TIMEOUT report is read when the report is taken; the made-up WbData of a requester that no longer held the line and the dropping of late DAT beats are not tested; none of this has run at the slice or system level |
-| TO_CORE, TO_SNOOP and TO_REQ are counted in steps of 256 cycles | an entry expires between its limit and the limit plus 512 cycles, a tolerance that Kenmare-SCB Interface does not state |
-| the home's link-down handling differs from Kenmare-SCB Interface in two places | a read whose grant had left for a requester that is then lost records the grant, so that the clean-up walk poisons a line the requester may have written (the specification says such a transaction changes no directory state), and a failed transaction waits for the answers of live sockets instead of completing at once |
-| the link-down walk of the snoop filters can pass its bound | the engine takes one offered way per walk record, so a pass stays within 4,096 + 2P cycles only while the slice's lost ways over all four clusters are no more than P, and lines covered only by a broadcast way's count are not found by the walk |
+| a contained core's late DAT up beats are dropped only while their operation is open | DAT up beats carry no core, so a beat that comes after its operation has ended can land in a reused entry; the engine tests contain_late_data and contain_late_wb see the drop only as beats taken without error after the line buffer was read, and containment has not run at the slice or system level |
+| the link-down walk leaves the lines that only a broadcast way's count covers | their addresses are not known, so no snoop can reach them, and a core may keep such a line of the lost home until it evicts it, as Kenmare-SCB Interface (section Link down) states |
+| the walk bound is measured only against the engine stand-in of the lookup testbench | the bound assumes that a walk entry of the engine lasts no more than about 32 cycles, so that the 16 eviction entries take an offer with each record; in the tests walk_full and walk_bcast the stand-in takes only the lowest cluster's offer, as the engine does, but the engine's own test walk has eight lines and the walk has not run at the slice or system level |
 | a ReadUnique that escalated although the socket held the line in O is fixed only from the case's walk-through | no engine test reproduces it, and the slice test random_snoop that showed it has not run on the landed engine |
 | the stale read seen once under another random order of grants was not reproduced | the engine testbench can no longer reach that order; grant rates 30, 49, 51 and 70 pass |
 | a broadcast snoop could overtake an Evict's Comp and free the count of a lost dirty line | fixed in the cluster port, which holds a snoop behind an older RSP down message to the same core (port test rsp_order), and modelled in the slice testbench |
 | the socket's Evict of a line can reach its home before the evicting core has its Comp | the core keeps the clean line until the Comp arrives, so for a few dozen cycles the home lists the socket as I while a core holds the line in E; the slice test bcast_evict_comp shows it and is listed in `dv/known_failures`, and Kenmare-SCB Interface does not yet say whether such a core still counts as a holder |
 | the slice testbench sends no requests from the links | it reaches the snoop filter macros by hierarchical name to count lost lines, and its tests each run on one seed |
 | the inclusion check of the system testbench has not been shown to fire | the copy with a deliberately dropped presence-bit update (a test bug applied to a copy) has not been built with the new testbench |
-| poison from a cluster or a link is logged with line address 0 | the line is not known where the beat is taken |
-| Kenmare-SCB Interface is silent on four reset and RAS details | whether memory is reset with the bridge, `m_phy_retrain_req` being dropped in reset before `s_phy_retrain_done`, a write to INJECT in the cycle of an injection (it arms the next one), and PSLVERR and `irq` in reset (held low) |
+| poison from a cluster or a link is logged with line address 0 | Kenmare-SCB Interface (section Registers) asks for the line of the transaction that receives the beat, which the engine, remote tracker and home know from the line buffer's owner, but none of them yet reports it with the beat, so the event merge still has no line for these sources |
 | the engine and slice mutant rows are not in CI | the engine's m030 is killed by random_2, while m028 and m029 ran past the 600 s test limit before the engine testbench had its progress watchdog and have not been rerun since; the slice rows m031 to m033 have not run |
 | mutants m024, m027 and m034 are waived as equivalent | m024 is proved by a SymbiYosys induction that assumes the engine's stream rule (formal/mutants/m024.sby), m027 and m034 by Yosys equivalence of every register and output (formal/mutants/m027.ys, m034.ys); m024 and m027 were last proved before this landing changed `kmr_remote_wb.v` |
 | `kmr_sf_lookup` misses 533 MHz by 4.5 ps at the slow corner | with the CAM compares split into `kmr_hazard_cam_match` and hierarchical synthesis, the flow's synthesis steps (run outside `make synth`, which was not rerun) gave 423,124 cells, 128 macros and -4.5 ps setup slack; every failing endpoint lies on one path from `c_set_reg` through the update queue's pending check and the issue hold to the bank select and SRAM address |
 | `kmr_engine`, `kmr_slice` and `kmr_top` have not been through `make synth` | the resource-sharing stall of `kmr_engine` came from shift decodes in every transaction table entry, now written as compares (share on the flattened engine then took 39 s), but no whole run was made |
-| several files are longer than the 600-line split guideline | `kmr_ltt.v` (1,438 lines), `kmr_ltt_entry.v` (1,144), `kmr_home_table.v` (800), `kmr_engine.v` (778), `kmr_slice.v` (774), `kmr_sf_lookup.v` (764), `kmr_home.v` (694), `kmr_engine_decide.v` (676), `kmr_dir_resolve.v` (675) and `kmr_ras.v` (601) |
+| several files are longer than the 600-line split guideline | `kmr_ltt.v` (1,438 lines), `kmr_ltt_entry.v` (1,144), `kmr_home_table.v` (800), `kmr_engine.v` (778), `kmr_slice.v` (774), `kmr_sf_lookup.v` (764), `kmr_home.v` (694), `kmr_engine_decide.v` (676), `kmr_dir_resolve.v` (675) and `kmr_ras.v` (612) |
 | a duplicate search before landing (`duplicates --change`) found repeated code | the timeout counter and report block appears in both `kmr_remote_tracker.v` and `kmr_remote_wb.v`, the at-most-two-bits function in both `kmr_dir_resolve.v` and `kmr_sf_update_queue.v`, set scanning in both `kmr_home_walk.v` and `kmr_dir_resolve.v`, blocks of the same shape in the transaction table and home tracker files, repeated sequences in the system testbenches and the race counter, the same credit accounting in the checkers of `kmr_port_datu` and `kmr_port_rspu`, the per-entry containment OR of `kmr_ltt_contain.v` and `kmr_home_table.v`, repeated sweep sequences in the four-socket testbench and the register port driver of the RAS testbench again in the top_ras testbench; none is yet folded into shared code |
 | a set whose free way or near-empty entry takes a double error can broadcast until reset | such a way is within two bits of the broadcast pattern and is taken as a lost broadcast way with the count 255 |
-| a WriteBack stays local-only until the writeback buffer takes its data | the specification answers a home snoop from the engine's buffer instead, so such a snoop waits on writeback buffer room |
-| the slice has one REQ stream toward the link switch | a request for a link without a REQ credit holds every request behind it, loopback ones included; this costs latency, not a deadlock |
-| several protocol errors in one cycle inside a slice are counted once | the slice's protocol error port is one bit |
+| an Evict for a home whose link has no REQ credit can hold the Evicts of a slice for the other homes | the engine hands Evicts to the remote side on one stream, and an Evict waits for room in its home's queue of eight messages. Reads and WriteBacks wait in queues per home that hold every remote tracker and writeback buffer entry, so no home holds them for another, but a home that takes no request for long gathers those shared entries, which the remote test req_hold avoids by limiting its traffic to the held home |
+| two protocol errors of one slice unit in one cycle are counted once | the slice counts the errors of its engine, remote side and home tracker, but each reports one bit per cycle: the engine ORs a bad RSP up and a bad snoop answer, the remote side its tracker and writeback buffer, and the home its request, table and data checks |
+| two corrected or uncorrectable ways found in one set read are counted once | the engine reports one SF_CE or SF_UE event per cluster and lookup, and the home one DIR_CE or DIR_UE event per lookup, whatever the number of ways in error |
 | a link that holds 32 requests of one slice still stops that link | the link returns its credit when the link switch takes a message |
 | the same-set hold spaces lookups of one set at least 7 cycles apart | lookups of a set with a pending write wait for it, which the rate test shows costs 0.026 of the cycles at random addresses |
 | `kmr_home` has 224,706 cells after synthesis | far above the 40,000 cells at which `make pnr` must use reduced sizes, which are not yet chosen |
@@ -159,8 +157,6 @@ weakness found while the units were built.
 | `make model` takes about 270 s for the message model on a loaded machine | close to the five-minute limit |
 | the link proof `make formal` (kmr_link_deliver) is bounded at depth 34 | it leaves out initialization, retrain, the SNP, RSP and DAT channels, backpressure and the real CRC, which the link testbench covers in simulation |
 | the link test replay_limit reaches 255 unacknowledged flits only by rewriting ACK on the wire | the link credits let a real partner leave at most 192 flits unacknowledged |
-| the RAS unit takes one event per class per cycle and the memory adapter queues four per source | under error rates of 50% the adapter dropped 25% of its events (test mem error_storm allows it and prints the share), so COUNT undercounts then |
-| the memory adapter assumes that memory is reset with the bridge | a response still outstanding across a reset of the bridge alone could reach a reused tag |
 | a request id that the cluster reuses before the slice ends its transaction is held, as the specification allows | a real duplicate of a request already at its slice cannot be detected, and the protocol error carries no address |
 | the set array error-injection test reaches the macro models by instance name | it stops compiling if the RAM wrapper picks another macro |
 | mutants m003 and m011 are waived | both are argued equivalent from the code, not proved with eqy |
