@@ -10,6 +10,7 @@ dv/checkers/kmr_fifo_chk.sv
 dv/checkers/kmr_hazard_cam_chk.sv
 dv/checkers/kmr_home_chk.sv
 dv/checkers/kmr_home_table_chk.sv
+dv/checkers/kmr_home_walk_chk.sv
 dv/checkers/kmr_link_chk.sv
 dv/checkers/kmr_link_ctrl_chk.sv
 dv/checkers/kmr_link_datq_chk.sv
@@ -46,6 +47,7 @@ dv/checkers/kmr_rr_arb_chk.sv
 dv/checkers/kmr_scrub_chk.sv
 dv/checkers/kmr_set_array_chk.sv
 dv/checkers/kmr_sf_lookup_chk.sv
+dv/checkers/kmr_sf_lookup_walk_chk.sv
 dv/checkers/kmr_sf_update_queue_chk.sv
 dv/checkers/kmr_slice_chk.sv
 dv/checkers/kmr_slice_in_chk.sv

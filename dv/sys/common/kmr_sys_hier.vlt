@@ -1,7 +1,10 @@
 `verilator_config
 
-// The engines of all slices share one separately verilated model. Without it Verilator keeps a copy
-// of the engine code for every instance, which takes the system builds past an hour. kmr_slice
-// itself cannot be the block, because kmr_slice_chk connects nets inside it and the bind would also
-// land on the port-only wrapper that Verilator puts in its place.
+// Each repeated unit is verilated once as a block of its own, because otherwise the code of every
+// instance is kept. The socket block is a testbench module around kmr_top, since the checkers bound to
+// a block would also land on the port-only wrapper that takes its place. The engine, home and remote
+// trackers are blocks inside it, and their checkers connect ports only.
+hier_block -module "kmr_sys_bridge"
 hier_block -module "kmr_engine"
+hier_block -module "kmr_home"
+hier_block -module "kmr_remote"

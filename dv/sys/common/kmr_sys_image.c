@@ -3,7 +3,8 @@
 
 #include "svdpi.h"
 
-/* sizes of kmr_defs.vh, checked against the testbench by kmr_sys_image_sizes() */
+/* room for the shipped sizes of kmr_defs.vh; kmr_sys_image_sizes() takes the sizes of the build,
+   which may be the reduced configuration, and refuses any that does not fit */
 #define IMAGE_SOCKETS 4
 #define IMAGE_SLICES 4
 #define IMAGE_CLUSTERS 4
@@ -12,7 +13,7 @@
 #define IMAGE_SF_WORDS ((IMAGE_SF_BITS + 31) / 32)
 #define IMAGE_DIR_SETS 4096
 #define IMAGE_DIR_WAYS 16
-#define IMAGE_DIR_BITS 30
+#define IMAGE_DIR_WORDS 2
 
 #ifdef __cplusplus
 extern "C" {
@@ -24,13 +25,18 @@ static svBitVecVal sf_data[IMAGE_SOCKETS][IMAGE_SLICES][IMAGE_CLUSTERS][IMAGE_SF
 static unsigned char sf_written[IMAGE_SOCKETS][IMAGE_SLICES][IMAGE_CLUSTERS][IMAGE_SF_SETS];
 static int sf_owner[IMAGE_SOCKETS][IMAGE_SLICES];
 
-static svBitVecVal dir_data[IMAGE_SOCKETS][IMAGE_SLICES][IMAGE_DIR_SETS * IMAGE_DIR_WAYS];
+static svBitVecVal dir_data[IMAGE_SOCKETS][IMAGE_SLICES][IMAGE_DIR_SETS * IMAGE_DIR_WAYS][IMAGE_DIR_WORDS];
 static unsigned char dir_written[IMAGE_SOCKETS][IMAGE_SLICES][IMAGE_DIR_SETS * IMAGE_DIR_WAYS];
 static unsigned char dir_bcast[IMAGE_SOCKETS][IMAGE_SLICES][IMAGE_DIR_SETS];
 static int dir_owner[IMAGE_SOCKETS][IMAGE_SLICES];
 
 static char problem[256];
 static int instances;
+static int sf_sets = IMAGE_SF_SETS;
+static int sf_words = IMAGE_SF_WORDS;
+static int dir_sets = IMAGE_DIR_SETS;
+static int dir_keys = IMAGE_DIR_SETS * IMAGE_DIR_WAYS;
+static int dir_bits = 30;
 
 static void note_problem(const char* what, int socket, int slice, int index) {
   if (problem[0] == '\0')
@@ -45,9 +51,18 @@ const char* kmr_sys_image_problem(void) { return problem; }
 
 int kmr_sys_image_instance(void) { return ++instances; }
 
-int kmr_sys_image_sizes(int sf_sets, int sf_bits, int dir_sets, int dir_ways, int dir_bits) {
-  return sf_sets == IMAGE_SF_SETS && sf_bits == IMAGE_SF_BITS && dir_sets == IMAGE_DIR_SETS &&
-         dir_ways == IMAGE_DIR_WAYS && dir_bits == IMAGE_DIR_BITS;
+int kmr_sys_image_sizes(int sets, int bits, int directory_sets, int directory_ways,
+                        int directory_bits) {
+  if (sets < 1 || sets > IMAGE_SF_SETS || bits < 1 || bits > IMAGE_SF_BITS || directory_sets < 1 ||
+      directory_sets > IMAGE_DIR_SETS || directory_ways < 1 || directory_ways > IMAGE_DIR_WAYS ||
+      directory_bits < 1 || directory_bits > 32 * IMAGE_DIR_WORDS)
+    return 0;
+  sf_sets = sets;
+  sf_words = (bits + 31) / 32;
+  dir_sets = directory_sets;
+  dir_keys = directory_sets * directory_ways;
+  dir_bits = directory_bits;
+  return 1;
 }
 
 /* each bound image announces its socket and slice once, so that two arrays landing on one
@@ -88,20 +103,20 @@ void kmr_sys_image_sf_clear(int socket, int slice, int cluster) {
 
 void kmr_sys_image_sf_write(int socket, int slice, int cluster, int set, const svBitVecVal* data) {
   if (!in_range(socket, slice) || cluster < 0 || cluster >= IMAGE_CLUSTERS || set < 0 ||
-      set >= IMAGE_SF_SETS) {
+      set >= sf_sets) {
     note_problem("snoop filter write outside the image", socket, slice, set);
     return;
   }
-  memcpy(sf_data[socket][slice][cluster][set], data, sizeof(svBitVecVal) * IMAGE_SF_WORDS);
+  memcpy(sf_data[socket][slice][cluster][set], data, sizeof(svBitVecVal) * sf_words);
   sf_written[socket][slice][cluster][set] = 1;
 }
 
 int kmr_sys_image_sf_read(int socket, int slice, int cluster, int set, svBitVecVal* data) {
-  memset(data, 0, sizeof(svBitVecVal) * IMAGE_SF_WORDS);
+  memset(data, 0, sizeof(svBitVecVal) * sf_words);
   if (!in_range(socket, slice) || cluster < 0 || cluster >= IMAGE_CLUSTERS || set < 0 ||
-      set >= IMAGE_SF_SETS || !sf_written[socket][slice][cluster][set])
+      set >= sf_sets || !sf_written[socket][slice][cluster][set])
     return 0;
-  memcpy(data, sf_data[socket][slice][cluster][set], sizeof(svBitVecVal) * IMAGE_SF_WORDS);
+  memcpy(data, sf_data[socket][slice][cluster][set], sizeof(svBitVecVal) * sf_words);
   return 1;
 }
 
@@ -113,16 +128,20 @@ void kmr_sys_image_dir_clear(int socket, int slice) {
 }
 
 void kmr_sys_image_dir_write(int socket, int slice, int key, const svBitVecVal* entry) {
-  if (!in_range(socket, slice) || key < 0 || key >= IMAGE_DIR_SETS * IMAGE_DIR_WAYS) {
+  if (!in_range(socket, slice) || key < 0 || key >= dir_keys) {
     note_problem("directory write outside the image", socket, slice, key);
     return;
   }
-  dir_data[socket][slice][key] = entry[0] & ((1u << IMAGE_DIR_BITS) - 1);
+  for (int word = 0; word < IMAGE_DIR_WORDS; word++) {
+    int left = dir_bits - 32 * word;
+    svBitVecVal mask = left >= 32 ? ~0u : left > 0 ? (1u << left) - 1 : 0;
+    dir_data[socket][slice][key][word] = left > 0 ? entry[word] & mask : 0;
+  }
   dir_written[socket][slice][key] = 1;
 }
 
 void kmr_sys_image_dir_broadcast(int socket, int slice, int set) {
-  if (!in_range(socket, slice) || set < 0 || set >= IMAGE_DIR_SETS) {
+  if (!in_range(socket, slice) || set < 0 || set >= dir_sets) {
     note_problem("directory broadcast outside the image", socket, slice, set);
     return;
   }
@@ -130,16 +149,16 @@ void kmr_sys_image_dir_broadcast(int socket, int slice, int set) {
 }
 
 int kmr_sys_image_dir_read(int socket, int slice, int key, svBitVecVal* entry) {
-  entry[0] = 0;
-  if (!in_range(socket, slice) || key < 0 || key >= IMAGE_DIR_SETS * IMAGE_DIR_WAYS ||
-      !dir_written[socket][slice][key])
+  int words = (dir_bits + 31) / 32;
+  memset(entry, 0, sizeof(svBitVecVal) * words);
+  if (!in_range(socket, slice) || key < 0 || key >= dir_keys || !dir_written[socket][slice][key])
     return 0;
-  entry[0] = dir_data[socket][slice][key];
+  memcpy(entry, dir_data[socket][slice][key], sizeof(svBitVecVal) * words);
   return 1;
 }
 
 int kmr_sys_image_dir_is_broadcast(int socket, int slice, int set) {
-  return in_range(socket, slice) && set >= 0 && set < IMAGE_DIR_SETS && dir_bcast[socket][slice][set];
+  return in_range(socket, slice) && set >= 0 && set < dir_sets && dir_bcast[socket][slice][set];
 }
 
 #ifdef __cplusplus

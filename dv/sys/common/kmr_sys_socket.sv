@@ -100,7 +100,7 @@ module kmr_sys_socket
     return longint'(($time + 1) / 2);
   endfunction
 
-  kmr_top u_top (
+  kmr_sys_bridge u_bridge (
       .clk(clk),
       .rst(rst),
       .socket_id(2'(SOCKET)),

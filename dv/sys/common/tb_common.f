@@ -12,6 +12,7 @@ dv/sys/common/kmr_sys_pkg.sv
 dv/sys/common/kmr_sys_case_holder.sv
 dv/sys/common/kmr_sys_link_monitor.sv
 dv/sys/common/kmr_sys_array_image.sv
+dv/sys/common/kmr_sys_bridge.sv
 dv/sys/common/kmr_sys_socket.sv
 dv/sys/common/kmr_sys_env.sv
 dv/ref/kmr_ref.c

@@ -1,4 +1,5 @@
 --timescale 1ns/1ps
++define+KMR_SMALL
 -f rtl/kmr_top.f
 -f dv/sys/common/checkers.f
 -f dv/sys/common/tb_common.f
