@@ -230,9 +230,10 @@ Cover points
        ``engine/contain_late_data``, ``engine/contain_late_wb``, ``engine/contain_wb_cancel``,
        ``engine/contain_report_held``
    * - link-down walk of the snoop filters, alone, under traffic and with a second link lost in the
-       middle of a pass, within 4,096 + 2P cycles
+       middle of a pass, with every way of some sets lost and with broadcast ways present, within
+       4,096 + 2M + 32K cycles
      - ``engine_lookup/walk``, ``engine_lookup/walk_traffic``, ``engine_lookup/walk_two``,
-       ``engine/walk``
+       ``engine_lookup/walk_full``, ``engine_lookup/walk_bcast``, ``engine/walk``
    * - parked requests of one set woken oldest first
      - ``engine/park_order``, ``engine/park_cycle``
    * - a victim chosen next to the end of the operation that held its way

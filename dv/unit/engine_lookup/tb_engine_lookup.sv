@@ -1158,8 +1158,10 @@ module tb_engine_lookup;
   endtask
 
   // The engine stand-in takes each offered way of a walk record with walk_take_percent when an
-  // eviction entry is free, and enters the first taken line into the cam.
+  // eviction entry is free, and enters the first taken line into the cam. With walk_one_take it
+  // takes only the offer of the lowest cluster, as the engine does.
   int walk_take_percent;
+  bit walk_one_take;
   int walk_taken;
   int walk_offers;
   int lost_requests;
@@ -1182,9 +1184,13 @@ module tb_engine_lookup;
       bit settled;
       if (!rec_victim_valid[cluster]) continue;
       walk_offers++;
+      if (walk_one_take && dec_walk_taken != 0) continue;
       if ($urandom_range(99) >= walk_take_percent) continue;
       index = free_index(EVICT_FIRST, ENTRIES - EVICT_FIRST);
-      if (index < 0) continue;
+      if (index < 0) begin
+        if (walk_one_take) break;
+        continue;
+      end
       way = rec_victim_way[cluster*WAY_W+:WAY_W];
       line = rec_victim_line[cluster*LINE_W+:LINE_W];
       settled = line_settled(line);
@@ -1935,6 +1941,7 @@ module tb_engine_lookup;
   longint stall_image;
   longint stall_room;
   longint offered_idle;
+  longint walk_waits;
 
   always @(negedge clk) begin
     if (!rst && dut.c_valid_reg && dut.init_done && !dut.issue) begin
@@ -1942,6 +1949,7 @@ module tb_engine_lookup;
       else if (dut.update_hold) stall_image++;
       else if (!dut.issue_room) stall_room++;
     end
+    if (!rst && dut.walk_active && !dut.walk_valid) walk_waits++;
     if (!rst && engine_on && allow_new && !req_valid) offered_idle++;
   end
 
@@ -2390,12 +2398,17 @@ module tb_engine_lookup;
   endtask
 
   // Link-down walk: every valid way of a lost home is handed over and freed, every set is read,
-  // and the walk ends within 4,096 + 2P cycles of the last containment, P being the largest number
-  // of copies held in one cluster of the slice when it began. With traffic, requests and snoops
-  // keep coming, and the ways and cam entries of operations in flight hold the walk back.
+  // and the walk ends within 4,096 + 2M + 32K cycles of the last containment, M being the larger
+  // of the lost ways of the slice and the largest number of copies held in one of its clusters,
+  // and K the most lost ways of one set, then. With traffic, requests and snoops keep coming, and
+  // the ways and cam entries of operations in flight hold the walk back.
+  int densest;
+
   function automatic int lost_ways(input logic [3:0] lost);
     int count;
+    int in_set[int];
     count = 0;
+    densest = 0;
     /*verilator unroll_disable*/ for (int cluster = 0; cluster < CLUSTERS; cluster++) begin
       for (int set = 0; set < SETS; set++) begin
         /*verilator unroll_disable*/ for (int way = 0; way < WAYS; way++) begin
@@ -2404,7 +2417,11 @@ module tb_engine_lookup;
           key = key_of(cluster, set, way);
           value = value_at(key);
           if (!bad_at(key) && (value[36:35] == 1 || value[36:35] == 2) && lost[value[26:25]])
+          begin
             count++;
+            in_set[set] = in_set.exists(set) ? in_set[set] + 1 : 1;
+            if (in_set[set] > densest) densest = in_set[set];
+          end
         end
       end
     end
@@ -2429,7 +2446,7 @@ module tb_engine_lookup;
     return largest;
   endfunction
 
-  task automatic walk_run(input bit traffic, input int downs);
+  task automatic walk_run(input bit traffic, input int downs, input int first_link = -1);
     int links[$];
     int copies;
     int lost_before;
@@ -2439,6 +2456,7 @@ module tb_engine_lookup;
     longint lookups_before;
     links = '{0, 1, 2};
     links.shuffle();
+    if (first_link >= 0) links = '{first_link, (first_link + 1) % 3, (first_link + 2) % 3};
     for (int down = 0; down < downs; down++) begin
       if (down > 0) run(200 + $urandom_range(1500), traffic, 0);
       copies = largest_copies();
@@ -2453,18 +2471,26 @@ module tb_engine_lookup;
       run(4, traffic, 0);
       if (!dut.walk_active) fail("no walk after the containment");
     end
-    bound = 4096 + 2 * copies;
+    bound = 4096 + 2 * (lost_before > copies ? lost_before : copies) + 32 * densest;
+    stall_hold = 0;
+    stall_image = 0;
+    stall_room = 0;
+    walk_waits = 0;
     while (dut.walk_active) begin
       run(1, traffic, 0);
       if (cycle - start > bound)
-        fail($sformatf(
-             "walk not done within %0d cycles: %0d lost ways left, %0d walk lookups, %0d ways taken",
-             bound, lost_ways(lost_of(link_down_want)), walk_lookups - lookups_before,
-             walk_taken - taken_before));
+        fail($sformatf({"walk not done within %0d cycles: %0d lost ways left, %0d walk lookups, ",
+                        "%0d ways taken, issue stalls %0d %0d %0d, walk waiting %0d"}, bound,
+                       lost_ways(lost_of(link_down_want)), walk_lookups - lookups_before,
+                       walk_taken - taken_before, stall_hold, stall_image, stall_room,
+                       walk_waits));
     end
-    $display("MEASURED walk_cycles %0d bound %0d (P %0d), walk lookups %0d, ways taken %0d",
-             cycle - start, bound, copies, walk_lookups - lookups_before,
-             walk_taken - taken_before);
+    $display(
+        "MEASURED walk_cycles %0d bound %0d (W %0d, P %0d, K %0d), walk lookups %0d, ways taken %0d",
+        cycle - start, bound, lost_before, copies, densest, walk_lookups - lookups_before,
+        walk_taken - taken_before);
+    $display("issue stalls: same set %0d, update pending %0d, queue room %0d; walk waiting %0d",
+             stall_hold, stall_image, stall_room, walk_waits);
     if (walk_reads.size() != SETS || sweep_reads.size() != SETS)
       fail($sformatf("the walk read %0d of %0d sets, %0d of them in its sweep", walk_reads.size(),
                      SETS, sweep_reads.size()));
@@ -2475,6 +2501,74 @@ module tb_engine_lookup;
     if (lost_ways(lost_of(link_down_want)) != 0)
       fail($sformatf("%0d ways of a lost home left after the walk",
                      lost_ways(lost_of(link_down_want))));
+  endtask
+
+  // Every way of some sets holds a line of the home that is then lost, in all four clusters of
+  // three sets in four and in one to three clusters of the others, so the lost ways of the slice
+  // outnumber the copies of any one cluster. With a broadcast way, one cluster of each set keeps a
+  // broadcast way with a count in place of one line, and the walk leaves it as it was.
+  localparam int FULL_SETS = 160;
+
+  task automatic fill_way(input int cluster, input int set, input int way, input entry_t value);
+    race_cluster = cluster;
+    race_set = set;
+    race_way = way;
+    race_mask = '1;
+    race_value = value;
+    race_write_due = 1;
+    while (race_write_due) run(1, 0, 0);
+    race_way = -1;
+  endtask
+
+  task automatic walk_full(input bit traffic, input bit bcast);
+    int link;
+    int home;
+    int sets[$];
+    int bcast_keys[$];
+    entry_t bcast_values[$];
+    link = $urandom_range(2);
+    home = (SOCKET + link + 1) % 4;
+    for (int set = 0; set < SETS - 1; set++) sets.push_back(set);
+    sets.shuffle();
+    // the last set of the first pass is full, so its ways are taken after the sweep has ended
+    sets.push_front(SETS - 1);
+    /*verilator unroll_disable*/ for (int position = 0; position < FULL_SETS; position++) begin
+      int set;
+      int clusters;
+      set = sets[position];
+      clusters = position % 4 != 3 ? CLUSTERS : 1 + $urandom_range(CLUSTERS - 2);
+      /*verilator unroll_disable*/ for (int cluster = 0; cluster < clusters; cluster++) begin
+        int bcast_way;
+        bcast_way = bcast && cluster == position % clusters ? $urandom_range(WAYS - 1) : -1;
+        /*verilator unroll_disable*/ for (int way = 0; way < WAYS; way++) begin
+          entry_t value;
+          value = '0;
+          if (way == bcast_way) begin
+            value[36:35] = 2'd3;
+            value[7:0] = 8'(1 + $urandom_range(253));
+            bcast_keys.push_back(key_of(cluster, set, way));
+            bcast_values.push_back(value);
+          end else begin
+            value[36:35] = 2'(1 + $urandom_range(1));
+            value[34:27] = 8'(1 << $urandom_range(7));
+            value[26:0] = 27'(home) << 25 | 27'($urandom_range(20'hf_ffff)) << 5 | 27'h100
+                | 27'(way);
+          end
+          fill_way(cluster, set, way, value);
+        end
+      end
+    end
+    drain();
+    run(20, 0, 0);
+    walk_run(traffic, 1, link);
+    foreach (bcast_keys[position]) begin
+      if (value_at(bcast_keys[position]) != bcast_values[position])
+        fail($sformatf("broadcast way %0d changed from %h to %h by the walk", bcast_keys[position],
+                       bcast_values[position], value_at(bcast_keys[position])));
+    end
+    if (bcast && bcast_keys.size() < FULL_SETS / 2)
+      fail($sformatf("only %0d broadcast ways placed", bcast_keys.size()));
+    $display("broadcast ways kept %0d", bcast_keys.size());
   endtask
 
   // An operation whose last completion write changes the presence bits of its way ends in the
@@ -2692,6 +2786,7 @@ module tb_engine_lookup;
     dec_walk_taken = '0;
     link_down = '0;
     walk_take_percent = 100;
+    walk_one_take = 0;
     reset_model();
     rst = 1;
     do_reset(5);
@@ -2895,6 +2990,15 @@ module tb_engine_lookup;
                single_flips,
                injections_placed - single_flips
                ));
+      end
+      "walk_full", "walk_bcast": begin
+        hot_percent = 20;
+        walk_one_take = 1;
+        run(cycles_limit, 1, 0);
+        quiet();
+        walk_full(mode == "walk_full", mode == "walk_bcast");
+        $display("walk offers %0d taken %0d, lost requests %0d", walk_offers, walk_taken,
+                 lost_requests);
       end
       "walk", "walk_traffic", "walk_two": begin
         hot_percent = 20;
