@@ -58,13 +58,26 @@ class kmr_case_reader;
     return value ^ (value >> 31);
   endfunction
 
+  // Where both set hashes end low enough, the tag steps above them and the lines also share one
+  // directory set, so that a reduced configuration evicts directory ways as well.
   static function bit [`KMR_LINE_W-1:0] alias_line(int index);
-    bit [  `KMR_LINE_W-1:0] line;
+    localparam int SF_LOW = `KMR_SF_SET_W + 2;
+    localparam int SF_TOP = 3 * `KMR_SF_SET_W + 2;
+    localparam int DIR_TOP = 3 * `KMR_DIR_SET_W + 2;
+    localparam int BOTH_TOP = SF_TOP > DIR_TOP ? SF_TOP : DIR_TOP;
+    bit [`KMR_LINE_W-1:0] line = '0;
     bit [`KMR_SF_SET_W-1:0] set = alias_set[`KMR_SF_SET_W-1:0];
-    line = '0;
+    bit [63:0] tag = 64'h5a00 + 64'(index) * 64'hb3;
+    if (BOTH_TOP + 12 <= 38) begin
+      for (int bit_index = BOTH_TOP; bit_index <= 37; bit_index++) begin
+        line[bit_index] = tag[bit_index-BOTH_TOP];
+      end
+      line[SF_LOW-1:2] = set;
+    end else begin
+      line[37:SF_LOW]  = tag[37-SF_LOW:0];
+      line[SF_LOW-1:2] = set ^ `KMR_SF_SET_OF(line);
+    end
     line[`KMR_LINE_HOME] = alias_home[1:0];
-    line[37:13] = 25'h0_5a00 + 25'(index) * 25'h0_0b3;
-    line[12:2] = set ^ line[23:13] ^ line[34:24];
     return with_slice(line, alias_slice);
   endfunction
 

@@ -164,6 +164,7 @@ module kmr_cluster_model
   longint requests_sent[4];
   longint snoops_seen[8];
   longint snoops_from_invalid;
+  longint snoops_after_evict;
   longint snoops_dropped;
   longint forwards_sent;
   longint fills;
@@ -294,10 +295,10 @@ module kmr_cluster_model
         SOCKET, CLUSTER, loads, load_hits, stores, store_hits, evicts, requests_sent[0],
         requests_sent[1], requests_sent[2], requests_sent[3]);
     $display(
-        "cluster %0d.%0d: snoops %0d/%0d/%0d/%0d/%0d (%0d from I), forwards %0d, fills %0d, grants %0d, errors %0d, latency mean %0d max %0d",
+        "cluster %0d.%0d: snoops %0d/%0d/%0d/%0d/%0d (%0d from I, %0d after an Evict), forwards %0d, fills %0d, grants %0d, errors %0d, latency mean %0d max %0d",
         SOCKET, CLUSTER, snoops_seen[0], snoops_seen[1], snoops_seen[2], snoops_seen[3],
-        snoops_seen[4], snoops_from_invalid, forwards_sent, fills, grants, error_completions,
-        latency_count != 0 ? latency_sum / latency_count : 0, latency_max);
+        snoops_seen[4], snoops_from_invalid, snoops_after_evict, forwards_sent, fills, grants,
+        error_completions, latency_count != 0 ? latency_sum / latency_count : 0, latency_max);
   endfunction
 
   // message builders
@@ -580,15 +581,16 @@ module kmr_cluster_model
         compack(reqid);
       end
 
-      // the core keeps an evicted line until this Comp, unless a snoop took it
+      // the core gave the line up when it sent the Evict
       EVICT: begin
         if (state != CORE_I)
           protocol_error($sformatf("Comp for Evict %0d with state %0d", reqid, state));
         if (error) error_completions++;
-        if (holds(core, request.line)) begin
-          if (tracked(core)) check(kmr_ref_evict(SOCKET, CLUSTER, core, longint'(request.line)));
-          cache[core].delete(request.line);
-        end
+        if (holds(core, request.line))
+          protocol_error(
+              $sformatf(
+              "Comp for Evict %0d of line %h finds the core holding it", reqid, request.line));
+        if (tracked(core)) check(kmr_ref_evict_done(SOCKET, CLUSTER, core, longint'(request.line)));
         complete(reqid);
         free_request(reqid);
       end
@@ -693,7 +695,9 @@ module kmr_cluster_model
     old_state = copy.state;
     if (old_state == CORE_I) begin
       snoops_from_invalid++;
-      if (op != SNP_INV)
+      if (pending[core].exists(line) && requests[pending[core][line]].op == EVICT)
+        snoops_after_evict++;
+      else if (op != SNP_INV)
         protocol_error(
             $sformatf(
             "snoop opcode %0d of line %h to core %0d, which does not hold it", op, line, core));
@@ -887,6 +891,12 @@ module kmr_cluster_model
         evicts++;
         issue(core, line, state == CORE_M ? WRITE_BACK : EVICT, OP_NONE, msg);
         sent = 1'b1;
+
+        // a clean line is gone from the cycle its Evict is sent
+        if (state != CORE_M) begin
+          if (tracked(core)) check(kmr_ref_evict(SOCKET, CLUSTER, core, longint'(line)));
+          cache[core].delete(line);
+        end
       end
     endcase
     void'(operations[core].pop_front());

@@ -22,6 +22,7 @@ typedef struct {
   int held_sockets;
   uint8_t state[KMR_REF_ALL_CORES];
   uint8_t poison[KMR_REF_ALL_CORES];
+  uint8_t evicting[KMR_REF_ALL_CORES];
   uint64_t version[KMR_REF_ALL_CORES];
 } line_t;
 
@@ -235,6 +236,13 @@ static int check_poison(line_t *entry, int index, const char *what) {
               what, (unsigned long long)entry->line, core_name(index));
 }
 
+/* a core with an Evict outstanding has no other request for the line, so nothing may grant it the line */
+static int check_not_evicting(const line_t *entry, int index, const char *what) {
+  if (!entry->evicting[index]) return KMR_REF_OK;
+  return fail(KMR_REF_ERR_STATE, "%s of line 0x%010llx to %s, whose Evict of the line has no Comp yet", what,
+              (unsigned long long)entry->line, core_name(index));
+}
+
 static int prepare(int socket, int cluster, int core, long long line, line_t **entry, int *index,
                    const char *event) {
   *index = core_index(socket, cluster, core);
@@ -318,6 +326,7 @@ int kmr_ref_fill(int socket, int cluster, int core, long long line, int state, c
   uint64_t version;
   if ((rc = prepare(socket, cluster, core, line, &entry, &index, "fill"))) return rc;
   counters[KMR_REF_CNT_FILLS]++;
+  if ((rc = check_not_evicting(entry, index, "fill"))) return rc;
 
   /* an error fill grants no state and leaves the core's copy as it was */
   if (error) {
@@ -355,6 +364,7 @@ int kmr_ref_grant(int socket, int cluster, int core, long long line, int state) 
   int index, rc;
   if ((rc = prepare(socket, cluster, core, line, &entry, &index, "grant"))) return rc;
   counters[KMR_REF_CNT_GRANTS]++;
+  if ((rc = check_not_evicting(entry, index, "dataless grant"))) return rc;
   if (state != KMR_REF_E)
     return fail(KMR_REF_ERR_STATE, "dataless grant of line 0x%010llx to %s in state %d",
                 (unsigned long long)entry->line, core_name(index), state);
@@ -379,6 +389,12 @@ int kmr_ref_snoop(int socket, int cluster, int core, long long line, int op, int
     return fail(KMR_REF_ERR_ARGUMENT, "snoop response with opcode %d", op);
   counters[KMR_REF_CNT_SNOOPS]++;
   old = entry->state[index];
+
+  /* a core that has sent Evict answers from I, and the bridge must serve the snoop without it */
+  if (entry->evicting[index]) {
+    counters[KMR_REF_CNT_EVICT_SNOOPS]++;
+    if (op != KMR_REF_SNP_INV) counters[KMR_REF_CNT_EVICT_SNOOPS_DATA]++;
+  }
 
   /* the transition the core must make */
   expect_data = 0;
@@ -427,10 +443,28 @@ int kmr_ref_evict(int socket, int cluster, int core, long long line) {
   int index, rc;
   if ((rc = prepare(socket, cluster, core, line, &entry, &index, "evict"))) return rc;
   counters[KMR_REF_CNT_EVICTS]++;
+  if (entry->evicting[index])
+    return fail(KMR_REF_ERR_STATE, "second Evict of line 0x%010llx by %s before the Comp of the first",
+                (unsigned long long)entry->line, core_name(index));
   if (entry->state[index] != KMR_REF_S && entry->state[index] != KMR_REF_E)
     return fail(KMR_REF_ERR_LOST, "clean eviction of line 0x%010llx by %s in %s", (unsigned long long)entry->line,
                 core_name(index), state_name[entry->state[index]]);
   set_state(entry, index, KMR_REF_I);
+  entry->evicting[index] = 1;
+  return KMR_REF_OK;
+}
+
+int kmr_ref_evict_done(int socket, int cluster, int core, long long line) {
+  line_t *entry;
+  int index, rc;
+  if ((rc = prepare(socket, cluster, core, line, &entry, &index, "Comp of an Evict"))) return rc;
+  if (!entry->evicting[index])
+    return fail(KMR_REF_ERR_STATE, "Comp of an Evict of line 0x%010llx to %s, which sent no Evict",
+                (unsigned long long)entry->line, core_name(index));
+  entry->evicting[index] = 0;
+  if (entry->state[index] != KMR_REF_I)
+    return fail(KMR_REF_ERR_STATE, "Comp of an Evict of line 0x%010llx finds %s holding it in %s",
+                (unsigned long long)entry->line, core_name(index), state_name[entry->state[index]]);
   return KMR_REF_OK;
 }
 
@@ -486,7 +520,9 @@ int kmr_ref_exclude(int socket, int cluster, int core) {
   excluded[index] = 1;
   for (slot = 0; slot < table_size; slot++) {
     line_t *entry = table[slot];
-    if (!entry || entry->state[index] == KMR_REF_I) continue;
+    if (!entry) continue;
+    entry->evicting[index] = 0;
+    if (entry->state[index] == KMR_REF_I) continue;
     drop_copy(entry, index);
   }
   return KMR_REF_OK;
@@ -552,6 +588,7 @@ int kmr_ref_reset_socket(int socket) {
     }
     if (entry->held_sockets >> socket & 1) entry->may_poison = 1;
     for (index = 0; index < KMR_REF_ALL_CORES; index++) {
+      if (socket_of(index) == socket) entry->evicting[index] = 0;
       if (entry->state[index] == KMR_REF_I) continue;
       if (socket_of(index) == socket) {
         drop_copy(entry, index);
@@ -631,8 +668,12 @@ int kmr_ref_final(void) {
     line_t *entry = table[slot];
     int owner = -1;
     if (!entry) continue;
-    for (index = 0; index < KMR_REF_ALL_CORES; index++)
+    for (index = 0; index < KMR_REF_ALL_CORES; index++) {
+      if (entry->evicting[index])
+        return fail(KMR_REF_ERR_STATE, "Evict of line 0x%010llx by %s never received its Comp",
+                    (unsigned long long)entry->line, core_name(index));
       if (entry->state[index] == KMR_REF_M) owner = index;
+    }
     if (owner >= 0 || entry->lost || entry->undefined) continue;
     if (entry->mem_poison && !entry->may_poison)
       return fail(KMR_REF_ERR_LOST, "line 0x%010llx ends poisoned in memory with no value lost",
@@ -656,13 +697,14 @@ const char *kmr_ref_summary(void) {
   snprintf(summary, sizeof summary,
            "messages %lld, loads checked %lld (%lld poisoned), stores %lld, fills %lld (%lld poisoned), grants %lld, "
            "snoops %lld, evicts %lld, writebacks %lld (%lld cancelled), memory writes %lld, memory reads %lld "
-           "(%lld stale), lines %lld (%lld lost), errors %lld",
+           "(%lld stale), lines %lld (%lld lost), snoops after an Evict %lld (%lld not SnpInv), errors %lld",
            counters[KMR_REF_CNT_MESSAGES], counters[KMR_REF_CNT_LOADS], counters[KMR_REF_CNT_LOADS_POISONED],
            counters[KMR_REF_CNT_STORES], counters[KMR_REF_CNT_FILLS], counters[KMR_REF_CNT_FILLS_POISONED],
            counters[KMR_REF_CNT_GRANTS], counters[KMR_REF_CNT_SNOOPS], counters[KMR_REF_CNT_EVICTS],
            counters[KMR_REF_CNT_WRITEBACKS], counters[KMR_REF_CNT_WRITEBACKS_CANCELLED],
            counters[KMR_REF_CNT_MEM_WRITES], counters[KMR_REF_CNT_MEM_READS], counters[KMR_REF_CNT_MEM_READS_STALE],
-           counters[KMR_REF_CNT_LINES], counters[KMR_REF_CNT_LINES_LOST], counters[KMR_REF_CNT_ERRORS]);
+           counters[KMR_REF_CNT_LINES], counters[KMR_REF_CNT_LINES_LOST], counters[KMR_REF_CNT_EVICT_SNOOPS],
+           counters[KMR_REF_CNT_EVICT_SNOOPS_DATA], counters[KMR_REF_CNT_ERRORS]);
   return summary;
 }
 

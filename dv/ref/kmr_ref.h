@@ -57,7 +57,9 @@ extern "C" {
 #define KMR_REF_CNT_ERRORS 14
 #define KMR_REF_CNT_LINES 15
 #define KMR_REF_CNT_LINES_LOST 16
-#define KMR_REF_COUNTERS 17
+#define KMR_REF_CNT_EVICT_SNOOPS 17
+#define KMR_REF_CNT_EVICT_SNOOPS_DATA 18
+#define KMR_REF_COUNTERS 19
 
 /* options */
 #define KMR_REF_OPT_STRICT_MEM_READ 0
@@ -80,7 +82,9 @@ int kmr_ref_fill(int socket, int cluster, int core, long long line, int state, c
 int kmr_ref_grant(int socket, int cluster, int core, long long line, int state);
 int kmr_ref_snoop(int socket, int cluster, int core, long long line, int op, int new_state, int has_data,
                   const uint32_t *data, int poison);
+/* an Evict is reported when the core sends it, and its Comp when it arrives */
 int kmr_ref_evict(int socket, int cluster, int core, long long line);
+int kmr_ref_evict_done(int socket, int cluster, int core, long long line);
 int kmr_ref_writeback(int socket, int cluster, int core, long long line, const uint32_t *data, int poison,
                       int cancelled);
 int kmr_ref_exclude(int socket, int cluster, int core);

@@ -30,6 +30,8 @@ package kmr_ref_pkg;
   localparam int KMR_REF_CNT_ERRORS = 14;
   localparam int KMR_REF_CNT_LINES = 15;
   localparam int KMR_REF_CNT_LINES_LOST = 16;
+  localparam int KMR_REF_CNT_EVICT_SNOOPS = 17;
+  localparam int KMR_REF_CNT_EVICT_SNOOPS_DATA = 18;
 
   // options
   localparam int KMR_REF_OPT_STRICT_MEM_READ = 0;
@@ -101,6 +103,12 @@ package kmr_ref_pkg;
     input int poison
   );
   import "DPI-C" function int kmr_ref_evict(
+    input int socket,
+    input int cluster,
+    input int core,
+    input longint line
+  );
+  import "DPI-C" function int kmr_ref_evict_done(
     input int socket,
     input int cluster,
     input int core,

@@ -230,6 +230,13 @@ module kmr_sys_env
 
   initial begin
     void'(kmr_ref_init());
+    void'(kmr_sys_image_pkg::kmr_sys_image_sizes(
+        `KMR_SF_SLICE_SETS,
+        `KMR_SF_WAYS * `KMR_SF_DATA_W,
+        1 << `KMR_DIR_SET_W,
+        `KMR_DIR_WAYS,
+        `KMR_DIR_DATA_W
+    ));
     for (int s = 0; s < SOCKETS; s++) begin
       link_enable[s] = 7;
       for (int k = 0; k < `KMR_LINKS; k++) if (pair_of(s, k) < 0) link_enable[s] &= ~(1 << k);
@@ -1009,6 +1016,7 @@ module kmr_sys_env
         race_issue(first, line);
       end
       wait_idle();
+      check_inclusion($sformatf("after race %s at offset %0d", name, offset));
       request_window(first, line, first_sent, first_answered);
       request_window(second, line, second_sent, second_answered);
       if (first_sent >= 0 && second_sent >= 0 && first_sent <= second_answered &&
@@ -1031,7 +1039,7 @@ module kmr_sys_env
   // fixed-seed random traffic from every core over a pool of lines
   // The traffic pauses every +inclusion_every operations per core (50 by default) for an inclusion
   // check.
-  task automatic test_random(line_t lines[$], int count, int latency_limit);
+  task automatic run_random(line_t lines[$], int count, int latency_limit);
     int every;
     int done = 0;
     if (!$value$plusargs("inclusion_every=%d", every)) every = 50;
@@ -1045,6 +1053,10 @@ module kmr_sys_env
       check_inclusion($sformatf("after %0d operations per core", done));
     end
     if (lines.size() <= 64) coherence_sweep(lines, 0, 3, 7);
+  endtask
+
+  task automatic test_random(line_t lines[$], int count, int latency_limit);
+    run_random(lines, count, latency_limit);
     finish_test();
   endtask
 

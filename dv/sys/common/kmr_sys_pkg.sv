@@ -430,23 +430,28 @@ package kmr_sys_pkg;
     return `KMR_DIR_SET_OF(line);
   endfunction
 
-  // the index-th line of one snoop filter set of one slice, homed at home
+  // The index-th line of one snoop filter set of one slice, homed at home. The tag steps in the bits
+  // above the set field, and the set field then cancels the hash of those bits.
   function automatic line_t sf_alias_line(int home, int slice, int set, int index);
+    localparam int LOW = `KMR_SF_SET_W + 2;
     line_t line = '0;
     bit [`KMR_SF_SET_W-1:0] wanted = set[`KMR_SF_SET_W-1:0];
+    bit [LINE_W-1:0] tag = LINE_W'(25'h1_2c00 + 25'(index) * 25'h0_00d5);
+    line[37:LOW] = tag[37-LOW:0];
+    line[LOW-1:2] = wanted ^ `KMR_SF_SET_OF(line);
     line[`KMR_LINE_HOME] = home[1:0];
-    line[37:13] = 25'h1_2c00 + 25'(index) * 25'h0_0d5;
-    line[12:2] = wanted ^ line[23:13] ^ line[34:24];
     return with_slice(line, slice);
   endfunction
 
   // the index-th line of one directory set of one slice, homed at home
   function automatic line_t dir_alias_line(int home, int slice, int set, int index);
+    localparam int LOW = `KMR_DIR_SET_W + 2;
     line_t line = '0;
     bit [`KMR_DIR_SET_W-1:0] wanted = set[`KMR_DIR_SET_W-1:0];
+    bit [LINE_W-1:0] tag = LINE_W'(24'h12_3400 + 24'(index) * 24'h00_01b7);
+    line[37:LOW] = tag[37-LOW:0];
+    line[LOW-1:2] = wanted ^ `KMR_DIR_SET_OF(line);
     line[`KMR_LINE_HOME] = home[1:0];
-    line[37:14] = 24'h12_3400 + 24'(index) * 24'h00_01b7;
-    line[13:2] = wanted ^ line[25:14] ^ line[37:26];
     return with_slice(line, slice);
   endfunction
 

@@ -60,9 +60,9 @@ module kmr_sys4_race_count
   localparam int W_SF_EVICT = 10;
   localparam int W_REMOTE_READ = 11;
 
-  // snoop ids name the LTT entry, and eviction entries sit at 80 to 95
-  localparam int EVICTION_ENTRY_LO = 80;
-  localparam int SNOOP_ENTRY_LO = 64;
+  // snoop ids name the LTT entry, request entries first, then snoop and eviction entries
+  localparam int SNOOP_ENTRY_LO = `KMR_LTT_REQ_ENTRIES;
+  localparam int EVICTION_ENTRY_LO = `KMR_LTT_REQ_ENTRIES + `KMR_LTT_SNP_ENTRIES;
   localparam int TAGS = 256;
   localparam int IDS = 1 << `KMR_REQID_W;
   localparam longint EVICT_NEAR = 64;
@@ -100,6 +100,8 @@ module kmr_sys4_race_count
   longint behind_read_after_write;
   longint passing_chained;
   longint same_set_pairs;
+  longint sf_evictions;
+  longint dir_evictions;
 
   request_t requests[SOCKETS][CLUSTERS][IDS];
   int open_windows[longint];
@@ -300,6 +302,7 @@ module kmr_sys4_race_count
       open_window(W_CROSS, s, line);
     end else if (op == OP_SNP_INV && entry >= EVICTION_ENTRY_LO) begin
       if (!eviction_answers.exists(key)) begin
+        sf_evictions++;
         if (open_of(
                 W_FORWARD, s, line
             ) > 0 || open_of(
@@ -439,6 +442,8 @@ module kmr_sys4_race_count
         if (op == LOP_SNP_INV && open_of(W_REMOTE_READ, f, line) == 1 && open_of(W_READ, f, line) == 0 &&
             reads_of(t, f, line) == 1)
           hit(RC_DIR_EVICT);
+        if (op == LOP_SNP_INV && open_of(W_REMOTE_READ, f, line) == 0 && open_of(W_READ, f, line) == 0)
+          dir_evictions++;
         home_arrives(t, line, snoop.invalidating);
       end
       LOP_SNP_RESP: begin
@@ -524,6 +529,11 @@ module kmr_sys4_race_count
     return hits[index];
   endfunction
 
+  // back-invalidations of snoop filter victims, and home SnpInv messages that no read explains
+  function automatic longint evictions_of(bit directory);
+    return directory ? dir_evictions : sf_evictions;
+  endfunction
+
   function automatic void report();
     for (int index = 0; index < CLASSES_RACE; index++)
     $display("RACE CLASS %0d (%s): %0d", index + 1, class_title(index), hits[index]);
@@ -531,6 +541,8 @@ module kmr_sys4_race_count
         "RACE CLASS detail: WriteBack before WbGo %0d, between WbGo and WbData %0d, socket WriteBack %0d; snoop filter eviction against a request %0d, a home snoop %0d, a busy line %0d; request behind a socket WriteBack %0d, memory read after a write %0d; snoop passing chained requests %0d, same-set requests %0d",
         writeback_before, writeback_between, writeback_after, sf_evict_request, sf_evict_snoop,
         sf_evict_busy, behind_request, behind_read_after_write, passing_chained, same_set_pairs);
+    $display("EVICTIONS snoop filter victims %0d, directory back-invalidation snoops %0d",
+             sf_evictions, dir_evictions);
   endfunction
 
   initial begin
@@ -545,6 +557,8 @@ module kmr_sys4_race_count
     behind_read_after_write = 0;
     passing_chained = 0;
     same_set_pairs = 0;
+    sf_evictions = 0;
+    dir_evictions = 0;
     rst_seen = '0;
     foreach (requests[s, c, id]) requests[s][c][id].valid = 1'b0;
     foreach (next_new[p, d]) next_new[p][d] = 0;

@@ -8,6 +8,7 @@ module tb_four_socket
   localparam int SOCKETS = 4;
   localparam int PAIRS = 6;
   localparam longint COMPLETION_LIMIT = 4000;
+  localparam longint FORWARD_LIMIT = 14;
   localparam real LOOKUP_LIMIT = 0.9;
   localparam real LINK_LOSS_LIMIT = 0.05;
   localparam real REMOTE_RATE_BUDGET = 1.3;
@@ -20,6 +21,7 @@ module tb_four_socket
   localparam int DIR_ENTRY_BITS = `KMR_DIR_ENTRY_W;
   localparam int PHY_OK = 0;
   localparam int PHY_FAIL = 1;
+  localparam int ALIAS_LINES = 2 * `KMR_SF_WAYS;
 
   // race classes as the race counter numbers them
   localparam int RACE_FORWARD = 0;
@@ -377,7 +379,7 @@ module tb_four_socket
     u_env.start_system();
     for (int s = 0; s < SOCKETS; s++) u_env.apb_write(s, REG_PERF_CTRL, 32'h3);
     u_env.hot_pool(lines);
-    kmr_case_reader::alias_pool(aliases, 40);
+    kmr_case_reader::alias_pool(aliases, ALIAS_LINES);
     foreach (aliases[i]) lines.push_back(aliases[i]);
 
     injecting = 1'b1;
@@ -544,22 +546,23 @@ module tb_four_socket
   // two sockets park cross-cluster reads on sets that their own escalated reads filled, while
   // home snoops for those lines cross
   task automatic parked_alias_crossed();
+    localparam int WAYS = `KMR_SF_WAYS;
     line_t lines[$];
     u_env.hang_limit = 40000;
     u_env.start_system();
-    kmr_case_reader::alias_pool(lines, 40);
-    for (int i = 0; i < 20; i++) begin
+    kmr_case_reader::alias_pool(lines, 2 * WAYS);
+    for (int i = 0; i < WAYS; i++) begin
       u_env.ld(0, 0, i % CORES, lines[i]);
-      u_env.ld(0, 1, i % CORES, lines[20+i]);
-      u_env.ld(1, 0, i % CORES, lines[20+i]);
+      u_env.ld(0, 1, i % CORES, lines[WAYS+i]);
+      u_env.ld(1, 0, i % CORES, lines[WAYS+i]);
       u_env.ld(1, 1, i % CORES, lines[i]);
     end
     u_env.wait_idle();
-    for (int i = 0; i < 20; i++) begin
+    for (int i = 0; i < WAYS; i++) begin
       u_env.ld(0, 1, i % CORES, lines[i]);
-      u_env.ld(1, 1, i % CORES, lines[20+i]);
+      u_env.ld(1, 1, i % CORES, lines[WAYS+i]);
       u_env.st(0, 2, i % CORES, lines[i]);
-      u_env.st(1, 2, i % CORES, lines[20+i]);
+      u_env.st(1, 2, i % CORES, lines[WAYS+i]);
     end
     u_env.wait_idle();
     u_env.coherence_sweep(lines, 3, 3, 7);
@@ -1065,9 +1068,30 @@ module tb_four_socket
         u_env.race_sweep(which, 1, 2900, setup, u_env.race_op(0, 0, 0, CMD_EVICT), u_env.race_op(
                          2, 1, 0, CMD_LOAD), -40, 40);
       end
+
+      // the holder of a clean line sends Evict while a read of its own cluster, or of another
+      // cluster, is about to be served from it
+      "race_forward_vs_evict": begin
+        setup.push_back(u_env.race_op(0, 0, 0, CMD_LOAD));
+        u_env.race_sweep(which, 1, 3000, setup, u_env.race_op(0, 0, 1, CMD_LOAD), u_env.race_op(
+                         0, 0, 0, CMD_EVICT), -40, 40);
+      end
+      "race_cross_cluster_vs_evict": begin
+        setup.push_back(u_env.race_op(0, 0, 0, CMD_LOAD));
+        u_env.race_sweep(which, 1, 3100, setup, u_env.race_op(0, 2, 1, CMD_LOAD), u_env.race_op(
+                         0, 0, 0, CMD_EVICT), -40, 40);
+      end
       default: fail($sformatf("unknown race '%s'", which));
     endcase
-    if (u_races.hits_of(race_class_of(which)) == 0)
+
+    // a snoop that needs the data of a core that has sent Evict is seen by the reference model
+    if (which == "race_forward_vs_evict" || which == "race_cross_cluster_vs_evict") begin
+      $display("RACE %s: %0d snoops reached a core after its Evict, %0d of them not SnpInv", which,
+               kmr_ref_counter(KMR_REF_CNT_EVICT_SNOOPS),
+               kmr_ref_counter(KMR_REF_CNT_EVICT_SNOOPS_DATA));
+      if (kmr_ref_counter(KMR_REF_CNT_EVICT_SNOOPS_DATA) == 0)
+        fail($sformatf("race %s never sent a forward or data snoop to a core after its Evict", which));
+    end else if (u_races.hits_of(race_class_of(which)) == 0)
       fail($sformatf("race %s never hit its race class (%0d)", which, race_class_of(which) + 1));
     u_env.finish_test();
   endtask
@@ -1247,6 +1271,7 @@ module tb_four_socket
                                              $sformatf("offset %0d", offset));
       $display("RACE race_sf_evict_vs_forward offset %0d: %0d lines back-invalidated", offset,
                count);
+      u_env.check_inclusion($sformatf("after the eviction at offset %0d", offset));
       if (count == 0)
         fail($sformatf(
              "offset %0d: a read into a full snoop filter set back-invalidated none of its lines",
@@ -1289,6 +1314,7 @@ module tb_four_socket
       u_env.wait_idle();
       for (int i = 0; i < WAYS; i++)
         u_env.expect_only(3, i % CLUSTERS, i % CORES, lines[i], $sformatf("offset %0d", offset));
+      u_env.check_inclusion($sformatf("after the crossing at offset %0d", offset));
       foreach (lines[i]) swept.push_back(lines[i]);
       sweeps++;
     end
@@ -1341,6 +1367,7 @@ module tb_four_socket
         count += int'(link_messages_since(1, i < HALF ? 0 : 3, LOP_SNP_INV, lines[i], start) != 0);
       $display("RACE race_dir_evict_vs_request offset %0d: %0d upgraded lines back-invalidated",
                offset, count);
+      u_env.check_inclusion($sformatf("after the directory eviction at offset %0d", offset));
       evicted += count;
       foreach (lines[i]) swept.push_back(lines[i]);
       sweeps++;
@@ -1957,6 +1984,104 @@ module tb_four_socket
     u_env.finish_test();
   endtask
 
+  // idle forwards inside a cluster on every socket, request on the REQ wire to snoop on the SNP wire
+  task automatic intra_cluster_forward();
+    longint worst = 0;
+
+    u_env.start_system();
+    for (int s = 0; s < SOCKETS; s++) begin
+      line_t line = u_env.home_line((s + s / 2) % SOCKETS, 500 + s);
+      int cluster = s;
+      int holder = s;
+      int requester = (s + 3) % CORES;
+      bit unique_op = s[0];
+      longint latency;
+
+      u_env.ld(s, cluster, holder, line);
+      u_env.wait_idle();
+      u_env.expect_state(s, cluster, holder, line, CORE_E, "forward setup");
+      u_env.step(200);
+      u_env.start_log();
+      if (unique_op) u_env.st(s, cluster, requester, line);
+      else u_env.ld(s, cluster, requester, line);
+      u_env.wait_idle();
+      if (forward_samples.size() != 1 ||
+          forward_samples[0].op != (unique_op ? OP_SNP_FWD_UNIQUE : OP_SNP_FWD_SHARED) ||
+          forward_samples[0].line != line)
+        fail($sformatf(
+             "%s of line %h by core %0d.%0d.%0d produced %0d forwarding snoops",
+             unique_op ? "ReadUnique" : "ReadShared",
+             line,
+             s,
+             cluster,
+             requester,
+             forward_samples.size()
+             ));
+      latency = forward_samples[0].snoop_cycle - forward_samples[0].request_cycle;
+      $display("forward on socket %0d (%s, line %h, home %0d): %0d cycles", s,
+               unique_op ? "SnpFwdUnique" : "SnpFwdShared", line, home_of(line), latency);
+      if (latency > worst) worst = latency;
+      if (unique_op) begin
+        u_env.expect_state(s, cluster, requester, line, CORE_M, "forwarded ReadUnique");
+        u_env.expect_only(s, cluster, requester, line, "forwarded ReadUnique");
+      end else begin
+        u_env.expect_state(s, cluster, requester, line, CORE_S, "forwarded ReadShared");
+        u_env.expect_state(s, cluster, holder, line, CORE_S, "forwarded ReadShared");
+      end
+    end
+    $display("MEASURED forward_latency %0d", worst);
+    if (worst > FORWARD_LIMIT)
+      fail($sformatf(
+           "idle intra-cluster forward took %0d cycles, the specification's limit is %0d",
+           worst,
+           FORWARD_LIMIT
+           ));
+    u_env.finish_test();
+  endtask
+
+  // Random traffic over lines of one snoop filter set. Where the set hashes leave room, the lines
+  // also share one directory set, and then the reduced sizes must evict directory ways as well.
+  task automatic random_alias(int count);
+    line_t lines[$];
+    bit one_directory_set = 1'b1;
+    kmr_case_reader::alias_pool(lines, ALIAS_LINES);
+    foreach (lines[i]) if (dir_set_of(lines[i]) != dir_set_of(lines[0])) one_directory_set = 1'b0;
+    u_env.run_random(lines, count, 4000);
+    $display("MEASURED alias_evictions snoop filter %0d, directory %0d (%0d lines, %0d ways)",
+             u_races.evictions_of(1'b0), u_races.evictions_of(1'b1), ALIAS_LINES, `KMR_SF_WAYS);
+    if (u_races.evictions_of(1'b0) == 0)
+      fail($sformatf("%0d lines of one snoop filter set caused no snoop filter eviction", ALIAS_LINES));
+    if (one_directory_set && ALIAS_LINES > `KMR_DIR_WAYS && u_races.evictions_of(1'b1) == 0)
+      fail($sformatf("%0d lines of one directory set caused no directory eviction", ALIAS_LINES));
+    u_env.finish_test();
+  endtask
+
+  // The hot and aliasing lines under backpressure: cluster credits of one or two per down channel
+  // returned at half rate, slow snoop answers and forwards, and memory that stalls its channels. The
+  // completion bound assumes a faster environment, so only the hang limit applies.
+  task automatic random_backpressure(int count);
+    line_t lines[$];
+    line_t aliases[$];
+    u_env.hang_limit = 60000;
+    u_env.all_clusters_knob(KNOB_SNP_CREDITS, 1);
+    u_env.all_clusters_knob(KNOB_RSP_CREDITS, 2);
+    u_env.all_clusters_knob(KNOB_DAT_CREDITS, 2);
+    u_env.all_clusters_knob(KNOB_CREDIT_SKIP, 50);
+    u_env.all_clusters_knob(KNOB_SNOOP_DELAY_MAX, 12);
+    u_env.all_clusters_knob(KNOB_FORWARD_DELAY, 8);
+    u_env.all_memory_knob(MEM_READY_PERCENT, 40);
+    u_env.all_memory_knob(MEM_READ_LATENCY, 80);
+    u_env.all_memory_knob(MEM_READ_JITTER, 60);
+    u_env.all_memory_knob(MEM_WRITE_LATENCY, 80);
+    u_env.all_memory_knob(MEM_WRITE_JITTER, 60);
+    u_env.hot_pool(lines);
+    kmr_case_reader::alias_pool(aliases, ALIAS_LINES);
+    foreach (aliases[i]) lines.push_back(aliases[i]);
+    u_env.run_random(lines, count, 0);
+    u_env.coherence_sweep(lines, 0, 3, 7);
+    u_env.finish_test();
+  endtask
+
   initial begin
     line_t lines[$];
     string path;
@@ -1970,10 +2095,9 @@ module tb_four_socket
         u_env.hot_pool(lines);
         u_env.test_random(lines, count, 4000);
       end
-      "random_alias": begin
-        kmr_case_reader::alias_pool(lines, 40);
-        u_env.test_random(lines, count, 4000);
-      end
+      "random_alias": random_alias(count);
+      "random_backpressure": random_backpressure(count);
+      "intra_cluster_forward": intra_cluster_forward();
       "all_cores_one_line": all_cores_one_line();
       "one_line_mixed": one_line_mixed();
       "link_errors": link_errors(count);

@@ -694,6 +694,7 @@ module tb_two_socket
   task automatic dirty_evict_vs_snoop_full();
     localparam int SLICE = 2;
     localparam int SET = 'h155;
+    localparam int WAYS = `KMR_SF_WAYS;
     line_t victims[$];
     line_t extra  [$];
     line_t written[$];
@@ -701,10 +702,10 @@ module tb_two_socket
     u_env.hang_limit = 60000;
     u_env.all_clusters_knob(KNOB_LATENCY_LIMIT, 0);
     u_env.start_system();
-    for (int i = 0; i < 24; i++) victims.push_back(sf_alias_line(1, SLICE, SET, i));
+    for (int i = 0; i < WAYS + 4; i++) victims.push_back(sf_alias_line(1, SLICE, SET, i));
     for (int i = 0; i < 36; i++) written.push_back(spread_line(1, SLICE, 5000 + i));
 
-    for (int i = 0; i < 20; i++) u_env.st(0, 0, i % CORES, victims[i]);
+    for (int i = 0; i < WAYS; i++) u_env.st(0, 0, i % CORES, victims[i]);
     foreach (written[i]) u_env.st(0, 1 + i % 3, i % CORES, written[i]);
     u_env.wait_idle();
 
@@ -720,13 +721,13 @@ module tb_two_socket
     u_env.step(60);
 
     // new lines into the full set, and home snoops for every possible victim
-    for (int i = 20; i < 24; i++) u_env.ld(0, 0, i % CORES, victims[i]);
-    for (int i = 0; i < 20; i++) begin
+    for (int i = WAYS; i < WAYS + 4; i++) u_env.ld(0, 0, i % CORES, victims[i]);
+    for (int i = 0; i < WAYS; i++) begin
       u_env.st(1, i % CLUSTERS, i % CORES, victims[i]);
       u_env.step(3);
     end
     u_env.wait_idle(400000);
-    for (int i = 0; i < 20; i++) begin
+    for (int i = 0; i < WAYS; i++) begin
       u_env.expect_state(1, i % CLUSTERS, i % CORES, victims[i], CORE_M, "home store of a victim");
       u_env.expect_only(1, i % CLUSTERS, i % CORES, victims[i], "home store of a victim");
     end
@@ -809,25 +810,26 @@ module tb_two_socket
   task automatic alias_set_back_to_back();
     localparam int SLICE = 1;
     localparam int SET = 'h2a5;
+    localparam int WAYS = `KMR_SF_WAYS;
     line_t lines[$];
     u_env.start_system();
-    for (int i = 0; i < 56; i++) lines.push_back(sf_alias_line(1, SLICE, SET, i));
+    for (int i = 0; i < WAYS + 36; i++) lines.push_back(sf_alias_line(1, SLICE, SET, i));
 
-    for (int i = 0; i < 20; i++) u_env.ld(0, 0, i % CORES, lines[i]);
+    for (int i = 0; i < WAYS; i++) u_env.ld(0, 0, i % CORES, lines[i]);
     u_env.wait_idle();
 
     // eight new lines into the full set from one cluster, and the other clusters into theirs
-    for (int k = 0; k < CORES; k++) u_env.ld(0, 0, k, lines[20+k]);
+    for (int k = 0; k < CORES; k++) u_env.ld(0, 0, k, lines[WAYS+k]);
     for (int c = 1; c < CLUSTERS; c++)
-      for (int k = 0; k < 6; k++) u_env.ld(0, c, k, lines[28+6*(c-1)+k]);
+      for (int k = 0; k < 6; k++) u_env.ld(0, c, k, lines[WAYS+8+6*(c-1)+k]);
     for (int i = 0; i < 8; i++) u_env.st(1, i % CLUSTERS, i / CLUSTERS, lines[i]);
     u_env.wait_idle();
 
     // a request and a snoop for the same line, offset by 0 to 7 cycles
     for (int i = 0; i < 8; i++) begin
-      u_env.ld(0, 1, 6, lines[48+i]);
+      u_env.ld(0, 1, 6, lines[WAYS+28+i]);
       u_env.step(i);
-      u_env.st(1, 2, 6, lines[48+i]);
+      u_env.st(1, 2, 6, lines[WAYS+28+i]);
       u_env.wait_idle();
     end
     u_env.coherence_sweep(lines, 1, 3, 7);
@@ -1040,11 +1042,13 @@ module tb_two_socket
   // the inclusion rules on made-up array images, without traffic, so that a copy that no entry
   // covers is seen to fail
   task automatic inclusion_rules();
+    localparam int SF_WAY = 7 % `KMR_SF_WAYS;
+    localparam int DIR_WAY = 9 % `KMR_DIR_WAYS;
     line_t line = home_line(1, 990);
     copy_t copy = '{socket: 0, cluster: 2, core: 5, line: line, state: CORE_S};
     int slice = int'(slice_of(line));
     int set = int'(sf_set_of(line));
-    int key = int'(dir_set_of(line)) << `KMR_DIR_WAY_W | 9;
+    int key = int'(dir_set_of(line)) << `KMR_DIR_WAY_W | DIR_WAY;
     sf_set_image_t image = '0;
     bit [`KMR_SF_DATA_W-1:0] entry = '0;
     dir_entry_t directory = '0;
@@ -1055,11 +1059,11 @@ module tb_two_socket
     entry[`KMR_SF_E_TAG] = `KMR_SF_TAG_OF(line);
     entry[`KMR_SF_E_STATE] = `KMR_SF_ST_S;
     entry[`KMR_SF_E_PRESENCE] = 8'h10;
-    image[7*`KMR_SF_DATA_W+:`KMR_SF_DATA_W] = entry;
+    image[SF_WAY*`KMR_SF_DATA_W+:`KMR_SF_DATA_W] = entry;
     sf_image_write(0, slice, 2, set, image);
     if (sf_covers(copy, found)) fail("a copy without its presence bit is taken as covered");
     entry[`KMR_SF_E_PRESENCE] = 8'h30;
-    image[7*`KMR_SF_DATA_W+:`KMR_SF_DATA_W] = entry;
+    image[SF_WAY*`KMR_SF_DATA_W+:`KMR_SF_DATA_W] = entry;
     sf_image_write(0, slice, 2, set, image);
     if (!sf_covers(copy, found)) fail($sformatf("a covered copy fails (%s)", found));
     copy.state = CORE_M;

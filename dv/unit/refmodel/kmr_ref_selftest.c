@@ -91,6 +91,9 @@ static int legal_forward(void) {
   OK(kmr_ref_evict(0, 1, 2, line));
   OK(kmr_ref_evict(0, 1, 3, line));
   OK(kmr_ref_evict(0, 1, 4, line));
+  OK(kmr_ref_evict_done(0, 1, 3, line));
+  OK(kmr_ref_evict_done(0, 1, 2, line));
+  OK(kmr_ref_evict_done(0, 1, 4, line));
   OK(kmr_ref_final());
   return 0;
 }
@@ -117,6 +120,7 @@ static int legal_writeback_crossing_snoop(void) {
   OK(kmr_ref_fill(2, 1, 1, line, KMR_REF_E, value(line, 1), 0, 0));
   OK(kmr_ref_mem_write(0, line, value(line, 1), 0));
   OK(kmr_ref_evict(2, 1, 1, line));
+  OK(kmr_ref_evict_done(2, 1, 1, line));
   OK(kmr_ref_final());
   return 0;
 }
@@ -168,6 +172,7 @@ static int legal_poison_and_errors(void) {
   OK(kmr_ref_fill(0, 2, 2, line, KMR_REF_I, junk, 1, 1));
   if (kmr_ref_core_state(0, 2, 2, line) != KMR_REF_S) return report(__LINE__, -1, 0);
   OK(kmr_ref_evict(0, 2, 2, line));
+  OK(kmr_ref_evict_done(0, 2, 2, line));
   OK(kmr_ref_fill(0, 2, 3, line, KMR_REF_E, value(line, 0), 0, 0));
   OK(kmr_ref_snoop(0, 2, 3, line, KMR_REF_SNP_SHARED, KMR_REF_S, 1, junk, 1));
   OK(kmr_ref_mem_write(0, line, junk, 1));
@@ -480,6 +485,66 @@ static int grant_to_exclusive(void) {
   return 0;
 }
 
+/* A forward and a home snoop reach cores that have sent Evict, both answer as a miss, and the reader
+   is served from memory. */
+static int legal_snoops_after_evict(void) {
+  long long line = HOME2_LINE;
+  OK(kmr_ref_fill(1, 0, 0, line, KMR_REF_E, value(line, 0), 0, 0));
+  OK(kmr_ref_evict(1, 0, 0, line));
+  OK(kmr_ref_snoop(1, 0, 0, line, KMR_REF_SNP_FWD_SHARED, KMR_REF_I, 0, value(line, 0), 0));
+  OK(kmr_ref_fill(1, 0, 1, line, KMR_REF_E, value(line, 0), 0, 0));
+  OK(kmr_ref_evict_done(1, 0, 0, line));
+  OK(kmr_ref_snoop(1, 0, 1, line, KMR_REF_SNP_SHARED, KMR_REF_S, 1, value(line, 0), 0));
+  OK(kmr_ref_evict(1, 0, 1, line));
+  OK(kmr_ref_snoop(1, 0, 1, line, KMR_REF_SNP_INV, KMR_REF_I, 0, value(line, 0), 0));
+  OK(kmr_ref_fill(0, 1, 1, line, KMR_REF_E, value(line, 0), 0, 0));
+  OK(kmr_ref_evict_done(1, 0, 1, line));
+  STORE(0, 1, 1, line);
+  OK(kmr_ref_final());
+  if (kmr_ref_counter(KMR_REF_CNT_EVICT_SNOOPS) != 2 || kmr_ref_counter(KMR_REF_CNT_EVICT_SNOOPS_DATA) != 1)
+    return report(__LINE__, -1, 0);
+  return 0;
+}
+
+static int load_after_evict(void) {
+  long long line = HOME0_LINE;
+  OK(kmr_ref_fill(0, 0, 4, line, KMR_REF_S, value(line, 0), 0, 0));
+  OK(kmr_ref_evict(0, 0, 4, line));
+  EXPECT(kmr_ref_load(0, 0, 4, line, value(line, 0), 0), KMR_REF_ERR_STATE);
+  return 0;
+}
+
+static int data_from_evicting_core(void) {
+  long long line = HOME1_LINE;
+  OK(kmr_ref_fill(2, 3, 0, line, KMR_REF_E, value(line, 0), 0, 0));
+  OK(kmr_ref_evict(2, 3, 0, line));
+  EXPECT(kmr_ref_snoop(2, 3, 0, line, KMR_REF_SNP_SHARED, KMR_REF_S, 1, value(line, 0), 0), KMR_REF_ERR_STATE);
+  return 0;
+}
+
+static int fill_while_evicting(void) {
+  long long line = HOME2_LINE;
+  OK(kmr_ref_fill(3, 0, 2, line, KMR_REF_S, value(line, 0), 0, 0));
+  OK(kmr_ref_evict(3, 0, 2, line));
+  EXPECT(kmr_ref_fill(3, 0, 2, line, KMR_REF_S, value(line, 0), 0, 0), KMR_REF_ERR_STATE);
+  return 0;
+}
+
+static int evict_comp_without_evict(void) {
+  long long line = HOME0_LINE;
+  OK(kmr_ref_fill(1, 1, 1, line, KMR_REF_S, value(line, 0), 0, 0));
+  EXPECT(kmr_ref_evict_done(1, 1, 1, line), KMR_REF_ERR_STATE);
+  return 0;
+}
+
+static int evict_without_comp(void) {
+  long long line = HOME1_LINE;
+  OK(kmr_ref_fill(0, 2, 5, line, KMR_REF_S, value(line, 0), 0, 0));
+  OK(kmr_ref_evict(0, 2, 5, line));
+  EXPECT(kmr_ref_final(), KMR_REF_ERR_STATE);
+  return 0;
+}
+
 static int store_lost_across_link(void) {
   long long line = HOME1_LINE;
   OK(kmr_ref_fill(0, 0, 0, line, KMR_REF_E, value(line, 0), 0, 0));
@@ -522,6 +587,12 @@ static const scenario_t scenarios[] = {
     {"legal_stale_memory_read", legal_stale_memory_read},
     {"legal_lost_link", legal_lost_link},
     {"legal_reset_socket", legal_reset_socket},
+    {"legal_snoops_after_evict", legal_snoops_after_evict},
+    {"load_after_evict", load_after_evict},
+    {"data_from_evicting_core", data_from_evicting_core},
+    {"fill_while_evicting", fill_while_evicting},
+    {"evict_comp_without_evict", evict_comp_without_evict},
+    {"evict_without_comp", evict_without_comp},
     {"two_modified_holders", two_modified_holders},
     {"owner_and_sharer", owner_and_sharer},
     {"forward_keeps_owner", forward_keeps_owner},
