@@ -5,9 +5,14 @@ module tb_slice;
   localparam int CLUSTERS = `KMR_CLUSTERS;
   localparam int CORES = `KMR_CORES;
   localparam int LINE_W = `KMR_LINE_W;
+  localparam int LINKS = `KMR_LINKS;
+  localparam int SLICE_W = `KMR_SLICE_W;
+  localparam int ENTRY_W = `KMR_TAG_W - `KMR_SLICE_W;
   localparam int BEAT_W = `KMR_BEAT_W;
   localparam int HDR_W = `KMR_LDAT_HDR_W;
   localparam int MAX_LINES = 64;
+  localparam int SF_SET_W = `KMR_SF_SET_W;
+  localparam int DIR_SET_W = `KMR_DIR_SET_W;
   localparam int SLICE = 2;
   localparam int SOCKET = 1;
   localparam longint BOUND = 4000;
@@ -61,10 +66,9 @@ module tb_slice;
   logic [CLUSTERS*`KMR_REQID_W-1:0] done_reqid;
 
   // link side
-  logic lreq_valid;
-  logic lreq_ready;
-  logic [1:0] lreq_link;
-  logic [63:0] lreq_msg;
+  logic [LINKS-1:0] lreq_valid;
+  logic [LINKS-1:0] lreq_ready;
+  logic [LINKS*64-1:0] lreq_msg;
   logic lsnp_valid;
   logic lsnp_ready;
   logic [1:0] lsnp_link;
@@ -78,7 +82,10 @@ module tb_slice;
   logic [1:0] ldat_link;
   logic [HDR_W-1:0] ldat_hdr;
   logic [BEAT_W-1:0] ldat_beat;
+  logic in_req_valid;
   logic in_req_ready;
+  logic [1:0] in_req_link;
+  logic [63:0] in_req_msg;
   logic in_snp_valid;
   logic in_snp_ready;
   logic [1:0] in_snp_link;
@@ -115,11 +122,11 @@ module tb_slice;
   logic home_open;
   logic [CLUSTERS-1:0] err_sf_ce;
   logic [CLUSTERS-1:0] err_sf_ue;
-  logic [CLUSTERS*11-1:0] err_sf_set;
+  logic [CLUSTERS*SF_SET_W-1:0] err_sf_set;
   logic err_dir_ce;
   logic err_dir_ue;
   logic [LINE_W-1:0] err_dir_line;
-  logic err_protocol;
+  logic [1:0] err_protocol;
   logic [CLUSTERS-1:0] perf_lookup;
   logic [2:0] contain_link;
   logic err_timeout;
@@ -180,7 +187,6 @@ module tb_slice;
       .m_cl_done_reqid(done_reqid),
       .m_ln_req_valid(lreq_valid),
       .m_ln_req_ready(lreq_ready),
-      .m_ln_req_link(lreq_link),
       .m_ln_req_msg(lreq_msg),
       .m_ln_snp_valid(lsnp_valid),
       .m_ln_snp_ready(lsnp_ready),
@@ -195,10 +201,10 @@ module tb_slice;
       .m_ln_dat_link(ldat_link),
       .m_ln_dat_hdr(ldat_hdr),
       .m_ln_dat_beat(ldat_beat),
-      .s_ln_req_valid(1'b0),
+      .s_ln_req_valid(in_req_valid),
       .s_ln_req_ready(in_req_ready),
-      .s_ln_req_link(2'd0),
-      .s_ln_req_msg(64'd0),
+      .s_ln_req_link(in_req_link),
+      .s_ln_req_msg(in_req_msg),
       .s_ln_snp_valid(in_snp_valid),
       .s_ln_snp_ready(in_snp_ready),
       .s_ln_snp_link(in_snp_link),
@@ -254,7 +260,9 @@ module tb_slice;
 
   // knobs
   int seed;
-  logic [10:0] alias_set;
+  logic [SF_SET_W-1:0] alias_set;
+  logic [DIR_SET_W-1:0] dir_set;
+  int dir_alias_count;
   int ops_total;
   int pool;
   int snoop_rate;
@@ -267,6 +275,8 @@ module tb_slice;
   int wb_delay;
   int home_wb_delay;
   int read_rate;
+  int peer_rate;
+  int local_evicts;
   string mode;
   longint cycle;
   int errors;
@@ -298,11 +308,24 @@ module tb_slice;
   endfunction
 
   // a line of the given home in one snoop filter set of this slice
-  function automatic logic [LINE_W-1:0] make_alias_line(int home, logic [10:0] set);
+  function automatic logic [LINE_W-1:0] make_alias_line(int home, logic [SF_SET_W-1:0] set);
     logic [LINE_W-1:0] l;
     l = {$urandom, $urandom};
     l[39:38] = home[1:0];
-    l[12:2] = set ^ l[23:13] ^ l[34:24];
+    l[SF_SET_W+1:2] = '0;
+    l[SF_SET_W+1:2] = set ^ `KMR_SF_SET_OF(l);
+    l[1:0] = 2'b00;
+    l[1:0] = `KMR_SLICE_OF(l) ^ 2'(SLICE);
+    return l;
+  endfunction
+
+  // a line of the given home in one directory set of this slice
+  function automatic logic [LINE_W-1:0] make_dir_alias_line(int home, logic [DIR_SET_W-1:0] set);
+    logic [LINE_W-1:0] l;
+    l = {$urandom, $urandom};
+    l[39:38] = home[1:0];
+    l[DIR_SET_W+1:2] = '0;
+    l[DIR_SET_W+1:2] = set ^ `KMR_DIR_SET_OF(l);
     l[1:0] = 2'b00;
     l[1:0] = `KMR_SLICE_OF(l) ^ 2'(SLICE);
     return l;
@@ -348,6 +371,7 @@ module tb_slice;
   longint value[CLUSTERS][CORES][MAX_LINES];
   request_t request[CLUSTERS][CORES];
   bit snoop_out[CLUSTERS][CORES][MAX_LINES];
+  bit evicted[CLUSTERS][CORES][MAX_LINES];
   bit injected_set[CLUSTERS][int];
 
   // races of a core's request with a home snoop of the same line
@@ -497,6 +521,33 @@ module tb_slice;
   link_beat_t in_dat_q[$];
   longint wire_due[3];
 
+  // other sockets as requesters of this socket's lines, each named by the link that reaches it
+  typedef struct {
+    bit active;
+    int op;
+    longint issued;
+    bit [1:0] beats;
+    logic [511:0] data;
+    bit cancel;
+    bit late;
+  } peer_request_t;
+
+  int peer_state[LINKS][MAX_LINES];
+  bit peer_dirty[LINKS][MAX_LINES];
+  longint peer_value[LINKS][MAX_LINES];
+  peer_request_t peer_request[LINKS][MAX_LINES];
+  link_msg_t in_req_q[$];
+  int peer_ops;
+  int peer_open;
+  int count_peer_req[4];
+  int count_peer_snoop[LINKS][3];
+  int count_peer_miss;
+  int count_peer_cancel;
+  int count_back_inval;
+  int count_evict_miss;
+  bit last_snoop_hit[MAX_LINES];
+  bit last_snoop_data[MAX_LINES];
+
   // a link keeps each channel in order, so a message never arrives before an earlier one
   function automatic longint link_arrival(int link);
     longint due;
@@ -525,8 +576,15 @@ module tb_slice;
     int total;
     for (int li = 0; li < pool; li++) begin
       total = holders_of(li, exclusive, shared);
+      if (is_own(li)) begin
+        for (int link = 0; link < LINKS; link++) begin
+          if (peer_state[link][li] == LST_O) exclusive++;
+          if (peer_state[link][li] == LST_S) shared++;
+        end
+      end
       if (exclusive > 1 || exclusive == 1 && shared > 0)
-        fail($sformatf("line %0d: %0d exclusive and %0d shared holders", li, exclusive, shared));
+        fail($sformatf("line %0d: %0d exclusive and %0d shared holders, other sockets included", li,
+                       exclusive, shared));
       if (!is_own(li) && exclusive > 0 && socket_state[li] != LST_O)
         fail($sformatf("line %0d held E or M while its home lists the socket as %0d", li,
                        socket_state[li]));
@@ -544,6 +602,16 @@ module tb_slice;
           request[c][k].late = 1;
           fail($sformatf("request of core %0d.%0d (op %0d line %0d) without completion after %0d cycles",
                          c, k, request[c][k].op, request[c][k].line, BOUND));
+        end
+      end
+    end
+    for (int link = 0; link < LINKS; link++) begin
+      for (int li = 0; li < pool; li++) begin
+        if (peer_request[link][li].active && !peer_request[link][li].late
+            && cycle - peer_request[link][li].issued > BOUND) begin
+          peer_request[link][li].late = 1;
+          fail($sformatf("request op %0d of the socket on link %0d for line %0d without completion after %0d cycles",
+                         peer_request[link][li].op, link, li, BOUND));
         end
       end
     end
@@ -589,6 +657,10 @@ module tb_slice;
     msg[`KMR_CREQ_OP] = 2'(op);
     req_q[c].push_back('{msg, cycle});
     ops_issued++;
+
+    // the core gives the line up as it sends the Evict
+    evicted[c][k][li] = op == EV;
+    if (op == EV) state[c][k][li] = CI;
     if (trace) $display("%0d ISSUE %0d.%0d op %0d line %0d id %0d", cycle, c, k, op, li,
                         request[c][k].reqid);
   endtask
@@ -617,9 +689,9 @@ module tb_slice;
 
     case (state[c][k][li])
       CI: op = ($urandom_range(1)) ? RU : RS;
-      CS: op = ($urandom_range(2) == 0) ? EV : RU;
+      CS: op = (local_evicts && $urandom_range(2) == 0) ? EV : RU;
       CE: begin
-        if ($urandom_range(1)) begin
+        if (!local_evicts || $urandom_range(1)) begin
           store(c, k, li);
           return;
         end
@@ -702,6 +774,11 @@ module tb_slice;
     send_rsp(c, `KMR_OP_COMP_ACK, request[c][k].reqid, k, 0, 0, 0, 0, $urandom_range(2, 1));
     request[c][k].phase = 2;
   endtask
+
+  // a snoop may still find a core that has sent Evict of the line and not asked for it again
+  function automatic bit evicting(int c, int k, int li);
+    return evicted[c][k][li] && state[c][k][li] == CI;
+  endfunction
 
   function automatic bit evict_comp_queued(int c, int k);
     if (!request[c][k].active || request[c][k].op != EV) return 0;
@@ -791,7 +868,7 @@ module tb_slice;
     if (request[c][k].active && request[c][k].op == EV && request[c][k].line == li
         && evict_comp_queued(c, k))
       count_comp_crossed++;
-    if (snpid[6:0] >= 80) count_evict_snoop++;
+    if (snpid[6:0] >= `KMR_LTT_REQ_ENTRIES + `KMR_LTT_SNP_ENTRIES) count_evict_snoop++;
     if (snpid[8:7] != SLICE) fail("snoop id of another slice");
     if (snoop_out[c][k][li]) fail($sformatf("second snoop for line %0d at core %0d.%0d", li, c, k));
     if (request[c][k].active && request[c][k].line == li && request[c][k].filled
@@ -800,12 +877,22 @@ module tb_slice;
     st = state[c][k][li];
     data = line_data(value[c][k][li]);
     delay = $urandom_range(4, 1);
-    if (st == CI && op == `KMR_OP_SNP_INV && injected_set[c].exists(`KMR_SF_SET_OF(lines[li]))) begin
+    if (st == CI && evicting(c, k, li)) begin
+      count_evict_miss++;
+    end else if (st == CI && op == `KMR_OP_SNP_INV
+                 && injected_set[c].exists(`KMR_SF_SET_OF(lines[li]))) begin
       count_bcast_stray++;
     end else if (st == CI) begin
       count_stray++;
       if (!stray_ok)
         fail($sformatf("snoop %0d to core %0d.%0d that does not hold line %0d", op, c, k, li));
+    end
+
+    // a core without the line answers every snoop as a miss
+    if (st == CI) begin
+      send_rsp(c, `KMR_OP_SNP_RESP, snpid, k, CI, 0, 0, 0, delay);
+      snoop_out[c][k][li] = 1;
+      return;
     end
     case (op)
       `KMR_OP_SNP_FWD_SHARED, `KMR_OP_SNP_FWD_UNIQUE: begin
@@ -1115,6 +1202,243 @@ module tb_slice;
     home_start(li);
   endtask
 
+  // other sockets' requests for this socket's lines and their answers to its home
+  function automatic logic [7:0] peer_tag(int li);
+    return {SLICE_W'(SLICE), ENTRY_W'(li)};
+  endfunction
+
+  function automatic bit peer_compack_queued(int link, int li);
+    foreach (in_rsp_q[i])
+      if (in_rsp_q[i].link == 2'(link) && in_rsp_q[i].msg[`KMR_LMSG_OP] == `KMR_LOP_COMP_ACK
+          && in_rsp_q[i].msg[`KMR_LMSG_LINE] == lines[li])
+        return 1;
+    return 0;
+  endfunction
+
+  // a snoop of a line that no core or socket has a request for comes from a directory eviction
+  function automatic bit line_requested(int li);
+    foreach (request[c, k]) if (request[c][k].active && request[c][k].line == li) return 1;
+    for (int link = 0; link < LINKS; link++) if (peer_request[link][li].active) return 1;
+    return 0;
+  endfunction
+
+  task automatic peer_send(int link, int li, int op);
+    logic [63:0] msg;
+    msg = '0;
+    msg[`KMR_LMSG_LINE] = lines[li];
+    msg[`KMR_LMSG_OP] = 4'(op);
+    if (op != `KMR_LOP_EVICT) msg[`KMR_LMSG_SRC_TAG] = peer_tag(li);
+    in_req_q.push_back('{link_arrival(link), 2'(link), msg});
+    count_peer_req[op]++;
+    if (trace) $display("%0d PEER REQ link %0d op %0d line %0d state %0d", cycle, link, op, li,
+                        peer_state[link][li]);
+
+    // a socket holds nothing once its Evict has left
+    if (op == `KMR_LOP_EVICT) begin
+      peer_state[link][li] = LST_I;
+      return;
+    end
+    peer_request[link][li] = '{default: 0};
+    peer_request[link][li].active = 1;
+    peer_request[link][li].op = op;
+    peer_request[link][li].issued = cycle;
+    peer_ops++;
+    peer_open++;
+  endtask
+
+  task automatic peer_store(int link, int li);
+    if (peer_state[link][li] != LST_O)
+      fail($sformatf("socket on link %0d stores to line %0d in state %0d", link, li,
+                     peer_state[link][li]));
+    version++;
+    latest[li] = version;
+    peer_value[link][li] = version;
+    peer_dirty[link][li] = 1;
+  endtask
+
+  task automatic peer_done(int link, int li);
+    longint latency;
+    latency = cycle - peer_request[link][li].issued;
+    if (latency > worst_latency) worst_latency = latency;
+    peer_request[link][li].active = 0;
+    peer_open--;
+  endtask
+
+  // a random operation of another socket, from the state that its home granted
+  task automatic peer_start();
+    int link;
+    int li;
+    link = $urandom_range(LINKS - 1);
+    li = $urandom_range(pool - 1);
+    if (!is_own(li) || peer_request[link][li].active) return;
+    case (peer_state[link][li])
+      LST_I: peer_send(link, li, $urandom_range(1) ? `KMR_LOP_RD_UNIQUE : `KMR_LOP_RD_SHARED);
+      LST_S: begin
+        if (read_rate > 0 && $urandom_range(99) < read_rate) return;
+        peer_send(link, li, $urandom_range(1) ? `KMR_LOP_RD_UNIQUE : `KMR_LOP_EVICT);
+      end
+      default: begin
+        if ($urandom_range(1)) peer_store(link, li);
+        else if (read_rate == 0 || $urandom_range(99) >= read_rate)
+          peer_send(link, li, peer_dirty[link][li] ? `KMR_LOP_WRITE_BACK : `KMR_LOP_EVICT);
+      end
+    endcase
+  endtask
+
+  // a home snoop reaches another socket, which answers from the state it holds
+  task automatic peer_snoop(logic [1:0] link, logic [63:0] msg);
+    int li;
+    int op;
+    int kept;
+    bit hit;
+    logic [63:0] answer;
+    logic [HDR_W-1:0] hdr;
+    logic [511:0] data;
+    longint due;
+    op = msg[`KMR_LMSG_OP];
+    count_link_msgs++;
+    if (!line_of.exists(msg[`KMR_LMSG_LINE]) || !is_own(line_of[msg[`KMR_LMSG_LINE]])) begin
+      fail($sformatf("snoop on link %0d for line %0h, not one of this socket's lines", link,
+                     msg[`KMR_LMSG_LINE]));
+      return;
+    end
+    li = line_of[msg[`KMR_LMSG_LINE]];
+    if (trace) $display("%0d PEER SNP link %0d op %0d line %0d state %0d dirty %0d", cycle, link,
+                        op, li, peer_state[link][li], peer_dirty[link][li]);
+    if (op < `KMR_LOP_SNP_SHARED || op > `KMR_LOP_SNP_INV || link >= LINKS) begin
+      fail($sformatf("snoop opcode %0d on link %0d", op, link));
+      return;
+    end
+    if (msg[`KMR_LMSG_SRC_TAG] >> ENTRY_W != SLICE)
+      fail($sformatf("home snoop SRC_TAG %0h names another slice", msg[`KMR_LMSG_SRC_TAG]));
+    if (peer_compack_queued(link, li))
+      fail($sformatf("home snoop of line %0d overtook the CompAck of the socket on link %0d", li,
+                     link));
+    count_peer_snoop[link][op-`KMR_LOP_SNP_SHARED]++;
+    if (!line_requested(li)) count_back_inval++;
+    hit = peer_state[link][li] != LST_I;
+    if (!hit) count_peer_miss++;
+    kept = (op == `KMR_LOP_SNP_SHARED && hit && !peer_dirty[link][li]) ? LST_S : LST_I;
+    due = link_arrival(link);
+
+    // dirty data goes home with the answer, also from a WriteBack that waits for WbGo
+    if (peer_dirty[link][li]) begin
+      if (peer_value[link][li] != latest[li])
+        fail($sformatf("socket on link %0d holds line %0d dirty with %0h, latest %0h", link, li,
+                       peer_value[link][li], latest[li]));
+      data = line_data(peer_value[link][li]);
+      for (int beat = 0; beat < 2; beat++) begin
+        hdr = '0;
+        hdr[`KMR_LDAT_TAG] = msg[`KMR_LMSG_SRC_TAG];
+        hdr[`KMR_LDAT_SRC_TAG] = peer_tag(li);
+        hdr[`KMR_LDAT_OP] = `KMR_LOP_SNP_RESP_DATA;
+        hdr[`KMR_LDAT_BEAT] = 1'(beat);
+        in_dat_q.push_back('{due, link, hdr, data[beat*256+:256]});
+      end
+      if (peer_request[link][li].active && peer_request[link][li].op == `KMR_LOP_WRITE_BACK)
+        peer_request[link][li].cancel = 1;
+      peer_dirty[link][li] = 0;
+    end else begin
+      answer = '0;
+      answer[`KMR_LMSG_LINE] = lines[li];
+      answer[`KMR_LMSG_TAG] = msg[`KMR_LMSG_SRC_TAG];
+      answer[`KMR_LMSG_SRC_TAG] = peer_tag(li);
+      answer[`KMR_LMSG_OP] = `KMR_LOP_SNP_RESP;
+      answer[`KMR_LMSG_STATE] = 2'(kept);
+      answer[`KMR_LMSG_HIT] = hit;
+      in_rsp_q.push_back('{due, link, answer});
+    end
+    peer_state[link][li] = kept;
+  endtask
+
+  // WbGo for another socket's WriteBack, answered with the line or cancelled
+  task automatic peer_wbgo(logic [1:0] link, logic [63:0] msg);
+    int li;
+    logic [HDR_W-1:0] hdr;
+    logic [511:0] data;
+    longint due;
+    count_link_msgs++;
+    li = int'(msg[`KMR_LMSG_TAG]) % (1 << ENTRY_W);
+    if (trace) $display("%0d PEER WBGO link %0d line %0d cancel %0d", cycle, link, li,
+                        peer_request[link][li].cancel);
+    if (msg[`KMR_LMSG_TAG] != peer_tag(li) || li >= pool || !is_own(li) || link >= LINKS
+        || msg[`KMR_LMSG_LINE] != lines[li]) begin
+      fail($sformatf("WbGo on link %0d names no WriteBack (tag %0h line %0h)", link,
+                     msg[`KMR_LMSG_TAG], msg[`KMR_LMSG_LINE]));
+      return;
+    end
+    if (!peer_request[link][li].active || peer_request[link][li].op != `KMR_LOP_WRITE_BACK) begin
+      fail($sformatf("WbGo for line %0d on link %0d without its WriteBack", li, link));
+      return;
+    end
+    if (msg[`KMR_LMSG_SRC_TAG] >> ENTRY_W != SLICE)
+      fail($sformatf("WbGo SRC_TAG %0h names another slice", msg[`KMR_LMSG_SRC_TAG]));
+    peer_done(link, li);
+    due = link_arrival(link);
+    hdr = '0;
+    hdr[`KMR_LDAT_TAG] = msg[`KMR_LMSG_SRC_TAG];
+    hdr[`KMR_LDAT_SRC_TAG] = peer_tag(li);
+    hdr[`KMR_LDAT_OP] = `KMR_LOP_WB_DATA;
+    if (peer_request[link][li].cancel) begin
+      hdr[`KMR_LDAT_CANCEL] = 1;
+      in_dat_q.push_back('{due, link, hdr, '0});
+      count_peer_cancel++;
+    end else begin
+      data = line_data(peer_value[link][li]);
+      for (int beat = 0; beat < 2; beat++) begin
+        hdr[`KMR_LDAT_BEAT] = 1'(beat);
+        in_dat_q.push_back('{due, link, hdr, data[beat*256+:256]});
+      end
+    end
+    peer_state[link][li] = LST_I;
+    peer_dirty[link][li] = 0;
+  endtask
+
+  // Data for another socket's read, acknowledged once both beats are in
+  task automatic peer_data(logic [1:0] link, logic [HDR_W-1:0] hdr, logic [BEAT_W-1:0] beat_data);
+    int li;
+    int beat;
+    int grant;
+    int op;
+    logic [63:0] ack;
+    count_link_msgs++;
+    li = int'(hdr[`KMR_LDAT_TAG]) % (1 << ENTRY_W);
+    beat = hdr[`KMR_LDAT_BEAT];
+    grant = hdr[`KMR_LDAT_STATE];
+    if (trace) $display("%0d PEER DATA link %0d line %0d beat %0d state %0d", cycle, link, li, beat,
+                        grant);
+    if (hdr[`KMR_LDAT_TAG] != peer_tag(li) || li >= pool || !is_own(li) || link >= LINKS) begin
+      fail($sformatf("Data on link %0d names no read (tag %0h)", link, hdr[`KMR_LDAT_TAG]));
+      return;
+    end
+    op = peer_request[link][li].op;
+    if (!peer_request[link][li].active || op > `KMR_LOP_RD_UNIQUE) begin
+      fail($sformatf("Data for line %0d on link %0d without a read", li, link));
+      return;
+    end
+    if (hdr[`KMR_LDAT_ERR] || hdr[`KMR_LDAT_POISON])
+      fail($sformatf("error or poisoned Data for line %0d on link %0d", li, link));
+    if (peer_request[link][li].beats[beat]) fail($sformatf("Data beat %0d twice", beat));
+    peer_request[link][li].beats[beat] = 1;
+    peer_request[link][li].data[beat*256+:256] = beat_data;
+    if (peer_request[link][li].beats != 2'b11) return;
+    if (grant != LST_O && !(grant == LST_S && op == `KMR_LOP_RD_SHARED))
+      fail($sformatf("read op %0d of line %0d on link %0d granted %0d", op, li, link, grant));
+    if (peer_request[link][li].data !== line_data(latest[li]))
+      fail($sformatf("socket on link %0d read line %0d as %0h, latest %0h", link, li,
+                     peer_request[link][li].data[63:0], latest[li]));
+    peer_state[link][li] = grant;
+    peer_value[link][li] = latest[li];
+    peer_dirty[link][li] = 0;
+    ack = '0;
+    ack[`KMR_LMSG_LINE] = lines[li];
+    ack[`KMR_LMSG_TAG] = hdr[`KMR_LDAT_SRC_TAG];
+    ack[`KMR_LMSG_SRC_TAG] = peer_tag(li);
+    ack[`KMR_LMSG_OP] = `KMR_LOP_COMP_ACK;
+    in_rsp_q.push_back('{link_arrival(link), link, ack});
+    peer_done(link, li);
+  endtask
+
   // messages that the slice sends toward the other sockets
   task automatic link_request(logic [1:0] link, logic [63:0] msg);
     int li;
@@ -1145,6 +1469,10 @@ module tb_slice;
     int li;
     int op;
     op = msg[`KMR_LMSG_OP];
+    if (op == `KMR_LOP_WB_GO) begin
+      peer_wbgo(link, msg);
+      return;
+    end
     count_link_msgs++;
     li = msg[`KMR_LMSG_TAG] & 8'h3f;
     if (trace) $display("%0d LINK RSP link %0d op %0d tag %0h state %0d", cycle, link, op,
@@ -1163,6 +1491,11 @@ module tb_slice;
       home_txn[li].active = 0;
     end else if (op == `KMR_LOP_SNP_RESP && home_txn[li].kind == HT_SNOOP) begin
       if (home_txn[li].beats != 0) fail("SnpResp after SnpRespData beats");
+      if (!msg[`KMR_LMSG_HIT] && msg[`KMR_LMSG_STATE] != LST_I)
+        fail($sformatf("line %0d kept in %0d by a socket that answered without HIT", li,
+                       msg[`KMR_LMSG_STATE]));
+      last_snoop_hit[li] = msg[`KMR_LMSG_HIT];
+      last_snoop_data[li] = 0;
       home_snoop_end(li, msg[`KMR_LMSG_STATE], 0, '0);
     end else begin
       fail($sformatf("link response op %0d in a transaction of kind %0d", op, home_txn[li].kind));
@@ -1175,6 +1508,10 @@ module tb_slice;
     int beat;
     op = hdr[`KMR_LDAT_OP];
     beat = hdr[`KMR_LDAT_BEAT];
+    if (op == `KMR_LOP_DATA) begin
+      peer_data(link, hdr, beat_data);
+      return;
+    end
     count_link_msgs++;
     li = hdr[`KMR_LDAT_TAG] & 8'h3f;
     if (trace) $display("%0d LINK DAT link %0d op %0d tag %0h beat %0d cancel %0d", cycle, link,
@@ -1210,7 +1547,11 @@ module tb_slice;
     end else if (op == `KMR_LOP_SNP_RESP_DATA && home_txn[li].kind == HT_SNOOP) begin
       home_txn[li].beats[beat] = 1;
       home_txn[li].data[beat*256+:256] = beat_data;
-      if (home_txn[li].beats == 2'b11) home_snoop_end(li, LST_I, 1, home_txn[li].data);
+      if (home_txn[li].beats == 2'b11) begin
+        last_snoop_hit[li] = 1;
+        last_snoop_data[li] = 1;
+        home_snoop_end(li, LST_I, 1, home_txn[li].data);
+      end
     end else begin
       fail($sformatf("link data op %0d in a transaction of kind %0d", op, home_txn[li].kind));
     end
@@ -1283,11 +1624,9 @@ module tb_slice;
       memory_write(mem_wr_tag, mem_wr_line, mem_wr_data, mem_wr_poison);
 
     // links
-    if (lreq_valid && lreq_ready) link_request(lreq_link, lreq_msg);
-    if (lsnp_valid && lsnp_ready) begin
-      count_link_msgs++;
-      fail($sformatf("snoop on link %0d, but no other socket holds a line of this socket", lsnp_link));
-    end
+    for (int link = 0; link < LINKS; link++)
+      if (lreq_valid[link] && lreq_ready[link]) link_request(2'(link), lreq_msg[link*64+:64]);
+    if (lsnp_valid && lsnp_ready) peer_snoop(lsnp_link, lsnp_msg);
     if (lrsp_valid && lrsp_ready) link_response(lrsp_link, lrsp_msg);
     if (ldat_valid && ldat_ready) link_data(ldat_link, ldat_hdr, ldat_beat);
     if (in_snp_valid && in_snp_ready) begin
@@ -1295,10 +1634,14 @@ module tb_slice;
         race_snoop_arrives(line_of[in_snp_msg[`KMR_LMSG_LINE]]);
       void'(in_snp_q.pop_front());
     end
+    if (in_req_valid && in_req_ready) void'(in_req_q.pop_front());
     if (in_rsp_valid && in_rsp_ready) void'(in_rsp_q.pop_front());
     if (in_dat_valid && in_dat_ready) void'(in_dat_q.pop_front());
     home_step();
     if (snoop_rate > 0 && $urandom_range(999) < snoop_rate) remote_snoop_start();
+    if (peer_rate > 0 && mode == "random" && ops_issued < ops_total
+        && $urandom_range(999) < peer_rate)
+      peer_start();
     if (inject_period > 0 && mode == "random" && ops_issued < ops_total
         && $urandom_range(inject_period - 1) == 0)
       inject_random();
@@ -1348,10 +1691,12 @@ module tb_slice;
         rspd_ready[c] <= $urandom_range(99) < ready_rate;
         datd_ready[c] <= $urandom_range(99) < ready_rate;
       end
-      lreq_ready <= $urandom_range(99) < ready_rate;
+      for (int link = 0; link < LINKS; link++) lreq_ready[link] <= $urandom_range(99) < ready_rate;
       lsnp_ready <= $urandom_range(99) < ready_rate;
       lrsp_ready <= $urandom_range(99) < ready_rate;
       ldat_ready <= $urandom_range(99) < ready_rate;
+      in_req_valid <= in_req_q.size() > 0 && in_req_q[0].due <= cycle;
+      if (in_req_q.size() > 0) {in_req_link, in_req_msg} <= {in_req_q[0].link, in_req_q[0].msg};
       in_snp_valid <= in_snp_q.size() > 0 && in_snp_q[0].due <= cycle;
       if (in_snp_q.size() > 0) {in_snp_link, in_snp_msg} <= {in_snp_q[0].link, in_snp_q[0].msg};
       in_rsp_valid <= in_rsp_q.size() > 0 && in_rsp_q[0].due <= cycle;
@@ -1397,8 +1742,9 @@ module tb_slice;
       for (int k = 0; k < CORES; k++) if (request[c][k].active) return 0;
     end
     for (int li = 0; li < pool; li++) if (home_txn[li].active || home_q[li].size()) return 0;
-    return !(in_snp_q.size() || in_rsp_q.size() || in_dat_q.size() || rdata_q.size()
-             || wresp_q.size());
+    if (peer_open != 0) return 0;
+    return !(in_req_q.size() || in_snp_q.size() || in_rsp_q.size() || in_dat_q.size()
+             || rdata_q.size() || wresp_q.size());
   endfunction
 
   task automatic settle(int limit);
@@ -1439,6 +1785,10 @@ module tb_slice;
   int base_mem_write;
   int base_link_req[4];
   int base_link_msgs;
+  int base_peer_snoop[LINKS][3];
+  int base_peer_miss;
+  int base_peer_cancel;
+  int base_evict_miss;
 
   task automatic mark();
     base_snoop = count_snoop;
@@ -1449,6 +1799,10 @@ module tb_slice;
     base_mem_write = count_mem_write;
     base_link_req = count_link_req;
     base_link_msgs = count_link_msgs;
+    base_peer_snoop = count_peer_snoop;
+    base_peer_miss = count_peer_miss;
+    base_peer_cancel = count_peer_cancel;
+    base_evict_miss = count_evict_miss;
   endtask
 
   task automatic expect_snoops(string step, int fwd_shared, int fwd_unique, int shared,
@@ -1599,10 +1953,14 @@ module tb_slice;
 
 
   // array errors, placed through the snoop filter macro models
-  localparam int SF_ENTRY_W = `KMR_SF_DATA_W + 7;
+  localparam int SF_ENTRY_W = `KMR_SF_ENTRY_W;
+`ifdef KMR_SMALL
+  localparam int SF_MACRO_W = `KMR_SF_WAYS * SF_ENTRY_W;
+`else
   localparam int SF_MACRO_W = 256;
+`endif
   localparam int SF_COLUMNS = (`KMR_SF_WAYS * SF_ENTRY_W + SF_MACRO_W - 1) / SF_MACRO_W;
-  localparam int SF_BANKS = 8;
+  localparam int SF_BANKS = `KMR_SF_BANKS;
 
   event flip_event;
   event peek_event;
@@ -1619,18 +1977,30 @@ module tb_slice;
           if (flip_cluster == cl && flip_set % SF_BANKS == bank) begin
             for (int flip = 0; flip < flip_count; flip++) begin
               if (flip_bit[flip] / SF_MACRO_W == column)
+`ifdef KMR_SMALL
+                dut.u_engine.u_lookup.g_cluster[cl].u_array.g_bank[bank].u_ram.g_flops
+                    .storage_reg[flip_set/SF_BANKS][flip_bit[flip]] =
+                    ~dut.u_engine.u_lookup.g_cluster[cl].u_array.g_bank[bank].u_ram.g_flops
+                    .storage_reg[flip_set/SF_BANKS][flip_bit[flip]];
+`else
                 dut.u_engine.u_lookup.g_cluster[cl].u_array.g_bank[bank].u_ram.g_macros.g_row[0]
                     .g_column[column].g_256x256.u_macro.memory[flip_set/SF_BANKS][flip_bit[flip]%SF_MACRO_W] =
                     ~dut.u_engine.u_lookup.g_cluster[cl].u_array.g_bank[bank].u_ram.g_macros.g_row[0]
                     .g_column[column].g_256x256.u_macro.memory[flip_set/SF_BANKS][flip_bit[flip]%SF_MACRO_W];
+`endif
             end
           end
         end
         always @(peek_event) begin
           if (flip_cluster == cl && flip_set % SF_BANKS == bank)
             peek_row[column*SF_MACRO_W+:SF_MACRO_W] =
+`ifdef KMR_SMALL
+                dut.u_engine.u_lookup.g_cluster[cl].u_array.g_bank[bank].u_ram.g_flops
+                .storage_reg[flip_set/SF_BANKS];
+`else
                 dut.u_engine.u_lookup.g_cluster[cl].u_array.g_bank[bank].u_ram.g_macros.g_row[0]
                 .g_column[column].g_256x256.u_macro.memory[flip_set/SF_BANKS];
+`endif
         end
       end
     end
@@ -1700,7 +2070,7 @@ module tb_slice;
   // does not saturate
   function automatic int distinct_alias(int from, int skip);
     for (int li = from; li < 3 + alias_count; li++)
-      if (li != skip && $countones(lines[li][39:21]) >= 5) return li;
+      if (li != skip && $countones(lines[li][39:SF_SET_W+10]) >= 5) return li;
     return -1;
   endfunction
 
@@ -1742,7 +2112,7 @@ module tb_slice;
     way = -1;
     for (int w = 0; w < `KMR_SF_WAYS; w++) begin
       entry = peek_row[w*SF_ENTRY_W+:`KMR_SF_DATA_W];
-      if (entry[36:35] != 0 && entry[26:0] == lines[li][39:13]) way = w;
+      if (entry[`KMR_SF_E_STATE] != 0 && entry[`KMR_SF_E_TAG] == `KMR_SF_TAG_OF(lines[li])) way = w;
     end
   endtask
 
@@ -1964,7 +2334,7 @@ module tb_slice;
     expect_held("second lost entry", c, 1, second);
     ue = count_sf_ue;
 
-    // the other aliasing lines overfill the 19 ways left, so requests evict and never park for good
+    // the other aliasing lines overfill the ways left, so requests evict and never park for good
     foreach (lines[li]) if (li >= 3 && li < 3 + alias_count && li != first && li != second) rest.push_back(li);
     mark();
     next = 0;
@@ -1997,17 +2367,18 @@ module tb_slice;
     expect_state("ReadUnique of a lost line", c, 0, first, CI);
     expect_broadcast("ReadUnique of a lost line", c, alias_set, 1, 1);
 
-    // the holder of the second lost line evicts it, its broadcast finds the line and frees the way
+    // the holder of the second lost line evicts it. The evicting core answers the Evict's own
+    // broadcast as a miss, so the count stays and the way is kept.
     seen = snoop_seen[c][second];
     run(c, 1, EV, second);
     expect_equal("Evict of a lost line: broadcast snoops", snoop_seen[c][second] - seen, CORES);
     expect_state("Evict of a lost line", c, 1, second, CI);
-    expect_broadcast("Evict of a lost line", c, alias_set, 0, 0);
+    expect_broadcast("Evict of a lost line", c, alias_set, 1, 1);
 
-    // with the way released, a miss in the set snoops no core
+    // a miss in the set still snoops the whole cluster
     seen = snoop_seen[c][second];
     run(c, 2, RS, second);
-    expect_equal("read after the release: snoops of the line", snoop_seen[c][second] - seen, 0);
+    expect_equal("read after the Evict: snoops of the line", snoop_seen[c][second] - seen, CORES);
     $display("evictions %0d, uncorrectable errors reported %0d, broadcast snoops to cores without the line %0d",
              count_evict_snoop, count_sf_ue, count_bcast_stray);
   endtask
@@ -2080,9 +2451,9 @@ module tb_slice;
     expect_broadcast("read of the lost dirty line", c, alias_set, 0, 0);
   endtask
 
-  // a broadcast snoop meets an Evict whose Comp still waits in the port. The port holds the snoop
-  // until the Comp has reached the core, so the core answers without HIT and the count that covers
-  // another, dirty lost line stays.
+  // a broadcast snoop meets an Evict whose Comp still waits in the port. The core gave the line up
+  // when it sent the Evict, so it answers without HIT whether the snoop comes before or after the
+  // Comp, and the count that covers another, dirty lost line stays.
   task automatic directed_bcast_evict_comp(int rounds);
     int c;
     int other;
@@ -2122,18 +2493,246 @@ module tb_slice;
       issue(other, round % CORES, RS, line);
       settle(BOUND);
       rspd_delay = 0;
-      held = count_comp_held;
+      held = count_comp_held + count_evict_miss;
       make_state(other, round % CORES, line, CI);
       if (held > 0) break;
     end
-    if (held == 0) fail("no snoop met a core while its Evict's Comp was in the port");
-    if (count_comp_crossed > 0)
-      fail($sformatf("%0d snoops reached a core ahead of its Evict's Comp", count_comp_crossed));
+    if (held == 0) fail("no snoop met a core while its Evict was open");
 
     // the dirty lost line must still be found by the next read of another cluster
     run(other, 7, RS, lost);
     expect_state("read of the lost dirty line", c, 0, lost, CI);
-    $display("snoops held behind an Evict's Comp %0d, ahead of it %0d", held, count_comp_crossed);
+    $display("snoops held behind an Evict's Comp %0d, answered as a miss during an Evict %0d",
+             count_comp_held, count_evict_miss);
+  endtask
+
+  function automatic int peer_snoop_total();
+    int total;
+    total = 0;
+    foreach (count_peer_snoop[link, op]) total += count_peer_snoop[link][op];
+    return total;
+  endfunction
+
+  task automatic peer_run(int link, int op, int li);
+    int waited;
+    peer_send(link, li, op);
+    waited = 0;
+    while (peer_request[link][li].active && waited < 2 * BOUND) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (peer_request[link][li].active)
+      fail($sformatf("request op %0d of the socket on link %0d for line %0d did not end", op, link,
+                     li));
+    settle(BOUND);
+  endtask
+
+  task automatic expect_peer_snoops(string step, int link, int shared, int snoop_unique, int inv);
+    expect_equal($sformatf("%s: SnpShared on link %0d", step, link),
+                 count_peer_snoop[link][0] - base_peer_snoop[link][0], shared);
+    expect_equal($sformatf("%s: SnpUnique on link %0d", step, link),
+                 count_peer_snoop[link][1] - base_peer_snoop[link][1], snoop_unique);
+    expect_equal($sformatf("%s: SnpInv on link %0d", step, link),
+                 count_peer_snoop[link][2] - base_peer_snoop[link][2], inv);
+  endtask
+
+  // other sockets' requests for a line of this socket, met by the local cores' requests
+  task automatic directed_peer_read();
+    int li;
+    li = 0;
+
+    // a miss everywhere is read from memory and granted O
+    mark();
+    peer_run(0, `KMR_LOP_RD_SHARED, li);
+    expect_equal("first RdShared: grant", peer_state[0][li], LST_O);
+    expect_equal("first RdShared: memory reads", count_mem_read - base_mem_read, 1);
+    for (int link = 0; link < LINKS; link++) expect_peer_snoops("first RdShared", link, 0, 0, 0);
+    expect_snoops("first RdShared", 0, 0, 0, 0, 0);
+
+    // a second socket's RdShared snoops the owner, which keeps S
+    mark();
+    peer_run(1, `KMR_LOP_RD_SHARED, li);
+    expect_peer_snoops("second RdShared", 0, 1, 0, 0);
+    expect_equal("second RdShared: grant", peer_state[1][li], LST_S);
+    expect_equal("second RdShared: state of the first socket", peer_state[0][li], LST_S);
+
+    // a local read of a line that two sockets share snoops neither
+    mark();
+    run(0, 0, RS, li);
+    expect_fill("local ReadShared", 0, 0, CS, 0);
+    for (int link = 0; link < LINKS; link++) expect_peer_snoops("local ReadShared", link, 0, 0, 0);
+
+    // a local ReadUnique invalidates both sockets and the local sharer
+    mark();
+    run(1, 0, RU, li);
+    expect_fill("local ReadUnique", 1, 0, CE, 0);
+    expect_peer_snoops("local ReadUnique", 0, 0, 0, 1);
+    expect_peer_snoops("local ReadUnique", 1, 0, 0, 1);
+    expect_state("local ReadUnique", 0, 0, li, CI);
+    expect_equal("local ReadUnique: state of the first socket", peer_state[0][li], LST_I);
+    expect_equal("local ReadUnique: state of the second socket", peer_state[1][li], LST_I);
+    store(1, 0, li);
+
+    // RdUnique of a third socket takes the dirty line from the local core
+    mark();
+    peer_run(2, `KMR_LOP_RD_UNIQUE, li);
+    expect_equal("RdUnique: grant", peer_state[2][li], LST_O);
+    expect_state("RdUnique", 1, 0, li, CI);
+    expect_snoops("RdUnique", 0, 0, 0, 0, 1);
+    expect_equal("RdUnique: memory reads", count_mem_read - base_mem_read, 0);
+    expect_equal("RdUnique: memory writes", count_mem_write - base_mem_write, 1);
+
+    // the socket writes the line and writes it back
+    peer_store(2, li);
+    mark();
+    peer_run(2, `KMR_LOP_WRITE_BACK, li);
+    expect_equal("WriteBack: memory writes", count_mem_write - base_mem_write, 1);
+    expect_equal("WriteBack: memory value", memory[li][63:0], latest[li]);
+    expect_equal("WriteBack: state", peer_state[2][li], LST_I);
+
+    // an Evict and a later read of one socket are served in that order
+    peer_run(0, `KMR_LOP_RD_SHARED, li);
+    mark();
+    peer_send(0, li, `KMR_LOP_EVICT);
+    peer_run(0, `KMR_LOP_RD_UNIQUE, li);
+    expect_equal("RdUnique after Evict: grant", peer_state[0][li], LST_O);
+    for (int link = 0; link < LINKS; link++)
+      expect_peer_snoops("RdUnique after Evict", link, 0, 0, 0);
+
+    // a local read snoops the owning socket, which keeps S
+    mark();
+    run(2, 0, RS, li);
+    expect_fill("local ReadShared of an owned line", 2, 0, CS, 0);
+    expect_peer_snoops("local ReadShared of an owned line", 0, 1, 0, 0);
+    expect_equal("local ReadShared of an owned line: socket state", peer_state[0][li], LST_S);
+
+    // a local ReadUnique that meets the socket's Evict
+    mark();
+    peer_send(0, li, `KMR_LOP_EVICT);
+    run(3, 0, RU, li);
+    expect_fill("ReadUnique against an Evict", 3, 0, CE, 0);
+    expect_state("ReadUnique against an Evict", 2, 0, li, CI);
+    $display("snoops of a socket after its Evict %0d", count_peer_miss - base_peer_miss);
+  endtask
+
+  // another socket's WriteBack meets a local ReadUnique of the line, in both orders at the home
+  task automatic directed_peer_wb_snoop(int rounds);
+    int li;
+    int link;
+    int c;
+    int k;
+    int offset;
+    int cancels;
+    li = 0;
+    cancels = 0;
+    for (int round = 0; round < rounds; round++) begin
+      link = round % LINKS;
+      c = round % CLUSTERS;
+      k = (round / CLUSTERS) % CORES;
+      offset = round % 32 - 12;
+
+      // the socket holds the line dirty and no core holds it
+      for (int cl = 0; cl < CLUSTERS; cl++)
+        for (int j = 0; j < CORES; j++) if (state[cl][j][li] != CI) make_state(cl, j, li, CI);
+      if (peer_state[link][li] != LST_O) peer_run(link, `KMR_LOP_RD_UNIQUE, li);
+      peer_store(link, li);
+
+      mark();
+      if (offset < 0) begin
+        issue(c, k, RU, li);
+        repeat (-offset) @(posedge clk);
+        if (peer_dirty[link][li]) peer_send(link, li, `KMR_LOP_WRITE_BACK);
+      end else begin
+        peer_send(link, li, `KMR_LOP_WRITE_BACK);
+        repeat (offset) @(posedge clk);
+        issue(c, k, RU, li);
+      end
+      settle(BOUND);
+      if (request[c][k].active || peer_request[link][li].active)
+        fail($sformatf("round %0d: ReadUnique or WriteBack did not end", round));
+      expect_fill("ReadUnique against a WriteBack", c, k, CE, 0);
+      expect_equal("ReadUnique against a WriteBack: socket state", peer_state[link][li], LST_I);
+      expect_equal("ReadUnique against a WriteBack: memory value", memory[li][63:0], latest[li]);
+      cancels += count_peer_cancel - base_peer_cancel;
+      store(c, k, li);
+    end
+    $display("WriteBacks answered from the buffer %0d of %0d", cancels, rounds);
+    if (cancels == 0) fail("no home snoop met a WriteBack waiting for WbGo");
+    if (cancels == rounds) fail("no WriteBack reached the home before the ReadUnique");
+  endtask
+
+  task automatic home_snoop(int li, int op);
+    start_home_snoop(li, op);
+    settle(BOUND);
+  endtask
+
+  task automatic expect_answer(string step, int li, int kept, bit hit, bit with_data);
+    expect_equal({step, ": socket keeps"}, socket_state[li], kept);
+    expect_equal({step, ": HIT"}, last_snoop_hit[li], hit);
+    expect_equal({step, ": answer with data"}, last_snoop_data[li], with_data);
+  endtask
+
+  // home snoops of lines of other homes, for each state in which the socket holds them
+  task automatic directed_home_snoops();
+    int li;
+    int lo;
+    li = 1;
+    lo = 2;
+    grant_s_rate = 0;
+
+    // SnpShared leaves a line held in E shared
+    make_state(0, 0, li, CE);
+    home_snoop(li, `KMR_LOP_SNP_SHARED);
+    expect_state("SnpShared of E", 0, 0, li, CS);
+    expect_answer("SnpShared of E", li, LST_S, 1, 0);
+
+    // and takes a line held in M
+    make_state(1, 2, li, CM);
+    home_snoop(li, `KMR_LOP_SNP_SHARED);
+    expect_state("SnpShared of M", 1, 2, li, CI);
+    expect_answer("SnpShared of M", li, LST_I, 1, 1);
+
+    // SnpUnique of M and of E
+    make_state(2, 4, li, CM);
+    home_snoop(li, `KMR_LOP_SNP_UNIQUE);
+    expect_state("SnpUnique of M", 2, 4, li, CI);
+    expect_answer("SnpUnique of M", li, LST_I, 1, 1);
+    make_state(3, 7, li, CE);
+    home_snoop(li, `KMR_LOP_SNP_UNIQUE);
+    expect_state("SnpUnique of E", 3, 7, li, CI);
+    expect_answer("SnpUnique of E", li, LST_I, 1, 0);
+
+    // shared copies in two clusters of an owned line stay on SnpShared and go on SnpInv
+    make_state(2, 0, lo, CE);
+    run(3, 1, RS, lo);
+    expect_state("second reader", 2, 0, lo, CS);
+    expect_state("second reader", 3, 1, lo, CS);
+    home_snoop(lo, `KMR_LOP_SNP_SHARED);
+    expect_state("SnpShared of two sharers", 2, 0, lo, CS);
+    expect_state("SnpShared of two sharers", 3, 1, lo, CS);
+    expect_answer("SnpShared of two sharers", lo, LST_S, 1, 0);
+    home_snoop(lo, `KMR_LOP_SNP_INV);
+    expect_state("SnpInv of two sharers", 2, 0, lo, CI);
+    expect_state("SnpInv of two sharers", 3, 1, lo, CI);
+    expect_answer("SnpInv of two sharers", lo, LST_I, 1, 0);
+
+    // a line granted S and held in two cores of one cluster
+    grant_s_rate = 100;
+    run(1, 3, RS, lo);
+    run(1, 6, RS, lo);
+    expect_state("shared grant", 1, 3, lo, CS);
+    expect_state("shared grant", 1, 6, lo, CS);
+    home_snoop(lo, `KMR_LOP_SNP_INV);
+    expect_state("SnpInv of a shared grant", 1, 3, lo, CI);
+    expect_state("SnpInv of a shared grant", 1, 6, lo, CI);
+    expect_answer("SnpInv of a shared grant", lo, LST_I, 1, 0);
+
+    // a snoop that finds the socket after its Evict has left
+    grant_s_rate = 0;
+    make_state(0, 5, lo, CE);
+    run(0, 5, EV, lo);
+    home_snoop(lo, `KMR_LOP_SNP_INV);
+    expect_answer("SnpInv after the Evict", lo, LST_I, 0, 0);
   endtask
 
   initial begin
@@ -2148,18 +2747,22 @@ module tb_slice;
     if (!$value$plusargs("trace=%d", trace)) trace = 0;
     if (!$value$plusargs("stray_ok=%d", stray_ok)) stray_ok = 0;
     if (!$value$plusargs("alias=%d", alias_count)) alias_count = 0;
+    if (!$value$plusargs("dir_alias=%d", dir_alias_count)) dir_alias_count = 0;
     if (!$value$plusargs("inject=%d", inject_period)) inject_period = 0;
     if (!$value$plusargs("wb_delay=%d", wb_delay)) wb_delay = 0;
     if (!$value$plusargs("home_wb_delay=%d", home_wb_delay)) home_wb_delay = 0;
     if (!$value$plusargs("reads=%d", read_rate)) read_rate = 0;
     if (!$value$plusargs("rspd_delay=%d", rspd_delay)) rspd_delay = 0;
+    if (!$value$plusargs("peer=%d", peer_rate)) peer_rate = 0;
+    if (!$value$plusargs("evicts=%d", local_evicts)) local_evicts = 1;
     race_core = -1;
     inject_fill_core = -1;
     last_end = 0;
     hang_seen = 0;
     alias_held_most = 0;
     void'($urandom(seed));
-    alias_set = 11'($urandom);
+    alias_set = SF_SET_W'($urandom);
+    dir_set = DIR_SET_W'($urandom);
     errors = 0;
     cycle = 0;
     version = 0;
@@ -2171,6 +2774,8 @@ module tb_slice;
       else home_of[li] = SOCKET;
       do begin
         if (li >= 3 && li < 3 + alias_count) lines[li] = make_alias_line(home_of[li], alias_set);
+        else if (li >= 3 && li < 3 + dir_alias_count)
+          lines[li] = make_dir_alias_line(home_of[li], dir_set);
         else lines[li] = make_line(home_of[li]);
       end while (line_of.exists(lines[li]));
       line_of[lines[li]] = li;
@@ -2181,16 +2786,18 @@ module tb_slice;
       socket_state[li] = LST_I;
     end
     foreach (state[c, k, li]) state[c][k][li] = CI;
+    foreach (peer_state[link, li]) peer_state[link][li] = LST_I;
     req_valid = '0;
     rspu_valid = '0;
     datu_valid = '0;
     snp_ready = '0;
     rspd_ready = '0;
     datd_ready = '0;
-    lreq_ready = 0;
+    lreq_ready = '0;
     lsnp_ready = 0;
     lrsp_ready = 0;
     ldat_ready = 0;
+    in_req_valid = 0;
     in_snp_valid = 0;
     in_rsp_valid = 0;
     in_dat_valid = 0;
@@ -2226,6 +2833,9 @@ module tb_slice;
       "ue_alias_set": directed_ue_alias_set();
       "bcast_stale_evict": directed_bcast_stale_evict(ops_total);
       "bcast_evict_comp": directed_bcast_evict_comp(ops_total);
+      "peer_read": directed_peer_read();
+      "peer_wb_snoop": directed_peer_wb_snoop(ops_total);
+      "home_snoops": directed_home_snoops();
       "random": begin
         fork
           begin
@@ -2246,7 +2856,22 @@ module tb_slice;
       if (request[c][k].active)
         fail($sformatf("request of core %0d.%0d (op %0d line %0d) still open", c, k,
                        request[c][k].op, request[c][k].line));
-    if (err_protocol) fail("protocol error reported");
+    foreach (peer_request[link, li])
+      if (peer_request[link][li].active)
+        fail($sformatf("request op %0d of the socket on link %0d for line %0d still open",
+                       peer_request[link][li].op, link, li));
+
+    // memory holds the latest value of every own line that nobody holds dirty
+    for (int li = 0; li < pool; li++) begin
+      bit dirty;
+      dirty = 0;
+      foreach (state[c, k]) if (state[c][k][li] == CM) dirty = 1;
+      for (int link = 0; link < LINKS; link++) if (peer_dirty[link][li]) dirty = 1;
+      if (is_own(li) && !dirty && memory[li] !== line_data(latest[li]))
+        fail($sformatf("memory of line %0d holds %0h, latest %0h", li, memory[li][63:0],
+                       latest[li]));
+    end
+    if (err_protocol != 0) fail("protocol error reported");
     $display("ops %0d forwards %0d bridge fills %0d dataless %0d wbgo %0d comp %0d cancels %0d",
              ops_done, count_forward, count_bridge_fill, count_dataless, count_wbgo, count_comp,
              count_cancel);
@@ -2255,6 +2880,13 @@ module tb_slice;
              count_link_req[2], count_link_req[3], count_remote_snoop);
     $display("worst completion %0d cycles, %0d cycles run, %0d snoops to cores without the line",
              worst_latency, cycle, count_stray);
+    $display("other sockets: requests %0d %0d %0d %0d, snoops %0d, of them without the line %0d, cancelled WbData %0d",
+             count_peer_req[0], count_peer_req[1], count_peer_req[2], count_peer_req[3],
+             peer_snoop_total(), count_peer_miss, count_peer_cancel);
+    $display("snoops answered as a miss by a core with an open Evict %0d, snoops of other sockets without a request %0d",
+             count_evict_miss, count_back_inval);
+    if (mode == "random" && dir_alias_count > `KMR_DIR_WAYS && count_back_inval == 0)
+      fail("no directory eviction in a set shared by more lines than ways");
     $display("eviction snoops %0d, injected errors %0d, uncorrectable errors reported %0d, broadcast snoops to cores without the line %0d",
              count_evict_snoop, count_injected, count_sf_ue, count_bcast_stray);
     if (alias_count > 0)
@@ -2267,7 +2899,7 @@ module tb_slice;
   end
 
   // protocol errors are pulses, so they are caught as they happen
-  always @(posedge clk) if (!rst && err_protocol) fail("the slice reported a protocol error");
+  always @(posedge clk) if (!rst && err_protocol != 0) fail("the slice reported a protocol error");
   always @(posedge clk)
     if (!rst && (err_timeout || err_lost || contain_link != 0 || contain_core != 0))
       fail($sformatf("timeout, lost line or containment reported (line %0h, cores %0h)",
