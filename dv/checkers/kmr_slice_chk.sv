@@ -1,3 +1,5 @@
+`include "kmr_defs.vh"
+
 module kmr_slice_chk (
     input logic clk,
     input logic rst,
@@ -89,7 +91,7 @@ module kmr_slice_chk (
     input logic [39:0] evict_line,
     input logic wbsnp_valid,
     input logic wbsnp_ready,
-    input logic [22:0] wbsnp,
+    input logic [$clog2(`KMR_WB_ENTRIES)+`KMR_LINK_W+2*`KMR_TAG_W-1:0] wbsnp,
     input logic engine_rsp_valid,
     input logic engine_rsp_ready,
     input logic [65:0] engine_rsp,

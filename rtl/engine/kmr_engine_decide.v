@@ -678,6 +678,6 @@ module kmr_engine_decide #(
   assign m_evict_owned = victim_state == `KMR_SF_ST_O;
 
   wire unused_decide;
-  assign unused_decide = ^s_rec_line[12:0];
+  assign unused_decide = ^s_rec_line[`KMR_LINE_W-`KMR_SF_TAG_W-1:0];
 
 endmodule

@@ -1,8 +1,10 @@
+`include "kmr_defs.vh"
+
 module kmr_set_array_read #(
-    parameter WAYS   = 20,
-    parameter DATA_W = 37,
-    parameter SETS   = 2048,
-    parameter BANKS  = 8,
+    parameter WAYS   = `KMR_SF_WAYS,
+    parameter DATA_W = `KMR_SF_DATA_W,
+    parameter SETS   = `KMR_SF_SLICE_SETS,
+    parameter BANKS  = `KMR_SF_BANKS,
     parameter STAGE  = 4
 ) (
     input clk,
