@@ -8,13 +8,14 @@ on one 533 MHz clock, and the testbench is SystemVerilog with a C reference mode
 Verilator 5.052.
 
 The block is not complete. Every unit of the top level `kmr_top` exists, passes lint and elaboration
-and passes its own tests, except the tests listed in `dv/known_failures`. In the two-socket system
-testbench, requests travel end to end through two `kmr_top` instances with no stand-in: on the
-committed system testbench, with `kmr_engine` verilated as a hierarchical block, assertions on and the
-RTL of the previous landing, the remote read, the idle intra-cluster forward, the cross-cluster
-read, a WriteBack and Evict and the upgrade of a line held shared pass. On a build with the slice as the block and assertions off, 31 of the 36 two-socket tests
-passed, the six two-socket race cases among them. The four-socket testbench has not yet passed a
-test. The features and checks still missing are listed under Known issues.
+and passes its own tests, except the tests listed in `dv/known_failures`. Four `kmr_top` instances run
+coherent traffic end to end in the four-socket system testbench, with assertions on, at the shipped
+configuration (`dv/sys/four_socket_full`) and at a reduced configuration (`dv/sys/four_socket`, define
+`KMR_SMALL`), and both run in `make test`. The idle intra-cluster forward and the directed cases and
+races listed as passing below pass there. The random tests fail on one open gap: Kenmare-SCB
+Interface now says that a core gives up a line when it sends Evict and answers a later snoop of it as a
+miss, and the engine does not yet serve a read whose forward or snoop data meets such a core. The
+features and checks still missing are listed under Known issues.
 
 ```
              cluster 0..3 (REQ, SNP, RSP, DAT, credited)
@@ -110,10 +111,11 @@ packages. It runs these targets and ends with a line `N passed, M failed`.
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on every `rtl/kmr_*.f` build |
 | `make elab` | Yosys reads every build and fails on a latch, combinational loop, undriven or multiply driven net |
-| `make test` | every unit test in `dv/unit/*/tests`, on fixed seeds, from random initial state, with assertions on; `make test UNITS="link port"` runs a subset |
+| `make test` | every unit test in `dv/unit/*/tests` and the four-socket system tests in `dv/sys/four_socket` (reduced configuration) and `dv/sys/four_socket_full` (shipped configuration), on fixed seeds, from random initial state, with assertions on; `make test UNITS="link port"` runs a subset |
 | `make mutants` | the rows of `dv/mutants/mutants.tsv` for the units in `dv/mutants/enabled` |
 
-Outside CI: `make test UNITS="two_socket four_socket"` runs the system testbenches, `make model` runs
+Outside CI: `make test UNITS=two_socket` runs the two-socket system testbench, `dv/testbugs/run t001`
+runs the deliberate test bug of `dv/testbugs`, `make model` runs
 the Murphi models in `model/` with rumur, `make formal` runs the SymbiYosys proofs, and `make synth`
 and `make pnr` run the OpenROAD flow (see `syn/`).
 
@@ -136,12 +138,14 @@ weakness found while the units were built.
 | a ReadUnique that escalated although the socket held the line in O is fixed only from the case's walk-through | no engine test reproduces it, and the slice test random_snoop that showed it has not run on the landed engine |
 | the stale read seen once under another random order of grants was not reproduced | the engine testbench can no longer reach that order; grant rates 30, 49, 51 and 70 pass |
 | a broadcast snoop could overtake an Evict's Comp and free the count of a lost dirty line | fixed in the cluster port, which holds a snoop behind an older RSP down message to the same core (port test rsp_order), and modelled in the slice testbench |
-| the socket's Evict of a line can reach its home before the evicting core has its Comp | the core keeps the clean line until the Comp arrives, so for a few dozen cycles the home lists the socket as I while a core holds the line in E; the slice test bcast_evict_comp shows it and is listed in `dv/known_failures`, and Kenmare-SCB Interface does not yet say whether such a core still counts as a holder |
-| the slice testbench sends no requests from the links | it reaches the snoop filter macros by hierarchical name to count lost lines, and its tests each run on one seed |
-| the inclusion check of the system testbench has not been shown to fire | the copy with a deliberately dropped presence-bit update (a test bug applied to a copy) has not been built with the new testbench |
+| the engine does not serve a read whose forward or snoop data meets a core that has sent Evict | Kenmare-SCB Interface (section Snoops and answers) now says that a core gives up a line when it sends Evict and answers a later snoop of it as a miss, and that such a read is served from the holders left or escalates; the engine still logs the miss as a protocol error and gives the read an error fill (`kmr_ltt_event.v`, the answer without HIT), so the random slice tests at both sizes, which passed before the rule changed, and the four-socket random tests are listed in `dv/known_failures`; with `+evicts=0` the slice random tests pass. The same rule leaves a gap at the home, which Kenmare-SCB Interface does not yet settle: a socket whose only holder evicted a line that a lost entry covered sends no Evict, so its next read reaches a home that still lists it as owner (slice test ue_alias_set) |
+| a read can be filled from memory while another cluster's core holds the line in M after an error lost a way between its broadcast snoop and its repeated lookup | seen in the reduced slice test random_bcast with `+evicts=0` (seed 19, cycle 15266: two exclusive holders and a stale read), not yet isolated; the likely cause is that the repeated lookup ignores a way lost after the broadcast |
+| a request whose lookup straddles the end of a home snoop on its line may decide on a presence read taken before the snoop's writes | seen only while a cancelled WriteBack briefly stopped being local-only (engine tests hot_stall and two_lines); keeping it local-only avoids the case, but the race itself is not closed |
+| the slice testbench reaches the snoop filter macros by hierarchical name to count lost lines, and runs each test on one seed | its link side now sends requests, WriteBacks, Evicts and snoop answers of the other three sockets, but random WriteBacks from them are covered only by the 40 directed rounds of peer_wb_snoop |
+| the inclusion check of the system testbench has not been shown to fire | the deliberate test bug t001 (`dv/testbugs`, one presence-bit update dropped, applied to a copy) was run with `dv/testbugs/run t001`: four_socket_full/race_forward_m_vs_home failed on a stale fill found by the reference model at cycle 2,589, before the inclusion check ran, so the bug is caught but the inclusion check itself has not yet fired |
 | poison from a cluster or a link is logged with line address 0 | Kenmare-SCB Interface (section Registers) asks for the line of the transaction that receives the beat, which the engine, remote tracker and home know from the line buffer's owner, but none of them yet reports it with the beat, so the event merge still has no line for these sources |
-| the engine and slice mutant rows are not in CI | the engine's m030 is killed by random_2, while m028 and m029 ran past the 600 s test limit before the engine testbench had its progress watchdog and have not been rerun since; the slice rows m031 to m033 have not run |
-| mutants m024, m027 and m034 are waived as equivalent | m024 is proved by a SymbiYosys induction that assumes the engine's stream rule (formal/mutants/m024.sby), m027 and m034 by Yosys equivalence of every register and output (formal/mutants/m027.ys, m034.ys); m024 and m027 were last proved before this landing changed `kmr_remote_wb.v` |
+| the slice mutant rows are not in CI | m031 to m033 name the slice test random, which fails without a mutant (see `dv/known_failures`), so none of them can count as killed. On copies built at -O0, slice tests that pass without a mutant catch all three: m031 fails every slice test at cycle 0, m032 fails remote and home_snoops on `a_home_dat` of `kmr_slice_chk`, and m033 fails rs_own and wb_read on `kmr_slice_out_chk` |
+| mutants m024 and m034 are waived as equivalent, and row m027 has left the table | m024 is proved by a SymbiYosys induction at depth 3 that assumes the engine's stream rule (formal/mutants/m024.sby), which the engine checker asserts in simulation, and m034 by Yosys equivalence of every register and output (formal/mutants/m034.ys), both on the current RTL. The line of m027 in `kmr_remote_tracker.v` is gone, because its width is now derived from the entry count (INDEX_W), so the row, its waiver and its proof were removed; the same fault on the new line was proved equivalent by hand (7,608 of 7,608 equivalence cells) |
 | `kmr_sf_lookup` misses 533 MHz by 4.5 ps at the slow corner | with the CAM compares split into `kmr_hazard_cam_match` and hierarchical synthesis, the flow's synthesis steps (run outside `make synth`, which was not rerun) gave 423,124 cells, 128 macros and -4.5 ps setup slack; every failing endpoint lies on one path from `c_set_reg` through the update queue's pending check and the issue hold to the bank select and SRAM address |
 | `kmr_engine`, `kmr_slice` and `kmr_top` have not been through `make synth` | the resource-sharing stall of `kmr_engine` came from shift decodes in every transaction table entry, now written as compares (share on the flattened engine then took 39 s), but no whole run was made |
 | several files are longer than the 600-line split guideline | `kmr_ltt.v` (1,438 lines), `kmr_ltt_entry.v` (1,144), `kmr_home_table.v` (800), `kmr_engine.v` (778), `kmr_slice.v` (774), `kmr_sf_lookup.v` (764), `kmr_home.v` (694), `kmr_engine_decide.v` (676), `kmr_dir_resolve.v` (675) and `kmr_ras.v` (612) |
@@ -163,5 +167,5 @@ weakness found while the units were built.
 | no unit has completed `make pnr` | kmr_mem reached global routing with positive setup and hold slack at both corners on estimated wires, and detailed routing ran out of memory at 11.8 GB; the larger units need reduced sizes, not yet chosen |
 | the RAM wrapper keeps arrays of 4,096 bits or fewer in flops | the 64 x 64 RSP receive buffer of the link layer is 4,180 flops although a register-file macro fits it, and each 32-line writeback buffer keeps 32,768 data bits in flops |
 | testbench files of the link layer are not formatted by Verible | the formatter stops on a macro token in `tb_link.sv` |
-| the system testbenches are not run by `make test` or CI | they run only when named, because no system build has yet been shown to finish within a CI budget |
+| the two-socket system testbench is not run by `make test` or CI | it runs only when named, to keep CI short; the four-socket builds cover its tests' cases |
 | CI takes about 20 minutes | a clean `.ci/run` of this landing, made before the slice testbench took the port's order (that change was run on the slice tests alone), took 1,195 s on the 8-core development machine and ended 275 passed, 0 failed, against an aim of ten minutes; the slice testbench compile and the Yosys elaboration of `kmr_top` (about 10 GB) set the length |
