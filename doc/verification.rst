@@ -19,8 +19,11 @@ act as a simple remote home that grants S or O, answers WriteBacks with WbGo and
 The testbench keeps its own scoreboard of the latest value of every line and checks every fill
 against it, single writer and multiple readers after every message, E or M in the socket only while
 the modelled home lists the socket as owner, completion within 4,000 cycles and no protocol error.
-It builds in a few minutes, against more than two hours for the system testbench, so it is the first
-place where the units meet. It does not model other sockets requesting this socket's lines.
+It is the first place where the units meet. Its link side models the other three sockets as
+requesters of this socket's lines: they send RdShared, RdUnique, WriteBack and Evict, check every Data
+they receive, answer the home's snoops from their own state and send CompAck and WbData, and single
+writer and multiple readers are checked over the local cores and these sockets together. The folder
+``dv/unit/slice_small`` runs the same tests at the reduced configuration.
 
 System testbench
 ================
@@ -30,6 +33,17 @@ APB4 driver. The links of the sockets are joined through PHY models as the secti
 Kenmare-SCB Interface wires them, so link k of socket s reaches socket ``(s + k + 1) mod 4``. The
 two-socket system joins link 0 of socket 0 with link 2 of socket 1 and clears the other links in
 LINK_ENABLE during the initialization sweep.
+
+Each socket is wrapped in ``kmr_sys_bridge``, which Verilator builds once as a hierarchical block shared
+by every socket, with ``kmr_engine``, ``kmr_home`` and ``kmr_remote`` as blocks inside it. Every checker
+is bound to a module inside the block, so every assertion runs. ``dv/sys/four_socket`` builds the
+reduced configuration (define ``KMR_SMALL``, sizes in Kenmare-SCB Architecture, section
+Configurations), in which full trackers and snoop filter and directory evictions come within a few
+hundred requests, and ``dv/sys/four_socket_full`` builds the shipped configuration with a short list.
+Both run in ``make test``. The tests take their pool sizes and aliasing sets from the same defines.
+
+The folder ``dv/testbugs`` holds deliberate test bugs: faults applied to a copy of the RTL to show that
+a check of the testbench fires. They are never part of the shipped RTL.
 
 .. list-table::
    :header-rows: 1

@@ -91,6 +91,7 @@ Every figure comes from the make target named beside it, at the seed in the test
 | lookups per cycle of one slice, conflict-free random requests with updates | 0.9 | 0.942 | `make test UNITS=engine_lookup` (test rate) |
 | request on the slice's port to forwarded snoop, idle intra-cluster forward | 14 cycles from the cluster port, of which the port takes about 3 | 8 cycles at the slice | `make test UNITS=engine` (test latency) |
 | request accepted at the cluster port to forwarded snoop issued, idle intra-cluster forward through `kmr_top` | at most 14 cycles | 12 cycles | `make test UNITS=two_socket` (test intra_cluster_forward) |
+| request accepted at the cluster port to forwarded snoop issued, idle intra-cluster forward on each of four sockets, reduced configuration | at most 14 cycles | 11, 12, 11 and 12 cycles | `make test UNITS=four_socket` (test intra_cluster_forward) |
 | link switch transfers per cycle | 1 | 1.000 | `make test UNITS=link_switch` (test rate) |
 | link-down walk of one slice's snoop filters, quiet, under traffic, with a second link lost during the pass, with every way of 120 sets and of one to three clusters of 40 more lost under traffic, and the same quiet with a broadcast way kept in one cluster of each such set | within 4,096 + 2M + 32K cycles (13,256, 13,284, 14,728, 31,114 and 29,988 for the ways and copies held) | 3,832, 5,831, 8,640, 26,069 and 20,161 cycles | `make test UNITS=engine_lookup` (tests walk, walk_traffic, walk_two, walk_full, walk_bcast) |
 | worst setup slack after synthesis at 1,876 ps, slow corner | 0 or more | kmr_link +1,024 ps, kmr_mem +1,138 ps, kmr_port +763 ps, kmr_ras +708 ps, kmr_set_array +702 ps, kmr_dbuf +547.5 ps, kmr_link_switch +698.9 ps, kmr_sf_update +265.8 ps, kmr_home +202.3 ps, kmr_remote +395.5 ps | `make synth UNIT=<unit>` |
@@ -99,8 +100,20 @@ Every figure comes from the make target named beside it, at the seed in the test
 Hold slack after synthesis is with ideal clocks and no wires, so it is not reported here.
 
 Not yet measured: the 90% snoop filter lookup rate per port at the top level, the 4,000-cycle
-completion bound and the other figures of the four-socket testbench, which has not yet been built
-against `kmr_top`.
+completion bound under random traffic, the link-error throughput on four bridges and the remote line
+rate, whose four-socket tests fail before their measurement (see Known issues).
+
+The system builds, measured by `make test UNITS="four_socket four_socket_full"` on the 8-core
+development machine at a load of about 10 from other work:
+
+| build | conversion | compile | peak memory of one process | simulated speed |
+| --- | --- | --- | --- | --- |
+| four sockets, reduced configuration | 823 s, of which most waited for the conversion lock | 606 s | not measured on this build | not measured |
+| four sockets, shipped configuration | 661 s, of which part waited for the lock | 815 s | 3.49 GB on an earlier build of the same structure | about 50 cycles per CPU-second (random_hot64, earlier build) |
+
+The main initial block of a system testbench becomes one C++ function of about 25 MB, because
+Verilator inlines every task it calls, so `dv/bin/run` compiles that one file at -O0. `--threads` was
+not measured.
 
 ## Running
 
@@ -129,9 +142,8 @@ weakness found while the units were built.
 
 | issue | reason |
 | --- | --- |
-| system simulation is slow | a flat two-socket build keeps one copy of the slice's C++ per instance (750 MB) and ran about 5 cycles per second; with `kmr_slice` as a Verilator hierarchical block it converted in 3 min 45 s (0.72 GB) and ran 87 to 100 cycles per CPU-second, but the bound `kmr_slice_chk` then also lands on Verilator's port wrapper and fails falsely, so those runs had assertions off; the committed testbench verilates `kmr_engine` as the block instead (`dv/sys/common/kmr_sys_hier.vlt`), whose build converted in 33 minutes (1.9 GB) and compiled in 21 minutes on a loaded machine, and ran read_remote in 220 s |
-| the system tests have not run on this landing's RTL | on the engine-block build of the previous landing's RTL with assertions on, read_remote, intra_cluster_forward, cross_cluster_read, writeback_evict, upgrade_sole_sharer, read_after_store_cross_cluster and inclusion_rules pass, and read_unique_invalidate, home_snoop, snoop_in_wbgo_window, case_pair_sf_evict_vs_forward and case_pair_home_snoop_vs_sf_evict stop on `a_snoop_own_slice` of `kmr_engine_chk` on port 0 (not yet analysed whether the design or the hierarchical build is at fault); the other tests were not run on that build; on the slice-block build with assertions off, 31 of the 36 two-socket tests passed (the six pair race cases among them), lone_reset_mid_traffic failed on a testbench race since fixed, retrain_fail_shared_owned on a reference model gap since fixed (its rerun did not finish in 2,400 s), case_sys_stall_snoop_home and stalled_core_contained on the missing core timeout of that RTL, and link_init_limit did not finish in 2,400 s |
-| no four-socket test has passed | the four-socket testbench was not built in this landing; its 17 new tests (races swept over crossing offsets, array errors through INJECT, a core stalled on lines of all four homes, lone and system resets) were checked by a lint against a stub of `kmr_top` only |
+| a four-socket system build takes 25 to 30 minutes | conversion of the shared blocks takes 4 to 5 minutes and the C++ compile 10 to 14 minutes on a loaded machine, and a test runs at about 50 simulated cycles per CPU-second, so the race sweeps take several minutes each; `--threads` was not measured |
+| most four-socket tests fail | on the last run before this landing (`make test UNITS="four_socket four_socket_full"` on a snapshot of this landing's RTL, which differs from it only in a checker port width and two lint-only lines), 22 tests passed: intra_cluster_forward (both configurations), parked_alias_crossed, lone_reset_home_lines, the races race_cross_cluster_vs_home, race_cross_cluster_vs_home_shared, race_writeback_vs_home_read, race_evict_vs_remote_read and race_dir_evict_vs_request, the array error tests sf_ue_broadcast and dir_ue_invalidate, stalled_core_three_homes and the ten directed cases; 27 failed and 4 had not finished, each listed in `dv/known_failures` with its reason. Most failures end on a fill that carries an error, the symptom of the open Evict gap above; the others are the 4,000-cycle bound under one-line contention (all_cores_one_line at 7,113 cycles, one_line_mixed at 7,427), race sweeps that never produced their crossing at the reduced configuration, error fills with no declared poison source after a link loss or a lone reset, a replayed flit with other content after a lone reset, a message opened twice in the link ledger after a retrain, DIR_CE not logged by the scrubber, and CONTAIN_CORE missing a stalled core |
 | a contained core's late DAT up beats are dropped only while their operation is open | DAT up beats carry no core, so a beat that comes after its operation has ended can land in a reused entry; the engine tests contain_late_data and contain_late_wb see the drop only as beats taken without error after the line buffer was read, and containment has not run at the slice or system level |
 | the link-down walk leaves the lines that only a broadcast way's count covers | their addresses are not known, so no snoop can reach them, and a core may keep such a line of the lost home until it evicts it, as Kenmare-SCB Interface (section Link down) states |
 | the walk bound is measured only against the engine stand-in of the lookup testbench | the bound assumes that a walk entry of the engine lasts no more than about 32 cycles, so that the 16 eviction entries take an offer with each record; in the tests walk_full and walk_bcast the stand-in takes only the lowest cluster's offer, as the engine does, but the engine's own test walk has eight lines and the walk has not run at the slice or system level |
@@ -168,4 +180,4 @@ weakness found while the units were built.
 | the RAM wrapper keeps arrays of 4,096 bits or fewer in flops | the 64 x 64 RSP receive buffer of the link layer is 4,180 flops although a register-file macro fits it, and each 32-line writeback buffer keeps 32,768 data bits in flops |
 | testbench files of the link layer are not formatted by Verible | the formatter stops on a macro token in `tb_link.sv` |
 | the two-socket system testbench is not run by `make test` or CI | it runs only when named, to keep CI short; the four-socket builds cover its tests' cases |
-| CI takes about 20 minutes | a clean `.ci/run` of this landing, made before the slice testbench took the port's order (that change was run on the slice tests alone), took 1,195 s on the 8-core development machine and ended 275 passed, 0 failed, against an aim of ten minutes; the slice testbench compile and the Yosys elaboration of `kmr_top` (about 10 GB) set the length |
+| CI time is not measured on this landing | the last clean `.ci/run` (an earlier landing, without system tests) took 1,195 s; this landing adds two four-socket builds of 25 to 30 minutes each, which compile side by side, their 57 tests and the engine's three mutant rows, so CI is expected to take about an hour against the aim of half an hour; a `.ci/run` of this landing was started but had not finished when it was submitted |
