@@ -61,6 +61,7 @@ features and checks still missing are listed under Known issues.
 
 | unit | module | what is built |
 | --- | --- | --- |
+| configuration | `rtl/include/kmr_defs.vh` | every size of the bridge in one place, with widths, entry fields and set hashes derived from the counts; the shipped configuration by default and a reduced one for testbenches under the define `KMR_SMALL` (sizes in Kenmare-SCB Architecture, section Configurations) |
 | common library | `kmr_fifo`, `kmr_credit_tx`, `kmr_credit_rx`, `kmr_rr_arb`, `kmr_secded_enc`, `kmr_secded_dec`, `kmr_crc32`, `kmr_crc32_pipe`, `kmr_ram_sp`, `kmr_ram_1r1w` | FIFOs, credit counters, round-robin arbiter, SECDED, zlib-compatible CRC-32, RAM wrappers that map arrays over 4,096 bits to ASAP7 macros |
 | cluster port (x4) | `kmr_port` | six credited channels, 64-entry request table, routing to slices without head-of-line blocking, per-channel arbitration of the slices, snoops held behind older RSP down messages to the same core, protocol error detection |
 | lookup path (x4) | `kmr_sf_lookup` | hazard CAM, one lookup per cycle over the four clusters' snoop filter sets, SECDED correction, tag compare, victim choice that refuses lines with active operations, update path with a 12-write queue per cluster that holds lookups of sets with pending writes, broadcast way with a count of lost lines, scrubber, the link-down walk that offers the ways of a lost home's lines, error injection through INJECT |
