@@ -144,7 +144,7 @@ weakness found while the units were built.
 | issue | reason |
 | --- | --- |
 | a four-socket system build takes 25 to 30 minutes | conversion of the shared blocks takes 4 to 5 minutes and the C++ compile 10 to 14 minutes on a loaded machine, and a test runs at about 50 simulated cycles per CPU-second, so the race sweeps take several minutes each; `--threads` was not measured |
-| most four-socket tests fail | on the last run before this landing (`make test UNITS="four_socket four_socket_full"` on a snapshot of this landing's RTL, which differs from it only in a checker port width and two lint-only lines), 22 tests passed: intra_cluster_forward (both configurations), parked_alias_crossed, lone_reset_home_lines, the races race_cross_cluster_vs_home, race_cross_cluster_vs_home_shared, race_writeback_vs_home_read, race_evict_vs_remote_read and race_dir_evict_vs_request, the array error tests sf_ue_broadcast and dir_ue_invalidate, stalled_core_three_homes and the ten directed cases; 27 failed and 4 had not finished, each listed in `dv/known_failures` with its reason. Most failures end on a fill that carries an error, the symptom of the open Evict gap above; the others are the 4,000-cycle bound under one-line contention (all_cores_one_line at 7,113 cycles, one_line_mixed at 7,427), race sweeps that never produced their crossing at the reduced configuration, error fills with no declared poison source after a link loss or a lone reset, a replayed flit with other content after a lone reset, a message opened twice in the link ledger after a retrain, DIR_CE not logged by the scrubber, and CONTAIN_CORE missing a stalled core |
+| most four-socket tests fail | on the last run before this landing (`make test UNITS="four_socket four_socket_full"` on a snapshot of this landing's RTL, which differs from it only in a checker port width and two lint-only lines), 24 tests passed: intra_cluster_forward (both configurations), parked_alias_crossed, lone_reset_home_lines, the races race_cross_cluster_vs_home, race_cross_cluster_vs_home_shared, race_writeback_vs_home_read, race_writeback_vs_remote_store, race_upgrade_vs_home_inv, race_evict_vs_remote_read and race_dir_evict_vs_request, the array error tests sf_ue_broadcast and dir_ue_invalidate, stalled_core_three_homes and the ten directed cases; 28 failed and the shipped-size race_forward_m_vs_home ran past the 1,200 s wall-clock limit, each listed in `dv/known_failures` with its reason. Most failures end on a fill that carries an error, the symptom of the open Evict gap above; the others are the 4,000-cycle bound under one-line contention (all_cores_one_line at 7,113 cycles, one_line_mixed at 7,427), race sweeps that never produced their crossing at the reduced configuration, error fills with no declared poison source after a link loss or a lone reset, a replayed flit with other content after a lone reset, a message opened twice in the link ledger after a retrain, DIR_CE not logged by the scrubber, and CONTAIN_CORE missing a stalled core |
 | a contained core's late DAT up beats are dropped only while their operation is open | DAT up beats carry no core, so a beat that comes after its operation has ended can land in a reused entry; the engine tests contain_late_data and contain_late_wb see the drop only as beats taken without error after the line buffer was read, and containment has not run at the slice or system level |
 | the link-down walk leaves the lines that only a broadcast way's count covers | their addresses are not known, so no snoop can reach them, and a core may keep such a line of the lost home until it evicts it, as Kenmare-SCB Interface (section Link down) states |
 | the walk bound is measured only against the engine stand-in of the lookup testbench | the bound assumes that a walk entry of the engine lasts no more than about 32 cycles, so that the 16 eviction entries take an offer with each record; in the tests walk_full and walk_bcast the stand-in takes only the lowest cluster's offer, as the engine does, but the engine's own test walk has eight lines and the walk has not run at the slice or system level |
