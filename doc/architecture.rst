@@ -515,6 +515,9 @@ holds the line of every entry. A request whose line is present is linked behind 
 the line and waits, so each line has one chain in arrival order and only its head is active. Sixty
 entries serve requests, and four are kept for the back-invalidation of directory victims. A RdShared
 is served as RdUnique when a read of another link was linked behind it before it became the head.
+The request and answer registers and the opening after reset are in ``kmr_home_ingress``. The table
+(``kmr_home_table``) allocates entries, links chains and collects the per-entry reports, and each
+entry's transaction is one ``kmr_home_entry``.
 
 The directory is read by a pipeline of its own, one access per cycle and slice, with a fixed latency
 of seven cycles. An access sees every update accepted up to three cycles after its own, and the
@@ -536,9 +539,11 @@ line wait behind it. A victim that cannot be taken, or a set without a usable wa
 transaction back to look up again.
 
 The active transaction decides as Kenmare-SCB Interface, section Home and requester protocol, gives.
-It sends snoops to other sockets over the links and snoops its own clusters through the snoop handler
-of its slice. It reads memory when no snoop brings dirty data, writes every dirty line it receives and
-sends the grant. Each entry keeps its own flags for the snoops still to send, the answers awaited, the
+The requester's own bit is masked from the snoop targets and from the sharers that set the granted
+state, so a read from a socket that the entry still lists is served as for one it does not list. The
+grant writes the requester back into the entry. The transaction sends snoops to other sockets over
+the links and snoops its own clusters through the snoop handler of its slice. It reads memory when
+no snoop brings dirty data, writes every dirty line it receives and sends the grant. Each entry keeps its own flags for the snoops still to send, the answers awaited, the
 memory read and write, the grant, WbGo, WbData, CompAck and release lookups, and separate
 round-robin arbiters serve the snoop, WbGo, memory read, memory write, grant and end streams, so the
 transactions of many lines overlap. A transaction ends, and wakes the next transaction of the line,

@@ -997,6 +997,12 @@ the whole queue.
    * - Evict
      - The requester is removed from the directory entry if it is listed. There is no answer.
 
+A RdShared or RdUnique can come from a socket that the directory still lists, even as owner, when
+the socket's last copy left without a socket Evict (see Snoops and answers). The home removes the
+requester from the entry before it applies the table, so the entry sends the requester no snoop, and
+a read that finds no other holder is served from memory, which is current because any dirty data of
+the requester reached the home ahead of the read on the same REQ channel (see Races).
+
 The home socket's own requests reach its home tracker without the link and are served by the same
 rules, except that the home snoops its own clusters only for requests of other sockets, because the
 requesting slice has already dealt with the local holders. The home's snoops of its own clusters go

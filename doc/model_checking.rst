@@ -58,6 +58,14 @@ and the completion of Evict) and fills in S, E or M. Each port channel holds one
 and channels are not ordered against each other. The socket link carries the link messages except
 Comp in four virtual channels, each a FIFO of ``DEPTH`` messages per direction.
 
+A core drops its line in the step in which it sends Evict, as the cluster port specifies, and answers
+every later snoop of the line with SnpResp I until its Comp arrives. A snoop that the port sent before
+that Comp reaches the core first. The presence bit stays until the slice takes the Evict, so a
+forward, SnpShared or SnpUnique can reach a core that no longer holds the line. The read then decides
+again from the holders left in the socket and escalates when none is left. The escalation can reach
+the home while the directory still lists the socket, even as owner, and the home serves it without
+snooping the requester.
+
 The data value of every copy, in caches, messages, buffers and memory, only tells the latest version
 from an older one. A store marks every other copy as older, so an older copy that is read or written
 back is found at once.
@@ -91,8 +99,8 @@ The invariant ``coherence`` is checked in every state. Its assertions are listed
        does
    * - every cached copy is covered by its snoop filter
      - a readable copy has its presence bit, or an eviction in progress holds it
-   * - every presence bit names a copy, a response in flight or a fill in progress
-     - presence vectors are exact, so a forwarding snoop always finds its data
+   * - every presence bit names a copy, a response in flight, a fill in progress or an Evict
+     - a presence bit without a copy belongs to a core whose Evict the slice has not yet taken
    * - socket-level state agrees across the snoop filters
      - every entry of a line in one socket has the same I, S or O
    * - E and M only in a socket that holds O
@@ -103,6 +111,9 @@ The invariant ``coherence`` is checked in every state. Its assertions are listed
      - a socket with O entries, or with a live socket writeback, is the directory owner
    * - the home holds O only while no remote socket holds the line
      - the home socket's own O state agrees with its directory
+
+Assertions in the rules also fail when a core without an outstanding Evict is snooped while it holds
+no copy, and when a socket escalates a ReadShared while one of its cores holds a readable copy.
 
 Progress is checked through the deadlock check. New requests and evictions may stop at
 any step and resume only when no request, message, transaction or memory write is in flight. A
@@ -143,9 +154,10 @@ Checked configuration
    * - directory eviction
      - may start whenever the directory lists socket 1 and the home tracker is idle
 
-The same file was also run with other constants, by editing them, to reach races of more operations
-than the bound above allows. None of these runs found a violation. The runs used four threads on a
-machine shared with other jobs, whose load stayed between 10 and 22.
+An earlier version of the file, in which a core kept its line until the Comp of its Evict, was also
+run with other constants, by editing them, to reach races of more operations than the bound above
+allows. None of these runs found a violation. The runs used four threads on a machine shared with
+other jobs, whose load stayed between 10 and 22.
 
 .. list-table::
    :header-rows: 1
@@ -172,6 +184,11 @@ machine shared with other jobs, whose load stayed between 10 and 22.
      - 307 s
      - complete, no violation
 
+The three runs with one core per cluster were repeated with the current version, at a load near 20,
+and found no violation. They explored 197,866 states in 14 s, 734,350 states in 58 s and 1,641,302
+states in 132 s, in the order of the table. The run with two cores per cluster and ``ACTIVE_LIMIT`` 3
+was not repeated.
+
 What the message model leaves out
 ---------------------------------
 
@@ -189,6 +206,10 @@ What the message model leaves out
   is not covered.
 * Errors, poison, timeouts, containment, link replay and retraining, resets, ECC, scrubbing and the
   broadcast way.
+* A RdShared from a socket that the directory still lists. A read that decides again after a stale
+  presence bit always finds the Evict of that bit still queued in its socket, so it escalates as
+  RdUnique. The RdShared case needs a lost snoop filter entry, which the model does not have, and is
+  covered by the home unit tests.
 * Delays of a CompAck from a core to its slice, and of the grants, snoops and snoop responses
   between the home tracker and the slice of its own socket. These are delivered at once.
 * Fairness. The progress check asks that everything in flight can finish, not that every request
@@ -302,12 +323,19 @@ The architecture leaves the following open. Each rule below is the one the model
 
    * - rule
      - reason
-   * - The bridge completes a cluster Evict with Comp, and the core keeps the clean line and
-       answers snoops from it until then.
-     - Presence vectors stay exact, so a forwarding snoop never reaches a core without the line
-       and the slice needs no fallback for a failed forward.
-   * - A snoop to a core without the line is a protocol error.
-     - Follows from exact presence vectors, and catches any slip in them.
+   * - A read whose forwarding target, or whose SnpShared or SnpUnique target, answers SnpResp I
+       decides again from the holders left in the socket, and escalates when none is left.
+     - A core drops the line as it sends Evict, so its presence bit can name no copy until the
+       slice takes the Evict.
+   * - A snoop answered from I is a protocol error unless the core has an Evict outstanding.
+     - Catches any other slip in the presence vectors.
+   * - A socket that escalates with no holder left sets its socket-level state to I.
+     - It holds no copy, so it does not hold the line in O, whatever the directory still lists.
+   * - The home serves a RdShared or RdUnique from a socket it still lists, even as owner, as if
+       the socket were not listed. It never snoops the requester for its own read, and the grant
+       rewrites the entry.
+     - The request shows that the socket holds no copy the home needs. Dirty data leaves a
+       socket only by WriteBack or a snoop answer, so memory is current.
    * - A home snoop waits for a local-only transaction, for the invalidations of an escalated
        ReadUnique, for the back-invalidation of an eviction, and for a core WriteBack from WbGo
        until its data has arrived. It passes an escalated request that waits for its grant.
@@ -398,8 +426,10 @@ Every trace below was found with the rule as the specification then stated it, a
 the second column removed it. The first two message model traces were found with one cluster of one
 core per socket, where they are shortest, and the third with two clusters of one core. The third was
 found by a copy of the model in which a snoop that meets an eviction is answered as the rule then
-stated, and the checked model follows the corrected rule. Each trace is a directed case for the
-system testbench.
+stated, and the checked model follows the corrected rule. The fourth was found with two clusters of
+one core, in the model whose cores drop the line with Evict, by the home's earlier assertion that a
+RdUnique never comes from the socket that the directory lists as owner. Each trace is a directed
+case for the system testbench.
 
 .. list-table::
    :header-rows: 1
@@ -428,6 +458,12 @@ system testbench.
      - a home snoop that meets a snoop filter eviction snoops the holders left in the other
        clusters
      - ``model_snoop_meets_shared_evict.txt``
+   * - Message model. A core of socket 1 reads H0 alone and gets E under O. A core of the other
+       cluster sends ReadUnique, and its slice sends SnpUnique to the holder. The holder sends Evict
+       before the snoop arrives and answers SnpResp I, so the read has no data, decides again with
+       no holder left and escalates RdUnique while the home still lists socket 1 as owner.
+     - the home serves a read from a socket that it still lists as if the socket were not listed
+     - not yet written, the home unit test ``owner_read_unique`` covers the home's side
    * - Pipeline model. Core 1 reads B and escalates, and core 0 reads B a cycle later and is
        chained. A home snoop of B waits behind the chained read, the chained read waits for the
        escalated one, and its grant waits for the snoop.
@@ -500,13 +536,15 @@ race, and the file ends with one ``# expect:`` line.
 Results
 =======
 
-Both models pass ``make model``. The message model's figures are from its verifier built with
-``rumur --threads 4`` and run alone, and the pipeline model's from its final version, run with the
-commands of ``make model``. Times are those the verifiers report, on an eight-core machine shared
-with other jobs, at a load average near 10 for the message model and between 20 and 30 for the
-pipeline model, so they are longer than on an idle machine. The processor time of each verifier is
-given as well. Divided by the number of cores, it gives the time on an idle machine, about 80 s on
-four cores for the message model.
+Both models find no error in the checked configuration. The message model's figures are from its
+current version, built with the commands of ``make model`` and run alone with a limit of 900 s
+instead of 300 s, and the pipeline model's from its final version, run with the commands of
+``make model``. The pipeline model was not changed and not run again. Times are those the verifiers
+report, on an eight-core machine shared with other jobs, at a load average between 14 and 26 for
+the message model, when its four threads got 63% of one processor's time on average, and between 20
+and 30 for the pipeline model, so they are longer than on an idle machine. The processor time of
+each verifier is given as well. Divided by the number of threads, it gives the time on an idle
+machine, about 70 s on four cores for the message model.
 
 .. list-table::
    :header-rows: 1
@@ -518,10 +556,10 @@ four cores for the message model.
      - time
      - processor time
    * - ``kmr_protocol``
-     - 1,847,656
-     - 7,827,710
-     - 82 s
-     - 328 s
+     - 1,345,667
+     - 5,628,475
+     - 420 s
+     - 267 s
    * - ``kmr_slice_pipeline``
      - 825,732
      - 7,972,373
@@ -529,7 +567,6 @@ four cores for the message model.
      - 201 s
 
 A state of the message model takes 83 bytes and one of the pipeline model 21 bytes. Translating
-and compiling the message model takes a further 25 s, and the pipeline model one minute. Under
-``make model``, with its default of one thread per hardware thread confined to four processors at a
-load average of 28, the same verifier took 266 s, so a heavily loaded machine can take it past the
-limit of 300 s.
+and compiling the message model took a further 90 s at that load, and the pipeline model one
+minute. ``make model`` itself was not run on the current message model. At the load of the run
+above its verifier ran past the limit of 300 s that ``make model`` sets.

@@ -26,7 +26,8 @@ type
                   LinkSnpShared, LinkSnpUnique, LinkSnpInv,
                   LinkWbGo, LinkCompAck, LinkSnpResp,
                   LinkData, LinkSnpRespData, LinkWbData};
-  Phase: enum {Invalidating, Forwarding, Collecting, Acking, Escalated, Granted, WaitingData};
+  Phase: enum {Invalidating, Forwarding, Collecting, Retrying, Acking, Escalated, Granted,
+               WaitingData};
   HomeKind: enum {RemoteRead, RemoteUnique, RemoteWriteBack, LocalRead, LocalUnique,
                   LocalWriteBack, DirectoryEvict};
   HomePhase: enum {HomeSnooping, HomeWaitData, HomeWaitAck, HomeWaitMemory};
@@ -557,8 +558,12 @@ end;
 procedure escalate(s: Socket; kind: RequestKind);
 var unique: boolean;
 begin
+  assert kind = ReadUnique
+         | !(exists c: Cluster do exists k: Core do holds(s, c, k) endexists endexists)
+         "ReadShared escalated while the socket holds a copy";
   trans[s].phase := Escalated;
   trans[s].escalated := true;
+  if holders(s) = 0 then setSocketState(s, SocketI); endif;
   unique := kind = ReadUnique | queued(s);
   if s = HOME then
     assert isundefined(homeEsc) "two escalations of one home line";
@@ -602,6 +607,67 @@ begin
   freeEmpty(s);
 end;
 
+-- the read decision, also taken again when a holder answers as a core in I
+procedure decideRead(s: Socket; hc: Cluster; hk: Core);
+var c: Cluster;
+    k: Core;
+begin
+  c := trans[s].cluster;
+  k := trans[s].core;
+  if trans[s].kind = ReadShared then
+    if clusterHolders(s, c) > 0 then
+      setPresent(s, c, k, true);
+      sendForward(s, c, hk, SnpFwdShared, k);
+      trans[s].target := hk;
+      trans[s].acked := false;
+      trans[s].phase := Forwarding;
+    elsif holders(s) > 0 then
+      allocate(s, c);
+      sendSnoop(s, hc, hk, SnpShared);
+      trans[s].phase := Collecting;
+    else
+      allocate(s, c);
+      escalate(s, ReadShared);
+    endif;
+
+  elsif socketState(s) = SocketO & holders(s) > 0 then
+    if present(s, c, k) then
+      invalidateOthers(s, c, k);
+      trans[s].phase := Invalidating;
+      if !pendingSnoops(s) then grantDataless(s); endif;
+    elsif clusterHolders(s, c) > 0 then
+      invalidateOthers(s, c, hk);
+      trans[s].target := hk;
+      trans[s].phase := Invalidating;
+      if !pendingSnoops(s) then forwardUnique(s); endif;
+    else
+      allocate(s, c);
+      invalidateOthers(s, hc, hk);
+      sendSnoop(s, hc, hk, SnpUnique);
+      trans[s].phase := Collecting;
+    endif;
+
+  else
+    allocate(s, c);
+    invalidateOthers(s, c, k);
+    escalate(s, ReadUnique);
+  endif;
+end;
+
+-- a forward or data snoop that found no copy: the read starts over from the holders left
+procedure retryRead(s: Socket);
+begin
+  alias t: trans[s] do
+    if t.phase = Forwarding then setPresent(s, t.cluster, t.core, false); endif;
+    undefine t.target;
+    undefine t.acked;
+    undefine t.dirty;
+    undefine t.fresh;
+    t.phase := Retrying;
+    freeEmpty(s);
+  endalias;
+end;
+
 procedure lookup(s: Socket; c: Cluster; k: Core; hc: Cluster; hk: Core);
 var r: RequestKind;
 begin
@@ -639,57 +705,17 @@ begin
     trans[s].cluster := c;
     trans[s].core := k;
     trans[s].escalated := false;
-
-    if r = ReadShared then
-      if clusterHolders(s, c) > 0 then
-        setPresent(s, c, k, true);
-        sendForward(s, c, hk, SnpFwdShared, k);
-        trans[s].target := hk;
-        trans[s].acked := false;
-        trans[s].phase := Forwarding;
-      elsif holders(s) > 0 then
-        allocate(s, c);
-        sendSnoop(s, hc, hk, SnpShared);
-        trans[s].phase := Collecting;
-      else
-        allocate(s, c);
-        escalate(s, ReadShared);
-      endif;
-
-    elsif socketState(s) = SocketO then
-      if present(s, c, k) then
-        invalidateOthers(s, c, k);
-        trans[s].phase := Invalidating;
-        if !pendingSnoops(s) then grantDataless(s); endif;
-      elsif clusterHolders(s, c) > 0 then
-        invalidateOthers(s, c, hk);
-        trans[s].target := hk;
-        trans[s].phase := Invalidating;
-        if !pendingSnoops(s) then forwardUnique(s); endif;
-      else
-        allocate(s, c);
-        invalidateOthers(s, hc, hk);
-        sendSnoop(s, hc, hk, SnpUnique);
-        trans[s].phase := Collecting;
-      endif;
-
-    else
-      allocate(s, c);
-      invalidateOthers(s, c, k);
-      escalate(s, ReadUnique);
-    endif;
+    decideRead(s, hc, hk);
   endswitch;
 end;
 
 -- the holder choice is canonical (the requester itself) where the decision needs none
-function acceptable(s: Socket; c: Cluster; k: Core; hc: Cluster; hk: Core): boolean;
+function readAcceptable(s: Socket; r: RequestKind; c: Cluster; k: Core; hc: Cluster; hk: Core)
+  : boolean;
 var canonical: boolean;
 begin
   canonical := hc = c & hk = k;
-  switch reqChan[s][c][k]
-  case Evict, WriteBack:
-    return canonical;
-  case ReadShared:
+  if r = ReadShared then
     if clusterHolders(s, c) > 0 then
       return hc = c & hk != k & present(s, c, hk);
     elsif holders(s) > 0 then
@@ -697,18 +723,26 @@ begin
     else
       return canonical;
     endif;
-  case ReadUnique:
-    if socketState(s) = SocketO then
-      if present(s, c, k) then
-        return canonical;
-      elsif clusterHolders(s, c) > 0 then
-        return hc = c & present(s, c, hk);
-      else
-        return present(s, hc, hk);
-      endif;
-    else
+  elsif socketState(s) = SocketO & holders(s) > 0 then
+    if present(s, c, k) then
       return canonical;
+    elsif clusterHolders(s, c) > 0 then
+      return hc = c & present(s, c, hk);
+    else
+      return present(s, hc, hk);
     endif;
+  else
+    return canonical;
+  endif;
+end;
+
+function acceptable(s: Socket; c: Cluster; k: Core; hc: Cluster; hk: Core): boolean;
+begin
+  switch reqChan[s][c][k]
+  case Evict, WriteBack:
+    return hc = c & hk = k;
+  else
+    return readAcceptable(s, reqChan[s][c][k], c, k, hc, hk);
   endswitch;
 end;
 
@@ -827,9 +861,15 @@ begin
       assert !isundefined(t.kind) "snoop response without an operation";
       switch t.phase
       case Forwarding:
-        assert m.kind = SnpRespFwded & c = t.cluster & k = t.target "unexpected forward response";
+        assert c = t.cluster & k = t.target & (m.kind = SnpRespFwded | m.kind = SnpResp)
+               "unexpected forward response";
         if m.state = Invalid then setPresent(s, c, k, false); endif;
-        if t.acked & !pendingSnoops(s) then endTransaction(s); endif;
+        if m.kind = SnpResp then
+          assert m.state = Invalid & !t.acked "forward target kept a line it did not send";
+          retryRead(s);
+        elsif t.acked & !pendingSnoops(s) then
+          endTransaction(s);
+        endif;
 
       case Invalidating:
         assert m.kind != SnpRespFwded & m.state = Invalid & !(m.kind = SnpRespData & m.dirty)
@@ -854,8 +894,9 @@ begin
           endif;
         endif;
         freeEmpty(s);
-        if !pendingSnoops(s) then
-          assert !isundefined(t.fresh) "read served without data";
+        if !pendingSnoops(s) & isundefined(t.fresh) then
+          retryRead(s);
+        elsif !pendingSnoops(s) then
           if t.dirty then
             t.fill := Modified;
           elsif t.kind = ReadShared then
@@ -968,7 +1009,11 @@ begin
   m := snpChan[s][c][k];
   undefine snpChan[s][c][k];
   state := cache[s][c][k].state;
-  assert state != Invalid "snoop to a core without the line";
+  if state = Invalid then
+    assert !isundefined(open[s][c][k]) & open[s][c][k] = Evict "snoop to a core without the line";
+    respond(s, c, k, SnpResp, Invalid);
+    return;
+  endif;
   switch m.kind
   case SnpShared:
     if state = Modified then
@@ -1041,7 +1086,7 @@ begin
       engineAck(s, c, k);
     case Comp:
       if r = Evict then
-        dropCopy(s, c, k);
+        assert cache[s][c][k].state = Invalid "core kept a line after its Evict";
         undefine r;
       else
         assert r = ReadUnique & cache[s][c][k].state = Shared
@@ -1096,6 +1141,7 @@ ruleset s: Socket; c: Cluster; k: Core do
     issue(s, c, k, WriteBack);
   endrule;
 
+  -- the core drops the line as it sends Evict and answers later snoops as a core in I
   rule "core Evict"
     !draining & isundefined(open[s][c][k])
     & (cache[s][c][k].state = Shared | cache[s][c][k].state = Exclusive)
@@ -1103,6 +1149,7 @@ ruleset s: Socket; c: Cluster; k: Core do
   ==>
   begin
     issue(s, c, k, Evict);
+    dropCopy(s, c, k);
   endrule;
 
   -- a store is a read-modify-write of part of the line
@@ -1123,8 +1170,11 @@ ruleset s: Socket; c: Cluster; k: Core do
     coreSnoop(s, c, k);
   endrule;
 
+  -- a snoop that the port sent before the Comp of an Evict reaches the core first
   rule "core response"
     !isundefined(downChan[s][c][k].kind)
+    & !(downChan[s][c][k].kind = Comp & open[s][c][k] = Evict
+        & !isundefined(snpChan[s][c][k].kind))
   ==>
   begin
     coreDown(s, c, k);
@@ -1168,6 +1218,16 @@ ruleset s: Socket; c: Cluster; k: Core; hc: Cluster; hk: Core do
   ==>
   begin
     lookup(s, c, k, hc, hk);
+  endrule;
+endruleset;
+
+ruleset s: Socket; hc: Cluster; hk: Core do
+  rule "engine read retry"
+    !isundefined(trans[s].kind) & trans[s].phase = Retrying
+    & readAcceptable(s, trans[s].kind, trans[s].cluster, trans[s].core, hc, hk)
+  ==>
+  begin
+    decideRead(s, hc, hk);
   endrule;
 endruleset;
 
@@ -1281,12 +1341,9 @@ begin
   m := link[REMOTE][VcReq][0];
   dequeue(REMOTE, VcReq);
   switch m.kind
+  -- The requester may still be listed, even as owner, when its last copy left without a socket
+  -- Evict. It is never snooped for its own read, and the grant rewrites its entry.
   case RdShared, RdUnique:
-    if m.kind = RdShared then
-      assert dir = DirNone "read from a socket the directory lists";
-    else
-      assert dir != DirOwned "unique read from the owner";
-    endif;
     home.phase := HomeSnooping;
     assert isundefined(homeSnp) "two local snoops";
     if m.kind = RdShared & isundefined(homeEsc) then
@@ -1453,7 +1510,8 @@ begin
                | !isundefined(upChan[s][c][k].kind)
                | (!isundefined(trans[s].kind) & trans[s].cluster = c & trans[s].core = k
                   & (trans[s].phase = Forwarding | trans[s].phase = Acking))
-               "every presence bit names a copy, a response in flight or a fill in progress";
+               | (!isundefined(open[s][c][k]) & open[s][c][k] = Evict)
+               "every presence bit names a copy, a response in flight, a fill in progress or an Evict";
       endif;
     endfor; endfor;
     assert agrees(s) "socket-level state agrees across the snoop filters";

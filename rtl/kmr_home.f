@@ -11,8 +11,10 @@ rtl/dir/kmr_dir.v
 rtl/engine/kmr_dbuf_copy.v
 rtl/engine/kmr_dbuf.v
 rtl/home/kmr_home_decide.v
+rtl/home/kmr_home_entry.v
 rtl/home/kmr_home_table.v
 rtl/home/kmr_home_issue.v
 rtl/home/kmr_home_data.v
 rtl/home/kmr_home_walk.v
+rtl/home/kmr_home_ingress.v
 rtl/home/kmr_home.v

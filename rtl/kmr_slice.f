@@ -33,10 +33,12 @@ rtl/dir/kmr_dir_write.v
 rtl/dir/kmr_dir_resolve.v
 rtl/dir/kmr_dir.v
 rtl/home/kmr_home_decide.v
+rtl/home/kmr_home_entry.v
 rtl/home/kmr_home_table.v
 rtl/home/kmr_home_issue.v
 rtl/home/kmr_home_data.v
 rtl/home/kmr_home_walk.v
+rtl/home/kmr_home_ingress.v
 rtl/home/kmr_home.v
 rtl/remote/kmr_remote_reqq.v
 rtl/remote/kmr_remote_tracker.v

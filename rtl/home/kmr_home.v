@@ -104,7 +104,6 @@ module kmr_home (
   localparam SET_W = `KMR_DIR_SET_W;
   localparam DATA_W = `KMR_DIR_DATA_W;
   localparam LATENCY = 7;
-  localparam HOLD_W = 16 + 12;
   localparam [1:0] OP_LOOKUP = 2'd0;
   localparam WAIT_W = 13;
 
@@ -239,60 +238,59 @@ module kmr_home (
 
   assign m_cleanup_done = cleanup_done;
 
-  // opening after reset
-  reg open_reg;
-  reg [HOLD_W-1:0] hold_count_reg;
-  wire hold_passed = hold_count_reg >= {cfg_hold, 12'd0};
-
-  always @(posedge clk) begin
-    if (rst) begin
-      open_reg <= 1'b0;
-      hold_count_reg <= {HOLD_W{1'b0}};
-    end else begin
-      if (dir_init_done & ~hold_passed) begin
-        hold_count_reg <= hold_count_reg + 1'b1;
-      end
-      if (dir_init_done & ((&link_up) | (hold_passed & (&(link_up | link_down))))) begin
-        open_reg <= 1'b1;
-      end
-    end
-  end
-
-  assign m_init_done = dir_init_done;
-  assign m_home_open = open_reg;
-
-  // request input register
-  reg request_valid_reg;
-  reg [LINK_W-1:0] request_link_reg;
-  reg [`KMR_LMSG_W-1:0] request_msg_reg;
+  // registered requests and answers, and the opening after reset
+  wire insert_valid;
   wire insert_ready;
   wire insert_block;
-  wire [`KMR_LOP_W-1:0] request_op = request_msg_reg[`KMR_LMSG_OP];
-  wire request_good = (request_op == `KMR_LOP_RD_SHARED) | (request_op == `KMR_LOP_RD_UNIQUE)
-      | (request_op == `KMR_LOP_WRITE_BACK) | (request_op == `KMR_LOP_EVICT);
-  wire request_live = (request_link_reg == `KMR_LINK_LOCAL) | ~link_down[request_link_reg];
-  wire request_done = request_valid_reg & (insert_ready | ~request_good | ~request_live);
+  wire [LINE_W-1:0] insert_line;
+  wire [LINK_W-1:0] insert_link;
+  wire [`KMR_LOP_W-1:0] insert_op;
+  wire [TAG_W-1:0] insert_src_tag;
+  wire rsp_valid;
+  wire [INDEX_W-1:0] rsp_index;
+  wire rsp_ack;
+  wire [LINK_W-1:0] rsp_link;
+  wire rsp_keep;
+  wire rsp_hit;
+  wire ingress_error;
 
-  assign s_ln_req_ready = open_reg & (~request_valid_reg | request_done) & ~rst;
+  kmr_home_ingress u_ingress (
+      .clk(clk),
+      .rst(rst),
+      .slice_id(slice_id),
+      .cfg_hold(cfg_hold),
+      .link_up(link_up),
+      .link_down(link_down),
+      .s_init_done(dir_init_done),
+      .m_home_open(m_home_open),
+      .s_ln_req_valid(s_ln_req_valid),
+      .s_ln_req_ready(s_ln_req_ready),
+      .s_ln_req_link(s_ln_req_link),
+      .s_ln_req_msg(s_ln_req_msg),
+      .m_insert_valid(insert_valid),
+      .m_insert_ready(insert_ready),
+      .m_insert_line(insert_line),
+      .m_insert_link(insert_link),
+      .m_insert_op(insert_op),
+      .m_insert_src_tag(insert_src_tag),
+      .s_ln_rsp_valid(s_ln_rsp_valid),
+      .s_ln_rsp_ready(s_ln_rsp_ready),
+      .s_ln_rsp_link(s_ln_rsp_link),
+      .s_ln_rsp_msg(s_ln_rsp_msg),
+      .m_rsp_valid(rsp_valid),
+      .m_rsp_index(rsp_index),
+      .m_rsp_ack(rsp_ack),
+      .m_rsp_link(rsp_link),
+      .m_rsp_keep(rsp_keep),
+      .m_rsp_hit(rsp_hit),
+      .m_err_protocol(ingress_error)
+  );
 
-  always @(posedge clk) begin
-    if (rst) begin
-      request_valid_reg <= 1'b0;
-    end else if (s_ln_req_ready) begin
-      request_valid_reg <= s_ln_req_valid;
-    end else if (request_done) begin
-      request_valid_reg <= 1'b0;
-    end
-    if (s_ln_req_ready) begin
-      request_link_reg <= s_ln_req_link;
-      request_msg_reg  <= s_ln_req_msg;
-    end
-  end
+  assign m_init_done = dir_init_done;
 
   // a live victim takes its line's chain this cycle, so a request for that line waits
   assign insert_block = (result_valid & result_victim_valid & ~result_victim_free
-      & (result_victim_line == request_msg_reg[`KMR_LMSG_LINE]))
-      | (clean_alloc & (clean_line == request_msg_reg[`KMR_LMSG_LINE]));
+      & (result_victim_line == insert_line)) | (clean_alloc & (clean_line == insert_line));
 
   // entry table
   wire [ENTRIES-1:0] entry_valid;
@@ -410,15 +408,6 @@ module kmr_home (
   wire [INDEX_W-1:0] end_index;
 
   // answers
-  reg rsp_valid_reg;
-  reg [LINK_W-1:0] rsp_link_reg;
-  reg [`KMR_LMSG_W-1:0] rsp_msg_reg;
-  wire [`KMR_LOP_W-1:0] rsp_op = rsp_msg_reg[`KMR_LMSG_OP];
-  wire [TAG_W-1:0] rsp_tag = rsp_msg_reg[`KMR_LMSG_TAG];
-  wire rsp_ack = rsp_op == `KMR_LOP_COMP_ACK;
-  wire rsp_live = (rsp_link_reg == `KMR_LINK_LOCAL) | ~link_down[rsp_link_reg];
-  wire rsp_good = (rsp_ack | (rsp_op == `KMR_LOP_SNP_RESP))
-      & (rsp_tag[TAG_W-1:INDEX_W] == slice_id);
   wire data_valid;
   wire [INDEX_W-1:0] data_index;
   wire data_wb;
@@ -430,18 +419,6 @@ module kmr_home (
   wire rdata_beat;
   wire wresp_valid = s_mem_wresp_valid & (s_mem_wresp_tag[TAG_W-1:INDEX_W] == slice_id);
 
-  assign s_ln_rsp_ready = ~rst;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      rsp_valid_reg <= 1'b0;
-    end else begin
-      rsp_valid_reg <= s_ln_rsp_valid;
-    end
-    rsp_link_reg <= s_ln_rsp_link;
-    rsp_msg_reg  <= s_ln_rsp_msg;
-  end
-
   kmr_home_table #(
       .ENTRIES (ENTRIES),
       .RESERVED(RESERVED)
@@ -450,13 +427,13 @@ module kmr_home (
       .rst(rst),
       .link_down(link_down),
       .link_cleaning(link_cleaning),
-      .s_insert_valid(request_valid_reg & request_good & request_live),
+      .s_insert_valid(insert_valid),
       .s_insert_ready(insert_ready),
       .s_insert_block(insert_block),
-      .s_insert_line(request_msg_reg[`KMR_LMSG_LINE]),
-      .s_insert_link(request_link_reg),
-      .s_insert_op(request_op),
-      .s_insert_src_tag(request_msg_reg[`KMR_LMSG_SRC_TAG]),
+      .s_insert_line(insert_line),
+      .s_insert_link(insert_link),
+      .s_insert_op(insert_op),
+      .s_insert_src_tag(insert_src_tag),
       .s_victim_line(result_victim_line),
       .m_victim_present(victim_present),
       .m_reserved_free(reserved_free),
@@ -496,12 +473,12 @@ module kmr_home (
       .s_grant_index(grant_index),
       .s_end_take(end_take),
       .s_end_index(end_index),
-      .s_rsp_valid(rsp_valid_reg & rsp_good & rsp_live),
-      .s_rsp_index(rsp_tag[INDEX_W-1:0]),
+      .s_rsp_valid(rsp_valid),
+      .s_rsp_index(rsp_index),
       .s_rsp_ack(rsp_ack),
-      .s_rsp_link(rsp_link_reg),
-      .s_rsp_keep(rsp_msg_reg[`KMR_LMSG_STATE] == `KMR_LST_S),
-      .s_rsp_hit(rsp_msg_reg[`KMR_LMSG_HIT]),
+      .s_rsp_link(rsp_link),
+      .s_rsp_keep(rsp_keep),
+      .s_rsp_hit(rsp_hit),
       .s_data_valid(data_valid),
       .s_data_index(data_index),
       .s_data_wb(data_wb),
@@ -674,9 +651,7 @@ module kmr_home (
     if (rst) begin
       protocol_reg <= 1'b0;
     end else begin
-      protocol_reg <= (request_valid_reg & ~request_good & request_live)
-          | (rsp_valid_reg & ~rsp_good & rsp_live)
-          | data_error | data_overflow | table_error;
+      protocol_reg <= ingress_error | data_error | data_overflow | table_error;
     end
   end
 
@@ -688,8 +663,6 @@ module kmr_home (
   wire unused = ^{busy_valid, result_line, result_set, result_victim_owned, entry_valid, entry_active,
                   entry_open_write, entry_open_ack,
                   s_mem_wresp_err, dir_result_entries, dir_result_lost, dir_result_busy,
-                  dir_err_ce_way, dir_err_ue_way, request_msg_reg[`KMR_LMSG_TAG],
-                  request_msg_reg[63:60], rsp_msg_reg[`KMR_LMSG_ERR],
-                  rsp_msg_reg[`KMR_LMSG_SRC_TAG], rsp_msg_reg[`KMR_LMSG_LINE]};
+                  dir_err_ce_way, dir_err_ue_way};
 
 endmodule

@@ -62,6 +62,7 @@ module tb_home;
   bit writes_on;
   bit local_on;
   bit scrub_on;
+  bit silent_on;
 
   always #1 clk = ~clk;
 
@@ -289,6 +290,13 @@ module tb_home;
   bit hold_rdata;
   bit read_seen[MAX_LINES];
   int snoops_of[MAX_LINES];
+  int snoops_to[AGENTS][MAX_LINES];
+
+  // a socket whose last copy left without a socket Evict, which the directory still lists
+  bit silent[AGENTS][MAX_LINES];
+  bit silent_owner[AGENTS][MAX_LINES];
+  longint count_silent = 0;
+  longint count_silent_reads = 0;
   longint done_at[AGENTS][MAX_LINES];
   bit done_err[AGENTS][MAX_LINES];
 
@@ -376,6 +384,14 @@ module tb_home;
     return -1;
   endfunction
 
+  // a clean line leaves the socket without a socket Evict
+  function automatic void drop_silently(int a, int l);
+    silent[a][l] = 1'b1;
+    silent_owner[a][l] = state[a][l] == ST_O;
+    state[a][l] = ST_I;
+    count_silent++;
+  endfunction
+
   // a socket issues one request on a random line
   task automatic make_request(int a);
     int l;
@@ -388,6 +404,7 @@ module tb_home;
       ST_I: begin
         t = free_tag(a);
         if (t < 0) return;
+        if (silent[a][l]) count_silent_reads++;
         tag_line[a][t] = l;
         tag_since[a][t] = cycle;
         fill_beats[a][t] = 2'b00;
@@ -410,6 +427,8 @@ module tb_home;
           outstanding[a]++;
           count_reads++;
           req_q[a].push_back(make_msg(lines[l], 8'd0, 8'(t), `KMR_LOP_RD_UNIQUE, 2'd0, 1'b0));
+        end else if (pick < 70 && writes_on && silent_on && chance(50)) begin
+          drop_silently(a, l);
         end else if (pick < 70 && writes_on) begin
           state[a][l] = ST_I;
           count_evicts++;
@@ -428,6 +447,8 @@ module tb_home;
           outstanding[a]++;
           count_writebacks++;
           req_q[a].push_back(make_msg(lines[l], 8'd0, 8'(t), `KMR_LOP_WRITE_BACK, 2'd0, 1'b0));
+        end else if (!dirty[a][l] && pick < 30 && silent_on && chance(50)) begin
+          drop_silently(a, l);
         end else if (!dirty[a][l] && pick < 30) begin
           state[a][l] = ST_I;
           count_evicts++;
@@ -470,6 +491,8 @@ module tb_home;
     op = m[`KMR_LMSG_OP];
     home_tag = m[`KMR_LMSG_SRC_TAG];
     hit = state[a][l] != ST_I;
+    silent[a][l] = 1'b0;
+    silent_owner[a][l] = 1'b0;
     if (state[a][l] == ST_O && dirty[a][l]) begin
       dat_q[a].push_back(make_beat(
                          home_tag, 8'h11, `KMR_LOP_SNP_RESP_DATA, 1'b0, 1'b0, copy[a][l][255:0]));
@@ -531,6 +554,8 @@ module tb_home;
     end
     copy[a][l] = fill[a][t];
     dirty[a][l] = 1'b0;
+    silent[a][l] = 1'b0;
+    silent_owner[a][l] = 1'b0;
     done_at[a][l] = cycle;
     done_err[a][l] = 1'b0;
     pending[a][l] = PEND_NONE;
@@ -591,8 +616,8 @@ module tb_home;
       holders = '0;
       owners  = '0;
       for (int a = 0; a < REMOTES; a++) begin
-        holders[a] = state[a][l] != ST_I;
-        owners[a]  = state[a][l] == ST_O;
+        holders[a] = state[a][l] != ST_I || silent[a][l];
+        owners[a]  = state[a][l] == ST_O || silent_owner[a][l];
       end
       // a transaction failed by the loss leaves live sockets that it invalidated in the entry, so
       // a line the lost socket was involved in may name sockets that no longer hold it
@@ -721,6 +746,8 @@ module tb_home;
         automatic int l = line_index(snp_msg[`KMR_LMSG_LINE]);
         count_snoops++;
         snoops_of[l]++;
+        snoops_to[snp_link][l]++;
+        check_requester_snoop();
         if (window[l] >= 0) fail($sformatf("snoop of line %0d before the CompAck", l));
         if (writes_out[l] != 0) fail($sformatf("snoop of line %0d before a write response", l));
         if (snp_msg[`KMR_LMSG_OP] < `KMR_LOP_SNP_SHARED || snp_msg[`KMR_LMSG_OP] > `KMR_LOP_SNP_INV)
@@ -913,6 +940,14 @@ module tb_home;
       scrub_valid <= 1'b0;
     end
   end
+
+  // the home never snoops a socket for the line of its own read
+  function automatic void check_requester_snoop();
+    automatic int e = int'(snp_msg[`KMR_LMSG_SRC_TAG]) % 64;
+    automatic logic [3:0] op = u_dut.u_table.m_op[e*4+:4];
+    if (u_dut.u_table.m_link[e*2+:2] == snp_link && (op == `KMR_LOP_RD_SHARED || op == `KMR_LOP_RD_UNIQUE))
+      fail($sformatf("socket %0d snooped for its own read of line %h", snp_link, snp_msg[`KMR_LMSG_LINE]));
+  endfunction
 
   // a remote socket with a snoop still to answer, while another remote socket has one of the same
   // transaction to answer too, a back-invalidation or a read as the mode asks
@@ -1192,6 +1227,67 @@ module tb_home;
     drain();
   endtask
 
+  // the directory entry of a line against the expected sharers and owner
+  function automatic void expect_entry(int l, logic [2:0] sharers, bit owned, string when);
+    automatic logic [DATA_W-1:0] entry = shadow_entry(l);
+    if (entry[`KMR_DIR_E_SHARERS] != sharers || entry[`KMR_DIR_E_OWNED] != owned)
+      fail($sformatf("line %0d %s: directory sharers %b owned %b, expected %b owned %b", l, when,
+                     entry[`KMR_DIR_E_SHARERS], entry[`KMR_DIR_E_OWNED], sharers, owned));
+  endfunction
+
+  // a read of a socket that the directory lists although its copy left without a socket Evict
+  task automatic read_while_listed(int a, int l, logic [3:0] op, int granted);
+    automatic int to_requester = snoops_to[a][l];
+    automatic bit read_before;
+    drop_silently(a, l);
+    read_seen[l] = 1'b0;
+    issue_read(a, l, op);
+    finish_read(a, l);
+    read_before = read_seen[l];
+    settle();
+    if (snoops_to[a][l] != to_requester) fail($sformatf("socket %0d snooped for its own read of line %0d", a, l));
+    if (done_err[a][l] || state[a][l] != granted)
+      fail($sformatf("read of line %0d by listed socket %0d granted %0d, expected %0d", l, a, state[a][l], granted));
+    if (!read_before) fail($sformatf("read of line %0d by listed socket %0d not served from memory", l, a));
+  endtask
+
+  // RdShared and RdUnique from the socket listed as owner, with no other holder
+  task automatic owner_read(logic [3:0] op);
+    issue_read(0, 4, `KMR_LOP_RD_UNIQUE);
+    finish_read(0, 4);
+    settle();
+    expect_entry(4, 3'b001, 1'b1, "after the first grant");
+    read_while_listed(0, 4, op, ST_O);
+    expect_entry(4, 3'b001, 1'b1, "after the owner's read");
+    drain();
+  endtask
+
+  // RdShared and RdUnique from a listed sharer beside two sockets that keep the line
+  task automatic sharer_read(logic [3:0] op);
+    automatic int snoops_1;
+    automatic int snoops_2;
+    for (int a = 0; a < REMOTES; a++) begin
+      issue_read(a, 5, `KMR_LOP_RD_SHARED);
+      finish_read(a, 5);
+    end
+    settle();
+    expect_entry(5, 3'b111, 1'b0, "after three shared reads");
+    snoops_1 = snoops_to[1][5];
+    snoops_2 = snoops_to[2][5];
+    if (op == `KMR_LOP_RD_SHARED) begin
+      read_while_listed(0, 5, op, ST_S);
+      if (snoops_to[1][5] != snoops_1 || snoops_to[2][5] != snoops_2)
+        fail("RdShared of a listed sharer snooped the other sharers");
+      expect_entry(5, 3'b111, 1'b0, "after the sharer's RdShared");
+    end else begin
+      read_while_listed(0, 5, op, ST_O);
+      if (snoops_to[1][5] != snoops_1 + 1 || snoops_to[2][5] != snoops_2 + 1)
+        fail("RdUnique of a listed sharer did not invalidate the other sharers once each");
+      expect_entry(5, 3'b001, 1'b1, "after the sharer's RdUnique");
+    end
+    drain();
+  endtask
+
   // a reset of the home and its sockets drops every copy, dirty data is lost
   function automatic void reset_models();
     for (int l = 0; l < line_count; l++) begin
@@ -1247,7 +1343,9 @@ module tb_home;
     race_victim = mode == "lost_victim";
     race_read = mode == "lost_read";
     directed = mode == "lost_memory_wait" || mode == "lost_grant_sent" || mode == "lost_error_at_once"
-        || mode == "lost_requester_dirty";
+        || mode == "lost_requester_dirty" || mode == "owner_read_shared" || mode == "owner_read_unique"
+        || mode == "sharer_read_shared" || mode == "sharer_read_unique";
+    silent_on = mode == "silent";
     if (directed) phases = 0;
     hot_walk = mode == "lost_hot";
     if (lose_on || mode == "timeout") writes_on = 1'b1;
@@ -1330,6 +1428,10 @@ module tb_home;
         "lost_memory_wait": lost_memory_wait();
         "lost_grant_sent": lost_grant_sent();
         "lost_requester_dirty": lost_requester_dirty();
+        "owner_read_shared": owner_read(`KMR_LOP_RD_SHARED);
+        "owner_read_unique": owner_read(`KMR_LOP_RD_UNIQUE);
+        "sharer_read_shared": sharer_read(`KMR_LOP_RD_SHARED);
+        "sharer_read_unique": sharer_read(`KMR_LOP_RD_UNIQUE);
         default: lost_error_at_once();
       endcase
       check_directory();
@@ -1402,6 +1504,11 @@ module tb_home;
       if (count_inject != phases || count_ce == 0) fail("an injected error was not written or never corrected");
     end
     if (mode != "timeout" && contained_at != 0) fail("containment without a stall");
+    if (silent_on) begin
+      $display("lines left without a socket Evict %0d, reads from listed sockets %0d", count_silent,
+               count_silent_reads);
+      if (count_silent_reads == 0) fail("no socket read a line it was still listed for");
+    end
     if (errors == 0) $display("TEST PASSED");
     $finish;
   end
