@@ -1,5 +1,6 @@
 +incdir+rtl/include
 -f rtl/macros.f
+rtl/common/kmr_at_most_two.v
 rtl/common/kmr_ram_sp.v
 rtl/common/kmr_secded_enc.v
 rtl/common/kmr_secded_dec.v
@@ -14,6 +15,7 @@ rtl/engine/kmr_sf_compare.v
 rtl/engine/kmr_sf_update_queue.v
 rtl/engine/kmr_sf_update.v
 rtl/engine/kmr_sf_lookup_walk.v
+rtl/engine/kmr_sf_lookup_record.v
 rtl/engine/kmr_sf_lookup.v
 rtl/engine/kmr_dbuf_copy.v
 rtl/engine/kmr_dbuf.v
@@ -25,6 +27,7 @@ rtl/engine/kmr_ltt_stream.v
 rtl/engine/kmr_ltt_event.v
 rtl/engine/kmr_ltt_read.v
 rtl/engine/kmr_ltt_contain.v
+rtl/engine/kmr_engine_line.v
 rtl/engine/kmr_engine_decide.v
 rtl/engine/kmr_ltt.v
 rtl/engine/kmr_engine_egress.v

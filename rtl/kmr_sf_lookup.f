@@ -1,5 +1,6 @@
 +incdir+rtl/include
 -f rtl/macros.f
+rtl/common/kmr_at_most_two.v
 rtl/common/kmr_ram_sp.v
 rtl/common/kmr_secded_enc.v
 rtl/common/kmr_secded_dec.v
@@ -13,4 +14,5 @@ rtl/engine/kmr_sf_lookup_walk.v
 rtl/engine/kmr_sf_compare.v
 rtl/engine/kmr_sf_update_queue.v
 rtl/engine/kmr_sf_update.v
+rtl/engine/kmr_sf_lookup_record.v
 rtl/engine/kmr_sf_lookup.v

@@ -28,6 +28,7 @@ rtl/mem/kmr_mem_events.v
 rtl/mem/kmr_mem_port.v
 rtl/mem/kmr_mem.v
 rtl/ras/kmr_ras_log.v
+rtl/ras/kmr_ras_perf.v
 rtl/ras/kmr_ras.v
 rtl/top/kmr_top_ras_merge.v
 rtl/top/kmr_top_events.v

@@ -70,7 +70,6 @@ module kmr_dir_resolve #(
   localparam SET_W = `KMR_DIR_SET_W;
   localparam TAG_W = `KMR_DIR_TAG_W;
   localparam LINE_W = `KMR_LINE_W;
-  localparam LINKS = `KMR_LINKS;
   localparam COUNT_W = 8;
   localparam IMAGE_W = WAYS * DATA_W;
 
@@ -80,44 +79,8 @@ module kmr_dir_resolve #(
   localparam [COUNT_W-1:0] COUNT_FULL = {COUNT_W{1'b1}};
   localparam [COUNT_W-1:0] COUNT_ONE = 1;
   localparam PATTERN_W = DATA_W - COUNT_W;
-  localparam LEAVES = 1 << $clog2(PATTERN_W);
 
-  function automatic [WAYS-1:0] lowest_way;
-    input [WAYS-1:0] vector;
-    integer shift;
-    reg [WAYS-1:0] below;
-    begin
-      below = vector << 1;
-      for (shift = 1; shift < WAYS; shift = shift * 2) begin
-        below = below | (below << shift);
-      end
-      lowest_way = vector & ~below;
-    end
-  endfunction
-
-  function automatic [WAY_W-1:0] encode_way;
-    input [WAYS-1:0] one_hot;
-    integer way_index;
-    begin
-      encode_way = {WAY_W{1'b0}};
-      for (way_index = 0; way_index < WAYS; way_index = way_index + 1) begin
-        encode_way = encode_way | (way_index[WAY_W-1:0] & {WAY_W{one_hot[way_index]}});
-      end
-    end
-  endfunction
-
-  function automatic [DATA_W-1:0] select_entry;
-    input [WAYS-1:0] one_hot;
-    input [IMAGE_W-1:0] image;
-    integer way_index;
-    begin
-      select_entry = {DATA_W{1'b0}};
-      for (way_index = 0; way_index < WAYS; way_index = way_index + 1) begin
-        select_entry = select_entry
-            | (image[way_index*DATA_W+:DATA_W] & {DATA_W{one_hot[way_index]}});
-      end
-    end
-  endfunction
+  `include "kmr_dir_ways.vh"
 
   function automatic [DATA_W-1:0] broadcast_entry;
     input [COUNT_W-1:0] count;
@@ -125,40 +88,6 @@ module kmr_dir_resolve #(
       broadcast_entry = {DATA_W{1'b0}};
       broadcast_entry[`KMR_DIR_E_STATE] = `KMR_DIR_ST_BCAST;
       broadcast_entry[COUNT_W-1:0] = count;
-    end
-  endfunction
-
-  // at most two ones among the leaves, by flags of one, two and three or more per subtree
-  function automatic at_most_two;
-    input [LEAVES-1:0] vector;
-    integer node;
-    reg [2*LEAVES-1:0] one;
-    reg [2*LEAVES-1:0] two;
-    reg [2*LEAVES-1:0] three;
-    begin
-      one   = {vector, {LEAVES{1'b0}}};
-      two   = {2 * LEAVES{1'b0}};
-      three = {2 * LEAVES{1'b0}};
-      for (node = LEAVES - 1; node >= 1; node = node - 1) begin
-        one[node] = one[2*node] | one[2*node+1];
-        two[node] = two[2*node] | two[2*node+1] | (one[2*node] & one[2*node+1]);
-        three[node] = three[2*node] | three[2*node+1] | (two[2*node] & one[2*node+1])
-            | (one[2*node] & two[2*node+1]);
-      end
-      at_most_two = ~three[1];
-    end
-  endfunction
-
-  // the line of an entry follows from its tag, its set and the fixed slice and home
-  function automatic [LINE_W-1:0] entry_line;
-    input [TAG_W-1:0] tag;
-    input [SET_W-1:0] set;
-    input [`KMR_SOCKET_W-1:0] socket;
-    input [`KMR_SLICE_W-1:0] slice;
-    reg [LINE_W-1:0] upper;
-    begin
-      upper = {socket, tag, set ^ tag[SET_W-1:0] ^ tag[2*SET_W-1:SET_W], 2'b00};
-      entry_line = {upper[LINE_W-1:2], slice ^ `KMR_SLICE_OF(upper)};
     end
   endfunction
 
@@ -181,13 +110,6 @@ module kmr_dir_resolve #(
   reg [SET_W-1:0] b_set_reg;
   reg r_valid_reg;
   reg [SET_W-1:0] r_set_reg;
-  reg out_valid_reg;
-  reg [SET_W-1:0] out_set_reg;
-  reg [WAYS-1:0] out_claim_reg;
-  reg old_valid_reg;
-  reg [SET_W-1:0] old_set_reg;
-  reg [WAYS-1:0] old_claim_reg;
-  reg [WAYS-1:0] oldest_claim_reg;
 
   // forward pending writes over the ram image
   reg [IMAGE_W-1:0] forward_image;
@@ -272,7 +194,7 @@ module kmr_dir_resolve #(
   reg [DATA_W-1:0] a_bcast_entry;
   reg [COUNT_W-1:0] a_count;
   reg [WAYS-1:0] a_port_hit;
-  reg [WAYS-1:0] a_near_bcast;
+  wire [WAYS-1:0] a_near_bcast;
 
   always @* begin : b_classify
     integer way_index;
@@ -297,15 +219,29 @@ module kmr_dir_resolve #(
       );
       a_port_hit[way_index] = s_update_accept & (s_update_set == a_set_reg)
           & (s_update_way == way_index[WAY_W-1:0]);
-      // A lost way reads raw, and one within two bits of the broadcast pattern may have held the
-      // count, which a double error on the state alone would hide.
-      a_near_bcast[way_index] = at_most_two({{(LEAVES - PATTERN_W) {1'b0}},
-                                             ~entry[`KMR_DIR_E_STATE], entry[DATA_W-3:COUNT_W]});
     end
     a_bcast_first = lowest_way(a_bcast);
     a_bcast_entry = select_entry(a_bcast_first, a_image);
     a_count = a_bcast_entry[COUNT_W-1:0];
   end
+
+  // A lost way reads raw, and one within two bits of the broadcast pattern may have held the
+  // count, which a double error on the state alone would hide.
+  genvar near_way;
+  generate
+    for (near_way = 0; near_way < WAYS; near_way = near_way + 1) begin : g_near_bcast
+      wire [DATA_W-1:COUNT_W] entry;
+
+      assign entry = a_image[near_way*DATA_W+COUNT_W+:PATTERN_W];
+
+      kmr_at_most_two #(
+          .WIDTH(PATTERN_W)
+      ) u_near (
+          .s_vector({~entry[`KMR_DIR_E_STATE], entry[DATA_W-3:COUNT_W]}),
+          .m_at_most_two(a_near_bcast[near_way])
+      );
+    end
+  endgenerate
 
   assign m_busy_valid = a_valid_reg;
   assign m_busy_set   = a_set_reg;
@@ -369,6 +305,9 @@ module kmr_dir_resolve #(
   reg [WAYS-1:0] b_lost;
   reg [DATA_W-1:0] b_corrected_entry;
   reg [WAYS-1:0] b_port_hit;
+  wire unused_fields;
+
+  assign unused_fields = ^{a_bcast_entry[DATA_W-1:COUNT_W], b_corrected_entry[DATA_W-1:TAG_W]};
 
   always @* begin : b_repair
     integer way_index;
@@ -474,7 +413,6 @@ module kmr_dir_resolve #(
   reg [WAYS-1:0] r_corrected_reg;
   reg [WAYS-1:0] r_uncorrectable_reg;
   reg [TAG_W-1:0] r_corrected_tag_reg;
-  reg [2:0] r_claim_same_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -495,179 +433,52 @@ module kmr_dir_resolve #(
     r_corrected_reg <= b_corrected;
     r_uncorrectable_reg <= b_uncorrectable;
     r_corrected_tag_reg <= b_corrected_entry[`KMR_DIR_E_TAG];
-    r_claim_same_reg <= {
-      old_valid_reg & (old_set_reg == b_set_reg),
-      out_valid_reg & (out_set_reg == b_set_reg),
-      r_valid_reg & (r_set_reg == b_set_reg)
-    };
   end
 
   // victim, hit entry and error reports
-  reg [WAY_W-1:0] pointer_reg;
-  reg [WAY_W-1:0] pointer_next;
-  reg [WAYS-1:0] r_hit_first;
-  reg [WAYS-1:0] r_victim;
-  reg r_victim_valid;
-  reg r_victim_free;
-  reg [WAYS-1:0] r_claim;
-  reg [DATA_W-1:0] r_hit_entry;
-  reg [DATA_W-1:0] r_victim_entry;
-  reg [WAYS-1:0] r_corrected_first;
-  reg [IMAGE_W-1:0] r_entries;
-  reg [WAY_W-1:0] r_hit_way;
-  reg [WAY_W-1:0] r_victim_way;
-  reg [WAY_W-1:0] r_corrected_way;
-  reg [WAY_W-1:0] r_uncorrectable_way;
-  reg [LINE_W-1:0] r_victim_line;
-  reg [LINE_W-1:0] r_corrected_line;
-  wire unused_fields;
-
-  assign unused_fields = ^{a_bcast_entry[DATA_W-1:COUNT_W], r_hit_entry[`KMR_DIR_E_STATE],
-                           r_hit_entry[`KMR_DIR_E_TAG], r_victim_entry[`KMR_DIR_E_STATE],
-                           b_corrected_entry[DATA_W-1:TAG_W]};
-
-  always @* begin : b_result
-    integer way_index;
-    reg lookup;
-    reg [WAYS-1:0] claimed;
-    reg [WAYS-1:0] open;
-    reg [WAYS-1:0] free_candidates;
-    reg [WAYS-1:0] live_candidates;
-    reg [WAYS-1:0] at_pointer;
-    reg [WAYS-1:0] upper;
-
-    lookup = r_op_reg == OP_LOOKUP;
-    claimed = (out_claim_reg & {WAYS{r_claim_same_reg[0]}})
-        | (old_claim_reg & {WAYS{r_claim_same_reg[1]}})
-        | (oldest_claim_reg & {WAYS{r_claim_same_reg[2]}});
-    open = ~r_busy_reg & ~claimed & ~r_hit_reg & {WAYS{lookup}};
-    free_candidates = r_free_reg & open;
-    live_candidates = r_live_reg & open;
-    for (way_index = 0; way_index < WAYS; way_index = way_index + 1) begin
-      at_pointer[way_index] = way_index[WAY_W-1:0] >= pointer_reg;
-    end
-    upper = live_candidates & at_pointer;
-
-    r_hit_first = lowest_way(r_hit_reg);
-    r_victim_free = |free_candidates;
-    if (r_victim_free) begin
-      r_victim = lowest_way(free_candidates);
-    end else if (|upper) begin
-      r_victim = lowest_way(upper);
-    end else begin
-      r_victim = lowest_way(live_candidates);
-    end
-    r_victim_valid = |r_victim;
-    r_claim = (|r_hit_first ? r_hit_first : r_victim) & {WAYS{lookup}};
-
-    r_hit_way = encode_way(r_hit_first);
-    r_victim_way = encode_way(r_victim);
-    pointer_next = pointer_reg;
-    if (r_valid_reg & r_victim_valid & ~r_victim_free) begin
-      pointer_next = r_victim_way + 1'b1;
-    end
-
-    r_hit_entry = select_entry(r_hit_first, r_image_reg);
-    r_victim_entry = select_entry(r_victim, r_image_reg);
-    r_corrected_first = lowest_way(r_corrected_reg);
-    r_corrected_way = encode_way(r_corrected_first);
-    r_uncorrectable_way = encode_way(lowest_way(r_uncorrectable_reg));
-    r_victim_line = entry_line(r_victim_entry[`KMR_DIR_E_TAG], r_set_reg, socket_id, slice_id);
-    r_corrected_line = entry_line(r_corrected_tag_reg, r_set_reg, socket_id, slice_id);
-    for (way_index = 0; way_index < WAYS; way_index = way_index + 1) begin
-      r_entries[way_index*DATA_W+:DATA_W] = r_image_reg[way_index*DATA_W+:DATA_W]
-          & {DATA_W{~r_lost_reg[way_index]}};
-    end
-  end
-
-  // outputs
-  reg [1:0] out_op_reg;
-  reg [LINE_W-1:0] out_line_reg;
-  reg out_hit_reg;
-  reg [WAY_W-1:0] out_hit_way_reg;
-  reg [LINKS-1:0] out_sharers_reg;
-  reg out_owned_reg;
-  reg out_bcast_reg;
-  reg out_victim_valid_reg;
-  reg out_victim_free_reg;
-  reg [WAY_W-1:0] out_victim_way_reg;
-  reg [LINE_W-1:0] out_victim_line_reg;
-  reg [LINKS-1:0] out_victim_sharers_reg;
-  reg out_victim_owned_reg;
-  reg [IMAGE_W-1:0] out_entries_reg;
-  reg [WAYS-1:0] out_lost_reg;
-  reg [WAYS-1:0] out_busy_reg;
-  reg out_ce_valid_reg;
-  reg [WAY_W-1:0] out_ce_way_reg;
-  reg [LINE_W-1:0] out_ce_line_reg;
-  reg out_ue_valid_reg;
-  reg [WAY_W-1:0] out_ue_way_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      out_valid_reg <= 1'b0;
-      out_ce_valid_reg <= 1'b0;
-      out_ue_valid_reg <= 1'b0;
-      old_valid_reg <= 1'b0;
-      pointer_reg <= {WAY_W{1'b0}};
-      out_claim_reg <= {WAYS{1'b0}};
-      old_claim_reg <= {WAYS{1'b0}};
-      oldest_claim_reg <= {WAYS{1'b0}};
-    end else begin
-      out_valid_reg <= r_valid_reg;
-      out_ce_valid_reg <= r_valid_reg & |r_corrected_reg;
-      out_ue_valid_reg <= r_valid_reg & |r_uncorrectable_reg;
-      old_valid_reg <= out_valid_reg;
-      pointer_reg <= pointer_next;
-      out_claim_reg <= r_claim & {WAYS{r_valid_reg}};
-      old_claim_reg <= out_claim_reg;
-      oldest_claim_reg <= old_claim_reg;
-    end
-    out_set_reg <= r_set_reg;
-    old_set_reg <= out_set_reg;
-    out_op_reg <= r_op_reg;
-    out_line_reg <= r_line_reg;
-    out_hit_reg <= |r_hit_first;
-    out_hit_way_reg <= r_hit_way;
-    out_sharers_reg <= r_hit_entry[`KMR_DIR_E_SHARERS];
-    out_owned_reg <= r_hit_entry[`KMR_DIR_E_OWNED];
-    out_bcast_reg <= r_bcast_reg;
-    out_victim_valid_reg <= r_victim_valid;
-    out_victim_free_reg <= r_victim_free;
-    out_victim_way_reg <= r_victim_way;
-    out_victim_line_reg <= r_victim_line;
-    out_victim_sharers_reg <= r_victim_entry[`KMR_DIR_E_SHARERS];
-    out_victim_owned_reg <= r_victim_entry[`KMR_DIR_E_OWNED];
-    out_entries_reg <= r_entries;
-    out_lost_reg <= r_lost_reg;
-    out_busy_reg <= r_busy_reg;
-    out_ce_way_reg <= r_corrected_way;
-    out_ce_line_reg <= r_corrected_line;
-    out_ue_way_reg <= r_uncorrectable_way;
-  end
-
-  assign m_result_valid = out_valid_reg;
-  assign m_result_op = out_op_reg;
-  assign m_result_line = out_line_reg;
-  assign m_result_set = out_set_reg;
-  assign m_result_hit = out_hit_reg;
-  assign m_result_hit_way = out_hit_way_reg;
-  assign m_result_sharers = out_sharers_reg;
-  assign m_result_owned = out_owned_reg;
-  assign m_result_bcast = out_bcast_reg;
-  assign m_result_victim_valid = out_victim_valid_reg;
-  assign m_result_victim_free = out_victim_free_reg;
-  assign m_result_victim_way = out_victim_way_reg;
-  assign m_result_victim_line = out_victim_line_reg;
-  assign m_result_victim_sharers = out_victim_sharers_reg;
-  assign m_result_victim_owned = out_victim_owned_reg;
-  assign m_result_entries = out_entries_reg;
-  assign m_result_lost = out_lost_reg;
-  assign m_result_busy = out_busy_reg;
-  assign m_err_ce_valid = out_ce_valid_reg;
-  assign m_err_ce_way = out_ce_way_reg;
-  assign m_err_ce_line = out_ce_line_reg;
-  assign m_err_ue_valid = out_ue_valid_reg;
-  assign m_err_ue_way = out_ue_way_reg;
+  kmr_dir_result u_result (
+      .clk(clk),
+      .rst(rst),
+      .socket_id(socket_id),
+      .slice_id(slice_id),
+      .s_valid(r_valid_reg),
+      .s_op(r_op_reg),
+      .s_set(r_set_reg),
+      .s_line(r_line_reg),
+      .s_image(r_image_reg),
+      .s_live(r_live_reg),
+      .s_free(r_free_reg),
+      .s_hit(r_hit_reg),
+      .s_bcast(r_bcast_reg),
+      .s_lost(r_lost_reg),
+      .s_busy(r_busy_reg),
+      .s_corrected(r_corrected_reg),
+      .s_uncorrectable(r_uncorrectable_reg),
+      .s_corrected_tag(r_corrected_tag_reg),
+      .s_next_set(b_set_reg),
+      .m_result_valid(m_result_valid),
+      .m_result_op(m_result_op),
+      .m_result_line(m_result_line),
+      .m_result_set(m_result_set),
+      .m_result_hit(m_result_hit),
+      .m_result_hit_way(m_result_hit_way),
+      .m_result_sharers(m_result_sharers),
+      .m_result_owned(m_result_owned),
+      .m_result_bcast(m_result_bcast),
+      .m_result_victim_valid(m_result_victim_valid),
+      .m_result_victim_free(m_result_victim_free),
+      .m_result_victim_way(m_result_victim_way),
+      .m_result_victim_line(m_result_victim_line),
+      .m_result_victim_sharers(m_result_victim_sharers),
+      .m_result_victim_owned(m_result_victim_owned),
+      .m_result_entries(m_result_entries),
+      .m_result_lost(m_result_lost),
+      .m_result_busy(m_result_busy),
+      .m_err_ce_valid(m_err_ce_valid),
+      .m_err_ce_way(m_err_ce_way),
+      .m_err_ce_line(m_err_ce_line),
+      .m_err_ue_valid(m_err_ue_valid),
+      .m_err_ue_way(m_err_ue_way)
+  );
 
 endmodule

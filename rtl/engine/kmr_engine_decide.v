@@ -105,7 +105,6 @@ module kmr_engine_decide #(
 
   localparam CLUSTERS = `KMR_CLUSTERS;
   localparam CORES = `KMR_CORES;
-  localparam WAYS = `KMR_SF_WAYS;
   localparam WAY_W = `KMR_SF_WAY_W;
   localparam DATA_W = `KMR_SF_DATA_W;
   localparam TAG_W = `KMR_SF_TAG_W;
@@ -127,19 +126,6 @@ module kmr_engine_decide #(
   localparam [DATA_W-1:0] MASK_ALL = {DATA_W{1'b1}};
   localparam [DATA_W-1:0] MASK_STATE = {2'b11, {(DATA_W - 2) {1'b0}}};
 
-  function [HOLDERS-1:0] lowest;
-    input [HOLDERS-1:0] vector;
-    integer shift;
-    reg [HOLDERS-1:0] below;
-    begin
-      below = vector << 1;
-      for (shift = 1; shift < HOLDERS; shift = shift * 2) begin
-        below = below | (below << shift);
-      end
-      lowest = vector & ~below;
-    end
-  endfunction
-
   function [4:0] encode;
     input [HOLDERS-1:0] one_hot;
     integer bit_index;
@@ -153,157 +139,106 @@ module kmr_engine_decide #(
     end
   endfunction
 
-  function [WAYS-1:0] way_decode;
-    input [WAY_W-1:0] way_index;
-    integer position;
-    begin
-      way_decode = {WAYS{1'b0}};
-      for (position = 0; position < WAYS; position = position + 1) begin
-        way_decode[position] = way_index == position[WAY_W-1:0];
-      end
-    end
-  endfunction
-
-  // holders of the line in the socket
-  reg [HOLDERS-1:0] holders;
-  reg [CLUSTERS-1:0] owned;
-  reg [CLUSTERS-1:0] way_busy;
-  integer cluster;
-
-  always @* begin
-    for (cluster = 0; cluster < CLUSTERS; cluster = cluster + 1) begin
-      holders[cluster*CORES+:CORES] = s_rec_presence[cluster*CORES+:CORES]
-          & {CORES{s_rec_hit[cluster]}};
-      owned[cluster] = s_rec_hit[cluster] & |s_rec_presence[cluster*CORES+:CORES]
-          & (s_rec_state[cluster*2+:2] == `KMR_SF_ST_O);
-      way_busy[cluster] =
-          |(s_busy_ways[cluster*WAYS+:WAYS] & way_decode(s_rec_hit_way[cluster*WAY_W+:WAY_W]));
-    end
-  end
-
+  // holders, victim and operations of the line
+  wire [HOLDERS-1:0] holders;
   wire socket_owned;
+  wire [CLUSTERS-1:0] way_busy;
   wire [HOLDERS-1:0] requester_bit;
   wire [HOLDERS-1:0] others;
-  wire [HOLDERS-1:0] cluster_mask;
   wire [HOLDERS-1:0] others_local;
   wire [HOLDERS-1:0] local_target;
   wire [HOLDERS-1:0] remote_target;
   wire [HOLDERS-1:0] any_target;
   wire [CORES-1:0] own_presence;
   wire requester_holds;
+  wire single_holder;
+  wire [CLUSTERS-1:0] bcast_clusters;
+  wire [HOLDERS-1:0] bcast_targets;
+  wire [CLUSTERS-1:0] own_cluster;
   wire own_hit;
   wire allocate_ok;
   wire evict_needed;
   wire [WAY_W-1:0] own_way;
-  wire [CLUSTERS-1:0] own_cluster;
-  reg [CORES-1:0] victim_presence;
-  reg [`KMR_LINE_W-1:0] victim_line;
-  reg [`KMR_SF_ST_W-1:0] own_state;
-  reg [`KMR_SF_ST_W-1:0] victim_state;
+  wire [`KMR_SF_ST_W-1:0] own_state;
+  wire [`KMR_LINE_W-1:0] victim_line;
+  wire [`KMR_SF_ST_W-1:0] victim_state;
+  wire [ENTRIES-1:0] ahead;
+  wire blocked;
+  wire [ENTRIES-1:0] lend;
+  wire [$clog2(ENTRIES)-1:0] lend_index;
+  wire snoop_on_line;
+  wire [SNOOP_W-1:0] snoop_index;
+
+  kmr_engine_line #(
+      .ENTRIES (ENTRIES),
+      .REQUESTS(REQUESTS)
+  ) u_line (
+      .s_rec_hit(s_rec_hit),
+      .s_rec_hit_way(s_rec_hit_way),
+      .s_rec_presence(s_rec_presence),
+      .s_rec_state(s_rec_state),
+      .s_rec_victim_valid(s_rec_victim_valid),
+      .s_rec_victim_free(s_rec_victim_free),
+      .s_rec_victim_way(s_rec_victim_way),
+      .s_rec_victim_line(s_rec_victim_line),
+      .s_rec_victim_presence(s_rec_victim_presence),
+      .s_rec_bcast_valid(s_rec_bcast_valid),
+      .s_rec_uncorrectable(s_rec_uncorrectable),
+      .s_rec_victim_state(s_rec_victim_state),
+      .s_cluster(s_cluster),
+      .s_core(s_core),
+      .s_line_match(s_line_match),
+      .s_blocking(s_blocking),
+      .s_busy_ways(s_busy_ways),
+      .s_evict_free(s_evict_free),
+      .s_lendable(s_lendable),
+      .m_holders(holders),
+      .m_socket_owned(socket_owned),
+      .m_way_busy(way_busy),
+      .m_requester_bit(requester_bit),
+      .m_others(others),
+      .m_others_local(others_local),
+      .m_local_target(local_target),
+      .m_remote_target(remote_target),
+      .m_any_target(any_target),
+      .m_own_presence(own_presence),
+      .m_requester_holds(requester_holds),
+      .m_single_holder(single_holder),
+      .m_bcast_clusters(bcast_clusters),
+      .m_bcast_targets(bcast_targets),
+      .m_own_cluster(own_cluster),
+      .m_own_hit(own_hit),
+      .m_allocate_ok(allocate_ok),
+      .m_evict_needed(evict_needed),
+      .m_own_way(own_way),
+      .m_own_state(own_state),
+      .m_victim_targets(m_evict_targets),
+      .m_victim_line(victim_line),
+      .m_victim_state(victim_state),
+      .m_ahead(ahead),
+      .m_blocked(blocked),
+      .m_lend(lend),
+      .m_lend_index(lend_index),
+      .m_snoop_on_line(snoop_on_line),
+      .m_snoop_index(snoop_index)
+  );
+
   wire remote_home;
-  wire single_holder;
   wire park_behind;
 
-  assign socket_owned = |owned;
-  genvar holder;
-  generate
-    for (holder = 0; holder < HOLDERS; holder = holder + 1) begin : g_holder
-      localparam integer CLUSTER = holder / CORES;
-
-      assign requester_bit[holder] = {s_cluster, s_core} == holder;
-      assign cluster_mask[holder]  = s_cluster == CLUSTER[`KMR_CLUSTER_W-1:0];
-    end
-  endgenerate
-  assign others = holders & ~requester_bit;
-  assign others_local = others & cluster_mask;
-  assign local_target = lowest(others_local);
-  assign remote_target = lowest(others);
-  assign any_target = lowest(holders);
-  assign own_presence = holders[s_cluster*CORES+:CORES];
-  assign requester_holds = |(holders & requester_bit);
-  assign own_hit = s_rec_hit[s_cluster];
-  assign evict_needed = ~own_hit & s_rec_victim_valid[s_cluster] & ~s_rec_victim_free[s_cluster];
-  assign allocate_ok = own_hit | s_rec_victim_valid[s_cluster]
-      & (s_rec_victim_free[s_cluster] | s_evict_free);
-  assign own_way = own_hit ? s_rec_hit_way[s_cluster*WAY_W+:WAY_W]
-      : s_rec_victim_way[s_cluster*WAY_W+:WAY_W];
   assign remote_home = s_rec_line[`KMR_LINE_HOME] != socket_id;
-  assign single_holder = ~|(holders & (holders - 1'b1));
   assign park_behind = |(s_wait_same & (s_waiting ? s_older : {REQUESTS{1'b1}}));
 
-  // Clusters that may hold the line without an entry are snooped whole (broadcast snoop). A way
-  // that this lookup found uncorrectable joins the broadcast way when the set is rewritten.
-  wire [CLUSTERS-1:0] bcast_clusters;
-  wire [ HOLDERS-1:0] bcast_targets;
-
-  genvar bcast_cluster;
-  generate
-    for (
-        bcast_cluster = 0; bcast_cluster < CLUSTERS; bcast_cluster = bcast_cluster + 1
-    ) begin : g_bcast
-      assign bcast_clusters[bcast_cluster] = (s_rec_bcast_valid[bcast_cluster]
-          | |s_rec_uncorrectable[bcast_cluster*WAYS+:WAYS]) & ~s_rec_hit[bcast_cluster];
-      assign bcast_targets[bcast_cluster*CORES+:CORES] = {CORES{bcast_clusters[bcast_cluster]}};
-    end
-  endgenerate
-
-  // victim of the requester's cluster
-  genvar own;
-  generate
-    for (own = 0; own < CLUSTERS; own = own + 1) begin : g_own
-      assign own_cluster[own] = s_cluster == own;
-    end
-  endgenerate
-
-  always @* begin : b_victim
-    integer index;
-
-    victim_presence = {CORES{1'b0}};
-    victim_line = {`KMR_LINE_W{1'b0}};
-    own_state = {`KMR_SF_ST_W{1'b0}};
-    victim_state = {`KMR_SF_ST_W{1'b0}};
-    for (index = 0; index < CLUSTERS; index = index + 1) begin
-      victim_state = victim_state
-          | s_rec_victim_state[index*`KMR_SF_ST_W+:`KMR_SF_ST_W] & {`KMR_SF_ST_W{own_cluster[index]}};
-      victim_presence = victim_presence
-          | s_rec_victim_presence[index*CORES+:CORES] & {CORES{own_cluster[index]}};
-      victim_line = victim_line
-          | s_rec_victim_line[index*`KMR_LINE_W+:`KMR_LINE_W] & {`KMR_LINE_W{own_cluster[index]}};
-      own_state = own_state
-          | s_rec_state[index*`KMR_SF_ST_W+:`KMR_SF_ST_W] & {`KMR_SF_ST_W{own_cluster[index]}};
-    end
-  end
-
-  // operations already on the line
+  // kind of the record
   wire lookup_record;
   wire is_request;
   wire is_snoop;
   wire is_evict;
-  wire [SNOOPS-1:0] snoop_on_line;
-  wire [ENTRIES-1:0] ahead;
-  wire blocked;
-  wire [ENTRIES-1:0] lend;
 
   assign lookup_record = s_rec_valid & (s_rec_kind != KIND_SCRUB) & (s_rec_kind != KIND_WALK);
   assign is_request = lookup_record & (s_rec_index < REQUESTS);
   assign is_snoop = lookup_record & (s_rec_index >= REQUESTS) & (s_rec_index < REQUESTS + SNOOPS);
-  assign snoop_on_line = s_line_match[REQUESTS+:SNOOPS];
-  assign ahead = s_line_match & ~({{(ENTRIES - SNOOPS) {1'b0}}, {SNOOPS{1'b1}}} << REQUESTS);
   assign is_evict = lookup_record & (s_rec_index >= REQUESTS + SNOOPS);
-  assign blocked = |(ahead & s_blocking);
-  assign lend = ahead & s_lendable;
-
-  reg [SNOOP_W-1:0] snoop_index;
-  integer snoop;
-
-  always @* begin
-    snoop_index = {SNOOP_W{1'b0}};
-    for (snoop = SNOOPS - 1; snoop >= 0; snoop = snoop - 1) begin
-      if (snoop_on_line[snoop]) begin
-        snoop_index = snoop[SNOOP_W-1:0];
-      end
-    end
-  end
 
   // decision
   reg [2:0] phase;
@@ -411,7 +346,7 @@ module kmr_engine_decide #(
         phase = PHASE_CHAINED;
         successor = 1'b1;
         hold = {CLUSTERS{1'b0}};
-      end else if (|snoop_on_line) begin
+      end else if (snoop_on_line) begin
         phase = PHASE_WAIT_SNOOP;
         hold  = {CLUSTERS{1'b0}};
       end else if (~s_bcast_done & |bcast_clusters & (s_op != `KMR_OP_WRITE_BACK)) begin
@@ -596,28 +531,6 @@ module kmr_engine_decide #(
       end
     end
   end
-
-  reg [$clog2(ENTRIES)-1:0] lend_index;
-  integer lender;
-
-  always @* begin
-    lend_index = {$clog2(ENTRIES) {1'b0}};
-    for (lender = 0; lender < ENTRIES; lender = lender + 1) begin
-      if (lend[lender]) begin
-        lend_index = lend_index | lender[$clog2(ENTRIES)-1:0];
-      end
-    end
-  end
-
-  genvar target_cluster;
-  generate
-    for (
-        target_cluster = 0; target_cluster < CLUSTERS; target_cluster = target_cluster + 1
-    ) begin : g_targets
-      assign m_evict_targets[target_cluster*CORES+:CORES] = victim_presence
-          & {CORES{own_cluster[target_cluster]}};
-    end
-  endgenerate
 
   assign m_evict_valid = is_request & evict;
   assign m_evict_cluster = s_cluster;

@@ -92,7 +92,6 @@ module kmr_sf_lookup #(
   localparam CLUSTERS = `KMR_CLUSTERS;
   localparam WAYS = `KMR_SF_WAYS;
   localparam WAY_W = `KMR_SF_WAY_W;
-  localparam [WAY_W-1:0] LAST_WAY = WAYS[WAY_W-1:0] - 1'b1;
   localparam DATA_W = `KMR_SF_DATA_W;
   localparam SETS = `KMR_SF_SLICE_SETS;
   localparam SET_W = `KMR_SF_SET_W;
@@ -100,9 +99,6 @@ module kmr_sf_lookup #(
   localparam ENTRIES = `KMR_LTT_ENTRIES;
   localparam INDEX_W = $clog2(ENTRIES);
   localparam LINE_W = `KMR_LINE_W;
-  localparam TAG_W = `KMR_SF_TAG_W;
-  localparam CORES = `KMR_CORES;
-  localparam STATE_W = `KMR_SF_ST_W;
   localparam LINE_DATA_W = WAYS * DATA_W;
   localparam SCRUB_W = `KMR_DIR_SET_W;
 
@@ -178,44 +174,20 @@ module kmr_sf_lookup #(
   reg [CLUSTERS*WAYS-1:0] t_corrected_reg;
   reg [CLUSTERS*WAYS-1:0] t_uncorrectable_reg;
 
-  reg d_valid_reg;
-  reg [1:0] d_kind_reg;
-  reg [INDEX_W-1:0] d_index_reg;
-  reg [LINE_W-1:0] d_line_reg;
-  reg [SET_W-1:0] d_set_reg;
-  reg d_cam_hit_reg;
-  reg [INDEX_W-1:0] d_cam_pred_reg;
-  reg [CLUSTERS-1:0] d_hit_reg;
-  reg [CLUSTERS*WAY_W-1:0] d_hit_way_reg;
-  reg [CLUSTERS*CORES-1:0] d_presence_reg;
-  reg [CLUSTERS*STATE_W-1:0] d_state_reg;
-  reg [CLUSTERS-1:0] d_bcast_valid_reg;
-  reg [CLUSTERS*WAY_W-1:0] d_bcast_way_reg;
-  reg [CLUSTERS*8-1:0] d_bcast_count_reg;
-  reg [CLUSTERS-1:0] d_victim_valid_reg;
-  reg [CLUSTERS-1:0] d_victim_free_reg;
-  reg [CLUSTERS*WAY_W-1:0] d_victim_way_reg;
-  reg [CLUSTERS*LINE_W-1:0] d_victim_line_reg;
-  reg [CLUSTERS*CORES-1:0] d_victim_presence_reg;
-  reg [CLUSTERS*STATE_W-1:0] d_victim_state_reg;
-  reg [CLUSTERS*WAYS-1:0] d_corrected_reg;
-  reg [CLUSTERS*WAYS-1:0] d_uncorrectable_reg;
-  reg [CLUSTERS-1:0] d_walk_more_reg;
-  reg [CLUSTERS-1:0] d_walk_busy_reg;
-
-  reg b_valid_reg;
-  reg [SET_W-1:0] b_set_reg;
-  reg [CLUSTERS-1:0] b_write_valid_reg;
-  reg [CLUSTERS*WAY_W-1:0] b_write_way_reg;
-  reg [CLUSTERS*DATA_W-1:0] b_write_mask_reg;
-  reg [CLUSTERS*DATA_W-1:0] b_write_value_reg;
-  reg b_evict_valid_reg;
-  reg [INDEX_W-1:0] b_evict_index_reg;
-  reg [LINE_W-1:0] b_evict_line_reg;
-
   reg [INFLIGHT_W-1:0] inflight_reg;
-  reg [WAY_W-1:0] rr_pointer_reg;
-  reg [WAYS-1:0] rr_mask_reg;
+
+  // record and build stages
+  wire d_valid;
+  wire [SET_W-1:0] d_set;
+  wire b_valid;
+  wire [SET_W-1:0] b_set;
+  wire [CLUSTERS-1:0] b_write_valid;
+  wire [CLUSTERS*WAY_W-1:0] b_write_way;
+  wire [CLUSTERS*DATA_W-1:0] b_write_mask;
+  wire [CLUSTERS*DATA_W-1:0] b_write_value;
+  wire b_evict_valid;
+  wire [INDEX_W-1:0] b_evict_index;
+  wire [LINE_W-1:0] b_evict_line;
 
   // arrays
   wire [CLUSTERS-1:0] array_init_done;
@@ -242,7 +214,7 @@ module kmr_sf_lookup #(
 
   assign same_set = r_valid_reg & (r_set_reg == c_set_reg) | e_valid_reg & (e_set_reg == c_set_reg)
       | f_valid_reg & (f_set_reg == c_set_reg) | t_valid_reg & (t_set_reg == c_set_reg)
-      | d_valid_reg & (d_set_reg == c_set_reg) | b_valid_reg & (b_set_reg == c_set_reg);
+      | d_valid & (d_set == c_set_reg) | b_valid & (b_set == c_set_reg);
   assign hold = same_set | update_hold;
   assign issue = c_valid_reg & init_done & issue_room & ~hold;
   assign c_ready = init_done & (~c_valid_reg | issue);
@@ -311,7 +283,7 @@ module kmr_sf_lookup #(
       .m_ready(walk_accept),
       .m_set(walk_set),
       .s_record_valid(walk_record),
-      .s_record_set(d_set_reg),
+      .s_record_set(d_set),
       .s_record_again(walk_again),
       .s_record_later(walk_later),
       .m_active(walk_active)
@@ -359,8 +331,6 @@ module kmr_sf_lookup #(
   // hazard cam, searched at issue, probed with the victims of the record and given eviction
   // entries by the build stage
   wire [CLUSTERS*LINE_W-1:0] victim_line;
-
-  assign victim_line = d_victim_line_reg;
   wire [CLUSTERS-1:0] victim_locked;
   wire cam_hit;
   wire [INDEX_W-1:0] cam_pred;
@@ -368,7 +338,7 @@ module kmr_sf_lookup #(
   wire head_insert;
 
   assign search = issue & (c_kind_reg != KIND_SCRUB) & (c_kind_reg != KIND_WALK);
-  assign head_insert = b_valid_reg & b_evict_valid_reg;
+  assign head_insert = b_valid & b_evict_valid;
 
   kmr_hazard_cam #(
       .ENTRIES(ENTRIES),
@@ -384,8 +354,8 @@ module kmr_sf_lookup #(
       .m_search_hit(cam_hit),
       .m_search_pred(cam_pred),
       .s_head_valid(head_insert),
-      .s_head_line(b_evict_line_reg),
-      .s_head_index(b_evict_index_reg),
+      .s_head_line(b_evict_line),
+      .s_head_index(b_evict_index),
       .s_remove_valid(s_remove_valid),
       .s_remove_index(s_remove_index),
       .m_wake_valid(m_wake_valid),
@@ -399,7 +369,7 @@ module kmr_sf_lookup #(
   wire r_behind_evict;
 
   assign r_behind_evict = head_insert & r_insert_reg & ~r_cam_hit_reg
-      & (r_line_reg == b_evict_line_reg);
+      & (r_line_reg == b_evict_line);
 
   // lookup stage moves
   always @(posedge clk) begin
@@ -410,13 +380,11 @@ module kmr_sf_lookup #(
       t_valid_reg  <= 1'b0;
       inflight_reg <= {INFLIGHT_W{1'b0}};
     end else begin
-      r_valid_reg <= issue;
-      e_valid_reg <= r_valid_reg;
-      f_valid_reg <= e_valid_reg;
-      t_valid_reg <= f_valid_reg;
-      inflight_reg <= ones(
-          {issue, r_valid_reg, e_valid_reg, f_valid_reg, t_valid_reg, d_valid_reg}
-      );
+      r_valid_reg  <= issue;
+      e_valid_reg  <= r_valid_reg;
+      f_valid_reg  <= e_valid_reg;
+      t_valid_reg  <= f_valid_reg;
+      inflight_reg <= ones({issue, r_valid_reg, e_valid_reg, f_valid_reg, t_valid_reg, d_valid});
     end
 
     r_kind_reg <= c_kind_reg;
@@ -432,7 +400,7 @@ module kmr_sf_lookup #(
     e_line_reg <= r_line_reg;
     e_set_reg <= r_set_reg;
     e_cam_hit_reg <= r_cam_hit_reg | r_behind_evict;
-    e_cam_pred_reg <= r_behind_evict ? b_evict_index_reg : r_cam_pred_reg;
+    e_cam_pred_reg <= r_behind_evict ? b_evict_index : r_cam_pred_reg;
 
     f_kind_reg <= e_kind_reg;
     f_index_reg <= e_index_reg;
@@ -494,11 +462,11 @@ module kmr_sf_lookup #(
       .s_init_done(init_done),
       .s_inflight(inflight_reg),
       .m_issue_room(issue_room),
-      .s_build_valid(b_write_valid_reg & {CLUSTERS{b_valid_reg}}),
-      .s_build_set(b_set_reg),
-      .s_build_way(b_write_way_reg),
-      .s_build_mask(b_write_mask_reg),
-      .s_build_value(b_write_value_reg),
+      .s_build_valid(b_write_valid & {CLUSTERS{b_valid}}),
+      .s_build_set(b_set),
+      .s_build_way(b_write_way),
+      .s_build_mask(b_write_mask),
+      .s_build_value(b_write_value),
       .s_direct_valid(s_upd_valid),
       .s_direct_ready(s_upd_ready),
       .s_direct_cluster(s_upd_cluster),
@@ -535,31 +503,10 @@ module kmr_sf_lookup #(
       .m_error_uncorrectable(m_err_uncorrectable)
   );
 
-  // set array and compare stage of each cluster
-  wire [CLUSTERS-1:0] compare_hit;
-  wire [CLUSTERS*WAY_W-1:0] compare_hit_way;
-  wire [CLUSTERS*CORES-1:0] compare_presence;
-  wire [CLUSTERS*STATE_W-1:0] compare_state;
-  wire [CLUSTERS-1:0] compare_bcast_valid;
-  wire [CLUSTERS*WAY_W-1:0] compare_bcast_way;
-  wire [CLUSTERS*8-1:0] compare_bcast_count;
-  wire [CLUSTERS-1:0] compare_victim_valid;
-  wire [CLUSTERS-1:0] compare_victim_free;
-  wire [CLUSTERS*WAY_W-1:0] compare_victim_way;
-  wire [CLUSTERS*LINE_W-1:0] compare_victim_line;
-  wire [CLUSTERS*CORES-1:0] compare_victim_presence;
-  wire [CLUSTERS*STATE_W-1:0] compare_victim_state;
-  wire [CLUSTERS-1:0] compare_walk_more;
-  wire [CLUSTERS-1:0] compare_walk_busy;
-  wire t_walk;
-
-  assign t_walk = t_kind_reg == KIND_WALK;
-
+  // set array of each cluster
   genvar cluster;
   generate
     for (cluster = 0; cluster < CLUSTERS; cluster = cluster + 1) begin : g_cluster
-      wire [ WAYS-1:0] busy;
-      wire [ WAYS-1:0] hit_ways;
       wire [BANKS-1:0] bank_pending;
 
       kmr_set_array #(
@@ -594,41 +541,8 @@ module kmr_sf_lookup #(
           .m_bank_pending(bank_pending)
       );
 
-      assign busy = s_busy_ways[cluster*WAYS+:WAYS];
-
-      kmr_sf_compare #(
-          .WAYS  (WAYS),
-          .DATA_W(DATA_W)
-      ) u_compare (
-          .s_data(t_data_reg[cluster*LINE_DATA_W+:LINE_DATA_W]),
-          .s_bad(t_uncorrectable_reg[cluster*WAYS+:WAYS]),
-          .s_tag(t_line_reg[LINE_W-1:LINE_W-TAG_W]),
-          .s_busy(busy),
-          .s_rr_mask(rr_mask_reg),
-          .s_set(t_set_reg),
-          .s_slice(slice_reg),
-          .s_walk(t_walk),
-          .s_lost_homes(lost_homes),
-          .m_hit_ways(hit_ways),
-          .m_hit(compare_hit[cluster]),
-          .m_hit_way(compare_hit_way[cluster*WAY_W+:WAY_W]),
-          .m_hit_presence(compare_presence[cluster*CORES+:CORES]),
-          .m_hit_state(compare_state[cluster*STATE_W+:STATE_W]),
-          .m_bcast_valid(compare_bcast_valid[cluster]),
-          .m_bcast_way(compare_bcast_way[cluster*WAY_W+:WAY_W]),
-          .m_bcast_count(compare_bcast_count[cluster*8+:8]),
-          .m_victim_valid(compare_victim_valid[cluster]),
-          .m_victim_free(compare_victim_free[cluster]),
-          .m_victim_way(compare_victim_way[cluster*WAY_W+:WAY_W]),
-          .m_victim_line(compare_victim_line[cluster*LINE_W+:LINE_W]),
-          .m_victim_presence(compare_victim_presence[cluster*CORES+:CORES]),
-          .m_victim_state(compare_victim_state[cluster*STATE_W+:STATE_W]),
-          .m_walk_more(compare_walk_more[cluster]),
-          .m_walk_busy(compare_walk_busy[cluster])
-      );
-
-      wire unused_compare;
-      assign unused_compare = ^{hit_ways, bank_pending};
+      wire unused_array;
+      assign unused_array = ^bank_pending;
     end
   endgenerate
 
@@ -639,137 +553,73 @@ module kmr_sf_lookup #(
     t_uncorrectable_reg <= array_uncorrectable;
   end
 
-  // victim pointer steps once per lookup
-  always @(posedge clk) begin
-    if (rst) begin
-      rr_pointer_reg <= {WAY_W{1'b0}};
-      rr_mask_reg <= {WAYS{1'b1}};
-    end else if (t_valid_reg) begin
-      if (rr_pointer_reg == LAST_WAY) begin
-        rr_pointer_reg <= {WAY_W{1'b0}};
-        rr_mask_reg <= {WAYS{1'b1}};
-      end else begin
-        rr_pointer_reg <= rr_pointer_reg + 1'b1;
-        rr_mask_reg <= rr_mask_reg << 1;
-      end
-    end
-  end
+  // compare, record and build stages
+  kmr_sf_lookup_record u_record (
+      .clk(clk),
+      .rst(rst),
+      .slice_id(slice_reg),
+      .s_lost_homes(lost_homes),
+      .s_valid(t_valid_reg),
+      .s_kind(t_kind_reg),
+      .s_index(t_index_reg),
+      .s_line(t_line_reg),
+      .s_set(t_set_reg),
+      .s_cam_hit(t_cam_hit_reg),
+      .s_cam_pred(t_cam_pred_reg),
+      .s_data(t_data_reg),
+      .s_corrected(t_corrected_reg),
+      .s_uncorrectable(t_uncorrectable_reg),
+      .s_busy_ways(s_busy_ways),
+      .s_victim_locked(victim_locked),
+      .m_rec_valid(d_valid),
+      .m_rec_kind(m_rec_kind),
+      .m_rec_index(m_rec_index),
+      .m_rec_line(m_rec_line),
+      .m_rec_set(d_set),
+      .m_rec_cam_hit(m_rec_cam_hit),
+      .m_rec_cam_pred(m_rec_cam_pred),
+      .m_rec_hit(m_rec_hit),
+      .m_rec_hit_way(m_rec_hit_way),
+      .m_rec_presence(m_rec_presence),
+      .m_rec_state(m_rec_state),
+      .m_rec_bcast_valid(m_rec_bcast_valid),
+      .m_rec_bcast_way(m_rec_bcast_way),
+      .m_rec_bcast_count(m_rec_bcast_count),
+      .m_rec_victim_valid(m_rec_victim_valid),
+      .m_rec_victim_free(m_rec_victim_free),
+      .m_rec_victim_way(m_rec_victim_way),
+      .m_rec_victim_line(victim_line),
+      .m_rec_victim_presence(m_rec_victim_presence),
+      .m_rec_victim_state(m_rec_victim_state),
+      .m_rec_corrected(m_rec_corrected),
+      .m_rec_uncorrectable(m_rec_uncorrectable),
+      .s_dec_write_valid(s_dec_write_valid),
+      .s_dec_write_way(s_dec_write_way),
+      .s_dec_write_mask(s_dec_write_mask),
+      .s_dec_write_value(s_dec_write_value),
+      .s_dec_evict_valid(s_dec_evict_valid),
+      .s_dec_evict_cluster(s_dec_evict_cluster),
+      .s_dec_evict_index(s_dec_evict_index),
+      .s_dec_walk_taken(s_dec_walk_taken),
+      .m_build_valid(b_valid),
+      .m_build_set(b_set),
+      .m_build_write_valid(b_write_valid),
+      .m_build_write_way(b_write_way),
+      .m_build_write_mask(b_write_mask),
+      .m_build_write_value(b_write_value),
+      .m_build_evict_valid(b_evict_valid),
+      .m_build_evict_index(b_evict_index),
+      .m_build_evict_line(b_evict_line),
+      .m_walk_record(walk_record),
+      .m_walk_again(walk_again),
+      .m_walk_later(walk_later)
+  );
 
-  // record for the decision
-  always @(posedge clk) begin
-    if (rst) begin
-      d_valid_reg <= 1'b0;
-    end else begin
-      d_valid_reg <= t_valid_reg;
-    end
-    d_kind_reg <= t_kind_reg;
-    d_index_reg <= t_index_reg;
-    d_line_reg <= t_line_reg;
-    d_set_reg <= t_set_reg;
-    d_cam_hit_reg <= t_cam_hit_reg;
-    d_cam_pred_reg <= t_cam_pred_reg;
-    d_hit_reg <= compare_hit & {CLUSTERS{~t_walk}};
-    d_hit_way_reg <= compare_hit_way;
-    d_presence_reg <= compare_presence;
-    d_state_reg <= compare_state;
-    d_bcast_valid_reg <= compare_bcast_valid;
-    d_bcast_way_reg <= compare_bcast_way;
-    d_bcast_count_reg <= compare_bcast_count;
-    d_victim_valid_reg <= compare_victim_valid;
-    d_victim_free_reg <= compare_victim_free;
-    d_victim_way_reg <= compare_victim_way;
-    d_victim_line_reg <= compare_victim_line;
-    d_victim_presence_reg <= compare_victim_presence;
-    d_victim_state_reg <= compare_victim_state;
-    d_corrected_reg <= t_corrected_reg;
-    d_uncorrectable_reg <= t_uncorrectable_reg;
-    d_walk_more_reg <= compare_walk_more & {CLUSTERS{t_walk}};
-    d_walk_busy_reg <= compare_walk_busy & {CLUSTERS{t_walk}};
-  end
-
+  assign m_rec_valid = d_valid;
+  assign m_rec_set = d_set;
+  assign m_rec_victim_line = victim_line;
   assign m_busy_query_valid = f_valid_reg;
   assign m_busy_query_set = f_set_reg;
-
-  assign m_rec_valid = d_valid_reg;
-  assign m_rec_kind = d_kind_reg;
-  assign m_rec_index = d_index_reg;
-  assign m_rec_line = d_line_reg;
-  assign m_rec_set = d_set_reg;
-  assign m_rec_cam_hit = d_cam_hit_reg;
-  assign m_rec_cam_pred = d_cam_pred_reg;
-  assign m_rec_hit = d_hit_reg;
-  assign m_rec_hit_way = d_hit_way_reg;
-  assign m_rec_presence = d_presence_reg;
-  assign m_rec_state = d_state_reg;
-  assign m_rec_bcast_valid = d_bcast_valid_reg;
-  assign m_rec_bcast_way = d_bcast_way_reg;
-  assign m_rec_bcast_count = d_bcast_count_reg;
-  assign m_rec_victim_valid = d_victim_valid_reg & (d_victim_free_reg | ~victim_locked);
-  assign m_rec_victim_free = d_victim_free_reg;
-  assign m_rec_victim_way = d_victim_way_reg;
-  assign m_rec_victim_line = victim_line;
-  assign m_rec_victim_presence = d_victim_presence_reg;
-  assign m_rec_victim_state = d_victim_state_reg;
-  assign m_rec_corrected = d_corrected_reg;
-  assign m_rec_uncorrectable = d_uncorrectable_reg;
-
-  // A walk record asks for its set again at once when it took nothing and leaves a lost way that
-  // could be taken. After a take it asks for the set later, so that the write freeing the taken way
-  // has usually reached the array before the next read, which would otherwise wait at issue for
-  // it and hold every lookup behind it. It also asks later while the lost ways left are held by
-  // operations or their lines are in the CAM.
-  wire walk_took;
-  wire walk_left;
-
-  assign walk_record = d_valid_reg & (d_kind_reg == KIND_WALK);
-  assign walk_took = |s_dec_walk_taken;
-  assign walk_left = |(m_rec_victim_valid & ~s_dec_walk_taken) | (|d_walk_more_reg);
-  assign walk_again = ~walk_took & walk_left;
-  assign walk_later = walk_took & walk_left | (|(d_victim_valid_reg & victim_locked))
-      | (|d_walk_busy_reg);
-
-  // build stage writes
-  // A cluster where the lookup saw an error and the decision writes nothing gets a write of
-  // nothing, so that the update path rewrites the set.
-  reg [CLUSTERS-1:0] build_write_valid;
-  reg [CLUSTERS*WAY_W-1:0] build_write_way;
-  reg [CLUSTERS*DATA_W-1:0] build_write_mask;
-  reg [CLUSTERS*DATA_W-1:0] build_write_value;
-
-  always @* begin : b_build
-    integer index;
-    reg touch;
-
-    for (index = 0; index < CLUSTERS; index = index + 1) begin
-      touch = |(d_corrected_reg[index*WAYS+:WAYS] | d_uncorrectable_reg[index*WAYS+:WAYS]);
-      build_write_valid[index] = s_dec_write_valid[index] | touch;
-      if (s_dec_write_valid[index]) begin
-        build_write_way[index*WAY_W+:WAY_W]    = s_dec_write_way[index*WAY_W+:WAY_W];
-        build_write_mask[index*DATA_W+:DATA_W] = s_dec_write_mask[index*DATA_W+:DATA_W];
-        build_write_value[index*DATA_W+:DATA_W] = s_dec_write_value[index*DATA_W+:DATA_W];
-      end else begin
-        build_write_way[index*WAY_W+:WAY_W]     = {WAY_W{1'b0}};
-        build_write_mask[index*DATA_W+:DATA_W]  = {DATA_W{1'b0}};
-        build_write_value[index*DATA_W+:DATA_W] = {DATA_W{1'b0}};
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst) begin
-      b_valid_reg <= 1'b0;
-    end else begin
-      b_valid_reg <= d_valid_reg;
-    end
-    b_set_reg <= d_set_reg;
-    b_write_valid_reg <= build_write_valid;
-    b_write_way_reg <= build_write_way;
-    b_write_mask_reg <= build_write_mask;
-    b_write_value_reg <= build_write_value;
-    b_evict_valid_reg <= s_dec_evict_valid;
-    b_evict_index_reg <= s_dec_evict_index;
-    b_evict_line_reg <= victim_line[s_dec_evict_cluster*LINE_W+:LINE_W];
-  end
 
   // The same-set spacing gives the transaction table time to show every hold in s_busy_ways, so
   // the hold of the build stage is not needed here.

@@ -70,7 +70,6 @@ module kmr_sf_update_queue #(
   localparam [1:0] STATE_BCAST = `KMR_SF_ST_BCAST;
   localparam [7:0] COUNT_MAX = 8'd255;
   localparam PATTERN_W = DATA_W - 8;
-  localparam LEAVES = 1 << $clog2(PATTERN_W);
   localparam WAY_LEAVES = 1 << $clog2(WAYS);
   localparam ENTRY_W = DATA_W + 7;
   localparam BIT_W = $clog2(ENTRY_W);
@@ -158,27 +157,6 @@ module kmr_sf_update_queue #(
         tree[2*node+:2] = sum > 3'd3 ? 2'd3 : sum[1:0];
       end
       lost_class = tree[3:2];
-    end
-  endfunction
-
-  // at most two ones among the leaves, by flags of one, two and three or more per subtree
-  function at_most_two;
-    input [LEAVES-1:0] vector;
-    integer node;
-    reg [2*LEAVES-1:0] one;
-    reg [2*LEAVES-1:0] two;
-    reg [2*LEAVES-1:0] three;
-    begin
-      one   = {vector, {LEAVES{1'b0}}};
-      two   = {2 * LEAVES{1'b0}};
-      three = {2 * LEAVES{1'b0}};
-      for (node = LEAVES - 1; node >= 1; node = node - 1) begin
-        one[node] = one[2*node] | one[2*node+1];
-        two[node] = two[2*node] | two[2*node+1] | (one[2*node] & one[2*node+1]);
-        three[node] = three[2*node] | three[2*node+1] | (two[2*node] & one[2*node+1])
-            | (one[2*node] & two[2*node+1]);
-      end
-      at_most_two = ~three[1];
     end
   endfunction
 
@@ -302,13 +280,12 @@ module kmr_sf_update_queue #(
   // a write of no bits with the broadcast state lowers the count of the set's broadcast way
   assign count_write = ~(|merge_fields_reg) & (merge_value[STATE_HI:STATE_LO] == STATE_BCAST);
 
-  reg [  WAYS-1:0] lost;
-  reg [  WAYS-1:0] bcast;
-  reg [  WAYS-1:0] lost_bcast;
-  reg [DATA_W-1:0] target;
+  reg  [  WAYS-1:0] lost;
+  reg  [  WAYS-1:0] bcast;
+  wire [  WAYS-1:0] lost_bcast;
+  wire [  WAYS-1:0] near_bcast;
+  reg  [DATA_W-1:0] target;
 
-  // A double error flips at most two bits, so a lost way whose bits above the count differ from a
-  // broadcast way's in two places or fewer may have held the count of the set.
   always @* begin : b_classify
     integer way;
     reg [DATA_W-1:0] entry;
@@ -318,11 +295,29 @@ module kmr_sf_update_queue #(
       entry = s_read_data[way*DATA_W+:DATA_W];
       lost[way] = s_read_uncorrectable[way] & ~(merge_way_hot[way] & full_write);
       bcast[way] = ~s_read_uncorrectable[way] & (entry[STATE_HI:STATE_LO] == STATE_BCAST);
-      lost_bcast[way] = lost[way] & at_most_two({{(LEAVES - PATTERN_W) {1'b0}},
-                                                 ~entry[STATE_HI:STATE_LO], entry[STATE_LO-1:8]});
       target = target | (entry & {DATA_W{merge_way_hot[way]}});
     end
   end
+
+  // A double error flips at most two bits, so a lost way whose bits above the count differ from a
+  // broadcast way's in two places or fewer may have held the count of the set.
+  genvar near_way;
+  generate
+    for (near_way = 0; near_way < WAYS; near_way = near_way + 1) begin : g_near_bcast
+      wire [DATA_W-1:8] entry;
+
+      assign entry = s_read_data[near_way*DATA_W+8+:PATTERN_W];
+
+      kmr_at_most_two #(
+          .WIDTH(PATTERN_W)
+      ) u_near (
+          .s_vector({~entry[STATE_HI:STATE_LO], entry[STATE_LO-1:8]}),
+          .m_at_most_two(near_bcast[near_way])
+      );
+    end
+  endgenerate
+
+  assign lost_bcast = lost & near_bcast;
 
   // a set has at most one broadcast way, so its count is selected without a priority
   reg [7:0] old_count;

@@ -67,14 +67,12 @@ module kmr_ras #(
   localparam LINE_W = `KMR_LINE_W;
   localparam LINKS = `KMR_LINKS;
   localparam CLUSTERS = `KMR_CLUSTERS;
-  localparam SLICES = `KMR_SLICES;
   localparam ADDR_W = `KMR_APB_ADDR_W;
   localparam DATA_W = `KMR_APB_DATA_W;
   localparam TIMEOUT_W = 20;
   localparam NEED_W = 22;
   localparam HOLD_SHIFT = 12;
   localparam CYCLES_W = 32;
-  localparam LOOKUP_SUM_W = $clog2(SLICES + 1);
 
   // register offsets
   localparam [ADDR_W-1:0] ADDR_ID = 12'h000;
@@ -196,8 +194,6 @@ module kmr_ras #(
   reg [`KMR_CLUSTER_W-1:0] inject_cluster_reg;
   reg [5:0] inject_bit_reg;
   reg perf_run_reg;
-  reg [CYCLES_W-1:0] perf_cycles_reg;
-  reg [CYCLES_W-1:0] perf_lookup_count_reg[0:CLUSTERS-1];
 
   // registered inputs
   reg [CLASSES*EVENTS_W-1:0] evt_count_reg;
@@ -213,7 +209,6 @@ module kmr_ras #(
   reg [LINKS-1:0] contain_link_reg;
   reg [LINKS-1:0] contain_link_timeout_reg;
   reg [LINKS-1:0] contain_link_init_reg;
-  reg [SLICES*CLUSTERS-1:0] perf_lookup_reg;
 
   // setup decode
   reg [SELECTS-1:0] select;
@@ -224,7 +219,6 @@ module kmr_ras #(
   reg value_refused;
   reg [DATA_W-1:0] register_value[0:SELECTS-1];
   reg [DATA_W-1:0] read_data;
-  reg [LOOKUP_SUM_W-1:0] lookup_sum[0:CLUSTERS-1];
 
   wire access;
   wire write;
@@ -235,6 +229,8 @@ module kmr_ras #(
   wire [CLASSES-1:0] log_clear;
   wire [CLASSES-1:0] log_clear_overflow;
   wire perf_clear;
+  wire [CYCLES_W-1:0] perf_cycles;
+  wire [CLUSTERS*CYCLES_W-1:0] perf_lookup_count;
   wire [CLASSES-1:0] log_valid;
   wire [CLASSES-1:0] log_overflow;
   wire [CLASSES*16-1:0] log_count;
@@ -370,7 +366,6 @@ module kmr_ras #(
       contain_link_reg <= {LINKS{1'b0}};
       contain_link_timeout_reg <= {LINKS{1'b0}};
       contain_link_init_reg <= {LINKS{1'b0}};
-      perf_lookup_reg <= {(SLICES * CLUSTERS) {1'b0}};
     end else begin
       evt_count_reg <= evt_count;
       evt_any_reg <= evt_any;
@@ -383,7 +378,6 @@ module kmr_ras #(
       contain_link_reg <= contain_link;
       contain_link_timeout_reg <= contain_link_timeout;
       contain_link_init_reg <= contain_link_init;
-      perf_lookup_reg <= perf_lookup;
     end
     evt_line_reg <= evt_line;
     evt_info_reg <= evt_info;
@@ -469,33 +463,17 @@ module kmr_ras #(
   end
 
   // performance counters
-  always @* begin : p_lookup_sum
-    integer port;
-    integer slice;
-    for (port = 0; port < CLUSTERS; port = port + 1) begin
-      lookup_sum[port] = {LOOKUP_SUM_W{1'b0}};
-      for (slice = 0; slice < SLICES; slice = slice + 1) begin
-        lookup_sum[port] = lookup_sum[port]
-            + {{(LOOKUP_SUM_W - 1) {1'b0}}, perf_lookup_reg[slice*CLUSTERS+port]};
-      end
-    end
-  end
-
-  always @(posedge clk) begin : p_perf
-    integer port;
-    if (rst || perf_clear) begin
-      perf_cycles_reg <= {CYCLES_W{1'b0}};
-      for (port = 0; port < CLUSTERS; port = port + 1) begin
-        perf_lookup_count_reg[port] <= {CYCLES_W{1'b0}};
-      end
-    end else if (perf_run_reg) begin
-      perf_cycles_reg <= perf_cycles_reg + 1'b1;
-      for (port = 0; port < CLUSTERS; port = port + 1) begin
-        perf_lookup_count_reg[port] <= perf_lookup_count_reg[port]
-            + {{(CYCLES_W - LOOKUP_SUM_W) {1'b0}}, lookup_sum[port]};
-      end
-    end
-  end
+  kmr_ras_perf #(
+      .CYCLES_W(CYCLES_W)
+  ) u_perf (
+      .clk(clk),
+      .rst(rst),
+      .s_lookup(perf_lookup),
+      .s_run(perf_run_reg),
+      .s_clear(perf_clear),
+      .m_cycles(perf_cycles),
+      .m_lookups(perf_lookup_count)
+  );
 
   // error logs
   genvar class_number;
@@ -562,9 +540,9 @@ module kmr_ras #(
     register_value[SEL_INJECT][7:6] = inject_cluster_reg;
     register_value[SEL_INJECT][13:8] = inject_bit_reg;
     register_value[SEL_PERF_CTRL][0] = perf_run_reg;
-    register_value[SEL_PERF_CYCLES] = perf_cycles_reg;
+    register_value[SEL_PERF_CYCLES] = perf_cycles;
     for (index = 0; index < CLUSTERS; index = index + 1) begin
-      register_value[SEL_PERF_LOOKUP+index] = perf_lookup_count_reg[index];
+      register_value[SEL_PERF_LOOKUP+index] = perf_lookup_count[index*CYCLES_W+:CYCLES_W];
     end
 
     read_data = {DATA_W{1'b0}};

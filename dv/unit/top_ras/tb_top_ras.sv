@@ -142,6 +142,7 @@ module tb_top_ras;
   logic [11:0] paddr;
   logic [31:0] pwdata;
   logic [3:0] pstrb;
+  logic [2:0] pprot;
   logic pready;
   logic [31:0] prdata;
   logic pslverr;
@@ -179,7 +180,7 @@ module tb_top_ras;
       .s_apb_paddr(paddr),
       .s_apb_pwdata(pwdata),
       .s_apb_pstrb(pstrb),
-      .s_apb_pprot(3'd0),
+      .s_apb_pprot(pprot),
       .s_apb_pready(pready),
       .s_apb_prdata(prdata),
       .s_apb_pslverr(pslverr),
@@ -607,29 +608,32 @@ module tb_top_ras;
   endtask
 
 
-  // register accesses, driven after a clock edge and sampled at the edge that completes them
+  // register accesses
   localparam logic [11:0] ADDR_TO_CORE = 12'h010;
   localparam logic [11:0] ADDR_IRQ_STATUS = 12'h034;
   localparam logic [11:0] ADDR_CONTAIN_CORE = 12'h040;
   localparam logic [11:0] ADDR_LOG = 12'h100;
 
+  kmr_apb_driver u_apb (
+      .clk(clk),
+      .rst(rst),
+      .m_apb_psel(psel),
+      .m_apb_penable(penable),
+      .m_apb_pwrite(pwrite),
+      .m_apb_paddr(paddr),
+      .m_apb_pwdata(pwdata),
+      .m_apb_pstrb(pstrb),
+      .m_apb_pprot(pprot),
+      .m_apb_pready(pready),
+      .m_apb_prdata(prdata),
+      .m_apb_pslverr(pslverr)
+  );
+
   task automatic apb(input bit write, input logic [11:0] address, input logic [31:0] data,
                      output logic [31:0] read_data, output bit error);
-    @(posedge clk);
-    psel <= 1;
-    penable <= 0;
-    pwrite <= write;
-    paddr <= address;
-    pwdata <= data;
-    pstrb <= write ? 4'hF : 4'h0;
-    @(posedge clk);
-    penable <= 1;
-    @(posedge clk);
-    while (pready !== 1) @(posedge clk);
-    read_data = prdata;
-    error = pslverr;
-    psel <= 0;
-    penable <= 0;
+    bit [31:0] received;
+    u_apb.transfer(write, address, data, 4'hF, received, error);
+    read_data = received;
   endtask
 
   task automatic read_register(input logic [11:0] address, output logic [31:0] data);
@@ -817,12 +821,6 @@ module tb_top_ras;
     contain_core_mask = '0;
     core_mode = 0;
     core_request = '0;
-    psel = 0;
-    penable = 0;
-    pwrite = 0;
-    paddr = '0;
-    pwdata = '0;
-    pstrb = '0;
     for (int class_number = 0; class_number < CLASSES; class_number++) begin
       injected[class_number] = 0;
       emitted[class_number] = 0;
