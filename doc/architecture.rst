@@ -732,14 +732,19 @@ Data buffers
 
 Each slice has three line buffers, one in each unit that receives data: 96 lines in the engine for
 its LTT entries, 64 in the home tracker and 32 in the writeback buffer. A line is two beats, and a
-beat is 256 data bits and a poison bit. Each buffer accepts two beat writes and serves two beat reads
-per cycle, and a read returns its beat two cycles after it is issued.
+beat is 256 data bits and a poison bit. The engine's and the home tracker's buffers accept two beat
+writes and serve two beat reads per cycle, and a read returns its beat two cycles after it is issued.
+
+The writeback buffer takes one beat write and one beat read per cycle. Its 64 beats lie in one
+``kmr_ram_1r1w`` array of four fakeregfile_64x64 macros, with the poison bits in flops, and a
+register behind the macros returns a beat two cycles after its read is issued, as in the other
+buffers. The rest of this section describes the two larger buffers.
 
 A buffer keeps two copies of its beats, one for each read port, and every write goes to both. Each
 copy has four single-port banks, selected by the beat number and bit 0 of the line index, so the two
-beats of a line never share a bank. A bank holds 48 beats in the engine's buffer, 32 in the home
-tracker's and 16 in the writeback buffer's. The data bits of the two larger sizes are placed in
-fakeram7_64x28 macros, ten per bank, and the 16-beat banks and all poison bits are kept in flops.
+beats of a line never share a bank. A bank holds 48 beats in the engine's buffer and 32 in the home
+tracker's. The data bits are placed in fakeram7_64x28 macros, ten per bank, and the poison bits
+are kept in flops.
 
 A read has priority over a write on its bank. Writes therefore enter a write staging register of 16
 slots in each copy, shared by the four banks, and a bank takes one staged beat in every cycle in which
@@ -783,8 +788,9 @@ check bits above them (44 bits). A snoop filter way whose state is I is free, an
 broadcast way. A directory entry is a 24-bit tag, a 3-bit sharer vector (bit k for the socket behind
 link k), an owned bit and a 2-bit state, with 7 check bits (37 bits). When the owned bit is set,
 exactly one sharer bit is set and that socket holds the line in O. State 0 is a free way, 1 a valid
-entry and 3 the broadcast way. The request tables, CAMs, tracker state and link receive buffers are
-flops.
+entry and 3 the broadcast way. The request tables, CAMs, tracker state and the REQ and SNP receive
+buffers of each link are flops. The RSP receive buffer of a link keeps each flit's messages in one row
+of five lanes, each a fakeregfile_64x64, so that one flit writes up to five messages in one cycle.
 
 Configurations
 ==============

@@ -2,7 +2,6 @@
 -f rtl/kmr_slice.f
 rtl/common/kmr_credit_tx.v
 rtl/common/kmr_credit_rx.v
-rtl/common/kmr_ram_1r1w.v
 rtl/common/kmr_crc32.v
 rtl/common/kmr_crc32_pipe.v
 rtl/port/kmr_port_req.v

@@ -14,7 +14,7 @@ module kmr_remote_wb_chk (
     input logic [$clog2(`KMR_WB_ENTRIES)-1:0] free_entry,
     input logic issue,
     input logic unused_pending_ready,
-    input logic [1:0] read_valid,
+    input logic read_valid,
     input logic unused_out_ready,
     input logic launch_load,
     input logic [$clog2(`KMR_WB_ENTRIES)-1:0] launch_entry,
@@ -65,7 +65,7 @@ module kmr_remote_wb_chk (
   a_pending_room :
   assert property (@(posedge clk) disable iff (rst) issue |-> unused_pending_ready);
   a_out_room :
-  assert property (@(posedge clk) disable iff (rst) read_valid[0] |-> unused_out_ready);
+  assert property (@(posedge clk) disable iff (rst) read_valid |-> unused_out_ready);
 
   c_dropped :
   cover property (@(posedge clk) disable iff (rst) |dropping);

@@ -1,10 +1,8 @@
 // m024 sets the reset value of drop_reg to one. drop_reg is read only while s_wb_beat is high (in
-// s_wb_ready and write_beat) and is reloaded by every beat 0 taken, so the mutant's register is
-// followed here as drop_mutant, with the design's own next-state terms. The proof shows that both
-// agree whenever a beat 1 is offered, under two assumptions: reset comes first, and the engine's
-// stream rule holds (beat 1 is offered only directly after its beat 0 was taken, as kmr_engine
-// sends it). Outside that, s_wb_ready differs only while s_wb_valid is low, which the engine
-// ignores because it takes a beat on m_wb_valid & m_wb_ready.
+// write_beat) and is reloaded by every beat 0 taken, so the mutant's register is followed here as
+// drop_mutant, with the design's own next-state terms. The proof shows that both agree whenever a
+// beat 1 is offered, under two assumptions: reset comes first, and the engine's stream rule holds
+// (beat 1 is offered only directly after its beat 0 was taken, as kmr_engine sends it).
 module kmr_m024_check (
     input clk,
     input rst,

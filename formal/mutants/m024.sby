@@ -16,7 +16,7 @@ no_stream_rule: read_slang -DNO_STREAM_RULE -f rtl/kmr_remote.f kmr_m024_check.s
 prep -top kmr_remote_wb
 # the small arrays become flops, because write_smt2 takes a read of one that feeds its own write
 # enable for a loop
-memory_map t:$mem_v2 n:u_dbuf.* %d
+memory_map t:$mem_v2 n:u_data.* %d
 
 [files]
 rtl

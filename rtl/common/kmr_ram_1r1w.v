@@ -1,6 +1,7 @@
 module kmr_ram_1r1w #(
     parameter DEPTH = 128,
-    parameter WIDTH = 64
+    parameter WIDTH = 64,
+    parameter FLOP_BITS = 4096
 ) (
     input clk,
     input rst,
@@ -15,7 +16,6 @@ module kmr_ram_1r1w #(
 );
 
   localparam ADDR_W = DEPTH > 1 ? $clog2(DEPTH) : 1;
-  localparam FLOP_BITS = 4096;
 
   `include "kmr_ram_macros.vh"
 

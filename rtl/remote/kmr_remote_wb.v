@@ -121,7 +121,6 @@ module kmr_remote_wb #(
   wire any_free;
   wire [INDEX_W-1:0] free_entry;
   wire wb_link_down;
-  wire write_ready;
   wire intake;
   wire allocate;
   wire write_beat;
@@ -135,8 +134,7 @@ module kmr_remote_wb #(
   assign lost_load = ~lost_valid_reg | m_lost_ready;
 
   // a line for a home behind a down link is taken and dropped
-  assign s_wb_ready = ~rst & (s_wb_beat ? (drop_reg | write_ready)
-      : (wb_link_down ? lost_load : (any_free & write_ready)));
+  assign s_wb_ready = ~rst & (s_wb_beat | (wb_link_down ? lost_load : any_free));
   assign intake = s_wb_valid & s_wb_ready;
   assign allocate = intake & ~s_wb_beat & ~wb_link_down;
   assign write_beat = intake & (s_wb_beat ? ~drop_reg : ~wb_link_down);
@@ -311,10 +309,7 @@ module kmr_remote_wb #(
   end
 
   // line buffer reads return in order, so each read pushes its header and the data joins it
-  wire [1:0] read_valid;
-  wire [2*BEAT_W-1:0] read_data;
-  wire [1:0] read_poison;
-  wire write_stage_ready;
+  wire read_valid;
   reg [HDR_W-1:0] issue_hdr;
 
   always @* begin
@@ -322,26 +317,56 @@ module kmr_remote_wb #(
     issue_hdr[`KMR_LDAT_BEAT] = job_beat_reg;
   end
 
-  assign write_ready = write_stage_ready;
+  // line data, one word per beat, with the poison bits in flops beside it
+  wire [INDEX_W:0] write_address;
+  wire [INDEX_W:0] read_address;
+  wire [BEAT_W-1:0] ram_data;
+  reg [2*ENTRIES-1:0] poison_reg;
+  reg ram_valid_reg;
+  reg ram_poison_reg;
+  reg read_valid_reg;
+  reg [BEAT_W-1:0] read_data_reg;
+  reg read_poison_reg;
 
-  kmr_dbuf #(
-      .ENTRIES(ENTRIES)
-  ) u_dbuf (
+  assign write_address = {s_wb_beat ? open_entry_reg : free_entry, s_wb_beat};
+  assign read_address  = {job_entry_reg, job_beat_reg};
+
+  kmr_ram_1r1w #(
+      .DEPTH(2 * ENTRIES),
+      .WIDTH(BEAT_W)
+  ) u_data (
       .clk(clk),
       .rst(rst),
-      .s_write_valid({1'b0, write_beat}),
-      .s_write_ready(write_stage_ready),
-      .s_write_entry({{INDEX_W{1'b0}}, s_wb_beat ? open_entry_reg : free_entry}),
-      .s_write_beat({1'b0, s_wb_beat}),
-      .s_write_data({{BEAT_W{1'b0}}, s_wb_data}),
-      .s_write_poison({1'b0, s_wb_poison}),
-      .s_read_valid({1'b0, issue}),
-      .s_read_entry({{INDEX_W{1'b0}}, job_entry_reg}),
-      .s_read_beat({1'b0, job_beat_reg}),
-      .m_read_valid(read_valid),
-      .m_read_data(read_data),
-      .m_read_poison(read_poison)
+      .s_read(issue),
+      .s_read_address(read_address),
+      .m_read_data(ram_data),
+      .s_write(write_beat),
+      .s_write_address(write_address),
+      .s_write_data(s_wb_data)
   );
+
+  // the macro output is registered before the output queue, to keep its access time off that path
+  always @(posedge clk) begin
+    if (rst) begin
+      ram_valid_reg  <= 1'b0;
+      read_valid_reg <= 1'b0;
+    end else begin
+      ram_valid_reg  <= issue;
+      read_valid_reg <= ram_valid_reg;
+    end
+    if (write_beat) begin
+      poison_reg[write_address] <= s_wb_poison;
+    end
+    if (issue) begin
+      ram_poison_reg <= poison_reg[read_address];
+    end
+    if (ram_valid_reg) begin
+      read_data_reg   <= ram_data;
+      read_poison_reg <= ram_poison_reg;
+    end
+  end
+
+  assign read_valid = read_valid_reg;
 
   wire pending_valid;
   wire unused_pending_ready;
@@ -372,7 +397,7 @@ module kmr_remote_wb #(
         job_entry_reg
       }),
       .m_valid(pending_valid),
-      .m_ready(read_valid[0]),
+      .m_ready(read_valid),
       .m_data(pending_data),
       .count(pending_count),
       .full(unused_pending_full),
@@ -386,7 +411,7 @@ module kmr_remote_wb #(
 
   always @* begin
     out_hdr = pending_hdr;
-    out_hdr[`KMR_LDAT_POISON] = read_poison[0] & ~pending_zero;
+    out_hdr[`KMR_LDAT_POISON] = read_poison_reg & ~pending_zero;
   end
 
   wire unused_out_ready;
@@ -401,14 +426,14 @@ module kmr_remote_wb #(
   ) u_out (
       .clk(clk),
       .rst(rst),
-      .s_valid(read_valid[0]),
+      .s_valid(read_valid),
       .s_ready(unused_out_ready),
       .s_data({
         pending_writeback_end,
         pending_entry,
         pending_link,
         out_hdr,
-        read_data[BEAT_W-1:0] & {BEAT_W{~pending_zero}}
+        read_data_reg & {BEAT_W{~pending_zero}}
       }),
       .m_valid(m_dat_valid),
       .m_ready(m_dat_ready),
@@ -522,7 +547,7 @@ module kmr_remote_wb #(
   wire snoop_done;
 
   assign retire = m_dat_valid & m_dat_ready & out_writeback_end;
-  assign snoop_done = read_valid[0] & pending_snoop_end;
+  assign snoop_done = read_valid & pending_snoop_end;
 
   // WbData that leaves after its home was lost went nowhere, so the entry stays for the drop and
   // its report
@@ -621,12 +646,9 @@ module kmr_remote_wb #(
 
   assign m_err_protocol = error_reg;
 
-  // second line buffer ports and the rest of WbGo are not needed
+  // the rest of WbGo is not needed
   wire unused_inputs;
   assign unused_inputs = ^{
-    read_valid[1],
-    read_data[2*BEAT_W-1:BEAT_W],
-    read_poison[1],
     pending_valid,
     s_rsp_msg[`KMR_LMSG_LINE],
     s_rsp_msg[`KMR_LMSG_HIT],

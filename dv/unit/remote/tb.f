@@ -2,8 +2,6 @@
 -f rtl/kmr_remote.f
 dv/checkers/kmr_fifo_chk.sv
 dv/checkers/kmr_rr_arb_chk.sv
-dv/checkers/kmr_dbuf_chk.sv
-dv/checkers/kmr_dbuf_copy_chk.sv
 dv/checkers/kmr_remote_chk.sv
 dv/checkers/kmr_remote_tracker_chk.sv
 dv/checkers/kmr_remote_wb_chk.sv

@@ -95,8 +95,8 @@ Every figure comes from the make target named beside it, at the seed in the test
 | request accepted at the cluster port to forwarded snoop issued, idle intra-cluster forward on each of four sockets, reduced configuration | at most 14 cycles | 11, 12, 11 and 12 cycles | `make test UNITS=four_socket` (test intra_cluster_forward) |
 | link switch transfers per cycle | 1 | 1.000 | `make test UNITS=link_switch` (test rate) |
 | link-down walk of one slice's snoop filters, quiet, under traffic, with a second link lost during the pass, with every way of 120 sets and of one to three clusters of 40 more lost under traffic, and the same quiet with a broadcast way kept in one cluster of each such set | within 4,096 + 2M + 32K cycles (13,256, 13,284, 14,728, 31,114 and 29,988 for the ways and copies held) | 3,832, 5,831, 8,640, 26,069 and 20,161 cycles | `make test UNITS=engine_lookup` (tests walk, walk_traffic, walk_two, walk_full, walk_bcast) |
-| worst setup slack after synthesis at 1,876 ps, slow corner | 0 or more | kmr_link +1,024 ps, kmr_mem +1,138 ps, kmr_port +763 ps, kmr_ras +708 ps, kmr_set_array +702 ps, kmr_dbuf +547.5 ps, kmr_link_switch +698.9 ps, kmr_sf_update +265.8 ps, kmr_home +202.3 ps, kmr_remote +395.5 ps | `make synth UNIT=<unit>` |
-| cells after synthesis | the update path of one slice at most 40,000 | kmr_sf_update 38,298, kmr_dbuf 91,422 (80 macros), kmr_link_switch 57,801 (3 macros), kmr_home 224,706 (112 macros), kmr_remote 168,025 (no macros) | `make synth UNIT=<unit>` |
+| worst setup slack after synthesis at 1,876 ps, slow corner | 0 or more | kmr_link +1,031.9 ps, kmr_mem +1,138 ps, kmr_port +763 ps, kmr_ras +708 ps, kmr_set_array +702 ps, kmr_dbuf +547.5 ps, kmr_link_switch +698.9 ps, kmr_sf_update +265.8 ps, kmr_home +202.3 ps, kmr_remote +328.0 ps | `make synth UNIT=<unit>` |
+| cells after synthesis | the update path of one slice at most 40,000 | kmr_sf_update 38,298, kmr_dbuf 91,422 (80 macros), kmr_link_switch 57,801 (3 macros), kmr_home 224,706 (112 macros), kmr_remote 100,910 (4 macros), kmr_link 56,584 (24 macros) | `make synth UNIT=<unit>` |
 
 Hold slack after synthesis is with ideal clocks and no wires, so it is not reported here.
 
@@ -178,7 +178,7 @@ weakness found while the units were built.
 | the set array error-injection test reaches the macro models by instance name | it stops compiling if the RAM wrapper picks another macro |
 | mutants m003 and m011 are waived | both are argued equivalent from the code, not proved with eqy |
 | no unit has completed `make pnr` | kmr_mem reached global routing with positive setup and hold slack at both corners on estimated wires, and detailed routing ran out of memory at 11.8 GB; the larger units need reduced sizes, not yet chosen |
-| the RAM wrapper keeps arrays of 4,096 bits or fewer in flops | the 64 x 64 RSP receive buffer of the link layer is 4,180 flops although a register-file macro fits it, and each 32-line writeback buffer keeps 32,768 data bits in flops |
+| the REQ and SNP receive buffers of each link are kept in flops | the RAM wrappers keep arrays of 4,096 bits or fewer in flops, unless a caller of `kmr_ram_1r1w` lowers FLOP_BITS. Each of these buffers holds 32 messages of 64 bits in eight banks of four rows, so that one flit can write five messages to one channel, and no macro is that small. The writeback buffer data (four fakeregfile_64x64 per slice) and the RSP receive buffer (five fakeregfile_64x64 per link) are on register-file macros. |
 | testbench files of the link layer are not formatted by Verible | the formatter stops on a macro token in `tb_link.sv` |
 | the two-socket system testbench is not run by `make test` or CI | it runs only when named, to keep CI short; the four-socket builds cover its tests' cases |
 | CI time is not measured on this landing | the last clean `.ci/run` (an earlier landing, without system tests) took 1,195 s; this landing adds two four-socket builds of 25 to 30 minutes each, which compile side by side, their 57 tests and the engine's three mutant rows, so CI is expected to take about an hour against the aim of half an hour; a `.ci/run` of this landing was started but had not finished when it was submitted |
