@@ -110,6 +110,14 @@ table until its slice takes it into the lookup pipeline, so a slow slice never h
 another. RSP up and DAT up transfers are routed by the slice field of their snoop id, or through the
 request table for CompAck and WbData, to the entry that waits for them.
 
+The request table also keeps, per id, whether the request is an Evict and its core, from the cycle in
+which the port accepts the request until the slice signals its end. As a snoop answer enters the port,
+the port replaces its CANCEL bit, which only WbData uses, with the OR of those flags for the answering
+core (``KMR_CRSPU_EVICTING``), so the slice sees whether the core had an Evict outstanding when it
+answered. An Evict accepted in the answer's own cycle counts. An id that is used again while its
+earlier request is still at a slice takes the flag of the newer request, which is safe because the
+core reuses the id of an Evict only after its Comp.
+
 On the way out, each port channel has a round-robin arbiter over the four slices and a credit counter
 for the cluster's credits. SNP, RSP down and DAT down have separate queues, and RSP down and DAT
 down never wait for another channel. A snoop waits while an RSP down message to its core, offered by a
@@ -305,6 +313,15 @@ snoop records, at its decision, the entries of its line that are ahead of it, an
 them is local-only or undecided. It then repeats its lookup. A home snoop whose lookup was in flight
 when another operation of its line ended repeats its lookup too, because the tag compare may have
 missed that operation's last snoop filter writes.
+
+An answer without HIT to a snoop that was not a broadcast snoop is a protocol error unless the port
+marked its core as evicting. A read whose forwarding or data target answers in this way takes it as a
+miss. The answer removes the core from its snoop filter entry like any answer with STATE I, and once
+every other answer and data beat of the operation is in, the read gives up its ways and repeats its
+lookup through the retry phase. The repeated lookup forwards from another holder, reads through the
+bridge or escalates, and the core's Evict, which is chained behind the read, then finds the core gone
+and sends no socket Evict. When an invalidation of the same operation brought dirty data meanwhile,
+the read is filled from that data instead.
 
 Answers, CompAck, WbData headers and grants change the entry directly. Each such event writes at
 most one snoop filter entry, through a four-entry queue in front of the update path. One operation ends

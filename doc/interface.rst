@@ -598,9 +598,12 @@ answer, and the answer is not an error. The operation goes on as if the core had
 read that was to receive the line from that core, through a forward or the data of SnpShared or
 SnpUnique, is served from the holders left in the socket, or escalates to the home when none is left,
 and it receives the latest value in a state that the request table allows. Broadcast snoops (see Array
-errors) also reach cores that do not hold the line. Any other snoop that a core answers from I is a
-protocol error, which the bridge logs. It then completes the operation as if the core had answered
-with I, and a read that depended on the data completes with an error fill.
+errors) also reach cores that do not hold the line. The bridge takes an answer without HIT as such a
+miss when it holds an Evict of the answering core, of any line, that was on the REQ channel in or
+before the cycle of the answer and has not yet ended at the port, which it does at the latest when
+its Comp is sent. Any other snoop that a core answers from I is a protocol error, which the bridge
+logs. It then completes the operation as if the core had answered with I, and a read that depended on
+the data completes with an error fill.
 
 Rules for the cluster
 ---------------------

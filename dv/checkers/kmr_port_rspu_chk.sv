@@ -10,6 +10,7 @@ module kmr_port_rspu_chk (
     input logic [`KMR_SLICES-1:0] p2s_rsp_ready,
     input logic [`KMR_SLICES*`KMR_CRSPU_W-1:0] p2s_rsp_msg,
     input logic [(1<<`KMR_REQID_W)*`KMR_SLICE_W-1:0] s_route_slice,
+    input logic [`KMR_CORES-1:0] s_evicting,
     input logic m_err_no_credit,
     input logic [`KMR_CRSPU_W-1:0] in_msg_reg,
     input logic push,
@@ -22,7 +23,6 @@ module kmr_port_rspu_chk (
     input logic cluster_has_reg
 );
 
-  localparam int SLICES = `KMR_SLICES;
   localparam int MSG_W = `KMR_CRSPU_W;
   localparam int CREDITS = `KMR_CL_RSP_CREDITS;
   localparam int ID_W = `KMR_REQID_W;
@@ -38,91 +38,44 @@ module kmr_port_rspu_chk (
     return int'(id[`KMR_SNPID_W-1-:SLICE_W]);
   endfunction
 
-  function automatic int taken_slice(input logic [SLICES-1:0] valid,
-                                     input logic [SLICES-1:0] ready);
-    for (int slice = 0; slice < SLICES; slice++) if (valid[slice] && ready[slice]) return slice;
-    return -1;
+  // snoop answers leave with the Evict flag of their core in place of CANCEL
+  function automatic logic [MSG_W-1:0] stamped(input logic [MSG_W-1:0] message,
+                                               input logic [`KMR_CORES-1:0] evicting);
+    logic [`KMR_CRSPU_OP_W-1:0] op = message[`KMR_CRSPU_OP];
+    if (op != `KMR_OP_COMP_ACK && op != `KMR_OP_WB_DATA)
+      message[`KMR_CRSPU_EVICTING] = evicting[message[`KMR_CRSPU_CORE]];
+    return message;
   endfunction
 
-  // credits the cluster holds, as the cluster counts them
-  int cluster_held;
-  int expected_slice[$];
-  logic [MSG_W-1:0] expected_msg[$];
-  logic order_error;
+  // credits and routing
+  kmr_port_up_chk #(
+      .MSG_W  (MSG_W),
+      .CREDITS(CREDITS)
+  ) u_channel (
+      .clk(clk),
+      .rst(rst),
+      .init_done(init_done),
+      .s_valid(s_cl_rsp_valid),
+      .s_credit(s_cl_rsp_credit),
+      .p2s_valid(p2s_rsp_valid),
+      .p2s_ready(p2s_rsp_ready),
+      .p2s_msg(p2s_rsp_msg),
+      .m_err_no_credit(m_err_no_credit),
+      .push(push),
+      .push_ready(push_ready),
+      .push_msg(stamped(in_msg_reg, s_evicting)),
+      .push_slice(SLICE_W'(slice_of(in_msg_reg, s_route_slice))),
+      .buffered(buffered),
+      .pending(pending),
+      .credit_out_reg(credit_out_reg),
+      .credit_seen_reg(credit_seen_reg),
+      .cluster_credits_reg(cluster_credits_reg),
+      .cluster_has_reg(cluster_has_reg)
+  );
 
-  always_ff @(posedge clk) begin
-    int slice;
-    if (rst) begin
-      cluster_held <= 0;
-      expected_slice.delete();
-      expected_msg.delete();
-      order_error <= 1'b0;
-    end else begin
-      cluster_held <= cluster_held + int'(s_cl_rsp_credit) - int'(s_cl_rsp_valid && cluster_held != 0);
-      order_error <= 1'b0;
-      slice = taken_slice(p2s_rsp_valid, p2s_rsp_ready);
-      if (slice >= 0) begin
-        if (expected_msg.size() == 0 || expected_slice[0] != slice
-            || expected_msg[0] != p2s_rsp_msg[slice*MSG_W+:MSG_W]) begin
-          order_error <= 1'b1;
-        end
-        if (expected_msg.size() != 0) begin
-          void'(expected_slice.pop_front());
-          void'(expected_msg.pop_front());
-        end
-      end
-      if (push) begin
-        expected_slice.push_back(slice_of(in_msg_reg, s_route_slice));
-        expected_msg.push_back(in_msg_reg);
-      end
-    end
-  end
-
-  // credits
-  a_credit_after_init :
-  assert property (@(posedge clk) disable iff (rst) s_cl_rsp_credit |-> $past(init_done));
-  a_credits_accounted :
-  assert property (@(posedge clk) disable iff (rst)
-      int'(pending) + int'(credit_out_reg) + int'(credit_seen_reg) + int'(cluster_credits_reg)
-      + int'(buffered) == CREDITS);
-  a_cluster_view :
-  assert property (@(posedge clk) disable iff (rst)
-      cluster_credits_reg <= CREDITS && cluster_has_reg == (cluster_credits_reg != 0));
-  a_cluster_limit :
-  assert property (@(posedge clk) disable iff (rst) cluster_held <= CREDITS);
-
-  // a transfer without a credit is dropped and reported, any other is kept
-  a_no_credit_reported :
-  assert property (@(posedge clk) disable iff (rst)
-      s_cl_rsp_valid && cluster_held == 0 |=> m_err_no_credit && !push);
-  a_credit_taken :
-  assert property (@(posedge clk) disable iff (rst) s_cl_rsp_valid && cluster_held != 0 |=> push);
-  a_nothing_sent :
-  assert property (@(posedge clk) disable iff (rst) !s_cl_rsp_valid |=> !push && !m_err_no_credit);
-  a_push_room :
-  assert property (@(posedge clk) disable iff (rst) push |-> push_ready);
-
-  // toward the slices
-  a_one_slice :
-  assert property (@(posedge clk) disable iff (rst) $onehot0(p2s_rsp_valid));
-  a_routed_in_order :
-  assert property (@(posedge clk) disable iff (rst) !order_error);
-
-  for (genvar slice = 0; slice < SLICES; slice++) begin : g_slice
-    a_held :
-    assert property (@(posedge clk) disable iff (rst)
-        p2s_rsp_valid[slice] && !p2s_rsp_ready[slice]
-        |=> p2s_rsp_valid[slice] && $stable(
-        p2s_rsp_msg[slice*MSG_W+:MSG_W]
-    ));
-  end
-
-  c_buffer_full :
-  cover property (@(posedge clk) disable iff (rst) buffered == CREDITS);
-  c_no_credit :
-  cover property (@(posedge clk) disable iff (rst) m_err_no_credit);
-  c_slice_stalled :
-  cover property (@(posedge clk) disable iff (rst) p2s_rsp_valid != 0 && (p2s_rsp_valid & p2s_rsp_ready) == 0);
+  c_evicting_answer :
+  cover property (@(posedge clk) disable iff (rst)
+      push && in_msg_reg[`KMR_CRSPU_OP] == `KMR_OP_SNP_RESP && s_evicting[in_msg_reg[`KMR_CRSPU_CORE]]);
   c_by_request :
   cover property (@(posedge clk) disable iff (rst)
       push && in_msg_reg[`KMR_CRSPU_OP] == `KMR_OP_COMP_ACK);
@@ -139,6 +92,7 @@ bind kmr_port_rspu kmr_port_rspu_chk u_kmr_port_rspu_chk (
     .p2s_rsp_ready(p2s_rsp_ready),
     .p2s_rsp_msg(p2s_rsp_msg),
     .s_route_slice(s_route_slice),
+    .s_evicting(s_evicting),
     .m_err_no_credit(m_err_no_credit),
     .in_msg_reg(in_msg_reg),
     .push(push),

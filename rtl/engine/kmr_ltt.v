@@ -1326,6 +1326,7 @@ module kmr_ltt (
           .s_answer_state(answer_new_state),
           .s_answer_dirty(event_rsp_msg[`KMR_CRSPU_DIRTY]),
           .s_answer_hit(event_rsp_msg[`KMR_CRSPU_HIT]),
+          .s_answer_evicting(event_rsp_msg[`KMR_CRSPU_EVICTING]),
           .s_compack(compack_event & (rsp_index == entry)),
           .s_wbhdr(wbhdr_event & (rsp_index == entry)),
           .s_wbhdr_cancel(event_rsp_msg[`KMR_CRSPU_CANCEL]),

@@ -116,6 +116,7 @@ module kmr_ltt_entry #(
     input [`KMR_CORE_ST_W-1:0] s_answer_state,
     input s_answer_dirty,
     input s_answer_hit,
+    input s_answer_evicting,
     input s_compack,
     input s_wbhdr,
     input s_wbhdr_cancel,
@@ -304,6 +305,8 @@ module kmr_ltt_entry #(
   reg [`KMR_CSNP_OP_W-1:0] spec_op_reg;
   reg fwd_after_reg;
   reg fwd_after_next;
+  reg missed_reg;
+  reg missed_next;
 
   reg escalated_reg;
   reg esc_pend_reg;
@@ -462,7 +465,7 @@ module kmr_ltt_entry #(
   assign answer_owed = wait_reg & ~snoop_reg;
   assign beats_owed = data_expected_reg & ~&data_beats_reg;
   assign ack_owed = ack_wait_reg & ~fill_need_reg & ~rsp_pend_reg & ~rsp_after_wait_reg
-      & ~fwd_after_reg & ~|wait_reg;
+      & ~fwd_after_reg & ~missed_reg & ~|wait_reg;
   assign wb_owed = wb_wait_reg & ~rsp_pend_reg;
   assign owed = answer_owed | data_bit & {HOLDERS{beats_owed}}
       | requester_bit & {HOLDERS{ack_owed | wb_owed}};
@@ -540,6 +543,7 @@ module kmr_ltt_entry #(
     snoop_next = snoop_reg & ~sent_bits;
     wait_next = wait_reg;
     fwd_after_next = fwd_after_reg;
+    missed_next = missed_reg;
     esc_pend_next = esc_pend_reg & ~s_esc_sent;
     grant_beats_next = grant_beats_reg;
     grant_state_next = grant_state_reg;
@@ -658,11 +662,23 @@ module kmr_ltt_entry #(
         dirty_next = dirty_reg | s_answer_dirty;
         data_holder_next = {s_answer_cluster, s_answer_core};
       end
-      // a data or forwarding target that answers without data leaves the read without its line
+      // A data or forwarding target that answers without data leaves the read without its line.
+      // When the target had sent Evict, the read is served as if it had never held the line.
       if ((SNOOP == 0) & (answer_bit == spec_bit) & (spec_op_reg != `KMR_OP_SNP_INV)
           & ((s_answer_op == `KMR_OP_SNP_RESP) | s_answer_forged)) begin
-        fill_err_next  = 1'b1;
-        fill_need_next = 1'b1;
+        if (~s_answer_forged & ~s_answer_hit & s_answer_evicting) begin
+          missed_next = 1'b1;
+        end else begin
+          fill_err_next  = 1'b1;
+          fill_need_next = 1'b1;
+        end
+      end
+      // the only holder of a home snoop's SnpShared had sent Evict, so the socket keeps nothing
+      if ((SNOOP != 0) & (answer_bit == spec_bit) & (spec_op_reg == `KMR_OP_SNP_SHARED)
+          & ~bcast_reg & (s_answer_op == `KMR_OP_SNP_RESP) & ~s_answer_forged & ~s_answer_hit
+          & s_answer_evicting) begin
+        answer_state_next = `KMR_LST_I;
+        answer_hit_next   = 1'b0;
       end
       // The poisoned line of a contained owner goes home from a read, which itself fails, and an
       // eviction drops it if its own lookup finds other holders.
@@ -714,6 +730,20 @@ module kmr_ltt_entry #(
     if (rsp_after_wait_reg & ~|snoop_reg & ~|wait_reg) begin
       rsp_after_wait_next = 1'b0;
       rsp_pend_next = 1'b1;
+    end
+
+    // A read whose target missed repeats its lookup once every answer is in, and finds the holders
+    // left or escalates. Dirty data that an invalidation brought meanwhile fills the read instead.
+    if (missed_reg & quiet) begin
+      missed_next = 1'b0;
+      if (data_expected_reg) begin
+        fill_need_next = 1'b1;
+      end else begin
+        phase_next = PHASE_RETRY;
+        hold_next = {CLUSTERS{1'b0}};
+        fill_need_next = 1'b0;
+        ack_wait_next = 1'b0;
+      end
     end
 
     // fill beats
@@ -825,6 +855,7 @@ module kmr_ltt_entry #(
         snoop_next = d_snoop;
         wait_next = d_snoop;
         fwd_after_next = d_fwd_after;
+        missed_next = 1'b0;
         esc_pend_next = d_escalated;
         grant_beats_next = 2'b00;
         data_beats_next = 2'b00;
@@ -890,6 +921,7 @@ module kmr_ltt_entry #(
       lent_next = 1'b0;
       kept_next = 1'b0;
       fwd_after_next = 1'b0;
+      missed_next = 1'b0;
       esc_pend_next = 1'b0;
       grant_beats_next = 2'b00;
       data_beats_next = 2'b00;
@@ -946,6 +978,7 @@ module kmr_ltt_entry #(
       snoop_reg <= {HOLDERS{1'b0}};
       wait_reg <= {HOLDERS{1'b0}};
       fwd_after_reg <= 1'b0;
+      missed_reg <= 1'b0;
       esc_pend_reg <= 1'b0;
       grant_beats_reg <= 2'b00;
       data_beats_reg <= 2'b00;
@@ -996,6 +1029,7 @@ module kmr_ltt_entry #(
       snoop_reg <= snoop_next;
       wait_reg <= wait_next;
       fwd_after_reg <= fwd_after_next;
+      missed_reg <= missed_next;
       esc_pend_reg <= esc_pend_next;
       grant_beats_reg <= grant_beats_next;
       data_beats_reg <= data_beats_next;
@@ -1144,7 +1178,7 @@ module kmr_ltt_entry #(
       & ~(escalated_reg & ~grant_in) & ~fill_need_reg & ~rsp_pend_reg & ~rsp_after_wait_reg
       & ~ack_wait_reg & ~ack_pend_reg & ~done_pend_reg & ~wb_wait_reg & ~mwb_pend_reg
       & ~evict_pend_reg & ~answer_after_reg & ~lrsp_pend_reg & ~ldat_pend_reg & ~wbsnp_pend_reg
-      & ~check_pend_reg & ~lent_reg & ~mwb_draining & ~s_stream_held & ~flush_reg
+      & ~check_pend_reg & ~lent_reg & ~missed_reg & ~mwb_draining & ~s_stream_held & ~flush_reg
       & ~(walk_reg & ~walk_flushed_reg) & ~free_pend_reg & ~lost_reg & ~timeout_reg
       & ~((SNOOP == 0) & (EVICT == 0) & bcast_reg);
   assign m_rsp_pend = rsp_pend_reg;

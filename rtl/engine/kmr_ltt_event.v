@@ -131,10 +131,11 @@ module kmr_ltt_event #(
       | ~event_valid;
   assign s_rsp_ready = s_upd_space;
   assign rsp_take = s_rsp_valid & s_rsp_ready & ~rsp_bad;
-  // Only a broadcast snoop may reach a core without the line. Any other answer from I is taken as
-  // given and reported.
+  // Only a broadcast snoop, or a core that has sent Evict, may answer from I. Any other answer from
+  // I is taken as given and reported.
   assign m_rsp_error = s_rsp_valid & s_rsp_ready
-      & (rsp_bad | rsp_is_answer & ~s_rsp_msg[`KMR_CRSPU_HIT] & ~event_bcast);
+      & (rsp_bad | rsp_is_answer & ~s_rsp_msg[`KMR_CRSPU_HIT] & ~event_bcast
+      & ~s_rsp_msg[`KMR_CRSPU_EVICTING]);
 
   wire answer_event;
   wire compack_event;

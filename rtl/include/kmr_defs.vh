@@ -168,6 +168,9 @@
 `define KMR_CRSPU_STATE 13:12
 `define KMR_CRSPU_DIRTY 14
 `define KMR_CRSPU_CANCEL 15
+// Between port and slice, CANCEL of a snoop answer carries whether the core had an Evict
+// outstanding at the port when the answer arrived.
+`define KMR_CRSPU_EVICTING 15
 `define KMR_CRSPU_OP 18:16
 `define KMR_CRSPU_HIT 19
 

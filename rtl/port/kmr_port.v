@@ -73,6 +73,7 @@ module kmr_port (
   reg [CORES-1:0] core_queued_next;
 
   wire [ROUTE_W-1:0] route_slice;
+  wire [CORES-1:0] evicting;
   wire [ERRORS-1:0] errors;
   wire error_now;
   wire [SLICES*CORES-1:0] rsp_queued_next;
@@ -93,6 +94,7 @@ module kmr_port (
       .s2p_done_valid(s2p_done_valid),
       .s2p_done_reqid(s2p_done_reqid),
       .m_route_slice(route_slice),
+      .m_evicting(evicting),
       .m_err_no_credit(errors[0]),
       .m_err_duplicate(errors[1])
   );
@@ -109,6 +111,7 @@ module kmr_port (
       .p2s_rsp_ready(p2s_rsp_ready),
       .p2s_rsp_msg(p2s_rsp_msg),
       .s_route_slice(route_slice),
+      .s_evicting(evicting),
       .m_err_no_credit(errors[2])
   );
 

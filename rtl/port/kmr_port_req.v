@@ -17,6 +17,7 @@ module kmr_port_req (
     input [`KMR_SLICES*`KMR_REQID_W-1:0] s2p_done_reqid,
 
     output [(1<<`KMR_REQID_W)*`KMR_SLICE_W-1:0] m_route_slice,
+    output [`KMR_CORES-1:0] m_evicting,
     output m_err_no_credit,
     output m_err_duplicate
 );
@@ -32,6 +33,8 @@ module kmr_port_req (
   localparam OUT_DEPTH = 4;
   localparam OCCUPANCY_W = $clog2(OUT_DEPTH + 1);
   localparam [OCCUPANCY_W-1:0] OUT_FULL = OUT_DEPTH[OCCUPANCY_W-1:0];
+  localparam CORES = `KMR_CORES;
+  localparam CORE_W = `KMR_CORE_W;
 
   // arrival check stage and apply stage
   reg in_valid_reg;
@@ -64,6 +67,11 @@ module kmr_port_req (
   reg [IDS*SLICE_W-1:0] pending_slice_reg;
   reg [IDS*SLICE_W-1:0] pending_slice_next;
 
+  // Evicts accepted and not yet done, by id, with their core
+  reg [IDS-1:0] evict_reg;
+  reg [IDS-1:0] evict_next;
+  reg [IDS*CORE_W-1:0] evict_core_reg;
+
   // done inputs
   reg [SLICES-1:0] done_valid_reg;
   reg [SLICES*ID_W-1:0] done_id_reg;
@@ -90,6 +98,8 @@ module kmr_port_req (
   reg [SLICES*OCCUPANCY_W-1:0] occupancy_next;
 
   wire [ID_W-1:0] in_id;
+  wire [CORE_W-1:0] in_core;
+  wire in_evict;
   wire [`KMR_LINE_W-1:0] in_line;
   wire [SLICE_W-1:0] in_slice;
   wire in_credited;
@@ -128,6 +138,8 @@ module kmr_port_req (
   assign in_id = in_msg_reg[`KMR_CREQ_REQID];
   assign in_line = in_msg_reg[`KMR_CREQ_LINE];
   assign in_slice = `KMR_SLICE_OF(in_line);
+  assign in_core = in_msg_reg[`KMR_CREQ_CORE];
+  assign in_evict = in_msg_reg[`KMR_CREQ_OP] == `KMR_OP_EVICT;
 
   // arrival checks, with the request in the apply stage counted as queued
   assign in_credited = in_valid_reg & cluster_has_reg;
@@ -438,5 +450,44 @@ module kmr_port_req (
   end
 
   assign m_route_slice = route_slice_reg;
+
+  // An id reused while its earlier request is still at a slice keeps the newer request's flag.
+  // The core reuses an id only after the Comp of an Evict, when no snoop answer of its line is
+  // left to classify.
+  always @* begin
+    evict_next = evict_reg & ~(done_clear & ~held_reg);
+    if (apply_hold_reg) begin
+      evict_next[apply_id_reg] = evict_reg[apply_id_reg];
+    end
+    if (accept) begin
+      evict_next[in_id] = in_evict;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      evict_reg <= {IDS{1'b0}};
+    end else begin
+      evict_reg <= evict_next;
+    end
+    if (accept) begin
+      evict_core_reg[in_id*CORE_W+:CORE_W] <= in_core;
+    end
+  end
+
+  // cores with an Evict outstanding, including one accepted in this cycle
+  genvar core;
+  genvar table_id;
+  generate
+    for (core = 0; core < CORES; core = core + 1) begin : g_evicting
+      wire [IDS-1:0] owner;
+
+      for (table_id = 0; table_id < IDS; table_id = table_id + 1) begin : g_owner
+        assign owner[table_id] = evict_core_reg[table_id*CORE_W+:CORE_W] == core;
+      end
+
+      assign m_evicting[core] = |(evict_reg & owner) | accept & in_evict & (in_core == core);
+    end
+  endgenerate
 
 endmodule

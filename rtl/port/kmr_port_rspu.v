@@ -14,6 +14,7 @@ module kmr_port_rspu (
     output [`KMR_SLICES*`KMR_CRSPU_W-1:0] p2s_rsp_msg,
 
     input [(1<<`KMR_REQID_W)*`KMR_SLICE_W-1:0] s_route_slice,
+    input [`KMR_CORES-1:0] s_evicting,
     output m_err_no_credit
 );
 
@@ -38,6 +39,8 @@ module kmr_port_rspu (
   wire [SNPID_W-SLICE_W-ID_W-1:0] unused_id_bits;
   wire [`KMR_CRSPU_OP_W-1:0] in_op;
   wire by_request;
+  wire [`KMR_CORE_W-1:0] in_core;
+  wire [MSG_W-1:0] stamped_msg;
   wire [SLICE_W-1:0] in_slice;
   wire push;
   wire pop;
@@ -68,6 +71,14 @@ module kmr_port_rspu (
   assign in_slice = by_request ? s_route_slice[in_id[ID_W-1:0]*SLICE_W+:SLICE_W]
       : in_id[SNPID_W-1-:SLICE_W];
 
+  // a snoop answer carries whether its core had an Evict outstanding when the answer came
+  assign in_core = in_msg_reg[`KMR_CRSPU_CORE];
+  assign stamped_msg = {
+    in_msg_reg[MSG_W-1:`KMR_CRSPU_EVICTING+1],
+    by_request ? in_msg_reg[`KMR_CRSPU_EVICTING] : s_evicting[in_core],
+    in_msg_reg[`KMR_CRSPU_EVICTING-1:0]
+  };
+
   assign push = in_valid_reg & cluster_has_reg;
   assign m_err_no_credit = in_valid_reg & ~cluster_has_reg;
 
@@ -80,7 +91,7 @@ module kmr_port_rspu (
       .rst(rst),
       .s_valid(push),
       .s_ready(unused_ready),
-      .s_data({in_slice, in_msg_reg}),
+      .s_data({in_slice, stamped_msg}),
       .m_valid(queue_valid),
       .m_ready(pop),
       .m_data(head),

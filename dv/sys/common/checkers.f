@@ -32,6 +32,7 @@ dv/checkers/kmr_mem_chk.sv
 dv/checkers/kmr_mem_events_chk.sv
 dv/checkers/kmr_mem_port_chk.sv
 dv/checkers/kmr_port_chk.sv
+dv/checkers/kmr_port_up_chk.sv
 dv/checkers/kmr_port_datu_chk.sv
 dv/checkers/kmr_port_down_chk.sv
 dv/checkers/kmr_port_req_chk.sv

@@ -7,6 +7,7 @@ dv/checkers/kmr_rr_arb_chk.sv
 dv/checkers/kmr_ram_1r1w_chk.sv
 dv/checkers/kmr_port_chk.sv
 dv/checkers/kmr_port_req_chk.sv
+dv/checkers/kmr_port_up_chk.sv
 dv/checkers/kmr_port_rspu_chk.sv
 dv/checkers/kmr_port_datu_chk.sv
 dv/checkers/kmr_port_down_chk.sv

@@ -257,6 +257,13 @@ module tb_port;
   logic [RSPU_W-1:0] expect_rspu[SLICES][$];
   logic [DATU_W-1:0] expect_datu[SLICES][$];
 
+  // Evicts the port has taken and not yet seen done, by id, and the core of each
+  bit evict_open[IDS];
+  int evict_core[IDS];
+  bit evict_was_open[IDS];
+  int evict_was_core[IDS];
+  longint evict_changed[IDS];
+
   // slice side
   snp_item_t snp_queue[SLICES][$];
   rspd_item_t rspd_queue[SLICES][$];
@@ -288,6 +295,7 @@ module tb_port;
   int expected_errors;
   int errors_seen;
   longint snoops_seen;
+  longint evicting_answers;
   longint fills_seen;
   longint latency_total;
   longint latency_count;
@@ -357,10 +365,33 @@ module tb_port;
     requests_sent++;
     cl_instances[id]++;
     cl_op[id] = int'(msg[`KMR_CREQ_OP]);
+    evict_was_open[id] = evict_open[id];
+    evict_was_core[id] = evict_core[id];
+    evict_changed[id] = cycle;
+    evict_open[id] = cl_op[id] == OP_EVICT;
+    evict_core[id] = int'(msg[`KMR_CREQ_CORE]);
     cl_beats[id] = 0;
     pending_req[id].push_back(msg);
     open_to[slice_of(msg[`KMR_CREQ_LINE])]++;
     request_sent_at[id] = cycle;
+  endfunction
+
+  // A snoop answer reaches the slice with the Evict flag of its core. An id reused while its
+  // earlier request is still at a slice takes the flag of the newer request, and an earlier Evict's
+  // flag still counts in the cycle in which the reuse arrives.
+  function automatic logic [RSPU_W-1:0] port_stamped(logic [RSPU_W-1:0] msg);
+    int op = int'(msg[`KMR_CRSPU_OP]);
+    bit evicting = 1'b0;
+    if (op == OP_COMP_ACK || op == OP_WB_DATA) return msg;
+    for (int id = 0; id < IDS; id++) begin
+      if (evict_open[id] && evict_core[id] == int'(msg[`KMR_CRSPU_CORE])) evicting = 1'b1;
+      if (evict_changed[id] == cycle && evict_was_open[id]
+          && evict_was_core[id] == int'(msg[`KMR_CRSPU_CORE]))
+        evicting = 1'b1;
+    end
+    msg[`KMR_CRSPU_EVICTING] = evicting;
+    if (evicting) evicting_answers++;
+    return msg;
   endfunction
 
   // cluster: the request id is free again once its last message has left
@@ -718,6 +749,10 @@ module tb_port;
       open_to[slice] = 0;
       for (int entry = 0; entry < ENTRIES; entry++) snoop_busy[slice][entry] = 1'b0;
     end
+    for (int id = 0; id < IDS; id++) begin
+      evict_open[id] = 1'b0;
+      evict_changed[id] = -1;
+    end
     cluster_running = 1'b0;
     dones = 0;
     credits_seen = 0;
@@ -886,7 +921,7 @@ module tb_port;
         )) begin
       rspu_item_t item = rspu_queue.pop_front();
       rsp_credits--;
-      expect_rspu[item.dest].push_back(item.msg);
+      expect_rspu[item.dest].push_back(port_stamped(item.msg));
       cluster_piece_sent(item.owner);
       s_cl_rsp_valid <= 1'b1;
       s_cl_rsp_msg   <= item.msg;
@@ -955,6 +990,7 @@ module tb_port;
           : DATD_W'({9{$urandom()}});
       if (done_queue[slice].size() != 0 && done_queue[slice][0].at <= cycle) begin
         done_item_t item = done_queue[slice].pop_front();
+        if (pending_req[item.id].size() == 0) evict_open[item.id] = 1'b0;
         s2p_done_valid[slice] <= 1'b1;
         s2p_done_reqid[slice*ID_W+:ID_W] <= ID_W'(item.id);
       end else begin
@@ -1448,8 +1484,10 @@ module tb_port;
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
-    $display("%s: %0d requests, %0d dones, %0d snoops, %0d fills", test_name, requests_sent,
-             total_dones, snoops_seen, fills_seen);
+    $display("%s: %0d requests, %0d dones, %0d snoops, %0d fills, %0d answers of cores with an Evict outstanding",
+             test_name, requests_sent, total_dones, snoops_seen, fills_seen, evicting_answers);
+    if (test_name == "random" && evicting_answers == 0)
+      fail("no snoop answer came from a core with an Evict outstanding");
 
     // latencies in cycles from the cycle a transfer is on one interface to the cycle it is on the other
     $display(

@@ -371,6 +371,17 @@ module tb_slice;
   longint value[CLUSTERS][CORES][MAX_LINES];
   request_t request[CLUSTERS][CORES];
   bit snoop_out[CLUSTERS][CORES][MAX_LINES];
+
+  // a core that gives up a line as a given snoop of it comes, by Evict or, for a rogue core, silently
+  int arm_cluster = -1;
+  int arm_core;
+  int arm_line;
+  int arm_op;
+  bit arm_rogue;
+  int arm_fired;
+  int protocol_expected;
+  int protocol_seen;
+  bit error_fill_expected[CLUSTERS][CORES];
   bit evicted[CLUSTERS][CORES][MAX_LINES];
   bit injected_set[CLUSTERS][int];
 
@@ -401,6 +412,7 @@ module tb_slice;
     logic [`KMR_CRSPU_W-1:0] msg;
     longint due;
     int core;
+    bit stamped;
   } rsp_item_t;
   typedef struct {
     logic [`KMR_CDATU_W-1:0] msg;
@@ -432,6 +444,7 @@ module tb_slice;
     logic [`KMR_CSNP_W-1:0] msg;
     longint taken;
     int older;
+    longint after;
   } snp_item_t;
   snp_item_t snp_q[CLUSTERS][$];
   int rspd_taken[CLUSTERS][CORES];
@@ -545,6 +558,7 @@ module tb_slice;
   int count_peer_cancel;
   int count_back_inval;
   int count_evict_miss;
+  int count_listed_read;
   bit last_snoop_hit[MAX_LINES];
   bit last_snoop_data[MAX_LINES];
 
@@ -726,7 +740,7 @@ module tb_slice;
     msg[`KMR_CRSPU_CANCEL] = cancel;
     msg[`KMR_CRSPU_OP] = 3'(op);
     msg[`KMR_CRSPU_HIT] = hit;
-    rsp_q[c].push_back('{msg, cycle + delay, k});
+    rsp_q[c].push_back('{msg, cycle + delay, k, 0});
   endtask
 
   task automatic send_data(int c, int id, bit wb, logic [511:0] data, int delay);
@@ -759,7 +773,9 @@ module tb_slice;
     request[c][k].fill_state = st;
     completed(c, k);
     if (error) begin
-      fail($sformatf("error fill to core %0d.%0d line %0d", c, k, li));
+      if (!error_fill_expected[c][k])
+        fail($sformatf("error fill to core %0d.%0d line %0d", c, k, li));
+      error_fill_expected[c][k] = 0;
       state[c][k][li] = CI;
     end else begin
       if (data !== line_data(latest[li]))
@@ -780,6 +796,16 @@ module tb_slice;
     return evicted[c][k][li] && state[c][k][li] == CI;
   endfunction
 
+  // The cluster port marks a snoop answer of a core whose Evict it has taken and not yet seen done.
+  function automatic logic [`KMR_CRSPU_W-1:0] port_stamped(int c, logic [`KMR_CRSPU_W-1:0] msg);
+    int k;
+    if (msg[`KMR_CRSPU_OP] > `KMR_OP_SNP_RESP_FWDED) return msg;
+    k = msg[`KMR_CRSPU_CORE];
+    msg[`KMR_CRSPU_EVICTING] = request[c][k].active && request[c][k].op == EV
+        && !request[c][k].done_early;
+    return msg;
+  endfunction
+
   function automatic bit evict_comp_queued(int c, int k);
     if (!request[c][k].active || request[c][k].op != EV) return 0;
     foreach (rspd_q[c][i])
@@ -793,6 +819,7 @@ module tb_slice;
   function automatic bit snoop_held(int c, int i);
     int k;
     k = snp_q[c][i].msg[`KMR_CSNP_CORE];
+    if (snp_q[c][i].after > cycle) return 1;
     for (int j = 0; j < i; j++) if (snp_q[c][j].msg[`KMR_CSNP_CORE] == k) return 1;
     foreach (rspd_q[c][j])
       if (rspd_q[c][j].msg[`KMR_CRSPD_CORE] == k && rspd_q[c][j].taken < snp_q[c][i].taken)
@@ -802,8 +829,24 @@ module tb_slice;
 
   task automatic snoop_taken(int c, logic [`KMR_CSNP_W-1:0] msg);
     int k;
+    longint after;
     k = msg[`KMR_CSNP_CORE];
-    snp_q[c].push_back('{msg, cycle, rspd_taken[c][k]});
+    after = 0;
+
+    // an armed core gives the line up as the snoop comes, which then reaches it a cycle later
+    if (c == arm_cluster && k == arm_core && msg[`KMR_CSNP_LINE] == lines[arm_line]
+        && msg[`KMR_CSNP_OP] == arm_op) begin
+      arm_cluster = -1;
+      if (arm_rogue) begin
+        state[c][k][arm_line] = CI;
+        evicted[c][k][arm_line] = 0;
+      end else begin
+        issue(c, k, EV, arm_line);
+      end
+      arm_fired++;
+      after = cycle + 1;
+    end
+    snp_q[c].push_back('{msg, cycle, rspd_taken[c][k], after});
     if (!snoop_held(c, snp_q[c].size() - 1)) begin
       snoop_delivered(c, snp_q[c].pop_back());
     end else begin
@@ -882,6 +925,8 @@ module tb_slice;
     end else if (st == CI && op == `KMR_OP_SNP_INV
                  && injected_set[c].exists(`KMR_SF_SET_OF(lines[li]))) begin
       count_bcast_stray++;
+    end else if (st == CI && arm_rogue) begin
+      arm_rogue = 0;
     end else if (st == CI) begin
       count_stray++;
       if (!stray_ok)
@@ -999,7 +1044,9 @@ module tb_slice;
     beat = msg[`KMR_CDATD_BEAT];
     if (beat == 1 && !request[c][k].beats[0]) fail("fill beat 1 before beat 0");
     if (request[c][k].beats[beat]) fail("fill beat twice");
-    if (msg[`KMR_CDATD_POISON]) fail($sformatf("poisoned fill beat to core %0d.%0d", c, k));
+    if (msg[`KMR_CDATD_POISON] != (error_fill_expected[c][k] && msg[`KMR_CDATD_ERR]))
+      fail($sformatf("fill beat to core %0d.%0d with poison %0d and error %0d", c, k,
+                     msg[`KMR_CDATD_POISON], msg[`KMR_CDATD_ERR]));
     request[c][k].beats[beat] = 1;
     request[c][k].data[beat*256+:256] = msg[`KMR_CDATD_DATA];
     if (request[c][k].beats == 2'b11) begin
@@ -1119,10 +1166,21 @@ module tb_slice;
                         item.op, socket_state[li]);
     case (item.kind)
       HT_READ: begin
-        if (item.op == `KMR_LOP_RD_SHARED && socket_state[li] != LST_I)
-          fail($sformatf("RdShared of line %0d from a socket listed as %0d", li, socket_state[li]));
-        if (item.op == `KMR_LOP_RD_UNIQUE && socket_state[li] == LST_O)
-          fail($sformatf("RdUnique of line %0d from the owner", li));
+        // A socket whose last copy left without a socket Evict is still listed. The home drops it
+        // from the entry and serves the read from memory, which must then be current.
+        if (item.op == `KMR_LOP_RD_SHARED && socket_state[li] != LST_I
+            || item.op == `KMR_LOP_RD_UNIQUE && socket_state[li] == LST_O) begin
+          int exclusive;
+          int shared;
+          if (holders_of(li, exclusive, shared) != 0
+              && (item.op == `KMR_LOP_RD_SHARED || exclusive != 0))
+            fail($sformatf("read op %0d of line %0d from a socket listed as %0d that still holds it",
+                           item.op, li, socket_state[li]));
+          if (remote_memory[li] != latest[li])
+            fail($sformatf("read of line %0d from the listed socket while memory is stale", li));
+          count_listed_read++;
+          socket_state[li] = LST_I;
+        end
         home_txn[li].granted = (item.op == `KMR_LOP_RD_SHARED
                                 && $urandom_range(99) < grant_s_rate) ? LST_S : LST_O;
         socket_state[li] = home_txn[li].granted;
@@ -1684,6 +1742,11 @@ module tb_slice;
         req_valid[c] <= req_q[c].size() > 0 && req_q[c][0].due <= cycle;
         if (req_q[c].size() > 0) req_msg[c*`KMR_CREQ_W+:`KMR_CREQ_W] <= req_q[c][0].msg;
         rspu_valid[c] <= rsp_q[c].size() > 0 && rsp_q[c][0].due <= cycle;
+        // the port marks a message once, as it first offers it
+        if (rsp_q[c].size() > 0 && rsp_q[c][0].due <= cycle && !rsp_q[c][0].stamped) begin
+          rsp_q[c][0].msg = port_stamped(c, rsp_q[c][0].msg);
+          rsp_q[c][0].stamped = 1;
+        end
         if (rsp_q[c].size() > 0) rspu_msg[c*`KMR_CRSPU_W+:`KMR_CRSPU_W] <= rsp_q[c][0].msg;
         datu_valid[c] <= dat_q[c].size() > 0 && dat_q[c][0].due <= cycle;
         if (dat_q[c].size() > 0) datu_msg[c*`KMR_CDATU_W+:`KMR_CDATU_W] <= dat_q[c][0].msg;
@@ -1789,6 +1852,7 @@ module tb_slice;
   int base_peer_miss;
   int base_peer_cancel;
   int base_evict_miss;
+  int base_listed_read;
 
   task automatic mark();
     base_snoop = count_snoop;
@@ -2431,9 +2495,11 @@ module tb_slice;
       settle(BOUND);
       total = snoop_seen[c][line] - seen;
 
-      // eight snoops mean the Evict came first and the ReadUnique broadcast, nine that the snoop came
+      // Eight snoops mean the Evict came first and the ReadUnique broadcast, nine that the snoop came
       // first and the stale Evict broadcast, one that the snoop came before the Evict was sent.
-      if (total == CORES + 1) stale++;
+      // Seventeen mean that the ReadUnique's SnpUnique found the core gone, so its repeated lookup
+      // missed the freed entry and broadcast, and the stale Evict broadcast as well.
+      if (total == CORES + 1 || total == 2 * CORES + 1) stale++;
       else if (total != CORES && total != 1)
         fail($sformatf("round %0d: %0d snoops of line %0d in cluster %0d", round, total, line, c));
       expect_state("after the Evict", c, j, line, CI);
@@ -2446,7 +2512,8 @@ module tb_slice;
     // the dirty lost line is found by the next read of another cluster
     seen = snoop_seen[c][lost];
     run(other, 7, RS, lost);
-    expect_equal("read of the lost dirty line: broadcast snoops", snoop_seen[c][lost] - seen, CORES);
+    expect_equal("read of the lost dirty line: broadcast snoops",
+                 snoop_seen[c][lost] - seen, CORES);
     expect_state("read of the lost dirty line", c, 0, lost, CI);
     expect_broadcast("read of the lost dirty line", c, alias_set, 0, 0);
   endtask
@@ -2504,6 +2571,118 @@ module tb_slice;
     expect_state("read of the lost dirty line", c, 0, lost, CI);
     $display("snoops held behind an Evict's Comp %0d, answered as a miss during an Evict %0d",
              count_comp_held, count_evict_miss);
+  endtask
+
+  // A core is armed to give up a line as the given snoop of it comes. It sends Evict then, and the
+  // snoop reaches it one cycle later, so it answers as a core in I with its Evict outstanding.
+  task automatic arm_evict(int c, int k, int li, int op, bit rogue);
+    if (request[c][k].active) fail($sformatf("armed core %0d.%0d has a request open", c, k));
+    arm_cluster = c;
+    arm_core = k;
+    arm_line = li;
+    arm_op = op;
+    arm_rogue = rogue;
+  endtask
+
+  task automatic expect_armed(string step, int fired);
+    expect_equal({step, ": armed snoops met"}, arm_fired, fired);
+    arm_cluster = -1;
+  endtask
+
+  // Reads whose forwarding or data target sends Evict of the line as the snoop comes. Each read is
+  // served from the holders left in the socket, or escalates to a home that still lists the socket,
+  // and the target's Evict then finds the core gone and sends no socket Evict.
+  task automatic directed_evict_target(int step);
+    int li;
+    li = 1;
+    if (is_own(li)) fail("line 1 is homed at this socket");
+    grant_s_rate = 0;
+
+    // a forward whose target evicts, served by a holder of another cluster
+    if (step == 0) begin
+      make_state(0, 0, li, CE);
+      run(1, 0, RS, li);
+      expect_state("two holders", 0, 0, li, CS);
+      mark();
+      arm_evict(0, 0, li, `KMR_OP_SNP_FWD_SHARED, 0);
+      run(0, 2, RS, li);
+      expect_armed("forward to an evicting core", 1);
+      expect_snoops("forward to an evicting core", 1, 0, 1, 0, 0);
+      expect_fill("forward to an evicting core", 0, 2, CS, 0);
+      expect_state("forward to an evicting core", 0, 0, li, CI);
+      expect_equal("forward to an evicting core: answers as a miss",
+                   count_evict_miss - base_evict_miss, 1);
+      expect_equal("forward to an evicting core: link messages",
+                   count_link_msgs - base_link_msgs, 0);
+    end
+
+    // the same with no holder left, which escalates to the home that lists the socket as owner
+    if (step == 1) begin
+      make_state(0, 0, li, CE);
+      mark();
+      base_listed_read = count_listed_read;
+      arm_evict(0, 0, li, `KMR_OP_SNP_FWD_SHARED, 0);
+      run(0, 1, RS, li);
+      expect_armed("forward to the last holder as it evicts", 1);
+      expect_snoops("forward to the last holder as it evicts", 1, 0, 0, 0, 0);
+      expect_fill("forward to the last holder as it evicts", 0, 1, CE, 0);
+      expect_state("forward to the last holder as it evicts", 0, 0, li, CI);
+      // the Evict queued behind the read makes its escalation a RdUnique
+      expect_equal("forward to the last holder as it evicts: RdShared",
+                   count_link_req[0] - base_link_req[0], 0);
+      expect_equal("forward to the last holder as it evicts: RdUnique",
+                   count_link_req[1] - base_link_req[1], 1);
+      expect_equal("forward to the last holder as it evicts: socket Evicts",
+                   count_link_req[3] - base_link_req[3], 0);
+      expect_equal("forward to the last holder as it evicts: reads from the listed socket",
+                   count_listed_read - base_listed_read, 1);
+    end
+
+    // a SnpUnique whose data target evicts while another holder is invalidated
+    if (step == 2) begin
+      make_state(1, 0, li, CE);
+      run(2, 0, RS, li);
+      expect_state("two holders in other clusters", 1, 0, li, CS);
+      mark();
+      base_listed_read = count_listed_read;
+      arm_evict(1, 0, li, `KMR_OP_SNP_UNIQUE, 0);
+      run(0, 0, RU, li);
+      expect_armed("SnpUnique to an evicting core", 1);
+      expect_snoops("SnpUnique to an evicting core", 0, 0, 0, 1, 1);
+      expect_fill("SnpUnique to an evicting core", 0, 0, CE, 0);
+      expect_state("SnpUnique to an evicting core", 1, 0, li, CI);
+      expect_state("SnpUnique to an evicting core", 2, 0, li, CI);
+      expect_equal("SnpUnique to an evicting core: RdUnique",
+                   count_link_req[1] - base_link_req[1], 1);
+      expect_equal("SnpUnique to an evicting core: socket Evicts",
+                   count_link_req[3] - base_link_req[3], 0);
+      expect_equal("SnpUnique to an evicting core: reads from the listed socket",
+                   count_listed_read - base_listed_read, 1);
+    end
+  endtask
+
+  // A core answers a forward from I with no Evict outstanding. The slice logs a protocol error and
+  // gives the read an error fill.
+  task automatic directed_rogue_forward();
+    int li;
+    li = 1;
+    grant_s_rate = 0;
+    make_state(0, 0, li, CE);
+    mark();
+    arm_evict(0, 0, li, `KMR_OP_SNP_FWD_SHARED, 1);
+    protocol_expected = 1;
+    error_fill_expected[0][1] = 1;
+    run(0, 1, RS, li);
+    expect_armed("forward to a rogue core", 1);
+    expect_snoops("forward to a rogue core", 1, 0, 0, 0, 0);
+    expect_equal("forward to a rogue core: protocol errors", protocol_seen, 1);
+    expect_equal("forward to a rogue core: error fill", error_fill_expected[0][1], 0);
+    expect_equal("forward to a rogue core: fill state", request[0][1].fill_state, CI);
+    expect_state("forward to a rogue core", 0, 1, li, CI);
+
+    // the line is still served afterwards, from the home that lists the socket
+    run(0, 2, RS, li);
+    expect_held("read after the rogue answer", 0, 2, li);
   endtask
 
   function automatic int peer_snoop_total();
@@ -2836,6 +3015,10 @@ module tb_slice;
       "peer_read": directed_peer_read();
       "peer_wb_snoop": directed_peer_wb_snoop(ops_total);
       "home_snoops": directed_home_snoops();
+      "evict_forward": directed_evict_target(0);
+      "evict_forward_last": directed_evict_target(1);
+      "evict_snp_unique": directed_evict_target(2);
+      "rogue_forward": directed_rogue_forward();
       "random": begin
         fork
           begin
@@ -2871,7 +3054,7 @@ module tb_slice;
         fail($sformatf("memory of line %0d holds %0h, latest %0h", li, memory[li][63:0],
                        latest[li]));
     end
-    if (err_protocol != 0) fail("protocol error reported");
+    if (err_protocol != 0 && protocol_expected == 0) fail("protocol error reported");
     $display("ops %0d forwards %0d bridge fills %0d dataless %0d wbgo %0d comp %0d cancels %0d",
              ops_done, count_forward, count_bridge_fill, count_dataless, count_wbgo, count_comp,
              count_cancel);
@@ -2899,7 +3082,16 @@ module tb_slice;
   end
 
   // protocol errors are pulses, so they are caught as they happen
-  always @(posedge clk) if (!rst && err_protocol != 0) fail("the slice reported a protocol error");
+  always @(posedge clk) begin
+    if (!rst && err_protocol != 0) begin
+      if (protocol_expected > 0) begin
+        protocol_expected--;
+        protocol_seen++;
+      end else begin
+        fail("the slice reported a protocol error");
+      end
+    end
+  end
   always @(posedge clk)
     if (!rst && (err_timeout || err_lost || contain_link != 0 || contain_core != 0))
       fail($sformatf("timeout, lost line or containment reported (line %0h, cores %0h)",
