@@ -42,7 +42,7 @@ yet, and one marked not yet passing exists but has not passed against the design
      - high
      - A snoop waits only for the back-invalidation and is answered from the eviction's buffer, and
        the eviction hands its data to the writeback buffer.
-     - ``make model`` and dv/sys/two_socket test dirty_evict_vs_snoop_full (not yet passing)
+     - ``make model`` and dv/sys/two_socket test dirty_evict_vs_snoop_full
    * - A5
      - Two requests for one full set enter one cycle apart and pick the same victim, losing a tag. A
        snoop one cycle behind a request misses the request's CAM entry.
@@ -50,7 +50,7 @@ yet, and one marked not yet passing exists but has not passed against the design
      - CAM entries are visible to the next search, and a lookup one stage behind another of its set is
        held one cycle and takes the committed ways by forwarding.
      - dv/unit/engine_lookup tests alias, alias_2 and race (same-set lookups now wait for the older
-       one's writes), and dv/sys/two_socket test alias_set_back_to_back (not yet passing)
+       one's writes), and dv/sys/two_socket test alias_set_back_to_back
    * - A6
      - A broadcast way whose line is evicted by its holder is never freed, broadcast ways fill a set
        and requests park for good. Broadcasting on every lookup also invalidates the forwarding core.
@@ -133,7 +133,7 @@ yet, and one marked not yet passing exists but has not passed against the design
      - high
      - A core WriteBack is local-only from WbGo until its data arrives, so the snoop waits and takes
        the data.
-     - ``make model`` and dv/sys/two_socket test snoop_in_wbgo_window (not yet passing)
+     - ``make model`` and dv/sys/two_socket test snoop_in_wbgo_window
    * - B3
      - Two sockets park cross-cluster reads on sets that their own escalated reads fill, and the home
        snoops that would free the ways wait behind the parked reads in both sockets.
@@ -202,7 +202,8 @@ yet, and one marked not yet passing exists but has not passed against the design
        socket never complete.
      - medium
      - After the initialization limit the link is contained and goes down, and the event is logged.
-     - dv/unit/top_ras test contain, and dv/sys/two_socket test link_init_limit (not yet passing)
+     - dv/unit/top_ras test contain, and dv/sys/two_socket test link_init_limit (passes, but runs past
+       the wall-clock limit of dv/bin/run)
    * - C7
      - Two requests whose snoop filter sets are full of each other's parked lines wait for ever,
        because a parked request keeps its line's entries from being chosen as victims.

@@ -278,7 +278,17 @@ Each race of the section Races of Kenmare-SCB Interface is covered by a directed
 offers two operations on a fresh line at every offset from -40 to 40 cycles of each other after a
 setup, so the crossing moves one cycle at a time through every phase of the first operation. It
 reports how often the two requests overlapped at the ports and which was answered first, and fails
-when they never overlapped. Every four-socket test also prints how often each race class below was
+when they never overlapped.
+
+The forward races and the snoop filter eviction races need the crossing within a window of a few
+cycles, which fixed offsets miss. They first measure their timing on idle lines: the SnpFwd and
+CompAck cycles of the forward, the arrival of the home snoop at the socket, or the back-invalidation
+of a victim. Each offset then aims the crossing event at one cycle, from four cycles before to four
+cycles after that window at the ports, with snoop answers taking a fixed three cycles so that the
+timing repeats, and the inclusion check runs after every offset. The eviction races keep every other
+way of the set busy with escalated upgrades, so that the victim is known. Such a test fails when no
+offset crossed, and a forward race also fails when a snoop of the line reaches the socket between the
+SnpFwd and the CompAck. Every four-socket test also prints how often each race class below was
 seen at the cluster ports, memory ports and links, and a ``race_*`` test fails when its own class was
 never seen. The classes are inferred from the messages within fixed windows, so the counts are
 approximate.

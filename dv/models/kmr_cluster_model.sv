@@ -150,6 +150,7 @@ module kmr_cluster_model
   bit snoop_credit_hold = 1'b0;
   bit allow_errors = 1'b0;
   bit verbose = 1'b0;
+  bit no_evicts = 1'b0;
   bit stall_snoops[CORES];
   bit stall_compack[CORES];
   bit stall_wbdata[CORES];
@@ -851,6 +852,8 @@ module kmr_cluster_model
     requests_sent[op]++;
     outstanding[core]++;
     pending[core][line] = reqid;
+    if ((op == READ_SHARED || op == READ_UNIQUE) && tracked(core))
+      check(kmr_ref_request(SOCKET, CLUSTER, core, longint'(line)));
     if (verbose)
       $display(
           "%0d: %0d.%0d.%0d request %0d id %0d %h", cycle, SOCKET, CLUSTER, core, op, reqid, line
@@ -886,7 +889,7 @@ module kmr_cluster_model
         sent = 1'b1;
       end
       default:
-      if (state != CORE_I) begin
+      if (state == CORE_M || (state != CORE_I && !no_evicts)) begin
         if (!request_free || !can_issue(core)) return 1'b0;
         evicts++;
         issue(core, line, state == CORE_M ? WRITE_BACK : EVICT, OP_NONE, msg);
@@ -909,7 +912,7 @@ module kmr_cluster_model
     if (random_left[core] == 0 || operations[core].size() != 0 || pool.size() == 0) return;
     if ($urandom_range(99) >= issue_percent) return;
     random_left[core]--;
-    if (cache[core].num() >= capacity) begin
+    if (cache[core].num() >= capacity && !no_evicts) begin
       int skip = $urandom_range(cache[core].num() - 1);
       bit [LINE_W-1:0] line;
       void'(cache[core].first(line));
@@ -967,6 +970,10 @@ module kmr_cluster_model
   initial begin
     cycle = 0;
     credit_start = 0;
+
+    // analysis only: clean lines are never given up, so no Evict is sent and the hot pool bounds
+    // the cache instead of the capacity
+    no_evicts = $test$plusargs("no_evicts");
     for (int core = 0; core < CORES; core++) begin
       stall_snoops[core] = 1'b0;
       stall_compack[core] = 1'b0;

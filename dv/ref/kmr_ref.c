@@ -500,6 +500,17 @@ int kmr_ref_writeback(int socket, int cluster, int core, long long line, const u
   return KMR_REF_OK;
 }
 
+/* The home records a grant that it has sent to a socket lost before the Data arrived as if the
+   CompAck had come, so such a socket counts as a holder from its request on. A request sent once
+   the path to the home is lost never reaches it. */
+int kmr_ref_request(int socket, int cluster, int core, long long line) {
+  line_t *entry;
+  int index, rc;
+  if ((rc = prepare(socket, cluster, core, line, &entry, &index, "request"))) return rc;
+  if (home_of(entry) != socket && !cut_off(entry, index)) entry->held_sockets |= 1 << socket;
+  return KMR_REF_OK;
+}
+
 /* a copy that vanishes with its core: the line may now be poisoned, and its value is lost if it was dirty */
 static void drop_copy(line_t *entry, int index) {
   entry->may_poison = 1;

@@ -87,6 +87,8 @@ int kmr_ref_evict(int socket, int cluster, int core, long long line);
 int kmr_ref_evict_done(int socket, int cluster, int core, long long line);
 int kmr_ref_writeback(int socket, int cluster, int core, long long line, const uint32_t *data, int poison,
                       int cancelled);
+/* a read sent toward another home, which may list the socket as a holder before any core fills */
+int kmr_ref_request(int socket, int cluster, int core, long long line);
 int kmr_ref_exclude(int socket, int cluster, int core);
 int kmr_ref_excluded_fill(int socket, int cluster, int core, long long line, int state);
 

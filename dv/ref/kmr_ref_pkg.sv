@@ -102,6 +102,12 @@ package kmr_ref_pkg;
     input bit [511:0] data,
     input int poison
   );
+  import "DPI-C" function int kmr_ref_request(
+    input int socket,
+    input int cluster,
+    input int core,
+    input longint line
+  );
   import "DPI-C" function int kmr_ref_evict(
     input int socket,
     input int cluster,

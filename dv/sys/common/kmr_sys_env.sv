@@ -14,6 +14,9 @@ module kmr_sys_env
   localparam int DAT_CREDITS = `KMR_CL_DAT_CREDITS;
   localparam int RESET_CYCLES = 16;
   localparam int QUIET_CYCLES = 128;
+
+  // a timeout expires up to 512 cycles after its limit, and its containment shows a few cycles later
+  localparam int TIMEOUT_SLACK = 512 + 16;
   localparam int RESULT_FAIL = 1;
 
   // pair p joins link ka of socket sa (end a) with link kb of socket sb (end b)
@@ -737,6 +740,17 @@ module kmr_sys_env
     end
   endfunction
 
+  // cycle of the first fill beat that one core received for one line, or -1
+  function automatic longint first_fill_cycle(int s, int c, int k, line_t line);
+    foreach (port_log[index]) begin
+      port_event_t entry = port_log[index];
+      if (entry.socket == s && entry.cluster == c && entry.channel == CH_DATD && entry.core == k &&
+          entry.line == line)
+        return entry.cycle;
+    end
+    return -1;
+  endfunction
+
   // line pools
   function automatic void hot_pool(output line_t lines[$], input int count = 64, int offset = 0);
     lines.delete();
@@ -1066,6 +1080,7 @@ module kmr_sys_env
     line_t dirty_remote = home_line(1, 700);
     line_t dirty_local = home_line(0, 701);
     line_t slow_remote = home_line(1, 702);
+    longint fill_cycle;
     int beats;
     int errors;
     int poisoned;
@@ -1107,6 +1122,13 @@ module kmr_sys_env
     step(40);
     stall(0, 1, 4, 1'b0, 1'b1, 1'b0);
     wait_idle(60000);
+
+    // The traffic drains once the snooped core is contained, before the CompAck wait, which starts
+    // only at the slow fill, has reached its timeout. Wait for its latest expiry.
+    fill_cycle = first_fill_cycle(0, 1, 4, slow_remote);
+    if (fill_cycle < 0) fail("core 0.1.4 received no fill for its read");
+    while (cycle_now() < fill_cycle + to_core + TIMEOUT_SLACK) step(1);
+    wait_idle();
 
     expect_register(0, REG_CONTAIN_CORE, contain_core_allowed[0], '1, "CONTAIN_CORE");
     for (int s = 1; s < SOCKETS; s++) expect_register(s, REG_CONTAIN_CORE, 0, '1, "CONTAIN_CORE");

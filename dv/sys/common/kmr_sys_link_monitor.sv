@@ -121,14 +121,15 @@ module kmr_sys_link_monitor
     return "";
   endfunction
 
-  // flit leaving the sender
-  function automatic void on_send(int d, flit_t flit);
+  // Flit leaving the sender. A flit sent while the far end is not ready is lost on the lane but
+  // still takes its sequence number, and the sender replays it later.
+  function automatic void on_send(int d, flit_t flit, bit lane_up);
     string problem = flit_format_error(flit);
     int seq = int'(flit[`KMR_FLIT_SEQ]);
     int kind = int'(flit[`KMR_FLIT_TYPE]);
     if (problem != "")
       fail($sformatf("direction %0d sent a malformed flit (%s): %s", d, problem, flit_text(flit)));
-    link_stats[PAIR][d].carried++;
+    if (lane_up) link_stats[PAIR][d].carried++;
     if (kind == int'(`KMR_FLIT_INIT) || kind == int'(`KMR_FLIT_INIT_ACK)) begin
       if (flit[`KMR_FLIT_SEQ] != 0 || flit[`KMR_FLIT_ACK] != 8'hff ||
           int'(flit[`KMR_FLIT_CREDIT_REQ]) != `KMR_LINK_REQ_CREDITS ||
@@ -176,7 +177,7 @@ module kmr_sys_link_monitor
                  original[d][seq]
              )
              ));
-      link_stats[PAIR][d].replayed++;
+      if (lane_up) link_stats[PAIR][d].replayed++;
     end
   endfunction
 
@@ -248,8 +249,8 @@ module kmr_sys_link_monitor
   always @(posedge clk) begin
     bit lane_up;
     lane_up = a_ready === 1'b1 && b_ready === 1'b1;
-    if (lane_up && a_tx_valid === 1'b1) on_send(0, a_tx_flit);
-    if (lane_up && b_tx_valid === 1'b1) on_send(1, b_tx_flit);
+    if (a_ready === 1'b1 && a_tx_valid === 1'b1) on_send(0, a_tx_flit, lane_up);
+    if (b_ready === 1'b1 && b_tx_valid === 1'b1) on_send(1, b_tx_flit, lane_up);
     if (b_rx_valid === 1'b1) on_receive(0, b_rx_flit);
     if (a_rx_valid === 1'b1) on_receive(1, a_rx_flit);
   end

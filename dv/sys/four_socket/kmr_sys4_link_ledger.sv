@@ -62,9 +62,12 @@ module kmr_sys4_link_ledger
   int resume_oldest[PAIRS][2];
   bit resume_replayed[PAIRS][2];
 
-  // open transactions, keyed by the socket and tag that the answer names
-  open_t reads[int];
-  open_t writebacks[int];
+  // Open transactions, keyed by the requesting socket, the home and the tag that the answer names.
+  // A requester may reuse its entry once it has sent its last message, which a message of another
+  // channel can then overtake, so one key can hold a transaction that waits only for that message
+  // and a newer one.
+  open_t reads[int][$];
+  open_t writebacks[int][$];
   open_t snoops[int];
   longint closed;
 
@@ -132,59 +135,88 @@ module kmr_sys4_link_ledger
   endfunction
 
   // transactions
-  localparam int OPEN_READ = 0;
-  localparam int OPEN_WRITEBACK = 1;
-  localparam int OPEN_SNOOP = 2;
+  function automatic int request_key(int requester, int home, int tag);
+    return (requester * 4 + home) * TAGS + tag;
+  endfunction
 
-  function automatic void open_entry(int p, int kind, int key);
-    open_t entry = '{pair: p, beats: 0, go: 1'b0, opened: cycle_now()};
-    bit again;
-    case (kind)
-      OPEN_READ: begin
-        again = reads.exists(key);
-        reads[key] = entry;
-      end
-      OPEN_WRITEBACK: begin
-        again = writebacks.exists(key);
-        writebacks[key] = entry;
-      end
-      default: begin
-        again = snoops.exists(key);
-        snoops[key] = entry;
-      end
-    endcase
-    if (again)
-      problem(p, $sformatf("transaction key %h of kind %0d opened again while open", key, kind));
+  function automatic open_t new_entry(int p);
+    return '{pair: p, beats: 0, go: 1'b0, opened: cycle_now()};
+  endfunction
+
+  // first read of a key still short of Data beats, or waiting for CompAck, or -1
+  function automatic int read_waiting(int key, bit for_compack);
+    if (!reads.exists(key)) return -1;
+    foreach (reads[key][index])
+    if ((reads[key][index].beats == 2) == for_compack) return index;
+    return -1;
+  endfunction
+
+  // first WriteBack of a key still waiting for WbGo, or for WbData, or -1
+  function automatic int writeback_waiting(int key, bit for_data);
+    if (!writebacks.exists(key)) return -1;
+    foreach (writebacks[key][index]) if (writebacks[key][index].go == for_data) return index;
+    return -1;
+  endfunction
+
+  function automatic void close_read(int key, int index);
+    reads[key].delete(index);
+    if (reads[key].size() == 0) reads.delete(key);
+    closed++;
+  endfunction
+
+  function automatic void close_writeback(int key, int index);
+    writebacks[key].delete(index);
+    if (writebacks[key].size() == 0) writebacks.delete(key);
+    closed++;
   endfunction
 
   function automatic void pair_message(int p, int d, message_t m);
     int f = from_socket(p, d);
     int t = to_socket(p, d);
     int key;
+    int index;
     if (!m.data) begin
       int op = int'(m.msg[`KMR_LMSG_OP]);
       int tag = int'(m.msg[`KMR_LMSG_TAG]);
       int source = int'(m.msg[`KMR_LMSG_SRC_TAG]);
       case (op)
-        LOP_RD_SHARED, LOP_RD_UNIQUE: open_entry(p, OPEN_READ, f * TAGS + source);
-        LOP_WRITE_BACK: open_entry(p, OPEN_WRITEBACK, f * TAGS + source);
-        LOP_SNP_SHARED, LOP_SNP_UNIQUE, LOP_SNP_INV:
-        open_entry(p, OPEN_SNOOP, (f * TAGS + source) * 4 + t);
+        LOP_RD_SHARED, LOP_RD_UNIQUE: begin
+          key = request_key(f, t, source);
+          if (read_waiting(key, 1'b0) >= 0)
+            problem(p, $sformatf(
+                    "read of socket %0d tag %h sent again before the Data of the last one", f, source));
+          reads[key].push_back(new_entry(p));
+        end
+        LOP_WRITE_BACK: begin
+          key = request_key(f, t, source);
+          if (writeback_waiting(key, 1'b0) >= 0)
+            problem(p, $sformatf(
+                    "WriteBack of socket %0d tag %h sent again before the WbGo of the last one",
+                    f,
+                    source
+                    ));
+          writebacks[key].push_back(new_entry(p));
+        end
+        LOP_SNP_SHARED, LOP_SNP_UNIQUE, LOP_SNP_INV: begin
+          key = (f * TAGS + source) * 4 + t;
+          if (snoops.exists(key))
+            problem(p, $sformatf("snoop of home %0d tag %h sent again while open", f, source));
+          snoops[key] = new_entry(p);
+        end
         LOP_COMP_ACK: begin
-          key = f * TAGS + source;
-          if (!reads.exists(key) || reads[key].beats != 2)
+          key = request_key(f, t, source);
+          index = read_waiting(key, 1'b1);
+          if (index < 0)
             problem(p, $sformatf(
                     "CompAck from socket %0d for tag %h without a complete Data", f, source));
-          else begin
-            reads.delete(key);
-            closed++;
-          end
+          else close_read(key, index);
         end
         LOP_WB_GO: begin
-          key = t * TAGS + tag;
-          if (!writebacks.exists(key) || writebacks[key].go)
+          key = request_key(t, f, tag);
+          index = writeback_waiting(key, 1'b0);
+          if (index < 0)
             problem(p, $sformatf("WbGo to socket %0d tag %h without a waiting WriteBack", t, tag));
-          else writebacks[key].go = 1'b1;
+          else writebacks[key][index].go = 1'b1;
         end
         LOP_SNP_RESP: begin
           key = (t * TAGS + tag) * 4 + f;
@@ -204,15 +236,16 @@ module kmr_sys4_link_ledger
       int source = int'(m.header[`KMR_LDAT_SRC_TAG]);
       case (op)
         LOP_DATA: begin
-          key = t * TAGS + tag;
-          if (!reads.exists(key) || reads[key].beats >= 2)
+          key = request_key(t, f, tag);
+          index = read_waiting(key, 1'b0);
+          if (index < 0)
             problem(p, $sformatf(
                     "Data beat %0d to socket %0d tag %h without a waiting read",
                     m.header[`KMR_LDAT_BEAT],
                     t,
                     tag
                     ));
-          else reads[key].beats++;
+          else reads[key][index].beats++;
         end
         LOP_SNP_RESP_DATA: begin
           key = (t * TAGS + tag) * 4 + f;
@@ -228,15 +261,14 @@ module kmr_sys4_link_ledger
           end
         end
         LOP_WB_DATA: begin
-          key = f * TAGS + source;
-          if (!writebacks.exists(key) || !writebacks[key].go)
+          key = request_key(f, t, source);
+          index = writeback_waiting(key, 1'b1);
+          if (index < 0)
             problem(p, $sformatf("WbData from socket %0d tag %h before its WbGo", f, source));
           else begin
-            writebacks[key].beats++;
-            if (m.header[`KMR_LDAT_CANCEL] || writebacks[key].beats == 2) begin
-              writebacks.delete(key);
-              closed++;
-            end
+            writebacks[key][index].beats++;
+            if (m.header[`KMR_LDAT_CANCEL] || writebacks[key][index].beats == 2)
+              close_writeback(key, index);
           end
         end
         default: ;
@@ -335,26 +367,30 @@ module kmr_sys4_link_ledger
       end
     end
     foreach (reads[key])
-    if (!link_lost[reads[key].pair]) begin
+    foreach (reads[key][index])
+    if (!link_lost[reads[key][index].pair]) begin
       count++;
       if (report)
         $display(
-            "LEDGER open: read of socket %0d tag %h since cycle %0d, %0d Data beats",
-            key / TAGS,
+            "LEDGER open: read of socket %0d tag %h to home %0d since cycle %0d, %0d Data beats",
+            key / (4 * TAGS),
             key % TAGS,
-            reads[key].opened,
-            reads[key].beats
+            (key / TAGS) % 4,
+            reads[key][index].opened,
+            reads[key][index].beats
         );
     end
     foreach (writebacks[key])
-    if (!link_lost[writebacks[key].pair]) begin
+    foreach (writebacks[key][index])
+    if (!link_lost[writebacks[key][index].pair]) begin
       count++;
       if (report)
         $display(
-            "LEDGER open: WriteBack of socket %0d tag %h since cycle %0d",
-            key / TAGS,
+            "LEDGER open: WriteBack of socket %0d tag %h to home %0d since cycle %0d",
+            key / (4 * TAGS),
             key % TAGS,
-            writebacks[key].opened
+            (key / TAGS) % 4,
+            writebacks[key][index].opened
         );
     end
     foreach (snoops[key])

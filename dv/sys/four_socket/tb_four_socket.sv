@@ -160,38 +160,93 @@ module tb_four_socket
     u_env.wait_idle();
   endtask
 
-  // every core stores to one line, once per home socket
-  task automatic all_cores_one_line();
-    longint worst;
-    u_env.all_clusters_knob(KNOB_LATENCY_LIMIT, 0);
-    u_env.start_system();
-    for (int home = 0; home < SOCKETS; home++) one_line_burst(home_line(home, 800), 0, 1'b0);
-    worst = worst_completion();
+  // The request that waited longest at the ports for its completion, which is its fill, Comp or
+  // WbGo, or for a forward the requester's CompAck, sent within 2 cycles of the forwarded data.
+  function automatic string slowest_request();
+    port_event_t slowest;
+    longint worst = -1;
+    longint finished = -1;
+    foreach (port_log[index]) begin
+      port_event_t request = port_log[index];
+      longint done = -1;
+      if (request.channel != CH_REQ) continue;
+      for (int later = index + 1; later < port_log.size() && done < 0; later++) begin
+        port_event_t entry = port_log[later];
+        if (entry.socket != request.socket || entry.cluster != request.cluster ||
+            entry.id != request.id)
+          continue;
+        if (entry.channel == CH_DATD || entry.channel == CH_RSPD ||
+            (entry.channel == CH_RSPU && entry.op == OP_COMP_ACK && entry.core == request.core))
+          done = entry.cycle;
+      end
+      if (done >= 0 && done - request.cycle > worst) begin
+        worst = done - request.cycle;
+        finished = done;
+        slowest = request;
+      end
+    end
+    if (worst < 0) return "no request completed";
+    return $sformatf(
+        "core %0d.%0d.%0d, request %0d of op %0d for line %h, sent at cycle %0d and completed at %0d",
+        slowest.socket,
+        slowest.cluster,
+        slowest.core,
+        slowest.id,
+        slowest.op,
+        slowest.line,
+        slowest.cycle,
+        finished
+    );
+  endfunction
+
+  // every logged port and link event, for +line_trace
+  function automatic void print_trace();
+    foreach (port_log[index]) begin
+      port_event_t entry = port_log[index];
+      $display(
+          "TRACE port %0d %0d.%0d ch %0d op %0d core %0d id %0d req_core %0d line %h state %0d",
+          entry.cycle, entry.socket, entry.cluster, entry.channel, entry.op, entry.core, entry.id,
+          entry.req_core, entry.line, entry.state);
+    end
+    foreach (link_log[index]) begin
+      link_event_t entry = link_log[index];
+      $display("TRACE link %0d %0d>%0d op %0d data %0d beat %0d line %h tag %0d src %0d state %0d",
+               entry.cycle, entry.from_socket, entry.to_socket, entry.op, entry.data, entry.beat,
+               entry.line, entry.tag, entry.src_tag, entry.state);
+    end
+  endfunction
+
+  task automatic check_completion_bound();
+    longint worst = worst_completion();
     $display("MEASURED worst_completion %0d", worst);
+    if ($test$plusargs("line_trace")) print_trace();
     if (worst > COMPLETION_LIMIT)
       fail($sformatf(
-           "a request took %0d cycles to complete, the specification's bound is %0d",
+           "a request took %0d cycles to complete, the specification's bound is %0d (slowest at the ports: %s)",
            worst,
-           COMPLETION_LIMIT
+           COMPLETION_LIMIT,
+           slowest_request()
            ));
+  endtask
+
+  // every core stores to one line, once per home socket
+  task automatic all_cores_one_line();
+    u_env.all_clusters_knob(KNOB_LATENCY_LIMIT, 0);
+    u_env.start_system();
+    u_env.start_log();
+    for (int home = 0; home < SOCKETS; home++) one_line_burst(home_line(home, 800), 0, 1'b0);
+    check_completion_bound();
     u_env.finish_test();
   endtask
 
   // one socket reads while the three others mostly write, all on one line
   task automatic one_line_mixed();
-    longint worst;
     u_env.all_clusters_knob(KNOB_LATENCY_LIMIT, 0);
     u_env.start_system();
+    u_env.start_log();
     for (int round = 0; round < SOCKETS; round++)
       one_line_burst(home_line((round + 1) % SOCKETS, 810 + round), round, 1'b1);
-    worst = worst_completion();
-    $display("MEASURED worst_completion %0d", worst);
-    if (worst > COMPLETION_LIMIT)
-      fail($sformatf(
-           "a request took %0d cycles to complete, the specification's bound is %0d",
-           worst,
-           COMPLETION_LIMIT
-           ));
+    check_completion_bound();
     u_env.finish_test();
   endtask
 
@@ -1012,21 +1067,21 @@ module tb_four_socket
       // intra-cluster forward from M, and from E, while the home takes the line for socket 2
       "race_forward_m_vs_home": begin
         setup.push_back(u_env.race_op(0, 0, 0, CMD_STORE));
-        u_env.race_sweep(which, 1, 2000, setup, u_env.race_op(0, 0, 1, CMD_LOAD), u_env.race_op(
-                         2, 1, 0, CMD_STORE), -40, 40);
+        forward_crossing(which, 2000, setup, u_env.race_op(0, 0, 1, CMD_LOAD), u_env.race_op(
+                         2, 1, 0, CMD_STORE));
       end
       "race_forward_e_vs_home": begin
         setup.push_back(u_env.race_op(0, 0, 0, CMD_LOAD));
-        u_env.race_sweep(which, 1, 2100, setup, u_env.race_op(0, 0, 1, CMD_STORE), u_env.race_op(
-                         2, 1, 0, CMD_STORE), -40, 40);
+        forward_crossing(which, 2100, setup, u_env.race_op(0, 0, 1, CMD_STORE), u_env.race_op(
+                         2, 1, 0, CMD_STORE));
       end
 
       // intra-cluster forward from S while the home invalidates the sharing sockets
       "race_forward_s_vs_home_inv": begin
         setup.push_back(u_env.race_op(0, 0, 0, CMD_LOAD));
         setup.push_back(u_env.race_op(3, 0, 0, CMD_LOAD));
-        u_env.race_sweep(which, 1, 2200, setup, u_env.race_op(0, 0, 1, CMD_LOAD), u_env.race_op(
-                         2, 1, 0, CMD_STORE), -40, 40);
+        forward_crossing(which, 2200, setup, u_env.race_op(0, 0, 1, CMD_LOAD), u_env.race_op(
+                         2, 1, 0, CMD_STORE));
       end
 
       // cross-cluster read through the bridge while the home invalidates or asks for the line shared
@@ -1234,55 +1289,341 @@ module tb_four_socket
     return evicted;
   endfunction
 
-  // Cluster 0 of socket 0 fills one snoop filter set with twenty lines of socket 2, every other one
-  // dirty. Its cores then read the lines from each other, one per cycle, and a read of a
-  // twenty-first line, which needs a victim, is offered at each offset from 8 cycles before the
-  // first forward to 8 cycles after the last, each time on a fresh set.
-  task automatic race_sf_evict_vs_forward();
-    localparam int WAYS = `KMR_SF_WAYS;
-    line_t swept[$];
-    int sweeps = 0;
-    int evicted = 0;
-    u_env.start_system();
-    u_env.start_log();
-    for (int offset = -8; offset <= WAYS + 8; offset += 4) begin
-      line_t lines[$];
-      line_t held[$];
-      timed_op_t ops[$];
-      longint start;
-      int count;
-      lines.delete();
-      held.delete();
-      ops.delete();
-      for (int i = 0; i <= WAYS; i++) lines.push_back(sf_alias_line(2, 1, 'h140 + sweeps, i));
-      for (int i = 0; i < WAYS; i++) begin
-        held.push_back(lines[i]);
-        if (i % 2 == 0) u_env.st(0, 0, i % CORES, lines[i]);
-        else u_env.ld(0, 0, i % CORES, lines[i]);
-      end
+  // timing of the forced crossings
+  localparam int SNOOP_DELAY = 3;
+  localparam int FORCED_READ = `KMR_SF_WAYS + 4;
+  localparam int FORCED_SETS = 16;
+  localparam int EVICTION_ENTRY_LO = `KMR_LTT_REQ_ENTRIES + `KMR_LTT_SNP_ENTRIES;
+
+  // operations that prepare a fresh line, each completed before the next
+  task automatic run_setup(race_op_t setup[$], line_t line);
+    foreach (setup[index]) begin
+      u_env.race_issue(setup[index], line);
       u_env.wait_idle();
-      start = u_env.cycle_now();
-      for (int i = 0; i < WAYS; i++)
-        ops.push_back(timed(0, 0, (i + 1) % CORES, CMD_LOAD, lines[i], i));
-      ops.push_back(timed(0, 0, 4, CMD_LOAD, lines[WAYS], offset));
+    end
+  endtask
+
+  // first SnpFwd of a line that names core k of cluster c in socket s as requester, or -1
+  function automatic longint forward_sent(int s, int c, int k, line_t line);
+    foreach (port_log[index]) begin
+      port_event_t entry = port_log[index];
+      if (entry.socket == s && entry.cluster == c && entry.channel == CH_SNP &&
+          (entry.op == OP_SNP_FWD_SHARED || entry.op == OP_SNP_FWD_UNIQUE) &&
+          entry.line == line && entry.req_core == k)
+        return entry.cycle;
+    end
+    return -1;
+  endfunction
+
+  // first arrival at socket s of a snoop of the line from its home, or -1
+  function automatic longint home_snoop_arrival(int home, int s, line_t line);
+    foreach (link_log[index]) begin
+      link_event_t entry = link_log[index];
+      if (!entry.data && entry.from_socket == home && entry.to_socket == s && entry.line == line &&
+          (entry.op == LOP_SNP_SHARED || entry.op == LOP_SNP_UNIQUE || entry.op == LOP_SNP_INV))
+        return entry.cycle;
+    end
+    return -1;
+  endfunction
+
+  // snoops of a line sent to socket s strictly between two cycles
+  function automatic int snoops_between(int s, line_t line, longint opened, longint closed);
+    int count = 0;
+    foreach (port_log[index]) begin
+      port_event_t entry = port_log[index];
+      if (entry.socket == s && entry.channel == CH_SNP && entry.line == line &&
+          entry.cycle > opened && entry.cycle < closed)
+        count++;
+    end
+    return count;
+  endfunction
+
+  // cycle of the first request of core k for a line, or -1
+  function automatic longint request_sent(int s, int c, int k, line_t line);
+    foreach (port_log[index]) begin
+      port_event_t entry = port_log[index];
+      if (entry.socket == s && entry.cluster == c && entry.channel == CH_REQ && entry.core == k &&
+          entry.line == line)
+        return entry.cycle;
+    end
+    return -1;
+  endfunction
+
+  // A home snoop reaches socket 0 while a forward of its line is in flight there. With the system
+  // idle, one fresh line measures the cycles from handing the first operation to its core to its
+  // SnpFwd and on to the CompAck, and another those from handing the second to the arrival of the
+  // home's snoop at socket 0. Each offset then aims that arrival at one cycle from SPREAD cycles
+  // before the SnpFwd to SPREAD cycles after the CompAck, on a fresh line. Snoop answers take a
+  // fixed 3 cycles so that the measured cycles repeat.
+  task automatic forward_crossing(string which, int index_base, race_op_t setup[$], race_op_t first,
+                                  race_op_t second);
+    localparam int HOME = 1;
+    localparam int SPREAD = 4;
+    line_t lines[$];
+    line_t line;
+    longint start;
+    longint forward;
+    longint ack;
+    longint arrival;
+    int to_forward;
+    int window;
+    int to_snoop;
+    int crossed = 0;
+    int offsets = 0;
+    int sweeper = (first.s + 1) % SOCKETS == second.s ? (first.s + 2) % SOCKETS :
+        (first.s + 1) % SOCKETS;
+
+    u_env.all_clusters_knob(KNOB_SNOOP_DELAY_MIN, SNOOP_DELAY);
+    u_env.all_clusters_knob(KNOB_SNOOP_DELAY_MAX, SNOOP_DELAY);
+    u_env.start_log();
+
+    // each operation alone
+    line = home_line(HOME, index_base);
+    lines.push_back(line);
+    run_setup(setup, line);
+    port_log.delete();
+    link_log.delete();
+    start = u_env.cycle_now();
+    u_env.race_issue(first, line);
+    u_env.wait_idle();
+    forward = forward_sent(first.s, first.c, first.k, line);
+    ack = forward < 0 ? -1 : compack_after(first.s, first.c, first.k, line, forward);
+    if (forward < 0 || ack < 0)
+      fail($sformatf("race %s: the first operation alone was not served by a forward", which));
+    to_forward = int'(forward - start);
+    window = int'(ack - forward);
+
+    line = home_line(HOME, index_base + 1);
+    lines.push_back(line);
+    run_setup(setup, line);
+    port_log.delete();
+    link_log.delete();
+    start = u_env.cycle_now();
+    u_env.race_issue(second, line);
+    u_env.wait_idle();
+    arrival = home_snoop_arrival(HOME, first.s, line);
+    if (arrival < 0)
+      fail($sformatf(
+           "race %s: the second operation alone sent no home snoop to socket %0d", which, first.s));
+    to_snoop = int'(arrival - start);
+    $display(
+        "RACE %s: SnpFwd %0d cycles after the first operation and CompAck %0d cycles later, home snoop at socket %0d %0d cycles after the second",
+        which, to_forward, window, first.s, to_snoop);
+
+    for (int at = -SPREAD; at <= window + SPREAD; at++) begin
+      timed_op_t ops[$];
+      bit hit;
+      int early;
+      line = home_line(HOME, index_base + 2 + offsets);
+      lines.push_back(line);
+      run_setup(setup, line);
+      port_log.delete();
+      link_log.delete();
+      ops.push_back(timed(first.s, first.c, first.k, first.kind, line, 0));
+      ops.push_back(timed(
+                    second.s, second.c, second.k, second.kind, line, to_forward + at - to_snoop));
       issue_timed(ops);
       u_env.wait_idle();
-      count = check_evictions_avoid_forwards(0, 0, held, start,
-                                             $sformatf("offset %0d", offset));
-      $display("RACE race_sf_evict_vs_forward offset %0d: %0d lines back-invalidated", offset,
-               count);
-      u_env.check_inclusion($sformatf("after the eviction at offset %0d", offset));
-      if (count == 0)
-        fail($sformatf(
-             "offset %0d: a read into a full snoop filter set back-invalidated none of its lines",
-             offset
-             ));
-      evicted += count;
-      foreach (lines[i]) swept.push_back(lines[i]);
-      sweeps++;
+      u_env.check_inclusion($sformatf("after race %s with the home snoop aimed at %0d", which, at));
+
+      forward = forward_sent(first.s, first.c, first.k, line);
+      ack = forward < 0 ? -1 : compack_after(first.s, first.c, first.k, line, forward);
+      arrival = home_snoop_arrival(HOME, first.s, line);
+      hit = forward >= 0 && ack >= 0 && arrival >= forward && arrival <= ack;
+      if (forward < 0)
+        $display("RACE %s aimed at %0d: no forward, the home snoop arrived first", which, at);
+      else
+        $display(
+            "RACE %s aimed at %0d: home snoop %0d cycles after the SnpFwd, CompAck after %0d%s",
+            which,
+            at,
+            arrival - forward,
+            ack - forward,
+            hit ? ", crossed" : ""
+        );
+
+      // the snoop waits for the CompAck of the forward
+      if (hit) begin
+        crossed++;
+        early = snoops_between(first.s, line, forward, ack);
+        if (early != 0)
+          fail($sformatf(
+               "race %s aimed at %0d: %0d snoops of line %h reached socket %0d between the SnpFwd at %0d and the CompAck at %0d",
+               which,
+               at,
+               early,
+               line,
+               first.s,
+               forward,
+               ack
+               ));
+      end
+      offsets++;
     end
-    $display("RACE race_sf_evict_vs_forward: %0d sweeps, %0d lines back-invalidated", sweeps,
-             evicted);
+    $display("RACE %s: %0d offsets, the home snoop arrived during the forward in %0d", which,
+             offsets, crossed);
+    if (crossed == 0)
+      fail($sformatf(
+           "race %s never brought the home snoop into socket %0d during the forward", which, first.s
+           ));
+    u_env.check_inclusion({"after race ", which});
+    u_env.coherence_sweep(lines, sweeper, 3, 7);
+  endtask
+
+  // One snoop filter set of cluster 0 in socket 0 is filled with lines of home 2 in slice 1. Core 0
+  // holds the first line alone, in M when dirty and otherwise in E, and every other line is shared
+  // with socket 3, so that an upgrade of it by cluster 0 escalates.
+  task automatic fill_forced_set(line_t lines[$], bit dirty);
+    if (dirty) u_env.st(0, 0, 0, lines[0]);
+    else u_env.ld(0, 0, 0, lines[0]);
+    for (int i = 1; i < `KMR_SF_WAYS; i++) u_env.ld(0, 0, i % CORES, lines[i]);
+    u_env.wait_idle();
+    for (int i = 1; i < `KMR_SF_WAYS; i++) u_env.ld(3, i % CLUSTERS, i % CORES, lines[i]);
+    u_env.wait_idle();
+  endtask
+
+  // Cluster 0 upgrades every shared line of the set, one per cycle from cycle 0, and each upgrade
+  // keeps its way busy for a round trip to the home. A read of a new line of the set at FORCED_READ
+  // then has only the first line's way to take, so its back-invalidation starts at a known cycle.
+  function automatic void forced_victim_ops(line_t lines[$], bit with_read,
+                                            output timed_op_t ops[$]);
+    ops.delete();
+    for (int i = 1; i < `KMR_SF_WAYS; i++) begin
+      ops.push_back(timed(0, 0, i % CORES, CMD_STORE, lines[i], i - 1));
+    end
+    if (with_read) ops.push_back(timed(0, 0, 7, CMD_LOAD, lines[`KMR_SF_WAYS], FORCED_READ));
+  endfunction
+
+  function automatic void forced_set_lines(int set, output line_t lines[$]);
+    lines.delete();
+    for (int i = 0; i <= `KMR_SF_WAYS; i++) lines.push_back(sf_alias_line(2, 1, set, i));
+  endfunction
+
+  // The back-invalidation of a line by an eviction of cluster c in socket s: the cycle of its SnpInv
+  // and that of the answer, or -1. Eviction entries follow the request and snoop entries of the
+  // LTT in the snoop id.
+  function automatic void back_invalidation(int s, int c, line_t line, output longint sent,
+                                            output longint answered);
+    sent = -1;
+    answered = -1;
+    foreach (port_log[index]) begin
+      port_event_t entry = port_log[index];
+      if (entry.socket != s || entry.cluster != c || entry.channel != CH_SNP ||
+          entry.op != OP_SNP_INV || entry.line != line || entry.id % 128 < EVICTION_ENTRY_LO)
+        continue;
+      sent = entry.cycle;
+      foreach (port_log[other]) begin
+        port_event_t answer = port_log[other];
+        if (answer.socket == s && answer.cluster == c && answer.channel == CH_RSPU &&
+            answer.core == entry.core && answer.id == entry.id && answer.cycle >= entry.cycle &&
+            answer.op != OP_COMP_ACK && answer.op != OP_WB_DATA) begin
+          answered = answer.cycle;
+          break;
+        end
+      end
+      return;
+    end
+  endfunction
+
+  // Calibration on a fresh forced set: cycles from the start of the upgrades to the SnpInv of the
+  // first line, the length of its back-invalidation at the port, and the cycles from handing the read
+  // to its core to its REQ transfer.
+  task automatic calibrate_forced_set(string which, int set, output int to_inv, output int window,
+                                      output int to_request);
+    line_t lines[$];
+    timed_op_t ops[$];
+    longint start;
+    longint sent;
+    longint answered;
+    longint request;
+    forced_set_lines(set, lines);
+    fill_forced_set(lines, 1'b1);
+    port_log.delete();
+    link_log.delete();
+    forced_victim_ops(lines, 1'b1, ops);
+    start = u_env.cycle_now();
+    issue_timed(ops);
+    u_env.wait_idle();
+    back_invalidation(0, 0, lines[0], sent, answered);
+    request = request_sent(0, 0, 7, lines[`KMR_SF_WAYS]);
+    if (sent < 0 || answered < 0 || request < 0)
+      fail($sformatf(
+           "race %s: the read of a new line into a set with one idle way did not back-invalidate that way's line %h",
+           which,
+           lines[0]
+           ));
+    to_inv = int'(sent - start);
+    window = int'(answered - sent);
+    to_request = int'(request - start) - FORCED_READ;
+    $display(
+        "RACE %s: SnpInv of the forced victim %0d cycles after the first upgrade, answered %0d cycles later, REQ %0d cycles after an operation is handed to a core",
+        which, to_inv, window, to_request);
+  endtask
+
+  // A read of the forced victim reaches the REQ channel at each cycle from SPREAD before its SnpInv
+  // to SPREAD after the answer, on a fresh set each time, with the victim dirty and clean in turn.
+  // A read that arrives during the back-invalidation must wait for it and then find the line gone,
+  // so no forward may serve it.
+  task automatic race_sf_evict_vs_forward();
+    localparam int SPREAD = 4;
+    localparam int SET_BASE = 'h140;
+    line_t swept[$];
+    int sets = 1;
+    int to_inv;
+    int window;
+    int to_request;
+    int crossed = 0;
+    u_env.all_clusters_knob(KNOB_SNOOP_DELAY_MIN, SNOOP_DELAY);
+    u_env.all_clusters_knob(KNOB_SNOOP_DELAY_MAX, SNOOP_DELAY);
+    u_env.start_system();
+    u_env.start_log();
+    calibrate_forced_set("race_sf_evict_vs_forward", SET_BASE, to_inv, window, to_request);
+
+    for (int at = -SPREAD; at <= window + SPREAD && sets < FORCED_SETS; at++) begin
+      line_t lines[$];
+      timed_op_t ops[$];
+      longint sent;
+      longint answered;
+      longint request;
+      longint forward;
+      bit hit;
+      forced_set_lines(SET_BASE + sets, lines);
+      fill_forced_set(lines, sets % 2 == 1);
+      port_log.delete();
+      link_log.delete();
+      forced_victim_ops(lines, 1'b1, ops);
+      ops.push_back(timed(0, 0, 4, CMD_LOAD, lines[0], to_inv + at - to_request));
+      issue_timed(ops);
+      u_env.wait_idle();
+      u_env.check_inclusion($sformatf("after the eviction with the read aimed at %0d", at));
+      void'(check_evictions_avoid_forwards(0, 0, lines, 0, $sformatf("read aimed at %0d", at)));
+
+      back_invalidation(0, 0, lines[0], sent, answered);
+      request = request_sent(0, 0, 4, lines[0]);
+      forward = forward_sent(0, 0, 4, lines[0]);
+      hit = sent >= 0 && answered >= 0 && request >= sent && request <= answered;
+      $display(
+          "RACE race_sf_evict_vs_forward aimed at %0d: REQ at %0d, SnpInv at %0d, answer at %0d, SnpFwd at %0d%s",
+          at, request, sent, answered, forward, hit ? ", crossed" : "");
+      if (hit) begin
+        crossed++;
+        if (forward >= 0)
+          fail($sformatf(
+               "read aimed at %0d: core 0.0.4 read line %h during its back-invalidation (REQ at %0d, SnpInv at %0d) and was served by a forward at %0d",
+               at,
+               lines[0],
+               request,
+               sent,
+               forward
+               ));
+      end
+      foreach (lines[i]) swept.push_back(lines[i]);
+      sets++;
+    end
+    $display(
+        "RACE race_sf_evict_vs_forward: %0d sets, the read arrived during the back-invalidation in %0d",
+        sets - 1, crossed);
+    if (crossed == 0) fail("no read of a line arrived during its back-invalidation");
     u_env.check_inclusion("after the eviction sweeps");
     u_env.coherence_sweep(swept, 3, 3, 7);
     if (u_races.hits_of(RACE_SF_EVICT) == 0)
@@ -1290,34 +1631,105 @@ module tb_four_socket
     u_env.finish_test();
   endtask
 
-  // The same crossing with a home snoop: cluster 0 of socket 0 holds twenty dirty lines of socket 2
-  // in one set, a read of a twenty-first line needs a victim, and a core of socket 3 stores to every
-  // line, one every two cycles, starting at each offset from -8 to 16 cycles of the read.
+  // A store of socket 3 to the forced victim, whose home snoop reaches socket 0 at each cycle from
+  // SPREAD before the SnpInv of its back-invalidation to SPREAD after the answer. The cycles from the
+  // store to that arrival are measured once on an idle line and once on a forced set without the
+  // read, with the store aimed by the idle figure.
   task automatic race_home_snoop_vs_sf_evict();
-    localparam int WAYS = `KMR_SF_WAYS;
+    localparam int SPREAD = 4;
+    localparam int SET_BASE = 'h1c0;
     line_t swept[$];
-    int sweeps = 0;
+    line_t lines[$];
+    timed_op_t ops[$];
+    line_t idle_line = spread_line(2, 1, 3000);
+    longint start;
+    longint arrival;
+    int sets = 1;
+    int to_inv;
+    int window;
+    int to_request;
+    int to_snoop;
+    int crossed = 0;
+    u_env.all_clusters_knob(KNOB_SNOOP_DELAY_MIN, SNOOP_DELAY);
+    u_env.all_clusters_knob(KNOB_SNOOP_DELAY_MAX, SNOOP_DELAY);
     u_env.start_system();
     u_env.start_log();
-    for (int offset = -8; offset <= 16; offset += 4) begin
-      line_t lines[$];
-      timed_op_t ops[$];
-      lines.delete();
-      ops.delete();
-      for (int i = 0; i <= WAYS; i++) lines.push_back(sf_alias_line(2, 1, 'h1c0 + sweeps, i));
-      for (int i = 0; i < WAYS; i++) u_env.st(0, 0, i % CORES, lines[i]);
-      u_env.wait_idle();
-      ops.push_back(timed(0, 0, 0, CMD_LOAD, lines[WAYS], 0));
-      for (int i = 0; i < WAYS; i++)
-        ops.push_back(timed(3, i % CLUSTERS, i % CORES, CMD_STORE, lines[i], offset + 2 * i));
+    calibrate_forced_set("race_home_snoop_vs_sf_evict", SET_BASE, to_inv, window, to_request);
+
+    // store to home snoop at socket 0, idle and beside the upgrades
+    u_env.st(0, 1, 0, idle_line);
+    u_env.wait_idle();
+    port_log.delete();
+    link_log.delete();
+    start = u_env.cycle_now();
+    u_env.st(3, 1, 0, idle_line);
+    u_env.wait_idle();
+    arrival = home_snoop_arrival(2, 0, idle_line);
+    if (arrival < 0)
+      fail("a store of socket 3 to a line that socket 0 held in M sent no home snoop");
+    to_snoop = int'(arrival - start);
+    swept.push_back(idle_line);
+    forced_set_lines(SET_BASE + sets, lines);
+    fill_forced_set(lines, 1'b1);
+    port_log.delete();
+    link_log.delete();
+    forced_victim_ops(lines, 1'b0, ops);
+    ops.push_back(timed(3, 1, 0, CMD_STORE, lines[0], to_inv - to_snoop));
+    start = u_env.cycle_now();
+    issue_timed(ops);
+    u_env.wait_idle();
+    arrival = home_snoop_arrival(2, 0, lines[0]);
+    if (arrival < 0) fail("a store of socket 3 to the forced line sent no home snoop");
+    $display(
+        "RACE race_home_snoop_vs_sf_evict: home snoop at socket 0 %0d cycles after the store when idle, %0d beside the upgrades",
+        to_snoop, arrival - start - (to_inv > to_snoop ? to_inv - to_snoop : 0));
+    to_snoop = int'(arrival - start) - (to_inv > to_snoop ? to_inv - to_snoop : 0);
+    foreach (lines[i]) swept.push_back(lines[i]);
+    sets++;
+
+    for (int at = -SPREAD; at <= window + SPREAD && sets < FORCED_SETS; at++) begin
+      longint sent;
+      longint answered;
+      bit hit;
+      int early;
+      forced_set_lines(SET_BASE + sets, lines);
+      fill_forced_set(lines, sets % 2 == 0);
+      port_log.delete();
+      link_log.delete();
+      forced_victim_ops(lines, 1'b1, ops);
+      ops.push_back(timed(3, 1, 0, CMD_STORE, lines[0], to_inv + at - to_snoop));
       issue_timed(ops);
       u_env.wait_idle();
-      for (int i = 0; i < WAYS; i++)
-        u_env.expect_only(3, i % CLUSTERS, i % CORES, lines[i], $sformatf("offset %0d", offset));
-      u_env.check_inclusion($sformatf("after the crossing at offset %0d", offset));
+      u_env.expect_only(3, 1, 0, lines[0], $sformatf("home snoop aimed at %0d", at));
+      u_env.check_inclusion($sformatf("after the crossing aimed at %0d", at));
+
+      // the snoop waits for the back-invalidation
+      back_invalidation(0, 0, lines[0], sent, answered);
+      arrival = home_snoop_arrival(2, 0, lines[0]);
+      hit = sent >= 0 && answered >= 0 && arrival >= sent && arrival <= answered;
+      $display(
+          "RACE race_home_snoop_vs_sf_evict aimed at %0d: home snoop at %0d, SnpInv at %0d, answer at %0d%s",
+          at, arrival, sent, answered, hit ? ", crossed" : "");
+      if (hit) begin
+        crossed++;
+        early = snoops_between(0, lines[0], sent, answered);
+        if (early != 0)
+          fail($sformatf(
+               "home snoop aimed at %0d: %0d more snoops of line %h reached socket 0 during its back-invalidation (%0d to %0d)",
+               at,
+               early,
+               lines[0],
+               sent,
+               answered
+               ));
+      end
       foreach (lines[i]) swept.push_back(lines[i]);
-      sweeps++;
+      sets++;
     end
+    $display(
+        "RACE race_home_snoop_vs_sf_evict: %0d sets, the home snoop arrived during the back-invalidation in %0d",
+        sets - 2, crossed);
+    if (crossed == 0) fail("no home snoop arrived during the back-invalidation of its line");
     u_env.check_inclusion("after the eviction sweeps");
     u_env.coherence_sweep(swept, 1, 3, 7);
     if (u_races.hits_of(RACE_SF_EVICT) == 0)

@@ -870,13 +870,48 @@ module tb_two_socket
     u_env.finish_test();
   endtask
 
+  // every error fill is poisoned, grants nothing and is for a line of the lost socket
+  function automatic void expect_errors_lost_only(string what);
+    foreach (port_log[index]) begin
+      port_event_t entry = port_log[index];
+      if (entry.channel != CH_DATD || !entry.error) continue;
+      if (!entry.poison || entry.state != CORE_I)
+        fail($sformatf(
+             "%s: error fill beat to core %0d.%0d.%0d for line %h at cycle %0d has poison %0d and state %s",
+             what,
+             entry.socket,
+             entry.cluster,
+             entry.core,
+             entry.line,
+             entry.cycle,
+             entry.poison,
+             state_name(
+                 entry.state
+             )
+             ));
+      if (home_of(entry.line) == entry.socket)
+        fail($sformatf(
+             "%s: core %0d.%0d.%0d got an error fill for line %h of its own home at cycle %0d",
+             what,
+             entry.socket,
+             entry.cluster,
+             entry.core,
+             entry.line,
+             entry.cycle
+             ));
+    end
+  endfunction
+
   // The PHY end of socket 1 never trains, so neither link of the pair completes initialization.
-  // Both bridges contain the link after the initialization limit, fail every read bound for the
-  // other socket with an error fill and serve their own home lines once the home opens.
+  // Both bridges contain the link after the initialization limit, log it as a link gone down, fail
+  // every read bound for the other socket with an error fill, serve their own home lines once the
+  // home opens and clean the lost socket out of their directories after HOLD.
   task automatic link_init_limit();
     localparam longint INIT_LIMIT = 65536;
-    localparam longint EARLY = INIT_LIMIT - 4000;
+    localparam longint EARLY = INIT_LIMIT - 256;
     localparam longint LATE = INIT_LIMIT + 2000;
+    localparam longint HOLD_CYCLES = 8 * 4096;
+    localparam longint AT_ONCE = 4000;
     line_t remote[2][$];
     line_t own[2][$];
     int link[2];
@@ -925,8 +960,8 @@ module tb_two_socket
       end
 
     // nothing is contained or served before the limit
-    while (u_env.cycle_now() < (sweep_end[0] > sweep_end[1] ? sweep_end[0] : sweep_end[1]) + EARLY)
-      u_env.step(64);
+    while (u_env.cycle_now() < (sweep_end[0] < sweep_end[1] ? sweep_end[0] : sweep_end[1]) + EARLY)
+      u_env.step(16);
     for (int s = 0; s < 2; s++) begin
       u_env.apb_read(s, REG_STATUS, data);
       if (data[STATUS_LINK_UP+link[s]])
@@ -964,7 +999,7 @@ module tb_two_socket
           32'(1 << link[s]) << STATUS_LINK_DOWN | 32'(1 << link[s]) << STATUS_LINK_UP,
           "STATUS LINK_DOWN");
       u_env.log_count(s, ERR_CONTAIN, count);
-      if (count < 1) fail($sformatf("socket %0d logged no containment", s));
+      if (count != 1) fail($sformatf("socket %0d logged %0d containments, expected 1", s, count));
       u_env.log_info(s, ERR_CONTAIN, info);
       if (info[INFO_DETAIL_LO+:2] != 1 || info[INFO_LINK_LO+:2] != 2'(link[s]))
         fail($sformatf(
@@ -977,13 +1012,21 @@ module tb_two_socket
                             "IRQ_STATUS CONTAIN");
       u_env.step(2);
       if (!socket_status[s].irq) fail($sformatf("socket %0d irq is low after the containment", s));
+
+      // the containment is logged as a link gone down
       u_env.log_count(s, ERR_LINK_DOWN, count);
+      if (count != 1)
+        fail($sformatf("socket %0d logged %0d LINK_DOWN errors, expected 1", s, count));
+      u_env.log_info(s, ERR_LINK_DOWN, info);
+      if (info[INFO_LINK_LO+:2] != 2'(link[s]))
+        fail($sformatf("socket %0d LINK_DOWN log info %h, expected LINK %0d", s, info, link[s]));
+      u_env.expect_register(s, REG_IRQ_STATUS, 32'(1 << ERR_LINK_DOWN), 32'(1 << ERR_LINK_DOWN),
+                            "IRQ_STATUS LINK_DOWN");
       u_env.note($sformatf(
-                 "socket %0d link %0d contained about %0d cycles after the sweep, LINK_DOWN count %0d",
+                 "socket %0d link %0d contained about %0d cycles after the sweep",
                  s,
                  link[s],
-                 contained_at[s] - sweep_end[s],
-                 count
+                 contained_at[s] - sweep_end[s]
                  ));
     end
     u_env.wait_register(0, REG_STATUS, 32'h2, 32'h2, 40000, "home open after the containment");
@@ -1007,7 +1050,20 @@ module tb_two_socket
                ));
         u_env.expect_state(s, i, 0, remote[s][i], CORE_I, "error fill");
         expect_fill(s, i, 1, own[s][i], CORE_E, "own home line after the containment");
+        if (first_port(s, i, CH_DATD, 0, remote[s][i], 0) > contained_at[s] + AT_ONCE)
+          fail($sformatf(
+               "the error fill of line %h to core %0d.%0d.0 came at cycle %0d, more than %0d cycles after the containment was seen at cycle %0d",
+               remote[s][i],
+               s,
+               i,
+               first_port(
+                   s, i, CH_DATD, 0, remote[s][i], 0
+               ),
+               AT_ONCE,
+               contained_at[s]
+               ));
       end
+    expect_errors_lost_only("requests made before the containment");
 
     // later requests for lines of the lost home fail at once
     u_env.start_log();
@@ -1036,6 +1092,14 @@ module tb_two_socket
              poisoned
              ));
     end
+    expect_errors_lost_only("requests made after the containment");
+
+    // the home removes the lost socket from its directory once HOLD has passed
+    for (int s = 0; s < 2; s++)
+      u_env.wait_register(s, REG_STATUS, 32'(1 << link[s]) << STATUS_CLEANUP_DONE,
+                          32'(1 << link[s]) << STATUS_CLEANUP_DONE,
+                          contained_at[s] + HOLD_CYCLES + 80000 - u_env.cycle_now(),
+                          "home cleanup of the lost socket");
     u_env.finish_test();
   endtask
 

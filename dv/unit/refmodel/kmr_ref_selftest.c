@@ -422,6 +422,42 @@ static int legal_lost_link(void) {
   return 0;
 }
 
+/* The home granted socket 0 the line, and the link went down before the Data arrived. */
+static int legal_grant_lost_in_link(void) {
+  long long line = HOME1_LINE;
+  uint32_t junk[KMR_REF_LINE_WORDS];
+  memset(junk, 0x3c, sizeof junk);
+  OK(kmr_ref_request(0, 0, 0, line));
+  OK(kmr_ref_lose_link(0, 1));
+  OK(kmr_ref_fill(0, 0, 0, line, KMR_REF_I, junk, 1, 1));
+  OK(kmr_ref_fill(1, 2, 0, line, KMR_REF_I, junk, 1, 1));
+  OK(kmr_ref_mem_write(1, line, junk, 1));
+  OK(kmr_ref_final());
+  return 0;
+}
+
+/* A request of socket 0 to a home that it still reaches, or sent after the loss, is no poison
+   source. */
+static int error_fill_from_live_home(void) {
+  long long line = HOME2_LINE;
+  uint32_t junk[KMR_REF_LINE_WORDS];
+  memset(junk, 0x3c, sizeof junk);
+  OK(kmr_ref_request(0, 0, 0, line));
+  OK(kmr_ref_lose_link(0, 1));
+  EXPECT(kmr_ref_fill(1, 2, 0, line, KMR_REF_I, junk, 1, 1), KMR_REF_ERR_POISON);
+  return 0;
+}
+
+static int error_fill_after_request_past_loss(void) {
+  long long line = HOME1_LINE;
+  uint32_t junk[KMR_REF_LINE_WORDS];
+  memset(junk, 0x3c, sizeof junk);
+  OK(kmr_ref_lose_link(0, 1));
+  OK(kmr_ref_request(0, 0, 0, line));
+  EXPECT(kmr_ref_fill(1, 2, 0, line, KMR_REF_I, junk, 1, 1), KMR_REF_ERR_POISON);
+  return 0;
+}
+
 static int legal_reset_socket(void) {
   long long home = HOME2_LINE;
   long long other = HOME0_LINE;
@@ -587,9 +623,12 @@ static const scenario_t scenarios[] = {
     {"legal_stale_memory_read", legal_stale_memory_read},
     {"legal_lost_link", legal_lost_link},
     {"legal_reset_socket", legal_reset_socket},
+    {"legal_grant_lost_in_link", legal_grant_lost_in_link},
     {"legal_snoops_after_evict", legal_snoops_after_evict},
     {"load_after_evict", load_after_evict},
     {"data_from_evicting_core", data_from_evicting_core},
+    {"error_fill_from_live_home", error_fill_from_live_home},
+    {"error_fill_after_request_past_loss", error_fill_after_request_past_loss},
     {"fill_while_evicting", fill_while_evicting},
     {"evict_comp_without_evict", evict_comp_without_evict},
     {"evict_without_comp", evict_without_comp},
