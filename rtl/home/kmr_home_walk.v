@@ -10,7 +10,7 @@ module kmr_home_walk #(
     input [15:0] cfg_hold,
     input [`KMR_LINKS-1:0] link_down,
 
-    // scrub sets from the engine, dropped while one waits
+    // scrub sets from the engine, each one above the last
     input s_scrub_valid,
     input [`KMR_DIR_SET_W-1:0] s_scrub_set,
 
@@ -99,6 +99,7 @@ module kmr_home_walk #(
   reg offer_held_reg;
   reg offer_scrub_reg;
   reg [SET_W-1:0] scrub_set_reg;
+  reg [SET_W-1:0] scrub_backlog_reg;
 
   // the walk goes first, but a set offered and not yet taken stays offered
   wire offer_scrub = offer_held_reg ? offer_scrub_reg : ~issue_reg;
@@ -145,6 +146,7 @@ module kmr_home_walk #(
       done_reg <= {LINKS{1'b0}};
       flight_reg <= {LATENCY{1'b0}};
       scrub_valid_reg <= 1'b0;
+      scrub_backlog_reg <= {SET_W{1'b0}};
       offer_held_reg <= 1'b0;
     end else begin
       offer_held_reg <= (issue_reg | scrub_valid_reg) & ~s_walk_ready;
@@ -183,11 +185,20 @@ module kmr_home_walk #(
         issue_reg <= 1'b1;
       end
 
-      // scrub sets wait behind the clean-up walk
-      if (s_scrub_valid & ~scrub_valid_reg) begin
-        scrub_valid_reg <= 1'b1;
-      end else if (scrub_take) begin
-        scrub_valid_reg <= 1'b0;
+      // Scrub sets wait behind the clean-up walk and the lookups. The engine steps its set by one,
+      // so a set that arrives while others wait is counted and read after them, and none is lost
+      // when SCRUB is shorter than the directory's turn. The count stops once it covers every set.
+      if (~scrub_valid_reg) begin
+        scrub_valid_reg   <= s_scrub_valid;
+        scrub_backlog_reg <= {SET_W{1'b0}};
+      end else if (scrub_take & ~s_scrub_valid) begin
+        if (scrub_backlog_reg == {SET_W{1'b0}}) begin
+          scrub_valid_reg <= 1'b0;
+        end else begin
+          scrub_backlog_reg <= scrub_backlog_reg - 1'b1;
+        end
+      end else if (~scrub_take & s_scrub_valid & ~&scrub_backlog_reg) begin
+        scrub_backlog_reg <= scrub_backlog_reg + 1'b1;
       end
     end
 
@@ -198,6 +209,8 @@ module kmr_home_walk #(
     end
     if (s_scrub_valid & ~scrub_valid_reg) begin
       scrub_set_reg <= s_scrub_set;
+    end else if (scrub_take) begin
+      scrub_set_reg <= scrub_set_reg + 1'b1;
     end
     offer_scrub_reg <= offer_scrub;
     if (wait_reg & result_mine) begin

@@ -135,6 +135,9 @@ module tb_home;
   wire inject_done;
   longint count_ce = 0;
   longint count_inject = 0;
+  logic [39:0] ce_lines[$];
+  bit scrub_sweep;
+  logic [11:0] scrub_next;
 
   kmr_home u_dut (
       .clk(clk),
@@ -821,7 +824,10 @@ module tb_home;
       watch_walk();
       if (u_dut.u_table.s_victim_alloc) count_victims++;
       if (err_protocol) fail("protocol error event");
-      if (err_ce) count_ce++;
+      if (err_ce) begin
+        count_ce++;
+        ce_lines.push_back(err_line);
+      end
       if (inject_done) begin
         if (!inject_arm) fail("inject done without an arm");
         count_inject++;
@@ -931,6 +937,14 @@ module tb_home;
       end
       scrub_valid <= scrub_on && chance(2);
       scrub_set   <= 12'($urandom);
+      // the engine's scrubber at SCRUB 1 offers the next set in every cycle
+      if (scrub_sweep) begin
+        scrub_valid <= 1'b1;
+        scrub_set   <= scrub_next;
+        scrub_next  <= scrub_next + 1'b1;
+      end else begin
+        scrub_next <= '0;
+      end
     end else begin
       req_valid <= 1'b0;
       rsp_in_valid <= 1'b0;
@@ -1288,6 +1302,47 @@ module tb_home;
     drain();
   endtask
 
+  // one scrub pass over every set
+  task automatic sweep_sets();
+    @(negedge clk);
+    scrub_sweep = 1'b1;
+    repeat (4096) @(negedge clk);
+    scrub_sweep = 1'b0;
+    repeat (200) @(negedge clk);
+  endtask
+
+  // Single-bit errors placed in the entries of two lines in neighbouring sets are each found by one
+  // scrub pass at one set per cycle, logged once with their line and written back corrected, so a
+  // second pass finds nothing.
+  task automatic scrub_pass();
+    automatic logic [DATA_W-1:0] entries[2];
+    for (int l = 0; l < 2; l++) begin
+      inject_bit = 6'($urandom_range(36));
+      inject_arm = 1'b1;
+      issue_read(l, l, `KMR_LOP_RD_SHARED);
+      finish_read(l, l);
+      settle();
+      repeat (8) @(negedge clk);
+      if (count_inject != l + 1) fail($sformatf("no error was written with the entry of line %0d", l));
+    end
+    entries[0] = shadow_entry(0);
+    entries[1] = shadow_entry(1);
+    if (count_ce != 0) fail("an error was corrected before the scrub pass");
+
+    sweep_sets();
+    if (count_ce != 2) fail($sformatf("one scrub pass logged %0d DIR_CE events, expected 2", count_ce));
+    for (int l = 0; l < 2; l++)
+      if (!(lines[l] inside {ce_lines}))
+        fail($sformatf("the error in the entry of line %0d was not logged", l));
+
+    sweep_sets();
+    if (count_ce != 2) fail($sformatf("a second scrub pass logged %0d more DIR_CE events", count_ce - 2));
+    for (int l = 0; l < 2; l++)
+      if (shadow_entry(l) !== entries[l] || entries[l][`KMR_DIR_E_SHARERS] != 3'(1 << l))
+        fail($sformatf("entry of line %0d changed by the scrub passes", l));
+    drain();
+  endtask
+
   // a reset of the home and its sockets drops every copy, dirty data is lost
   function automatic void reset_models();
     for (int l = 0; l < line_count; l++) begin
@@ -1344,7 +1399,7 @@ module tb_home;
     race_read = mode == "lost_read";
     directed = mode == "lost_memory_wait" || mode == "lost_grant_sent" || mode == "lost_error_at_once"
         || mode == "lost_requester_dirty" || mode == "owner_read_shared" || mode == "owner_read_unique"
-        || mode == "sharer_read_shared" || mode == "sharer_read_unique";
+        || mode == "sharer_read_shared" || mode == "sharer_read_unique" || mode == "scrub_pass";
     silent_on = mode == "silent";
     if (directed) phases = 0;
     hot_walk = mode == "lost_hot";
@@ -1358,6 +1413,7 @@ module tb_home;
     // victim mode puts every line of the pool in two directory sets
     for (int l = 0; l < line_count; l++) begin
       dir_set = mode == "victim" || race_victim ? 12'h5A0 + (l % 2) : $urandom_range(4095);
+      if (mode == "scrub_pass" && l < 2) dir_set = 12'h2A4 + l;
       do lines[l] = make_line(dir_set); while (index_of.exists(lines[l]));
       index_of[lines[l]] = l;
       latest[l] = {16{32'(l) ^ 32'hC0DE_0000}};
@@ -1404,6 +1460,7 @@ module tb_home;
     rdata_valid = 1'b0;
     wresp_valid = 1'b0;
     scrub_valid = 1'b0;
+    scrub_sweep = 1'b0;
     repeat (5) @(posedge clk);
     rst <= 1'b0;
     // with a link down the home waits for HOLD after the sweep
@@ -1432,6 +1489,7 @@ module tb_home;
         "owner_read_unique": owner_read(`KMR_LOP_RD_UNIQUE);
         "sharer_read_shared": sharer_read(`KMR_LOP_RD_SHARED);
         "sharer_read_unique": sharer_read(`KMR_LOP_RD_UNIQUE);
+        "scrub_pass": scrub_pass();
         default: lost_error_at_once();
       endcase
       check_directory();
