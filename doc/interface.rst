@@ -1452,7 +1452,9 @@ A reset of one bridge, with its clusters, while the other sockets run is a socke
 others. The reset bridge's links send INIT, so each partner link goes down and the partner contains
 the reset socket as for a down link. The reset bridge completes its sweep. Its links never complete
 initialization, because their partners are down, and after 65,536 cycles it contains all three
-(BY_INIT). Its home tracker opens by the rule of Reset, so at the later of that containment and HOLD
+(BY_INIT). A link toward which one of its own requests has waited for TO_REQ is contained earlier by
+that timeout (BY_TIMEOUT, see Timeouts), because the wait of a request begins when it is taken, also
+while its link is not up. Its home tracker opens by the rule of Reset, so at the later of that containment and HOLD
 after the sweep, by which time every other socket has invalidated its copies of this socket's lines.
 It then serves its own home lines to its own cores from memory, and requests for lines of other
 sockets complete with error fills.

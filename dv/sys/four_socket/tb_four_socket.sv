@@ -2233,6 +2233,7 @@ module tb_four_socket
     line_t other_line = home_line((reset + 1) % SOCKETS, 1802);
     line_t other_store = home_line((reset + 2) % SOCKETS, 1803);
     bit [2:0] partner_links;
+    bit [2:0] waited_links;
     bit [31:0] data;
 
     u_env.hold_units = 8;
@@ -2275,8 +2276,14 @@ module tb_four_socket
                           32'(partner_links) << STATUS_CLEANUP_DONE, 60000,
                           "directory cleanup of the reset socket");
     end
-    u_env.wait_register(reset, REG_CONTAIN_LINK, 32'h7 << CONTAIN_BY_INIT, 32'h7 << CONTAIN_BY_INIT,
-                        80000, "links contained by initialization");
+    // The queued reads of the two other homes wait TO_REQ, which is shorter than the
+    // initialization limit, so their links are contained by that timeout first.
+    waited_links = 3'((1 << u_env.link_toward(reset, (reset + 1) % SOCKETS))
+                      | (1 << u_env.link_toward(reset, (reset + 2) % SOCKETS)));
+    u_env.wait_register(reset, REG_CONTAIN_LINK, 32'h777,
+                        (32'(waited_links) << CONTAIN_BY_TIMEOUT)
+                        | (32'(~waited_links & 3'h7) << CONTAIN_BY_INIT) | 32'h7, 80000,
+                        "links contained by the request timeout and initialization");
     u_env.wait_register(reset, REG_STATUS, 32'h2, 32'h2, 40000, "home open after the lone reset");
     u_env.wait_idle(u_env.drain_limit);
 
