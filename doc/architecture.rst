@@ -548,7 +548,9 @@ sharers, writes any dirty data to memory and frees the way, and the transaction 
 
 The head issues its directory lookup through a round-robin arbiter that also carries the release
 lookups, which lower a broadcast count. A scrub walk set waits in a register and is taken by the
-directory after at most one more lookup. The result is decided in the cycle it returns. From then on the entry holds the hit way, or the victim way
+directory after at most one more lookup. Sets that the scrubber offers while one waits are counted,
+and the sets above the one taken are read in turn until the count is zero, so a pass reads every set.
+The result is decided in the cycle it returns. From then on the entry holds the hit way, or the victim way
 of a remote read that misses, and reports it to the directory as busy until its own directory write
 is accepted. A valid victim is taken only when a reserved entry is free and no entry of the victim
 line is in the CAM. The reserved entry then heads the victim line's chain, so later requests for that
