@@ -213,7 +213,9 @@ module kmr_ltt_event #(
       upd_cluster = event_cluster;
       upd_way = event_way[event_cluster*WAY_W+:WAY_W];
       if (event_escalated) begin
-        upd_valid = 1'b1;
+        // A failed request frees only a way that no core of the cluster holds. A requester that
+        // held the line keeps it after an error completion, so its way is left as it was.
+        upd_valid = ~event_grant_err | ~|event_presence[event_cluster*CORES+:CORES];
         upd_mask  = MASK_ALL;
         if (!event_grant_err) begin
           upd_value = {

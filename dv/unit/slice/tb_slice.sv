@@ -1136,7 +1136,9 @@ module tb_slice;
   endtask
 
   // remote homes: one transaction per line at a time, in arrival order
-  task automatic home_send_data(int li, int link, logic [7:0] tag, int st);
+  bit home_fail[MAX_LINES];
+
+  task automatic home_send_data(int li, int link, logic [7:0] tag, int st, bit error);
     logic [HDR_W-1:0] hdr;
     logic [511:0] data;
     longint due;
@@ -1149,6 +1151,8 @@ module tb_slice;
       hdr[`KMR_LDAT_OP] = `KMR_LOP_DATA;
       hdr[`KMR_LDAT_STATE] = 2'(st);
       hdr[`KMR_LDAT_BEAT] = 1'(beat);
+      hdr[`KMR_LDAT_ERR] = error;
+      hdr[`KMR_LDAT_POISON] = error;
       in_dat_q.push_back('{due, 2'(link), hdr, data[beat*256+:256]});
     end
   endtask
@@ -1164,6 +1168,14 @@ module tb_slice;
     home_txn[li].link = item.link;
     if (trace) $display("%0d HOME START line %0d kind %0d op %0d socket %0d", cycle, li, item.kind,
                         item.op, socket_state[li]);
+
+    // a failed read grants nothing and leaves the home's entry as it was
+    if (item.kind == HT_READ && home_fail[li]) begin
+      home_fail[li] = 0;
+      home_send_data(li, item.link, item.src_tag, LST_I, 1'b1);
+      return;
+    end
+
     case (item.kind)
       HT_READ: begin
         // A socket whose last copy left without a socket Evict is still listed. The home drops it
@@ -1184,7 +1196,7 @@ module tb_slice;
         home_txn[li].granted = (item.op == `KMR_LOP_RD_SHARED
                                 && $urandom_range(99) < grant_s_rate) ? LST_S : LST_O;
         socket_state[li] = home_txn[li].granted;
-        home_send_data(li, item.link, item.src_tag, home_txn[li].granted);
+        home_send_data(li, item.link, item.src_tag, home_txn[li].granted, 1'b0);
       end
       HT_WB: begin
         msg = '0;
@@ -2685,6 +2697,57 @@ module tb_slice;
     expect_held("read after the rogue answer", 0, 2, li);
   endtask
 
+  // An upgrade from S escalates and its home answers with an error. The core keeps its S copy, so
+  // its cluster's snoop filter must still cover it and a later home snoop must reach it.
+  task automatic directed_upgrade_error();
+    int li;
+    int way;
+    logic [`KMR_SF_DATA_W-1:0] entry;
+    li = 1;
+    grant_s_rate = 100;
+    make_state(0, 0, li, CS);
+    make_state(0, 1, li, CS);
+    make_state(1, 0, li, CS);
+    expect_equal("sharers: socket state", socket_state[li], LST_S);
+
+    // failed upgrade
+    mark();
+    home_fail[li] = 1;
+    error_fill_expected[0][0] = 1;
+    run(0, 0, RU, li);
+    expect_equal("failed upgrade: RdUnique", count_link_req[1] - base_link_req[1], 1);
+    expect_equal("failed upgrade: error fill", error_fill_expected[0][0], 0);
+    expect_equal("failed upgrade: fill state", request[0][0].fill_state, CI);
+    expect_equal("failed upgrade: socket state", socket_state[li], LST_S);
+    expect_state("failed upgrade", 0, 1, li, CI);
+    expect_state("failed upgrade", 1, 0, li, CI);
+
+    // The testbench drops a core's copy at every error fill, but a core that fails an upgrade
+    // keeps its S copy.
+    state[0][0][li] = CS;
+
+    // snoop filter entry of the requester
+    find_way(0, li, way);
+    if (way < 0) begin
+      fail("failed upgrade: no snoop filter way holds the line");
+    end else begin
+      entry = peek_row[way*SF_ENTRY_W+:`KMR_SF_DATA_W];
+      expect_equal("failed upgrade: way state", entry[`KMR_SF_E_STATE], `KMR_SF_ST_S);
+      expect_equal("failed upgrade: presence", entry[`KMR_SF_E_PRESENCE], 1);
+    end
+
+    // a home invalidation still reaches the core
+    mark();
+    home_snoop(li, `KMR_LOP_SNP_INV);
+    expect_snoops("home SnpInv", 0, 0, 0, 0, 1);
+    expect_state("home SnpInv", 0, 0, li, CI);
+    expect_answer("home SnpInv", li, LST_I, 1, 0);
+
+    // the line is read again afterwards
+    run(0, 0, RU, li);
+    expect_fill("upgrade after the error", 0, 0, CE, 0);
+  endtask
+
   function automatic int peer_snoop_total();
     int total;
     total = 0;
@@ -3019,6 +3082,7 @@ module tb_slice;
       "evict_forward_last": directed_evict_target(1);
       "evict_snp_unique": directed_evict_target(2);
       "rogue_forward": directed_rogue_forward();
+      "upgrade_error": directed_upgrade_error();
       "random": begin
         fork
           begin
