@@ -12,10 +12,10 @@ and passes its own tests, except the tests listed in `dv/known_failures`. Four `
 coherent traffic end to end in the four-socket system testbench, with assertions on, at the shipped
 configuration (`dv/sys/four_socket_full`) and at a reduced configuration (`dv/sys/four_socket`, define
 `KMR_SMALL`), and both run in `make test`. The idle intra-cluster forward and the directed cases and
-races listed as passing below pass there. The random tests fail on one open gap: Kenmare-SCB
-Interface now says that a core gives up a line when it sends Evict and answers a later snoop of it as a
-miss, and the engine does not yet serve a read whose forward or snoop data meets such a core. The
-features and checks still missing are listed under Known issues.
+races listed as passing below pass there. A core gives up a line when it sends Evict and answers a
+later snoop of it as a miss, and the engine serves a read whose forward or snoop data meets such a
+core from the holders left or the home; every slice test passes at both sizes with it. The features
+and checks still missing are listed under Known issues.
 
 ```
              cluster 0..3 (REQ, SNP, RSP, DAT, credited)
@@ -109,8 +109,8 @@ development machine at a load of about 10 from other work:
 
 | build | conversion | compile | peak memory of one process | simulated speed |
 | --- | --- | --- | --- | --- |
-| four sockets, reduced configuration | 823 s, of which most waited for the conversion lock | 606 s | not measured on this build | not measured |
-| four sockets, shipped configuration | 661 s, of which part waited for the lock | 815 s | 3.49 GB on an earlier build of the same structure | about 50 cycles per CPU-second (random_hot64, earlier build) |
+| four sockets, reduced configuration | 338 s, including the wait for the conversion lock | 783 s | not measured on this build | about 130 cycles per CPU-second in the race tests |
+| four sockets, shipped configuration | 174 s | 977 s | 3.49 GB on an earlier build of the same structure | about 56 cycles per CPU-second in the race tests |
 
 The main initial block of a system testbench becomes one C++ function of about 25 MB, because
 Verilator inlines every task it calls, so `dv/bin/run` compiles that one file at -O0. `--threads` was
@@ -129,7 +129,7 @@ packages. It runs these targets and ends with a line `N passed, M failed`.
 | `make mutants` | the rows of `dv/mutants/mutants.tsv` for the units in `dv/mutants/enabled` |
 
 Outside CI: `make test UNITS=two_socket` runs the two-socket system testbench, `dv/testbugs/run t001`
-runs the deliberate test bug of `dv/testbugs`, `make model` runs
+and `dv/testbugs/run t002` run the deliberate test bugs of `dv/testbugs`, `make model` runs
 the Murphi models in `model/` with rumur, `make formal` runs the SymbiYosys proofs, and `make synth`
 and `make pnr` run the OpenROAD flow (see `syn/`).
 
@@ -143,25 +143,30 @@ weakness found while the units were built.
 
 | issue | reason |
 | --- | --- |
-| a four-socket system build takes 25 to 30 minutes | conversion of the shared blocks takes 4 to 5 minutes and the C++ compile 10 to 14 minutes on a loaded machine, and a test runs at about 50 simulated cycles per CPU-second, so the race sweeps take several minutes each; `--threads` was not measured |
+| a four-socket system build takes about 20 minutes | conversion of the shared blocks takes 3 to 6 minutes and the C++ compile 13 to 16 minutes at a load of about 10, and at 130 (reduced) or 56 (shipped) simulated cycles per CPU-second a race sweep takes several minutes and the shipped-size ones up to 16; `--threads` was not measured |
 | most four-socket tests fail | on the last run before this landing (`make test UNITS="four_socket four_socket_full"` on a snapshot of this landing's RTL, which differs from it only in a checker port width and two lint-only lines), 24 tests passed: intra_cluster_forward (both configurations), parked_alias_crossed, lone_reset_home_lines, the races race_cross_cluster_vs_home, race_cross_cluster_vs_home_shared, race_writeback_vs_home_read, race_writeback_vs_remote_store, race_upgrade_vs_home_inv, race_evict_vs_remote_read and race_dir_evict_vs_request, the array error tests sf_ue_broadcast and dir_ue_invalidate, stalled_core_three_homes and the ten directed cases; 28 failed and the shipped-size race_forward_m_vs_home ran past the 1,200 s wall-clock limit, each listed in `dv/known_failures` with its reason. Most failures end on a fill that carries an error, the symptom of the open Evict gap above; the others are the 4,000-cycle bound under one-line contention (all_cores_one_line at 7,113 cycles, one_line_mixed at 7,427), race sweeps that never produced their crossing at the reduced configuration, error fills with no declared poison source after a link loss or a lone reset, a replayed flit with other content after a lone reset, a message opened twice in the link ledger after a retrain, DIR_CE not logged by the scrubber, and CONTAIN_CORE missing a stalled core |
+| four-socket random_alias stops with a read that never completes | at the reduced configuration, seed 302, a ReadShared of a line of an aliasing set (socket 0 cluster 3 core 0, line 80bc640017) waits from about cycle 100 until the 4,000-cycle check fires at cycle 4,102; with `+no_evicts` another read of the same aliasing set hangs the same way (socket 3, line 80bafe0017), so the Evict rule is not the cause. Not yet analysed |
+| the 4,000-cycle bound is missed when every core stores to one line | all_cores_one_line (7,113 cycles) and one_line_mixed (7,427). The line visits the sockets in a fixed order eleven times, and each visit serves only two or three of the 32 waiting requests of the socket, each from another cluster, because the next home snoop passes the requests that wait behind the socket's escalation. Hand-offs took 98 cycles on average between sockets and 33 between clusters, with no forward inside a cluster; even one visit per socket would leave about 4,500 cycles of cross-cluster hand-offs, against the plan's 27 cycles each. Kenmare-SCB Interface does not say whether a home snoop may pass requests that wait for their socket's escalation |
+| SCRUB values below the lookup rate starve requests | the scrubber ranks above requests in the lookup pipeline, so at SCRUB 1 a scrub read is offered in every cycle and no request is looked up (seen in a probe of ce_scrubbed, where a read did not complete within 4,000 cycles); Kenmare-SCB Interface gives no lower limit for SCRUB. The directory scrub sets that the home dropped while one waited are now read in turn (home test scrub_pass), and ce_scrubbed has not run since |
+| the reduced slice test random_bcast depends on the initial values of registers | run without the `+verilator+rand+reset+2` of `dv/bin/run` (seed 19), it fails at cycle 34,297 with one exclusive and one shared holder, with and without the change for failed upgrades; with the arguments of `dv/bin/run` it passes. The register left uninitialized has not been found |
+| the slice testbench sets a core to I on every error fill | Kenmare-SCB Interface lets a core that held the line in S keep it after an error completion of its upgrade, as the cluster model of the system testbench does; the slice test upgrade_error corrects the state itself |
 | a contained core's late DAT up beats are dropped only while their operation is open | DAT up beats carry no core, so a beat that comes after its operation has ended can land in a reused entry; the engine tests contain_late_data and contain_late_wb see the drop only as beats taken without error after the line buffer was read, and containment has not run at the slice or system level |
 | the link-down walk leaves the lines that only a broadcast way's count covers | their addresses are not known, so no snoop can reach them, and a core may keep such a line of the lost home until it evicts it, as Kenmare-SCB Interface (section Link down) states |
 | the walk bound is measured only against the engine stand-in of the lookup testbench | the bound assumes that a walk entry of the engine lasts no more than about 32 cycles, so that the 16 eviction entries take an offer with each record; in the tests walk_full and walk_bcast the stand-in takes only the lowest cluster's offer, as the engine does, but the engine's own test walk has eight lines and the walk has not run at the slice or system level |
 | a ReadUnique that escalated although the socket held the line in O is fixed only from the case's walk-through | no engine test reproduces it, and the slice test random_snoop that showed it has not run on the landed engine |
 | the stale read seen once under another random order of grants was not reproduced | the engine testbench can no longer reach that order; grant rates 30, 49, 51 and 70 pass |
 | a broadcast snoop could overtake an Evict's Comp and free the count of a lost dirty line | fixed in the cluster port, which holds a snoop behind an older RSP down message to the same core (port test rsp_order), and modelled in the slice testbench |
-| the engine does not serve a read whose forward or snoop data meets a core that has sent Evict | Kenmare-SCB Interface (section Snoops and answers) now says that a core gives up a line when it sends Evict and answers a later snoop of it as a miss, and that such a read is served from the holders left or escalates; the engine still logs the miss as a protocol error and gives the read an error fill (`kmr_ltt_event.v`, the answer without HIT), so the random slice tests at both sizes, which passed before the rule changed, and the four-socket random tests are listed in `dv/known_failures`; with `+evicts=0` the slice random tests pass. The same rule leaves a gap at the home, which Kenmare-SCB Interface does not yet settle: a socket whose only holder evicted a line that a lost entry covered sends no Evict, so its next read reaches a home that still lists it as owner (slice test ue_alias_set) |
-| a read can be filled from memory while another cluster's core holds the line in M after an error lost a way between its broadcast snoop and its repeated lookup | seen in the reduced slice test random_bcast with `+evicts=0` (seed 19, cycle 15266: two exclusive holders and a stale read), not yet isolated; the likely cause is that the repeated lookup ignores a way lost after the broadcast |
+| a snoop answer from I counts as an Evict miss when the port holds an Evict of that core for any line | the port keeps one flag per core, not per line, because a line compare against every request table entry would be needed, so a core that answers from I while it has an Evict of another line outstanding is not reported as a protocol error (Kenmare-SCB Interface, section Snoops and answers). After such a miss the read repeats its lookup under the usual rules, so in a set with a broadcast way it may snoop all eight cores of a cluster again |
+| a read was once filled from memory while another cluster's core held the line in M after an error lost a way between its broadcast snoop and its repeated lookup | seen in the reduced slice test random_bcast with `+evicts=0` (seed 19, cycle 15266), not isolated; random_bcast with evicts, as listed, now passes at both sizes, so the case is not reproduced, and the likely cause, a repeated lookup that ignores a way lost after the broadcast, is not shown to be absent |
 | a request whose lookup straddles the end of a home snoop on its line may decide on a presence read taken before the snoop's writes | seen only while a cancelled WriteBack briefly stopped being local-only (engine tests hot_stall and two_lines); keeping it local-only avoids the case, but the race itself is not closed |
 | the slice testbench reaches the snoop filter macros by hierarchical name to count lost lines, and runs each test on one seed | its link side now sends requests, WriteBacks, Evicts and snoop answers of the other three sockets, but random WriteBacks from them are covered only by the 40 directed rounds of peer_wb_snoop |
-| the inclusion check of the system testbench has not been shown to fire | the deliberate test bug t001 (`dv/testbugs`, one presence-bit update dropped, applied to a copy) was run with `dv/testbugs/run t001`: four_socket_full/race_forward_m_vs_home failed on a stale fill found by the reference model at cycle 2,589, before the inclusion check ran, so the bug is caught but the inclusion check itself has not yet fired |
+| the inclusion check fires only in the two-socket test bug run | test bug t002 (`dv/testbugs`, one presence-bit update dropped, applied to a copy) fails two_socket/case_pair_second_core_shared on the inclusion check at cycle 4,343, with nothing before it; its compile was finished by hand after `dv/testbugs/run` reached the 3,600 s compile limit on a loaded machine. Test bug t001 on four_socket_full/race_forward_m_vs_home is caught by the reference model first |
 | poison from a cluster or a link is logged with line address 0 | Kenmare-SCB Interface (section Registers) asks for the line of the transaction that receives the beat, which the engine, remote tracker and home know from the line buffer's owner, but none of them yet reports it with the beat, so the event merge still has no line for these sources |
 | the slice mutant rows are not in CI | m031 to m033 name the slice test random, which fails without a mutant (see `dv/known_failures`), so none of them can count as killed. On copies built at -O0, slice tests that pass without a mutant catch all three: m031 fails every slice test at cycle 0, m032 fails remote and home_snoops on `a_home_dat` of `kmr_slice_chk`, and m033 fails rs_own and wb_read on `kmr_slice_out_chk` |
 | mutants m024 and m034 are waived as equivalent, and row m027 has left the table | m024 is proved by a SymbiYosys induction at depth 3 that assumes the engine's stream rule (formal/mutants/m024.sby), which the engine checker asserts in simulation, and m034 by Yosys equivalence of every register and output (formal/mutants/m034.ys), both on the current RTL. The line of m027 in `kmr_remote_tracker.v` is gone, because its width is now derived from the entry count (INDEX_W), so the row, its waiver and its proof were removed; the same fault on the new line was proved equivalent by hand (7,608 of 7,608 equivalence cells) |
 | `kmr_sf_lookup` misses 533 MHz by 4.5 ps at the slow corner | with the CAM compares split into `kmr_hazard_cam_match` and hierarchical synthesis, the flow's synthesis steps (run outside `make synth`, which was not rerun) gave 423,124 cells, 128 macros and -4.5 ps setup slack; every failing endpoint lies on one path from `c_set_reg` through the update queue's pending check and the issue hold to the bank select and SRAM address |
 | `kmr_engine`, `kmr_slice` and `kmr_top` have not been through `make synth` | the resource-sharing stall of `kmr_engine` came from shift decodes in every transaction table entry, now written as compares (share on the flattened engine then took 39 s), but no whole run was made |
-| several files are longer than the 600-line split guideline | `kmr_ltt.v` (1,438 lines), `kmr_ltt_entry.v` (1,144), `kmr_home_table.v` (800), `kmr_engine.v` (778), `kmr_slice.v` (774), `kmr_sf_lookup.v` (764), `kmr_home.v` (694), `kmr_engine_decide.v` (676), `kmr_dir_resolve.v` (675) and `kmr_ras.v` (612) |
+| several files are longer than the 600-line split guideline | `kmr_ltt.v` (1,458 lines), `kmr_ltt_entry.v` (1,237), `kmr_engine.v` (798), `kmr_slice.v` (787), `kmr_home.v` (668, of which the logic is the timeout tick and the error register), `kmr_remote_wb.v` (659), `kmr_home_entry.v` (641, about 190 of them ports) and `kmr_sf_lookup.v` (631, whose issue stage stays because its testbench reads it by name) |
 | a duplicate search before landing (`duplicates --change`) found repeated code | the at-most-two-bits function of `kmr_dir_resolve.v` and `kmr_sf_update_queue.v` is now the module `kmr_at_most_two`, the credit accounting of the `kmr_port_datu` and `kmr_port_rspu` checkers is the checker `kmr_port_up_chk`, and the top_ras testbench drives its register port through the APB model `kmr_apb_driver`. The RAS testbench keeps a driver of its own, because it holds PSEL between back-to-back transfers and resets the block in mid-transfer. Still repeated are the timeout counter and report block of `kmr_remote_tracker.v` and `kmr_remote_wb.v`, the line of an entry from its tag and set in `kmr_home_walk.v` and `kmr_dir_result.v`, the per-entry containment OR of `kmr_ltt_contain.v` and `kmr_home_table.v`, blocks of the same shape in the transaction table and home tracker files, the port list of kmr_top in its testbench wrapper `kmr_sys_bridge` and in the AXI and APB models, the race sweeps of `tb_four_socket.sv`, the race counter, the directed rounds of `tb_home.sv` and `tb_slice.sv`, and the four-socket tb.f files |
 | a set whose free way or near-empty entry takes a double error can broadcast until reset | such a way is within two bits of the broadcast pattern and is taken as a lost broadcast way with the count 255 |
 | an Evict for a home whose link has no REQ credit can hold the Evicts of a slice for the other homes | the engine hands Evicts to the remote side on one stream, and an Evict waits for room in its home's queue of eight messages. Reads and WriteBacks wait in queues per home that hold every remote tracker and writeback buffer entry, so no home holds them for another, but a home that takes no request for long gathers those shared entries, which the remote test req_hold avoids by limiting its traffic to the held home |
@@ -171,7 +176,7 @@ weakness found while the units were built.
 | the same-set hold spaces lookups of one set at least 7 cycles apart | lookups of a set with a pending write wait for it, which the rate test shows costs 0.026 of the cycles at random addresses |
 | `kmr_home` has 224,706 cells after synthesis | far above the 40,000 cells at which `make pnr` must use reduced sizes, which are not yet chosen |
 | the message model is checked with at most two operations in flight for two cores per cluster | races of three requests, such as two clusters and a remote socket on one line, are reached only with one core per cluster |
-| `make model` takes about 270 s for the message model on a loaded machine | close to the five-minute limit |
+| `make model` can exceed its five-minute limit on a loaded machine | the message model with the Evict miss and the read from a listed owner took 420 s wall (267 s CPU) at a load of 14 to 26 at the size that doc/model_checking.rst gives, run outside `make model` |
 | the link proof `make formal` (kmr_link_deliver) is bounded at depth 34 | it leaves out initialization, retrain, the SNP, RSP and DAT channels, backpressure and the real CRC, which the link testbench covers in simulation |
 | the link test replay_limit reaches 255 unacknowledged flits only by rewriting ACK on the wire | the link credits let a real partner leave at most 192 flits unacknowledged |
 | a request id that the cluster reuses before the slice ends its transaction is held, as the specification allows | a real duplicate of a request already at its slice cannot be detected, and the protocol error carries no address |
@@ -180,5 +185,5 @@ weakness found while the units were built.
 | no unit has completed `make pnr` | kmr_mem reached global routing with positive setup and hold slack at both corners on estimated wires, and detailed routing ran out of memory at 11.8 GB; the larger units need reduced sizes, not yet chosen |
 | the REQ and SNP receive buffers of each link are kept in flops | the RAM wrappers keep arrays of 4,096 bits or fewer in flops, unless a caller of `kmr_ram_1r1w` lowers FLOP_BITS. Each of these buffers holds 32 messages of 64 bits in eight banks of four rows, so that one flit can write five messages to one channel, and no macro is that small. The writeback buffer data (four fakeregfile_64x64 per slice) and the RSP receive buffer (five fakeregfile_64x64 per link) are on register-file macros. |
 | testbench files of the link layer are not formatted by Verible | the formatter stops on a macro token in `tb_link.sv` |
-| the two-socket system testbench is not run by `make test` or CI | it runs only when named, to keep CI short; the four-socket builds cover its tests' cases |
-| CI time is not measured on this landing | the last clean `.ci/run` (an earlier landing, without system tests) took 1,195 s; this landing adds two four-socket builds of 25 to 30 minutes each, which compile side by side, their 57 tests and the engine's three mutant rows, so CI is expected to take about an hour against the aim of half an hour; a `.ci/run` of this landing was started but had not finished when it was submitted |
+| the two-socket system testbench is not run by `make test` or CI | it runs only when named, to keep CI short. On the RTL of the previous landing 29 of its 37 tests passed; six failures were the Evict miss that this landing closes, stalled_core_contained read CONTAIN_CORE too early (a testbench fault since fixed in the shared environment, not rerun), and link_init_limit passes only past the 1,200 s limit of `dv/bin/run` (133,000 cycles in 1,278 s); all eight are listed in `dv/known_failures` and none was rerun on this landing's RTL |
+| CI takes about an hour against the aim of half an hour | the `.ci/run` of the previous landing took 3,685 s; it builds two four-socket systems and runs their tests beside the unit tests and mutants. This landing's CI time is not measured |
