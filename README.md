@@ -144,7 +144,7 @@ weakness found while the units were built.
 | issue | reason |
 | --- | --- |
 | a four-socket system build takes about 20 minutes | conversion of the shared blocks takes 3 to 6 minutes and the C++ compile 13 to 16 minutes at a load of about 10, and at 130 (reduced) or 56 (shipped) simulated cycles per CPU-second a race sweep takes several minutes and the shipped-size ones up to 16; `--threads` was not measured |
-| most four-socket tests fail | on the last run before this landing (`make test UNITS="four_socket four_socket_full"` on a snapshot of this landing's RTL, which differs from it only in a checker port width and two lint-only lines), 24 tests passed: intra_cluster_forward (both configurations), parked_alias_crossed, lone_reset_home_lines, the races race_cross_cluster_vs_home, race_cross_cluster_vs_home_shared, race_writeback_vs_home_read, race_writeback_vs_remote_store, race_upgrade_vs_home_inv, race_evict_vs_remote_read and race_dir_evict_vs_request, the array error tests sf_ue_broadcast and dir_ue_invalidate, stalled_core_three_homes and the ten directed cases; 28 failed and the shipped-size race_forward_m_vs_home ran past the 1,200 s wall-clock limit, each listed in `dv/known_failures` with its reason. Most failures end on a fill that carries an error, the symptom of the open Evict gap above; the others are the 4,000-cycle bound under one-line contention (all_cores_one_line at 7,113 cycles, one_line_mixed at 7,427), race sweeps that never produced their crossing at the reduced configuration, error fills with no declared poison source after a link loss or a lone reset, a replayed flit with other content after a lone reset, a message opened twice in the link ledger after a retrain, DIR_CE not logged by the scrubber, and CONTAIN_CORE missing a stalled core |
+| some four-socket tests fail | on a run of `make test UNITS="four_socket four_socket_full"` on this landing's RTL before the last engine change (the way of a failed upgrade), random_hot64, the link, array-error and retrain tests, stalled_core_contained, the forward races and the directed cases pass at the reduced configuration; random_alias hangs on a read of an aliasing set, the one-line tests miss the 4,000-cycle bound, lone_reset_mid_traffic expects initialization containment where the request timeout came first, and retrain_fail_shared_owned shows the failed-upgrade case fixed after that run. The tests that had not finished when this landing was submitted keep their earlier rows in `dv/known_failures` |
 | four-socket random_alias stops with a read that never completes | at the reduced configuration, seed 302, a ReadShared of a line of an aliasing set (socket 0 cluster 3 core 0, line 80bc640017) waits from about cycle 100 until the 4,000-cycle check fires at cycle 4,102; with `+no_evicts` another read of the same aliasing set hangs the same way (socket 3, line 80bafe0017), so the Evict rule is not the cause. Not yet analysed |
 | the 4,000-cycle bound is missed when every core stores to one line | all_cores_one_line (7,113 cycles) and one_line_mixed (7,427). The line visits the sockets in a fixed order eleven times, and each visit serves only two or three of the 32 waiting requests of the socket, each from another cluster, because the next home snoop passes the requests that wait behind the socket's escalation. Hand-offs took 98 cycles on average between sockets and 33 between clusters, with no forward inside a cluster; even one visit per socket would leave about 4,500 cycles of cross-cluster hand-offs, against the plan's 27 cycles each. Kenmare-SCB Interface does not say whether a home snoop may pass requests that wait for their socket's escalation |
 | SCRUB values below the lookup rate starve requests | the scrubber ranks above requests in the lookup pipeline, so at SCRUB 1 a scrub read is offered in every cycle and no request is looked up (seen in a probe of ce_scrubbed, where a read did not complete within 4,000 cycles); Kenmare-SCB Interface gives no lower limit for SCRUB. The directory scrub sets that the home dropped while one waited are now read in turn (home test scrub_pass), and ce_scrubbed has not run since |
@@ -162,7 +162,7 @@ weakness found while the units were built.
 | the slice testbench reaches the snoop filter macros by hierarchical name to count lost lines, and runs each test on one seed | its link side now sends requests, WriteBacks, Evicts and snoop answers of the other three sockets, but random WriteBacks from them are covered only by the 40 directed rounds of peer_wb_snoop |
 | the inclusion check fires only in the two-socket test bug run | test bug t002 (`dv/testbugs`, one presence-bit update dropped, applied to a copy) fails two_socket/case_pair_second_core_shared on the inclusion check at cycle 4,343, with nothing before it; its compile was finished by hand after `dv/testbugs/run` reached the 3,600 s compile limit on a loaded machine. Test bug t001 on four_socket_full/race_forward_m_vs_home is caught by the reference model first |
 | poison from a cluster or a link is logged with line address 0 | Kenmare-SCB Interface (section Registers) asks for the line of the transaction that receives the beat, which the engine, remote tracker and home know from the line buffer's owner, but none of them yet reports it with the beat, so the event merge still has no line for these sources |
-| the slice mutant rows are not in CI | m031 to m033 name the slice test random, which fails without a mutant (see `dv/known_failures`), so none of them can count as killed. On copies built at -O0, slice tests that pass without a mutant catch all three: m031 fails every slice test at cycle 0, m032 fails remote and home_snoops on `a_home_dat` of `kmr_slice_chk`, and m033 fails rs_own and wb_read on `kmr_slice_out_chk` |
+| the slice mutant rows are not in CI | m031 to m033 name the slice test random, which now passes at both sizes, but `slice` is not yet in `dv/mutants/enabled`, because each row rebuilds a whole slice and CI already takes about an hour; the rows were not run on this landing. On copies of an earlier landing built at -O0, slice tests catch all three: m031 fails every slice test at cycle 0, m032 fails remote and home_snoops on `a_home_dat` of `kmr_slice_chk`, and m033 fails rs_own and wb_read on `kmr_slice_out_chk` |
 | mutants m024 and m034 are waived as equivalent, and row m027 has left the table | m024 is proved by a SymbiYosys induction at depth 3 that assumes the engine's stream rule (formal/mutants/m024.sby), which the engine checker asserts in simulation, and m034 by Yosys equivalence of every register and output (formal/mutants/m034.ys), both on the current RTL. The line of m027 in `kmr_remote_tracker.v` is gone, because its width is now derived from the entry count (INDEX_W), so the row, its waiver and its proof were removed; the same fault on the new line was proved equivalent by hand (7,608 of 7,608 equivalence cells) |
 | `kmr_sf_lookup` misses 533 MHz by 4.5 ps at the slow corner | with the CAM compares split into `kmr_hazard_cam_match` and hierarchical synthesis, the flow's synthesis steps (run outside `make synth`, which was not rerun) gave 423,124 cells, 128 macros and -4.5 ps setup slack; every failing endpoint lies on one path from `c_set_reg` through the update queue's pending check and the issue hold to the bank select and SRAM address |
 | `kmr_engine`, `kmr_slice` and `kmr_top` have not been through `make synth` | the resource-sharing stall of `kmr_engine` came from shift decodes in every transaction table entry, now written as compares (share on the flattened engine then took 39 s), but no whole run was made |
