@@ -144,7 +144,7 @@ weakness found while the units were built.
 | issue | reason |
 | --- | --- |
 | a four-socket system build takes about 20 minutes | conversion of the shared blocks takes 3 to 6 minutes and the C++ compile 13 to 16 minutes at a load of about 10, and at 130 (reduced) or 56 (shipped) simulated cycles per CPU-second a race sweep takes several minutes and the shipped-size ones up to 16; `--threads` was not measured |
-| some four-socket tests fail | on a run of `make test UNITS="four_socket four_socket_full"` on this landing's RTL before the last engine change (the way of a failed upgrade), random_hot64, the link, array-error and retrain tests, stalled_core_contained, the forward races and the directed cases pass at the reduced configuration; random_alias hangs on a read of an aliasing set, the one-line tests miss the 4,000-cycle bound, lone_reset_mid_traffic expects initialization containment where the request timeout came first, and retrain_fail_shared_owned shows the failed-upgrade case fixed after that run. The tests that had not finished when this landing was submitted keep their earlier rows in `dv/known_failures` |
+| some four-socket tests fail | on a run of `make test UNITS="four_socket four_socket_full"` on this landing's RTL before its last two changes (the way of a failed upgrade and the directory scrub sets), 39 of the 49 reduced-size tests passed, among them random_hot64, the link, array-error and retrain tests, stalled_core_contained, the forward and eviction races, race_cross_cluster_vs_evict, random_backpressure, system_reset_mid_traffic and the directed cases, and the shipped-size intra_cluster_forward passed. Six failed, each listed in `dv/known_failures`: random_alias hangs on a read of an aliasing set, the one-line tests miss the 4,000-cycle bound, lone_reset_mid_traffic expects initialization containment where the request timeout came first, retrain_fail_shared_owned shows the failed-upgrade case fixed after that run, and ce_scrubbed ran before the scrub fix. lone_reset_socket0 to 2, race_forward_vs_evict and three shipped-size tests had not finished when this landing was submitted and keep their earlier rows |
 | four-socket random_alias stops with a read that never completes | at the reduced configuration, seed 302, a ReadShared of a line of an aliasing set (socket 0 cluster 3 core 0, line 80bc640017) waits from about cycle 100 until the 4,000-cycle check fires at cycle 4,102; with `+no_evicts` another read of the same aliasing set hangs the same way (socket 3, line 80bafe0017), so the Evict rule is not the cause. Not yet analysed |
 | the 4,000-cycle bound is missed when every core stores to one line | all_cores_one_line (7,113 cycles) and one_line_mixed (7,427). The line visits the sockets in a fixed order eleven times, and each visit serves only two or three of the 32 waiting requests of the socket, each from another cluster, because the next home snoop passes the requests that wait behind the socket's escalation. Hand-offs took 98 cycles on average between sockets and 33 between clusters, with no forward inside a cluster; even one visit per socket would leave about 4,500 cycles of cross-cluster hand-offs, against the plan's 27 cycles each. Kenmare-SCB Interface does not say whether a home snoop may pass requests that wait for their socket's escalation |
 | SCRUB values below the lookup rate starve requests | the scrubber ranks above requests in the lookup pipeline, so at SCRUB 1 a scrub read is offered in every cycle and no request is looked up (seen in a probe of ce_scrubbed, where a read did not complete within 4,000 cycles); Kenmare-SCB Interface gives no lower limit for SCRUB. The directory scrub sets that the home dropped while one waited are now read in turn (home test scrub_pass), and ce_scrubbed has not run since |
