@@ -167,7 +167,7 @@ weakness found while the units were built.
 | `kmr_sf_lookup` misses 533 MHz by 4.5 ps at the slow corner | with the CAM compares split into `kmr_hazard_cam_match` and hierarchical synthesis, the flow's synthesis steps (run outside `make synth`, which was not rerun) gave 423,124 cells, 128 macros and -4.5 ps setup slack; every failing endpoint lies on one path from `c_set_reg` through the update queue's pending check and the issue hold to the bank select and SRAM address |
 | `kmr_engine`, `kmr_slice` and `kmr_top` have not been through `make synth` | the resource-sharing stall of `kmr_engine` came from shift decodes in every transaction table entry, now written as compares (share on the flattened engine then took 39 s), but no whole run was made |
 | several files are longer than the 600-line split guideline | `kmr_ltt.v` (1,458 lines), `kmr_ltt_entry.v` (1,237), `kmr_engine.v` (798), `kmr_slice.v` (787), `kmr_home.v` (668, of which the logic is the timeout tick and the error register), `kmr_remote_wb.v` (659), `kmr_home_entry.v` (641, about 190 of them ports) and `kmr_sf_lookup.v` (631, whose issue stage stays because its testbench reads it by name) |
-| a duplicate search before landing (`duplicates --change`) found repeated code | the at-most-two-bits function of `kmr_dir_resolve.v` and `kmr_sf_update_queue.v` is now the module `kmr_at_most_two`, the credit accounting of the `kmr_port_datu` and `kmr_port_rspu` checkers is the checker `kmr_port_up_chk`, and the top_ras testbench drives its register port through the APB model `kmr_apb_driver`. The RAS testbench keeps a driver of its own, because it holds PSEL between back-to-back transfers and resets the block in mid-transfer. Still repeated are the timeout counter and report block of `kmr_remote_tracker.v` and `kmr_remote_wb.v`, the line of an entry from its tag and set in `kmr_home_walk.v` and `kmr_dir_result.v`, the per-entry containment OR of `kmr_ltt_contain.v` and `kmr_home_table.v`, blocks of the same shape in the transaction table and home tracker files, the port list of kmr_top in its testbench wrapper `kmr_sys_bridge` and in the AXI and APB models, the race sweeps of `tb_four_socket.sv`, the race counter, the directed rounds of `tb_home.sv` and `tb_slice.sv`, and the four-socket tb.f files |
+| a duplicate search before landing (`duplicates --change`) found repeated code | the at-most-two-bits function of `kmr_dir_resolve.v` and `kmr_sf_update_queue.v` is now the module `kmr_at_most_two`, the credit accounting of the `kmr_port_datu` and `kmr_port_rspu` checkers is the checker `kmr_port_up_chk`, and the top_ras testbench drives its register port through the APB model `kmr_apb_driver`. The RAS testbench keeps a driver of its own, because it holds PSEL between back-to-back transfers and resets the block in mid-transfer. Still repeated are the timeout counter and report block of `kmr_remote_tracker.v` and `kmr_remote_wb.v`, the line of an entry from its tag and set in `kmr_home_walk.v` and `kmr_dir_result.v`, the per-entry containment OR of `kmr_ltt_contain.v` and `kmr_home_table.v`, blocks of the same shape in the transaction table and home tracker files, the port list of kmr_top in its testbench wrapper `kmr_sys_bridge` and in the AXI and APB models, the race sweeps of `tb_four_socket.sv`, the race counter, the directed rounds of `tb_home.sv` and `tb_slice.sv`, and the four-socket tb.f files. The search of this landing (`duplicates --change --base fc3e85b`, 223 pairs) finds mostly the parameter and port lists that the new parts of the split files share with their parents, a same-shape block inside `kmr_sf_lookup_record.v`, and the shapes of `kmr_home_entry.v` and `kmr_ltt_entry.v` listed above |
 | a set whose free way or near-empty entry takes a double error can broadcast until reset | such a way is within two bits of the broadcast pattern and is taken as a lost broadcast way with the count 255 |
 | an Evict for a home whose link has no REQ credit can hold the Evicts of a slice for the other homes | the engine hands Evicts to the remote side on one stream, and an Evict waits for room in its home's queue of eight messages. Reads and WriteBacks wait in queues per home that hold every remote tracker and writeback buffer entry, so no home holds them for another, but a home that takes no request for long gathers those shared entries, which the remote test req_hold avoids by limiting its traffic to the held home |
 | two protocol errors of one slice unit in one cycle are counted once | the slice counts the errors of its engine, remote side and home tracker, but each reports one bit per cycle: the engine ORs a bad RSP up and a bad snoop answer, the remote side its tracker and writeback buffer, and the home its request, table and data checks |
