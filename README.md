@@ -14,7 +14,7 @@ configuration (`dv/sys/four_socket_full`) and at a reduced configuration (`dv/sy
 `KMR_SMALL`), and both run in `make test`. The idle intra-cluster forward and the directed cases and
 races listed as passing below pass there. A core gives up a line when it sends Evict and answers a
 later snoop of it as a miss, and the engine serves a read whose forward or snoop data meets such a
-core from the holders left or the home; every reduced-size slice test passes with it, and so has every shipped-size slice test run since, with random_peer_hot still listed. The features
+core from the holders left or the home; every reduced-size slice test passes with it, and the shipped-size slice tests pass except random_hot and random_peer_hot, which ran past the 600 s wall-clock limit in a -O0 build on a loaded machine and are listed. The features
 and checks still missing are listed under Known issues.
 
 ```
