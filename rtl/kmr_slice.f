@@ -46,7 +46,9 @@ rtl/home/kmr_home_walk.v
 rtl/home/kmr_home_ingress.v
 rtl/home/kmr_home.v
 rtl/remote/kmr_remote_reqq.v
+rtl/remote/kmr_remote_timeout.v
 rtl/remote/kmr_remote_tracker.v
+rtl/remote/kmr_remote_wb_job.v
 rtl/remote/kmr_remote_wb.v
 rtl/remote/kmr_remote.v
 rtl/top/kmr_link_switch_buffer.v

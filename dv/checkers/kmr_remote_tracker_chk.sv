@@ -76,8 +76,8 @@ bind kmr_remote_tracker kmr_remote_tracker_chk u_kmr_remote_tracker_chk (
     .fail_push(fail_push),
     .fail_turn_reg(fail_turn_reg),
     .failing(failing),
-    .expire(expire),
-    .waiting(waiting),
+    .expire(u_timeout.expire),
+    .waiting(u_timeout.waiting),
     .link_down(link_down),
     .m_contain_link(m_contain_link)
 );

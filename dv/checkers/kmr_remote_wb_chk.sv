@@ -102,8 +102,8 @@ bind kmr_remote_wb kmr_remote_wb_chk u_kmr_remote_wb_chk (
     .m_lost_valid(m_lost_valid),
     .m_lost_ready(m_lost_ready),
     .m_lost_line(m_lost_line),
-    .expire(expire),
-    .waiting(waiting),
-    .report_reg(report_reg),
+    .expire(u_timeout.expire),
+    .waiting(u_timeout.waiting),
+    .report_reg(u_timeout.report_reg),
     .m_timeout_valid(m_timeout_valid)
 );

@@ -102,7 +102,6 @@ module kmr_remote_tracker #(
   reg [ENTRIES-1:0] unique_reg;
   reg [TAG_W-1:0] home_tag_reg[0:ENTRIES-1];
   reg [INDEX_W-1:0] entry_of_ltt_reg[0:LTT_ENTRIES-1];
-  reg [WAIT_W-1:0] wait_count_reg[0:ENTRIES-1];
   reg error_reg;
 
   // allocation
@@ -316,66 +315,47 @@ module kmr_remote_tracker #(
   assign seen_entry = dat_push ? dat_entry : fail_entry;
   assign seen_beat  = dat_push ? dat_beat : seen0_reg[fail_entry];
 
-  // request timeout, one wait counter per entry for a home behind a link
-  reg [ENTRIES-1:0] waiting;
-  reg [ENTRIES-1:0] restart;
-  reg [ENTRIES-1:0] expired_reg;
-  reg [ENTRIES-1:0] report_reg;
-  reg [ENTRIES-1:0] expire;
-  reg [LINKS-1:0] contain_next;
-  reg [LINKS-1:0] contain_reg;
+  // request timeout of entries for a home behind a link
+  wire [ENTRIES-1:0] wait_open;
+  wire [ENTRIES*LINK_W-1:0] wait_link;
+  wire [ENTRIES-1:0] restart;
+  wire [ENTRIES-1:0] unused_report;
   wire [INDEX_W-1:0] report_entry;
-  wire wait_enable;
-
-  assign wait_enable = |s_wait_limit;
-
-  always @* begin : b_wait
-    integer entry;
-
-    contain_next = {LINKS{1'b0}};
-    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-      waiting[entry] = valid_reg[entry] & ~(seen0_reg[entry] & seen1_reg[entry])
-          & (link_reg[entry] != `KMR_LINK_LOCAL) & ~link_down[link_reg[entry]];
-      restart[entry] = (allocate & (free_entry == entry[INDEX_W-1:0]))
-          | (grant_push & (seen_entry == entry[INDEX_W-1:0]));
-      expire[entry] = waiting[entry] & ~restart[entry] & ~expired_reg[entry] & wait_enable
-          & (wait_count_reg[entry] == s_wait_limit);
-      contain_next = contain_next | ({{(LINKS - 1) {1'b0}}, expire[entry]} << link_reg[entry]);
-    end
-  end
 
   genvar slot;
   generate
     for (slot = 0; slot < ENTRIES; slot = slot + 1) begin : g_wait
-      always @(posedge clk) begin
-        if (rst | restart[slot] | ~waiting[slot]) begin
-          wait_count_reg[slot] <= {WAIT_W{1'b0}};
-        end else if (s_tick & ~expired_reg[slot]) begin
-          wait_count_reg[slot] <= wait_count_reg[slot] + 1'b1;
-        end
-      end
+      localparam [INDEX_W-1:0] SLOT = slot;
+
+      assign wait_link[slot*LINK_W+:LINK_W] = link_reg[slot];
+      assign restart[slot] = (allocate & (free_entry == SLOT)) | (grant_push & (seen_entry == SLOT));
     end
   endgenerate
 
-  assign report_entry = lowest_index(report_reg);
+  assign wait_open = valid_reg & ~(seen0_reg & seen1_reg);
 
-  always @(posedge clk) begin
-    if (rst) begin
-      expired_reg <= {ENTRIES{1'b0}};
-      report_reg  <= {ENTRIES{1'b0}};
-      contain_reg <= {LINKS{1'b0}};
-    end else begin
-      expired_reg <= (expired_reg | expire) & waiting & ~restart;
-      report_reg <= (report_reg | expire) & valid_next & ~({{(ENTRIES - 1) {1'b0}}, m_timeout_valid
-          & m_timeout_ready} << report_entry);
-      contain_reg <= contain_next;
-    end
-  end
+  kmr_remote_timeout #(
+      .ENTRIES(ENTRIES),
+      .WAIT_W (WAIT_W)
+  ) u_timeout (
+      .clk(clk),
+      .rst(rst),
+      .link_down(link_down),
+      .s_open(wait_open),
+      .s_link(wait_link),
+      .s_restart(restart),
+      .s_valid_next(valid_next),
+      .s_tick(s_tick),
+      .s_wait_limit(s_wait_limit),
+      .m_report(unused_report),
+      .m_report_index(report_entry),
+      .m_contain_link(m_contain_link),
+      .m_timeout_valid(m_timeout_valid),
+      .m_timeout_ready(m_timeout_ready)
+  );
 
-  assign m_contain_link  = contain_reg;
-  assign m_timeout_valid = |report_reg;
-  assign m_timeout_link  = link_reg[report_entry];
-  assign m_timeout_line  = line_reg[report_entry];
+  assign m_timeout_link = link_reg[report_entry];
+  assign m_timeout_line = line_reg[report_entry];
 
   // state update
   always @* begin

@@ -233,21 +233,6 @@ module kmr_remote_wb #(
   assign go_take = s_rsp_valid & s_rsp_ready;
 
   // beat sequencer, one job of one or two beats at a time
-  reg job_valid_reg;
-  reg job_valid_next;
-  reg [INDEX_W-1:0] job_entry_reg;
-  reg [INDEX_W-1:0] job_entry_next;
-  reg [LINK_W-1:0] job_link_reg;
-  reg [LINK_W-1:0] job_link_next;
-  reg [HDR_W-1:0] job_hdr_reg;
-  reg [HDR_W-1:0] job_hdr_next;
-  reg job_beat_reg;
-  reg job_beat_next;
-  reg job_single_reg;
-  reg job_single_next;
-  reg job_writeback_reg;
-  reg job_writeback_next;
-
   wire [ENTRIES-1:0] launchable;
   wire [INDEX_W-1:0] launch_entry;
   wire room;
@@ -258,64 +243,50 @@ module kmr_remote_wb #(
   wire launch_load;
   wire [COUNT_W-1:0] out_count;
   wire [COUNT_W-1:0] pending_count;
+  wire [INDEX_W-1:0] job_entry;
+  wire job_beat;
+  wire [LINK_W-1:0] job_link;
+  wire [HDR_W-1:0] issue_hdr;
+  wire job_single;
+  wire job_writeback;
 
   assign launchable = valid_reg & full_reg & go_reg & ~launched_reg & ~snooping_reg & ~entry_down;
   assign launch_entry = lowest_index(launchable);
-
   assign room = {1'b0, out_count} + {1'b0, pending_count} < OUT_SLOTS;
-  assign issue = job_valid_reg & room;
-  assign issue_last = issue & (job_single_reg | job_beat_reg);
-  assign job_free = ~job_valid_reg | issue_last;
 
   // snoop answers first, as they hold a home transaction, and a lost home's are dropped
   assign s_wbsnp_ready = ~rst & job_free & (full_reg[s_wbsnp_index] | ~valid_reg[s_wbsnp_index]);
   assign snoop_load = s_wbsnp_valid & s_wbsnp_ready & ((s_wbsnp_link == `KMR_LINK_LOCAL) | ~link_down[s_wbsnp_link]);
   assign launch_load = job_free & ~snoop_load & |launchable & ~rst;
 
-  always @* begin
-    job_valid_next = job_valid_reg & ~issue_last;
-    job_entry_next = job_entry_reg;
-    job_link_next = job_link_reg;
-    job_hdr_next = job_hdr_reg;
-    job_beat_next = job_beat_reg | issue;
-    job_single_next = job_single_reg;
-    job_writeback_next = job_writeback_reg;
-
-    if (snoop_load) begin
-      job_valid_next = 1'b1;
-      job_entry_next = s_wbsnp_index;
-      job_link_next = s_wbsnp_link;
-      job_hdr_next = {HDR_W{1'b0}};
-      job_hdr_next[`KMR_LDAT_TAG] = s_wbsnp_tag;
-      job_hdr_next[`KMR_LDAT_SRC_TAG] = s_wbsnp_src_tag;
-      job_hdr_next[`KMR_LDAT_OP] = `KMR_LOP_SNP_RESP_DATA;
-      job_hdr_next[`KMR_LDAT_STATE] = `KMR_LST_I;
-      job_beat_next = 1'b0;
-      job_single_next = 1'b0;
-      job_writeback_next = 1'b0;
-    end else if (launch_load) begin
-      job_valid_next = 1'b1;
-      job_entry_next = launch_entry;
-      job_link_next = link_reg[launch_entry];
-      job_hdr_next = {HDR_W{1'b0}};
-      job_hdr_next[`KMR_LDAT_TAG] = home_tag_reg[launch_entry];
-      job_hdr_next[`KMR_LDAT_SRC_TAG] = {slice_id, {(ENTRY_W - INDEX_W) {1'b0}}, launch_entry};
-      job_hdr_next[`KMR_LDAT_OP] = `KMR_LOP_WB_DATA;
-      job_hdr_next[`KMR_LDAT_CANCEL] = cancelled_reg[launch_entry];
-      job_beat_next = 1'b0;
-      job_single_next = cancelled_reg[launch_entry];
-      job_writeback_next = 1'b1;
-    end
-  end
+  kmr_remote_wb_job u_job (
+      .clk(clk),
+      .rst(rst),
+      .slice_id(slice_id),
+      .s_snoop_load(snoop_load),
+      .s_snoop_entry(s_wbsnp_index),
+      .s_snoop_link(s_wbsnp_link),
+      .s_snoop_tag(s_wbsnp_tag),
+      .s_snoop_src_tag(s_wbsnp_src_tag),
+      .s_launch_load(launch_load),
+      .s_launch_entry(launch_entry),
+      .s_launch_link(link_reg[launch_entry]),
+      .s_launch_tag(home_tag_reg[launch_entry]),
+      .s_launch_cancelled(cancelled_reg[launch_entry]),
+      .s_room(room),
+      .m_issue(issue),
+      .m_issue_last(issue_last),
+      .m_free(job_free),
+      .m_entry(job_entry),
+      .m_beat(job_beat),
+      .m_link(job_link),
+      .m_hdr(issue_hdr),
+      .m_single(job_single),
+      .m_writeback(job_writeback)
+  );
 
   // line buffer reads return in order, so each read pushes its header and the data joins it
   wire read_valid;
-  reg [HDR_W-1:0] issue_hdr;
-
-  always @* begin
-    issue_hdr = job_hdr_reg;
-    issue_hdr[`KMR_LDAT_BEAT] = job_beat_reg;
-  end
 
   // line data, one word per beat, with the poison bits in flops beside it
   wire [INDEX_W:0] write_address;
@@ -329,7 +300,7 @@ module kmr_remote_wb #(
   reg read_poison_reg;
 
   assign write_address = {s_wb_beat ? open_entry_reg : free_entry, s_wb_beat};
-  assign read_address  = {job_entry_reg, job_beat_reg};
+  assign read_address  = {job_entry, job_beat};
 
   kmr_ram_1r1w #(
       .DEPTH(2 * ENTRIES),
@@ -389,12 +360,12 @@ module kmr_remote_wb #(
       .s_valid(issue),
       .s_ready(unused_pending_ready),
       .s_data({
-        job_link_reg,
+        job_link,
         issue_hdr,
-        job_single_reg,
-        job_writeback_reg & issue_last,
-        ~job_writeback_reg & issue_last,
-        job_entry_reg
+        job_single,
+        job_writeback & issue_last,
+        ~job_writeback & issue_last,
+        job_entry
       }),
       .m_valid(pending_valid),
       .m_ready(read_valid),
@@ -443,65 +414,46 @@ module kmr_remote_wb #(
       .empty(unused_out_empty)
   );
 
-  // WbGo timeout, one wait counter per entry for a home behind a link
-  reg [WAIT_W-1:0] wait_count_reg[0:ENTRIES-1];
-  reg [ENTRIES-1:0] waiting;
-  reg [ENTRIES-1:0] restart;
-  reg [ENTRIES-1:0] expired_reg;
-  reg [ENTRIES-1:0] report_reg;
-  reg [ENTRIES-1:0] expire;
-  reg [LINKS-1:0] contain_next;
-  reg [LINKS-1:0] contain_reg;
+  // WbGo timeout of entries for a home behind a link
+  wire [ENTRIES-1:0] wait_open;
+  wire [ENTRIES*LINK_W-1:0] wait_link;
+  wire [ENTRIES-1:0] restart;
+  wire [ENTRIES-1:0] reporting;
   wire [INDEX_W-1:0] report_entry;
-  wire wait_enable;
-
-  assign wait_enable = |s_wait_limit;
-
-  always @* begin : b_wait
-    integer entry;
-
-    contain_next = {LINKS{1'b0}};
-    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-      waiting[entry] = valid_reg[entry] & ~go_reg[entry] & (link_reg[entry] != `KMR_LINK_LOCAL)
-          & ~link_down[link_reg[entry]];
-      restart[entry] = allocate & (free_entry == entry[INDEX_W-1:0]);
-      expire[entry] = waiting[entry] & ~restart[entry] & ~expired_reg[entry] & wait_enable
-          & (wait_count_reg[entry] == s_wait_limit);
-      contain_next = contain_next | ({{(LINKS - 1) {1'b0}}, expire[entry]} << link_reg[entry]);
-    end
-  end
 
   generate
     for (slot = 0; slot < ENTRIES; slot = slot + 1) begin : g_wait
-      always @(posedge clk) begin
-        if (rst | restart[slot] | ~waiting[slot]) begin
-          wait_count_reg[slot] <= {WAIT_W{1'b0}};
-        end else if (s_tick & ~expired_reg[slot]) begin
-          wait_count_reg[slot] <= wait_count_reg[slot] + 1'b1;
-        end
-      end
+      localparam [INDEX_W-1:0] SLOT = slot;
+
+      assign wait_link[slot*LINK_W+:LINK_W] = link_reg[slot];
+      assign restart[slot] = allocate & (free_entry == SLOT);
     end
   endgenerate
 
-  assign report_entry = lowest_index(report_reg);
+  assign wait_open = valid_reg & ~go_reg;
 
-  always @(posedge clk) begin
-    if (rst) begin
-      expired_reg <= {ENTRIES{1'b0}};
-      report_reg  <= {ENTRIES{1'b0}};
-      contain_reg <= {LINKS{1'b0}};
-    end else begin
-      expired_reg <= (expired_reg | expire) & waiting & ~restart;
-      report_reg <= (report_reg | expire) & valid_next & ~({{(ENTRIES - 1) {1'b0}}, m_timeout_valid
-          & m_timeout_ready} << report_entry);
-      contain_reg <= contain_next;
-    end
-  end
+  kmr_remote_timeout #(
+      .ENTRIES(ENTRIES),
+      .WAIT_W (WAIT_W)
+  ) u_timeout (
+      .clk(clk),
+      .rst(rst),
+      .link_down(link_down),
+      .s_open(wait_open),
+      .s_link(wait_link),
+      .s_restart(restart),
+      .s_valid_next(valid_next),
+      .s_tick(s_tick),
+      .s_wait_limit(s_wait_limit),
+      .m_report(reporting),
+      .m_report_index(report_entry),
+      .m_contain_link(m_contain_link),
+      .m_timeout_valid(m_timeout_valid),
+      .m_timeout_ready(m_timeout_ready)
+  );
 
-  assign m_contain_link  = contain_reg;
-  assign m_timeout_valid = |report_reg;
-  assign m_timeout_link  = link_reg[report_entry];
-  assign m_timeout_line  = line_reg[report_entry];
+  assign m_timeout_link = link_reg[report_entry];
+  assign m_timeout_line = line_reg[report_entry];
 
   // lines for a home behind a down link are dropped unless their data is being read, one per
   // cycle so that each can be reported as lost
@@ -514,7 +466,7 @@ module kmr_remote_wb #(
   reg [LINE_W-1:0] lost_line_reg;
 
   assign drop_candidate = valid_reg & full_reg & entry_down & ~launched_reg & ~snooping_reg
-      & ~report_reg;
+      & ~reporting;
   assign drop_entry = lowest_index(drop_candidate);
   assign intake_lost = s_wb_valid & ~s_wb_beat & wb_link_down & lost_load & ~rst;
 
@@ -606,10 +558,6 @@ module kmr_remote_wb #(
       snooping_reg <= {ENTRIES{1'b0}};
       launched_reg <= {ENTRIES{1'b0}};
       drop_reg <= 1'b0;
-      job_valid_reg <= 1'b0;
-      job_beat_reg <= 1'b0;
-      job_single_reg <= 1'b0;
-      job_writeback_reg <= 1'b0;
       error_reg <= 1'b0;
     end else begin
       valid_reg <= valid_next;
@@ -619,10 +567,6 @@ module kmr_remote_wb #(
       snooping_reg <= snooping_next;
       launched_reg <= launched_next;
       drop_reg <= drop_next;
-      job_valid_reg <= job_valid_next;
-      job_beat_reg <= job_beat_next;
-      job_single_reg <= job_single_next;
-      job_writeback_reg <= job_writeback_next;
       error_reg <= (go_take & ~go_good & ~go_dropped)
           | (snoop_load & (~valid_reg[s_wbsnp_index] | cancelled_reg[s_wbsnp_index]
           | launched_reg[s_wbsnp_index]));
@@ -631,9 +575,6 @@ module kmr_remote_wb #(
 
   // entry fields
   always @(posedge clk) begin
-    job_entry_reg <= job_entry_next;
-    job_link_reg  <= job_link_next;
-    job_hdr_reg   <= job_hdr_next;
     if (allocate) begin
       line_reg[free_entry] <= s_wb_line;
       link_reg[free_entry] <= s_wb_link;
