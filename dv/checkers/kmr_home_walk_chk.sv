@@ -18,7 +18,13 @@ module kmr_home_walk_chk #(
     input logic [`KMR_LINKS-1:0] pass_reg,
     input logic [`KMR_LINKS-1:0] done_reg,
     input logic [`KMR_LINKS-1:0] cleaning_reg,
-    input logic [`KMR_LINKS-1:0] link_down
+    input logic [`KMR_LINKS-1:0] link_down,
+    input logic scrub_offer,
+    input logic scrub_late,
+    input logic scrub_take,
+    input logic offer_scrub,
+    input logic offer_held_reg,
+    input logic s_walk_ready
 );
 
   // one set in flight at a time, and its result arrives at the fixed latency
@@ -45,6 +51,16 @@ module kmr_home_walk_chk #(
   assert property (@(posedge clk) disable iff (rst) (done_reg & ~cleaning_reg) == '0);
   a_done_kept :
   assert property (@(posedge clk) disable iff (rst) ($past(done_reg) & ~done_reg) == '0);
+
+  // a scrub set is newly offered only to an idle directory or once it is late
+  a_scrub_idle_or_late :
+  assert property (@(posedge clk) disable iff (rst)
+      scrub_offer && offer_scrub && !offer_held_reg && !s_walk_ready |-> scrub_late);
+
+  c_scrub_late :
+  cover property (@(posedge clk) disable iff (rst) scrub_take && scrub_late);
+  c_scrub_idle :
+  cover property (@(posedge clk) disable iff (rst) scrub_take && !scrub_late && !offer_held_reg);
 
   c_clean :
   cover property (@(posedge clk) disable iff (rst) allocate);
@@ -73,5 +89,11 @@ bind kmr_home_walk kmr_home_walk_chk #(
     .pass_reg(pass_reg),
     .done_reg(done_reg),
     .cleaning_reg(cleaning_reg),
-    .link_down(link_down)
+    .link_down(link_down),
+    .scrub_offer(scrub_offer),
+    .scrub_late(scrub_late),
+    .scrub_take(scrub_take),
+    .offer_scrub(offer_scrub),
+    .offer_held_reg(offer_held_reg),
+    .s_walk_ready(s_walk_ready)
 );

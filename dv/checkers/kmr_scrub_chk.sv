@@ -1,12 +1,14 @@
 module kmr_scrub_chk #(
     parameter int INDEX_W    = 12,
-    parameter int INTERVAL_W = 24
+    parameter int INTERVAL_W = 24,
+    parameter int WAIT_LIMIT = 15
 ) (
     input logic clk,
     input logic rst,
     input logic s_enable,
     input logic [INTERVAL_W-1:0] cfg_scrub_interval,
     input logic m_valid,
+    input logic m_late,
     input logic m_ready,
     input logic [INDEX_W-1:0] m_index
 );
@@ -22,46 +24,78 @@ module kmr_scrub_chk #(
   a_stopped :
   assert property (@(posedge clk) disable iff (rst)
       !m_valid && (!s_enable || cfg_scrub_interval == 0) |=> !m_valid);
-  a_interval :
-  assert property (@(posedge clk) disable iff (rst)
-      m_valid && m_ready && cfg_scrub_interval > 1 |=> !m_valid);
 
-  // with a steady interval and an idle lookup, reads are offered exactly SCRUB cycles apart
-  logic [INTERVAL_W:0] since;
+  // a read falls due in its first offered cycle, and its age counts from there
+  logic valid_q;
+  logic ready_q;
+  logic due;
+  logic started;
   logic steady;
+  logic [INTERVAL_W:0] since;
+  logic [INTERVAL_W:0] age;
+  logic [INTERVAL_W:0] taken_age;
+  logic [INTERVAL_W:0] expected_gap;
+
+  assign due = m_valid && (!valid_q || ready_q);
+  assign age = due ? '0 : since;
+  assign expected_gap = taken_age + 1 > {1'b0, cfg_scrub_interval} ? taken_age + 1
+      : {1'b0, cfg_scrub_interval};
 
   always @(posedge clk) begin
     if (rst) begin
-      since  <= '0;
+      valid_q <= 1'b0;
+      ready_q <= 1'b0;
+      started <= 1'b0;
       steady <= 1'b0;
-    end else if (m_valid && m_ready) begin
-      since  <= 1;
-      steady <= 1'b1;
+      since <= '0;
+      taken_age <= '0;
     end else begin
-      if (!since[INTERVAL_W]) since <= since + 1'b1;
-      steady <= steady && s_enable && $stable(cfg_scrub_interval);
+      valid_q <= m_valid;
+      ready_q <= m_ready;
+      if (due) begin
+        started <= 1'b1;
+        steady  <= s_enable;
+        since   <= 1;
+      end else begin
+        if (!since[INTERVAL_W]) since <= since + 1'b1;
+        steady <= steady && s_enable && $stable(cfg_scrub_interval);
+      end
+      if (m_valid && m_ready) taken_age <= age;
     end
   end
 
+  // With a steady interval, the next read falls due SCRUB cycles after the last one fell due, or
+  // in the cycle after it was taken if it waited longer than that.
   a_period :
   assert property (@(posedge clk) disable iff (rst)
-      $rose(m_valid) && steady && s_enable && $stable(cfg_scrub_interval) && cfg_scrub_interval > 1
-      |-> since == {1'b0, cfg_scrub_interval});
+      due && started && steady && s_enable && $stable(cfg_scrub_interval) && cfg_scrub_interval != 0
+      |-> since == expected_gap);
+
+  // a read is late once it has waited the limit
+  a_late :
+  assert property (@(posedge clk) disable iff (rst) m_late == (m_valid && age >= WAIT_LIMIT));
 
   c_step :
   cover property (@(posedge clk) disable iff (rst) m_valid && m_ready);
+  c_late_taken :
+  cover property (@(posedge clk) disable iff (rst) m_late && m_ready);
+  c_overdue :
+  cover property (@(posedge clk) disable iff (rst)
+      m_valid && m_ready && cfg_scrub_interval > 1 ##1 m_valid);
 
 endmodule
 
 bind kmr_scrub kmr_scrub_chk #(
     .INDEX_W   (INDEX_W),
-    .INTERVAL_W(INTERVAL_W)
+    .INTERVAL_W(INTERVAL_W),
+    .WAIT_LIMIT(WAIT_LIMIT)
 ) u_kmr_scrub_chk (
     .clk(clk),
     .rst(rst),
     .s_enable(s_enable),
     .cfg_scrub_interval(cfg_scrub_interval),
     .m_valid(m_valid),
+    .m_late(m_late),
     .m_ready(m_ready),
     .m_index(m_index)
 );

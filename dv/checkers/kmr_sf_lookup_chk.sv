@@ -57,7 +57,11 @@ module kmr_sf_lookup_chk #(
     input logic walk_valid,
     input logic walk_accept,
     input logic [1:0] walk_run_reg,
-    input logic walk_last_reg
+    input logic walk_last_reg,
+    input logic walk_offer,
+    input logic scrub_valid,
+    input logic scrub_late,
+    input logic scrub_accept
 );
 
   // no transfer before the initialization sweep has ended
@@ -161,6 +165,22 @@ module kmr_sf_lookup_chk #(
   a_walk_last :
   assert property (@(posedge clk) disable iff (rst) walk_accept |=> walk_last_reg);
 
+  // a scrub read goes ahead of a request or walk lookup only once it is late, and an idle slot
+  // or a late read behind no snoop takes it
+  a_scrub_yields :
+  assert property (@(posedge clk) disable iff (rst)
+      scrub_accept && (s_req_valid || walk_offer) |-> scrub_late);
+  a_scrub_idle_slot :
+  assert property (@(posedge clk) disable iff (rst)
+      init_done && (!c_valid_reg || issue) && scrub_valid && !s_snp_valid
+      && !(walk_valid && !walk_last_reg) && (scrub_late || !s_req_valid && !walk_offer)
+      |-> scrub_accept);
+
+  c_scrub_late :
+  cover property (@(posedge clk) disable iff (rst) scrub_accept && scrub_late && s_req_valid);
+  c_scrub_idle :
+  cover property (@(posedge clk) disable iff (rst) scrub_accept && !scrub_late);
+
   c_walk_before_snoop :
   cover property (@(posedge clk) disable iff (rst) walk_accept && s_snp_valid);
   c_walk_beside_request :
@@ -243,5 +263,9 @@ bind kmr_sf_lookup kmr_sf_lookup_chk #(
     .walk_valid(walk_valid),
     .walk_accept(walk_accept),
     .walk_run_reg(walk_run_reg),
-    .walk_last_reg(walk_last_reg)
+    .walk_last_reg(walk_last_reg),
+    .walk_offer(walk_offer),
+    .scrub_valid(scrub_valid),
+    .scrub_late(scrub_late),
+    .scrub_accept(scrub_accept)
 );

@@ -209,6 +209,7 @@ module kmr_sf_lookup #(
   wire issue;
   wire c_ready;
   wire scrub_valid;
+  wire scrub_late;
   wire scrub_accept;
   wire [SCRUB_W-1:0] scrub_index;
 
@@ -219,10 +220,12 @@ module kmr_sf_lookup #(
   assign issue = c_valid_reg & init_done & issue_room & ~hold;
   assign c_ready = init_done & (~c_valid_reg | issue);
 
-  // sources, snoops first, then the scrubber, the link-down walk and requests
+  // sources, snoops first, then the link-down walk, requests and the scrubber
   // The walk goes ahead of every source in a slot that follows another source's lookup, so it has
   // at least every other slot and its bound holds under any snoop load. It gives way to an offered
-  // request after three walk lookups in a row, so requests keep a quarter of the slots.
+  // request after three walk lookups in a row, so requests keep a quarter of the slots. A scrub
+  // read takes a slot that no other source wants until it has waited 15 cycles, and then moves up
+  // behind snoops, so it takes at most one slot in 16 cycles from requests.
   wire walk_valid;
   wire walk_first;
   wire walk_offer;
@@ -230,15 +233,20 @@ module kmr_sf_lookup #(
   wire [SET_W-1:0] walk_set;
   wire [`KMR_SOCKETS-1:0] lost_homes;
   wire walk_active;
+  wire scrub_first;
+  wire scrub_take;
   reg [1:0] walk_run_reg;
   reg walk_last_reg;
 
-  assign walk_first   = walk_valid & ~walk_last_reg;
-  assign walk_offer   = walk_first | walk_valid & ~(&walk_run_reg & s_req_valid);
-  assign s_snp_ready  = c_ready & ~walk_first;
-  assign scrub_accept = c_ready & ~walk_first & ~s_snp_valid;
-  assign walk_accept  = c_ready & walk_offer & (walk_first | ~s_snp_valid & ~scrub_valid);
-  assign s_req_ready  = c_ready & ~s_snp_valid & ~scrub_valid & ~walk_offer;
+  assign walk_first = walk_valid & ~walk_last_reg;
+  assign walk_offer = walk_first | walk_valid & ~(&walk_run_reg & s_req_valid);
+  assign scrub_first = scrub_valid & scrub_late;
+  assign scrub_take = scrub_valid & ~walk_first & ~s_snp_valid
+      & (scrub_late | ~walk_offer & ~s_req_valid);
+  assign s_snp_ready = c_ready & ~walk_first;
+  assign scrub_accept = c_ready & scrub_take;
+  assign walk_accept = c_ready & walk_offer & (walk_first | ~s_snp_valid & ~scrub_first);
+  assign s_req_ready = c_ready & ~s_snp_valid & ~scrub_first & ~walk_offer;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -262,6 +270,7 @@ module kmr_sf_lookup #(
       .s_enable(init_done),
       .cfg_scrub_interval(cfg_scrub_interval),
       .m_valid(scrub_valid),
+      .m_late(scrub_late),
       .m_ready(scrub_accept),
       .m_index(scrub_index)
   );
@@ -302,7 +311,7 @@ module kmr_sf_lookup #(
         c_line_reg   <= s_snp_line;
         c_set_reg    <= `KMR_SF_SET_OF(s_snp_line);
         c_insert_reg <= 1'b1;
-      end else if (scrub_valid & ~walk_first) begin
+      end else if (scrub_take) begin
         c_kind_reg   <= KIND_SCRUB;
         c_index_reg  <= {INDEX_W{1'b0}};
         c_line_reg   <= {LINE_W{1'b0}};

@@ -48,6 +48,7 @@ module kmr_home_walk #(
   localparam HOLD_W = 16 + 12;
   localparam [1:0] OP_WALK = 2'd2;
   localparam [SET_W-1:0] LAST_SET = {SET_W{1'b1}};
+  localparam [3:0] SCRUB_WAIT = 4'd14;
 
   function automatic [LINE_W-1:0] entry_line;
     input [TAG_W-1:0] tag;
@@ -100,10 +101,17 @@ module kmr_home_walk #(
   reg offer_scrub_reg;
   reg [SET_W-1:0] scrub_set_reg;
   reg [SET_W-1:0] scrub_backlog_reg;
+  reg [3:0] scrub_age_reg;
 
   // the walk goes first, but a set offered and not yet taken stays offered
   wire offer_scrub = offer_held_reg ? offer_scrub_reg : ~issue_reg;
   wire scrub_take = scrub_valid_reg & offer_scrub & s_walk_ready;
+
+  // While nothing is offered, walk ready means that no lookup wants the directory, and a scrub set
+  // is offered only then, until it has waited 14 cycles. A late set is taken after at most one
+  // more lookup, so scrub reads take at most one slot in 16 cycles from lookups.
+  wire scrub_late = scrub_age_reg == SCRUB_WAIT;
+  wire scrub_offer = scrub_valid_reg & (offer_held_reg | scrub_late | s_walk_ready);
   wire walk_mine = issue_reg & ~offer_scrub & s_walk_ready;
   wire start = ~running_reg & |(cleaning_reg & ~done_reg);
   wire result_mine = s_result_valid & (s_result_op == OP_WALK) & flight_reg[LATENCY-1];
@@ -147,9 +155,10 @@ module kmr_home_walk #(
       flight_reg <= {LATENCY{1'b0}};
       scrub_valid_reg <= 1'b0;
       scrub_backlog_reg <= {SET_W{1'b0}};
+      scrub_age_reg <= 4'd0;
       offer_held_reg <= 1'b0;
     end else begin
-      offer_held_reg <= (issue_reg | scrub_valid_reg) & ~s_walk_ready;
+      offer_held_reg <= (issue_reg | scrub_offer) & ~s_walk_ready;
       flight_reg <= {flight_reg[LATENCY-2:0], walk_mine};
 
       if (start) begin
@@ -200,6 +209,11 @@ module kmr_home_walk #(
       end else if (~scrub_take & s_scrub_valid & ~&scrub_backlog_reg) begin
         scrub_backlog_reg <= scrub_backlog_reg + 1'b1;
       end
+      if (~scrub_valid_reg | scrub_take) begin
+        scrub_age_reg <= 4'd0;
+      end else if (~scrub_late) begin
+        scrub_age_reg <= scrub_age_reg + 1'b1;
+      end
     end
 
     if (start) begin
@@ -218,7 +232,7 @@ module kmr_home_walk #(
     end
   end
 
-  assign m_walk_valid = issue_reg | scrub_valid_reg;
+  assign m_walk_valid = issue_reg | scrub_offer;
   assign m_walk_set = offer_scrub ? scrub_set_reg : set_reg;
   assign m_clean_line = clean_line_reg;
   assign m_clean_alloc = allocate;

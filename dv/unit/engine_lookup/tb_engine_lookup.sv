@@ -1351,6 +1351,9 @@ module tb_engine_lookup;
   int busy_due_set;
   int scrub_counter;
   longint request_lookups;
+  longint scrub_lookups;
+  longint scrubs_before_request;
+  longint last_scrub_before_request;
 
   task automatic reset_model();
     model_value.delete();
@@ -1384,6 +1387,7 @@ module tb_engine_lookup;
     end
     rr_count = 0;
     scrub_counter = 0;
+    last_scrub_before_request = -16;
     directory_scrubs.delete();
     busy_query_seen = 0;
     busy_due = 0;
@@ -1720,6 +1724,15 @@ module tb_engine_lookup;
       accepted_lookups.push_back('{KIND_SCRUB, 0, '0, scrub_counter % SETS, 0});
       directory_scrubs.push_back(scrub_counter % (1 << `KMR_DIR_SET_W));
       scrub_counter++;
+      scrub_lookups++;
+      // a scrub read passes an offered request at most once in 16 cycles
+      if (req_valid) begin
+        if (cycle - last_scrub_before_request < 16)
+          fail($sformatf("scrub reads passed requests %0d cycles apart",
+                         cycle - last_scrub_before_request));
+        last_scrub_before_request = cycle;
+        scrubs_before_request++;
+      end
     end else if (dut.walk_accept) begin
       accepted_lookups.push_back('{KIND_WALK, 0, '0, int'(dut.walk_set), 0});
       walk_lookups++;
@@ -1816,7 +1829,8 @@ module tb_engine_lookup;
           inject_request = 0;
         end else if (inject_on && injections_owed > 0 && port_inject) begin
           if (may_arm()) begin
-            arm($urandom_range(CLUSTERS - 1), $urandom_range(ENTRY_W - 1), 1'($urandom_range(1)));
+            // single and double flips take turns, so that both kinds are placed at this rate
+            arm($urandom_range(CLUSTERS - 1), $urandom_range(ENTRY_W - 1), 1'(port_injections));
             injections_owed--;
           end
         end else if (inject_on && injections_owed > 0) begin
@@ -2741,7 +2755,12 @@ module tb_engine_lookup;
   initial begin
     longint start_cycle;
     longint start_lookups;
+    longint start_scrubs;
+    longint start_passes;
+    longint start_stalls;
+    longint stalls;
     real rate;
+    real scrub_rate;
     if (!$value$plusargs("mode=%s", mode)) mode = "random";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("cycles=%d", cycles_limit)) cycles_limit = 20000;
@@ -2883,6 +2902,57 @@ module tb_engine_lookup;
             real'(offered_idle) / real'(cycle - start_cycle));
         drain();
         if (rate < 0.9) fail($sformatf("lookup rate %0.3f below the specification's 0.9", rate));
+      end
+      "scrub_starve": begin
+        // conflict-free requests offered in every cycle, measured without the scrubber, at SCRUB 1,
+        // where it takes one slot in 16 cycles and must still finish a pass, and at SCRUB 20, where
+        // it keeps its interval
+        issue_percent = 100;
+        snoop_percent = 0;
+        direct_percent = 100;
+        hot_percent = 0;
+        life = 16;
+        remove_percent = 100;
+        run(2000, 1, 0);
+        start_cycle = cycle;
+        start_lookups = request_lookups;
+        run(cycles_limit, 1, 0);
+        rate = real'(request_lookups - start_lookups) / real'(cycle - start_cycle);
+
+        set_scrub(1);
+        run(100, 1, 0);
+        start_cycle = cycle;
+        start_lookups = request_lookups;
+        start_scrubs = scrub_lookups;
+        start_passes = scrubs_before_request;
+        start_stalls = stall_hold + stall_image + stall_room;
+        run(SETS * 17, 1, 0);
+        stalls = stall_hold + stall_image + stall_room - start_stalls;
+        scrub_rate = real'(request_lookups - start_lookups) / real'(cycle - start_cycle);
+        $display("MEASURED scrub_starve_request_rate %0.3f against %0.3f without scrubbing", scrub_rate,
+                 rate);
+        $display("scrub reads %0d, %0d of them ahead of a request, in %0d cycles, %0d of them held at issue",
+                 scrub_lookups - start_scrubs, scrubs_before_request - start_passes,
+                 cycle - start_cycle, stalls);
+        if (scrub_rate < rate - 1.0 / 16.0 - 0.01)
+          fail($sformatf("request lookup rate %0.3f at SCRUB 1 against %0.3f without scrubbing",
+                         scrub_rate, rate));
+        if (scrub_rate + real'(scrub_lookups - start_scrubs) / real'(cycle - start_cycle) < 0.9)
+          fail("fewer than 0.9 lookups per cycle at SCRUB 1");
+        // a late read waits only for cycles in which issue is held
+        if (16 * (scrub_lookups - start_scrubs) < cycle - start_cycle - stalls - 16)
+          fail($sformatf("only %0d scrub reads in %0d cycles at SCRUB 1, %0d of them held",
+                         scrub_lookups - start_scrubs, cycle - start_cycle, stalls));
+        if (scrub_lookups - start_scrubs < SETS) fail("a scrub pass did not end at SCRUB 1");
+        if (scrubs_before_request - start_passes == 0) fail("no scrub read went ahead of a request");
+
+        set_scrub(20);
+        run(100, 1, 0);
+        start_scrubs = scrub_lookups;
+        run(20 * 400, 1, 0);
+        if (scrub_lookups - start_scrubs < 399 || scrub_lookups - start_scrubs > 401)
+          fail($sformatf("%0d scrub reads in 8,000 cycles at SCRUB 20", scrub_lookups - start_scrubs));
+        drain();
       end
       "victim_parked": begin
         quiet();

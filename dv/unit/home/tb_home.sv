@@ -696,6 +696,35 @@ module tb_home;
     return $urandom_range(99) < percent;
   endfunction
 
+  // A scrub set goes ahead of a waiting directory lookup at most once in 16 cycles. The counts
+  // measure the scrub_starve mode from the start of its sweep.
+  longint last_scrub_ahead = -16;
+  longint sweep_start;
+  longint count_scrub_ahead;
+  longint count_scrub_reads;
+  longint count_lookup_offers;
+  longint count_lookups;
+  longint pass_end;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      last_scrub_ahead <= -16;
+    end else begin
+      if (u_dut.u_walk.scrub_take && u_dut.u_dir.s_lookup_valid) begin
+        if (cycle - last_scrub_ahead < 16)
+          fail($sformatf("scrub sets went ahead of lookups %0d cycles apart", cycle - last_scrub_ahead));
+        last_scrub_ahead <= cycle;
+        if (scrub_sweep) count_scrub_ahead++;
+      end
+      if (scrub_sweep) begin
+        if (u_dut.u_walk.scrub_take) count_scrub_reads++;
+        if (u_dut.u_walk.scrub_take && count_scrub_reads == 4096 && pass_end == 0) pass_end = cycle;
+        if (u_dut.u_dir.s_lookup_valid) count_lookup_offers++;
+        if (u_dut.u_dir.lookup_accept) count_lookups++;
+      end
+    end
+  end
+
   // one cycle of every model, sampled before the clock edge
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -1497,12 +1526,19 @@ module tb_home;
 
     for (int phase = 0; phase < phases; phase++) begin
       generate_on = 1'b1;
+      // the engine's scrubber at SCRUB 1 through the whole phase
+      if (mode == "scrub_starve") begin
+        @(negedge clk);
+        scrub_sweep = 1'b1;
+        sweep_start = cycle;
+      end
       // one single-bit error armed per phase, taken by the next directory update
       if (mode == "inject") begin
         inject_bit <= 6'($urandom_range(36));
         inject_arm <= 1'b1;
       end
       repeat (cycles_limit / phases) @(posedge clk);
+      scrub_sweep = 1'b0;
 
       // reset in the middle of traffic, then a request in the first cycle out of reset
       if (mode == "reset") begin
@@ -1560,6 +1596,16 @@ module tb_home;
     if (mode == "inject") begin
       $display("injected %0d corrected %0d", count_inject, count_ce);
       if (count_inject != phases || count_ce == 0) fail("an injected error was not written or never corrected");
+    end
+    if (mode == "scrub_starve") begin
+      $display("MEASURED home_scrub_pass_cycles %0d of %0d", pass_end - sweep_start, 4096 * 16);
+      $display("lookups offered in %0.3f of the cycles and taken in %0.3f of those, scrub sets ahead of a lookup %0d, scrub reads %0d",
+               real'(count_lookup_offers) / real'(cycles_limit), real'(count_lookups) / real'(count_lookup_offers),
+               count_scrub_ahead, count_scrub_reads);
+      if (pass_end == 0 || pass_end - sweep_start > 4096 * 16 + 16)
+        fail("a directory scrub pass did not end within 4,096 x 16 cycles");
+      if (count_scrub_ahead == 0) fail("no scrub set went ahead of a waiting lookup");
+      if (count_lookup_offers < cycles_limit / 4) fail("lookups were offered in fewer than a quarter of the cycles");
     end
     if (mode != "timeout" && contained_at != 0) fail("containment without a stall");
     if (silent_on) begin
