@@ -34,7 +34,7 @@ module kmr_engine_decide #(
     input [`KMR_CREQ_OP_W-1:0] s_op,
     input [`KMR_LOP_W-1:0] s_lop,
     input s_wbq_hit,
-    input s_bcast_done,
+    input [`KMR_CLUSTERS-1:0] s_bcast_done,
     input [ENTRIES-1:0] s_line_match,
     input [ENTRIES-1:0] s_blocking,
     input [`KMR_CLUSTERS*`KMR_SF_WAYS-1:0] s_busy_ways,
@@ -43,6 +43,7 @@ module kmr_engine_decide #(
     input [REQUESTS-1:0] s_wait_same,
     input s_waiting,
     input [REQUESTS-1:0] s_older,
+    input [`KMR_LTT_SNP_ENTRIES-1:0] s_snoop_running,
 
     // snoop filter writes of the build stage
     output [`KMR_CLUSTERS-1:0] m_write_valid,
@@ -61,6 +62,7 @@ module kmr_engine_decide #(
     output m_lend_valid,
     output m_bcast,
     output m_bcast_alone,
+    output [`KMR_CLUSTERS-1:0] m_bcast_clusters,
     output [$clog2(ENTRIES)-1:0] m_lend_index,
 
     // new entry state
@@ -153,6 +155,8 @@ module kmr_engine_decide #(
   wire requester_holds;
   wire single_holder;
   wire [CLUSTERS-1:0] bcast_clusters;
+  wire [CLUSTERS-1:0] bcast_new;
+  wire [HOLDERS-1:0] bcast_new_targets;
   wire [HOLDERS-1:0] bcast_targets;
   wire [CLUSTERS-1:0] own_cluster;
   wire own_hit;
@@ -223,11 +227,32 @@ module kmr_engine_decide #(
       .m_snoop_index(snoop_index)
   );
 
+  // clusters not yet snooped whole by this request
+  genvar new_cluster;
+  generate
+    for (new_cluster = 0; new_cluster < CLUSTERS; new_cluster = new_cluster + 1) begin : g_bcast_new
+      assign bcast_new[new_cluster] = bcast_clusters[new_cluster] & ~s_bcast_done[new_cluster];
+      assign bcast_new_targets[new_cluster*CORES+:CORES] = {CORES{bcast_new[new_cluster]}};
+    end
+  endgenerate
+
   wire remote_home;
   wire park_behind;
 
   assign remote_home = s_rec_line[`KMR_LINE_HOME] != socket_id;
   assign park_behind = |(s_wait_same & (s_waiting ? s_older : {REQUESTS{1'b1}}));
+
+  // A request chained ahead of a home snoop that has not yet started is served first when the
+  // socket can serve it alone. One that needs the home waits for the snoop instead, so that a
+  // request never holds a snoop on a grant.
+  wire snoop_running;
+  wire local_read;
+  wire snoop_yields;
+
+  assign snoop_running = |(s_line_match[REQUESTS+:SNOOPS] & s_snoop_running);
+  assign local_read = (s_op == `KMR_OP_READ_SHARED) & |others
+      | (s_op == `KMR_OP_READ_UNIQUE) & socket_owned;
+  assign snoop_yields = ~s_first & ~snoop_running & local_read;
 
   // kind of the record
   wire lookup_record;
@@ -346,14 +371,15 @@ module kmr_engine_decide #(
         phase = PHASE_CHAINED;
         successor = 1'b1;
         hold = {CLUSTERS{1'b0}};
-      end else if (snoop_on_line) begin
+      end else if (snoop_on_line & ~snoop_yields) begin
         phase = PHASE_WAIT_SNOOP;
         hold  = {CLUSTERS{1'b0}};
-      end else if (~s_bcast_done & |bcast_clusters & (s_op != `KMR_OP_WRITE_BACK)) begin
-        // the request repeats its lookup once the broadcast snoop is answered
+      end else if (|bcast_new & (s_op != `KMR_OP_WRITE_BACK)) begin
+        // The request repeats its lookup once the broadcast snoop is answered. A cluster that
+        // loses the line's entry before the repeated lookup is snooped whole in another round.
         bcast = 1'b1;
         hold = {CLUSTERS{1'b0}};
-        snoop_targets = bcast_targets;
+        snoop_targets = bcast_new_targets;
       end else begin
         case (s_op)
           `KMR_OP_READ_SHARED: begin
@@ -459,11 +485,11 @@ module kmr_engine_decide #(
     end
 
     if (is_snoop) begin
-      if (s_stale) begin
-        phase = PHASE_RETRY;
-        hold  = {CLUSTERS{1'b0}};
-      end else if (blocked) begin
+      if (blocked) begin
         phase = PHASE_SNOOP_WAIT;
+        hold  = {CLUSTERS{1'b0}};
+      end else if (s_stale) begin
+        phase = PHASE_RETRY;
         hold  = {CLUSTERS{1'b0}};
       end else if (|lend) begin
         lend_valid = 1'b1;
@@ -538,6 +564,7 @@ module kmr_engine_decide #(
   assign m_park_evict = park_evict;
   assign m_lend_valid = is_snoop & lend_valid;
   assign m_bcast = bcast;
+  assign m_bcast_clusters = bcast_new;
   assign m_bcast_alone = ~|s_rec_hit & remote_home;
   assign m_lend_index = lend_index;
 

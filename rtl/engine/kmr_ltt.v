@@ -201,6 +201,7 @@ module kmr_ltt (
   localparam WAIT_W = 17;
   localparam [1:0] KIND_WALK = 2'd3;
   localparam [2:0] PHASE_PARKED = 3'd5;
+  localparam [2:0] PHASE_ACTIVE = 3'd7;
 
   // entry outputs
   wire [ENTRIES-1:0] valid;
@@ -257,7 +258,7 @@ module kmr_ltt (
   wire [ENTRIES-1:0] wbsnp_pend;
   wire [ENTRIES-1:0] lendable;
   wire [ENTRIES-1:0] bcast;
-  wire [ENTRIES-1:0] bcast_done;
+  wire [ENTRIES*CLUSTERS-1:0] bcast_done;
   wire [ENTRIES-1:0] in_cam;
   wire [ENTRIES-1:0] rsp_err;
   wire [ENTRIES*HOLDERS-1:0] contain_request;
@@ -315,6 +316,7 @@ module kmr_ltt (
   wire d_lend_valid;
   wire d_bcast;
   wire d_bcast_alone;
+  wire [CLUSTERS-1:0] d_bcast_clusters;
   wire d_evict_owned;
   wire d_owned;
   wire d_fill_err;
@@ -341,7 +343,7 @@ module kmr_ltt (
   localparam C_LINK = C_REQID + `KMR_REQID_W;
   localparam C_TAG = C_LINK + `KMR_LINK_W;
   localparam COMMON_W = C_TAG + `KMR_TAG_W;
-  localparam DEC_W = 2 + `KMR_CLUSTER_W + `KMR_CORE_W + `KMR_CREQ_OP_W + `KMR_LOP_W + 2;
+  localparam DEC_W = 2 + `KMR_CLUSTER_W + `KMR_CORE_W + `KMR_CREQ_OP_W + `KMR_LOP_W + 1 + CLUSTERS;
 
   wire [ENTRIES*COMMON_W-1:0] common;
   wire [ENTRIES*(COMMON_W+`KMR_CORE_ST_W+2)-1:0] common_fill;
@@ -370,7 +372,7 @@ module kmr_ltt (
         ldat_beat[entry], mwb_ready[entry], common[entry*COMMON_W+:COMMON_W]
       };
       assign decide_fields[entry*DEC_W+:DEC_W] = {
-        bcast_done[entry],
+        bcast_done[entry*CLUSTERS+:CLUSTERS],
         wbq_hit[entry],
         lop[entry*`KMR_LOP_W+:`KMR_LOP_W],
         op[entry*`KMR_CREQ_OP_W+:`KMR_CREQ_OP_W],
@@ -419,6 +421,15 @@ module kmr_ltt (
       .m_value  (rec_older)
   );
 
+  // home snoops that have started
+  wire [SNOOPS-1:0] snoop_running;
+
+  generate
+    for (entry = 0; entry < SNOOPS; entry = entry + 1) begin : g_snoop_running
+      assign snoop_running[entry] = phase[(REQUESTS+entry)*3+:3] == PHASE_ACTIVE;
+    end
+  endgenerate
+
   kmr_engine_decide #(
       .ENTRIES (ENTRIES),
       .REQUESTS(REQUESTS)
@@ -448,8 +459,8 @@ module kmr_ltt (
       .s_core(rec_fields[2+`KMR_CLUSTER_W+:`KMR_CORE_W]),
       .s_op(rec_fields[2+`KMR_CLUSTER_W+`KMR_CORE_W+:`KMR_CREQ_OP_W]),
       .s_lop(rec_fields[2+`KMR_CLUSTER_W+`KMR_CORE_W+`KMR_CREQ_OP_W+:`KMR_LOP_W]),
-      .s_wbq_hit(rec_fields[DEC_W-2]),
-      .s_bcast_done(rec_fields[DEC_W-1]),
+      .s_wbq_hit(rec_fields[DEC_W-CLUSTERS-1]),
+      .s_bcast_done(rec_fields[DEC_W-CLUSTERS+:CLUSTERS]),
       .s_line_match(line_match),
       .s_blocking(blocking),
       .s_busy_ways(busy_decide_reg),
@@ -458,6 +469,7 @@ module kmr_ltt (
       .s_wait_same(wait_same),
       .s_waiting(rec_waiting),
       .s_older(rec_older),
+      .s_snoop_running(snoop_running),
       .m_write_valid(m_dec_write_valid),
       .m_write_way(m_dec_write_way),
       .m_write_mask(m_dec_write_mask),
@@ -472,6 +484,7 @@ module kmr_ltt (
       .m_lend_valid(d_lend_valid),
       .m_bcast(d_bcast),
       .m_bcast_alone(d_bcast_alone),
+      .m_bcast_clusters(d_bcast_clusters),
       .m_lend_index(d_lend_index),
       .m_decide(decide),
       .m_successor(decide_successor),
@@ -1301,6 +1314,7 @@ module kmr_ltt (
           .d_lend_valid(d_lend_valid),
           .d_bcast(d_bcast),
           .d_bcast_alone(d_bcast_alone),
+          .d_bcast_clusters(d_bcast_clusters),
           .d_owned(d_owned),
           .d_fill_err(d_fill_err),
           .d_rsp_err(d_rsp_err),
@@ -1414,7 +1428,7 @@ module kmr_ltt (
           .m_lendable(lendable[entry]),
           .m_wb_drop(m_wb_drop[entry]),
           .m_bcast(bcast[entry]),
-          .m_bcast_done(bcast_done[entry]),
+          .m_bcast_done(bcast_done[entry*CLUSTERS+:CLUSTERS]),
           .m_in_cam(in_cam[entry]),
           .m_rsp_err(rsp_err[entry]),
           .m_contain(contain_request[entry*HOLDERS+:HOLDERS]),

@@ -85,6 +85,7 @@ module kmr_ltt_entry #(
     input d_lend_valid,
     input d_bcast,
     input d_bcast_alone,
+    input [`KMR_CLUSTERS-1:0] d_bcast_clusters,
     input d_owned,
     input d_fill_err,
     input d_rsp_err,
@@ -198,7 +199,7 @@ module kmr_ltt_entry #(
     output m_lendable,
     output m_wb_drop,
     output m_bcast,
-    output m_bcast_done,
+    output [`KMR_CLUSTERS-1:0] m_bcast_done,
     output m_in_cam,
     output m_rsp_err,
     output [`KMR_CLUSTERS*`KMR_CORES-1:0] m_contain,
@@ -385,8 +386,8 @@ module kmr_ltt_entry #(
   reg bcast_next;
   reg bcast_flushed_reg;
   reg bcast_flushed_next;
-  reg bcast_done_reg;
-  reg bcast_done_next;
+  reg [CLUSTERS-1:0] bcast_done_reg;
+  reg [CLUSTERS-1:0] bcast_done_next;
   reg bcast_alone_reg;
   reg in_cam_reg;
   reg in_cam_next;
@@ -803,7 +804,6 @@ module kmr_ltt_entry #(
     if ((SNOOP == 0) & (EVICT == 0) & bcast_reg & bcast_flushed_reg & ~mwb_pend_reg
         & ~evict_pend_reg & ~mwb_draining) begin
       bcast_next = 1'b0;
-      bcast_done_next = 1'b1;
       phase_next = PHASE_RETRY;
     end
 
@@ -892,6 +892,7 @@ module kmr_ltt_entry #(
           answer_state_next = `KMR_LST_I;
         end
         bcast_next = d_bcast;
+        bcast_done_next = bcast_done_reg | d_bcast_clusters & {CLUSTERS{d_bcast}};
         bcast_flushed_next = 1'b0;
         answer_hit_next = d_answer_hit;
       end
@@ -908,7 +909,7 @@ module kmr_ltt_entry #(
       successor_next = 1'b0;
       hold_next = {CLUSTERS{1'b0}};
       bcast_next = 1'b0;
-      bcast_done_next = 1'b0;
+      bcast_done_next = {CLUSTERS{1'b0}};
       in_cam_next = 1'b1;
     end
 
@@ -1009,7 +1010,7 @@ module kmr_ltt_entry #(
       kept_reg <= 1'b0;
       bcast_reg <= 1'b0;
       bcast_flushed_reg <= 1'b0;
-      bcast_done_reg <= 1'b0;
+      bcast_done_reg <= {CLUSTERS{1'b0}};
       in_cam_reg <= 1'b0;
       flush_reg <= 1'b0;
       forged_dirty_reg <= 1'b0;
@@ -1172,6 +1173,7 @@ module kmr_ltt_entry #(
   assign m_spec_op = spec_op_reg;
   assign m_retry = phase_reg == PHASE_RETRY;
   assign m_blocking = (phase_reg == PHASE_LOOKUP) | (phase_reg == PHASE_RETRY)
+      | (phase_reg == PHASE_CHAINED) & (s_wake | woken_reg)
       | (phase_reg == PHASE_ACTIVE) & local_only;
   assign m_end_ready = (SNOOP == 0) & (EVICT == 0) & (phase_reg == PHASE_PARKED) & in_cam_reg
       | (phase_reg == PHASE_ACTIVE) & quiet & ~fwd_after_reg & ~esc_pend_reg

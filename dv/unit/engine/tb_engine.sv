@@ -1188,7 +1188,8 @@ module tb_engine;
       cycle++;
       if (err_protocol) fail("protocol error reported by the engine");
       if ((mode.substr(0, 4) == "evict" || mode == "bcast" || mode == "park_cycle"
-          || mode == "park_order" || expect_contain) && cycle > 200000) begin
+          || mode == "park_order" || mode.substr(0, 10) == "snoop_order" || expect_contain)
+          && cycle > 200000) begin
         fail("directed test still running after 200000 cycles");
         $finish;
       end
@@ -1480,6 +1481,50 @@ module tb_engine;
     if (extra[0][id_a].phase == 0) fail("the younger parked read took the way first");
     for (int li = 0; li < 20; li++) grant_hold[li] = 0;
     wait_quiet();
+  endtask
+
+  // Reads of three other clusters wait behind an escalated read of one line, and a home SnpUnique
+  // for the line arrives just after the first read's CompAck has gone home. When the grant gave the
+  // socket O, the waiting reads arrived before the snoop and are served first. In the shared
+  // variant the socket was granted S, so the ReadUnique at the head of the chain needs the home and
+  // must not hold the snoop.
+  task automatic snoop_order_test(bit shared);
+    int li;
+    int order[5][2];
+    longint injected;
+    longint previous;
+    li = 0;
+    order = '{'{0, 0}, '{1, 0}, '{2, 0}, '{3, 0}, '{1, 1}};
+    grant_hold[li] = 1;
+    issue(0, 0, shared ? RS : RU, li);
+    wait (count_escalate == 1);
+    for (int n = 1; n < 5; n++) issue(order[n][0], order[n][1], (shared && n > 1) ? RS : RU, li);
+    repeat (100) @(posedge clk);
+    grant_hold[li] = 0;
+    wait (acks == 1);
+    inject_snoop = li;
+    injected = cycle;
+    wait_quiet();
+    previous = fill_done_at[0][0];
+    for (int n = 1; n < 5; n++) begin
+      $display("snoop order: read %0d of core %0d.%0d filled at %0d, %0d cycles after the one before",
+               n, order[n][0], order[n][1], fill_done_at[order[n][0]][order[n][1]],
+               fill_done_at[order[n][0]][order[n][1]] - previous);
+      previous = fill_done_at[order[n][0]][order[n][1]];
+    end
+    $display("snoop order: snoop sent at %0d and answered at %0d, %0d escalations", injected,
+             snoop_ended_at[li], count_escalate);
+    if (shared) begin
+      if (snoop_ended_at[li] > fill_done_at[1][0])
+        fail("the home snoop waited for a read that needs the home");
+      if (count_escalate != 2) fail($sformatf("%0d escalations instead of 2", count_escalate));
+    end else begin
+      for (int n = 1; n < 5; n++)
+        if (fill_done_at[order[n][0]][order[n][1]] > snoop_ended_at[li])
+          fail($sformatf("the home snoop passed the earlier read of core %0d.%0d", order[n][0],
+                         order[n][1]));
+      if (count_escalate != 1) fail($sformatf("%0d escalations instead of 1", count_escalate));
+    end
   endtask
 
   // the report of a core timeout, against the wait that it ended
@@ -1933,12 +1978,12 @@ module tb_engine;
     expect_contain = mode.substr(0, 6) == "contain" || mode == "walk";
     link_down = 3'b000;
     if (mode == "latency" || mode.substr(0, 4) == "evict" || mode == "bcast" || mode == "park_cycle"
-        || mode == "park_order" || expect_contain) begin
+        || mode == "park_order" || mode.substr(0, 10) == "snoop_order" || expect_contain) begin
       ready_rate = 100;
       snoop_rate = 0;
     end
     if (mode.substr(0, 4) == "evict" || mode == "bcast" || mode == "park_cycle"
-        || mode == "park_order" || expect_contain)
+        || mode == "park_order" || mode.substr(0, 10) == "snoop_order" || expect_contain)
       ops_total = 0;
     repeat (5) @(posedge clk);
     rst <= 0;
@@ -1989,6 +2034,10 @@ module tb_engine;
       walk_test();
     end else if (mode == "park_order") begin
       park_order_test();
+    end else if (mode == "snoop_order") begin
+      snoop_order_test(0);
+    end else if (mode == "snoop_order_shared") begin
+      snoop_order_test(1);
     end else begin
       fork
         begin
