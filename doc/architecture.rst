@@ -142,8 +142,9 @@ Lookup pipeline
 
 Each slice starts one snoop filter lookup per cycle. A lookup reads the addressed set of all four
 clusters' snoop filters at once, so it sees every holder of the line in the socket. Its sources, in
-priority order, are home snoops from the snoop handler, the scrubber and the link-down walk, woken and
-repeated requests, and new requests. A new request is taken only when an LTT request entry is free.
+priority order, are home snoops from the snoop handler, the link-down walk, woken and repeated
+requests, new requests and the scrubber. A scrub read that has waited 15 cycles moves up behind home
+snoops. A new request is taken only when an LTT request entry is free.
 
 .. list-table::
    :header-rows: 1
@@ -207,7 +208,7 @@ of the slice every line homed at the socket behind it. Link k leads to home
 the slice from the set that the walk has reached. A rise during a pass starts it again with the larger
 set of lost homes. A walk lookup goes first in any slot that follows a lookup of another source, so
 the walk has at least every other slot under any load of home snoops. Otherwise walk lookups rank
-below home snoops and the scrubber and above requests, and after three walk lookups in a row an
+below home snoops and a late scrub read and above requests, and after three walk lookups in a row an
 offered request goes first, so that requests keep at least one slot in four against the walk.
 A walk lookup reads one set of all four clusters and gives a record of kind 3, which belongs to no LTT
 entry. In each cluster the record offers the lowest way in state S or O whose tag names a lost home
@@ -306,13 +307,26 @@ WbData and their beats find their entry without a search.
    * - active
      - the operation runs, with its pending messages, answers, data beats and grant as flags
 
-A request that is decided while a home snoop of its line is in the slice waits for that snoop,
-whatever their order in the chain, and repeats its lookup when the snoop ends. The snoop therefore
-passes every request that has not yet taken a way or sent a snoop, which the rules above allow. A home
-snoop records, at its decision, the entries of its line that are ahead of it, and waits until none of
-them is local-only or undecided. It then repeats its lookup. A home snoop whose lookup was in flight
-when another operation of its line ended repeats its lookup too, because the tag compare may have
-missed that operation's last snoop filter writes.
+A request that is decided while a home snoop of its line is in the slice waits for that snoop and
+repeats its lookup when the snoop ends, unless three things hold: the request was chained ahead of the
+snoop (it is not on its first lookup), the snoop has not started (it is still in its lookup or snoop
+wait phase), and the socket can serve the request alone (a ReadShared with another holder in the
+socket, or a ReadUnique while the socket holds the line in O). Such a request is decided as usual, and
+the snoop, which recorded it as ahead of it, waits for it like any other local-only operation. The
+snoop therefore passes only requests that need the home or that have not yet taken a way or sent a
+snoop, and it never waits for a request that arrived after it. A home snoop records, at its decision,
+the entries of its line that are ahead of it, and waits until none of them is local-only or
+undecided. A chained request counts as undecided from the cycle in which the CAM wakes it. The snoop
+then repeats its lookup. A home snoop whose lookup was in flight when another operation of its line
+ended repeats its lookup too, because the tag compare may have missed that operation's last snoop
+filter writes, unless an operation ahead of it is still local-only or undecided, in which case it
+waits for that operation first.
+
+A request whose lookup finds broadcast ways snoops every core of those clusters and repeats its
+lookup once the answers are in. It records the clusters that it has snooped whole, so that a cluster
+that loses the line's entry to an uncorrectable error before the repeated lookup, and now shows only
+a broadcast way, is snooped whole in another round. A request therefore takes at most four broadcast
+rounds.
 
 An answer without HIT to a snoop that was not a broadcast snoop is a protocol error unless the port
 marked its core as evicting. A read whose forwarding or data target answers in this way takes it as a
@@ -463,7 +477,9 @@ read of the set finds it. The directory marks the first update port write that d
 staging in the same way, and its repairs never take the error.
 
 The scrubber is a lookup source that reads set ``i`` of all four clusters and the directory set ``i``
-of its slice, for i stepping through every set, one read every SCRUB cycles. A lookup that sees a
+of its slice, for i stepping through every set, one read every SCRUB cycles. Its timer
+(``kmr_scrub``) runs from one read falling due to the next, also while a read waits, and a second
+counter marks the waiting read late after 15 cycles, which lets it pass requests. A lookup that sees a
 corrected or uncorrectable entry in a cluster and writes nothing there queues a write of no bits, so
 the update path rewrites the set, correcting single-bit errors and counting lost entries.
 
@@ -547,8 +563,10 @@ broadcast way. A valid victim is back-invalidated in a reserved entry, which sen
 sharers, writes any dirty data to memory and frees the way, and the transaction waits for that way.
 
 The head issues its directory lookup through a round-robin arbiter that also carries the release
-lookups, which lower a broadcast count. A scrub walk set waits in a register and is taken by the
-directory after at most one more lookup. Sets that the scrubber offers while one waits are counted,
+lookups, which lower a broadcast count. A scrub walk set waits in a register. It is offered to the
+directory only in a cycle in which the directory is ready for a walk without an offer, which means
+that no lookup wants it, until it has waited 14 cycles, and from then on it stays offered and is taken
+after at most one more lookup. Sets that the scrubber offers while one waits are counted,
 and the sets above the one taken are read in turn until the count is zero, so a pass reads every set.
 The result is decided in the cycle it returns. From then on the entry holds the hit way, or the victim way
 of a remote read that misses, and reports it to the directory as busy until its own directory write

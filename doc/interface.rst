@@ -1470,7 +1470,21 @@ Array errors
 A single-bit error in a snoop filter or directory entry is corrected in use, the corrected entry is
 written back and the error is logged. The scrubber reads one set in every slice every SCRUB cycles,
 covering all four clusters' snoop filter sets of that index and the directory set of the same index,
-and treats what it finds in the same way.
+and treats what it finds in the same way. A pass steps through the 4,096 directory set numbers of the
+slice and reads each snoop filter set twice.
+
+Scrubbing yields to requests at every value of SCRUB. A scrub read falls due SCRUB cycles after the
+previous one fell due and takes a snoop filter lookup slot that no home snoop, request or link-down
+walk lookup wants. Once it has waited 15 cycles it goes ahead of requests and walk lookups, though
+never ahead of a home snoop. The directory read of the same set waits in the home tracker for a cycle
+in which no directory lookup is offered, and once it has waited 14 cycles it is taken after at most
+one more lookup. When requests are offered in every cycle, scrubbing therefore takes no more than one
+snoop filter lookup slot and one directory slot in 16 cycles. A waiting read delays the next one only
+if it is still waiting when that one falls due, and the next read then follows it at once. Apart from
+the slots taken by home snoops and by the walks of a contained link, and from cycles in which a lookup
+is held for its set or the directory is closed for a repair, a pass ends within
+``4,095 x max(SCRUB, 16) + 31`` cycles after its first read falls due (65,551 cycles at SCRUB 1 and
+4,193,311 at the reset value).
 
 A snoop filter entry with an uncorrectable error has lost its line, so the cores of its cluster may
 hold a line that no entry covers. Each snoop filter set has at most one broadcast way (state 3),
@@ -1533,6 +1547,12 @@ outcome wherever two operations can meet on one line or one resource.
        filter way
      - The snoop passes the request and runs first. The request then looks the line up again and
        sees the snoop's effect.
+   * - a home snoop arrives while requests that were looked up before it wait behind another
+       operation on the line
+     - Every such request that the socket can serve without the home (a ReadShared while a core of
+       the socket holds the line, or a ReadUnique while the socket holds it in O) is served before
+       the snoop, in arrival order. A request that needs the home does not hold the snoop, which
+       passes it and the requests behind it, and requests that arrive after the snoop wait for it.
    * - a snoop filter eviction selects a line
      - Only a line with no operation in progress is chosen. A request for the line that arrives during
        the back-invalidation waits for it and then sees the line gone.

@@ -183,6 +183,9 @@ Cover points
      - ``two_socket/read_remote``
    * - idle intra-cluster forward, SnpFwdShared and SnpFwdUnique, latency against 14 cycles
      - ``two_socket/intra_cluster_forward``
+   * - idle cross-cluster read, timed to the holder's SnpShared and to the fill, and an idle miss
+       to each other home, timed to the fill, reported without a limit
+     - ``four_socket/idle_latency``
    * - read served by another cluster, dirty and clean
      - ``two_socket/cross_cluster_read``, ``two_socket/read_after_store_cross_cluster``
    * - ReadUnique with invalidations in the cluster, in other clusters and in another socket,
@@ -211,7 +214,9 @@ Cover points
    * - array errors at one per 10,000 lookups
      - ``four_socket/array_errors``
    * - lookup rate
-     - ``four_socket/lookup_rate``
+     - ``four_socket_full/lookup_rate``
+   * - remote line rate, reported beside the sizing figure of the remote trackers
+     - ``four_socket/remote_line_rate``
    * - timeouts and containment of a stalled core
      - ``*/stalled_core_contained``, ``two_socket/case_sys_stall_snoop_home``
    * - reset of one bridge alone and the opening of its home
@@ -229,8 +234,16 @@ Cover points
    * - every error counted, several of one class in one cycle from different sources included, with
        saturation and the first record, and an error storm at the memory adapter with no event lost
      - ``top_ras/several``, ``top_ras/several_2``, ``top_ras/events``, ``mem/error_storm``
+   * - error logs of four bridges read and cleared over APB4 while random traffic runs, with link
+       corruption and injected array errors as sources, counts against the link monitors and INJECT,
+       and ``irq`` raised only by the enabled classes
+     - ``four_socket/ras_logs_traffic``
    * - timeout expiry between the limit and the limit plus 512 cycles
      - ``remote/timeout``, ``remote/timeout_2``, ``remote/timeout_3``
+   * - timeout limits written out of order refused and read back unchanged, and at the tightest legal
+       limits a stalled core contained by its own socket alone, its reader filled no earlier than
+       TO_CORE and no later than TO_CORE plus 512 cycles and 400 cycles for the answer after the snoop
+     - ``four_socket/timeout_order``
    * - a link or the loopback that takes no request for thousands of cycles while the other homes'
        requests complete
      - ``remote/req_hold``, ``link_switch/req_hold``, ``link_switch/stall``
@@ -248,6 +261,10 @@ Cover points
        4,096 + 2M + 32K cycles
      - ``engine_lookup/walk``, ``engine_lookup/walk_traffic``, ``engine_lookup/walk_two``,
        ``engine_lookup/walk_full``, ``engine_lookup/walk_bcast``, ``engine/walk``
+   * - scrubbing at SCRUB 1 against requests offered in every cycle, taking at most one lookup slot
+       and one directory slot in 16 cycles from them and still ending its pass, and keeping its
+       interval at SCRUB 20
+     - ``engine_lookup/scrub_starve``, ``home/scrub_starve``
    * - parked requests of one set woken oldest first
      - ``engine/park_order``, ``engine/park_cycle``
    * - a victim chosen next to the end of the operation that held its way
