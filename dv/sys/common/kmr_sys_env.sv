@@ -17,6 +17,13 @@ module kmr_sys_env
 
   // a timeout expires up to 512 cycles after its limit, and its containment shows a few cycles later
   localparam int TIMEOUT_SLACK = 512 + 16;
+
+  // TO_REQ after reset and the initialization limit of a link
+  localparam int TO_REQ_RESET = 32768;
+  localparam int INIT_LIMIT = 65536;
+
+  // A request is taken, and its wait begins, well within the completion bound after it is sent.
+  localparam int TAKE_LIMIT = 4000;
   localparam int RESULT_FAIL = 1;
 
   // pair p joins link ka of socket sa (end a) with link kb of socket sb (end b)
@@ -226,6 +233,10 @@ module kmr_sys_env
   bit wait_links_up;
   string test_name;
 
+  // end of the last lone reset of each socket, and its links contained by the request timeout
+  longint lone_reset_released[SOCKETS];
+  bit [2:0] lone_reset_by_timeout[SOCKETS];
+
   // progress
   longint last_completions;
   longint last_progress;
@@ -244,6 +255,8 @@ module kmr_sys_env
       link_enable[s] = 7;
       for (int k = 0; k < `KMR_LINKS; k++) if (pair_of(s, k) < 0) link_enable[s] &= ~(1 << k);
       contain_core_allowed[s] = '0;
+      lone_reset_released[s] = -1;
+      lone_reset_by_timeout[s] = '0;
       contain_link_allowed[s] = 3'(~link_enable[s]);
     end
     hold_units = 0;
@@ -597,6 +610,183 @@ module kmr_sys_env
     step(cycles);
     @(negedge clk);
     lone_rst[s] = 1'b0;
+    lone_reset_released[s] = cycle_now();
+  endtask
+
+  // first read or WriteBack that the reset socket sent after its reset for a line of one home
+  function automatic void first_wait_toward(int reset, int home, output longint cycle,
+                                            output line_t line);
+    cycle = -1;
+    line  = '0;
+    foreach (port_log[index]) begin
+      port_event_t entry = port_log[index];
+      if (entry.socket != reset || entry.channel != CH_REQ || entry.op == OP_EVICT ||
+          entry.cycle < lone_reset_released[reset] || home_of(entry.line) != home)
+        continue;
+      cycle = entry.cycle;
+      line  = entry.line;
+      return;
+    end
+  endfunction
+
+  // Every enabled link of a socket reset alone is contained. A link toward a home that one of the
+  // socket's own requests waited TO_REQ for must go by that timeout when the wait can only expire
+  // before the initialization limit, and by the limit when no wait can expire first. Between the
+  // two bounds either is allowed. The port log must run from the reset on.
+  task automatic wait_lone_reset_links(int reset, longint limit);
+    longint released = lone_reset_released[reset];
+    longint request_limit = to_req > 0 ? to_req : TO_REQ_RESET;
+    longint sweep_end = -1;
+    longint first_wait[LINKS];
+    line_t first_line[LINKS];
+    longint contained_at[LINKS];
+    bit [2:0] enabled = 3'(link_enable[reset]);
+    bit [2:0] must_timeout = '0;
+    bit [2:0] must_init = '0;
+    bit [2:0] contained;
+    bit [2:0] by_timeout;
+    bit [2:0] by_init;
+    bit [31:0] data;
+    longint start = cycle_now();
+
+    // ports return their first credits once the sweep has ended
+    for (int c = 0; c < CLUSTERS; c++) begin
+      longint credit = socket_status[reset].first_credit[c];
+      if (credit >= 0 && (sweep_end < 0 || credit < sweep_end)) sweep_end = credit;
+    end
+    if (sweep_end < 0) fail($sformatf("socket %0d returned no REQ credit after its reset", reset));
+
+    for (int k = 0; k < LINKS; k++) begin
+      int home = (reset + k + 1) % 4;
+      contained_at[k] = -1;
+      first_wait_toward(reset, home, first_wait[k], first_line[k]);
+      if (!enabled[k]) continue;
+      if (first_wait[k] >= 0 &&
+          first_wait[k] + TAKE_LIMIT + request_limit + TIMEOUT_SLACK < released + INIT_LIMIT)
+        must_timeout[k] = 1'b1;
+      if (first_wait[k] < 0 || first_wait[k] + request_limit > sweep_end + INIT_LIMIT + 16)
+        must_init[k] = 1'b1;
+    end
+
+    // poll until every link is contained, noting when each was first seen
+    forever begin
+      apb_read(reset, REG_CONTAIN_LINK, data);
+      contained = data[CONTAIN_CONTAINED+:3];
+      for (int k = 0; k < LINKS; k++)
+        if (contained[k] && contained_at[k] < 0) contained_at[k] = cycle_now();
+      if (contained == 3'b111) break;
+      if (cycle_now() - start > limit)
+        fail($sformatf(
+             "socket %0d links contained after its lone reset: CONTAIN_LINK is %h after %0d cycles, expected every link contained (by the request timeout %b, by initialization %b)",
+             reset, data, limit, must_timeout, must_init));
+      step(16);
+    end
+
+    by_timeout = data[CONTAIN_BY_TIMEOUT+:3];
+    by_init = data[CONTAIN_BY_INIT+:3];
+    for (int k = 0; k < LINKS; k++) begin
+      int home = (reset + k + 1) % 4;
+      if (!enabled[k]) continue;
+      note($sformatf(
+           "socket %0d link %0d toward socket %0d contained %s, seen at cycle %0d, first request at %0d",
+           reset, k, home, by_timeout[k] ? "by the request timeout" : "by initialization",
+           contained_at[k], first_wait[k]));
+      if (by_timeout[k] == by_init[k])
+        fail($sformatf(
+             "socket %0d link %0d: CONTAIN_LINK is %h, exactly one of BY_TIMEOUT and BY_INIT must be set",
+             reset, k, data));
+      if (must_timeout[k] && !by_timeout[k])
+        fail($sformatf(
+             "socket %0d link %0d was contained by initialization, but its read of line %h, sent at cycle %0d, waited TO_REQ (%0d cycles) first",
+             reset, k, first_line[k], first_wait[k], request_limit));
+      if (must_init[k] && !by_init[k])
+        fail($sformatf(
+             "socket %0d link %0d was contained by the request timeout, but no request of the socket for a line of socket %0d could have waited TO_REQ (%0d cycles) by the initialization limit (first request at %0d, sweep ended by %0d)",
+             reset, k, home, request_limit, first_wait[k], sweep_end));
+      if (by_init[k] && contained_at[k] < released + INIT_LIMIT)
+        fail($sformatf(
+             "socket %0d link %0d was contained by initialization at cycle %0d, before the limit of %0d cycles after the reset ended at %0d",
+             reset, k, contained_at[k], INIT_LIMIT, released));
+      if (by_timeout[k] && first_wait[k] >= 0 && contained_at[k] < first_wait[k] + request_limit)
+        fail($sformatf(
+             "socket %0d link %0d was contained by the request timeout at cycle %0d, less than TO_REQ (%0d cycles) after its first request at %0d",
+             reset, k, contained_at[k], request_limit, first_wait[k]));
+    end
+    lone_reset_by_timeout[reset] = by_timeout & enabled;
+  endtask
+
+  // After the drain, the reset socket has logged a request timeout exactly when a link went by
+  // it, and its reads of lines of other homes completed with error fills. The partners log no
+  // timeout.
+  task automatic check_lone_reset_end(int reset);
+    int count;
+    bit [31:0] info;
+    bit [31:0] address_lo;
+    bit [31:0] address_hi;
+    line_t address;
+    bit known;
+
+    log_count(reset, ERR_TIMEOUT, count);
+    if (lone_reset_by_timeout[reset] == 0 && count != 0)
+      fail($sformatf("socket %0d logged %0d timeouts, and no link went by the request timeout",
+                     reset, count));
+    if (lone_reset_by_timeout[reset] != 0) begin
+      if (count == 0)
+        fail($sformatf("socket %0d contained links %b by the request timeout and logged no timeout",
+                       reset, lone_reset_by_timeout[reset]));
+      log_info(reset, ERR_TIMEOUT, info);
+      apb_read(reset, reg_log_addr_lo(ERR_TIMEOUT), address_lo);
+      apb_read(reset, reg_log_addr_hi(ERR_TIMEOUT), address_hi);
+      address = line_t'({address_hi[7:0], address_lo});
+      if (info[INFO_DETAIL_LO+:2] != 2)
+        fail($sformatf("socket %0d first timeout has level %0d, expected 2 (request)", reset,
+                       info[INFO_DETAIL_LO+:2]));
+      known = 1'b0;
+      foreach (port_log[index]) begin
+        port_event_t entry = port_log[index];
+        if (entry.socket == reset && entry.channel == CH_REQ && entry.line == address &&
+            entry.cycle >= lone_reset_released[reset] && lone_reset_by_timeout[reset][
+            link_toward(reset, home_of(entry.line))])
+          known = 1'b1;
+      end
+      if (!known)
+        fail($sformatf(
+             "socket %0d first timeout names line %h, which no request toward a link contained by the timeout carried",
+             reset, address));
+    end
+    for (int s = 0; s < SOCKETS; s++) begin
+      if (s == reset) continue;
+      log_count(s, ERR_TIMEOUT, count);
+      if (count != 0)
+        fail($sformatf("socket %0d logged %0d timeouts while socket %0d was reset alone", s, count,
+                       reset));
+    end
+
+    // the two fill beats of each read of another home's line
+    foreach (port_log[index]) begin
+      port_event_t entry = port_log[index];
+      int beats = 0;
+      int errors = 0;
+      int poisoned = 0;
+      if (entry.socket != reset || entry.channel != CH_REQ || entry.op == OP_EVICT ||
+          entry.op == OP_WRITE_BACK || entry.cycle < lone_reset_released[reset] ||
+          home_of(entry.line) == reset)
+        continue;
+      for (int later = index + 1; later < port_log.size() && beats < 2; later++) begin
+        port_event_t fill = port_log[later];
+        if (fill.socket != reset || fill.cluster != entry.cluster || fill.channel != CH_DATD ||
+            fill.core != entry.core || fill.id != entry.id)
+          continue;
+        beats++;
+        errors += int'(fill.error);
+        poisoned += int'(fill.poison);
+      end
+      if (beats != 2 || errors != 2 || poisoned != 2)
+        fail($sformatf(
+             "core %0d.%0d.%0d read line %h of the lost socket %0d at cycle %0d and got %0d beats, %0d with ERR and %0d poisoned, expected an error fill",
+             reset, entry.cluster, entry.core, entry.line, home_of(entry.line), entry.cycle, beats,
+             errors, poisoned));
+    end
   endtask
 
   // idle and drain
@@ -979,18 +1169,30 @@ module kmr_sys_env
     core_op(op.s, op.c, op.k, op.kind, line);
   endfunction
 
-  // cycles of the request of one core for one line at its port and of its last answer there
+  // Cycles of the request of one core for one line at its port and of its end there. A read ends
+  // at its requester's CompAck and a WriteBack at its WbData, because a read forwarded inside the
+  // cluster gets no answer at the port. An Evict ends at its Comp.
   function automatic void request_window(race_op_t op, line_t line, output longint sent,
-                                         output longint answered);
+                                         output longint ended);
+    int id = -1;
+    bit closed = 1'b0;
     sent = -1;
-    answered = -1;
+    ended = -1;
     foreach (port_log[index]) begin
       port_event_t entry = port_log[index];
-      if (entry.socket != op.s || entry.cluster != op.c || entry.core != op.k || entry.line != line)
-        continue;
-      if (entry.channel == CH_REQ && sent < 0) sent = entry.cycle;
-      if ((entry.channel == CH_RSPD || entry.channel == CH_DATD) && entry.cycle > answered)
-        answered = entry.cycle;
+      if (entry.socket != op.s || entry.cluster != op.c || entry.core != op.k) continue;
+      if (entry.channel == CH_REQ && entry.line == line && sent < 0) begin
+        sent = entry.cycle;
+        id = entry.id;
+      end
+      if (entry.channel == CH_RSPU && sent >= 0 && !closed && entry.id == id &&
+          (entry.op == OP_COMP_ACK || entry.op == OP_WB_DATA)) begin
+        closed = 1'b1;
+        if (entry.cycle > ended) ended = entry.cycle;
+      end
+      if ((entry.channel == CH_RSPD || entry.channel == CH_DATD) && entry.line == line &&
+          entry.cycle > ended)
+        ended = entry.cycle;
     end
   endfunction
 
@@ -1186,6 +1388,7 @@ module kmr_sys_env
     allowed_classes[ERR_CONTAIN] = 1'b1;
     allowed_classes[ERR_POISON] = 1'b1;
     allowed_classes[ERR_LINK_REPLAY] = 1'b1;
+    allowed_classes[ERR_TIMEOUT] = 1'b1;
     for (int s = 0; s < SOCKETS; s++) begin
       contain_link_allowed[s] = 3'b111;
       if (s != reset)
@@ -1204,6 +1407,7 @@ module kmr_sys_env
     for (int p = 0; p < PAIRS; p++)
       if (pair_a_socket(p) == reset || pair_b_socket(p) == reset) link_lost[p] = 1'b1;
     reset_socket_alone(reset, RESET_CYCLES);
+    start_log();
 
     // accesses waiting for the first credit
     for (int c = 0; c < CLUSTERS; c++) cluster_knob(reset, c, KNOB_ALLOW_ERRORS, 1);
@@ -1247,12 +1451,10 @@ module kmr_sys_env
     end
 
     // the reset socket gives up on its partners and opens its home
-    partner_links = 3'(link_enable[reset]);
-    wait_register(reset, REG_CONTAIN_LINK, 32'(partner_links) << CONTAIN_BY_INIT,
-                  32'(partner_links) << CONTAIN_BY_INIT, 80000,
-                  "links contained by initialization");
+    wait_lone_reset_links(reset, 80000);
     wait_register(reset, REG_STATUS, 32'h2, 32'h2, 40000, "home open after the lone reset");
     wait_idle(drain_limit);
+    check_lone_reset_end(reset);
     apb_read(reset, REG_STATUS, data);
     note($sformatf("socket %0d STATUS %h after the lone reset", reset, data));
     finish_test();

@@ -2233,7 +2233,6 @@ module tb_four_socket
     line_t other_line = home_line((reset + 1) % SOCKETS, 1802);
     line_t other_store = home_line((reset + 2) % SOCKETS, 1803);
     bit [2:0] partner_links;
-    bit [2:0] waited_links;
     bit [31:0] data;
 
     u_env.hold_units = 8;
@@ -2241,6 +2240,7 @@ module tb_four_socket
     u_env.allowed_classes[ERR_CONTAIN] = 1'b1;
     u_env.allowed_classes[ERR_POISON] = 1'b1;
     u_env.allowed_classes[ERR_LINK_REPLAY] = 1'b1;
+    u_env.allowed_classes[ERR_TIMEOUT] = 1'b1;
     for (int s = 0; s < SOCKETS; s++)
       u_env.contain_link_allowed[s] = s == reset ? 3'b111 : 3'(1 << u_env.link_toward(s, reset));
     u_env.hang_limit  = 120000;
@@ -2256,6 +2256,7 @@ module tb_four_socket
     for (int p = 0; p < PAIRS; p++)
       if (u_env.pair_a_socket(p) == reset || u_env.pair_b_socket(p) == reset) link_lost[p] = 1'b1;
     u_env.reset_socket_alone(reset, 16);
+    u_env.start_log();
 
     // accesses waiting for the first credit, and a register read in the first cycle
     u_env.expect_register(reset, REG_ID, ID_VALUE, '1, "ID in the first cycle after reset");
@@ -2276,16 +2277,10 @@ module tb_four_socket
                           32'(partner_links) << STATUS_CLEANUP_DONE, 60000,
                           "directory cleanup of the reset socket");
     end
-    // The queued reads of the two other homes wait TO_REQ, which is shorter than the
-    // initialization limit, so their links are contained by that timeout first.
-    waited_links = 3'((1 << u_env.link_toward(reset, (reset + 1) % SOCKETS))
-                      | (1 << u_env.link_toward(reset, (reset + 2) % SOCKETS)));
-    u_env.wait_register(reset, REG_CONTAIN_LINK, 32'h777,
-                        (32'(waited_links) << CONTAIN_BY_TIMEOUT)
-                        | (32'(~waited_links & 3'h7) << CONTAIN_BY_INIT) | 32'h7, 80000,
-                        "links contained by the request timeout and initialization");
+    u_env.wait_lone_reset_links(reset, 80000);
     u_env.wait_register(reset, REG_STATUS, 32'h2, 32'h2, 40000, "home open after the lone reset");
     u_env.wait_idle(u_env.drain_limit);
+    u_env.check_lone_reset_end(reset);
 
     // the reset socket serves its own lines again and fails lines of the others
     u_env.start_log();
@@ -2458,6 +2453,90 @@ module tb_four_socket
     u_env.finish_test();
   endtask
 
+  // cycle of the first logged message of one kind for one line at one port, or -1
+  function automatic longint port_cycle(int s, int c, int channel, int op, line_t line);
+    foreach (port_log[index]) begin
+      port_event_t entry = port_log[index];
+      if (entry.socket == s && entry.cluster == c && entry.channel == channel && entry.op == op &&
+          entry.line == line)
+        return entry.cycle;
+    end
+    return -1;
+  endfunction
+
+  // Idle reads on every socket, timed from the REQ wire: a ReadShared served by a core of another
+  // cluster, to its SnpShared and to the first fill beat, and a ReadShared of an uncached line of
+  // each other home, to the first fill beat. Memory reads take a fixed 20 cycles.
+  task automatic idle_latency();
+    longint cross_snoop = 0;
+    longint cross_fill = 0;
+    longint remote_low = 0;
+    longint remote_high = 0;
+
+    u_env.all_memory_knob(MEM_READ_LATENCY, 20);
+    u_env.all_memory_knob(MEM_READ_JITTER, 0);
+    u_env.start_system();
+    for (int s = 0; s < SOCKETS; s++) begin
+      line_t line = home_line((s + 1) % SOCKETS, 600 + s);
+      int holder = s;
+      int cluster = (s + 1) % CLUSTERS;
+      longint sent;
+      longint snooped;
+      longint filled;
+
+      // cross-cluster read
+      u_env.ld(s, holder, 0, line);
+      u_env.wait_idle();
+      u_env.expect_state(s, holder, 0, line, CORE_E, "cross-cluster setup");
+      u_env.step(200);
+      u_env.start_log();
+      u_env.ld(s, cluster, 1, line);
+      u_env.wait_idle();
+      sent = port_cycle(s, cluster, CH_REQ, OP_READ_SHARED, line);
+      snooped = port_cycle(s, holder, CH_SNP, OP_SNP_SHARED, line);
+      filled = u_env.first_fill_cycle(s, cluster, 1, line);
+      if (sent < 0 || snooped < 0 || filled < 0)
+        fail($sformatf(
+             "cross-cluster read of line %h on socket %0d: request %0d, SnpShared %0d, fill %0d",
+             line,
+             s,
+             sent,
+             snooped,
+             filled
+             ));
+      u_env.expect_state(s, cluster, 1, line, CORE_S, "cross-cluster read");
+      $display(
+          "cross-cluster read on socket %0d (line %h, home %0d): SnpShared %0d, fill %0d cycles",
+          s, line, home_of(line), snooped - sent, filled - sent);
+      if (snooped - sent > cross_snoop) cross_snoop = snooped - sent;
+      if (filled - sent > cross_fill) cross_fill = filled - sent;
+
+      // remote misses
+      for (int offset = 1; offset < SOCKETS; offset++) begin
+        line_t remote = home_line((s + offset) % SOCKETS, 700 + SOCKETS * s + offset);
+        u_env.step(200);
+        u_env.start_log();
+        u_env.ld(s, cluster, 2, remote);
+        u_env.wait_idle();
+        sent   = port_cycle(s, cluster, CH_REQ, OP_READ_SHARED, remote);
+        filled = u_env.first_fill_cycle(s, cluster, 2, remote);
+        if (sent < 0 || filled < 0)
+          fail(
+              $sformatf(
+              "remote miss of line %h on socket %0d: request %0d, fill %0d", remote, s, sent, filled
+              ));
+        $display("remote miss on socket %0d (line %h, home %0d): fill %0d cycles", s, remote,
+                 home_of(remote), filled - sent);
+        if (remote_low == 0 || filled - sent < remote_low) remote_low = filled - sent;
+        if (filled - sent > remote_high) remote_high = filled - sent;
+      end
+    end
+    $display("MEASURED cross_cluster_snoop %0d", cross_snoop);
+    $display("MEASURED cross_cluster_fill %0d", cross_fill);
+    $display("MEASURED remote_miss %0d to %0d", remote_low, remote_high);
+    u_env.finish_test();
+  endtask
+
   // Random traffic over lines of one snoop filter set. Where the set hashes leave room, the lines
   // also share one directory set, and then the reduced sizes must evict directory ways as well.
   task automatic random_alias(int count);
@@ -2501,6 +2580,8 @@ module tb_four_socket
     u_env.finish_test();
   endtask
 
+  `include "dv/sys/four_socket/kmr_sys4_ras_tests.svh"
+
   initial begin
     line_t lines[$];
     string path;
@@ -2517,6 +2598,7 @@ module tb_four_socket
       "random_alias": random_alias(count);
       "random_backpressure": random_backpressure(count);
       "intra_cluster_forward": intra_cluster_forward();
+      "idle_latency": idle_latency();
       "all_cores_one_line": all_cores_one_line();
       "one_line_mixed": one_line_mixed();
       "link_errors": link_errors(count);
@@ -2544,6 +2626,8 @@ module tb_four_socket
         lone_reset_socket(reset, count);
       end
       "system_reset_mid_traffic": system_reset_mid_traffic(count);
+      "ras_logs_traffic": ras_logs_traffic();
+      "timeout_order": timeout_order();
       "case": begin
         if (!$value$plusargs("case=%s", path)) fail("+test=case without +case=<file>");
         u_env.test_case(path);
