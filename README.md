@@ -93,6 +93,10 @@ Every figure comes from the make target named beside it, at the seed in the test
 | request on the slice's port to forwarded snoop, idle intra-cluster forward | 14 cycles from the cluster port, of which the port takes about 3 | 8 cycles at the slice | `make test UNITS=engine` (test latency) |
 | request accepted at the cluster port to forwarded snoop issued, idle intra-cluster forward through `kmr_top` | at most 14 cycles | 12 cycles | `make test UNITS=two_socket` (test intra_cluster_forward) |
 | request accepted at the cluster port to forwarded snoop issued, idle intra-cluster forward on each of four sockets, reduced configuration | at most 14 cycles | 11, 12, 11 and 12 cycles | `make test UNITS=four_socket` (test intra_cluster_forward) |
+| snoop filter lookups per cycle at each cluster port of `kmr_top`, shipped configuration, conflict-free forwarded reads and Evicts on every port | at least 0.9 | 0.535 to 0.569 on the 16 ports (worst 0.535, socket 0 port 0), missed, see Known issues | `make test UNITS=four_socket_full` (test lookup_rate) |
+| idle cross-cluster read and idle remote miss on every socket, reduced configuration, memory reads of 20 cycles and an 8-cycle PHY | for reference | snoop 11 cycles after the request and first fill beat after 22 to 23 (cross-cluster); first fill beat after 127 cycles on all 12 socket-to-home pairs (remote miss) | `make test UNITS=four_socket` (test idle_latency) |
+| remote line rate with every remote tracker in use, reduced configuration (48 trackers per socket) | 1.3 lines per cycle for 192 trackers | 0.339 lines per cycle (1,355 fills in 4,000 cycles); the shipped size was not measured | `make test UNITS=four_socket` (test remote_line_rate) |
+| requests looked up per cycle at SCRUB 1 with a request offered every cycle, one slice | scrub reads take at most one slot in 16 | 0.890, against 0.944 with scrubbing off; one directory pass in 8,241 cycles | `make test UNITS="engine_lookup home"` (tests scrub_starve) |
 | link switch transfers per cycle | 1 | 1.000 | `make test UNITS=link_switch` (test rate) |
 | link-down walk of one slice's snoop filters, quiet, under traffic, with a second link lost during the pass, with every way of 120 sets and of one to three clusters of 40 more lost under traffic, and the same quiet with a broadcast way kept in one cluster of each such set | within 4,096 + 2M + 32K cycles (13,256, 13,284, 14,728, 31,114 and 29,988 for the ways and copies held) | 3,832, 5,831, 8,640, 26,069 and 20,161 cycles | `make test UNITS=engine_lookup` (tests walk, walk_traffic, walk_two, walk_full, walk_bcast) |
 | worst setup slack after synthesis at 1,876 ps, slow corner | 0 or more | kmr_link +1,031.9 ps, kmr_mem +1,138 ps, kmr_port +763 ps, kmr_ras +708 ps, kmr_set_array +702 ps, kmr_dbuf +547.5 ps, kmr_link_switch +698.9 ps, kmr_sf_update +265.8 ps, kmr_home +202.3 ps, kmr_remote +328.0 ps | `make synth UNIT=<unit>` |
@@ -100,21 +104,25 @@ Every figure comes from the make target named beside it, at the seed in the test
 
 Hold slack after synthesis is with ideal clocks and no wires, so it is not reported here.
 
-Not yet measured: the 90% snoop filter lookup rate per port at the top level, the 4,000-cycle
-completion bound under random traffic, the link-error throughput on four bridges and the remote line
-rate, whose four-socket tests fail before their measurement (see Known issues).
+Not yet measured: the link-error throughput on four bridges and the remote line rate at the shipped
+size. The 4,000-cycle completion bound is checked in every four-socket test and missed in three of
+them (see Known issues).
 
-The system builds, measured by `make test UNITS="four_socket four_socket_full"` on the 8-core
-development machine at a load of about 10 from other work:
+The reduced four-socket build was measured outside `make test` with the commands of `dv/bin/run`
+(one conversion job, one compile job) under `/usr/bin/time -v`, on the 8-core development machine at a
+load of 18 to 30 from other work. `--threads 2` gave no gain and, from the same seed, a different run
+(1,364 against 1,355 fills in remote_line_rate), so the testbench depends on evaluation order and the
+builds stay single-threaded.
 
 | build | conversion | compile | peak memory of one process | simulated speed |
 | --- | --- | --- | --- | --- |
-| four sockets, reduced configuration | 338 s, including the wait for the conversion lock | 783 s | not measured on this build | about 130 cycles per CPU-second in the race tests |
-| four sockets, shipped configuration | 174 s | 977 s | 3.49 GB on an earlier build of the same structure | about 56 cycles per CPU-second in the race tests |
+| four sockets, reduced configuration, one thread | 138 s | 1,412 s (one job) | 0.49 GB conversion, 3.81 GB compile | 147 cycles per CPU-second, 139 per wall-second (remote_line_rate) |
+| the same with `--threads 2` | 145 s | 1,292 s (one job) | 0.49 GB, 3.81 GB | 97 cycles per CPU-second, 114 per wall-second |
+| four sockets, shipped configuration | 174 s | 977 s (four jobs) | 3.49 GB on an earlier build of the same structure | about 56 cycles per CPU-second in the race tests |
 
 The main initial block of a system testbench becomes one C++ function of about 25 MB, because
-Verilator inlines every task it calls, so `dv/bin/run` compiles that one file at -O0. `--threads` was
-not measured.
+Verilator inlines every task it calls, so `dv/bin/run` compiles that one file at -O0. The slice
+testbench's block, about 15 MB, is compiled at -O0 for the same reason.
 
 ## Running
 
@@ -143,12 +151,12 @@ weakness found while the units were built.
 
 | issue | reason |
 | --- | --- |
-| a four-socket system build takes about 20 minutes | conversion of the shared blocks takes 3 to 6 minutes and the C++ compile 13 to 16 minutes at a load of about 10, and at 130 (reduced) or 56 (shipped) simulated cycles per CPU-second a race sweep takes several minutes and the shipped-size ones up to 16; `--threads` was not measured |
-| some four-socket tests fail | on a run of `make test UNITS="four_socket four_socket_full"` on this landing's RTL before its last two changes (the way of a failed upgrade and the directory scrub sets), 39 of the 49 reduced-size tests passed, among them random_hot64, the link, array-error and retrain tests, stalled_core_contained, the forward and eviction races, race_cross_cluster_vs_evict, random_backpressure, system_reset_mid_traffic and the directed cases, and the shipped-size intra_cluster_forward passed. Six failed, each listed in `dv/known_failures`: random_alias hangs on a read of an aliasing set, the one-line tests miss the 4,000-cycle bound, lone_reset_mid_traffic expects initialization containment where the request timeout came first, retrain_fail_shared_owned shows the failed-upgrade case fixed after that run, and ce_scrubbed ran before the scrub fix. lone_reset_socket0 to 2, race_forward_vs_evict and three shipped-size tests had not finished when this landing was submitted and keep their earlier rows |
-| four-socket random_alias stops with a read that never completes | at the reduced configuration, seed 302, a ReadShared of a line of an aliasing set (socket 0 cluster 3 core 0, line 80bc640017) waits from about cycle 100 until the 4,000-cycle check fires at cycle 4,102; with `+no_evicts` another read of the same aliasing set hangs the same way (socket 3, line 80bafe0017), so the Evict rule is not the cause. Not yet analysed |
-| the 4,000-cycle bound is missed when every core stores to one line | all_cores_one_line (7,113 cycles) and one_line_mixed (7,427). The line visits the sockets in a fixed order eleven times, and each visit serves only two or three of the 32 waiting requests of the socket, each from another cluster, because the next home snoop passes the requests that wait behind the socket's escalation. Hand-offs took 98 cycles on average between sockets and 33 between clusters, with no forward inside a cluster; even one visit per socket would leave about 4,500 cycles of cross-cluster hand-offs, against the plan's 27 cycles each. Kenmare-SCB Interface does not say whether a home snoop may pass requests that wait for their socket's escalation |
-| SCRUB values below the lookup rate starve requests | the scrubber ranks above requests in the lookup pipeline, so at SCRUB 1 a scrub read is offered in every cycle and no request is looked up (seen in a probe of ce_scrubbed, where a read did not complete within 4,000 cycles); Kenmare-SCB Interface gives no lower limit for SCRUB. The directory scrub sets that the home dropped while one waited are now read in turn (home test scrub_pass), and ce_scrubbed has not run since |
-| the reduced slice test random_bcast depends on the initial values of registers | run without the `+verilator+rand+reset+2` of `dv/bin/run` (seed 19), it fails at cycle 34,297 with one exclusive and one shared holder, with and without the change for failed upgrades; with the arguments of `dv/bin/run` it passes. The register left uninitialized has not been found |
+| a four-socket system build takes about 20 minutes | conversion takes 2 to 6 minutes and the C++ compile 13 to 24 minutes on a loaded machine, and at about 140 (reduced) or 56 (shipped) simulated cycles per CPU-second a race sweep takes several minutes and the shipped-size ones up to 16; `--threads 2` was slower and not reproducible (see Measured results) |
+| some four-socket tests fail | on a reduced four-socket build of this landing's testbench with the scrub change in progress, 44 of the 47 tests run passed, among them the four lone-reset tests, race_forward_vs_evict, ce_scrubbed, retrain_fail_shared_owned and stalled_core_contained; random_alias, all_cores_one_line and one_line_mixed miss the 4,000-cycle bound, and link_errors and array_errors were not run there. array_errors and the new ras_logs_traffic fail to log an injected directory error, timeout_order passes. At the shipped size intra_cluster_forward, random_hot64 and race_forward_m_vs_home pass and lookup_rate misses its target. The order change and the repeated broadcast rounds of this landing's engine were not in those builds; `dv/known_failures` lists each failure |
+| four-socket random_alias misses the completion bound | not a hang: at the reduced configuration (seed 302) every line of the aliasing set is homed at one home slice, whose 4-way directory set refuses a way to 1,236 of 1,334 lookups, because every way is busy or its line has a home entry, so requests queue at the port, in the home tracker and behind the retrying transaction until one waits over 4,000 cycles. Directory ways are not given in age order, so a line without a way waits until some resident line's queue empties. With 8 directory ways or one request per core the bound is still missed, so the test's load (16 requests per port) is also beyond what the bound allows |
+| the 4,000-cycle bound is missed when every core stores to one line | all_cores_one_line (4,679 cycles, from 7,113) and one_line_mixed (4,582, from 7,427), measured with the new order of requests ahead of a home snoop and without the repeated broadcast rounds. A socket now serves every request chained before a home snoop, but a slice of the reduced configuration holds 16 requests, so a burst visits each socket twice. Requests reach a slice from the four ports in turn, so every hand-off inside a socket is between clusters, and such a hand-off takes 33 cycles against the plan's 27, because the woken request repeats its whole lookup (about 21 cycles from a CompAck to the next snoop at the ports, against 11). The 119 such hand-offs of a burst take about 3,950 cycles. At the shipped size a burst would visit each socket once, but its 124 hand-offs between clusters would still take about 4,100 cycles; meeting the bound needs a woken request that does not repeat its lookup. The shipped size was not run |
+| a directory error injected in the four-socket tests is not logged | array_errors (socket 1, 0 DIR_CE of 1 injected, cycle 118,191) and ras_logs_traffic (socket 0, no DIR_CE within 16,288 cycles at SCRUB 64) fail, on builds that held the scrub slot change, while ce_scrubbed, which also injects a directory error, passes. array_errors passed before the home began to read the scrub sets that arrive while one waits; not yet analysed |
+| the slice testbench draws its stimulus from `+verilator+seed`, not from `+seed` | its main initial block uses fork and disable fork, so Verilator gives it its own random generator, which `$urandom(seed)` does not reseed; `dv/bin/run` passes the same value to both, so runs repeat. random_bcast failed with several such seeds until a repeated lookup snooped whole every cluster that lost the line's entry after the first broadcast. With that change seed 4 still fails (cycle 6,106, an Evict reaches its home while core 3.3 holds the line in S): after a snoop filter eviction the repeated lookup decides to send the socket's Evict from the holders it sees, ignoring clusters whose entry was lost. Not fixed |
 | the slice testbench sets a core to I on every error fill | Kenmare-SCB Interface lets a core that held the line in S keep it after an error completion of its upgrade, as the cluster model of the system testbench does; the slice test upgrade_error corrects the state itself |
 | a contained core's late DAT up beats are dropped only while their operation is open | DAT up beats carry no core, so a beat that comes after its operation has ended can land in a reused entry; the engine tests contain_late_data and contain_late_wb see the drop only as beats taken without error after the line buffer was read, and containment has not run at the slice or system level |
 | the link-down walk leaves the lines that only a broadcast way's count covers | their addresses are not known, so no snoop can reach them, and a core may keep such a line of the lost home until it evicts it, as Kenmare-SCB Interface (section Link down) states |
@@ -157,7 +165,7 @@ weakness found while the units were built.
 | the stale read seen once under another random order of grants was not reproduced | the engine testbench can no longer reach that order; grant rates 30, 49, 51 and 70 pass |
 | a broadcast snoop could overtake an Evict's Comp and free the count of a lost dirty line | fixed in the cluster port, which holds a snoop behind an older RSP down message to the same core (port test rsp_order), and modelled in the slice testbench |
 | a snoop answer from I counts as an Evict miss when the port holds an Evict of that core for any line | the port keeps one flag per core, not per line, because a line compare against every request table entry would be needed, so a core that answers from I while it has an Evict of another line outstanding is not reported as a protocol error (Kenmare-SCB Interface, section Snoops and answers). After such a miss the read repeats its lookup under the usual rules, so in a set with a broadcast way it may snoop all eight cores of a cluster again |
-| a read was once filled from memory while another cluster's core held the line in M after an error lost a way between its broadcast snoop and its repeated lookup | seen in the reduced slice test random_bcast with `+evicts=0` (seed 19, cycle 15266), not isolated; random_bcast with evicts, as listed, now passes at both sizes, so the case is not reproduced, and the likely cause, a repeated lookup that ignores a way lost after the broadcast, is not shown to be absent |
+| a read was once filled from memory while another cluster's core held the line in M after an error lost a way between its broadcast snoop and its repeated lookup | the repeated lookup suppressed any second broadcast; each request now records the clusters it has snooped whole, and a cluster that shows only a broadcast way in a repeated lookup is snooped whole again (engine tests and reduced slice tests pass, random_bcast across seeds 1 to 12 except 4) |
 | a request whose lookup straddles the end of a home snoop on its line may decide on a presence read taken before the snoop's writes | seen only while a cancelled WriteBack briefly stopped being local-only (engine tests hot_stall and two_lines); keeping it local-only avoids the case, but the race itself is not closed |
 | the slice testbench reaches the snoop filter macros by hierarchical name to count lost lines, and runs each test on one seed | its link side now sends requests, WriteBacks, Evicts and snoop answers of the other three sockets, but random WriteBacks from them are covered only by the 40 directed rounds of peer_wb_snoop |
 | the inclusion check fires only in the two-socket test bug run | test bug t002 (`dv/testbugs`, one presence-bit update dropped, applied to a copy) fails two_socket/case_pair_second_core_shared on the inclusion check at cycle 4,343, with nothing before it; its compile was finished by hand after `dv/testbugs/run` reached the 3,600 s compile limit on a loaded machine. Test bug t001 on four_socket_full/race_forward_m_vs_home is caught by the reference model first |
@@ -166,8 +174,8 @@ weakness found while the units were built.
 | mutants m024 and m034 are waived as equivalent, and row m027 has left the table | m024 is proved by a SymbiYosys induction at depth 3 on a copy of `kmr_remote_wb` to which `dv/bin/mutant apply` has applied the row, against a model of the unmutated register, assuming the engine's stream rule (formal/mutants/m024.sby), which the engine checker asserts in simulation; m034 is proved by Yosys equivalence of every register and output (formal/mutants/m034.ys). Both proofs stop with an error when their row no longer matches its line. `make formal` runs them and is not part of `make ci`. The line of m027 in `kmr_remote_tracker.v` is gone, because its width is now derived from the entry count (INDEX_W), so the row, its waiver and its proof were removed; the same fault on the new line was proved equivalent by hand (7,608 of 7,608 equivalence cells) |
 | `kmr_sf_lookup` misses 533 MHz by 4.5 ps at the slow corner | with the CAM compares split into `kmr_hazard_cam_match` and hierarchical synthesis, the flow's synthesis steps (run outside `make synth`, which was not rerun) gave 423,124 cells, 128 macros and -4.5 ps setup slack; every failing endpoint lies on one path from `c_set_reg` through the update queue's pending check and the issue hold to the bank select and SRAM address |
 | `kmr_engine`, `kmr_slice` and `kmr_top` have not been through `make synth` | the resource-sharing stall of `kmr_engine` came from shift decodes in every transaction table entry, now written as compares (share on the flattened engine then took 39 s), but no whole run was made |
-| several files are longer than the 600-line split guideline | `kmr_ltt.v` (1,458 lines), `kmr_ltt_entry.v` (1,237), `kmr_engine.v` (798), `kmr_slice.v` (787), `kmr_home.v` (668, of which the logic is the timeout tick and the error register), `kmr_remote_wb.v` (659), `kmr_home_entry.v` (641, about 190 of them ports) and `kmr_sf_lookup.v` (631, whose issue stage stays because its testbench reads it by name) |
-| a duplicate search before landing (`duplicates --change`) found repeated code | the at-most-two-bits function of `kmr_dir_resolve.v` and `kmr_sf_update_queue.v` is now the module `kmr_at_most_two`, the credit accounting of the `kmr_port_datu` and `kmr_port_rspu` checkers is the checker `kmr_port_up_chk`, and the top_ras testbench drives its register port through the APB model `kmr_apb_driver`. The RAS testbench keeps a driver of its own, because it holds PSEL between back-to-back transfers and resets the block in mid-transfer. Still repeated are the timeout counter and report block of `kmr_remote_tracker.v` and `kmr_remote_wb.v`, the line of an entry from its tag and set in `kmr_home_walk.v` and `kmr_dir_result.v`, the per-entry containment OR of `kmr_ltt_contain.v` and `kmr_home_table.v`, blocks of the same shape in the transaction table and home tracker files, the port list of kmr_top in its testbench wrapper `kmr_sys_bridge` and in the AXI and APB models, the race sweeps of `tb_four_socket.sv`, the race counter, the directed rounds of `tb_home.sv` and `tb_slice.sv`, and the four-socket tb.f files. The search of this landing (`duplicates --change --base fc3e85b`, 223 pairs) finds mostly the parameter and port lists that the new parts of the split files share with their parents, a same-shape block inside `kmr_sf_lookup_record.v`, and the shapes of `kmr_home_entry.v` and `kmr_ltt_entry.v` listed above |
+| several files are longer than the 600-line split guideline | `kmr_ltt.v` (1,458 lines), `kmr_ltt_entry.v` (1,237), `kmr_engine.v` (798), `kmr_slice.v` (787), `kmr_home.v` (668, of which the logic is the timeout tick and the error register), `kmr_home_entry.v` (641, about 190 of them ports) and `kmr_sf_lookup.v` (631, whose issue stage stays because its testbench reads it by name). A split of `kmr_ltt.v` and `kmr_ltt_entry.v` into allocation, end, port, stream, lookup, snoop, send and timeout parts (`kmr_ltt_entry` proved equivalent by Yosys) was made on the previous engine and not landed, because this landing's two engine changes touch the same lines |
+| a duplicate search before landing (`duplicates --change`) found repeated code | the at-most-two-bits function of `kmr_dir_resolve.v` and `kmr_sf_update_queue.v` is now the module `kmr_at_most_two`, the credit accounting of the `kmr_port_datu` and `kmr_port_rspu` checkers is the checker `kmr_port_up_chk`, and the top_ras testbench drives its register port through the APB model `kmr_apb_driver`. The RAS testbench keeps a driver of its own, because it holds PSEL between back-to-back transfers and resets the block in mid-transfer. The timeout counter and report block of `kmr_remote_tracker.v` and `kmr_remote_wb.v` is now the module `kmr_remote_timeout`. Still repeated are the line of an entry from its tag and set in `kmr_home_walk.v` and `kmr_dir_result.v`, the per-entry containment OR of `kmr_ltt_contain.v` and `kmr_home_table.v`, blocks of the same shape in the transaction table and home tracker files, the port list of kmr_top in its testbench wrapper `kmr_sys_bridge` and in the AXI and APB models, the race sweeps of `tb_four_socket.sv`, the race counter, the directed rounds of `tb_home.sv` and `tb_slice.sv`, and the four-socket tb.f files. The search of this landing (`duplicates --change --base fc3e85b`, 223 pairs) finds mostly the parameter and port lists that the new parts of the split files share with their parents, a same-shape block inside `kmr_sf_lookup_record.v`, and the shapes of `kmr_home_entry.v` and `kmr_ltt_entry.v` listed above. The search of this landing (`duplicates --change --base 308cd79`, 38 pairs) finds mostly the instances of `kmr_remote_timeout` in the tracker and the writeback buffer and the parameter and port lists that the new modules share with others |
 | a set whose free way or near-empty entry takes a double error can broadcast until reset | such a way is within two bits of the broadcast pattern and is taken as a lost broadcast way with the count 255 |
 | an Evict for a home whose link has no REQ credit can hold the Evicts of a slice for the other homes | the engine hands Evicts to the remote side on one stream, and an Evict waits for room in its home's queue of eight messages. Reads and WriteBacks wait in queues per home that hold every remote tracker and writeback buffer entry, so no home holds them for another, but a home that takes no request for long gathers those shared entries, which the remote test req_hold avoids by limiting its traffic to the held home |
 | two protocol errors of one slice unit in one cycle are counted once | the slice counts the errors of its engine, remote side and home tracker, but each reports one bit per cycle: the engine ORs a bad RSP up and a bad snoop answer, the remote side its tracker and writeback buffer, and the home its request, table and data checks |
@@ -179,11 +187,12 @@ weakness found while the units were built.
 | `make model` can exceed its five-minute limit on a loaded machine | the message model with the Evict miss and the read from a listed owner took 420 s wall (267 s CPU) at a load of 14 to 26 at the size that doc/model_checking.rst gives, run outside `make model` |
 | the link proof `make formal` (kmr_link_deliver) is bounded at depth 34 | it leaves out initialization, retrain, the SNP, RSP and DAT channels, backpressure and the real CRC, which the link testbench covers in simulation |
 | the link test replay_limit reaches 255 unacknowledged flits only by rewriting ACK on the wire | the link credits let a real partner leave at most 192 flits unacknowledged |
+| LINK_REPLAY counts fewer events than the flits a receiver drops | in ras_logs_traffic the count is at least the flits dropped for a bad CRC but below the drops for a bad sequence number that follow in one error episode (socket 0: 13 logged, 46 dropped, 9 for CRC), whereas Kenmare-SCB Interface, section Registers, counts every dropped flit; the design or the specification's wording must change |
 | a request id that the cluster reuses before the slice ends its transaction is held, as the specification allows | a real duplicate of a request already at its slice cannot be detected, and the protocol error carries no address |
 | the set array error-injection test reaches the macro models by instance name | it stops compiling if the RAM wrapper picks another macro |
 | mutants m003 and m011 are waived | both are argued equivalent from the code, not proved with eqy |
 | no unit has completed `make pnr` | kmr_mem reached global routing with positive setup and hold slack at both corners on estimated wires, and detailed routing ran out of memory at 11.8 GB; the larger units need reduced sizes, not yet chosen |
 | the REQ and SNP receive buffers of each link are kept in flops | the RAM wrappers keep arrays of 4,096 bits or fewer in flops, unless a caller of `kmr_ram_1r1w` lowers FLOP_BITS. Each of these buffers holds 32 messages of 64 bits in eight banks of four rows, so that one flit can write five messages to one channel, and no macro is that small. The writeback buffer data (four fakeregfile_64x64 per slice) and the RSP receive buffer (five fakeregfile_64x64 per link) are on register-file macros. |
 | testbench files of the link layer are not formatted by Verible | the formatter stops on a macro token in `tb_link.sv` |
-| the two-socket system testbench is not run by `make test` or CI | it runs only when named, to keep CI short. On the RTL of the previous landing 29 of its 37 tests passed; six failures were the Evict miss that this landing closes, stalled_core_contained read CONTAIN_CORE too early (a testbench fault since fixed in the shared environment, not rerun), and link_init_limit passes only past the 1,200 s limit of `dv/bin/run` (133,000 cycles in 1,278 s); all eight are listed in `dv/known_failures` and none was rerun on this landing's RTL |
+| the two-socket system testbench is not run by `make test` or CI | it runs only when named, to keep CI short. On the RTL of the previous landing 34 of its 37 tests passed and link_init_limit passed alone in 1,352 s, within the system test limit of `dv/bin/run`, now 2,400 s; lone_reset_mid_traffic and retrain_fail_shared_owned wait too briefly or too long for CLEANUP_DONE and are listed in `dv/known_failures`. It has not run on this landing's RTL |
 | CI takes about an hour against the aim of half an hour | the `.ci/run` of the previous landing took 3,685 s; it builds two four-socket systems and runs their tests beside the unit tests and mutants. This landing's CI time is not measured |
