@@ -1254,7 +1254,8 @@ IRQ_ENABLE.
      - an uncorrectable directory entry
    * - 4
      - LINK_REPLAY
-     - a received flit dropped for a bad CRC or sequence number, or a replay started
+     - a received flit dropped for a bad CRC or for a sequence number other than the expected one
+       (a duplicate included), or a replay started
    * - 5
      - LINK_RETRAIN
      - a retrain requested

@@ -118,7 +118,7 @@ module kmr_link_rx_chk #(
   logic result_init_ack;
   logic result_other;
   logic result_nak;
-  logic result_crc_error;
+  logic result_drop;
   logic result_accept;
   logic [FLIT_W-1:0] result_flit;
 
@@ -132,7 +132,7 @@ module kmr_link_rx_chk #(
       result_init_ack <= 1'b0;
       result_other <= 1'b0;
       result_nak <= 1'b0;
-      result_crc_error <= 1'b0;
+      result_drop <= 1'b0;
       result_accept <= 1'b0;
     end else begin
       check_valid <= in_valid_reg;
@@ -152,7 +152,11 @@ module kmr_link_rx_chk #(
           check_flit
       ) != `KMR_FLIT_INIT_ACK;
       result_nak <= good && type_of(check_flit) == `KMR_FLIT_NAK;
-      result_crc_error <= check_valid && !check_crc_good && s_active;
+      result_drop <= check_valid && s_active && (!check_crc_good || (s_enable && sequenced_of(
+          check_flit
+      ) && ahead_of(
+          check_flit, model_expected
+      ) != 0));
       result_accept <= accept;
       if (accept) model_expected <= SEQ_W'(model_expected + 1'b1);
     end
@@ -193,7 +197,7 @@ module kmr_link_rx_chk #(
   a_results :
   assert property (@(posedge clk) disable iff (rst)
       m_valid == result_valid && m_init == result_init && m_init_ack == result_init_ack
-      && m_other == result_other && m_nak == result_nak && m_evt_crc_error == result_crc_error);
+      && m_other == result_other && m_nak == result_nak && m_evt_crc_error == result_drop);
   a_state_fields :
   assert property (@(posedge clk) disable iff (rst)
       m_valid |-> m_ack == result_flit[`KMR_FLIT_ACK] && m_credits == {
@@ -245,6 +249,13 @@ module kmr_link_rx_chk #(
   ) && ahead_of(
       check_flit, model_expected
   ) < 0);
+  c_gap_in_episode :
+  cover property (@(posedge clk) disable iff (rst)
+      m_episode && check_valid && check_crc_good && s_enable && sequenced_of(
+      check_flit
+  ) && ahead_of(
+      check_flit, model_expected
+  ) > 0);
   c_episode_end :
   cover property (@(posedge clk) disable iff (rst) m_episode && accept);
 

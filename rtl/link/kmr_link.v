@@ -15,6 +15,7 @@ module kmr_link #(
     input  wire        s_contain,
     output wire        link_up,
     output wire        link_down,
+    // a received flit dropped for a bad crc or sequence number
     output wire        evt_crc_error,
     output wire        evt_replay,
     output wire        evt_retrain,

@@ -39,6 +39,7 @@ module kmr_link_rx #(
     output [2:0] m_snp_count,
     output [2:0] m_rsp_count,
 
+    // every flit dropped for a bad crc or a sequence number other than the expected one
     output m_evt_crc_error
 );
 
@@ -267,6 +268,7 @@ module kmr_link_rx #(
   wire accept;
   wire gap;
   wire nak_request;
+  wire drop;
 
   assign crc_good = computed_crc == check_crc_reg;
   assign good = check_valid_reg & crc_good & s_active;
@@ -279,6 +281,10 @@ module kmr_link_rx #(
   assign accept = good & s_enable & check_sequenced_reg & match;
   assign gap = good & s_enable & check_sequenced_reg & ahead;
   assign nak_request = ~episode_reg & (gap | (bad & s_enable));
+
+  // Gaps and duplicates are counted on every flit, also inside an open episode, so that the
+  // count matches the flits dropped.
+  assign drop = bad | (good & s_enable & check_sequenced_reg & ~match);
 
   always @(posedge clk) begin
     if (rst) begin
@@ -313,7 +319,7 @@ module kmr_link_rx #(
   reg other_reg;
   reg nak_reg;
   reg nak_request_reg;
-  reg crc_error_reg;
+  reg drop_reg;
   reg [SEQ_W-1:0] ack_reg;
   reg [`KMR_VCS*8-1:0] credits_reg;
   reg data_reg;
@@ -334,7 +340,7 @@ module kmr_link_rx #(
       other_reg <= 1'b0;
       nak_reg <= 1'b0;
       nak_request_reg <= 1'b0;
-      crc_error_reg <= 1'b0;
+      drop_reg <= 1'b0;
       req_write_reg <= {SLOTS{1'b0}};
       snp_write_reg <= {SLOTS{1'b0}};
       rsp_write_reg <= {SLOTS{1'b0}};
@@ -349,7 +355,7 @@ module kmr_link_rx #(
       other_reg <= good & ~check_init_reg & ~check_init_ack_reg;
       nak_reg <= good & check_nak_reg;
       nak_request_reg <= nak_request;
-      crc_error_reg <= bad;
+      drop_reg <= drop;
       req_write_reg <= accept ? check_req_reg : {SLOTS{1'b0}};
       snp_write_reg <= accept ? check_snp_reg : {SLOTS{1'b0}};
       rsp_write_reg <= accept ? check_rsp_reg : {SLOTS{1'b0}};
@@ -392,6 +398,6 @@ module kmr_link_rx #(
   assign m_req_count = req_count_reg;
   assign m_snp_count = snp_count_reg;
   assign m_rsp_count = rsp_count_reg;
-  assign m_evt_crc_error = ~rst & crc_error_reg;
+  assign m_evt_crc_error = ~rst & drop_reg;
 
 endmodule

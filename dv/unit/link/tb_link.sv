@@ -12,7 +12,7 @@ module tb_link;
   localparam int RESULT_FAIL = 1;
   localparam int RESULT_NONE = 2;
   localparam int ANY_SEQUENCED = 16;
-  localparam int EVT_CRC = 0;
+  localparam int EVT_DROP = 0;
   localparam int EVT_REPLAY = 1;
   localparam int EVT_RETRAIN = 2;
   localparam int MSG_VCS = 3;
@@ -132,7 +132,7 @@ module tb_link;
   longint cycle = 0;
   longint max_cycles;
   string test_name;
-  bit check_crc_events;
+  bit check_drop_events;
   link_source source[2][VCS];
   link_sink sink[2][VCS];
   link_scoreboard board;
@@ -204,7 +204,7 @@ module tb_link;
         board.lossy[A] = 1;
         board.lossy[B] = 1;
       end
-      if (evt_crc_error[e]) evt_count[e][EVT_CRC]++;
+      if (evt_crc_error[e]) evt_count[e][EVT_DROP]++;
       if (evt_replay[e]) evt_count[e][EVT_REPLAY]++;
       if (evt_retrain[e]) evt_count[e][EVT_RETRAIN]++;
 
@@ -347,6 +347,11 @@ module tb_link;
     return total;
   endfunction
 
+  // flits of direction d dropped at their receiver while it was up
+  function automatic longint received_drops(int d);
+    return monitor.bad_crc_up[d] + monitor.out_of_order[d];
+  endfunction
+
   function automatic bit sources_idle();
     for (int e = 0; e < 2; e++) for (int v = 0; v < VCS; v++) if (!source[e][v].idle()) return 0;
     return 1;
@@ -475,7 +480,7 @@ module tb_link;
     end
     for (int e = 0; e < 2; e++)
       $display("end %s: up %0d down %0d, evt_crc_error %0d evt_replay %0d evt_retrain %0d, retrain requests %0d",
-               end_name(e), link_up[e], link_down[e], evt_count[e][EVT_CRC], evt_count[e][EVT_REPLAY],
+               end_name(e), link_up[e], link_down[e], evt_count[e][EVT_DROP], evt_count[e][EVT_REPLAY],
                evt_count[e][EVT_RETRAIN], retrain_requests[e]);
   endfunction
 
@@ -485,9 +490,9 @@ module tb_link;
       if (evt_count[e][EVT_RETRAIN] != retrain_requests[e])
         fail($sformatf("end %s pulsed evt_retrain %0d times for %0d retrain requests", end_name(e),
                        evt_count[e][EVT_RETRAIN], retrain_requests[e]));
-      if (check_crc_events && evt_count[e][EVT_CRC] != monitor.bad_crc_up[1-e])
-        fail($sformatf("end %s pulsed evt_crc_error %0d times for %0d flits with a bad crc", end_name(e),
-                       evt_count[e][EVT_CRC], monitor.bad_crc_up[1-e]));
+      if (check_drop_events && evt_count[e][EVT_DROP] != received_drops(1 - e))
+        fail($sformatf("end %s pulsed evt_crc_error %0d times for %0d flits dropped, %0d of them for a bad crc",
+                       end_name(e), evt_count[e][EVT_DROP], received_drops(1 - e), monitor.bad_crc_up[1-e]));
     end
     for (int d = 0; d < 2; d++)
       if (!board.lossy[d] && board.pending(d) != 0)
@@ -573,7 +578,7 @@ module tb_link;
     longint count_start[2][VCS];
     int window = 30000;
     cfg_replay_timeout = 200;
-    check_crc_events = 1;
+    check_drop_events = 1;
     start();
     traffic_all(100);
     consumer_all(100, 1);
@@ -599,7 +604,7 @@ module tb_link;
     real flits[2];
     real loss;
     cfg_replay_timeout = 200;
-    check_crc_events = 1;
+    check_drop_events = 1;
     start();
     traffic_all(100);
     consumer_all(100, 1);
@@ -661,9 +666,74 @@ module tb_link;
     u_phy.drop_next(0, 1 - d, int'(`KMR_FLIT_NAK), 0);
   endtask
 
+  // drops of direction d seen at its receiver against the events it pulsed since the marks
+  function automatic void check_drops(int d, longint events_from, longint drops_from, string label);
+    longint events = evt_count[1-d][EVT_DROP] - events_from;
+    longint drops = received_drops(d) - drops_from;
+    measured($sformatf("drop_events_%s_%s", dir_name(d), label), real'(events));
+    if (events != drops)
+      fail($sformatf("end %s pulsed evt_crc_error %0d times for %0d flits from %s dropped (%s)", end_name(1 - d),
+                     events, drops, end_name(d), label));
+  endfunction
+
+  // one corrupted flit under full load, whose successors arrive out of sequence until the replay
+  task automatic gap_case(int d);
+    longint events_from = evt_count[1-d][EVT_DROP];
+    longint drops_from = received_drops(d);
+    longint sequence_from = monitor.out_of_order[d];
+    longint corrupted_before = u_phy.corrupted_total(0, d);
+    int waited = 0;
+    u_phy.corrupt_next(0, d, ANY_SEQUENCED, -1);
+    while (u_phy.corrupted_total(0, d) == corrupted_before) tick(waited, 5000, "the flit to corrupt");
+    run(500);
+    if (monitor.out_of_order[d] == sequence_from)
+      fail($sformatf("no flit from %s arrived out of sequence after the corrupted one", end_name(d)));
+    check_drops(d, events_from, drops_from, "gap");
+  endtask
+
+  // The flits toward end d are corrupted past the replay timeout, so end d replays flits that its
+  // partner already holds and they arrive as duplicates.
+  task automatic duplicate_case(int d);
+    longint events_from[2];
+    longint drops_from[2];
+    longint sequence_from = monitor.out_of_order[d];
+    for (int k = 0; k < 2; k++) begin
+      events_from[k] = evt_count[1-k][EVT_DROP];
+      drops_from[k] = received_drops(k);
+    end
+    u_phy.set_corrupt_all(0, 1 - d, 1, 0);
+    run(replay_timeout() + 150);
+    u_phy.set_corrupt_all(0, 1 - d, 0, 0);
+    run(1000);
+    if (monitor.out_of_order[d] == sequence_from)
+      fail($sformatf("no replayed flit from %s arrived as a duplicate", end_name(d)));
+    check_drops(d, events_from[d], drops_from[d], "duplicate");
+    check_drops(1 - d, events_from[1-d], drops_from[1-d], "blackout");
+  endtask
+
+  task automatic test_drop_count();
+    cfg_replay_timeout = 200;
+    check_drop_events = 1;
+    start();
+    traffic_all(100);
+    consumer_all(100, 1);
+    run(1000);
+    for (int round = 0; round < 4; round++) begin
+      gap_case(round % 2);
+      run(200 + $urandom % 300);
+    end
+    duplicate_case(A);
+    run(500);
+    duplicate_case(B);
+    run(500);
+    if (retrain_requests[A] + retrain_requests[B] != 0) fail("a retrain was requested in a drop count case");
+    drain(5000);
+    finish();
+  endtask
+
   task automatic test_lost_nak();
     cfg_replay_timeout = 300;
-    check_crc_events = 1;
+    check_drop_events = 1;
     start();
     traffic_all(60);
     consumer_all(100, 1);
@@ -921,7 +991,7 @@ module tb_link;
     real messages;
     int window = 20000;
     cfg_replay_timeout = 200;
-    check_crc_events = 1;
+    check_drop_events = 1;
     start();
     for (int e = 0; e < 2; e++) begin
       traffic(e, VC_DAT, 100);
@@ -970,7 +1040,7 @@ module tb_link;
     u_phy.set_corrupt_all(0, B, 0, 0);
     run(2000);
     measured("blackout_retrains", real'(retrain_requests[A] + retrain_requests[B]));
-    check_crc_events = retrain_requests[A] + retrain_requests[B] == 0;
+    check_drop_events = retrain_requests[A] + retrain_requests[B] == 0;
     drain(5000);
     finish();
   endtask
@@ -985,14 +1055,14 @@ module tb_link;
     run(40000);
     for (int d = 0; d < 2; d++) u_phy.set_corrupt_rate(0, d, 0);
     measured("corrupt_heavy_retrains", real'(retrain_requests[A] + retrain_requests[B]));
-    check_crc_events = retrain_requests[A] + retrain_requests[B] == 0;
+    check_drop_events = retrain_requests[A] + retrain_requests[B] == 0;
     drain(10000);
     finish();
   endtask
 
   task automatic test_default_replay_timeout();
     cfg_replay_timeout = 0;
-    check_crc_events = 1;
+    check_drop_events = 1;
     start();
     traffic_all(60);
     consumer_all(100, 1);
@@ -1193,7 +1263,7 @@ module tb_link;
     end
     cfg_replay_timeout = 200;
     cfg_retrain_timeout = 2000;
-    check_crc_events = 0;
+    check_drop_events = 0;
 
     probe = '0;
     for (int i = 0; i < 9; i++) probe[8*i+:8] = 8'h31 + 8'(i);
@@ -1205,6 +1275,7 @@ module tb_link;
       "clean": test_clean();
       "corrupt": test_corrupt();
       "lost_nak": test_lost_nak();
+      "drop_count": test_drop_count();
       "retrain": test_retrain();
       "retrain_fail": retrain_loss(0, 2000);
       "retrain_timeout": retrain_loss(1, 600);

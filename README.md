@@ -187,7 +187,7 @@ weakness found while the units were built.
 | `make model` can exceed its five-minute limit on a loaded machine | the message model with the Evict miss and the read from a listed owner took 420 s wall (267 s CPU) at a load of 14 to 26 at the size that doc/model_checking.rst gives, run outside `make model` |
 | the link proof `make formal` (kmr_link_deliver) is bounded at depth 34 | it leaves out initialization, retrain, the SNP, RSP and DAT channels, backpressure and the real CRC, which the link testbench covers in simulation |
 | the link test replay_limit reaches 255 unacknowledged flits only by rewriting ACK on the wire | the link credits let a real partner leave at most 192 flits unacknowledged |
-| LINK_REPLAY counts fewer events than the flits a receiver drops | in ras_logs_traffic the count is at least the flits dropped for a bad CRC but below the drops for a bad sequence number that follow in one error episode (socket 0: 13 logged, 46 dropped, 9 for CRC), whereas Kenmare-SCB Interface, section Registers, counts every dropped flit; the design or the specification's wording must change |
+| LINK_REPLAY counts every dropped flit, so its count depends on load | the receiver raises one event for each flit dropped for a bad CRC or an unexpected sequence number, and a corrupted flit at full load costs about 30 drops in the link test drop_count and about 5 in the four-socket test ras_logs_traffic, so at one corrupted flit in 1,000 on three links the 16-bit COUNT saturates after about 0.7 million cycles unless software clears the log. The replay that resumes a link after a successful retrain raises no replay event, which Kenmare-SCB Interface does not settle |
 | a request id that the cluster reuses before the slice ends its transaction is held, as the specification allows | a real duplicate of a request already at its slice cannot be detected, and the protocol error carries no address |
 | the set array error-injection test reaches the macro models by instance name | it stops compiling if the RAM wrapper picks another macro |
 | mutants m003 and m011 are waived | both are argued equivalent from the code, not proved with eqy |
