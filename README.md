@@ -152,7 +152,7 @@ weakness found while the units were built.
 | issue | reason |
 | --- | --- |
 | a four-socket system build takes about 20 minutes | conversion takes 2 to 6 minutes and the C++ compile 13 to 24 minutes on a loaded machine, and at about 140 (reduced) or 56 (shipped) simulated cycles per CPU-second a race sweep takes several minutes and the shipped-size ones up to 16; `--threads 2` was slower and not reproducible (see Measured results) |
-| some four-socket tests fail | on a reduced four-socket build of this landing's testbench with the scrub change in progress, 44 of the 47 tests run passed, among them the four lone-reset tests, race_forward_vs_evict, ce_scrubbed, retrain_fail_shared_owned and stalled_core_contained; random_alias, all_cores_one_line and one_line_mixed miss the 4,000-cycle bound, and link_errors and array_errors were not run there. array_errors and the new ras_logs_traffic fail to log an injected directory error, timeout_order passes. At the shipped size intra_cluster_forward, random_hot64 and race_forward_m_vs_home pass and lookup_rate misses its target. The order change and the repeated broadcast rounds of this landing's engine were not in those builds; `dv/known_failures` lists each failure |
+| some four-socket tests fail | on the `.ci/run` of this landing before its LINK_REPLAY change, 47 of the 52 reduced-size tests passed, among them the four lone-reset tests, race_forward_vs_evict, ce_scrubbed, retrain_fail_shared_owned, stalled_core_contained, timeout_order, idle_latency, the link and retrain tests and every race and case test; random_alias, all_cores_one_line and one_line_mixed miss the 4,000-cycle bound, and array_errors and ras_logs_traffic do not see an injected directory error logged. At the shipped size intra_cluster_forward, random_hot64 and race_forward_m_vs_home pass and lookup_rate misses its target. Each failure is listed in `dv/known_failures`. After the LINK_REPLAY change only the link and top_ras unit tests and the four-socket tests link_errors, link_error_links and ras_logs_traffic were rerun |
 | four-socket random_alias misses the completion bound | not a hang: at the reduced configuration (seed 302) every line of the aliasing set is homed at one home slice, whose 4-way directory set refuses a way to 1,236 of 1,334 lookups, because every way is busy or its line has a home entry, so requests queue at the port, in the home tracker and behind the retrying transaction until one waits over 4,000 cycles. Directory ways are not given in age order, so a line without a way waits until some resident line's queue empties. With 8 directory ways or one request per core the bound is still missed, so the test's load (16 requests per port) is also beyond what the bound allows |
 | the 4,000-cycle bound is missed when every core stores to one line | all_cores_one_line (4,679 cycles, from 7,113) and one_line_mixed (4,582, from 7,427), measured with the new order of requests ahead of a home snoop and without the repeated broadcast rounds. A socket now serves every request chained before a home snoop, but a slice of the reduced configuration holds 16 requests, so a burst visits each socket twice. Requests reach a slice from the four ports in turn, so every hand-off inside a socket is between clusters, and such a hand-off takes 33 cycles against the plan's 27, because the woken request repeats its whole lookup (about 21 cycles from a CompAck to the next snoop at the ports, against 11). The 119 such hand-offs of a burst take about 3,950 cycles. At the shipped size a burst would visit each socket once, but its 124 hand-offs between clusters would still take about 4,100 cycles; meeting the bound needs a woken request that does not repeat its lookup. The shipped size was not run |
 | a directory error injected in the four-socket tests is not logged | array_errors (socket 1, 0 DIR_CE of 1 injected, cycle 118,191) and ras_logs_traffic (socket 0, no DIR_CE within 16,288 cycles at SCRUB 64) fail, on builds that held the scrub slot change, while ce_scrubbed, which also injects a directory error, passes. array_errors passed before the home began to read the scrub sets that arrive while one waits; not yet analysed |
@@ -195,4 +195,4 @@ weakness found while the units were built.
 | the REQ and SNP receive buffers of each link are kept in flops | the RAM wrappers keep arrays of 4,096 bits or fewer in flops, unless a caller of `kmr_ram_1r1w` lowers FLOP_BITS. Each of these buffers holds 32 messages of 64 bits in eight banks of four rows, so that one flit can write five messages to one channel, and no macro is that small. The writeback buffer data (four fakeregfile_64x64 per slice) and the RSP receive buffer (five fakeregfile_64x64 per link) are on register-file macros. |
 | testbench files of the link layer are not formatted by Verible | the formatter stops on a macro token in `tb_link.sv` |
 | the two-socket system testbench is not run by `make test` or CI | it runs only when named, to keep CI short. On the RTL of the previous landing 34 of its 37 tests passed and link_init_limit passed alone in 1,352 s, within the system test limit of `dv/bin/run`, now 2,400 s; lone_reset_mid_traffic and retrain_fail_shared_owned wait too briefly or too long for CLEANUP_DONE and are listed in `dv/known_failures`. It has not run on this landing's RTL |
-| CI takes about an hour against the aim of half an hour | the `.ci/run` of the previous landing took 3,685 s; it builds two four-socket systems and runs their tests beside the unit tests and mutants. This landing's CI time is not measured |
+| CI takes about 46 minutes against the aim of half an hour | the `.ci/run` of this landing on the 8-core development machine, with no other work, took about 2,760 s: `make test` 2,724 s (the slice builds 15 minutes each including the wait for the conversion lock, the two system builds 8 and 13 minutes), `make mutants` 2,727 s beside it, `make elab` 781 s and `make lint` 460 s. The previous landing's run took 3,685 s |
