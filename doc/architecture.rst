@@ -474,7 +474,10 @@ An error armed through INJECT is carried by the first write of the selected clus
 changes its way, as the merge stage sees it. The set array inverts the chosen bits of that way after
 it has generated the check bits, so the error is stored as an array fault would be, and the next
 read of the set finds it. The directory marks the first update port write that drains from its
-staging in the same way, and its repairs never take the error.
+staging in the same way, and its repairs never take the error. A directory lookup that forwarded the
+marked write from staging would see the entry without the error, and the way's next write would erase
+it unread, so while an error is armed the directory holds lookups and walks whenever a write is
+staged, until the marked write has drained.
 
 The scrubber is a lookup source that reads set ``i`` of all four clusters and the directory set ``i``
 of its slice, for i stepping through every set, one read every SCRUB cycles. Its timer

@@ -1206,17 +1206,17 @@ TO_CORE, TO_SNOOP and TO_REQ must satisfy ``TO_CORE >= 4,000``, ``TO_SNOOP >= TO
 ``TO_REQ >= TO_SNOOP + 4,000``. A write that would break any of the three is refused, so limits are
 raised outermost first and lowered innermost first.
 
-INJECT arms one array error. ARM is cleared by the hardware when the error has been injected. A write
-to INJECT in the cycle of that injection takes effect after the clear, so a write that sets ARM then
-arms the next error. The
-error goes into the next entry whose content the bridge changes in the selected array (TARGET 0 the
-snoop filter of CLUSTER in SLICE, TARGET 1 the directory of SLICE), that is the way named by the next
-snoop filter update or directory update there, whatever its set. Ways that a read-modify-write writes
-back unchanged, the writes of the initialization sweep and the write-back of a corrected entry are not
-chosen. The chosen entry is stored with bit BIT inverted, and with bit ``BIT+1`` (modulo the entry
-width) inverted too when DOUBLE is set. Bits are numbered over the whole entry as in ``kmr_defs.vh``,
-from bit 0 of the tag up to the check bits at the top. A write with BIT not below the entry width (44
-for the snoop filter, 37 for the directory) is refused.
+INJECT arms one array error. ARM is cleared by the hardware when the error has been injected. A
+write to INJECT in the cycle of that injection takes effect after the clear, so a write that sets
+ARM then arms the next error. The error goes into the next entry whose content the bridge changes in
+the selected array (TARGET 0 the snoop filter of CLUSTER in SLICE, TARGET 1 the directory of SLICE),
+that is the way named by the next snoop filter update or directory update there, whatever its set.
+Ways that a read-modify-write writes back unchanged, the writes of the initialization sweep and the
+write-back of a corrected entry are not chosen. The chosen entry is stored with bit BIT inverted,
+and with bit ``BIT+1`` (modulo the entry width) inverted too when DOUBLE is set. The error is found
+by a read of the entry before the entry is written again. Bits are numbered over the whole entry as
+in ``kmr_defs.vh``, from bit 0 of the tag up to the check bits at the top. A write with BIT not
+below the entry width (44 for the snoop filter, 37 for the directory) is refused.
 
 PERF_LOOKUP k counts every snoop filter lookup made for a request of port k, first lookups and
 repeated lookups alike. CLEAR sets PERF_CYCLES and every PERF_LOOKUP to zero.

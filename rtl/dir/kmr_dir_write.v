@@ -83,6 +83,7 @@ module kmr_dir_write #(
   reg [STAGE-1:0] pick_next[0:1];
 
   wire accept;
+  wire inject_waiting;
   wire [ENTRY_W-1:0] update_code;
   wire [1:0] repair_half;
   wire [1:0] issue_half;
@@ -140,14 +141,16 @@ module kmr_dir_write #(
     end
   end
 
-  // a port write needs a free slot at its own edge, and accesses stop when the staging backs up
+  // A port write needs a free slot at its own edge, and accesses stop when the staging backs up.
+  // While an injection is armed they also stop until the staged writes have drained, because a read
+  // that forwards the marked write would miss the error, and the next write of the way erases it.
   always @* begin
     ready_next = s_enable_next & ~(&valid_next);
     wait_next  = {WAIT_W{1'b0}};
     if (|valid_next & ~|drain_go) begin
       wait_next = &wait_reg ? wait_reg : wait_reg + 1'b1;
     end
-    urgent_next = (&valid_next) | (&wait_reg);
+    urgent_next = (&valid_next) | (&wait_reg) | (inject_waiting & |valid_next);
   end
 
   always @(posedge clk) begin : b_regs
@@ -277,6 +280,7 @@ module kmr_dir_write #(
   end
 
   assign m_inject_done = inject_done_reg;
+  assign inject_waiting = s_inject_arm & ~inject_used_reg & ~inject_now & (s_inject_bit <= LAST_BIT);
 
   genvar half_index;
   generate

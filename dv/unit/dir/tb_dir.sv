@@ -1049,6 +1049,23 @@ module tb_dir;
 
   always @(posedge clk) if (!rst && inject_done) inject_done_count++;
 
+  // the read that follows the marked write
+  initial begin
+    if (mode == "inject_read") begin
+      wait (!rst && init_done);
+      repeat (500) @(posedge clk);
+      while (!finishing) begin
+        quiet = 1;
+        do @(posedge clk); while (!dut_quiet() || lookup_valid || walk_valid);
+        port_inject_phase = 1;
+        inject_then_read();
+        port_inject_phase = 0;
+        quiet = 0;
+        repeat (100 + $urandom_range(100)) @(posedge clk);
+      end
+    end
+  end
+
   task automatic wait_quiet();
     do @(posedge clk); while (!dut_quiet() || walk_valid || directed_walk_due);
   endtask
@@ -1129,6 +1146,53 @@ module tb_dir;
     flips[key_of(set, way)] = mask;
     port_injections++;
     port_inject_phase = 0;
+  endtask
+
+  // A walk of the set is offered just after the armed write is accepted, while that write may still
+  // be staged. It must report the error, because a later write of the way would erase it unseen.
+  longint reads_after_inject;
+
+  task automatic inject_then_read();
+    int set = hot_sets[$urandom_range(HOT_SETS-1)];
+    int way = -1;
+    int bit_index = $urandom_range(ENTRY_W - 1);
+    longint ce_before;
+    entry_t entry;
+    for (int candidate = 0; candidate < WAYS; candidate++) begin
+      if (!busy_map[set][candidate] && model_flips(
+              set, candidate
+          ) == '0 && state_of(
+              model_entry(set, candidate)
+          ) == `KMR_DIR_ST_VALID) begin
+        way = candidate;
+      end
+    end
+    if (way < 0) return;
+    entry = model_entry(set, way);
+    entry[`KMR_DIR_E_SHARERS] = LINKS'($urandom());
+    entry[`KMR_DIR_E_OWNED] = 1'b0;
+    busy_map[set][way] = 1'b1;
+    @(posedge clk);
+    inject_arm <= 1'b1;
+    inject_bit <= 6'(bit_index);
+    inject_double <= 1'b0;
+    ce_before = ce_reports;
+    writes.push_front('{set, way, entry, -1});
+    do @(posedge clk); while (!(update_valid && update_ready));
+    directed_walk_set = set;
+    directed_walk_due = 1;
+    busy_map[set][way] <= 1'b0;
+    wait (inject_done);
+    flips[key_of(set, way)] = flip_t'(1) << bit_index;
+    port_injections++;
+    @(posedge clk);
+    inject_arm <= 1'b0;
+    wait (!directed_walk_due);
+    @(negedge clk);
+    wait_quiet();
+    if (ce_reports == ce_before)
+      fail($sformatf("the walk after the armed write of set %0d way %0d missed the error", set, way));
+    reads_after_inject++;
   endtask
 
   task automatic backdoor(input int set, input int way, input flip_t mask);
@@ -1282,6 +1346,7 @@ module tb_dir;
       fail("a repair did not reach a younger access of its set at every stage");
     end
     if (mode == "reset" && resets == 0) fail("no reset");
+    if (mode == "inject_read" && reads_after_inject < 20) fail("too few armed writes were read");
     if (mode == "walk_pass" && walk_pass_errors != 30) fail("the walk pass did not run");
     if (mode == "bcast_flip" && bcast_flips < 5) fail($sformatf("only %0d broadcast ways lost",
                                                                bcast_flips));

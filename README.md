@@ -152,10 +152,10 @@ weakness found while the units were built.
 | issue | reason |
 | --- | --- |
 | a four-socket system build takes about 20 minutes | conversion takes 2 to 6 minutes and the C++ compile 13 to 24 minutes on a loaded machine, and at about 140 (reduced) or 56 (shipped) simulated cycles per CPU-second a race sweep takes several minutes and the shipped-size ones up to 16; `--threads 2` was slower and not reproducible (see Measured results) |
-| some four-socket tests fail | on the `.ci/run` of this landing before its LINK_REPLAY change, 47 of the 52 reduced-size tests passed, among them the four lone-reset tests, race_forward_vs_evict, ce_scrubbed, retrain_fail_shared_owned, stalled_core_contained, timeout_order, idle_latency, the link and retrain tests and every race and case test; random_alias, all_cores_one_line and one_line_mixed miss the 4,000-cycle bound, and array_errors and ras_logs_traffic do not see an injected directory error logged. At the shipped size intra_cluster_forward, random_hot64 and race_forward_m_vs_home pass and lookup_rate misses its target. Each failure is listed in `dv/known_failures`. After the LINK_REPLAY change only the link and top_ras unit tests and the four-socket tests link_errors, link_error_links and ras_logs_traffic were rerun |
+| some four-socket tests fail | on the `.ci/run` of this landing before its LINK_REPLAY change, 47 of the 52 reduced-size tests passed, among them the four lone-reset tests, race_forward_vs_evict, ce_scrubbed, retrain_fail_shared_owned, stalled_core_contained, timeout_order, idle_latency, the link and retrain tests and every race and case test; random_alias, all_cores_one_line and one_line_mixed miss the 4,000-cycle bound, and array_errors and ras_logs_traffic do not see an injected directory error logged. At the shipped size intra_cluster_forward, random_hot64 and race_forward_m_vs_home pass and lookup_rate misses its target. Each failure is listed in `dv/known_failures`. After the LINK_REPLAY change only the link and top_ras unit tests and the four-socket tests link_errors, link_error_links and ras_logs_traffic were rerun, and after the directory injection change the dir and home unit tests and the four-socket tests array_errors (now passing), ce_scrubbed, dir_ue_invalidate and ras_logs_traffic |
 | four-socket random_alias misses the completion bound | not a hang: at the reduced configuration (seed 302) every line of the aliasing set is homed at one home slice, whose 4-way directory set refuses a way to 1,236 of 1,334 lookups, because every way is busy or its line has a home entry, so requests queue at the port, in the home tracker and behind the retrying transaction until one waits over 4,000 cycles. Directory ways are not given in age order, so a line without a way waits until some resident line's queue empties. With 8 directory ways or one request per core the bound is still missed, so the test's load (16 requests per port) is also beyond what the bound allows |
 | the 4,000-cycle bound is missed when every core stores to one line | all_cores_one_line (4,679 cycles, from 7,113) and one_line_mixed (4,582, from 7,427), measured with the new order of requests ahead of a home snoop and without the repeated broadcast rounds. A socket now serves every request chained before a home snoop, but a slice of the reduced configuration holds 16 requests, so a burst visits each socket twice. Requests reach a slice from the four ports in turn, so every hand-off inside a socket is between clusters, and such a hand-off takes 33 cycles against the plan's 27, because the woken request repeats its whole lookup (about 21 cycles from a CompAck to the next snoop at the ports, against 11). The 119 such hand-offs of a burst take about 3,950 cycles. At the shipped size a burst would visit each socket once, but its 124 hand-offs between clusters would still take about 4,100 cycles; meeting the bound needs a woken request that does not repeat its lookup. The shipped size was not run |
-| a directory error injected in the four-socket tests is not logged | array_errors (socket 1, 0 DIR_CE of 1 injected, cycle 118,191) and ras_logs_traffic (socket 0, no DIR_CE within 16,288 cycles at SCRUB 64) fail, on builds that held the scrub slot change, while ce_scrubbed, which also injects a directory error, passes. array_errors passed before the home began to read the scrub sets that arrive while one waits; not yet analysed |
+| an injected directory error can still be overwritten unread | the error goes into the first staged directory write that drains, and a lookup that took that write from staging saw a clean entry, after which the way's next write erased the error (array_errors and ras_logs_traffic, found with a debug checker bound in a scratch copy). While an error is armed the directory now holds lookups and walks whenever a write is staged (dir test inject_read, array_errors passes), but the hold starts one cycle after the armed write is accepted, and ras_logs_traffic still loses the error of its window 3. A corrected directory entry in a way that the home tracker holds is reported on every read and not repaired until the holder writes it, so the log can count more corrected errors than were injected |
 | the slice testbench draws its stimulus from `+verilator+seed`, not from `+seed` | its main initial block uses fork and disable fork, so Verilator gives it its own random generator, which `$urandom(seed)` does not reseed; `dv/bin/run` passes the same value to both, so runs repeat. random_bcast failed with several such seeds until a repeated lookup snooped whole every cluster that lost the line's entry after the first broadcast. With that change seed 4 still fails (cycle 6,106, an Evict reaches its home while core 3.3 holds the line in S): after a snoop filter eviction the repeated lookup decides to send the socket's Evict from the holders it sees, ignoring clusters whose entry was lost. Not fixed |
 | the slice testbench sets a core to I on every error fill | Kenmare-SCB Interface lets a core that held the line in S keep it after an error completion of its upgrade, as the cluster model of the system testbench does; the slice test upgrade_error corrects the state itself |
 | a contained core's late DAT up beats are dropped only while their operation is open | DAT up beats carry no core, so a beat that comes after its operation has ended can land in a reused entry; the engine tests contain_late_data and contain_late_wb see the drop only as beats taken without error after the line buffer was read, and containment has not run at the slice or system level |
