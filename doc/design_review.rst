@@ -64,21 +64,21 @@ yet, and one marked not yet passing exists but has not passed against the design
        grants M while the lost socket still reads, or fails forever, and directory sets fill up.
      - high
      - Both ends walk their arrays. The home cleans the directory and poisons owned lines after HOLD.
-     - dv/sys/four_socket test retrain_fail_shared_owned (not yet passing)
+     - dv/sys/four_socket test retrain_fail_shared_owned
    * - A8
      - One bridge is reset in mid-traffic. Its partners replay into it, it advertises full credits,
        and its cleared directory serves stale memory while a partner holds M.
      - high
      - Clusters reset with the bridge, links initialize, INIT while up takes the link down, and the
        partners contain the reset socket until a system reset.
-     - dv/sys/four_socket test lone_reset_mid_traffic (not yet passing)
+     - dv/sys/four_socket test lone_reset_mid_traffic
    * - A9
      - A core stalls on a snoop. The requesting socket's tracker times out first and contains the
        healthy home, which then contains the stalled core's socket.
      - high
      - Only entries waiting directly on a core or a link time out, limits are nested 4,000 cycles
        apart and checked by the RAS unit, and inner timeouts answer outward with an error.
-     - dv/sys/four_socket test stalled_core_contained (not yet passing)
+     - dv/sys/four_socket test stalled_core_contained
    * - A10
      - Acknowledgements stored in replayed flits are stale, and after a sequence wrap a stale value
        acknowledges flits that never arrived.
@@ -98,7 +98,8 @@ yet, and one marked not yet passing exists but has not passed against the design
        per cycle instead of 1.3.
      - high
      - A writeback buffer of 32 lines per slice, and Evicts posted without an entry.
-     - dv/sys/four_socket test remote_line_rate (not yet passing)
+     - dv/sys/four_socket test remote_line_rate, which measures the rate at the reduced size (48
+       trackers) and does not check it, and no run at the shipped size (planned)
    * - A13
      - All 128 cores store to one line, each socket visit serves two or three stores, and the last
        store waits over 6,000 cycles.
@@ -140,7 +141,7 @@ yet, and one marked not yet passing exists but has not passed against the design
      - high
      - A request is local-only only while it holds its way and eviction entry, and snoops pass
        parked requests.
-     - ``make model`` and dv/sys/four_socket test parked_alias_crossed (not yet passing)
+     - ``make model`` and dv/sys/four_socket test parked_alias_crossed
    * - B4
      - An Evict whose entry an earlier snoop removed misses every valid way and releases the broadcast
        way, leaving a modified line untracked.
@@ -155,7 +156,7 @@ yet, and one marked not yet passing exists but has not passed against the design
      - high
      - The home tracker opens only when every link is up or HOLD after the sweep. The home memory of
        a socket reset alone is undefined until software rewrites it.
-     - dv/sys/four_socket test lone_reset_home_lines (not yet passing)
+     - dv/sys/four_socket test lone_reset_home_lines
    * - B6
      - All 128 cores request one line, one socket reading and three mostly writing. Each writing
        socket is granted S first and needs a second visit, which takes 4,317 cycles at 150 per visit
@@ -202,8 +203,7 @@ yet, and one marked not yet passing exists but has not passed against the design
        socket never complete.
      - medium
      - After the initialization limit the link is contained and goes down, and the event is logged.
-     - dv/unit/top_ras test contain, and dv/sys/two_socket test link_init_limit (passes, but runs past
-       the wall-clock limit of dv/bin/run)
+     - dv/unit/top_ras test contain, and dv/sys/two_socket test link_init_limit
    * - C7
      - Two requests whose snoop filter sets are full of each other's parked lines wait for ever,
        because a parked request keeps its line's entries from being chosen as victims.
