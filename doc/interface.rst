@@ -102,7 +102,7 @@ occupies ``[k*W +: W]``, where W is the width of one instance. AXI port p occupi
    * - ``m_phy_retrain_req``
      - out
      - 3
-     - retrain request, a level held until ``s_phy_retrain_done``
+     - retrain request, a level held until ``s_phy_retrain_done`` or until the link goes down
    * - ``s_phy_retrain_done``, ``s_phy_retrain_ok``
      - in
      - 3, 3
@@ -721,9 +721,9 @@ ACK, the CREDIT fields and CRC are filled in at every transmission of a flit, re
 the receiver takes ACK and the credits from every flit with a good CRC, whether it is in sequence or
 not. A replay therefore neither loses nor repeats an acknowledgement or a credit.
 
-While it is up and ``s_phy_ready`` is high, a link sends a flit in every cycle. In order of priority
-it sends a due NAK, a replayed flit, a new CTRL or DATA flit when it has messages and credits for
-them, or an IDLE flit.
+While it is up and ``s_phy_ready`` is high, a link sends a flit in every cycle from the fifth cycle
+after it comes up or resumes after a retrain. In order of priority it sends a due NAK, a replayed
+flit, a new CTRL or DATA flit when it has messages and credits for them, or an IDLE flit.
 
 Errors and replay
 -----------------
@@ -750,10 +750,10 @@ no flit is unacknowledged. When the count is eight and a ninth would be counted,
 instead. It stops sending, raises ``m_phy_retrain_req`` and holds it until ``s_phy_retrain_done``.
 When the retrain succeeds, the link resumes by replaying from the oldest unacknowledged flit. The link
 goes down when the retrain fails, when ``s_phy_retrain_done`` does not arrive within the retrain
-timeout (default 4,096 cycles), when a successful retrain is followed by a second retrain without ACK
-having advanced in between, or when the bridge contains the link. Every message is delivered exactly
-once and in order within its channel. There is no order between channels. The two beats of one DAT
-message are sent one directly after the other on the DAT channel.
+timeout (default 4,096 cycles), when, after a successful retrain and before ACK advances, it would
+retrain again (it then requests no second retrain), or when the bridge contains the link. Every
+message is delivered exactly once and in order within its channel. There is no order between
+channels. The two beats of one DAT message are sent one directly after the other on the DAT channel.
 
 A link is down until ``rst``. A down link sends no flits and delivers nothing, and the bridge treats
 its partner socket as lost (see Link down). A partner therefore sees a link that its bridge has
@@ -763,13 +763,14 @@ in 1,000 corrupted at random, replays cost no more than 5% of the throughput of 
 Initialization
 --------------
 
-After ``rst`` and from one cycle after ``s_phy_ready`` is high, each end sends an INIT flit in every
+After ``rst`` and from five cycles after ``s_phy_ready`` is high, each end sends an INIT flit in every
 cycle. INIT and INIT_ACK carry SEQ 0, ACK 255, the credit fields 32, 32, 64 and 64 and a zero payload,
 and are not sequenced. An end that has received an INIT or INIT_ACK with a good CRC sends INIT_ACK
 instead of INIT. An end is up once it has sent an INIT_ACK and received an INIT_ACK with a good CRC,
 or once it has received, after a good INIT or INIT_ACK, any other flit with a good CRC. The second
 rule covers a partner that is already up because every one of its INIT_ACK flits was lost. Before a
-good INIT or INIT_ACK every other flit is ignored. An up end starts with SEQ 0, ACK 255, an empty
+good INIT or INIT_ACK every other flit is ignored. A bad flit after a good INIT or INIT_ACK opens an
+error episode, whose NAK is sent once the end is up. An up end starts with SEQ 0, ACK 255, an empty
 replay buffer and the credit counts at the buffer sizes, and accepts sequenced flits from SEQ 0.
 INIT_ACK flits received while up are ignored. An INIT received while up or retraining means that the
 partner has been reset, and the link goes down. A link whose partner is down never completes
@@ -1065,9 +1066,11 @@ Registers
 =========
 
 The register port is an APB4 slave on ``clk``. It completes every access with no wait states, except
-while ``rst`` is asserted, when PREADY, PSLVERR, PRDATA and ``irq`` are low. It answers with PSLVERR for an address that is not in
-the map, for a write with PSTRB other than ``4'hF`` and for a write that is refused. A refused write
-changes nothing. PPROT is ignored. Reserved bits read as zero and ignore writes.
+while ``rst`` is asserted, when PREADY, PSLVERR, PRDATA and ``irq`` are low. It answers with PSLVERR
+for an address that is not in the map, for a write with PSTRB other than ``4'hF`` and for a write that
+is refused. An address that is not a multiple of four is not in the map. A write to a RO register is
+refused. A refused write changes nothing. PPROT is ignored. Reserved bits read as zero and ignore
+writes.
 
 .. list-table::
    :header-rows: 1
@@ -1198,9 +1201,10 @@ k at once and sets its BY_SOFTWARE bit, and a contained link is no longer waited
 Setting a bit that is clear is refused, because containment lasts until ``rst``. A testbench that
 connects only some links clears the other bits during the initialization sweep. Clearing a bit is a
 configuration change and not an error, so it is logged in no class (neither LINK_DOWN nor CONTAIN) and
-sets no IRQ_STATUS bit, even when the link was up and goes down. It shows only in CONTAIN_LINK
-(CONTAINED and BY_SOFTWARE) and in STATUS LINK_DOWN. The partner of a link that was up loses it as
-for any down link and logs that loss itself.
+sets no IRQ_STATUS bit, even when the link was up and goes down. Data that the containment loses is
+logged in POISON as for any lost link. The clearing shows only in CONTAIN_LINK (CONTAINED and
+BY_SOFTWARE) and in STATUS LINK_DOWN. The partner of a link that was up loses it as for any down link
+and logs that loss itself.
 
 TO_CORE, TO_SNOOP and TO_REQ must satisfy ``TO_CORE >= 4,000``, ``TO_SNOOP >= TO_CORE + 4,000`` and
 ``TO_REQ >= TO_SNOOP + 4,000``. A write that would break any of the three is refused, so limits are
@@ -1216,7 +1220,8 @@ write-back of a corrected entry are not chosen. The chosen entry is stored with 
 and with bit ``BIT+1`` (modulo the entry width) inverted too when DOUBLE is set. The error is found
 by a read of the entry before the entry is written again. Bits are numbered over the whole entry as
 in ``kmr_defs.vh``, from bit 0 of the tag up to the check bits at the top. A write with BIT not
-below the entry width (44 for the snoop filter, 37 for the directory) is refused.
+below the entry width of the build (44 for the snoop filter and 37 for the directory, or 51 and 44
+with ``KMR_SMALL``) is refused.
 
 PERF_LOOKUP k counts every snoop filter lookup made for a request of port k, first lookups and
 repeated lookups alike. CLEAR sets PERF_CYCLES and every PERF_LOOKUP to zero.
@@ -1234,55 +1239,71 @@ IRQ_ENABLE.
 
 .. list-table::
    :header-rows: 1
-   :widths: 8 18 74
+   :widths: 6 14 46 34
 
    * - n
      - class
      - logged event
+     - LOG_INFO fields
    * - 0
      - SF_CE
      - a corrected single-bit error in a snoop filter entry, found by a lookup, an update or the
        scrubber
+     - SLICE, CLUSTER, SET
    * - 1
      - SF_UE
      - an uncorrectable snoop filter entry
+     - SLICE, CLUSTER, SET
    * - 2
      - DIR_CE
      - a corrected single-bit error in a directory entry
+     - SLICE, SET
    * - 3
      - DIR_UE
      - an uncorrectable directory entry
+     - SLICE, SET
    * - 4
      - LINK_REPLAY
-     - a received flit dropped for a bad CRC or for a sequence number other than the expected one
-       (a duplicate included), or a replay started
+     - a received flit dropped for a bad CRC or for a sequence number other than the expected one (a
+       duplicate included), or a replay started other than the replay that resumes a link after a
+       retrain
+     - LINK, DETAIL
    * - 5
      - LINK_RETRAIN
      - a retrain requested
+     - LINK
    * - 6
      - LINK_DOWN
      - a link layer gone down
+     - LINK
    * - 7
      - PROTOCOL
      - a message or credit that breaks this specification, on a cluster port or a link
+     - CLUSTER for an error at a cluster port, SLICE for one that a slice finds (a link message is
+       checked by the slice that its TAG names)
    * - 8
      - TIMEOUT
      - a tracker entry timed out
+     - SLICE, DETAIL, and the CLUSTER and CORE or the LINK waited for
    * - 9
      - MEM
      - an AXI error response
+     - SLICE, DETAIL, PORT
    * - 10
      - POISON
      - poisoned data received, or data lost and poisoned by containment
+     - DETAIL, with SLICE and PORT (memory), CLUSTER (cluster), LINK (link) or SLICE (data lost)
    * - 11
      - CONTAIN
      - a core or a link contained
+     - DETAIL, with LINK or with CLUSTER and CORE
 
-LOG_INFO fields, each valid where it applies to the class: [1:0] SLICE, [3:2] CLUSTER, [6:4] CORE,
-[8:7] LINK, [13:9] WAY, [25:14] SET, [27:26] DETAIL and [28] PORT (the AXI port). DETAIL gives the
-timeout level for TIMEOUT (0 core, 1 socket, 2 request), 0 for a CRC or sequence drop and 1 for a
-replay in LINK_REPLAY, 0 for a read and 1 for a write in MEM, 0 for a core and 1 for a link in
-CONTAIN, and the source in POISON (0 memory, 1 cluster, 2 link, 3 data lost).
+LOG_INFO fields, each valid for the classes that the table gives: [1:0] SLICE, [3:2] CLUSTER, [6:4]
+CORE, [8:7] LINK, [25:14] SET, [27:26] DETAIL and [28] PORT (the AXI port). No class carries a way
+number, and bits 13:9 read as zero. DETAIL gives the timeout level for TIMEOUT (0 core, 1 socket, 2
+request), 0 for a CRC or sequence drop and 1 for a replay in LINK_REPLAY, 0 for a read and 1 for a
+write in MEM, 0 for a core and 1 for a link in CONTAIN, and the source in POISON (0 memory, 1 cluster,
+2 link, 3 data lost).
 
 Reset
 =====
@@ -1471,8 +1492,8 @@ Array errors
 A single-bit error in a snoop filter or directory entry is corrected in use, the corrected entry is
 written back and the error is logged. The scrubber reads one set in every slice every SCRUB cycles,
 covering all four clusters' snoop filter sets of that index and the directory set of the same index,
-and treats what it finds in the same way. A pass steps through the 4,096 directory set numbers of the
-slice and reads each snoop filter set twice.
+and treats what it finds in the same way. A pass steps through the directory set numbers of the
+slice (4,096, or 32 with ``KMR_SMALL``) and reads each snoop filter set twice.
 
 Scrubbing yields to requests at every value of SCRUB. A scrub read falls due SCRUB cycles after the
 previous one fell due and takes a snoop filter lookup slot that no home snoop, request or link-down
@@ -1485,7 +1506,7 @@ if it is still waiting when that one falls due, and the next read then follows i
 the slots taken by home snoops and by the walks of a contained link, and from cycles in which a lookup
 is held for its set or the directory is closed for a repair, a pass ends within
 ``4,095 x max(SCRUB, 16) + 31`` cycles after its first read falls due (65,551 cycles at SCRUB 1 and
-4,193,311 at the reset value).
+4,193,311 at the reset value), or ``31 x max(SCRUB, 16) + 31`` cycles with ``KMR_SMALL``.
 
 A snoop filter entry with an uncorrectable error has lost its line, so the cores of its cluster may
 hold a line that no entry covers. Each snoop filter set has at most one broadcast way (state 3),
@@ -1616,7 +1637,8 @@ outcome wherever two operations can meet on one line or one resource.
      - The order is free. Arbitration is round robin, and no channel waits for another.
    * - an uncorrectable error in the entry of a line with an operation in progress
      - The entry joins the broadcast way at once, and the operation's later updates to it are dropped.
-       The line is then covered by the count until a broadcast snoop finds it.
+       The line is then covered by the count until a broadcast snoop finds it. This does not apply when
+       the operation's own update writes the whole entry, which then replaces it and is not counted.
 
 Performance
 ===========
