@@ -2,11 +2,19 @@ set clk_period 1876
 
 create_clock -name clk -period $clk_period [get_ports clk]
 
-# a fifth of the cycle on each side of a unit boundary, and an input holds for a twentieth of the
-# cycle after the launching edge
-set port_max [expr {0.20 * $clk_period}]
-set input_min [expr {0.05 * $clk_period}]
-set output_min 0
+# Jitter and the skew between units, which no unit's own clock tree shows. After clock tree
+# synthesis the skew inside a unit is propagated, so the margin then counts twice inside it.
+set_clock_uncertainty -setup 75 [get_clocks clk]
+set_clock_uncertainty -hold 20 [get_clocks clk]
+
+# Every unit is placed beside others that are run through the same constraints, so the two sides of a
+# boundary share one cycle. Each side takes half, and a path through a unit from an input to an
+# output has no budget left, because its neighbours have used the cycle.
+set port_max [expr {0.50 * $clk_period}]
+
+# An input holds for a twentieth of the cycle after the launching edge. Every output guarantees that
+# hold to its neighbour, so its minimum delay is the same figure taken as negative.
+set port_hold [expr {0.05 * $clk_period}]
 
 # ports are timed from the clock pin of one of the unit's own registers, so that once the clock tree
 # is built the neighbouring unit launches and captures with the same latency as this one
@@ -24,6 +32,12 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
 set_load 4 [all_outputs]
 
 set_input_delay -clock clk -reference_pin $reference -max $port_max $data_inputs
-set_input_delay -clock clk -reference_pin $reference -min $input_min $data_inputs
+set_input_delay -clock clk -reference_pin $reference -min $port_hold $data_inputs
 set_output_delay -clock clk -reference_pin $reference -max $port_max [all_outputs]
-set_output_delay -clock clk -reference_pin $reference -min $output_min [all_outputs]
+set_output_delay -clock clk -reference_pin $reference -min [expr {-$port_hold}] [all_outputs]
+
+# socket_id is static while out of reset, so no path from it is timed
+set straps [get_ports -quiet socket_id*]
+if {[llength $straps] > 0} {
+  set_false_path -from $straps
+}

@@ -54,6 +54,25 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# worst setup slack of each kind of path, because a path through the unit from an input to an output
+# has no budget of its own
+set kinds [list \
+  input-output [all_inputs -no_clocks] [all_outputs] \
+  input-register [all_inputs -no_clocks] [all_registers -data_pins] \
+  register-output [all_registers -clock_pins] [all_outputs] \
+  register-register [all_registers -clock_pins] [all_registers -data_pins]]
+set file [open $report a]
+puts $file "\nsetup at WC by kind of path (slack ps)"
+foreach {kind from to} $kinds {
+  set paths [find_timing_paths -corner WC -path_delay max -from $from -to $to -group_path_count 1]
+  if {[llength $paths] == 0} {
+    puts $file [format "%18s  none" $kind]
+  } else {
+    puts $file [format "%18s  %s" $kind [sta::format_time [[lindex $paths 0] slack] 1]]
+  }
+}
+close $file
+
 # cell count, macros apart and fillers and well taps left out
 set cells 0
 set macros 0
