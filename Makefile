@@ -94,7 +94,7 @@ model:
 # sources as gold and a copy with the mutant applied as gate
 equivalence = (dir=$(FORMAL_DIR)/$(1); rm -rf $$dir && mkdir -p $$dir/gate && ln -s $(CURDIR) $$dir/gold \
 	&& cp -r rtl $$dir/gate && dv/bin/mutant apply $(1) $$dir/gate \
-	&& cd $$dir && timeout 1800 yosys -q -l run.log -s $(CURDIR)/$(2))
+	&& cd $$dir && $(CURDIR)/dv/bin/job timeout 1800 yosys -q -l run.log -s $(CURDIR)/$(2))
 
 # each proof runs every task of its .sby file, and sby exits non-zero on a failed or undecided task
 formal: TALLY = $(FORMAL_DIR).tally
@@ -103,14 +103,14 @@ formal:
 	@$(if $(PROOFS)$(EQUIVALENCE),,$(call nothing,no formal proof to run))
 	@$(foreach p,$(PROOFS),\
 	$(call check,sby $(p),$(FORMAL_DIR)/$(basename $(notdir $(p))).log,\
-	timeout 1800 sby -f --prefix $(FORMAL_DIR)/$(basename $(notdir $(p))) $(p));)
+	dv/bin/job timeout 1800 sby -f --prefix $(FORMAL_DIR)/$(basename $(notdir $(p))) $(p));)
 	@$(foreach p,$(EQUIVALENCE),\
 	$(call check,yosys $(p),$(FORMAL_DIR)/$(basename $(notdir $(p))).log,\
 	$(call equivalence,$(basename $(notdir $(p))),$(p)));)
 	@$(call summary,$(TALLY))
 
 # every target runs even when an earlier one fails, and one that stops without a result counts as
-# failed. The four targets run at once on one fifo of processor tokens. Each mutant row waits for the
+# failed. The five targets run at once on one fifo of processor tokens. Each mutant row waits for the
 # test build of its own unit, whose objects it then takes from the compiler cache, and the unmutated
 # results are read once make test has ended. The outputs follow in order at the end.
 ci:
@@ -121,11 +121,11 @@ ci:
 	  grep -qs '^FAIL' build/$$1.tally || echo "FAIL $$1 (stopped without a result)" >>build/$$1.tally; return 1; }; \
 	export RUN_POOL=$$(mktemp -u); mkfifo $$RUN_POOL; exec 5<>$$RUN_POOL; printf '%$(JOBS)s' | tr ' ' + >&5; \
 	{ target test; status=$$?; touch build/test.ended; exit $$status; } & test=$$!; \
-	target lint & lint=$$!; target elab & elab=$$!; \
+	target lint & lint=$$!; target elab & elab=$$!; target formal & formal=$$!; \
 	status=0; MUTANT_BESIDE=build/test.ended target mutants || status=1; \
-	for pid in $$test $$lint $$elab; do wait $$pid || status=1; done; rm -f $$RUN_POOL; \
-	cat build/{lint,elab,test,mutants}.log; \
-	cat build/{lint,elab,test,mutants}.tally | $(call summary,) && exit $$status
+	for pid in $$test $$lint $$elab $$formal; do wait $$pid || status=1; done; rm -f $$RUN_POOL; \
+	cat build/{lint,elab,test,formal,mutants}.log; \
+	cat build/{lint,elab,test,formal,mutants}.tally | $(call summary,) && exit $$status
 
 clean:
 	rm -rf build
