@@ -12,6 +12,7 @@ module kmr_link_replay_chk #(
     input logic s_ack_valid,
     input logic [SEQ_W-1:0] s_ack,
     input logic s_nak_valid,
+    input logic [SEQ_W-1:0] s_nak_seq,
     input logic s_new,
     input logic [SEQ_W-1:0] m_next_seq,
     input logic m_full,
@@ -27,7 +28,8 @@ module kmr_link_replay_chk #(
     input logic [SEQ_W-1:0] acked_reg,
     input logic empty_reg,
     input logic [3:0] count_reg,
-    input logic trigger
+    input logic trigger,
+    input logic nak_go
 );
 
   localparam int SPACE = 1 << SEQ_W;
@@ -46,6 +48,19 @@ module kmr_link_replay_chk #(
   function automatic int unacked(input logic [SEQ_W-1:0] acked, input logic [SEQ_W-1:0] next);
     return forward(acked, next) == 0 ? SPACE - 1 : forward(acked, next) - 1;
   endfunction
+
+  // a nak names a flit sent and not yet acknowledged once its own ack is taken
+  logic [SEQ_W-1:0] acked_after;
+  logic nak_inside;
+
+  assign acked_after = s_active && s_ack_valid ? s_ack : acked_reg;
+  assign nak_inside = forward(
+      acked_after, s_nak_seq
+  ) >= 1 && forward(
+      acked_after, s_nak_seq
+  ) <= unacked(
+      acked_after, m_next_seq
+  );
 
   // cycles with unacknowledged flits and no progress, no nak and no replay
   int stalled;
@@ -127,6 +142,12 @@ module kmr_link_replay_chk #(
   a_replay_only_up :
   assert property (@(posedge clk) disable iff (rst) m_replay_valid |-> s_up);
 
+  // naks outside the window are ignored
+  a_nak_acts :
+  assert property (@(posedge clk) disable iff (rst) s_up && s_nak_valid && nak_inside ##1 s_up |-> nak_go);
+  a_nak_ignored :
+  assert property (@(posedge clk) disable iff (rst) nak_go |-> $past(s_nak_valid && nak_inside));
+
   // timeouts and the retrain count
   a_timeout_bound :
   assert property (@(posedge clk) disable iff (rst) stalled <= replay_limit(
@@ -143,7 +164,9 @@ module kmr_link_replay_chk #(
   assert property (@(posedge clk) disable iff (rst) m_evt_replay |-> m_block && !m_replay_valid);
 
   c_nak_replay :
-  cover property (@(posedge clk) disable iff (rst) s_up && s_nak_valid ##1 m_evt_replay);
+  cover property (@(posedge clk) disable iff (rst) s_up && s_nak_valid ##2 m_evt_replay);
+  c_nak_ignored :
+  cover property (@(posedge clk) disable iff (rst) s_up && s_nak_valid && !nak_inside && !empty_reg);
   c_timeout_replay :
   cover property (@(posedge clk) disable iff (rst) s_up && !s_nak_valid && !m_block ##1 m_evt_replay);
   c_replay_done :
@@ -172,6 +195,7 @@ bind kmr_link_replay kmr_link_replay_chk #(
     .s_ack_valid(s_ack_valid),
     .s_ack(s_ack),
     .s_nak_valid(s_nak_valid),
+    .s_nak_seq(s_nak_seq),
     .s_new(s_new),
     .m_next_seq(m_next_seq),
     .m_full(m_full),
@@ -187,5 +211,6 @@ bind kmr_link_replay kmr_link_replay_chk #(
     .acked_reg(acked_reg),
     .empty_reg(empty_reg),
     .count_reg(count_reg),
-    .trigger(trigger)
+    .trigger(trigger),
+    .nak_go(nak_go)
 );

@@ -193,8 +193,17 @@ module kmr_link_tx_chk #(
       s_expected, 4
   )));
 
+  // a nak leaves only while its episode is open, so its own ack is the flit before the one it names
+  a_nak_open :
+  assert property (@(posedge clk) disable iff (rst)
+      m_phy_tx_valid && m_phy_tx_flit[`KMR_FLIT_TYPE] ==
+  `KMR_FLIT_NAK
+  |-> m_phy_tx_flit[`KMR_NAK_SEQ] == 8'(m_phy_tx_flit[`KMR_FLIT_ACK] + 1'b1));
+
   c_nak :
   cover property (@(posedge clk) disable iff (rst) kind == KIND_NAK);
+  c_nak_withdrawn :
+  cover property (@(posedge clk) disable iff (rst) kind == KIND_NAK ##4 m_phy_tx_valid && m_phy_tx_flit[`KMR_FLIT_TYPE] == `KMR_FLIT_IDLE);
   c_replay :
   cover property (@(posedge clk) disable iff (rst) kind == KIND_REPLAY);
   c_new_data :

@@ -145,6 +145,7 @@ module kmr_link_deliver #(
       .s_rx_ack(return_ack_reg),
       .s_rx_credits(return_credits_reg),
       .s_rx_nak(return_nak_reg),
+      .s_rx_nak_seq(return_ack_reg + 1'b1),
       .s_nak_request(1'b0),
       .s_nak_episode(1'b0),
       .s_expected({SEQ_W{1'b0}}),

@@ -117,6 +117,7 @@ module kmr_link #(
   wire [SEQ_W-1:0] rx_ack;
   wire [STATE_W-1:0] rx_credits;
   wire rx_nak;
+  wire [SEQ_W-1:0] rx_nak_seq;
   wire nak_request;
   wire episode;
   wire [SEQ_W-1:0] expected;
@@ -151,6 +152,7 @@ module kmr_link #(
       .m_ack(rx_ack),
       .m_credits(rx_credits),
       .m_nak(rx_nak),
+      .m_nak_seq(rx_nak_seq),
       .m_nak_request(nak_request),
       .m_episode(episode),
       .m_expected(expected),
@@ -234,6 +236,7 @@ module kmr_link #(
       .s_rx_ack(rx_ack),
       .s_rx_credits(rx_credits),
       .s_rx_nak(rx_nak),
+      .s_rx_nak_seq(rx_nak_seq),
       .s_nak_request(nak_request),
       .s_nak_episode(episode),
       .s_expected(expected),

@@ -16,6 +16,7 @@ module kmr_link_replay #(
     input s_ack_valid,
     input [SEQ_W-1:0] s_ack,
     input s_nak_valid,
+    input [SEQ_W-1:0] s_nak_seq,
 
     input s_new,
     output [SEQ_W-1:0] m_next_seq,
@@ -64,9 +65,13 @@ module kmr_link_replay #(
   reg [15:0] limit_reg;
   reg timeout_reg;
   reg evt_replay_reg;
+  reg nak_reg;
 
   wire [SEQ_W-1:0] acked_next;
   wire progress;
+  wire [SEQ_W-1:0] nak_offset;
+  wire [SEQ_W-1:0] unacked;
+  wire nak_in_window;
   wire nak_go;
   wire timeout_go;
   wire resume_go;
@@ -117,8 +122,23 @@ module kmr_link_replay #(
     end
   end
 
+  // A NAK counts only when it names a flit sent and not acknowledged, after its own ACK is taken.
+  // The window check is registered, so a NAK acts one cycle after it arrives and the compare stays
+  // off the path that holds new flits back.
+  assign nak_offset = s_nak_seq - acked_next - SEQ_ONE;
+  assign unacked = next_seq_minus_reg - acked_next;
+  assign nak_in_window = s_up & s_nak_valid & (nak_offset < unacked);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      nak_reg <= 1'b0;
+    end else begin
+      nak_reg <= nak_in_window;
+    end
+  end
+
   // replay requests, each of which holds new flits back in the cycle it is seen
-  assign nak_go = s_up & s_nak_valid;
+  assign nak_go = s_up & nak_reg;
   assign timeout_go = s_up & timeout_reg;
   assign resume_go = s_up & resume_reg & s_phy_ready;
   assign trigger = nak_go | timeout_go | resume_go;

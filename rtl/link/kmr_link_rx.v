@@ -22,6 +22,7 @@ module kmr_link_rx #(
     output [SEQ_W-1:0] m_ack,
     output [`KMR_VCS*8-1:0] m_credits,
     output m_nak,
+    output [SEQ_W-1:0] m_nak_seq,
 
     output m_nak_request,
     output m_episode,
@@ -377,6 +378,7 @@ module kmr_link_rx #(
   assign m_ack = ack_reg;
   assign m_credits = credits_reg;
   assign m_nak = nak_reg;
+  assign m_nak_seq = payload_reg[SEQ_W-1:0];
   assign m_nak_request = nak_request_reg;
   assign m_data = data_reg;
 

@@ -34,6 +34,7 @@ module kmr_link_tx #(
     input [SEQ_W-1:0] s_rx_ack,
     input [`KMR_VCS*8-1:0] s_rx_credits,
     input s_rx_nak,
+    input [SEQ_W-1:0] s_rx_nak_seq,
     input s_nak_request,
     input s_nak_episode,
     input [SEQ_W-1:0] s_expected,
@@ -219,7 +220,7 @@ module kmr_link_tx #(
   assign m_sent_init_ack = kind == KIND_INIT_ACK;
   assign replay_take = kind == KIND_REPLAY;
 
-  // one nak per error episode, dropped when the episode ends before it goes out
+  // one nak per error episode, dropped when the episode ends before it is chosen
   always @(posedge clk) begin
     if (rst) begin
       nak_pending_reg <= 1'b0;
@@ -273,6 +274,7 @@ module kmr_link_tx #(
       .s_ack_valid(s_rx_valid),
       .s_ack(s_rx_ack),
       .s_nak_valid(s_rx_nak),
+      .s_nak_seq(s_rx_nak_seq),
       .s_new(go),
       .m_next_seq(next_seq),
       .m_full(full),
@@ -330,6 +332,8 @@ module kmr_link_tx #(
   // stage two, replay buffer write and the first half of the crc
   reg crc_valid_reg;
   reg crc_write_reg;
+  reg crc_nak_reg;
+  reg crc_nak_live_reg;
   reg [FIELD_W-1:0] crc_seq_reg;
   reg [TYPE_W-1:0] crc_type_reg;
   reg [PAYLOAD_W-1:0] crc_payload_reg;
@@ -343,9 +347,13 @@ module kmr_link_tx #(
     if (rst) begin
       crc_valid_reg <= 1'b0;
       crc_write_reg <= 1'b0;
+      crc_nak_reg <= 1'b0;
+      crc_nak_live_reg <= 1'b0;
     end else begin
       crc_valid_reg <= body_kind_reg != KIND_NONE;
       crc_write_reg <= body_kind_reg == KIND_NEW;
+      crc_nak_reg <= body_kind_reg == KIND_NAK;
+      crc_nak_live_reg <= (body_kind_reg == KIND_NAK) & s_nak_episode;
     end
     crc_seq_reg <= sequenced ? body_seq_field : {FIELD_W{1'b0}};
     crc_type_reg <= body_type;
@@ -357,6 +365,8 @@ module kmr_link_tx #(
   assign write_body = {crc_type_reg, crc_payload_reg};
 
   reg out_valid_reg;
+  reg out_nak_reg;
+  reg out_nak_live_reg;
   reg [FIELD_W-1:0] out_seq_reg;
   reg [TYPE_W-1:0] out_type_reg;
   reg [PAYLOAD_W-1:0] out_payload_reg;
@@ -374,8 +384,12 @@ module kmr_link_tx #(
   always @(posedge clk) begin
     if (rst) begin
       out_valid_reg <= 1'b0;
+      out_nak_reg <= 1'b0;
+      out_nak_live_reg <= 1'b0;
     end else begin
       out_valid_reg <= crc_valid_reg;
+      out_nak_reg <= crc_nak_reg;
+      out_nak_live_reg <= crc_nak_live_reg & s_nak_episode;
     end
     out_seq_reg <= crc_seq_reg;
     out_type_reg <= crc_type_reg;
@@ -411,6 +425,18 @@ module kmr_link_tx #(
       .m_crc (zero_crc)
   );
 
+  // A NAK whose episode ended while it was in the pipe leaves as an IDLE flit, because the ACK
+  // filled in here may already cover the flit it names. An IDLE body has the crc of zeros.
+  wire nak_withdrawn;
+  wire [CRC_W-1:0] tx_body_crc;
+  wire [TYPE_W-1:0] tx_type;
+  wire [PAYLOAD_W-1:0] tx_payload;
+
+  assign nak_withdrawn = out_nak_reg & ~(out_nak_live_reg & s_nak_episode);
+  assign tx_body_crc = nak_withdrawn ? zero_crc : body_crc;
+  assign tx_type = nak_withdrawn ? `KMR_FLIT_IDLE : out_type_reg;
+  assign tx_payload = nak_withdrawn ? {PAYLOAD_W{1'b0}} : out_payload_reg;
+
   reg tx_valid_reg;
   reg [`KMR_FLIT_W-1:0] tx_flit_reg;
 
@@ -420,9 +446,7 @@ module kmr_link_tx #(
     end else begin
       tx_valid_reg <= out_valid_reg & ~s_quiet;
     end
-    tx_flit_reg <= {
-      body_crc ^ state_crc ^ zero_crc, out_seq_reg, state, out_type_reg, out_payload_reg
-    };
+    tx_flit_reg <= {tx_body_crc ^ state_crc ^ zero_crc, out_seq_reg, state, tx_type, tx_payload};
   end
 
   assign m_phy_tx_valid = ~rst & tx_valid_reg;

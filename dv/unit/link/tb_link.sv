@@ -52,9 +52,16 @@ module tb_link;
   logic retrain_done[2];
   logic retrain_ok[2];
 
+  // flits as the ends take them, where a test may replace the one arriving at the next edge
+  logic rx_inject[2];
+  logic [`KMR_FLIT_W-1:0] rx_inject_flit[2];
+  logic [`KMR_FLIT_W-1:0] link_rx_flit[2];
+
   always #5 clk = ~clk;
 
   for (genvar e = 0; e < 2; e++) begin : g_end
+    assign link_rx_flit[e] = rx_inject[e] ? rx_inject_flit[e] : phy_rx_flit[e];
+
     kmr_link u_link (
         .clk(clk),
         .rst(rst[e]),
@@ -95,7 +102,7 @@ module tb_link;
         .m_phy_tx_valid(phy_tx_valid[e]),
         .m_phy_tx_flit(phy_tx_flit[e]),
         .s_phy_rx_valid(phy_rx_valid[e]),
-        .s_phy_rx_flit(phy_rx_flit[e]),
+        .s_phy_rx_flit(link_rx_flit[e]),
         .s_phy_ready(phy_ready[e]),
         .m_phy_retrain_req(retrain_req[e]),
         .s_phy_retrain_done(retrain_done[e]),
@@ -268,7 +275,7 @@ module tb_link;
     for (int e = 0; e < 2; e++) begin
       monitor.sender_state(e, link_up[e] && !rst[e], cycle);
       if (phy_rx_valid[e]) begin
-        problem = monitor.on_rx(1 - e, phy_rx_flit[e], link_up[e] && !rst[e], cycle);
+        problem = monitor.on_rx(1 - e, link_rx_flit[e], link_up[e] && !rst[e], cycle);
         if (problem != "") fail(problem);
       end
     end
@@ -1221,6 +1228,158 @@ module tb_link;
     finish();
   endtask
 
+  // flit toward end e that it takes ahead cycles after the next rising edge, read from the phy pipe
+  function automatic bit arriving_valid(int e, int ahead);
+    if (ahead == 0) return phy_rx_valid[e];
+    return u_phy.pipe_valid[0][1-e][LATENCY-1-ahead];
+  endfunction
+
+  function automatic flit_t arriving_flit(int e, int ahead);
+    if (ahead == 0) return phy_rx_flit[e];
+    return u_phy.pipe_flit[0][1-e][LATENCY-1-ahead];
+  endfunction
+
+  // an IDLE flit arriving next, then only unsequenced flits, then the flit that end e expects
+  function automatic bit late_nak_chance(int e, int gap);
+    flit_t flit;
+    if (!arriving_valid(e, 0)) return 0;
+    flit = arriving_flit(e, 0);
+    if (!flit_crc_good(flit) || flit_type(flit) != `KMR_FLIT_IDLE) return 0;
+    for (int ahead = 1; ahead < gap; ahead++) begin
+      if (!arriving_valid(e, ahead)) return 0;
+      if (flit_sequenced(arriving_flit(e, ahead))) return 0;
+    end
+    if (!arriving_valid(e, gap)) return 0;
+    flit = arriving_flit(e, gap);
+    return flit_crc_good(flit) && flit_sequenced(flit) && flit[`KMR_FLIT_SEQ] == monitor.expected[1-e];
+  endfunction
+
+  // The IDLE flit opens an error episode at end e, and the flit that ends it arrives gap cycles
+  // later. The monitor fails a NAK that leaves in a flit already acknowledging the flit it names.
+  task automatic late_nak_case(int e, int gap);
+    flit_t flit;
+    longint naks_before;
+    bit [`KMR_SEQ_W-1:0] seq;
+    int waited = 0;
+    while (!late_nak_chance(e, gap))
+      tick(waited, 20000, $sformatf("an IDLE flit toward end %s %0d cycles before a new flit", end_name(e), gap));
+    flit = arriving_flit(e, gap);
+    seq = flit[`KMR_FLIT_SEQ];
+    naks_before = monitor.naks[e];
+    rx_inject_flit[e] = arriving_flit(e, 0) ^ `KMR_FLIT_W'(1);
+    rx_inject[e] = 1;
+    @(negedge clk);
+    rx_inject[e] = 0;
+    run(40);
+    $display("end %s: IDLE corrupted %0d cycles before flit %0d, %0d NAKs sent", end_name(e), gap, seq,
+             monitor.naks[e] - naks_before);
+    measured($sformatf("late_nak_naks_%s_gap%0d", end_name(e), gap), real'(monitor.naks[e] - naks_before));
+  endtask
+
+  task automatic test_late_nak();
+    cfg_replay_timeout = 200;
+    check_drop_events = 1;
+    start();
+    consumer_all(100, 1);
+    traffic(A, VC_REQ, 3);
+    traffic(B, VC_REQ, 3);
+    run(500);
+    for (int round = 0; round < 3; round++) begin
+      for (int gap = 1; gap <= 6; gap++) begin
+        late_nak_case(A, gap);
+        run(200);
+        late_nak_case(B, gap);
+        run(200);
+      end
+    end
+    drain(5000);
+    finish();
+  endtask
+
+  // the IDLE flit about to reach end e turned into a NAK of its partner naming seq
+  task automatic inject_nak(int e, bit [`KMR_SEQ_W-1:0] seq);
+    flit_t flit;
+    int waited = 0;
+    while (!(arriving_valid(e, 0) && flit_crc_good(arriving_flit(e, 0)) &&
+             flit_type(arriving_flit(e, 0)) == `KMR_FLIT_IDLE))
+      tick(waited, 1000, $sformatf("an IDLE flit toward end %s", end_name(e)));
+    flit = arriving_flit(e, 0);
+    flit[`KMR_FLIT_TYPE] = `KMR_FLIT_NAK;
+    flit[`KMR_NAK_SEQ] = seq;
+    rx_inject_flit[e] = flit_seal(flit);
+    rx_inject[e] = 1;
+    @(negedge clk);
+    rx_inject[e] = 0;
+  endtask
+
+  // NAKs naming a flit already acknowledged (up to 20 behind) or one 60 to 120 past the next new one
+  task automatic ignored_naks(int e, int count, string window);
+    bit [`KMR_SEQ_W-1:0] acked = monitor.last_ack[e];
+    bit [`KMR_SEQ_W-1:0] next = monitor.next_new[e];
+    bit [`KMR_SEQ_W-1:0] seq;
+    longint runs_before = monitor.replay_runs[e];
+    longint replays_before = evt_count[e][EVT_REPLAY];
+    longint requests_before = retrain_requests[e];
+    for (int i = 0; i < count; i++) begin
+      if (i % 2 == 0) seq = acked - `KMR_SEQ_W'($urandom % 21);
+      else seq = next + `KMR_SEQ_W'(60 + $urandom % 61);
+      inject_nak(e, seq);
+      run(40);
+      if (monitor.replay_runs[e] != runs_before || evt_count[e][EVT_REPLAY] != replays_before)
+        fail($sformatf("end %s replayed after NAK %0d with %s, acknowledged to %0d and next new flit %0d",
+                       end_name(e), seq, window, acked, next));
+    end
+    if (retrain_requests[e] != requests_before)
+      fail($sformatf("end %s asked for a retrain after NAKs outside its window", end_name(e)));
+  endtask
+
+  // end e holds unacknowledged DATA flits while its partner's acknowledgement is held on the phy
+  task automatic nak_window_case(int e);
+    bit [`KMR_SEQ_W-1:0] acked;
+    longint runs_before;
+    longint replays_before;
+    u_phy.set_ack_hold(0, 1 - e, 1);
+    traffic(e, VC_DAT, 100);
+    run(12);
+    traffic(e, VC_DAT, 0);
+    run(100);
+    if (monitor.outstanding(e) < 4)
+      fail($sformatf("end %s holds only %0d unacknowledged flits", end_name(e), monitor.outstanding(e)));
+    $display("end %s: acknowledged to %0d, next new flit %0d", end_name(e), monitor.last_ack[e],
+             monitor.next_new[e]);
+    ignored_naks(e, 12, "flits unacknowledged");
+
+    // the oldest unacknowledged flit is in the window
+    acked = monitor.last_ack[e];
+    runs_before = monitor.replay_runs[e];
+    replays_before = evt_count[e][EVT_REPLAY];
+    inject_nak(e, acked + 1'b1);
+    run(40);
+    if (monitor.replay_runs[e] == runs_before || monitor.last_replay_seq[e] != monitor.next_new[e] - 1'b1)
+      fail($sformatf("end %s did not replay its flits after NAK %0d", end_name(e), acked + 1'b1));
+    if (evt_count[e][EVT_REPLAY] != replays_before + 1)
+      fail($sformatf("end %s pulsed evt_replay %0d times for one NAK", end_name(e),
+                     evt_count[e][EVT_REPLAY] - replays_before));
+
+    u_phy.set_ack_hold(0, 1 - e, 0);
+    run(300);
+    if (monitor.outstanding(e) != 0)
+      fail($sformatf("end %s holds %0d unacknowledged flits after the hold", end_name(e), monitor.outstanding(e)));
+    ignored_naks(e, 6, "nothing unacknowledged");
+  endtask
+
+  task automatic test_nak_window();
+    cfg_replay_timeout = 16'hffff;
+    start();
+    consumer_all(100, 1);
+    run(500);
+    nak_window_case(A);
+    run(300);
+    nak_window_case(B);
+    drain(5000);
+    finish();
+  endtask
+
   // zlib crc32 of the bytes "123456789" followed by 51 zero bytes
   localparam bit [31:0] CRC_CHECK = 32'h285969db;
 
@@ -1237,6 +1396,8 @@ module tb_link;
     monitor = new(LATENCY);
     for (int e = 0; e < 2; e++) begin
       rst[e] = 1;
+      rx_inject[e] = 0;
+      rx_inject_flit[e] = '0;
       last_rst[e] = 0;
       last_up[e] = 0;
       last_down[e] = 0;
@@ -1294,6 +1455,8 @@ module tb_link;
       "blackout": test_blackout();
       "corrupt_heavy": test_corrupt_heavy();
       "contain": test_contain();
+      "late_nak": test_late_nak();
+      "nak_window": test_nak_window();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
   end

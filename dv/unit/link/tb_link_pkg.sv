@@ -386,6 +386,9 @@ package tb_link_pkg;
         if (lag[`KMR_SEQ_W-1])
           return $sformatf("end %s sent NAK %0d, ahead of the flit %0d it expects", who, flit[NAK_SEQ_W-1:0],
                            expected[1-d]);
+        if (flit[NAK_SEQ_W-1:0] != ack + 1'b1)
+          return $sformatf("end %s sent NAK %0d in a flit that acknowledges %0d, after its error episode ended", who,
+                           flit[NAK_SEQ_W-1:0], ack);
       end
       return "";
     endfunction
