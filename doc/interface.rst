@@ -1366,10 +1366,12 @@ Contained cores
 ---------------
 
 A contained core receives no more snoops. Where the bridge would snoop it, the bridge answers for it
-as if the core had given up the line. When the socket holds the line in O and the contained core is
-its only holder in the socket, the core is taken to have held it dirty, and the answer carries two
-poisoned beats. A snoop the core was already sent is completed in the same way, and a read in the
-socket that waited for the contained core's data or forward completes with an error fill. A missing
+as if the core had given up the line. When the socket holds the line in O and the contained core was
+its only holder in the socket when the operation decided its snoops, the core is taken to have held
+it dirty, and the answer carries two poisoned beats. A snoop the core was already sent is completed
+in the same way. A read that receives the line from another holder is filled with it, and the
+contained core's made-up answer then carries no data. A read in the socket that waited for the
+contained core's data or forward completes with an error fill. A missing
 CompAck of a contained core is taken as received, and a missing WbData as two poisoned beats, which go
 home like any written-back line. A contained core is expected to stay silent, and one that later
 forwards data to another core is outside this specification. Reads from a contained core complete with

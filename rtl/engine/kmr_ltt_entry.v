@@ -296,6 +296,7 @@ module kmr_ltt_entry #(
   reg [CLUSTERS*WAY_W-1:0] way_reg;
   reg [HOLDERS-1:0] presence_reg;
   reg [HOLDERS-1:0] presence_next;
+  reg [HOLDERS-1:0] round_presence_reg;
   reg [CLUSTERS-1:0] busy_reg;
   reg [HOLDERS-1:0] snoop_reg;
   reg [HOLDERS-1:0] snoop_next;
@@ -1102,6 +1103,7 @@ module kmr_ltt_entry #(
       lop_reg <= s_alloc_lop;
     end
     if (evict_alloc) begin
+      round_presence_reg <= s_alloc_targets;
       spec_cluster_reg <= {`KMR_CLUSTER_W{1'b0}};
       spec_core_reg <= {`KMR_CORE_W{1'b0}};
       spec_op_reg <= `KMR_OP_SNP_INV;
@@ -1117,6 +1119,7 @@ module kmr_ltt_entry #(
       way_reg <= {CLUSTERS{s_alloc_way}};
     end
     if (s_decide & (EVICT == 0) & (d_phase == PHASE_ACTIVE)) begin
+      round_presence_reg <= d_presence;
       way_reg <= d_way;
       busy_reg <= d_busy;
       spec_cluster_reg <= d_spec_cluster;
@@ -1222,7 +1225,9 @@ module kmr_ltt_entry #(
       FORGE_BEAT : wb_forge ? FORGE_WBHDR : FORGE_COMPACK;
   assign m_forge_holder = |answer_forge ? answer_holder : beats_forge ? data_holder_reg
       : {cluster_reg, core_reg};
-  assign m_forge_data = |answer_forge ? owned_reg & (presence_reg == answer_holder_bit)
+  // A contained core counts as the dirty owner only if it was the sole holder when the snoop
+  // round began. Holders that answered since may have sent the line to the requester.
+  assign m_forge_data = |answer_forge ? owned_reg & (round_presence_reg == answer_holder_bit)
       : present_reg;
   assign m_forge_beat = data_beats_reg[0];
   assign m_forge_hit = ~bcast_reg;

@@ -574,6 +574,7 @@ module tb_engine;
       fail($sformatf("core %0d.%0d filled without a read", c, k));
     if (request[c][k].filled) fail($sformatf("core %0d.%0d filled twice", c, k));
     request[c][k].filled = 1;
+    request[c][k].fill_state = st;
     if (error) begin
       state[c][k][li] = CI;
       if (!request[c][k].poisoned) fail($sformatf("error fill of core %0d.%0d not poisoned", c, k));
@@ -1636,6 +1637,34 @@ module tb_engine;
       if (contain_pulses[cl][co] != 0) fail("containment requested by the engine");
   endtask
 
+  // Core 1.0 and core 0.0 hold line 0 in S under the socket's O. A ReadUnique of core 2.0 sends
+  // SnpUnique to core 0.0 and SnpInv to core 1.0, which never answers and is contained. Core 2.0 is
+  // filled in E with the data of core 0.0, the made-up answer of core 1.0 carries no data, and the
+  // socket keeps the line.
+  task automatic contain_other_holder_test();
+    issue(1, 0, RS, 0);
+    wait_quiet();
+    if (state[1][0][0] != CE) fail("line 0 not held in E by core 1.0");
+    issue(0, 0, RS, 0);
+    wait_quiet();
+    if (state[0][0][0] != CS || state[1][0][0] != CS) fail("line 0 not held in S by cores 0.0 and 1.0");
+    stall_snoop[1][0] = 1;
+    issue(2, 0, RU, 0);
+    wait_quiet();
+    if (held_q.size() != 1) fail($sformatf("%0d snoops to the stalled core", held_q.size()));
+    else check_timeout(1, 0, 0, held_q[0].at, "snoop");
+    if (!request[2][0].filled || error_fills != 0) fail("the ReadUnique of core 2.0 failed");
+    if (request[2][0].poisoned) fail("the ReadUnique of core 2.0 was filled with poison");
+    if (request[2][0].fill_state != CE)
+      fail($sformatf("the ReadUnique of core 2.0 was filled in %0d, expected E",
+                     request[2][0].fill_state));
+    if (sent_wb_q.size() != 0 || lost_q.size() != 0) fail("the line went home or was reported lost");
+    if (socket_state[0] != LST_O) fail("the socket gave up the line");
+    issue(3, 0, RS, 0);
+    wait_quiet();
+    if (state[3][0][0] == CI || error_fills != 0) fail("the later read of core 3.0 failed");
+  endtask
+
   // holds containment of core c.k for two cycles, after which the engine holds it
   task automatic contain_now(int c, int k);
     contain_force[c*CORES+k] = 1'b1;
@@ -2002,6 +2031,8 @@ module tb_engine;
       evict_test(0, "request");
     end else if (mode == "bcast") begin
       bcast_test();
+    end else if (mode == "contain_other_holder") begin
+      contain_other_holder_test();
     end else if (mode == "park_cycle") begin
       park_cycle_test();
     end else if (mode == "contain_snoop") begin
