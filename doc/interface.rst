@@ -1514,8 +1514,10 @@ rewrite. Before it goes on, it sends SnpInv for the line to all eight cores of t
 broadcast snoop). Dirty data found in this way goes home as a WriteBack of the socket. When a core
 answers with HIT and no other cluster tracks the line, the socket gives up its last copy and sends
 Evict for a line of another home, except when the operation is itself a home snoop, whose answer
-reports it. The count falls by one when a broadcast snoop receives an answer with HIT, and when a
-WriteBack of a line that no valid way covers brings data that is not cancelled. An Evict of such a
+reports it. The count falls by one once for each broadcast snoop that finds its line, which is a
+broadcast snoop that receives at least one answer with HIT from a core of the cluster, however many
+cores answer with HIT. It also falls by one when a WriteBack of a line that no valid way covers
+brings data that is not cancelled. An Evict of such a
 line makes a broadcast snoop of its own, so that an Evict that lost its entry to an earlier snoop
 releases nothing. The core that sent the Evict no longer holds the line and answers that snoop
 without HIT, so its own copy lowers no count. Increases and decreases are applied in the order in

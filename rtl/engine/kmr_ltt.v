@@ -665,6 +665,7 @@ module kmr_ltt (
       .COMMON_W(COMMON_W)
   ) u_event (
       .clk(clk),
+      .rst(rst),
       .slice_id(slice_id),
       .s_new_valid(s_new_valid),
       .s_new_index(s_new_index),

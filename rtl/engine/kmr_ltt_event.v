@@ -6,6 +6,7 @@ module kmr_ltt_event #(
     parameter COMMON_W = 1
 ) (
     input clk,
+    input rst,
     input [`KMR_SLICE_W-1:0] slice_id,
 
     // request ids of new requests
@@ -161,6 +162,7 @@ module kmr_ltt_event #(
   wire [CORES-1:0] answer_left;
   wire [CORES-1:0] answer_bit;
   wire [CORES-1:0] requester_bit;
+  wire [CLUSTERS-1:0] cluster_hot;
 
   assign event_line = event_common[0+:LINE_W];
   assign event_cluster = event_common[C_CLUSTER+:`KMR_CLUSTER_W];
@@ -168,14 +170,55 @@ module kmr_ltt_event #(
   assign event_request = rsp_index < REQUESTS;
   assign event_evict = rsp_index >= FIRST_EVICT;
   genvar core;
+  genvar cluster;
   generate
     for (core = 0; core < CORES; core = core + 1) begin : g_core
       assign answer_bit[core] = answer_core == core;
       assign requester_bit[core] = event_core == core;
     end
+    for (cluster = 0; cluster < CLUSTERS; cluster = cluster + 1) begin : g_cluster
+      assign cluster_hot[cluster] = answer_cluster == cluster;
+    end
   endgenerate
   assign answer_presence = event_presence[answer_cluster*CORES+:CORES];
   assign answer_left = answer_presence & ~answer_bit;
+
+  // One broadcast snoop lowers the count of a cluster once, however many of its cores hold the
+  // line, so every entry keeps a flag per cluster until its broadcast round ends.
+  reg [ENTRIES*CLUSTERS-1:0] found_reg;
+  wire [ENTRIES*CLUSTERS-1:0] found_set;
+  wire [ENTRIES*CLUSTERS-1:0] found_live;
+  wire [CLUSTERS-1:0] event_found;
+  wire count_lower;
+
+  generate
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_found
+      assign found_live[entry*CLUSTERS+:CLUSTERS] =
+          found_reg[entry*CLUSTERS+:CLUSTERS] & {CLUSTERS{s_event_fields[entry*EVENT_W]}};
+      assign found_set[entry*CLUSTERS+:CLUSTERS] =
+          {CLUSTERS{count_lower & rsp_hot[entry]}} & cluster_hot;
+    end
+  endgenerate
+
+  kmr_ltt_select #(
+      .ENTRIES(ENTRIES),
+      .WIDTH  (CLUSTERS)
+  ) u_found_select (
+      .s_one_hot(rsp_hot),
+      .s_vector (found_reg),
+      .m_value  (event_found)
+  );
+
+  assign count_lower = answer_event & ~event_evict & event_bcast & s_rsp_msg[`KMR_CRSPU_HIT]
+      & ~|answer_presence & ~|(event_found & cluster_hot);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      found_reg <= {ENTRIES * CLUSTERS{1'b0}};
+    end else begin
+      found_reg <= found_live | found_set;
+    end
+  end
 
   reg upd_valid;
   reg [`KMR_CLUSTER_W-1:0] upd_cluster;
@@ -202,8 +245,8 @@ module kmr_ltt_event #(
         upd_mask  = MASK_STATE;
         upd_value = {`KMR_SF_ST_S, {(DATA_W - 2) {1'b0}}};
       end
-      // a core without an entry answered a broadcast snoop with the line, so the count falls
-      if (event_bcast & s_rsp_msg[`KMR_CRSPU_HIT] & ~|answer_presence) begin
+      // the first core without an entry to answer a broadcast snoop with the line lowers the count
+      if (count_lower) begin
         upd_valid = 1'b1;
         upd_mask  = {DATA_W{1'b0}};
         upd_value = {`KMR_SF_ST_BCAST, {(DATA_W - 2) {1'b0}}};

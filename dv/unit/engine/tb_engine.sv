@@ -1188,7 +1188,7 @@ module tb_engine;
       ldat_ready <= $urandom_range(99) < ready_rate;
       cycle++;
       if (err_protocol) fail("protocol error reported by the engine");
-      if ((mode.substr(0, 4) == "evict" || mode == "bcast" || mode == "park_cycle"
+      if ((mode.substr(0, 4) == "evict" || mode.substr(0, 4) == "bcast" || mode == "park_cycle"
           || mode == "park_order" || mode.substr(0, 10) == "snoop_order" || expect_contain)
           && cycle > 200000) begin
         fail("directed test still running after 200000 cycles");
@@ -1253,6 +1253,17 @@ module tb_engine;
       end
     end
   end
+
+  // two flipped tag bits make the entry of one way of the alias set uncorrectable
+  task automatic flip_way(int way);
+    flip_bank = alias_set % SF_BANKS;
+    flip_row  = alias_set / SF_BANKS;
+    for (int flip = 0; flip < 2; flip++) begin
+      flip_column[flip] = (way * SF_ENTRY_W + flip) / 256;
+      flip_bit[flip] = (way * SF_ENTRY_W + flip) % 256;
+    end
+    ->inject_event;
+  endtask
 
   // snoops for each line and cluster, for the broadcast test
   int snoops_to[CLUSTERS][MAX_LINES];
@@ -1395,13 +1406,7 @@ module tb_engine;
     wait_quiet();
     if (state[0][0][0] == CI) fail("line 0 not filled");
     repeat (200) @(posedge clk);
-    flip_bank = alias_set % SF_BANKS;
-    flip_row = alias_set / SF_BANKS;
-    for (int flip = 0; flip < 2; flip++) begin
-      flip_column[flip] = flip / 256;
-      flip_bit[flip] = flip % 256;
-    end
-    ->inject_event;
+    flip_way(0);
     for (int k = 0; k < CORES; k++) snoops_to[0][0] = 0;
     issue(1, 0, RU, 0);
     wait_quiet();
@@ -1412,6 +1417,45 @@ module tb_engine;
     if (state[1][0][0] != CE && state[1][0][0] != CM) fail("the ReadUnique was not filled");
     if (sent_evict_q.size() != 1 || sent_evict_q[0] != 0) fail("no Evict for the socket's last copy");
     else if (!(sent_esc_at[0] > sent_evict_at[0])) fail("escalated before the Evict");
+  endtask
+
+  // Cores 0.0 and 0.1 hold line 0 and core 0.3 holds line 1 when both entries of cluster 0 are
+  // lost, so the broadcast way counts two lines. A ReadUnique of line 0 finds it at both cores in
+  // one broadcast snoop, which lowers the count once, so line 1 stays covered and a ReadUnique of
+  // line 1 from cluster 2 must still snoop all eight cores of cluster 0.
+  task automatic bcast_two_test();
+    issue(0, 0, RS, 0);
+    wait_quiet();
+    issue(0, 1, RS, 0);
+    wait_quiet();
+    if (state[0][0][0] != CS || state[0][1][0] != CS) fail("line 0 not held in S by cores 0.0 and 0.1");
+    repeat (200) @(posedge clk);
+    flip_way(0);
+    issue(1, 0, RS, 2);
+    wait_quiet();
+
+    issue(0, 3, RU, 1);
+    wait_quiet();
+    if (state[0][3][1] != CM) fail("line 1 not held in M by core 0.3");
+    repeat (200) @(posedge clk);
+    flip_way(1);
+    issue(1, 1, RS, 3);
+    wait_quiet();
+
+    for (int c = 0; c < CLUSTERS; c++) snoops_to[c][0] = 0;
+    issue(1, 2, RU, 0);
+    wait_quiet();
+    $display("line 0: %0d snoops to cluster 0", snoops_to[0][0]);
+    if (snoops_to[0][0] != CORES) fail("line 0 was not snooped at the eight cores of cluster 0");
+    if (state[0][0][0] != CI || state[0][1][0] != CI) fail("line 0 is still cached in cluster 0");
+
+    for (int c = 0; c < CLUSTERS; c++) snoops_to[c][1] = 0;
+    issue(2, 0, RU, 1);
+    wait_quiet();
+    $display("line 1: %0d snoops to cluster 0", snoops_to[0][1]);
+    if (snoops_to[0][1] != CORES) fail("line 1 was not snooped at the eight cores of cluster 0");
+    if (state[0][3][1] != CI) fail("core 0.3 still holds line 1");
+    if (state[2][0][1] != CM) fail("the ReadUnique of line 1 was not filled");
   endtask
 
   // Cluster 0 holds lines 0 to 19 and cluster 1 lines 20 to 39 in one set, and cluster 2 holds
@@ -2006,12 +2050,13 @@ module tb_engine;
     wb_expect_beat = 0;
     expect_contain = mode.substr(0, 6) == "contain" || mode == "walk";
     link_down = 3'b000;
-    if (mode == "latency" || mode.substr(0, 4) == "evict" || mode == "bcast" || mode == "park_cycle"
+    if (mode == "latency" || mode.substr(0, 4) == "evict" || mode.substr(0, 4) == "bcast"
+        || mode == "park_cycle"
         || mode == "park_order" || mode.substr(0, 10) == "snoop_order" || expect_contain) begin
       ready_rate = 100;
       snoop_rate = 0;
     end
-    if (mode.substr(0, 4) == "evict" || mode == "bcast" || mode == "park_cycle"
+    if (mode.substr(0, 4) == "evict" || mode.substr(0, 4) == "bcast" || mode == "park_cycle"
         || mode == "park_order" || mode.substr(0, 10) == "snoop_order" || expect_contain)
       ops_total = 0;
     repeat (5) @(posedge clk);
@@ -2031,6 +2076,8 @@ module tb_engine;
       evict_test(0, "request");
     end else if (mode == "bcast") begin
       bcast_test();
+    end else if (mode == "bcast_two") begin
+      bcast_two_test();
     end else if (mode == "contain_other_holder") begin
       contain_other_holder_test();
     end else if (mode == "park_cycle") begin
