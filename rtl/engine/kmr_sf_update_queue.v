@@ -101,6 +101,19 @@ module kmr_sf_update_queue #(
     end
   endfunction
 
+  function [WAY_W-1:0] encode_way;
+    input [WAYS-1:0] one_hot;
+    integer way;
+    begin
+      encode_way = {WAY_W{1'b0}};
+      for (way = 0; way < WAYS; way = way + 1) begin
+        if (one_hot[way]) begin
+          encode_way = encode_way | way[WAY_W-1:0];
+        end
+      end
+    end
+  endfunction
+
   function [SLOT_W-1:0] encode_slot;
     input [DEPTH-1:0] one_hot;
     integer slot;
@@ -403,17 +416,20 @@ module kmr_sf_update_queue #(
   assign written_back = merge_valid_reg & s_write_ready;
   assign merge_slot_hot = {{(DEPTH - 1) {1'b0}}, 1'b1} << merge_slot_reg;
 
-  // An armed error goes into the way named by the next write that changes it. The arm is held
-  // until the done pulse has come back, so the used flag keeps a second write from taking it.
+  // An armed error goes into the way named by the next write that changes it, or else into the
+  // broadcast way when the write makes it or moves its count. The arm is held until the done pulse
+  // has come back, so the used flag keeps a second write from taking it.
   reg  inject_used_reg;
   reg  inject_done_reg;
 
   wire inject_changes;
+  wire bcast_changes;
   wire inject_write;
 
-  assign inject_changes = full_write | (|((merge_value ^ target) & merge_mask));
+  assign inject_changes = write_lands & (full_write | (|((merge_value ^ target) & merge_mask)));
+  assign bcast_changes = (|new_bcast) | (|bcast) & ((final_count != old_count) | ~bcast_kept);
   assign inject_write = s_inject_arm & ~inject_used_reg
-      & (s_inject_bit <= LAST_BIT) & merge_valid_reg & write_lands & inject_changes;
+      & (s_inject_bit <= LAST_BIT) & merge_valid_reg & (inject_changes | bcast_changes);
 
   always @(posedge clk) begin
     if (rst) begin
@@ -426,7 +442,7 @@ module kmr_sf_update_queue #(
   end
 
   assign m_write_inject = inject_write;
-  assign m_write_inject_way = merge_way;
+  assign m_write_inject_way = inject_changes ? merge_way : encode_way(bcast_way);
   assign m_inject_done = inject_done_reg;
 
   // pushes take the lowest and highest free slots and chain behind the tail of their set

@@ -314,6 +314,7 @@ module tb_engine_lookup;
   // count of a broadcast way that was there before
   int lost_converted;
   int count_releases;
+  int bcast_rewritten;
 
   function automatic void model_write(input int cluster, input int set, input int way,
                                       input entry_t mask, input entry_t value);
@@ -322,6 +323,7 @@ module tb_engine_lookup;
     int first_lost;
     int lost_count;
     int count;
+    int old_count;
     bit had_bcast;
     bit maybe_bcast_lost;
     int lost_lines;
@@ -354,6 +356,7 @@ module tb_engine_lookup;
     end
     had_bcast = bcast_way >= 0;
     count = had_bcast ? int'(value_at(key_of(cluster, set, bcast_way)) [7:0]) : 0;
+    old_count = count;
     if (lost_count > 0) begin
       /*verilator unroll_disable*/ for (int other = 0; other < WAYS; other++) begin
         int other_key;
@@ -388,6 +391,8 @@ module tb_engine_lookup;
       end
       model_value[key_of(cluster, set, bcast_way)] = entry;
     end
+    // the broadcast way is rewritten when it is made or its count moves
+    bcast_rewritten = bcast_way >= 0 && (!had_bcast || count != old_count) ? bcast_way : -1;
     key = key_of(cluster, set, way);
     current = value_at(key);
     if (&mask) begin
@@ -472,6 +477,7 @@ module tb_engine_lookup;
     logic [WAYS-1:0][ENTRY_W-1:0] flips;
     int uncovered;
     bit candidate;
+    int bcast_way;
   } logged_t;
 
   logged_t write_log[int][$];
@@ -500,9 +506,16 @@ module tb_engine_lookup;
     return record;
   endfunction
 
+  // a write that leaves its own way as it was passes an armed error on to a rewritten broadcast way
   function automatic void log_write(input int cluster, input int set, input int way,
                                     input entry_t mask, input entry_t value);
     write_log[cluster*SETS+set].push_back(snapshot(cluster, set, way, mask, value));
+    model_write(cluster, set, way, mask, value);
+    write_log[cluster*SETS+set][$].bcast_way = bcast_rewritten;
+  endfunction
+
+  function automatic int inject_way_of(input logged_t record);
+    return record.candidate ? record.way : record.bcast_way;
   endfunction
 
   function automatic void restore(input int cluster, input int set, input logged_t record);
@@ -521,14 +534,16 @@ module tb_engine_lookup;
   function automatic void replay_injected(input int cluster, input int set, input logged_t record,
                                           input logic [ENTRY_W-1:0] flips);
     int key;
+    int way;
     logged_t later[$];
-    key = key_of(cluster, set, record.way);
+    way = inject_way_of(record);
+    key = key_of(cluster, set, way);
     restore(cluster, set, record);
     model_write(cluster, set, record.way, record.mask, record.value);
     model_err[key] = $countones(flips) == 1 ? ERR_CE : ERR_UE;
     model_flips[key] = flips;
     // an error the write itself finds in its way is reported before the new one can be
-    if (record.errs[record.way] != 2'(ERR_NONE)) injected_later[key] = $countones(flips);
+    if (record.errs[way] != 2'(ERR_NONE)) injected_later[key] = $countones(flips);
     else injected[key] = $countones(flips);
     injections_placed++;
     if ($countones(flips) == 1) single_flips++;
@@ -537,7 +552,6 @@ module tb_engine_lookup;
     write_log[cluster*SETS+set].delete();
     foreach (later[index]) begin
       log_write(cluster, set, later[index].way, later[index].mask, later[index].value);
-      model_write(cluster, set, later[index].way, later[index].mask, later[index].value);
     end
   endfunction
 
@@ -546,6 +560,7 @@ module tb_engine_lookup;
   logic [CLUSTERS-1:0] write_inject;
   logic [CLUSTERS*SET_W-1:0] write_back_set;
   logic [CLUSTERS*WAY_W-1:0] write_back_way;
+  logic [CLUSTERS*WAY_W-1:0] write_inject_way;
 
   for (genvar cluster = 0; cluster < CLUSTERS; cluster++) begin : g_write_back
     assign write_back[cluster] = dut.u_update.g_cluster[cluster].u_queue.written_back;
@@ -554,6 +569,8 @@ module tb_engine_lookup;
         dut.u_update.g_cluster[cluster].u_queue.merge_set_reg;
     assign write_back_way[cluster*WAY_W+:WAY_W] =
         dut.u_update.g_cluster[cluster].u_queue.merge_way_reg;
+    assign write_inject_way[cluster*WAY_W+:WAY_W] =
+        dut.u_update.g_cluster[cluster].u_queue.m_write_inject_way;
   end
 
   int injected_later[int];
@@ -618,12 +635,16 @@ module tb_engine_lookup;
                        write_back_way[cluster*WAY_W+:WAY_W], record.way));
       armed = arm_set && !arm_taken && arm_cycle < cycle && arm_cluster == cluster
           && arm_bit < ENTRY_W;
-      if (write_inject[cluster] != (armed && record.candidate))
+      if (write_inject[cluster] != (armed && (record.candidate || record.bcast_way >= 0)))
         fail($sformatf(
-             "cluster %0d set %0h way %0d: error injected %0b, expected %0b (armed %0b, write changes the way %0b)",
-             cluster, set, record.way, write_inject[cluster], armed && record.candidate, armed,
-             record.candidate));
-      if (armed && !record.candidate) port_candidates_passed++;
+             "cluster %0d set %0h way %0d: error injected %0b, expected %0b (armed %0b, write changes the way %0b, broadcast way rewritten %0d)",
+             cluster, set, record.way, write_inject[cluster],
+             armed && (record.candidate || record.bcast_way >= 0), armed, record.candidate,
+             record.bcast_way));
+      if (armed && !record.candidate && record.bcast_way < 0) port_candidates_passed++;
+      if (write_inject[cluster] && int'(write_inject_way[cluster*WAY_W+:WAY_W]) != inject_way_of(record))
+        fail($sformatf("cluster %0d set %0h: error injected into way %0d, expected way %0d", cluster,
+                       set, write_inject_way[cluster*WAY_W+:WAY_W], inject_way_of(record)));
       if (write_inject[cluster]) begin
         logic [ENTRY_W-1:0] flips;
         flips = '0;
@@ -646,7 +667,6 @@ module tb_engine_lookup;
       case (item.kind)
         ITEM_WRITE: begin
           log_write(item.cluster, item.set, item.way, item.mask, item.value);
-          model_write(item.cluster, item.set, item.way, item.mask, item.value);
           note(key_of(item.cluster, item.set, item.way), $sformatf(
                "write visible %0d order %0d mask %h value %h, now %h",
                item.visible,
@@ -2751,6 +2771,72 @@ module tb_engine_lookup;
     finish_entry(next_directed);
   endtask
 
+  // An armed error goes into the broadcast way when a count write rewrites it, and when a lookup
+  // that finds a lost way makes it. Either way the broadcast way is then lost with its count, and
+  // the next rewrite saturates the count.
+  task automatic inject_bcast();
+    next_directed = 0;
+    for (int round = 0; round < 2; round++) begin
+      int cluster;
+      int other;
+      int set;
+      int bcast_way;
+      int lost_way;
+      line_t lines[2];
+      cluster = round == 0 ? 1 : 2;
+      other = (cluster + 2) % CLUSTERS;
+      set = hot_sets[round == 0 ? 1 : 3];
+      for (int line = 0; line < 2; line++) begin
+        lines[line] = line_of(random_tag(), set);
+        offer(next_directed, lines[line], 1, cluster, ACT_END);
+        finish_entry(next_directed);
+      end
+      run(130, 0, 0);
+
+      lost_way = model_way_of(cluster, set, lines[0]);
+      inject_lost(cluster, set, lost_way);
+      if (round == 1) arm(cluster, $urandom_range(ENTRY_W - 1), 1);
+      offer(next_directed, line_of(random_tag(), set), 1, other, ACT_END);
+      finish_entry(next_directed);
+      run(40, 0, 0);
+      if (round == 0) begin
+        inject_lost(cluster, set, model_way_of(cluster, set, lines[1]));
+        offer(next_directed, line_of(random_tag(), set), 1, other, ACT_END);
+        finish_entry(next_directed);
+        run(40, 0, 0);
+        offer(next_directed, line_of(random_tag(), set), 1, other, ACT_END);
+        if (!directed_bcast_valid[next_directed][cluster]
+            || directed_bcast_count[next_directed][cluster*8+:8] != 2)
+          fail("two lost lines did not make a broadcast way with count 2");
+        bcast_way = int'(directed_bcast_way[next_directed][cluster*WAY_W+:WAY_W]);
+        finish_entry(next_directed);
+        run(40, 0, 0);
+        arm(cluster, $urandom_range(ENTRY_W - 1), 1);
+        count_write(cluster, set);
+        run(40, 0, 0);
+      end else begin
+        bcast_way = lost_way;
+      end
+      if (!arm_taken || arm_set)
+        fail($sformatf("the armed error did not go into the broadcast way of cluster %0d", cluster));
+      disarm();
+      run(2, 0, 0);
+
+      offer(next_directed, line_of(random_tag(), set), 1, other, ACT_END);
+      if (!directed_bad[next_directed][cluster*WAYS+bcast_way]
+          || directed_bcast_valid[next_directed][cluster])
+        fail("the broadcast way with the armed error was not uncorrectable");
+      finish_entry(next_directed);
+      run(40, 0, 0);
+      offer(next_directed, line_of(random_tag(), set), 1, other, ACT_END);
+      if (!directed_bcast_valid[next_directed][cluster]
+          || directed_bcast_count[next_directed][cluster*8+:8] != 8'd255)
+        fail("the lost broadcast way did not saturate the count");
+      finish_entry(next_directed);
+      run(40, 0, 0);
+    end
+  endtask
+
   // main
   initial begin
     longint start_cycle;
@@ -2981,6 +3067,14 @@ module tb_engine_lookup;
         bcast_lost();
         drain();
         collect_errors();
+      end
+      "inject_bcast": begin
+        quiet();
+        inject_bcast();
+        drain();
+        collect_errors();
+        if (port_injections != 2)
+          fail($sformatf("%0d errors placed through the port, expected 2", port_injections));
       end
       "scrub_pass": begin
         // single-bit errors in sets that no lookup reads are found, logged once and written back
