@@ -1387,10 +1387,12 @@ Contained cores
 ---------------
 
 A contained core receives no more snoops. Where the bridge would snoop it, the bridge answers for it
-as if the core had given up the line. When the socket holds the line in O and the contained core is
-its only holder in the socket, the core is taken to have held it dirty, and the answer carries two
-poisoned beats. A snoop the core was already sent is completed in the same way, and a read in the
-socket that waited for the contained core's data or forward completes with an error fill. A missing
+as if the core had given up the line. When the socket holds the line in O and the contained core was
+its only holder in the socket when the operation decided its snoops, the core is taken to have held
+it dirty, and the answer carries two poisoned beats. A snoop the core was already sent is completed
+in the same way. A read that receives the line from another holder is filled with it, and the
+contained core's made-up answer then carries no data. A read in the socket that waited for the
+contained core's data or forward completes with an error fill. A missing
 CompAck of a contained core is taken as received, and a missing WbData as two poisoned beats, which go
 home like any written-back line. A contained core is expected to stay silent, and one that later
 forwards data to another core is outside this specification. Reads from a contained core complete with
@@ -1533,8 +1535,10 @@ rewrite. Before it goes on, it sends SnpInv for the line to all eight cores of t
 broadcast snoop). Dirty data found in this way goes home as a WriteBack of the socket. When a core
 answers with HIT and no other cluster tracks the line, the socket gives up its last copy and sends
 Evict for a line of another home, except when the operation is itself a home snoop, whose answer
-reports it. The count falls by one when a broadcast snoop receives an answer with HIT, and when a
-WriteBack of a line that no valid way covers brings data that is not cancelled. An Evict of such a
+reports it. The count falls by one once for each broadcast snoop that finds its line, which is a
+broadcast snoop that receives at least one answer with HIT from a core of the cluster, however many
+cores answer with HIT. It also falls by one when a WriteBack of a line that no valid way covers
+brings data that is not cancelled. An Evict of such a
 line makes a broadcast snoop of its own, so that an Evict that lost its entry to an earlier snoop
 releases nothing. The core that sent the Evict no longer holds the line and answers that snoop
 without HIT, so its own copy lowers no count. Increases and decreases are applied in the order in
