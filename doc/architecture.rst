@@ -474,10 +474,11 @@ An error armed through INJECT is carried by the first write of the selected clus
 changes its way, as the merge stage sees it. The set array inverts the chosen bits of that way after
 it has generated the check bits, so the error is stored as an array fault would be, and the next
 read of the set finds it. The directory marks the first update port write that drains from its
-staging in the same way, and its repairs never take the error. A directory lookup that forwarded the
+staging in the same way, and its repairs never take the error. A directory access that forwarded the
 marked write from staging would see the entry without the error, and the way's next write would erase
-it unread, so while an error is armed the directory holds lookups and walks whenever a write is
-staged, until the marked write has drained.
+it unread. While an error is armed, the directory therefore takes a port write only when no access of
+the three cycles before can forward it, and issues no lookup or walk while a write is offered or
+staged. Only a write taken in this way is marked, so the next read of its way finds the error.
 
 The scrubber is a lookup source that reads set ``i`` of all four clusters and the directory set ``i``
 of its slice, for i stepping through every set, one read every SCRUB cycles. Its timer
@@ -558,7 +559,13 @@ entry's transaction is one ``kmr_home_entry``.
 The directory is read by a pipeline of its own, one access per cycle and slice, with a fixed latency
 of seven cycles. An access sees every update accepted up to three cycles after its own, and the
 repairs of every older access. It needs no same-set hold, because a way handed out as a victim by one
-of the three results before it is masked from its own victim choice. Each way is two 2,048 x 37
+of the three results before it is masked from its own victim choice. An access writes back the
+lowest corrected way of its set and turns the lowest uncorrectable way into a lost line, and it
+reports exactly these two, so the errors of a set are reported one access at a time and each once. A
+way that the home tracker holds is corrected in the same way, but an uncorrectable one is freed and
+not counted, because its holder writes the whole entry when it ends. An error in a way that the port
+has written since the access forwarded it is reported and left to that write, and the next access of
+the set does not report it again. Each way is two 2,048 x 37
 single-port arrays split on the top set bit, so a write changes one way without a read-modify-write
 and a staged write can drain into the half that the lookup is not reading. A transaction that must grant a line to another socket
 and finds no entry allocates one, choosing an invalid way or a non-busy valid way that is not the

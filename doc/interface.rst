@@ -1526,7 +1526,10 @@ that saturates in the same way. There the bits compared are 29:8, which are zero
 apart from the state. A home transaction for a line that misses every valid way of a
 directory set with a broadcast way first sends SnpInv to all three other sockets. An answer with HIT
 or with dirty data, and a WriteBack whose data is not cancelled, lower the count by one. An Evict
-never lowers it. The way is reused only when the count reaches zero.
+never lowers it. The way is reused only when the count reaches zero. An uncorrectable entry in a way that a home transaction holds is freed
+and not counted, because that transaction writes the whole entry of its line when it ends. DIR_UE
+logs the line that the tag bits of the entry give as read, so the logged line differs from the lost
+one in the tag bits that the error changed, while SET is always that of the entry.
 
 Races
 =====
@@ -1614,9 +1617,12 @@ outcome wherever two operations can meet on one line or one resource.
    * - two slices compete for one AXI port, or several message sources for one link channel or one
        cluster channel
      - The order is free. Arbitration is round robin, and no channel waits for another.
-   * - an uncorrectable error in the entry of a line with an operation in progress
+   * - an uncorrectable error in the snoop filter entry of a line with an operation in progress
      - The entry joins the broadcast way at once, and the operation's later updates to it are dropped.
        The line is then covered by the count until a broadcast snoop finds it.
+   * - an uncorrectable error in the directory entry of a line with a home transaction in progress
+     - The way is freed and not counted, and the transaction writes the line's whole entry when it
+       ends.
 
 Performance
 ===========

@@ -13,7 +13,7 @@ module kmr_dir_write_chk #(
     input logic [`KMR_DIR_SET_W-1:0] s_repair_set,
     input logic s_inject_arm,
     input logic m_inject_done,
-    input logic inject_waiting,
+    input logic armed,
     input logic [STAGE-1:0] valid,
     input logic [STAGE*`KMR_DIR_SET_W-1:0] sets,
     input logic [STAGE*`KMR_DIR_WAY_W-1:0] ways,
@@ -76,10 +76,18 @@ module kmr_dir_write_chk #(
   a_inject_once_per_arm :
   assert property (@(posedge clk) disable iff (rst) injected && s_inject_arm |-> !m_inject_done);
 
-  // no read passes a staged write while an armed error waits for one
-  a_inject_lands_first :
-  assert property (@(posedge clk) disable iff (rst) s_issue_valid && |valid |-> !$past(
-      inject_waiting
+  // while an error is armed, no access forwards a write that may carry it
+  a_inject_no_issue :
+  assert property (@(posedge clk) disable iff (rst)
+      armed && (s_update_valid || |valid) |-> !s_issue_valid);
+  a_inject_no_forward :
+  assert property (@(posedge clk) disable iff (rst)
+      armed && s_update_valid && s_update_ready |-> !$past(
+      s_issue_valid, 1
+  ) && !$past(
+      s_issue_valid, 2
+  ) && !$past(
+      s_issue_valid, 3
   ));
 
 endmodule
@@ -97,7 +105,7 @@ bind kmr_dir_write kmr_dir_write_chk #(
     .s_repair_set(s_repair_set),
     .s_inject_arm(s_inject_arm),
     .m_inject_done(m_inject_done),
-    .inject_waiting(inject_waiting),
+    .armed(armed),
     .valid(valid_reg),
     .sets(m_stage_set),
     .ways(m_stage_way),

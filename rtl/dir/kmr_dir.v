@@ -51,6 +51,7 @@ module kmr_dir (
     output [`KMR_LINE_W-1:0] m_err_ce_line,
     output m_err_ue_valid,
     output [`KMR_DIR_WAY_W-1:0] m_err_ue_way,
+    output [`KMR_LINE_W-1:0] m_err_ue_line,
 
     input s_inject_arm,
     input [5:0] s_inject_bit,
@@ -108,6 +109,7 @@ module kmr_dir (
   reg [HOLD_W-1:0] hold_next;
 
   wire urgent;
+  wire inject_hold;
   wire may_repair;
   wire lookup_accept;
   wire walk_accept;
@@ -115,8 +117,9 @@ module kmr_dir (
   wire [SET_W-1:0] issue_set;
   wire [1:0] issue_op;
 
-  assign s_lookup_ready = open_reg & ~urgent & ~walk_turn_reg & ~rst;
-  assign s_walk_ready = open_reg & ~urgent & (walk_turn_reg | ~s_lookup_valid) & ~rst;
+  assign s_lookup_ready = open_reg & ~urgent & ~inject_hold & ~walk_turn_reg & ~rst;
+  assign s_walk_ready = open_reg & ~urgent & ~inject_hold & (walk_turn_reg | ~s_lookup_valid)
+      & ~rst;
   assign lookup_accept = s_lookup_valid & s_lookup_ready;
   assign walk_accept = s_walk_valid & s_walk_ready;
   assign issue_valid = lookup_accept | walk_accept;
@@ -194,7 +197,8 @@ module kmr_dir (
       .m_write_ways(write_ways),
       .m_write_row(write_row),
       .m_write_code(write_code),
-      .m_urgent(urgent)
+      .m_urgent(urgent),
+      .m_inject_hold(inject_hold)
   );
 
   // rams, way w of half h at [(h*WAYS+w)*ENTRY_W]
@@ -360,7 +364,8 @@ module kmr_dir (
       .m_err_ce_way(m_err_ce_way),
       .m_err_ce_line(m_err_ce_line),
       .m_err_ue_valid(m_err_ue_valid),
-      .m_err_ue_way(m_err_ue_way)
+      .m_err_ue_way(m_err_ue_way),
+      .m_err_ue_line(m_err_ue_line)
   );
 
 endmodule

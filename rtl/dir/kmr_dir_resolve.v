@@ -61,7 +61,8 @@ module kmr_dir_resolve #(
     output [`KMR_DIR_WAY_W-1:0] m_err_ce_way,
     output [`KMR_LINE_W-1:0] m_err_ce_line,
     output m_err_ue_valid,
-    output [`KMR_DIR_WAY_W-1:0] m_err_ue_way
+    output [`KMR_DIR_WAY_W-1:0] m_err_ue_way,
+    output [`KMR_LINE_W-1:0] m_err_ue_line
 );
 
   localparam WAYS = `KMR_DIR_WAYS;
@@ -99,6 +100,7 @@ module kmr_dir_resolve #(
   reg repair_has_bcast_reg;
   reg [WAYS-1:0] repair_bcast_reg;
   reg [COUNT_W-1:0] repair_count_reg;
+  reg [WAYS-1:0] resolved_reg;
 
   assign m_repair_valid = repair_valid_reg;
   assign m_repair_set   = repair_set_reg;
@@ -297,6 +299,8 @@ module kmr_dir_resolve #(
   reg [COUNT_W-1:0] b_count;
   reg [WAYS-1:0] b_fix;
   reg [WAYS-1:0] b_convert;
+  reg [WAYS-1:0] b_clear;
+  reg [WAYS-1:0] b_reported;
   reg [WAYS-1:0] b_mask;
   reg [IMAGE_W-1:0] b_repair_data;
   reg [WAYS-1:0] b_post_free;
@@ -304,17 +308,19 @@ module kmr_dir_resolve #(
   reg [COUNT_W-1:0] b_post_count;
   reg [WAYS-1:0] b_lost;
   reg [DATA_W-1:0] b_corrected_entry;
+  reg [DATA_W-1:0] b_uncorrectable_entry;
   reg [WAYS-1:0] b_port_hit;
   wire unused_fields;
 
-  assign unused_fields = ^{a_bcast_entry[DATA_W-1:COUNT_W], b_corrected_entry[DATA_W-1:TAG_W]};
+  assign unused_fields = ^{a_bcast_entry[DATA_W-1:COUNT_W], b_corrected_entry[DATA_W-1:TAG_W],
+                           b_uncorrectable_entry[DATA_W-1:TAG_W]};
 
   always @* begin : b_repair
     integer way_index;
     reg patch_all;
     reg patch;
+    reg resolved;
     reg [DATA_W-1:0] entry;
-    reg [WAYS-1:0] blocked;
     reg [WAYS-1:0] corrected_first;
     reg [WAYS-1:0] uncorrectable_first;
     reg has_bcast;
@@ -333,11 +339,12 @@ module kmr_dir_resolve #(
     patch_all = b_patch_same_reg & repair_valid_reg;
     for (way_index = 0; way_index < WAYS; way_index = way_index + 1) begin
       patch = patch_all & repair_mask_reg[way_index];
+      resolved = b_patch_same_reg & resolved_reg[way_index];
       entry = patch ? repair_data_reg[way_index*DATA_W+:DATA_W]
           : b_image_reg[way_index*DATA_W+:DATA_W];
       b_image[way_index*DATA_W+:DATA_W] = entry;
-      b_corrected[way_index] = b_corrected_reg[way_index] & ~patch;
-      b_uncorrectable[way_index] = b_uncorrectable_reg[way_index] & ~patch;
+      b_corrected[way_index] = b_corrected_reg[way_index] & ~patch & ~resolved;
+      b_uncorrectable[way_index] = b_uncorrectable_reg[way_index] & ~patch & ~resolved;
       b_live[way_index] = patch ? (entry[`KMR_DIR_E_STATE] == `KMR_DIR_ST_VALID)
           : b_live_reg[way_index];
       b_free[way_index] = patch ? (entry[`KMR_DIR_E_STATE] == `KMR_DIR_ST_INV)
@@ -349,12 +356,15 @@ module kmr_dir_resolve #(
     b_count = patch_all ? repair_count_reg : b_count_reg;
     has_bcast = |b_bcast;
 
-    // ways held by the home tracker or written by the port since the forward are left alone
-    blocked = b_busy_reg | b_held_reg;
+    // Ways written by the port since the forward are left to that write. An uncorrectable way that
+    // the home tracker holds is freed and not counted, because its holder writes it whole at its
+    // end, and its line cannot be the line of this access.
     corrected_first = lowest_way(b_corrected);
     uncorrectable_first = lowest_way(b_uncorrectable);
-    b_fix = corrected_first & ~blocked;
-    b_convert = uncorrectable_first & ~blocked;
+    b_fix = corrected_first & ~b_held_reg;
+    b_clear = uncorrectable_first & (b_busy_reg | b_held_reg);
+    b_convert = uncorrectable_first & ~b_busy_reg & ~b_held_reg;
+    b_reported = corrected_first | uncorrectable_first;
     convert = |b_convert;
 
     release_now = (b_op_reg == OP_RELEASE) & has_bcast;
@@ -368,29 +378,37 @@ module kmr_dir_resolve #(
     new_entry = broadcast_entry(new_count);
     first_entry = broadcast_entry(first_count);
 
-    b_mask = b_fix | b_convert | (b_bcast & {WAYS{bcast_write}});
+    b_mask = b_fix | b_convert | (b_clear & ~b_held_reg) | (b_bcast & {WAYS{bcast_write}});
     for (way_index = 0; way_index < WAYS; way_index = way_index + 1) begin
       if (b_bcast[way_index] & bcast_write) begin
         b_repair_data[way_index*DATA_W+:DATA_W] = bcast_free ? {DATA_W{1'b0}} : new_entry;
       end else if (b_convert[way_index]) begin
         b_repair_data[way_index*DATA_W+:DATA_W] = has_bcast ? {DATA_W{1'b0}} : first_entry;
+      end else if (b_clear[way_index]) begin
+        b_repair_data[way_index*DATA_W+:DATA_W] = {DATA_W{1'b0}};
       end else begin
         b_repair_data[way_index*DATA_W+:DATA_W] = b_image[way_index*DATA_W+:DATA_W];
       end
     end
 
-    b_post_free = b_free | (b_convert & {WAYS{has_bcast}}) | (b_bcast & {WAYS{bcast_free}});
+    b_post_free = b_free | b_clear | (b_convert & {WAYS{has_bcast}})
+        | (b_bcast & {WAYS{bcast_free}});
     b_post_bcast = has_bcast ? (b_bcast & {WAYS{~bcast_free}}) : b_convert;
     b_post_count = has_bcast ? (bcast_write ? new_count : b_count) : first_count;
-    b_lost = b_uncorrectable & ~b_convert;
+    b_lost = b_uncorrectable & ~b_convert & ~b_clear;
     b_corrected_entry = select_entry(corrected_first, b_image);
+    b_uncorrectable_entry = select_entry(uncorrectable_first, b_image);
   end
 
+  // The errors that an access reports are gone after it, even where the port overwrote them, so
+  // the access behind it on the same set does not report them again.
   always @(posedge clk) begin
     if (rst) begin
       repair_valid_reg <= 1'b0;
+      resolved_reg <= {WAYS{1'b0}};
     end else begin
       repair_valid_reg <= b_valid_reg & |(b_mask & ~b_port_hit);
+      resolved_reg <= b_reported & {WAYS{b_valid_reg}};
     end
     repair_set_reg <= b_set_reg;
     repair_mask_reg <= b_mask & ~b_port_hit;
@@ -413,6 +431,7 @@ module kmr_dir_resolve #(
   reg [WAYS-1:0] r_corrected_reg;
   reg [WAYS-1:0] r_uncorrectable_reg;
   reg [TAG_W-1:0] r_corrected_tag_reg;
+  reg [TAG_W-1:0] r_uncorrectable_tag_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -427,12 +446,13 @@ module kmr_dir_resolve #(
     r_live_reg <= b_live;
     r_free_reg <= b_post_free;
     r_hit_reg <= b_hit_reg;
-    r_bcast_reg <= (|b_post_bcast) | (|b_lost);
+    r_bcast_reg <= (|b_post_bcast) | (|(b_lost & ~b_busy_reg & ~b_held_reg));
     r_lost_reg <= b_lost;
     r_busy_reg <= b_busy_reg;
     r_corrected_reg <= b_corrected;
     r_uncorrectable_reg <= b_uncorrectable;
     r_corrected_tag_reg <= b_corrected_entry[`KMR_DIR_E_TAG];
+    r_uncorrectable_tag_reg <= b_uncorrectable_entry[`KMR_DIR_E_TAG];
   end
 
   // victim, hit entry and error reports
@@ -455,6 +475,7 @@ module kmr_dir_resolve #(
       .s_corrected(r_corrected_reg),
       .s_uncorrectable(r_uncorrectable_reg),
       .s_corrected_tag(r_corrected_tag_reg),
+      .s_uncorrectable_tag(r_uncorrectable_tag_reg),
       .s_next_set(b_set_reg),
       .m_result_valid(m_result_valid),
       .m_result_op(m_result_op),
@@ -478,7 +499,8 @@ module kmr_dir_resolve #(
       .m_err_ce_way(m_err_ce_way),
       .m_err_ce_line(m_err_ce_line),
       .m_err_ue_valid(m_err_ue_valid),
-      .m_err_ue_way(m_err_ue_way)
+      .m_err_ue_way(m_err_ue_way),
+      .m_err_ue_line(m_err_ue_line)
   );
 
 endmodule

@@ -22,6 +22,7 @@ module kmr_dir_result (
     input [`KMR_DIR_WAYS-1:0] s_corrected,
     input [`KMR_DIR_WAYS-1:0] s_uncorrectable,
     input [`KMR_DIR_TAG_W-1:0] s_corrected_tag,
+    input [`KMR_DIR_TAG_W-1:0] s_uncorrectable_tag,
 
     // set of the access one behind, whose victim avoids the ways claimed here
     input [`KMR_DIR_SET_W-1:0] s_next_set,
@@ -49,7 +50,8 @@ module kmr_dir_result (
     output [`KMR_DIR_WAY_W-1:0] m_err_ce_way,
     output [`KMR_LINE_W-1:0] m_err_ce_line,
     output m_err_ue_valid,
-    output [`KMR_DIR_WAY_W-1:0] m_err_ue_way
+    output [`KMR_DIR_WAY_W-1:0] m_err_ue_way,
+    output [`KMR_LINE_W-1:0] m_err_ue_line
 );
 
   localparam WAYS = `KMR_DIR_WAYS;
@@ -115,6 +117,7 @@ module kmr_dir_result (
   reg [WAY_W-1:0] r_uncorrectable_way;
   reg [LINE_W-1:0] r_victim_line;
   reg [LINE_W-1:0] r_corrected_line;
+  reg [LINE_W-1:0] r_uncorrectable_line;
   wire unused_fields;
 
   assign unused_fields = ^{r_hit_entry[`KMR_DIR_E_STATE], r_hit_entry[`KMR_DIR_E_TAG],
@@ -168,6 +171,7 @@ module kmr_dir_result (
     r_uncorrectable_way = encode_way(lowest_way(s_uncorrectable));
     r_victim_line = entry_line(r_victim_entry[`KMR_DIR_E_TAG], s_set, socket_id, slice_id);
     r_corrected_line = entry_line(s_corrected_tag, s_set, socket_id, slice_id);
+    r_uncorrectable_line = entry_line(s_uncorrectable_tag, s_set, socket_id, slice_id);
     for (way_index = 0; way_index < WAYS; way_index = way_index + 1) begin
       r_entries[way_index*DATA_W+:DATA_W] = s_image[way_index*DATA_W+:DATA_W]
           & {DATA_W{~s_lost[way_index]}};
@@ -196,6 +200,7 @@ module kmr_dir_result (
   reg [LINE_W-1:0] out_ce_line_reg;
   reg out_ue_valid_reg;
   reg [WAY_W-1:0] out_ue_way_reg;
+  reg [LINE_W-1:0] out_ue_line_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -238,6 +243,7 @@ module kmr_dir_result (
     out_ce_way_reg <= r_corrected_way;
     out_ce_line_reg <= r_corrected_line;
     out_ue_way_reg <= r_uncorrectable_way;
+    out_ue_line_reg <= r_uncorrectable_line;
   end
 
   assign m_result_valid = out_valid_reg;
@@ -263,5 +269,6 @@ module kmr_dir_result (
   assign m_err_ce_line = out_ce_line_reg;
   assign m_err_ue_valid = out_ue_valid_reg;
   assign m_err_ue_way = out_ue_way_reg;
+  assign m_err_ue_line = out_ue_line_reg;
 
 endmodule

@@ -39,7 +39,8 @@ module kmr_dir_write #(
     output [2*(`KMR_DIR_SET_W-1)-1:0] m_write_row,
     output [2*`KMR_DIR_WAYS*`KMR_DIR_ENTRY_W-1:0] m_write_code,
 
-    output m_urgent
+    output m_urgent,
+    output m_inject_hold
 );
 
   localparam WAYS = `KMR_DIR_WAYS;
@@ -71,6 +72,9 @@ module kmr_dir_write #(
   reg [SET_W-1:0] set_reg[0:STAGE-1];
   reg [WAY_W-1:0] way_reg[0:STAGE-1];
   reg [ENTRY_W-1:0] code_reg[0:STAGE-1];
+  reg [STAGE-1:0] mark_reg;
+  reg [2:0] issued_reg;
+  reg inject_used_reg;
   reg ready_reg;
   reg ready_next;
   reg urgent_reg;
@@ -83,7 +87,7 @@ module kmr_dir_write #(
   reg [STAGE-1:0] pick_next[0:1];
 
   wire accept;
-  wire inject_waiting;
+  wire armed;
   wire [ENTRY_W-1:0] update_code;
   wire [1:0] repair_half;
   wire [1:0] issue_half;
@@ -92,9 +96,14 @@ module kmr_dir_write #(
   reg [STAGE-1:0] match;
   reg [STAGE-1:0] load;
 
-  assign s_update_ready = ready_reg & ~rst;
+  // While an error is armed, a port write is taken only when no access of the last three cycles
+  // can forward it, and no access is issued while a write is offered or staged. The first write
+  // taken in this way carries the error, so the next read of its way finds it.
+  assign armed = s_inject_arm & ~inject_used_reg & (s_inject_bit <= LAST_BIT);
+  assign s_update_ready = ready_reg & ~rst & ~(armed & |issued_reg);
   assign accept = s_update_valid & s_update_ready;
   assign m_urgent = urgent_reg;
+  assign m_inject_hold = armed & (s_update_valid | |valid_reg);
 
   kmr_secded_enc #(
       .DATA_W(DATA_W)
@@ -141,16 +150,14 @@ module kmr_dir_write #(
     end
   end
 
-  // A port write needs a free slot at its own edge, and accesses stop when the staging backs up.
-  // While an injection is armed they also stop until the staged writes have drained, because a read
-  // that forwards the marked write would miss the error, and the next write of the way erases it.
+  // a port write needs a free slot at its own edge, and accesses stop when the staging backs up
   always @* begin
     ready_next = s_enable_next & ~(&valid_next);
     wait_next  = {WAIT_W{1'b0}};
     if (|valid_next & ~|drain_go) begin
       wait_next = &wait_reg ? wait_reg : wait_reg + 1'b1;
     end
-    urgent_next = (&valid_next) | (&wait_reg) | (inject_waiting & |valid_next);
+    urgent_next = (&valid_next) | (&wait_reg);
   end
 
   always @(posedge clk) begin : b_regs
@@ -163,7 +170,10 @@ module kmr_dir_write #(
       wait_reg <= {WAIT_W{1'b0}};
       pick_reg[0] <= {STAGE{1'b0}};
       pick_reg[1] <= {STAGE{1'b0}};
+      issued_reg <= 3'b000;
+      mark_reg <= {STAGE{1'b0}};
     end else begin
+      issued_reg <= {issued_reg[1:0], s_issue_valid};
       valid_reg <= valid_next;
       ready_reg <= ready_next;
       urgent_reg <= urgent_next;
@@ -176,6 +186,7 @@ module kmr_dir_write #(
         set_reg[slot]  <= s_update_set;
         way_reg[slot]  <= s_update_way;
         code_reg[slot] <= update_code;
+        mark_reg[slot] <= armed;
       end
     end
   end
@@ -246,9 +257,8 @@ module kmr_dir_write #(
     end
   end
 
-  // Armed injection flips the next entry that a port write drains, half 0 first. Repairs are
-  // left alone, because they only rewrite what a read found.
-  reg inject_used_reg;
+  // Injection flips the first marked port write that drains, half 0 first. Repairs are left
+  // alone, because they only rewrite what a read found.
   reg inject_done_reg;
   reg [WAYS-1:0] inject_ways[0:1];
   reg [ENTRY_W-1:0] flip;
@@ -257,16 +267,23 @@ module kmr_dir_write #(
   always @* begin : b_inject
     integer position;
     reg [5:0] second_bit;
+    reg [1:0] marked;
+    integer slot;
 
     second_bit = (s_inject_bit == LAST_BIT) ? 6'd0 : s_inject_bit + 1'b1;
     for (position = 0; position < ENTRY_W; position = position + 1) begin
       flip[position] = (s_inject_bit == position[5:0])
           | (s_inject_double & (second_bit == position[5:0]));
     end
-    inject_now = s_inject_arm & ~inject_used_reg & (s_inject_bit <= LAST_BIT)
-        & (|port_ways[0] | |port_ways[1]);
-    inject_ways[0] = port_ways[0] & {WAYS{inject_now}};
-    inject_ways[1] = port_ways[1] & {WAYS{inject_now & ~|port_ways[0]}};
+    marked = 2'b00;
+    for (slot = 0; slot < STAGE; slot = slot + 1) begin
+      marked[0] = marked[0] | (pick_reg[0][slot] & mark_reg[slot]);
+      marked[1] = marked[1] | (pick_reg[1][slot] & mark_reg[slot]);
+    end
+    marked = marked & {|port_ways[1], |port_ways[0]};
+    inject_now = armed & |marked;
+    inject_ways[0] = port_ways[0] & {WAYS{inject_now & marked[0]}};
+    inject_ways[1] = port_ways[1] & {WAYS{inject_now & ~marked[0]}};
   end
 
   always @(posedge clk) begin
@@ -280,7 +297,6 @@ module kmr_dir_write #(
   end
 
   assign m_inject_done = inject_done_reg;
-  assign inject_waiting = s_inject_arm & ~inject_used_reg & ~inject_now & (s_inject_bit <= LAST_BIT);
 
   genvar half_index;
   generate

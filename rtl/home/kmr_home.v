@@ -76,7 +76,8 @@ module kmr_home (
     // RAS events
     output m_err_dir_ce,
     output m_err_dir_ue,
-    output [`KMR_LINE_W-1:0] m_err_dir_line,
+    output [`KMR_LINE_W-1:0] m_err_dir_ce_line,
+    output [`KMR_LINE_W-1:0] m_err_dir_ue_line,
     output m_err_protocol,
 
     // socket timeouts, lines lost with a contained link, and the end of its clean-up
@@ -140,6 +141,7 @@ module kmr_home (
   wire dir_ce_valid;
   wire [LINE_W-1:0] dir_ce_line;
   wire dir_ue_valid;
+  wire [LINE_W-1:0] dir_ue_line;
   wire [WAYS*DATA_W-1:0] dir_result_entries;
   wire [WAYS-1:0] dir_result_lost;
   wire [WAYS-1:0] dir_result_busy;
@@ -192,6 +194,7 @@ module kmr_home (
       .m_err_ce_line(dir_ce_line),
       .m_err_ue_valid(dir_ue_valid),
       .m_err_ue_way(dir_err_ue_way),
+      .m_err_ue_line(dir_ue_line),
       .s_inject_arm(cfg_inject_arm),
       .s_inject_bit(cfg_inject_bit),
       .s_inject_double(cfg_inject_double),
@@ -655,9 +658,10 @@ module kmr_home (
     end
   end
 
-  assign m_err_dir_ce   = dir_ce_valid;
-  assign m_err_dir_ue   = dir_ue_valid;
-  assign m_err_dir_line = dir_ce_valid ? dir_ce_line : {LINE_W{1'b0}};
+  assign m_err_dir_ce = dir_ce_valid;
+  assign m_err_dir_ue = dir_ue_valid;
+  assign m_err_dir_ce_line = dir_ce_valid ? dir_ce_line : {LINE_W{1'b0}};
+  assign m_err_dir_ue_line = dir_ue_valid ? dir_ue_line : {LINE_W{1'b0}};
   assign m_err_protocol = protocol_reg;
 
   wire unused = ^{busy_valid, result_line, result_set, result_victim_owned, entry_valid, entry_active,

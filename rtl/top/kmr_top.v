@@ -182,7 +182,8 @@ module kmr_top (
   wire [SLICES*CLUSTERS*SF_SET_W-1:0] slice_sf_set;
   wire [SLICES-1:0] slice_dir_ce;
   wire [SLICES-1:0] slice_dir_ue;
-  wire [SLICES*LINE_W-1:0] slice_dir_line;
+  wire [SLICES*LINE_W-1:0] slice_dir_ce_line;
+  wire [SLICES*LINE_W-1:0] slice_dir_ue_line;
   wire [SLICES*2-1:0] slice_protocol;
   wire [SLICES*CLUSTERS-1:0] slice_perf_lookup;
 
@@ -297,7 +298,8 @@ module kmr_top (
       .m_err_sf_set(slice_sf_set),
       .m_err_dir_ce(slice_dir_ce),
       .m_err_dir_ue(slice_dir_ue),
-      .m_err_dir_line(slice_dir_line),
+      .m_err_dir_ce_line(slice_dir_ce_line),
+      .m_err_dir_ue_line(slice_dir_ue_line),
       .m_err_slice_protocol(slice_protocol),
       .m_err_port_protocol(port_protocol),
       .m_err_port_poison(port_poison),
@@ -487,7 +489,8 @@ module kmr_top (
       .s_sf_set(slice_sf_set),
       .s_dir_ce(slice_dir_ce),
       .s_dir_ue(slice_dir_ue),
-      .s_dir_line(slice_dir_line),
+      .s_dir_ce_line(slice_dir_ce_line),
+      .s_dir_ue_line(slice_dir_ue_line),
       .s_slice_protocol(slice_protocol),
       .s_timeout(slice_timeout),
       .s_timeout_level(slice_timeout_level),

@@ -13,7 +13,8 @@ module kmr_top_events #(
     input [`KMR_SLICES*`KMR_CLUSTERS*`KMR_SF_SET_W-1:0] s_sf_set,
     input [`KMR_SLICES-1:0] s_dir_ce,
     input [`KMR_SLICES-1:0] s_dir_ue,
-    input [`KMR_SLICES*`KMR_LINE_W-1:0] s_dir_line,
+    input [`KMR_SLICES*`KMR_LINE_W-1:0] s_dir_ce_line,
+    input [`KMR_SLICES*`KMR_LINE_W-1:0] s_dir_ue_line,
     input [`KMR_SLICES*2-1:0] s_slice_protocol,
     input [`KMR_SLICES-1:0] s_timeout,
     input [`KMR_SLICES*2-1:0] s_timeout_level,
@@ -100,23 +101,29 @@ module kmr_top_events #(
   assign core_contained = s_contain_core_mask & ~contain_core_seen_reg;
 
   // directory set of each reported line
-  wire [SLICES*`KMR_DIR_SET_W-1:0] dir_sets;
+  wire [SLICES*`KMR_DIR_SET_W-1:0] dir_ce_sets;
+  wire [SLICES*`KMR_DIR_SET_W-1:0] dir_ue_sets;
 
   genvar slice_index;
   generate
     for (slice_index = 0; slice_index < SLICES; slice_index = slice_index + 1) begin : g_dir_set
-      wire [LINE_W-1:0] line;
+      wire [LINE_W-1:0] ce_line;
+      wire [LINE_W-1:0] ue_line;
       wire unused_line;
 
-      assign line = s_dir_line[slice_index*LINE_W+:LINE_W];
-      assign dir_sets[slice_index*`KMR_DIR_SET_W+:`KMR_DIR_SET_W] = `KMR_DIR_SET_OF(line);
-      assign unused_line = ^{line[LINE_W-1:3*`KMR_DIR_SET_W+2], line[1:0]};
+      assign ce_line = s_dir_ce_line[slice_index*LINE_W+:LINE_W];
+      assign ue_line = s_dir_ue_line[slice_index*LINE_W+:LINE_W];
+      assign dir_ce_sets[slice_index*`KMR_DIR_SET_W+:`KMR_DIR_SET_W] = `KMR_DIR_SET_OF(ce_line);
+      assign dir_ue_sets[slice_index*`KMR_DIR_SET_W+:`KMR_DIR_SET_W] = `KMR_DIR_SET_OF(ue_line);
+      assign unused_line = ^{ce_line[LINE_W-1:3*`KMR_DIR_SET_W+2], ce_line[1:0],
+                             ue_line[LINE_W-1:3*`KMR_DIR_SET_W+2], ue_line[1:0]};
     end
   endgenerate
 
   // information words of every source
   reg [SF_SOURCES*INFO_W-1:0] sf_info;
-  reg [SLICES*INFO_W-1:0] dir_info;
+  reg [SLICES*INFO_W-1:0] dir_ce_info;
+  reg [SLICES*INFO_W-1:0] dir_ue_info;
   reg [PROTOCOL_SOURCES*INFO_W-1:0] protocol_info;
   reg [REPLAY_SOURCES*INFO_W-1:0] replay_info;
   reg [LINKS*INFO_W-1:0] link_info;
@@ -138,7 +145,8 @@ module kmr_top_events #(
     integer source;
 
     sf_info = {SF_SOURCES * INFO_W{1'b0}};
-    dir_info = {SLICES * INFO_W{1'b0}};
+    dir_ce_info = {SLICES * INFO_W{1'b0}};
+    dir_ue_info = {SLICES * INFO_W{1'b0}};
     protocol_info = {PROTOCOL_SOURCES * INFO_W{1'b0}};
     replay_info = {REPLAY_SOURCES * INFO_W{1'b0}};
     link_info = {LINKS * INFO_W{1'b0}};
@@ -164,9 +172,13 @@ module kmr_top_events #(
 
     // directory, source s
     for (slice = 0; slice < SLICES; slice = slice + 1) begin
-      dir_info[slice*INFO_W+INFO_SLICE+:2] = slice[1:0];
-      dir_info[slice*INFO_W+INFO_SET+:INFO_SET_W] = {
-        {(INFO_SET_W - `KMR_DIR_SET_W) {1'b0}}, dir_sets[slice*`KMR_DIR_SET_W+:`KMR_DIR_SET_W]
+      dir_ce_info[slice*INFO_W+INFO_SLICE+:2] = slice[1:0];
+      dir_ce_info[slice*INFO_W+INFO_SET+:INFO_SET_W] = {
+        {(INFO_SET_W - `KMR_DIR_SET_W) {1'b0}}, dir_ce_sets[slice*`KMR_DIR_SET_W+:`KMR_DIR_SET_W]
+      };
+      dir_ue_info[slice*INFO_W+INFO_SLICE+:2] = slice[1:0];
+      dir_ue_info[slice*INFO_W+INFO_SET+:INFO_SET_W] = {
+        {(INFO_SET_W - `KMR_DIR_SET_W) {1'b0}}, dir_ue_sets[slice*`KMR_DIR_SET_W+:`KMR_DIR_SET_W]
       };
     end
 
@@ -275,8 +287,8 @@ module kmr_top_events #(
       .clk(clk),
       .rst(rst),
       .s_count(s_dir_ce),
-      .s_line(s_dir_line),
-      .s_info(dir_info),
+      .s_line(s_dir_ce_line),
+      .s_info(dir_ce_info),
       .m_count(m_evt_count[`KMR_ERR_DIR_CE*EVENTS_W+:EVENTS_W]),
       .m_line(m_evt_line[`KMR_ERR_DIR_CE*LINE_W+:LINE_W]),
       .m_info(m_evt_info[`KMR_ERR_DIR_CE*INFO_W+:INFO_W])
@@ -291,8 +303,8 @@ module kmr_top_events #(
       .clk(clk),
       .rst(rst),
       .s_count(s_dir_ue),
-      .s_line(s_dir_line),
-      .s_info(dir_info),
+      .s_line(s_dir_ue_line),
+      .s_info(dir_ue_info),
       .m_count(m_evt_count[`KMR_ERR_DIR_UE*EVENTS_W+:EVENTS_W]),
       .m_line(m_evt_line[`KMR_ERR_DIR_UE*LINE_W+:LINE_W]),
       .m_info(m_evt_info[`KMR_ERR_DIR_UE*INFO_W+:INFO_W])

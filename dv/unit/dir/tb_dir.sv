@@ -59,6 +59,7 @@ module tb_dir;
     logic [LINE_W-1:0] ce_line;
     bit ue;
     int ue_way;
+    logic [LINE_W-1:0] ue_line;
   } expect_t;
 
   typedef struct {
@@ -135,6 +136,7 @@ module tb_dir;
   logic [LINE_W-1:0] err_ce_line;
   logic err_ue_valid;
   logic [3:0] err_ue_way;
+  logic [LINE_W-1:0] err_ue_line;
   logic inject_arm;
   logic [5:0] inject_bit;
   logic inject_double;
@@ -184,6 +186,7 @@ module tb_dir;
       .m_err_ce_line(err_ce_line),
       .m_err_ue_valid(err_ue_valid),
       .m_err_ue_way(err_ue_way),
+      .m_err_ue_line(err_ue_line),
       .s_inject_arm(inject_arm),
       .s_inject_bit(inject_bit),
       .s_inject_double(inject_double),
@@ -426,13 +429,23 @@ module tb_dir;
       end
     end
     if (lost_way >= 0) begin
+      entry_t raw = image[lost_way] ^ model_flips(access.set, lost_way);
       result.ue = 1;
       result.ue_way = lost_way;
+      result.ue_line = make_line(access.set, raw[TAG_W-1:0]);
     end
 
-    // repairs leave ways of the home tracker alone
-    if (corrected_way >= 0 && !busy[corrected_way]) begin
+    // A corrected way is written back. A lost way that the home tracker holds is freed, because
+    // its holder writes it whole, and the others join the broadcast way.
+    if (corrected_way >= 0) begin
       flips.delete(key_of(access.set, corrected_way));
+    end
+    if (lost_way >= 0 && busy[lost_way]) begin
+      flips.delete(key_of(access.set, lost_way));
+      image[lost_way] = '0;
+      free[lost_way] = 1;
+      model[key_of(access.set, lost_way)] = '0;
+      lost_now[lost_way] = 0;
     end
     convert = lost_way >= 0 && !busy[lost_way];
     release_now = access.op == OP_RELEASE && bcast_way >= 0;
@@ -511,7 +524,7 @@ module tb_dir;
     while (claims.size() != 0 && claims[0].at < cycle - CLAIM_WINDOW) void'(claims.pop_front());
 
     result.lost  = lost_now;
-    result.bcast = (bcast != 0) || (lost_now != 0);
+    result.bcast = (bcast != 0) || ((lost_now & ~busy) != 0);
     for (int way = 0; way < WAYS; way++) begin
       result.entries[way*DATA_W+:DATA_W] = lost_now[way] ? '0 : image[way];
     end
@@ -595,14 +608,17 @@ module tb_dir;
            want.ce_line
            ));
     end
-    if (err_ue_valid != want.ue || (want.ue && int'(err_ue_way) != want.ue_way)) begin
+    if (err_ue_valid != want.ue || (want.ue && (int'(err_ue_way) != want.ue_way
+        || err_ue_line != want.ue_line))) begin
       fail($sformatf(
-           "%s: ue %0d way %0d, expected %0d way %0d",
+           "%s: ue %0d way %0d line %h, expected %0d way %0d line %h",
            where,
            err_ue_valid,
            err_ue_way,
+           err_ue_line,
            want.ue,
-           want.ue_way
+           want.ue_way,
+           want.ue_line
            ));
     end
   endtask
@@ -1021,6 +1037,19 @@ module tb_dir;
       walk_pass();
       quiet = 0;
     end
+    if (mode == "busy_once") begin
+      wait (!rst && init_done);
+      while (!finishing) begin
+        repeat (300 + $urandom_range(300)) @(posedge clk);
+        if (finishing) break;
+        quiet = 1;
+        do @(posedge clk); while (!dut_quiet() || lookup_valid || walk_valid);
+        port_inject_phase = 1;
+        busy_error_round();
+        port_inject_phase = 0;
+        quiet = 0;
+      end
+    end
     if (mode == "inject" || mode == "inject_b2b" || mode == "bcast_flip") begin
       wait (!rst && init_done);
       while (!finishing) begin
@@ -1051,14 +1080,14 @@ module tb_dir;
 
   // the read that follows the marked write
   initial begin
-    if (mode == "inject_read") begin
+    if (mode == "inject_read" || mode == "inject_same_cycle") begin
       wait (!rst && init_done);
       repeat (500) @(posedge clk);
       while (!finishing) begin
         quiet = 1;
         do @(posedge clk); while (!dut_quiet() || lookup_valid || walk_valid);
         port_inject_phase = 1;
-        inject_then_read();
+        inject_then_read(mode == "inject_same_cycle");
         port_inject_phase = 0;
         quiet = 0;
         repeat (100 + $urandom_range(100)) @(posedge clk);
@@ -1149,10 +1178,12 @@ module tb_dir;
   endtask
 
   // A walk of the set is offered just after the armed write is accepted, while that write may still
-  // be staged. It must report the error, because a later write of the way would erase it unseen.
+  // be staged, or in the same cycle as the armed write. It must report the error, because a later
+  // write of the way would erase it unseen. In the second form the way is then written again and
+  // the set walked once more, and the error must have been reported exactly once.
   longint reads_after_inject;
 
-  task automatic inject_then_read();
+  task automatic inject_then_read(input bit same_cycle);
     int set = hot_sets[$urandom_range(HOT_SETS-1)];
     int way = -1;
     int bit_index = $urandom_range(ENTRY_W - 1);
@@ -1178,9 +1209,13 @@ module tb_dir;
     inject_double <= 1'b0;
     ce_before = ce_reports;
     writes.push_front('{set, way, entry, -1});
+    if (same_cycle) begin
+      directed_walk_set = set;
+      directed_walk_due = 1;
+    end
     do @(posedge clk); while (!(update_valid && update_ready));
     directed_walk_set = set;
-    directed_walk_due = 1;
+    directed_walk_due = !same_cycle;
     busy_map[set][way] <= 1'b0;
     wait (inject_done);
     flips[key_of(set, way)] = flip_t'(1) << bit_index;
@@ -1192,6 +1227,18 @@ module tb_dir;
     wait_quiet();
     if (ce_reports == ce_before)
       fail($sformatf("the walk after the armed write of set %0d way %0d missed the error", set, way));
+    if (same_cycle) begin
+      busy_map[set][way] = 1'b1;
+      writes.push_front('{set, way, entry, -1});
+      do @(posedge clk); while (!(update_valid && update_ready));
+      busy_map[set][way] <= 1'b0;
+      @(negedge clk);
+      wait_quiet();
+      walk_set_now(set);
+      if (ce_reports != ce_before + 1)
+        fail($sformatf("%0d corrected errors reported for the one armed in set %0d way %0d",
+                       ce_reports - ce_before, set, way));
+    end
     reads_after_inject++;
   endtask
 
@@ -1213,6 +1260,42 @@ module tb_dir;
     wait (!directed_walk_due);
     @(negedge clk);
     wait_quiet();
+  endtask
+
+  // A single-bit and then a double error in a way that the home tracker holds are each reported by
+  // the first of three walks of the set and never again. The corrected way is written back, and the
+  // lost one is freed without joining the broadcast way.
+  longint busy_rounds;
+
+  task automatic busy_error_round();
+    int set = hot_sets[$urandom_range(HOT_SETS-1)];
+    int way = -1;
+    int first = $urandom_range(ENTRY_W - 1);
+    longint ce_before = ce_reports;
+    longint ue_before = ue_reports;
+    longint conversions_before = conversions;
+    @(negedge clk);
+    for (int candidate = 0; candidate < WAYS; candidate++) begin
+      if (model_flips(set, candidate) != '0) return;
+      if (!busy_map[set][candidate] && state_of(model_entry(set, candidate)) == `KMR_DIR_ST_VALID)
+        way = candidate;
+    end
+    if (way < 0) return;
+    busy_map[set][way] = 1'b1;
+    backdoor(set, way, flip_t'(1) << first);
+    repeat (3) walk_set_now(set);
+    if (ce_reports != ce_before + 1)
+      fail($sformatf("a corrected error in held way %0d of set %0d reported %0d times", way, set,
+                     ce_reports - ce_before));
+    backdoor(set, way, (flip_t'(1) << first) | (flip_t'(1) << ((first + 1) % ENTRY_W)));
+    repeat (3) walk_set_now(set);
+    if (ue_reports != ue_before + 1)
+      fail($sformatf("an uncorrectable error in held way %0d of set %0d reported %0d times", way,
+                     set, ue_reports - ue_before));
+    if (conversions != conversions_before || model_entry(set, way) != '0)
+      fail($sformatf("the lost held way %0d of set %0d was counted or kept", way, set));
+    busy_map[set][way] <= 1'b0;
+    busy_rounds++;
   endtask
 
   // Single-bit errors in sets that no lookup reads are found and written back corrected by one
@@ -1346,8 +1429,10 @@ module tb_dir;
       fail("a repair did not reach a younger access of its set at every stage");
     end
     if (mode == "reset" && resets == 0) fail("no reset");
-    if (mode == "inject_read" && reads_after_inject < 20) fail("too few armed writes were read");
+    if ((mode == "inject_read" || mode == "inject_same_cycle") && reads_after_inject < 20)
+      fail("too few armed writes were read");
     if (mode == "walk_pass" && walk_pass_errors != 30) fail("the walk pass did not run");
+    if (mode == "busy_once" && busy_rounds < 10) fail($sformatf("only %0d held ways took errors", busy_rounds));
     if (mode == "bcast_flip" && bcast_flips < 5) fail($sformatf("only %0d broadcast ways lost",
                                                                bcast_flips));
     $display("TEST PASSED");

@@ -120,6 +120,7 @@ module tb_home;
   wire err_ce;
   wire err_ue;
   wire [39:0] err_line;
+  wire [39:0] err_ue_line;
   wire err_protocol;
   logic [19:0] cfg_timeout_snoop;
   wire [2:0] contain_link;
@@ -132,9 +133,12 @@ module tb_home;
   wire [2:0] cleanup_done;
   logic inject_arm;
   logic [5:0] inject_bit;
+  logic inject_double;
   wire inject_done;
   longint count_ce = 0;
+  longint count_ue = 0;
   longint count_inject = 0;
+  logic [39:0] ue_lines[$];
   logic [39:0] ce_lines[$];
   bit scrub_sweep;
   logic [11:0] scrub_next;
@@ -198,11 +202,12 @@ module tb_home;
       .s_dir_scrub_set(scrub_set),
       .cfg_inject_arm(inject_arm),
       .cfg_inject_bit(inject_bit),
-      .cfg_inject_double(1'b0),
+      .cfg_inject_double(inject_double),
       .m_inject_done(inject_done),
       .m_err_dir_ce(err_ce),
       .m_err_dir_ue(err_ue),
-      .m_err_dir_line(err_line),
+      .m_err_dir_ce_line(err_line),
+      .m_err_dir_ue_line(err_ue_line),
       .m_err_protocol(err_protocol),
       .m_contain_link(contain_link),
       .m_timeout_valid(timeout_valid),
@@ -857,6 +862,10 @@ module tb_home;
         count_ce++;
         ce_lines.push_back(err_line);
       end
+      if (err_ue) begin
+        count_ue++;
+        ue_lines.push_back(err_ue_line);
+      end
       if (inject_done) begin
         if (!inject_arm) fail("inject done without an arm");
         count_inject++;
@@ -1463,6 +1472,7 @@ module tb_home;
     cfg_hold = 16'd1;
     cfg_timeout_snoop = 20'd3000;
     inject_arm = 1'b0;
+    inject_double = 1'b0;
     inject_bit = 6'($urandom_range(36));
     timeout_ready = 1'b0;
     rdata_poison = 1'b0;

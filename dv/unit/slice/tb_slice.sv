@@ -125,7 +125,8 @@ module tb_slice;
   logic [CLUSTERS*SF_SET_W-1:0] err_sf_set;
   logic err_dir_ce;
   logic err_dir_ue;
-  logic [LINE_W-1:0] err_dir_line;
+  logic [LINE_W-1:0] err_dir_ce_line;
+  logic [LINE_W-1:0] err_dir_ue_line;
   logic [1:0] err_protocol;
   logic [CLUSTERS-1:0] perf_lookup;
   logic [2:0] contain_link;
@@ -241,7 +242,8 @@ module tb_slice;
       .m_err_sf_set(err_sf_set),
       .m_err_dir_ce(err_dir_ce),
       .m_err_dir_ue(err_dir_ue),
-      .m_err_dir_line(err_dir_line),
+      .m_err_dir_ce_line(err_dir_ce_line),
+      .m_err_dir_ue_line(err_dir_ue_line),
       .m_err_protocol(err_protocol),
       .m_perf_lookup(perf_lookup),
       .m_contain_link(contain_link),

@@ -33,7 +33,8 @@ module tb_top_ras;
   logic [SLICES*CLUSTERS*SET_W-1:0] sf_set;
   logic [SLICES-1:0] dir_ce;
   logic [SLICES-1:0] dir_ue;
-  logic [SLICES*LINE_W-1:0] dir_line;
+  logic [SLICES*LINE_W-1:0] dir_ce_line;
+  logic [SLICES*LINE_W-1:0] dir_ue_line;
   logic [SLICES*2-1:0] slice_protocol;
   logic [SLICES-1:0] timeout;
   logic [SLICES*2-1:0] timeout_level;
@@ -74,7 +75,8 @@ module tb_top_ras;
       .s_sf_set(sf_set),
       .s_dir_ce(dir_ce),
       .s_dir_ue(dir_ue),
-      .s_dir_line(dir_line),
+      .s_dir_ce_line(dir_ce_line),
+      .s_dir_ue_line(dir_ue_line),
       .s_slice_protocol(slice_protocol),
       .s_timeout(timeout),
       .s_timeout_level(timeout_level),
@@ -398,7 +400,8 @@ module tb_top_ras;
       sf_set[source*SET_W+:SET_W] = SET_W'($urandom());
     end
     for (int slice = 0; slice < SLICES; slice++) begin
-      dir_line[slice*LINE_W+:LINE_W] = {8'($urandom()), 32'($urandom())};
+      dir_ce_line[slice*LINE_W+:LINE_W] = {8'($urandom()), 32'($urandom())};
+      dir_ue_line[slice*LINE_W+:LINE_W] = {8'($urandom()), 32'($urandom())};
     end
     mem_line = {8'($urandom()), 32'($urandom())};
     mem_info = INFO_W'($urandom());
@@ -433,11 +436,11 @@ module tb_top_ras;
           end
           `KMR_ERR_DIR_CE: begin
             dir_ce[source] = 1;
-            line = dir_line[source*LINE_W+:LINE_W];
+            line = dir_ce_line[source*LINE_W+:LINE_W];
           end
           `KMR_ERR_DIR_UE: begin
             dir_ue[source] = 1;
-            line = dir_line[source*LINE_W+:LINE_W];
+            line = dir_ue_line[source*LINE_W+:LINE_W];
           end
           `KMR_ERR_LINK_REPLAY:
           if (source % 2 == 0) link_crc[source/2] = 1;
