@@ -1524,9 +1524,12 @@ is released.
 The directory recovers in the same way, with a count in tag bits 7:0 of its broadcast way (state 3)
 that saturates in the same way. There the bits compared are 29:8, which are zero in a broadcast way
 apart from the state. A home transaction for a line that misses every valid way of a
-directory set with a broadcast way first sends SnpInv to all three other sockets. An answer with HIT
-or with dirty data, and a WriteBack whose data is not cancelled, lower the count by one. An Evict
-never lowers it. The way is reused only when the count reaches zero. An uncorrectable entry in a way that a home transaction holds is freed
+directory set with a broadcast way first sends SnpInv to all three other sockets. The count falls
+by one once for each such transaction that finds its line, which means that at least one of those
+sockets answers with HIT or with dirty data, however many of them answer. Answers of the home's own
+clusters, which the directory does not track, never lower the count. A WriteBack of such a line
+whose data is not cancelled lowers it by one, and an Evict never lowers it. The way is reused only
+when the count reaches zero. An uncorrectable entry in a way that a home transaction holds is freed
 and not counted, because that transaction writes the whole entry of its line when it ends. DIR_UE
 logs the line that the tag bits of the entry give as read, so the logged line differs from the lost
 one in the tag bits that the error changed, while SET is always that of the entry.

@@ -135,7 +135,6 @@ module kmr_home_entry #(
   localparam WAY_W = `KMR_DIR_WAY_W;
   localparam SET_W = `KMR_DIR_SET_W;
   localparam DATA_W = `KMR_DIR_DATA_W;
-  localparam COUNT_W = 3;
 
   localparam [2:0] PHASE_WAIT = 3'd0;
   localparam [2:0] PHASE_LOOKUP = 3'd1;
@@ -189,7 +188,8 @@ module kmr_home_entry #(
   reg wbdata_wait_reg;
   reg victim_wait_reg;
   reg [INDEX_W-1:0] waiter_reg;
-  reg [COUNT_W-1:0] release_reg;
+  reg found_reg;
+  reg release_reg;
   reg error_reg;
   reg clean_reg;
   reg failed_reg;
@@ -255,12 +255,12 @@ module kmr_home_entry #(
   wire rdata_last = rdata_in & beats_reg[~s_rdata_beat];
   wire snoop_data = data_in & ~s_data_wb;
   wire wb_data = data_in & s_data_wb;
-  wire release_up_rsp = rsp_in & ~s_rsp_ack & bcast_reg & s_rsp_hit;
-  wire release_up_data = (snoop_data & data_last & bcast_reg) | (wb_data & data_last & bcast_reg);
+  wire rsp_remote = s_rsp_link != `KMR_LINK_LOCAL;
+  wire data_remote = s_data_link != `KMR_LINK_LOCAL;
   wire decide = (phase_reg == PHASE_RUN) & ~decided_reg & (answered | (read_op & failed_reg));
   wire run_done = answered & decided_reg & ~read_send_reg & ~read_wait_reg
       & ~write_send_reg & ~write_wait_reg & ~grant_send_reg & ~ack_wait_reg
-      & ~wbgo_send_reg & ~wbdata_wait_reg & ~victim_wait_reg & (release_reg == 0);
+      & ~wbgo_send_reg & ~wbdata_wait_reg & ~victim_wait_reg & ~release_reg;
   wire rsp_expected = s_rsp_ack ? ack_wait_reg & ~grant_send_reg : |(snoop_wait_reg & rsp_target);
   wire data_expected = s_data_wb ? wbdata_wait_reg & (s_data_link == link_reg)
       : |(snoop_wait_reg & data_target);
@@ -274,6 +274,12 @@ module kmr_home_entry #(
       | (data_sharer & {LINKS{data_answer}}) | (requester & {LINKS{wb_leave}});
   wire owned_clear = (rsp_answer & |(sharers_reg & rsp_sharer))
       | (data_answer & |(sharers_reg & data_sharer)) | wb_leave;
+
+  // A broadcast transaction lowers the count once, when it finds its line in another socket or
+  // its WriteBack brings data. The count does not cover the home's own clusters.
+  wire found = (rsp_answer & s_rsp_hit & rsp_remote) | (data_answer & data_remote)
+      | (wb_data & data_expected & data_last);
+  wire release_up = bcast_reg & ~found_reg & found;
 
   // phase and chain
   always @(posedge clk) begin
@@ -372,7 +378,8 @@ module kmr_home_entry #(
       wbgo_send_reg <= 1'b0;
       wbdata_wait_reg <= 1'b0;
       victim_wait_reg <= 1'b0;
-      release_reg <= {COUNT_W{1'b0}};
+      found_reg <= 1'b0;
+      release_reg <= 1'b0;
       error_reg <= 1'b0;
       clean_reg <= 1'b0;
       failed_reg <= 1'b0;
@@ -401,7 +408,8 @@ module kmr_home_entry #(
         dirty_reg <= 1'b0;
         beats_reg <= 2'b00;
         victim_wait_reg <= 1'b0;
-        release_reg <= {COUNT_W{1'b0}};
+        found_reg <= 1'b0;
+        release_reg <= 1'b0;
         clean_reg <= 1'b0;
         failed_reg <= 1'b0;
         grant_err_reg <= 1'b0;
@@ -410,11 +418,13 @@ module kmr_home_entry #(
         held_reg <= 1'b0;
         decided_reg <= 1'b0;
         victim_wait_reg <= 1'b0;
-        release_reg <= {COUNT_W{1'b0}};
+        found_reg <= 1'b0;
+        release_reg <= 1'b0;
         clean_reg <= 1'b1;
         way_retry_reg <= 1'b0;
       end else if (s_insert) begin
         held_reg <= 1'b0;
+        found_reg <= 1'b0;
         decided_reg <= 1'b0;
         victim_wait_reg <= 1'b0;
         way_retry_reg <= 1'b0;
@@ -431,6 +441,7 @@ module kmr_home_entry #(
         snoop_wait_reg <= s_result_snoop & ~down_target;
         snoop_op_reg <= s_result_snoop_op;
         bcast_reg <= s_result_bcast;
+        found_reg <= 1'b0;
         wb_owner_reg <= s_result_wb_owner;
         decided_reg <= 1'b0;
         dirty_reg <= clean_poison;
@@ -545,9 +556,8 @@ module kmr_home_entry #(
           victim_wait_reg <= s_result_victim_wait;
           way_retry_reg <= 1'b0;
         end
-        release_reg <= release_reg + {{(COUNT_W - 1) {1'b0}}, release_up_rsp}
-            + {{(COUNT_W - 1) {1'b0}}, release_up_data}
-            - {{(COUNT_W - 1) {1'b0}}, release_down};
+        found_reg   <= found_reg | release_up;
+        release_reg <= (release_reg | release_up) & ~release_down;
         if (requester_down) begin
           grant_send_reg <= 1'b0;
           ack_wait_reg <= 1'b0;
@@ -612,7 +622,7 @@ module kmr_home_entry #(
   assign m_open_write = write_send_reg | write_wait_reg;
   assign m_open_ack = ack_wait_reg | grant_send_reg;
   assign m_want_lookup = valid_reg & (phase_reg == PHASE_LOOKUP);
-  assign m_want_release = valid_reg & (release_reg != 0);
+  assign m_want_release = valid_reg & release_reg;
   assign m_want_snoop = valid_reg & (phase_reg == PHASE_RUN) & |snoop_send_reg;
   assign m_want_wbgo = valid_reg & (phase_reg == PHASE_RUN) & wbgo_send_reg;
   assign m_want_read = valid_reg & read_send_reg;

@@ -300,6 +300,9 @@ module tb_home;
   int snoops_of[MAX_LINES];
   int snoops_to[AGENTS][MAX_LINES];
 
+  // directed cases of the directory broadcast way
+  bit broadcast_on;
+
   // a socket whose last copy left without a socket Evict, which the directory still lists
   bit silent[AGENTS][MAX_LINES];
   bit silent_owner[AGENTS][MAX_LINES];
@@ -993,10 +996,12 @@ module tb_home;
     end
   end
 
-  // the home never snoops a socket for the line of its own read
+  // the home never snoops a socket for the line of its own read, except with the SnpInv that a
+  // miss in a set with a broadcast way sends to all three sockets
   function automatic void check_requester_snoop();
     automatic int e = int'(snp_msg[`KMR_LMSG_SRC_TAG]) % 64;
     automatic logic [3:0] op = u_dut.u_table.m_op[e*4+:4];
+    if (broadcast_on && snp_msg[`KMR_LMSG_OP] == `KMR_LOP_SNP_INV) return;
     if (u_dut.u_table.m_link[e*2+:2] == snp_link && (op == `KMR_LOP_RD_SHARED || op == `KMR_LOP_RD_UNIQUE))
       fail($sformatf("socket %0d snooped for its own read of line %h", snp_link, snp_msg[`KMR_LMSG_LINE]));
   endfunction
@@ -1381,6 +1386,127 @@ module tb_home;
     drain();
   endtask
 
+
+  // An armed double error goes into the directory update of the next read, which must complete.
+  task automatic read_with_error(int a, int l, logic [3:0] op, int error_bit);
+    automatic longint injected = count_inject;
+    repeat (8) @(negedge clk);
+    inject_bit = 6'(error_bit);
+    inject_double = 1'b1;
+    inject_arm = 1'b1;
+    issue_read(a, l, op);
+    finish_read(a, l);
+    settle();
+    repeat (8) @(negedge clk);
+    if (count_inject != injected + 1) fail($sformatf("no error was written with the entry of line %0d", l));
+    inject_double = 1'b0;
+  endtask
+
+  // a read whose lookup finds the lost entry of the set through another line of it
+  task automatic find_error(int a, int l, int ue_expected);
+    issue_read(a, l, `KMR_LOP_RD_SHARED);
+    finish_read(a, l);
+    settle();
+    if (count_ue != ue_expected)
+      fail($sformatf("read of line %0d logged %0d DIR_UE events in all, expected %0d", l, count_ue, ue_expected));
+  endtask
+
+  // the line that a directory entry names after its tag bits have been flipped
+  function automatic logic [39:0] flipped_line(int l, logic [23:0] flips);
+    logic [39:0] line = lines[l];
+    logic [11:0] set = `KMR_DIR_SET_OF(lines[l]);
+    logic [1:0] fold = SLICE[1:0];
+    line[37:14] = line[37:14] ^ flips;
+    line[13:2] = set ^ line[25:14] ^ line[37:26];
+    for (int i = 1; i < 20; i++) fold ^= line[2*i+:2];
+    line[1:0] = fold;
+    return line;
+  endfunction
+
+  // a broadcast snoop of one line went to every remote socket once since the counts were taken
+  task automatic expect_broadcast(int l, int snoops_before[REMOTES], string what);
+    for (int a = 0; a < REMOTES; a++)
+      if (snoops_to[a][l] != snoops_before[a] + 1)
+        fail($sformatf("%s: socket %0d received %0d snoops of line %0d, expected one SnpInv", what, a,
+                       snoops_to[a][l] - snoops_before[a], l));
+  endtask
+
+  // Lines 0 and 1 are each lost from the directory while two sockets share them, so the broadcast
+  // way counts 2. A RdUnique of line 0 finds both of its sharers, which lowers the count by one,
+  // so the RdUnique of line 1 must still invalidate every socket before its grant.
+  task automatic bcast_two_holders();
+    int snoops_before[REMOTES];
+    broadcast_on = 1'b1;
+    issue_read(0, 0, `KMR_LOP_RD_SHARED);
+    finish_read(0, 0);
+    settle();
+    read_with_error(1, 0, `KMR_LOP_RD_SHARED, 4);
+    find_error(3, 2, 1);
+    issue_read(0, 1, `KMR_LOP_RD_SHARED);
+    finish_read(0, 1);
+    settle();
+    read_with_error(2, 1, `KMR_LOP_RD_SHARED, 4);
+    find_error(3, 3, 2);
+    if (ue_lines.size() != 2 || ue_lines[0] != flipped_line(0, 24'h30) || ue_lines[1] != flipped_line(1, 24'h30))
+      fail("DIR_UE events did not log the lines that the lost entries name");
+
+    foreach (snoops_before[a]) snoops_before[a] = snoops_to[a][0];
+    issue_read(2, 0, `KMR_LOP_RD_UNIQUE);
+    finish_read(2, 0);
+    settle();
+    expect_broadcast(0, snoops_before, "RdUnique of line 0");
+    if (state[0][0] != ST_I || state[1][0] != ST_I || state[2][0] != ST_O)
+      fail("RdUnique of line 0 did not leave socket 2 the only holder");
+
+    foreach (snoops_before[a]) snoops_before[a] = snoops_to[a][1];
+    issue_read(1, 1, `KMR_LOP_RD_UNIQUE);
+    finish_read(1, 1);
+    settle();
+    expect_broadcast(1, snoops_before, "RdUnique of line 1");
+    if (state[0][1] != ST_I || state[1][1] != ST_O || state[2][1] != ST_I)
+      fail("RdUnique of line 1 did not leave socket 1 the only holder");
+    if (count_ue != 2) fail($sformatf("%0d DIR_UE events logged, expected 2", count_ue));
+    drain();
+  endtask
+
+  // Line 0 is lost while sockets 0 and 1 share it, so the broadcast way counts 1. A RdUnique of
+  // line 1, which only a core of the home socket holds dirty, is answered with data by the home's
+  // own clusters. That answer leaves the count, so the RdUnique of line 0 must still invalidate
+  // every socket.
+  task automatic bcast_local_answer();
+    int snoops_before[REMOTES];
+    broadcast_on = 1'b1;
+    issue_read(3, 1, `KMR_LOP_RD_UNIQUE);
+    finish_read(3, 1);
+    settle();
+    copy[3][1] = {16{$urandom}};
+    latest[1] = copy[3][1];
+    dirty[3][1] = 1'b1;
+    issue_read(0, 0, `KMR_LOP_RD_SHARED);
+    finish_read(0, 0);
+    settle();
+    read_with_error(1, 0, `KMR_LOP_RD_SHARED, 30);
+
+    foreach (snoops_before[a]) snoops_before[a] = snoops_to[a][1];
+    issue_read(2, 1, `KMR_LOP_RD_UNIQUE);
+    finish_read(2, 1);
+    settle();
+    if (count_ue != 1) fail($sformatf("%0d DIR_UE events logged, expected 1", count_ue));
+    if (ue_lines.size() != 1 || ue_lines[0] != lines[0]) fail("the DIR_UE event did not log line 0");
+    expect_broadcast(1, snoops_before, "RdUnique of line 1");
+    if (snoops_to[3][1] == 0) fail("RdUnique of line 1 did not snoop the home's own clusters");
+    if (state[3][1] != ST_I || state[2][1] != ST_O) fail("RdUnique of line 1 did not take the line from the home socket");
+
+    foreach (snoops_before[a]) snoops_before[a] = snoops_to[a][0];
+    issue_read(2, 0, `KMR_LOP_RD_UNIQUE);
+    finish_read(2, 0);
+    settle();
+    expect_broadcast(0, snoops_before, "RdUnique of line 0");
+    if (state[0][0] != ST_I || state[1][0] != ST_I || state[2][0] != ST_O)
+      fail("RdUnique of line 0 did not leave socket 2 the only holder");
+    drain();
+  endtask
+
   // a reset of the home and its sockets drops every copy, dirty data is lost
   function automatic void reset_models();
     for (int l = 0; l < line_count; l++) begin
@@ -1437,7 +1563,8 @@ module tb_home;
     race_read = mode == "lost_read";
     directed = mode == "lost_memory_wait" || mode == "lost_grant_sent" || mode == "lost_error_at_once"
         || mode == "lost_requester_dirty" || mode == "owner_read_shared" || mode == "owner_read_unique"
-        || mode == "sharer_read_shared" || mode == "sharer_read_unique" || mode == "scrub_pass";
+        || mode == "sharer_read_shared" || mode == "sharer_read_unique" || mode == "scrub_pass"
+        || mode == "bcast_two_holders" || mode == "bcast_local_answer";
     silent_on = mode == "silent";
     if (directed) phases = 0;
     hot_walk = mode == "lost_hot";
@@ -1452,6 +1579,7 @@ module tb_home;
     for (int l = 0; l < line_count; l++) begin
       dir_set = mode == "victim" || race_victim ? 12'h5A0 + (l % 2) : $urandom_range(4095);
       if (mode == "scrub_pass" && l < 2) dir_set = 12'h2A4 + l;
+      if ((mode == "bcast_two_holders" || mode == "bcast_local_answer") && l < 4) dir_set = 12'h3C1;
       do lines[l] = make_line(dir_set); while (index_of.exists(lines[l]));
       index_of[lines[l]] = l;
       latest[l] = {16{32'(l) ^ 32'hC0DE_0000}};
@@ -1529,9 +1657,12 @@ module tb_home;
         "sharer_read_shared": sharer_read(`KMR_LOP_RD_SHARED);
         "sharer_read_unique": sharer_read(`KMR_LOP_RD_UNIQUE);
         "scrub_pass": scrub_pass();
+        "bcast_two_holders": bcast_two_holders();
+        "bcast_local_answer": bcast_local_answer();
         default: lost_error_at_once();
       endcase
-      check_directory();
+      // the shadow still holds the entries that the errors destroyed
+      if (!broadcast_on) check_directory();
     end
 
     for (int phase = 0; phase < phases; phase++) begin
