@@ -1531,8 +1531,10 @@ clusters, which the directory does not track, never lower the count. A WriteBack
 whose data is not cancelled lowers it by one, and an Evict never lowers it. The way is reused only
 when the count reaches zero. An uncorrectable entry in a way that a home transaction holds is freed
 and not counted, because that transaction writes the whole entry of its line when it ends. DIR_UE
-logs the line that the tag bits of the entry give as read, so the logged line differs from the lost
-one in the tag bits that the error changed, while SET is always that of the entry.
+logs the line of the request lookup that finds the entry when the tag bits of the entry as read
+differ from that line's tag in at most two places, and otherwise the line that the set and those tag
+bits give. The second can differ from the lost line where the error changed tag bits, but SET is
+always that of the entry.
 
 Races
 =====

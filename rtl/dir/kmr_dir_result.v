@@ -118,7 +118,17 @@ module kmr_dir_result (
   reg [LINE_W-1:0] r_victim_line;
   reg [LINE_W-1:0] r_corrected_line;
   reg [LINE_W-1:0] r_uncorrectable_line;
+  wire ue_near_line;
   wire unused_fields;
+
+  // A lost entry within two bits of the looked-up tag is taken to be the looked-up line, which a
+  // double error in the tag would otherwise hide from the log.
+  kmr_at_most_two #(
+      .WIDTH(TAG_W)
+  ) u_ue_near (
+      .s_vector(s_uncorrectable_tag ^ `KMR_DIR_TAG_OF(s_line)),
+      .m_at_most_two(ue_near_line)
+  );
 
   assign unused_fields = ^{r_hit_entry[`KMR_DIR_E_STATE], r_hit_entry[`KMR_DIR_E_TAG],
                            r_victim_entry[`KMR_DIR_E_STATE]};
@@ -171,7 +181,8 @@ module kmr_dir_result (
     r_uncorrectable_way = encode_way(lowest_way(s_uncorrectable));
     r_victim_line = entry_line(r_victim_entry[`KMR_DIR_E_TAG], s_set, socket_id, slice_id);
     r_corrected_line = entry_line(s_corrected_tag, s_set, socket_id, slice_id);
-    r_uncorrectable_line = entry_line(s_uncorrectable_tag, s_set, socket_id, slice_id);
+    r_uncorrectable_line = (lookup & ue_near_line) ? s_line :
+        entry_line(s_uncorrectable_tag, s_set, socket_id, slice_id);
     for (way_index = 0; way_index < WAYS; way_index = way_index + 1) begin
       r_entries[way_index*DATA_W+:DATA_W] = s_image[way_index*DATA_W+:DATA_W]
           & {DATA_W{~s_lost[way_index]}};

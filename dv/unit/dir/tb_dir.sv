@@ -432,7 +432,8 @@ module tb_dir;
       entry_t raw = image[lost_way] ^ model_flips(access.set, lost_way);
       result.ue = 1;
       result.ue_way = lost_way;
-      result.ue_line = make_line(access.set, raw[TAG_W-1:0]);
+      result.ue_line = access.op == OP_LOOKUP && $countones(raw[TAG_W-1:0] ^ access.line[37:14]) <= 2 ?
+          access.line : make_line(access.set, raw[TAG_W-1:0]);
     end
 
     // A corrected way is written back. A lost way that the home tracker holds is freed, because

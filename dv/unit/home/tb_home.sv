@@ -1507,6 +1507,28 @@ module tb_home;
     drain();
   endtask
 
+  // A double error in the tag of line 0's entry is found by a RdUnique of line 0 itself, which
+  // logs line 0 and invalidates both sharers.
+  task automatic ue_own_line();
+    int snoops_before[REMOTES];
+    broadcast_on = 1'b1;
+    issue_read(0, 0, `KMR_LOP_RD_SHARED);
+    finish_read(0, 0);
+    settle();
+    read_with_error(1, 0, `KMR_LOP_RD_SHARED, 4);
+    foreach (snoops_before[a]) snoops_before[a] = snoops_to[a][0];
+    issue_read(2, 0, `KMR_LOP_RD_UNIQUE);
+    finish_read(2, 0);
+    settle();
+    if (count_ue != 1 || ue_lines.size() != 1 || ue_lines[0] != lines[0])
+      fail($sformatf("%0d DIR_UE events, first line %h, expected one with line %h", count_ue,
+                     ue_lines.size() ? ue_lines[0] : 40'h0, lines[0]));
+    expect_broadcast(0, snoops_before, "RdUnique of line 0");
+    if (state[0][0] != ST_I || state[1][0] != ST_I || state[2][0] != ST_O)
+      fail("RdUnique of line 0 did not leave socket 2 the only holder");
+    drain();
+  endtask
+
   // a reset of the home and its sockets drops every copy, dirty data is lost
   function automatic void reset_models();
     for (int l = 0; l < line_count; l++) begin
@@ -1564,7 +1586,7 @@ module tb_home;
     directed = mode == "lost_memory_wait" || mode == "lost_grant_sent" || mode == "lost_error_at_once"
         || mode == "lost_requester_dirty" || mode == "owner_read_shared" || mode == "owner_read_unique"
         || mode == "sharer_read_shared" || mode == "sharer_read_unique" || mode == "scrub_pass"
-        || mode == "bcast_two_holders" || mode == "bcast_local_answer";
+        || mode == "bcast_two_holders" || mode == "bcast_local_answer" || mode == "ue_own_line";
     silent_on = mode == "silent";
     if (directed) phases = 0;
     hot_walk = mode == "lost_hot";
@@ -1579,7 +1601,8 @@ module tb_home;
     for (int l = 0; l < line_count; l++) begin
       dir_set = mode == "victim" || race_victim ? 12'h5A0 + (l % 2) : $urandom_range(4095);
       if (mode == "scrub_pass" && l < 2) dir_set = 12'h2A4 + l;
-      if ((mode == "bcast_two_holders" || mode == "bcast_local_answer") && l < 4) dir_set = 12'h3C1;
+      if ((mode == "bcast_two_holders" || mode == "bcast_local_answer" || mode == "ue_own_line") && l < 4)
+        dir_set = 12'h3C1;
       do lines[l] = make_line(dir_set); while (index_of.exists(lines[l]));
       index_of[lines[l]] = l;
       latest[l] = {16{32'(l) ^ 32'hC0DE_0000}};
@@ -1659,6 +1682,7 @@ module tb_home;
         "scrub_pass": scrub_pass();
         "bcast_two_holders": bcast_two_holders();
         "bcast_local_answer": bcast_local_answer();
+        "ue_own_line": ue_own_line();
         default: lost_error_at_once();
       endcase
       // the shadow still holds the entries that the errors destroyed
