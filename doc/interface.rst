@@ -1549,9 +1549,17 @@ is released.
 The directory recovers in the same way, with a count in tag bits 7:0 of its broadcast way (state 3)
 that saturates in the same way. There the bits compared are 29:8, which are zero in a broadcast way
 apart from the state. A home transaction for a line that misses every valid way of a
-directory set with a broadcast way first sends SnpInv to all three other sockets. An answer with HIT
-or with dirty data, and a WriteBack whose data is not cancelled, lower the count by one. An Evict
-never lowers it. The way is reused only when the count reaches zero.
+directory set with a broadcast way first sends SnpInv to all three other sockets. The count falls
+by one once for each such transaction that finds its line, which means that at least one of those
+sockets answers with HIT or with dirty data, however many of them answer. Answers of the home's own
+clusters, which the directory does not track, never lower the count. A WriteBack of such a line
+whose data is not cancelled lowers it by one, and an Evict never lowers it. The way is reused only
+when the count reaches zero. An uncorrectable entry in a way that a home transaction holds is freed
+and not counted, because that transaction writes the whole entry of its line when it ends. DIR_UE
+logs the line of the request lookup that finds the entry when the tag bits of the entry as read
+differ from that line's tag in at most two places, and otherwise the line that the set and those tag
+bits give. The second can differ from the lost line where the error changed tag bits, but SET is
+always that of the entry.
 
 Races
 =====
@@ -1639,10 +1647,13 @@ outcome wherever two operations can meet on one line or one resource.
    * - two slices compete for one AXI port, or several message sources for one link channel or one
        cluster channel
      - The order is free. Arbitration is round robin, and no channel waits for another.
-   * - an uncorrectable error in the entry of a line with an operation in progress
+   * - an uncorrectable error in the snoop filter entry of a line with an operation in progress
      - The entry joins the broadcast way at once, and the operation's later updates to it are dropped.
        The line is then covered by the count until a broadcast snoop finds it. This does not apply when
        the operation's own update writes the whole entry, which then replaces it and is not counted.
+   * - an uncorrectable error in the directory entry of a line with a home transaction in progress
+     - The way is freed and not counted, and the transaction writes the line's whole entry when it
+       ends.
 
 Performance
 ===========
