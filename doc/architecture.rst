@@ -530,7 +530,9 @@ When the chosen way holds a line, the request also takes one of the slice's 16 e
 starts an eviction transaction on the victim line. The eviction sends SnpInv to every holder of the
 victim in that cluster and collects the answers, and the new request goes on without waiting for it.
 When the victim has no other holder in the socket, the eviction then hands dirty data to the writeback
-buffer, or queues an Evict for a clean line of another home, and ends. A home snoop that arrives after
+buffer, or queues an Evict for a clean line of another home, and ends. No Evict is queued while a
+set of the victim line shows a broadcast way or an uncorrectable way in any cluster, because a lost
+entry there may have covered the line. A home snoop that arrives after
 the back-invalidation is answered from the eviction's buffer, and the eviction then ends without a
 writeback.
 

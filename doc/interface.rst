@@ -1514,7 +1514,9 @@ rewrite. Before it goes on, it sends SnpInv for the line to all eight cores of t
 broadcast snoop). Dirty data found in this way goes home as a WriteBack of the socket. When a core
 answers with HIT and no other cluster tracks the line, the socket gives up its last copy and sends
 Evict for a line of another home, except when the operation is itself a home snoop, whose answer
-reports it. The count falls by one once for each broadcast snoop that finds its line, which is a
+reports it. A snoop filter eviction whose line misses a set with a broadcast way or an uncorrectable
+way in any cluster sends no Evict, because a core of that cluster may still hold the line, and the
+home keeps listing the socket. The count falls by one once for each broadcast snoop that finds its line, which is a
 broadcast snoop that receives at least one answer with HIT from a core of the cluster, however many
 cores answer with HIT. It also falls by one when a WriteBack of a line that no valid way covers
 brings data that is not cancelled. An Evict of such a

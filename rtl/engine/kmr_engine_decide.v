@@ -532,10 +532,12 @@ module kmr_engine_decide #(
       hold = (blocked | s_stale) ? {CLUSTERS{1'b0}} : s_rec_hit & ~way_busy;
     end
 
-    // an eviction repeats its lookup after its back-invalidation to find the holders left
+    // An eviction repeats its lookup after its back-invalidation to find the holders left. A
+    // cluster whose set shows a broadcast or lost way may still hold the line, so the socket then
+    // keeps it listed at the home and sends no Evict.
     if (is_evict) begin
       hold = {CLUSTERS{1'b0}};
-      evict_pend = ~|holders & remote_home;
+      evict_pend = ~|holders & remote_home & ~|bcast_clusters;
     end
 
     if (!(is_request | is_snoop)) begin
