@@ -52,9 +52,11 @@ module kmr_scrub_chk #(
     end else begin
       valid_q <= m_valid;
       ready_q <= m_ready;
+      // the interval of the next read is loaded in the cycle before it falls due, so a SCRUB
+      // write in the due cycle itself already lands in a different interval
       if (due) begin
         started <= 1'b1;
-        steady  <= s_enable;
+        steady  <= s_enable && $stable(cfg_scrub_interval);
         since   <= 1;
       end else begin
         if (!since[INTERVAL_W]) since <= since + 1'b1;

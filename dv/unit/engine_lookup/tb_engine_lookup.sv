@@ -2982,6 +2982,31 @@ module tb_engine_lookup;
         drain();
         collect_errors();
       end
+      "scrub_change": begin
+        // SCRUB written while scrub reads fall due, idle and under requests
+        set_scrub(1);
+        run(40, 0, 0);
+        set_scrub(17);
+        run(120, 0, 0);
+        set_scrub(2);
+        run(40, 0, 0);
+        set_scrub(1024);
+        run(2200, 0, 0);
+        for (int step = 0; step < 300; step++) begin
+          case ($urandom_range(5))
+            0: set_scrub(1);
+            1: set_scrub(2);
+            2: set_scrub(3);
+            3: set_scrub(15);
+            4: set_scrub(17);
+            default: set_scrub(18);
+          endcase
+          run(1 + $urandom_range(40), 1, 0);
+        end
+        set_scrub(16);
+        drain();
+        if (scrub_lookups < 300) fail($sformatf("only %0d scrub reads", scrub_lookups));
+      end
       "scrub_pass": begin
         // single-bit errors in sets that no lookup reads are found, logged once and written back
         // corrected within one pass of the scrubber; the next pass reads them clean
