@@ -14,6 +14,7 @@ module kmr_port_req_chk (
     input logic [`KMR_SLICES-1:0] done_valid_reg,
     input logic [`KMR_SLICES*`KMR_REQID_W-1:0] done_id_reg,
     input logic [$clog2(`KMR_CL_REQ_CREDITS+1)-1:0] backlog_reg,
+    input logic [(1<<`KMR_REQID_W)-1:0] done_held_reg,
     input logic credit_out_reg,
     input logic credit_seen_reg,
     input logic [$clog2(`KMR_CL_REQ_CREDITS+1)-1:0] cluster_credits_reg,
@@ -108,7 +109,8 @@ module kmr_port_req_chk (
     end
   end
 
-  // every REQ credit is owed, on its way, held by the cluster or standing for a request in the table
+  // every REQ credit is owed, on its way, held by the cluster, standing for a request in the table
+  // or for a done that waits for its RSP down
   always @(posedge clk) begin
     if (!rst) begin
       automatic
@@ -121,6 +123,8 @@ module kmr_port_req_chk (
           held_reg
       ) + ones(
           issued_reg
+      ) + ones(
+          done_held_reg
       );
       assert (total == CREDITS)
       else $error("kmr_port_req_chk: %0d REQ credits accounted for, expected %0d", total, CREDITS);
@@ -143,6 +147,7 @@ bind kmr_port_req kmr_port_req_chk u_kmr_port_req_chk (
     .done_valid_reg(done_valid_reg),
     .done_id_reg(done_id_reg),
     .backlog_reg(backlog_reg),
+    .done_held_reg(done_held_reg),
     .credit_out_reg(credit_out_reg),
     .credit_seen_reg(credit_seen_reg),
     .cluster_credits_reg(cluster_credits_reg),

@@ -187,7 +187,7 @@ module kmr_top_slices_chk (
     input logic [`KMR_CLUSTERS*`KMR_SLICES-1:0] port_req_valid,
     input logic [`KMR_CLUSTERS*`KMR_SLICES-1:0] port_rsp_valid,
     input logic [`KMR_CLUSTERS*`KMR_SLICES-1:0] port_dat_valid,
-    input logic [`KMR_CLUSTERS-1:0] m_err_port_protocol
+    input logic [`KMR_CLUSTERS*`KMR_PORT_ERR_W-1:0] m_err_port_protocol
 );
 
   // whatever a cluster port passes to the slices, or logs as an error, follows an input of that port
@@ -208,7 +208,7 @@ module kmr_top_slices_chk (
     assert property (@(posedge clk) disable iff (rst)
         port_req_valid[port*`KMR_SLICES+:`KMR_SLICES] != 0
         || port_rsp_valid[port*`KMR_SLICES+:`KMR_SLICES] != 0
-        || port_dat_valid[port*`KMR_SLICES+:`KMR_SLICES] != 0 || m_err_port_protocol[port]
+        || port_dat_valid[port*`KMR_SLICES+:`KMR_SLICES] != 0 || m_err_port_protocol[port*`KMR_PORT_ERR_W+:`KMR_PORT_ERR_W] != 0
         |-> cluster_spoke[port]);
   end
 

@@ -13,7 +13,7 @@ module kmr_top_events_chk #(
     input logic [`KMR_SLICES*2-1:0] s_slice_protocol,
     input logic [`KMR_SLICES-1:0] s_timeout,
     input logic [`KMR_SLICES-1:0] s_poison_lost,
-    input logic [`KMR_CLUSTERS-1:0] s_port_protocol,
+    input logic [`KMR_CLUSTERS*`KMR_PORT_ERR_W-1:0] s_port_protocol,
     input logic [`KMR_CLUSTERS-1:0] s_port_poison,
     input logic [`KMR_LINKS-1:0] s_link_crc,
     input logic [`KMR_LINKS-1:0] s_link_replay,
@@ -53,9 +53,11 @@ module kmr_top_events_chk #(
     else mask_last <= s_contain_core_mask;
   end
 
-  function automatic int slice_protocol_errors();
+  function automatic int protocol_errors();
     int sum = 0;
     for (int slice = 0; slice < `KMR_SLICES; slice++) sum += int'(s_slice_protocol[slice*2+:2]);
+    for (int port = 0; port < `KMR_CLUSTERS; port++)
+      sum += int'(s_port_protocol[port*`KMR_PORT_ERR_W+:`KMR_PORT_ERR_W]);
     return sum;
   endfunction
 
@@ -68,7 +70,7 @@ module kmr_top_events_chk #(
       `KMR_ERR_LINK_REPLAY: return $countones({s_link_replay, s_link_crc});
       `KMR_ERR_LINK_RETRAIN: return $countones(s_link_retrain);
       `KMR_ERR_LINK_DOWN: return $countones(s_link_down);
-      `KMR_ERR_PROTOCOL: return slice_protocol_errors() + $countones(s_port_protocol);
+      `KMR_ERR_PROTOCOL: return protocol_errors();
       `KMR_ERR_TIMEOUT: return $countones(s_timeout);
       `KMR_ERR_POISON:
       return $countones({s_poison_lost, s_link_poison, s_port_poison}) + int'(s_poison_count);

@@ -327,8 +327,9 @@
 `define KMR_HOLD_RESET 128
 `define KMR_LINK_INIT_TIMEOUT 65536
 
-// error classes
+// error classes, and the count of protocol errors that one cluster port finds in a cycle
 `define KMR_ERR_CLASSES 12
+`define KMR_PORT_ERR_W 3
 `define KMR_ERR_CLASS_W 4
 `define KMR_ERR_SF_CE 4'd0
 `define KMR_ERR_SF_UE 4'd1

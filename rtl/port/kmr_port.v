@@ -46,24 +46,18 @@ module kmr_port (
     input [`KMR_SLICES-1:0] s2p_done_valid,
     input [`KMR_SLICES*`KMR_REQID_W-1:0] s2p_done_reqid,
 
-    output err_protocol
+    output [`KMR_PORT_ERR_W-1:0] err_protocol
 );
 
   localparam ROUTE_W = (1 << `KMR_REQID_W) * `KMR_SLICE_W;
   localparam ERRORS = 7;
-  localparam ERROR_W = 3;
-  localparam BACKLOG_W = 6;
-  localparam [BACKLOG_W:0] BACKLOG_MAX = {1'b0, {BACKLOG_W{1'b1}}};
+  localparam ERROR_W = `KMR_PORT_ERR_W;
   localparam SLICES = `KMR_SLICES;
   localparam CORES = `KMR_CORES;
   localparam CORE_W = `KMR_CORE_W;
 
-  reg [BACKLOG_W-1:0] error_backlog_reg;
-  reg [BACKLOG_W-1:0] error_backlog_next;
-  reg [BACKLOG_W:0] error_sum;
   reg [ERROR_W-1:0] error_count;
   reg [ERROR_W-1:0] error_count_reg;
-  reg error_out_reg;
   reg [ERRORS-1:0] errors_reg;
 
   reg [SLICES*CORES-1:0] rsp_queued_reg;
@@ -75,7 +69,6 @@ module kmr_port (
   wire [ROUTE_W-1:0] route_slice;
   wire [CORES-1:0] evicting;
   wire [ERRORS-1:0] errors;
-  wire error_now;
   wire [SLICES*CORES-1:0] rsp_queued_next;
   wire [SLICES*SLICES-1:0] snp_behind;
   wire [SLICES-1:0] snp_hold;
@@ -93,6 +86,8 @@ module kmr_port (
       .p2s_req_msg(p2s_req_msg),
       .s2p_done_valid(s2p_done_valid),
       .s2p_done_reqid(s2p_done_reqid),
+      .s_rsp_sent(m_cl_rsp_valid),
+      .s_rsp_sent_reqid(m_cl_rsp_msg[`KMR_CRSPD_REQID]),
       .m_route_slice(route_slice),
       .m_evicting(evicting),
       .m_err_no_credit(errors[0]),
@@ -246,34 +241,25 @@ module kmr_port (
       .m_err_overflow(errors[6])
   );
 
-  // protocol errors, one pulse each
-  assign error_now = error_backlog_reg != {BACKLOG_W{1'b0}};
-
+  // protocol errors of the cycle, counted
   always @* begin : error_update
     integer source;
     error_count = {ERROR_W{1'b0}};
     for (source = 0; source < ERRORS; source = source + 1) begin
       error_count = error_count + {{(ERROR_W - 1) {1'b0}}, errors_reg[source]};
     end
-    error_sum = {1'b0, error_backlog_reg} + {{(BACKLOG_W + 1 - ERROR_W) {1'b0}}, error_count_reg}
-        - {{BACKLOG_W{1'b0}}, error_now};
-    error_backlog_next = error_sum > BACKLOG_MAX ? BACKLOG_MAX[BACKLOG_W-1:0] : error_sum[BACKLOG_W-1:0];
   end
 
   always @(posedge clk) begin
     if (rst) begin
       errors_reg <= {ERRORS{1'b0}};
       error_count_reg <= {ERROR_W{1'b0}};
-      error_backlog_reg <= {BACKLOG_W{1'b0}};
-      error_out_reg <= 1'b0;
     end else begin
       errors_reg <= errors;
       error_count_reg <= error_count;
-      error_backlog_reg <= error_backlog_next;
-      error_out_reg <= error_now;
     end
   end
 
-  assign err_protocol = error_out_reg & ~rst;
+  assign err_protocol = error_count_reg & {ERROR_W{~rst}};
 
 endmodule

@@ -16,6 +16,10 @@ module kmr_port_req (
     input [`KMR_SLICES-1:0] s2p_done_valid,
     input [`KMR_SLICES*`KMR_REQID_W-1:0] s2p_done_reqid,
 
+    // RSP down as it leaves for the cluster
+    input s_rsp_sent,
+    input [`KMR_REQID_W-1:0] s_rsp_sent_reqid,
+
     output [(1<<`KMR_REQID_W)*`KMR_SLICE_W-1:0] m_route_slice,
     output [`KMR_CORES-1:0] m_evicting,
     output m_err_no_credit,
@@ -78,6 +82,16 @@ module kmr_port_req (
   reg [IDS-1:0] done_clear;
   reg [2:0] done_count;
 
+  // An Evict or WriteBack ends at the port only once its Comp or WbGo has left for the cluster, so
+  // its done is held until then.
+  reg [IDS-1:0] answered_op_reg;
+  reg [IDS-1:0] answer_wait_reg;
+  reg [IDS-1:0] answer_wait_next;
+  reg [IDS-1:0] done_held_reg;
+  reg [IDS-1:0] done_held_next;
+  reg sent_valid_reg;
+  reg [ID_W-1:0] sent_id_reg;
+
   // table read and landing
   reg read_valid_reg;
   reg [ID_W-1:0] read_id_reg;
@@ -100,6 +114,7 @@ module kmr_port_req (
   wire [ID_W-1:0] in_id;
   wire [CORE_W-1:0] in_core;
   wire in_evict;
+  wire in_answered;
   wire [`KMR_LINE_W-1:0] in_line;
   wire [SLICE_W-1:0] in_slice;
   wire in_credited;
@@ -140,6 +155,7 @@ module kmr_port_req (
   assign in_slice = `KMR_SLICE_OF(in_line);
   assign in_core = in_msg_reg[`KMR_CREQ_CORE];
   assign in_evict = in_msg_reg[`KMR_CREQ_OP] == `KMR_OP_EVICT;
+  assign in_answered = in_evict | (in_msg_reg[`KMR_CREQ_OP] == `KMR_OP_WRITE_BACK);
 
   // arrival checks, with the request in the apply stage counted as queued
   assign in_credited = in_valid_reg & cluster_has_reg;
@@ -170,26 +186,61 @@ module kmr_port_req (
     apply_msg_reg <= in_msg_reg;
   end
 
-  // done decode
+  // done decode, with a done held while its request's RSP down has not left
   always @* begin : done_decode
     integer source;
+    reg [ID_W-1:0] id;
     done_clear = {IDS{1'b0}};
     done_count = 3'd0;
-    for (source = 0; source < SLICES; source = source + 1) begin
-      if (done_valid_reg[source]) begin
-        done_clear[done_id_reg[source*ID_W+:ID_W]] = 1'b1;
+    done_held_next = done_held_reg;
+    answer_wait_next = answer_wait_reg;
+    if (sent_valid_reg) begin
+      answer_wait_next[sent_id_reg] = 1'b0;
+      done_held_next[sent_id_reg] = 1'b0;
+      if (done_held_reg[sent_id_reg]) begin
         done_count = done_count + 3'd1;
       end
+    end
+    for (source = 0; source < SLICES; source = source + 1) begin
+      id = done_id_reg[source*ID_W+:ID_W];
+      if (done_valid_reg[source]) begin
+        done_clear[id] = 1'b1;
+        if (answer_wait_next[id]) begin
+          done_held_next[id] = 1'b1;
+        end else begin
+          done_count = done_count + 3'd1;
+        end
+      end
+    end
+
+    // a request waits for its RSP down from the cycle it is issued
+    if (read_valid_reg) begin
+      answer_wait_next[read_id_reg] = answered_op_reg[read_id_reg];
+    end
+    if (bypass_any) begin
+      answer_wait_next[apply_id_reg] = apply_msg_reg[`KMR_CREQ_OP] == `KMR_OP_EVICT
+          | apply_msg_reg[`KMR_CREQ_OP] == `KMR_OP_WRITE_BACK;
     end
   end
 
   always @(posedge clk) begin
     if (rst) begin
       done_valid_reg <= {SLICES{1'b0}};
+      sent_valid_reg <= 1'b0;
+      answered_op_reg <= {IDS{1'b0}};
+      answer_wait_reg <= {IDS{1'b0}};
+      done_held_reg <= {IDS{1'b0}};
     end else begin
       done_valid_reg <= s2p_done_valid;
+      sent_valid_reg <= s_rsp_sent;
+      if (accept) begin
+        answered_op_reg[in_id] <= in_answered;
+      end
+      answer_wait_reg <= answer_wait_next;
+      done_held_reg <= done_held_next;
     end
     done_id_reg <= s2p_done_reqid;
+    sent_id_reg <= s_rsp_sent_reqid;
   end
 
   // credit return, one per cycle, and the count the cluster holds

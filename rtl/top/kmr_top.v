@@ -199,7 +199,7 @@ module kmr_top (
   wire [LINKS-1:0] cleanup_done;
   wire [CLUSTERS*`KMR_CORES-1:0] slice_contain_core;
   wire inject_done;
-  wire [CLUSTERS-1:0] port_protocol;
+  wire [CLUSTERS*`KMR_PORT_ERR_W-1:0] port_protocol;
   wire [CLUSTERS-1:0] port_poison;
 
   // cluster ports and address slices

@@ -25,7 +25,7 @@ module kmr_top_events #(
     input [`KMR_SLICES*`KMR_LINE_W-1:0] s_poison_lost_line,
 
     // cluster ports, poisoned DAT up beats as the slices take them
-    input [`KMR_CLUSTERS-1:0] s_port_protocol,
+    input [`KMR_CLUSTERS*`KMR_PORT_ERR_W-1:0] s_port_protocol,
     input [`KMR_CLUSTERS-1:0] s_port_poison,
 
     // links
@@ -66,8 +66,10 @@ module kmr_top_events #(
   localparam POISON_SOURCES = 1 + CLUSTERS + LINKS + SLICES;
 
   // Slices count their protocol errors and the memory adapter its poisoned beats, at most three and
-  // two in a cycle, so these classes take a two-bit count from every source.
+  // two in a cycle, so the poison class takes a two-bit count from every source. A cluster port
+  // finds up to seven protocol errors in a cycle, so that class takes a three-bit count.
   localparam COUNT_PAIR_W = 2;
+  localparam PROTOCOL_W = `KMR_PORT_ERR_W;
 
   // LOG_INFO fields
   localparam INFO_SLICE = 0;
@@ -125,7 +127,7 @@ module kmr_top_events #(
   reg [POISON_SOURCES*INFO_W-1:0] poison_info;
   reg [POISON_SOURCES*LINE_W-1:0] poison_line;
   reg [REPLAY_SOURCES-1:0] replay_valid;
-  reg [PROTOCOL_SOURCES*COUNT_PAIR_W-1:0] protocol_count;
+  reg [PROTOCOL_SOURCES*PROTOCOL_W-1:0] protocol_count;
   reg [POISON_SOURCES*COUNT_PAIR_W-1:0] poison_count;
   wire unused_poison_count;
 
@@ -147,7 +149,7 @@ module kmr_top_events #(
     poison_info = {POISON_SOURCES * INFO_W{1'b0}};
     poison_line = {POISON_SOURCES * LINE_W{1'b0}};
     replay_valid = {REPLAY_SOURCES{1'b0}};
-    protocol_count = {PROTOCOL_SOURCES * COUNT_PAIR_W{1'b0}};
+    protocol_count = {PROTOCOL_SOURCES * PROTOCOL_W{1'b0}};
     poison_count = {POISON_SOURCES * COUNT_PAIR_W{1'b0}};
 
     // snoop filter, source 4s+c
@@ -173,11 +175,11 @@ module kmr_top_events #(
     // protocol, ports 0 to 3 then slices 0 to 3
     for (cluster = 0; cluster < CLUSTERS; cluster = cluster + 1) begin
       protocol_info[cluster*INFO_W+INFO_CLUSTER+:2] = cluster[1:0];
-      protocol_count[cluster*COUNT_PAIR_W] = s_port_protocol[cluster];
+      protocol_count[cluster*PROTOCOL_W+:PROTOCOL_W] = s_port_protocol[cluster*PROTOCOL_W+:PROTOCOL_W];
     end
     for (slice = 0; slice < SLICES; slice = slice + 1) begin
       protocol_info[(CLUSTERS+slice)*INFO_W+INFO_SLICE+:2] = slice[1:0];
-      protocol_count[(CLUSTERS+slice)*COUNT_PAIR_W+:COUNT_PAIR_W] =
+      protocol_count[(CLUSTERS+slice)*PROTOCOL_W+:COUNT_PAIR_W] =
           s_slice_protocol[slice*COUNT_PAIR_W+:COUNT_PAIR_W];
     end
 
@@ -348,7 +350,7 @@ module kmr_top_events #(
 
   kmr_top_ras_merge #(
       .SOURCES (PROTOCOL_SOURCES),
-      .SOURCE_W(COUNT_PAIR_W),
+      .SOURCE_W(PROTOCOL_W),
       .INFO_W  (INFO_W),
       .EVENTS_W(EVENTS_W),
       .LINE    (0)

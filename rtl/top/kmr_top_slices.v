@@ -107,7 +107,7 @@ module kmr_top_slices (
     output [`KMR_SLICES-1:0] m_err_dir_ue,
     output [`KMR_SLICES*`KMR_LINE_W-1:0] m_err_dir_line,
     output [`KMR_SLICES*2-1:0] m_err_slice_protocol,
-    output [`KMR_CLUSTERS-1:0] m_err_port_protocol,
+    output [`KMR_CLUSTERS*`KMR_PORT_ERR_W-1:0] m_err_port_protocol,
     output [`KMR_CLUSTERS-1:0] m_err_port_poison,
     output [`KMR_SLICES*`KMR_CLUSTERS-1:0] m_perf_lookup,
     output [`KMR_SLICES-1:0] m_err_timeout,
@@ -276,7 +276,7 @@ module kmr_top_slices (
           .s2p_dat_msg(port_datd_msg[LOW*DATD_W+:SLICES*DATD_W]),
           .s2p_done_valid(port_done_valid[LOW+:SLICES]),
           .s2p_done_reqid(port_done_reqid[LOW*REQID_W+:SLICES*REQID_W]),
-          .err_protocol(m_err_port_protocol[port])
+          .err_protocol(m_err_port_protocol[port*`KMR_PORT_ERR_W+:`KMR_PORT_ERR_W])
       );
     end
   endgenerate

@@ -124,7 +124,7 @@ module tb_port;
   logic [SLICES*DATD_W-1:0] s2p_dat_msg;
   logic [SLICES-1:0] s2p_done_valid;
   logic [SLICES*ID_W-1:0] s2p_done_reqid;
-  logic err_protocol;
+  logic [`KMR_PORT_ERR_W-1:0] err_protocol;
 
   always #5 clk = ~clk;
 
@@ -290,6 +290,12 @@ module tb_port;
   longint requests_sent;
   longint total_dones;
   longint dones;
+
+  // Requests end at the port with their done, except an Evict or a failed WriteBack, which ends
+  // with the later of its done and its Comp reaching the cluster. The REQ credit follows the end.
+  bit comp_due[IDS];
+  bit done_before_comp[IDS];
+  longint ended;
   longint credits_seen;
   longint duplicate_credits;
   int expected_errors;
@@ -464,12 +470,19 @@ module tb_port;
     int id = int'(msg[`KMR_CRSPD_REQID]);
     int slice = txn_slice[id];
     longint at = cycle + longint'($urandom_range(response_delay));
-    if (!txn_live[id])
+    if (!txn_live[id] && !comp_due[id])
       fail($sformatf("RSP down %h for request %0d, which no slice holds", msg, id));
     if (order_core >= 0 && int'(msg[`KMR_CRSPD_CORE]) == order_core) order_rsp_at = cycle;
     if (expect_rspd[slice].size() == 0 || expect_rspd[slice][0].msg != msg)
       fail($sformatf("RSP down %h from slice %0d out of order", msg, slice));
     void'(expect_rspd[slice].pop_front());
+    if (comp_due[id]) begin
+      comp_due[id] = 1'b0;
+      if (done_before_comp[id]) begin
+        done_before_comp[id] = 1'b0;
+        ended++;
+      end
+    end
     if (cl_instances[id] == 0)
       fail($sformatf("RSP down for request %0d, which the cluster has not sent", id));
     if (msg[`KMR_CRSPD_OP] == `KMR_OP_WB_GO) begin
@@ -606,10 +619,17 @@ module tb_port;
       rsp[`KMR_CRSPD_OP] = `KMR_OP_WB_GO;
       rspd_queue[slice].push_back('{rsp, at, -1});
     end else begin
+      // the slice may signal done before the port has taken the Comp
       txn_phase[id] = WAIT_SENT;
+      comp_due[id] = 1'b1;
       rsp[`KMR_CRSPD_OP] = `KMR_OP_COMP;
       rsp[`KMR_CRSPD_ERR] = op == OP_WRITE_BACK;
-      rspd_queue[slice].push_back('{rsp, at, id});
+      if (chance(50)) begin
+        rspd_queue[slice].push_back('{rsp, at, -1});
+        slice_end(id);
+      end else begin
+        rspd_queue[slice].push_back('{rsp, at, id});
+      end
     end
   endfunction
 
@@ -752,9 +772,12 @@ module tb_port;
     for (int id = 0; id < IDS; id++) begin
       evict_open[id] = 1'b0;
       evict_changed[id] = -1;
+      comp_due[id] = 1'b0;
+      done_before_comp[id] = 1'b0;
     end
     cluster_running = 1'b0;
     dones = 0;
+    ended = 0;
     credits_seen = 0;
     duplicate_credits = 0;
     force_req = 1'b0;
@@ -810,8 +833,8 @@ module tb_port;
     if (dat_credits > DAT_CREDITS) fail($sformatf("cluster holds %0d DAT credits", dat_credits));
     if (credits_seen > longint'(REQ_CREDITS) + dones + duplicate_credits)
       fail($sformatf("%0d REQ credits returned for %0d dones", credits_seen, dones));
-    if (err_protocol) begin
-      errors_seen++;
+    if (err_protocol != 0) begin
+      errors_seen += int'(err_protocol);
       if (errors_seen > expected_errors)
         fail($sformatf("protocol error %0d, %0d expected", errors_seen, expected_errors));
     end
@@ -865,6 +888,8 @@ module tb_port;
         int id = int'(s2p_done_reqid[slice*ID_W+:ID_W]);
         txn_live[id] = 1'b0;
         if (id == first_request_id && first_request_phase == 2) first_request_phase = 3;
+        if (comp_due[id]) done_before_comp[id] = 1'b1;
+        else ended++;
         dones++;
         total_dones++;
         open_to[slice]--;
@@ -875,6 +900,9 @@ module tb_port;
         while (parked[slice].size() != 0) slice_respond(parked[slice].pop_front());
       end
     end
+    if (credits_seen > longint'(REQ_CREDITS) + ended + duplicate_credits)
+      fail($sformatf("%0d REQ credits returned for %0d requests ended at the port", credits_seen,
+                     ended));
 
     // the cluster sends after its credit pulses, within the same cycle at the earliest
     if (force_req) begin
@@ -1391,6 +1419,49 @@ module tb_port;
     end
   endtask
 
+  // An Evict's Comp that waits for an RSP down credit keeps its REQ credit at the port
+  task automatic test_evict_credit();
+    gen_enable   = 1'b0;
+    snoop_enable = 1'b0;
+    wait_cycles(100);
+    for (int round = 0; round < 4; round++) begin
+      int sent = received[RSPD];
+      credit_hold[RSPD] = 1'b1;
+      for (int count = 0; count < 3; count++) begin
+        int id = free_ids.pop_front();
+        force_req_msg = req_message(OP_EVICT, count, id, line_for($urandom_range(SLICES - 1)));
+        force_req_expected = 1'b1;
+        force_req = 1'b1;
+        wait_cycles(3);
+      end
+      wait_cycles(150);
+      if (received[RSPD] - sent != 1)
+        fail($sformatf("%0d Comps reached the cluster with one RSP down credit", received[RSPD] - sent));
+      credit_hold[RSPD] = 1'b0;
+      drain($sformatf("evict_credit round %0d", round));
+    end
+  endtask
+
+  // Every down channel gets a credit beyond the limit in each cycle of a burst, three protocol
+  // errors a cycle, and each of them is reported.
+  task automatic test_protocol_burst();
+    gen_enable   = 1'b0;
+    snoop_enable = 1'b0;
+    wait_cycles(200);
+    for (int round = 0; round < 3; round++) begin
+      int cycles = round == 0 ? 38 : 400;
+      for (int step = 0; step < cycles; step++) begin
+        for (int channel = 0; channel < 3; channel++) force_credit[channel] = 1'b1;
+        wait_cycles(1);
+      end
+      wait_cycles(50);
+      if (errors_seen != expected_errors)
+        fail($sformatf("%0d protocol errors reported after %0d cycles of three, %0d expected",
+                       errors_seen, cycles, expected_errors));
+    end
+    drain("protocol_burst");
+  endtask
+
   task automatic test_reset();
     reset_noise_enable = 1'b1;
     for (int round = 0; round < 4; round++) begin
@@ -1455,6 +1526,13 @@ module tb_port;
       for (int channel = 0; channel < 3; channel++)
       pool[channel] = test_name == "one_credit" ? 1 : 2;
     end
+    if (test_name == "evict_credit") begin
+      for (int channel = 0; channel < 3; channel++) pool[channel] = DOWN_MAX;
+      pool[RSPD] = 1;
+    end
+    if (test_name == "protocol_burst") begin
+      for (int channel = 0; channel < 3; channel++) pool[channel] = DOWN_MAX;
+    end
     if (test_name == "stall") begin
       for (int channel = 0; channel < 3; channel++) pool[channel] = DOWN_MAX;
       credit_rate = 100;
@@ -1481,6 +1559,8 @@ module tb_port;
       "reset": test_reset();
       "interleave": test_interleave();
       "rsp_order": test_rsp_order();
+      "evict_credit": test_evict_credit();
+      "protocol_burst": test_protocol_burst();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 

@@ -11,6 +11,7 @@ module tb_top_ras;
   localparam int INFO_W = 29;
   localparam int EVENTS_W = 6;
   localparam int INIT_LIMIT = `KMR_LINK_INIT_TIMEOUT;
+  localparam int PORT_ERR_W = `KMR_PORT_ERR_W;
 
   // LOG_INFO fields as the register table gives them
   localparam int INFO_SLICE = 0;
@@ -43,7 +44,7 @@ module tb_top_ras;
   logic [SLICES*LINE_W-1:0] timeout_line;
   logic [SLICES-1:0] poison_lost;
   logic [SLICES*LINE_W-1:0] poison_lost_line;
-  logic [CLUSTERS-1:0] port_protocol;
+  logic [CLUSTERS*PORT_ERR_W-1:0] port_protocol;
   logic [CLUSTERS-1:0] port_poison;
   logic [LINKS-1:0] link_poison;
   logic [CLUSTERS*8-1:0] contain_core_mask;
@@ -458,7 +459,7 @@ module tb_top_ras;
             line = timeout_line[source*LINE_W+:LINE_W];
           end
           `KMR_ERR_PROTOCOL:
-          if (source < CLUSTERS) port_protocol[source] = 1;
+          if (source < CLUSTERS) port_protocol[source*PORT_ERR_W+:PORT_ERR_W] = 1;
           else slice_protocol[(source-CLUSTERS)/3*2+:2] += 2'd1;
           `KMR_ERR_MEM: begin
             // the memory adapter counts its own sources
@@ -547,6 +548,41 @@ module tb_top_ras;
       end
       $display("class %0d: %0d events in two cycles counted", class_number, given[class_number]);
     end
+  endtask
+
+  // Every cluster port reports several protocol errors in each cycle of a burst. Each is counted,
+  // and COUNT stops at 65,535.
+  task automatic protocol_cycle(input int per_port);
+    @(negedge clk);
+    observe();
+    drive_events(0);
+    for (int port = 0; port < CLUSTERS; port++) begin
+      port_protocol[port*PORT_ERR_W+:PORT_ERR_W] = PORT_ERR_W'(per_port);
+      repeat (per_port)
+      inject(`KMR_ERR_PROTOCOL, port, info_of(`KMR_ERR_PROTOCOL, port, '0, '0), '0);
+    end
+    cycle++;
+  endtask
+
+  task automatic protocol_drain();
+    for (int step = 0; step < 1000 && emitted[`KMR_ERR_PROTOCOL] != injected[`KMR_ERR_PROTOCOL];
+         step++)
+    protocol_cycle(0);
+    repeat (4) protocol_cycle(0);
+    if (emitted[`KMR_ERR_PROTOCOL] != injected[`KMR_ERR_PROTOCOL])
+      fail($sformatf("%0d protocol errors counted, %0d given", emitted[`KMR_ERR_PROTOCOL],
+                     injected[`KMR_ERR_PROTOCOL]));
+  endtask
+
+  task automatic protocol_test();
+    repeat (38) protocol_cycle(3);
+    protocol_drain();
+    check_log(`KMR_ERR_PROTOCOL, injected[`KMR_ERR_PROTOCOL], first_expected[`KMR_ERR_PROTOCOL]);
+    $display("%0d protocol errors in 38 cycles counted", injected[`KMR_ERR_PROTOCOL]);
+    for (int step = 0; step < 5500; step++) protocol_cycle(step % 2 == 0 ? 7 : 3);
+    protocol_drain();
+    check_log(`KMR_ERR_PROTOCOL, injected[`KMR_ERR_PROTOCOL], first_expected[`KMR_ERR_PROTOCOL]);
+    $display("%0d protocol errors given, COUNT saturated", injected[`KMR_ERR_PROTOCOL]);
   endtask
 
   // containment: link 0 comes up and later fails, link 1 never comes up, link 2 is disabled first
@@ -836,6 +872,7 @@ module tb_top_ras;
       "contain": contain_test();
       "several": several_test();
       "core":    core_test();
+      "protocol": protocol_test();
       default:   fail($sformatf("unknown mode %s", mode));
     endcase
     $display("TEST PASSED");
