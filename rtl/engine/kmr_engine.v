@@ -181,6 +181,7 @@ module kmr_engine (
   wire [CLUSTERS*`KMR_SF_SET_W-1:0] err_set;
   wire [CLUSTERS*WAYS-1:0] err_corrected;
   wire [CLUSTERS*WAYS-1:0] err_uncorrectable;
+  wire [`KMR_SOCKETS-1:0] lost_homes;
 
   kmr_sf_lookup u_lookup (
       .clk(clk),
@@ -188,6 +189,7 @@ module kmr_engine (
       .slice_id(slice_id),
       .socket_id(socket_id),
       .link_down(link_down),
+      .m_lost_homes(lost_homes),
       .cfg_scrub_interval(cfg_scrub_interval),
       .m_init_done(init_done),
       .s_inject_arm(cfg_inject_arm),
@@ -577,6 +579,7 @@ module kmr_engine (
       .socket_id(socket_id),
       .cfg_timeout_core(cfg_timeout_core),
       .s_contain(contain_core_mask),
+      .s_lost_homes(lost_homes),
       .m_free_request_valid(free_request_valid),
       .m_free_request_index(free_request_index),
       .m_free_snoop_valid(free_snoop_valid),

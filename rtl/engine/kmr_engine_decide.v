@@ -25,6 +25,7 @@ module kmr_engine_decide #(
     input [`KMR_CLUSTERS*`KMR_SF_WAYS-1:0] s_rec_uncorrectable,
     input [`KMR_CLUSTERS*`KMR_SF_ST_W-1:0] s_rec_victim_state,
     input [`KMR_CLUSTERS*`KMR_CORES-1:0] s_contain,
+    input [`KMR_SOCKETS-1:0] s_lost_homes,
 
     // entry of the record and the other entries of its line
     input s_first,
@@ -237,9 +238,11 @@ module kmr_engine_decide #(
   endgenerate
 
   wire remote_home;
+  wire lost_home;
   wire park_behind;
 
   assign remote_home = s_rec_line[`KMR_LINE_HOME] != socket_id;
+  assign lost_home = s_lost_homes[s_rec_line[`KMR_LINE_HOME]];
   assign park_behind = |(s_wait_same & (s_waiting ? s_older : {REQUESTS{1'b1}}));
 
   // A request chained ahead of a home snoop that has not yet started is served first when the
@@ -374,6 +377,25 @@ module kmr_engine_decide #(
       end else if (snoop_on_line & ~snoop_yields) begin
         phase = PHASE_WAIT_SNOOP;
         hold  = {CLUSTERS{1'b0}};
+      end else if (lost_home & ((s_op == `KMR_OP_READ_SHARED) | (s_op == `KMR_OP_READ_UNIQUE)))
+      begin
+        // A read of a lost home's line fails even when the socket holds the line. A ReadUnique
+        // from S leaves the requester in I, so its presence is dropped as for an Evict.
+        ack_wait  = 1'b1;
+        fill_need = 1'b1;
+        fill_err  = 1'b1;
+        if (requester_holds) begin
+          own_write = 1'b1;
+          if (own_presence == requester_bit[s_cluster*CORES+:CORES]) begin
+            own_mask = MASK_ALL;
+          end else begin
+            own_mask = {
+              {PRESENCE_PAD_W{1'b0}}, requester_bit[s_cluster*CORES+:CORES], {TAG_W{1'b0}}
+            };
+          end
+        end else begin
+          hold = {CLUSTERS{1'b0}};
+        end
       end else if (|bcast_new & (s_op != `KMR_OP_WRITE_BACK)) begin
         // The request repeats its lookup once the broadcast snoop is answered. A cluster that
         // loses the line's entry before the repeated lookup is snooped whole in another round.

@@ -7,6 +7,7 @@ module kmr_ltt (
     input [`KMR_SOCKET_W-1:0] socket_id,
     input [23:0] cfg_timeout_core,
     input [`KMR_CLUSTERS*`KMR_CORES-1:0] s_contain,
+    input [`KMR_SOCKETS-1:0] s_lost_homes,
 
     // allocation of new requests and snoops
     output m_free_request_valid,
@@ -453,6 +454,7 @@ module kmr_ltt (
       .s_rec_uncorrectable(s_rec_uncorrectable),
       .s_rec_victim_state(s_rec_victim_state),
       .s_contain(s_contain),
+      .s_lost_homes(s_lost_homes),
       .s_first(rec_fields[0]),
       .s_stale(rec_fields[1]),
       .s_cluster(rec_fields[2+:`KMR_CLUSTER_W]),

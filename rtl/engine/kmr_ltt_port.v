@@ -170,6 +170,7 @@ module kmr_ltt_port #(
   wire [COMMON_W-1:0] rsp_common;
   reg rsp_valid_reg;
   reg [`KMR_CRSPD_W-1:0] rsp_msg_reg;
+  reg [INDEX_W-1:0] rsp_index_reg;
 
   kmr_rr_arb #(
       .N(ENTRIES)
@@ -223,6 +224,21 @@ module kmr_ltt_port #(
   assign m_rsp_sent  = rsp_load;
   assign m_rsp_index = rsp_pick;
 
+  // a request ends only once its Comp or WbGo has left, so its done never overtakes it
+  always @(posedge clk) begin
+    if (rst) begin
+      rsp_index_reg <= {INDEX_W{1'b0}};
+    end else if (rsp_load) begin
+      rsp_index_reg <= rsp_pick;
+    end
+  end
+
+  wire [ENTRIES-1:0] rsp_held;
+  wire [ENTRIES-1:0] done_ready;
+
+  assign rsp_held = {{(ENTRIES - 1) {1'b0}}, rsp_valid_reg & ~m_rsp_ready} << rsp_index_reg;
+  assign done_ready = s_done_request & ~s_rsp_request & ~rsp_held;
+
   // request ended at the port
   wire done_any;
   wire [ENTRIES-1:0] done_grant;
@@ -236,7 +252,7 @@ module kmr_ltt_port #(
   ) u_done_arb (
       .clk(clk),
       .rst(rst),
-      .s_request(s_done_request),
+      .s_request(done_ready),
       .s_accept(done_any),
       .m_valid(done_any),
       .m_grant(done_grant),

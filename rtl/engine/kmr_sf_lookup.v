@@ -8,6 +8,7 @@ module kmr_sf_lookup #(
     input [`KMR_SLICE_W-1:0] slice_id,
     input [`KMR_SOCKET_W-1:0] socket_id,
     input [`KMR_LINKS-1:0] link_down,
+    output [`KMR_SOCKETS-1:0] m_lost_homes,
 
     input [23:0] cfg_scrub_interval,
     output m_init_done,
@@ -238,6 +239,7 @@ module kmr_sf_lookup #(
   reg [1:0] walk_run_reg;
   reg walk_last_reg;
 
+  assign m_lost_homes = lost_homes;
   assign walk_first = walk_valid & ~walk_last_reg;
   assign walk_offer = walk_first | walk_valid & ~(&walk_run_reg & s_req_valid);
   assign scrub_first = scrub_valid & scrub_late;

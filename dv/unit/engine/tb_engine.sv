@@ -328,6 +328,7 @@ module tb_engine;
   bit stall_wb[CLUSTERS][CORES];
   bit expect_contain;
   bit snp_hold[CLUSTERS];
+  bit rspd_hold;
   bit wb_hold;
   bit report_hold;
   int late_beats[CLUSTERS][CORES];
@@ -791,7 +792,9 @@ module tb_engine;
       fail($sformatf("done for no request, port %0d id %0d", c, reqid));
       return;
     end
-    if (request[c][k].op == EV && request[c][k].phase == 0) begin
+    // an Evict or WriteBack ends at the port with its Comp or WbGo, so its done never comes first
+    if ((request[c][k].op == EV || request[c][k].op == WB) && request[c][k].phase == 0) begin
+      fail($sformatf("done of core %0d.%0d op %0d before its completion", c, k, request[c][k].op));
       request[c][k].done_early = 1;
       return;
     end
@@ -1164,7 +1167,7 @@ module tb_engine;
         datu_valid[c] <= dat_q[c].size() > 0 && dat_q[c][0].due <= cycle;
         if (dat_q[c].size() > 0) datu_msg[c*`KMR_CDATU_W+:`KMR_CDATU_W] <= dat_q[c][0].msg;
         snp_ready[c] <= !snp_hold[c] && $urandom_range(99) < ready_rate;
-        rspd_ready[c] <= $urandom_range(99) < ready_rate;
+        rspd_ready[c] <= !rspd_hold && $urandom_range(99) < ready_rate;
         datd_ready[c] <= $urandom_range(99) < ready_rate;
       end
       grant_valid <= grant_beat_q.size() > 0;
@@ -1188,7 +1191,8 @@ module tb_engine;
       cycle++;
       if (err_protocol) fail("protocol error reported by the engine");
       if ((mode.substr(0, 4) == "evict" || mode == "bcast" || mode == "park_cycle"
-          || mode == "park_order" || mode.substr(0, 10) == "snoop_order" || expect_contain)
+          || mode == "park_order" || mode.substr(0, 10) == "snoop_order" || mode == "lost_home"
+          || expect_contain)
           && cycle > 200000) begin
         fail("directed test still running after 200000 cycles");
         $finish;
@@ -1826,6 +1830,7 @@ module tb_engine;
   // socket 1 from every core, reports the dirty ones lost and frees their ways, without any
   // message toward the homes. The lines of socket 2 stay where they are.
   task automatic walk_test();
+    int fills_before;
     longint start;
     longint last;
     int total;
@@ -1871,9 +1876,69 @@ module tb_engine;
       fail("the dirty lines 0 and 2 were not reported lost once each");
     if (sent_wb_q.size() != 0 || sent_evict_q.size() != 0) fail("the walk sent a message home");
     if (state[0][5][1] != CM || state[1][6][3] != CS) fail("a line of another home was taken");
+    fills_before = error_fills;
     issue(1, 0, RS, 4);
     wait_quiet();
-    if (state[1][0][4] == CI) fail("line 4 not filled after the walk");
+    if (state[1][0][4] != CI || error_fills != fills_before + 1)
+      fail("the read of line 4 of the lost home did not fail");
+  endtask
+
+  // Lines 0, 2, 4 and 6, homed behind link 0, are held in S by cores of clusters 0 and 1 when the
+  // link goes down. Sixteen cycles later cores of clusters 2 and 3 read them, and core 0.0 asks for
+  // line 0 unique. Every read fails, though the socket still holds the lines.
+  task automatic lost_home_test();
+    longint start;
+    int total;
+    int exclusive;
+    int shared;
+    grant_o_rate = 0;
+    for (int li = 0; li < 8; li += 2) begin
+      issue(0, li / 2, RS, li);
+      wait_quiet();
+      issue(1, li / 2, RS, li);
+      wait_quiet();
+      if (state[0][li/2][li] != CS || state[1][li/2][li] != CS)
+        fail($sformatf("line %0d not held in S by cores of clusters 0 and 1", li));
+    end
+    link_down <= 3'b001;
+    repeat (16) @(posedge clk);
+    for (int li = 0; li < 8; li += 2) begin
+      issue(2, li / 2, RS, li);
+      issue(3, li / 2, RS, li);
+    end
+    issue(0, 0, RU, 0);
+    wait_quiet();
+    for (int li = 0; li < 8; li += 2) begin
+      if (state[2][li/2][li] != CI || state[3][li/2][li] != CI)
+        fail($sformatf("a read of line %0d of the lost home was filled", li));
+    end
+    if (state[0][0][0] != CI) fail("the ReadUnique of line 0 of the lost home was granted");
+    if (error_fills != 9) fail($sformatf("%0d error fills for 9 reads of the lost home", error_fills));
+    start = cycle;
+    do begin
+      @(posedge clk);
+      total = 0;
+      for (int li = 0; li < 8; li += 2) total += holders_of(li, exclusive, shared);
+    end while (total != 0 && cycle - start < 20000);
+    if (total != 0) fail("lines of the lost home still cached after the walk");
+    $display("lost_home: %0d error fills, %0d walk snoops", error_fills, count_evict_snoop);
+  endtask
+
+  // Cores of every cluster evict lines that they hold in S while the port takes no RSP down, so
+  // every Comp waits at the engine
+  task automatic evict_done_test();
+    grant_o_rate = 0;
+    for (int li = 0; li < 8; li++) begin
+      issue(li % CLUSTERS, li / CLUSTERS, RS, li);
+      wait_quiet();
+    end
+    rspd_hold = 1;
+    for (int li = 0; li < 8; li++) issue(li % CLUSTERS, li / CLUSTERS, EV, li);
+    repeat (200) @(posedge clk);
+    if (count_evict != 0) fail("a Comp left while RSP down was held");
+    rspd_hold = 0;
+    wait_quiet();
+    if (count_evict != 8) fail($sformatf("%0d Evicts completed of 8", count_evict));
   endtask
 
   // The writeback buffer takes no line while cores 0.0, 0.1 and 0.2 write back lines 0, 1 and 2.
@@ -1939,7 +2004,7 @@ module tb_engine;
     cycle = 0;
     version = 0;
     for (int li = 0; li < MAX_LINES; li++) begin
-      if (mode == "walk") begin
+      if (mode == "walk" || mode == "lost_home") begin
         lines[li] = make_line(1 + li % 2);
         while (line_of.exists(lines[li])) lines[li] = make_line(1 + li % 2);
       end else if (alias_set >= 0) begin
@@ -1977,13 +2042,16 @@ module tb_engine;
     wb_expect_beat = 0;
     expect_contain = mode.substr(0, 6) == "contain" || mode == "walk";
     link_down = 3'b000;
+    rspd_hold = 0;
     if (mode == "latency" || mode.substr(0, 4) == "evict" || mode == "bcast" || mode == "park_cycle"
-        || mode == "park_order" || mode.substr(0, 10) == "snoop_order" || expect_contain) begin
+        || mode == "park_order" || mode.substr(0, 10) == "snoop_order" || mode == "lost_home"
+        || expect_contain) begin
       ready_rate = 100;
       snoop_rate = 0;
     end
     if (mode.substr(0, 4) == "evict" || mode == "bcast" || mode == "park_cycle"
-        || mode == "park_order" || mode.substr(0, 10) == "snoop_order" || expect_contain)
+        || mode == "park_order" || mode.substr(0, 10) == "snoop_order" || mode == "lost_home"
+        || expect_contain)
       ops_total = 0;
     repeat (5) @(posedge clk);
     rst <= 0;
@@ -2032,6 +2100,10 @@ module tb_engine;
       contain_report_held_test();
     end else if (mode == "walk") begin
       walk_test();
+    end else if (mode == "lost_home") begin
+      lost_home_test();
+    end else if (mode == "evict_done") begin
+      evict_done_test();
     end else if (mode == "park_order") begin
       park_order_test();
     end else if (mode == "snoop_order") begin
