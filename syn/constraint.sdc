@@ -2,8 +2,8 @@ set clk_period 1876
 
 create_clock -name clk -period $clk_period [get_ports clk]
 
-# Jitter and the skew between units, which no unit's own clock tree shows. After clock tree
-# synthesis the skew inside a unit is propagated, so the margin then counts twice inside it.
+# Jitter and the skew between units, which no unit's own clock tree shows. Inside a unit the
+# propagated clocks of the layout give the skew as well, so there the margin is pessimistic.
 set_clock_uncertainty -setup 75 [get_clocks clk]
 set_clock_uncertainty -hold 20 [get_clocks clk]
 
