@@ -473,12 +473,13 @@ read-modify-write are reported once, in the cycle after the set array takes the 
 An error armed through INJECT is carried by the first write of the selected cluster that lands and
 changes its way, as the merge stage sees it. The set array inverts the chosen bits of that way after
 it has generated the check bits, so the error is stored as an array fault would be, and the next
-read of the set finds it. The directory marks the first update port write that drains from its
-staging in the same way, and its repairs never take the error. A directory access that forwarded the
-marked write from staging would see the entry without the error, and the way's next write would erase
-it unread. While an error is armed, the directory therefore takes a port write only when no access of
-the three cycles before can forward it, and issues no lookup or walk while a write is offered or
-staged. Only a write taken in this way is marked, so the next read of its way finds the error.
+read of the set finds it. The directory puts the error into the first marked update port write that
+drains from its staging in the same way, and its repairs never take the error. A directory access
+that forwarded the marked write from staging would see the entry without the error, and the way's
+next write would erase it unread. While an error is armed, the directory therefore takes a port
+write only when no access of the three cycles before can forward it, and issues no lookup or walk
+while a write is offered or staged. Only a write taken in this way is marked, so the next read of its
+way finds the error.
 
 The scrubber is a lookup source that reads set ``i`` of all four clusters and the directory set ``i``
 of its slice, for i stepping through every set, one read every SCRUB cycles. Its timer
