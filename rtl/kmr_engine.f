@@ -31,4 +31,7 @@ rtl/engine/kmr_engine_line.v
 rtl/engine/kmr_engine_decide.v
 rtl/engine/kmr_ltt.v
 rtl/engine/kmr_engine_egress.v
+rtl/engine/kmr_engine_ingress.v
+rtl/engine/kmr_engine_upstream.v
+rtl/engine/kmr_engine_update_queue.v
 rtl/engine/kmr_engine.v

@@ -111,17 +111,12 @@ module kmr_engine (
   localparam CLUSTERS = `KMR_CLUSTERS;
   localparam ENTRIES = `KMR_LTT_ENTRIES;
   localparam INDEX_W = $clog2(ENTRIES);
-  localparam REQUESTS = `KMR_LTT_REQ_ENTRIES;
-  localparam REQUEST_W = $clog2(REQUESTS);
   localparam WAYS = `KMR_SF_WAYS;
   localparam WAY_W = `KMR_SF_WAY_W;
   localparam DATA_W = `KMR_SF_DATA_W;
   localparam CORES = `KMR_CORES;
   localparam LINE_W = `KMR_LINE_W;
   localparam BEAT_W = `KMR_BEAT_W;
-  localparam UPD_W = `KMR_CLUSTER_W + `KMR_SF_SET_W + WAY_W + 2 * DATA_W;
-  localparam UPD_DEPTH = 4;
-  localparam UPD_POINTER_W = 2;
 
   wire init_done;
   wire free_snoop_valid;
@@ -176,7 +171,11 @@ module kmr_engine (
   wire [CLUSTERS-1:0] dec_walk_taken;
   wire upd_valid;
   wire upd_ready;
-  wire [UPD_W-1:0] upd_data;
+  wire [`KMR_CLUSTER_W-1:0] upd_cluster;
+  wire [`KMR_SF_SET_W-1:0] upd_set;
+  wire [WAY_W-1:0] upd_way;
+  wire [DATA_W-1:0] upd_mask;
+  wire [DATA_W-1:0] upd_value;
   wire [CLUSTERS-1:0] err_valid;
   wire [CLUSTERS*`KMR_SF_SET_W-1:0] err_set;
   wire [CLUSTERS*WAYS-1:0] err_corrected;
@@ -247,11 +246,11 @@ module kmr_engine (
       .s_dec_walk_taken(dec_walk_taken),
       .s_upd_valid(upd_valid),
       .s_upd_ready(upd_ready),
-      .s_upd_cluster(upd_data[UPD_W-1-:`KMR_CLUSTER_W]),
-      .s_upd_set(upd_data[2*DATA_W+WAY_W+:`KMR_SF_SET_W]),
-      .s_upd_way(upd_data[2*DATA_W+:WAY_W]),
-      .s_upd_mask(upd_data[DATA_W+:DATA_W]),
-      .s_upd_value(upd_data[0+:DATA_W]),
+      .s_upd_cluster(upd_cluster),
+      .s_upd_set(upd_set),
+      .s_upd_way(upd_way),
+      .s_upd_mask(upd_mask),
+      .s_upd_value(upd_value),
       .m_err_valid(err_valid),
       .m_err_set(err_set),
       .m_err_corrected(err_corrected),
@@ -269,166 +268,119 @@ module kmr_engine (
   wire [`KMR_CLUSTER_W-1:0] retry_cluster;
   wire retry_insert;
   wire retry_taken;
-  wire new_any;
-  wire [CLUSTERS-1:0] new_grant;
+  wire new_taken;
   wire [`KMR_CLUSTER_W-1:0] new_cluster;
   wire [`KMR_CREQ_W-1:0] new_msg;
-  wire new_taken;
-  wire snoop_op_ok;
   wire snoop_set_busy;
   wire request_set_busy;
   wire snoop_taken;
   wire snoop_bad;
+  wire wbq_valid;
+  wire [INDEX_W-1:0] wbq_entry;
 
-  kmr_rr_arb #(
-      .N(CLUSTERS)
-  ) u_req_arb (
+  kmr_engine_ingress u_ingress (
       .clk(clk),
       .rst(rst),
-      .s_request(s_cl_req_valid & {CLUSTERS{~retry_valid & free_request_valid}}),
-      .s_accept(new_taken),
-      .m_valid(new_any),
-      .m_grant(new_grant),
-      .m_index(new_cluster)
+      .s_init_done(init_done),
+      .s_cl_req_valid(s_cl_req_valid),
+      .s_cl_req_ready(s_cl_req_ready),
+      .s_cl_req_msg(s_cl_req_msg),
+      .s_ln_snp_valid(s_ln_snp_valid),
+      .s_ln_snp_ready(s_ln_snp_ready),
+      .s_ln_snp_op(s_ln_snp_msg[`KMR_LMSG_OP]),
+      .s_ln_snp_line(s_ln_snp_msg[`KMR_LMSG_LINE]),
+      .s_free_request_valid(free_request_valid),
+      .s_free_request_index(free_request_index),
+      .s_free_snoop_valid(free_snoop_valid),
+      .s_free_snoop_index(free_snoop_index),
+      .s_retry_valid(retry_valid),
+      .s_retry_index(retry_index),
+      .s_retry_line(retry_line),
+      .s_retry_cluster(retry_cluster),
+      .s_retry_insert(retry_insert),
+      .m_retry_taken(retry_taken),
+      .m_new_taken(new_taken),
+      .m_new_cluster(new_cluster),
+      .m_new_msg(new_msg),
+      .m_snoop_taken(snoop_taken),
+      .m_snoop_bad(snoop_bad),
+      .s_snoop_set_busy(snoop_set_busy),
+      .s_request_set_busy(request_set_busy),
+      .m_snp_lookup_valid(snp_lookup_valid),
+      .s_snp_lookup_ready(snp_lookup_ready),
+      .m_req_lookup_valid(req_lookup_valid),
+      .s_req_lookup_ready(req_lookup_ready),
+      .m_req_lookup_line(req_lookup_line),
+      .m_req_lookup_index(req_lookup_index),
+      .m_req_lookup_insert(req_lookup_insert),
+      .m_perf_lookup(m_perf_lookup),
+      .m_wbq_valid(wbq_valid),
+      .m_wbq_entry(wbq_entry),
+      .m_wbq_line(m_wbq_line)
   );
 
-  assign new_msg = s_cl_req_msg[new_cluster*`KMR_CREQ_W+:`KMR_CREQ_W];
-  assign req_lookup_valid = (retry_valid | new_any) & ~request_set_busy;
-  assign req_lookup_line = retry_valid ? retry_line : new_msg[`KMR_CREQ_LINE];
-  assign req_lookup_index = retry_valid ? retry_index : free_request_index;
-  assign req_lookup_insert = ~retry_valid | retry_insert;
-  assign retry_taken = retry_valid & req_lookup_ready & ~request_set_busy;
-  assign new_taken = ~retry_valid & new_any & req_lookup_ready & ~request_set_busy;
-  assign s_cl_req_ready = new_grant & {CLUSTERS{new_taken}};
-
-  assign snoop_op_ok = (s_ln_snp_msg[`KMR_LMSG_OP] == `KMR_LOP_SNP_SHARED)
-      | (s_ln_snp_msg[`KMR_LMSG_OP] == `KMR_LOP_SNP_UNIQUE)
-      | (s_ln_snp_msg[`KMR_LMSG_OP] == `KMR_LOP_SNP_INV);
-  assign snp_lookup_valid = s_ln_snp_valid & free_snoop_valid & snoop_op_ok & ~snoop_set_busy;
-  assign s_ln_snp_ready = init_done
-      & (snoop_op_ok ? snp_lookup_ready & free_snoop_valid & ~snoop_set_busy : 1'b1);
-  assign snoop_taken = snp_lookup_valid & snp_lookup_ready;
-  assign snoop_bad = s_ln_snp_valid & s_ln_snp_ready & ~snoop_op_ok;
-
-  // lookups per port
-  reg  [CLUSTERS-1:0] perf_lookup_reg;
-  wire [CLUSTERS-1:0] retry_ports;
-
-  genvar port;
-  generate
-    for (port = 0; port < CLUSTERS; port = port + 1) begin : g_retry_port
-      assign retry_ports[port] = retry_cluster == port;
-    end
-  endgenerate
-
-  always @(posedge clk) begin
-    if (rst) begin
-      perf_lookup_reg <= {CLUSTERS{1'b0}};
-    end else begin
-      perf_lookup_reg <= new_grant & {CLUSTERS{new_taken}}
-          | retry_ports & {CLUSTERS{retry_taken & (retry_index < REQUESTS)}};
-    end
-  end
-
-  assign m_perf_lookup = perf_lookup_reg;
-
-  // writeback buffer search for snoops
-  reg wbq_pending_reg;
-  reg [INDEX_W-1:0] wbq_entry_reg;
-  reg [LINE_W-1:0] wbq_line_reg;
-  wire snoop_retry;
-
-  assign snoop_retry = retry_taken & (retry_index >= REQUESTS);
-
-  always @(posedge clk) begin
-    if (rst) begin
-      wbq_pending_reg <= 1'b0;
-    end else begin
-      wbq_pending_reg <= snoop_taken | snoop_retry;
-    end
-    if (snoop_taken) begin
-      wbq_entry_reg <= free_snoop_index;
-      wbq_line_reg  <= s_ln_snp_msg[`KMR_LMSG_LINE];
-    end else if (snoop_retry) begin
-      wbq_entry_reg <= retry_index;
-      wbq_line_reg  <= retry_line;
-    end
-  end
-
-  assign m_wbq_line = wbq_line_reg;
-
-  // RSP up, one per cycle
-  wire rsp_any;
-  wire [CLUSTERS-1:0] rsp_grant;
-  wire [`KMR_CLUSTER_W-1:0] rsp_cluster;
+  // RSP and DAT up
+  wire rsp_valid;
   wire rsp_ready;
+  wire [`KMR_CLUSTER_W-1:0] rsp_cluster;
+  wire [`KMR_CRSPU_W-1:0] rsp_msg;
   wire rsp_error;
-  wire ltt_rsp_ready;
-
-  kmr_rr_arb #(
-      .N(CLUSTERS)
-  ) u_rsp_arb (
-      .clk(clk),
-      .rst(rst),
-      .s_request(s_cl_rsp_valid & {CLUSTERS{init_done}}),
-      .s_accept(rsp_any & rsp_ready),
-      .m_valid(rsp_any),
-      .m_grant(rsp_grant),
-      .m_index(rsp_cluster)
-  );
-
-  assign s_cl_rsp_ready = rsp_grant & {CLUSTERS{rsp_any & rsp_ready}};
-
-  // DAT up and grant beats into the line buffers; beats made up for contained cores go first, and
-  // beats that a contained core still sends are taken and dropped
-  wire dat_any;
-  wire [CLUSTERS-1:0] dat_grant;
-  wire [`KMR_CLUSTER_W-1:0] dat_cluster;
-  wire [`KMR_CDATU_W-1:0] dat_msg;
+  wire [`KMR_CLUSTER_W-1:0] map_cluster;
+  wire [`KMR_REQID_W-1:0] map_reqid;
   wire [INDEX_W-1:0] map_index;
-  wire [INDEX_W-1:0] dat_entry;
-  wire write_ready;
-  wire dat_taken;
-  wire grant_taken;
   wire [ENTRIES-1:0] beat_drop;
-  wire dat_drop;
-  wire [ENTRIES-1:0] beat_dropped;
   wire forge_dat_valid;
   wire [INDEX_W-1:0] forge_dat_index;
   wire forge_dat_beat;
-  wire beat_write;
-  wire [INDEX_W-1:0] beat_entry;
+  wire grant_taken;
+  wire beat_valid;
+  wire [INDEX_W-1:0] beat_index;
   wire beat_number;
+  wire [1:0] write_valid;
+  wire write_ready;
+  wire [2*INDEX_W-1:0] write_entry;
+  wire [1:0] write_beat;
+  wire [2*BEAT_W-1:0] write_data;
+  wire [1:0] write_poison;
 
-  kmr_rr_arb #(
-      .N(CLUSTERS)
-  ) u_dat_arb (
+  kmr_engine_upstream u_upstream (
       .clk(clk),
       .rst(rst),
-      .s_request(s_cl_dat_valid & {CLUSTERS{init_done}}),
-      .s_accept(dat_taken),
-      .m_valid(dat_any),
-      .m_grant(dat_grant),
-      .m_index(dat_cluster)
+      .s_init_done(init_done),
+      .s_cl_rsp_valid(s_cl_rsp_valid),
+      .s_cl_rsp_ready(s_cl_rsp_ready),
+      .s_cl_rsp_msg(s_cl_rsp_msg),
+      .m_rsp_valid(rsp_valid),
+      .m_rsp_ready(rsp_ready),
+      .m_rsp_cluster(rsp_cluster),
+      .m_rsp_msg(rsp_msg),
+      .s_cl_dat_valid(s_cl_dat_valid),
+      .s_cl_dat_ready(s_cl_dat_ready),
+      .s_cl_dat_msg(s_cl_dat_msg),
+      .m_map_cluster(map_cluster),
+      .m_map_reqid(map_reqid),
+      .s_map_index(map_index),
+      .s_beat_drop(beat_drop),
+      .s_forge_valid(forge_dat_valid),
+      .s_forge_index(forge_dat_index),
+      .s_forge_beat(forge_dat_beat),
+      .s_grant_valid(s_grant_valid),
+      .s_grant_ready(s_grant_ready),
+      .s_grant_index(s_grant_index),
+      .s_grant_beat(s_grant_beat),
+      .s_grant_data(s_grant_data),
+      .s_grant_poison(s_grant_poison),
+      .m_grant_taken(grant_taken),
+      .m_write_valid(write_valid),
+      .s_write_ready(write_ready),
+      .m_write_entry(write_entry),
+      .m_write_beat(write_beat),
+      .m_write_data(write_data),
+      .m_write_poison(write_poison),
+      .m_beat_valid(beat_valid),
+      .m_beat_index(beat_index),
+      .m_beat_number(beat_number)
   );
-
-  assign dat_msg   = s_cl_dat_msg[dat_cluster*`KMR_CDATU_W+:`KMR_CDATU_W];
-  assign dat_entry = dat_msg[`KMR_CDATU_WB] ? map_index : dat_msg[258+:INDEX_W];
-  genvar beat_slot;
-  generate
-    for (beat_slot = 0; beat_slot < ENTRIES; beat_slot = beat_slot + 1) begin : g_dat_drop
-      assign beat_dropped[beat_slot] = beat_drop[beat_slot] & (dat_entry == beat_slot);
-    end
-  endgenerate
-
-  assign dat_drop = |beat_dropped;
-  assign dat_taken = dat_any & (dat_drop | ~forge_dat_valid & write_ready);
-  assign s_cl_dat_ready = dat_grant & {CLUSTERS{dat_taken}};
-  assign beat_write = forge_dat_valid | dat_any & ~dat_drop;
-  assign beat_entry = forge_dat_valid ? forge_dat_index : dat_entry;
-  assign beat_number = forge_dat_valid ? forge_dat_beat : dat_msg[`KMR_CDATU_BEAT];
-  assign grant_taken = s_grant_valid & write_ready;
-  assign s_grant_ready = write_ready;
 
   // line buffers
   wire [1:0] read_valid;
@@ -443,12 +395,12 @@ module kmr_engine (
   ) u_dbuf (
       .clk(clk),
       .rst(rst),
-      .s_write_valid({grant_taken, beat_write & write_ready}),
+      .s_write_valid(write_valid),
       .s_write_ready(write_ready),
-      .s_write_entry({{(INDEX_W - REQUEST_W) {1'b0}}, s_grant_index[REQUEST_W-1:0], beat_entry}),
-      .s_write_beat({s_grant_beat, beat_number}),
-      .s_write_data({s_grant_data, dat_msg[`KMR_CDATU_DATA] & {BEAT_W{~forge_dat_valid}}}),
-      .s_write_poison({s_grant_poison, dat_msg[`KMR_CDATU_POISON] | forge_dat_valid}),
+      .s_write_entry(write_entry),
+      .s_write_beat(write_beat),
+      .s_write_data(write_data),
+      .s_write_poison(write_poison),
       .s_read_valid(read_valid),
       .s_read_entry(read_entry),
       .s_read_beat(read_beat),
@@ -466,86 +418,31 @@ module kmr_engine (
   wire [DATA_W-1:0] ltt_upd_value;
   wire upd_space;
   wire upd_empty;
-  wire upd_push;
-  wire upd_pop;
-  reg [UPD_DEPTH-1:0] upd_slot_valid_reg;
-  reg [UPD_DEPTH*UPD_W-1:0] upd_slot_reg;
-  reg [UPD_POINTER_W-1:0] upd_head_reg;
-  reg [UPD_POINTER_W-1:0] upd_tail_reg;
-  wire [UPD_DEPTH-1:0] upd_head_hot;
-  wire [UPD_DEPTH-1:0] upd_tail_hot;
-  reg [UPD_W-1:0] upd_head_data;
-  wire [UPD_DEPTH-1:0] snoop_set_match;
-  wire [UPD_DEPTH-1:0] request_set_match;
-  wire [LINE_W-1:0] snoop_line;
-  wire [`KMR_SF_SET_W-1:0] snoop_set;
-  wire [`KMR_SF_SET_W-1:0] request_set;
 
-  assign upd_space = ~|(upd_slot_valid_reg & upd_tail_hot);
-  assign upd_empty = ~|upd_slot_valid_reg;
-  assign upd_push = ltt_upd_valid & upd_space;
-  assign upd_valid = |(upd_slot_valid_reg & upd_head_hot);
-  assign upd_pop = upd_valid & upd_ready;
-  assign upd_data = upd_head_data;
-  assign snoop_line = s_ln_snp_msg[`KMR_LMSG_LINE];
-  assign snoop_set = `KMR_SF_SET_OF(snoop_line);
-  assign request_set = `KMR_SF_SET_OF(req_lookup_line);
+  kmr_engine_update_queue u_update_queue (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(ltt_upd_valid),
+      .m_space(upd_space),
+      .m_empty(upd_empty),
+      .s_cluster(ltt_upd_cluster),
+      .s_set(ltt_upd_set),
+      .s_way(ltt_upd_way),
+      .s_mask(ltt_upd_mask),
+      .s_value(ltt_upd_value),
+      .m_valid(upd_valid),
+      .m_ready(upd_ready),
+      .m_cluster(upd_cluster),
+      .m_set(upd_set),
+      .m_way(upd_way),
+      .m_mask(upd_mask),
+      .m_value(upd_value),
+      .s_snoop_line(s_ln_snp_msg[`KMR_LMSG_LINE]),
+      .s_request_line(req_lookup_line),
+      .m_snoop_set_busy(snoop_set_busy),
+      .m_request_set_busy(request_set_busy)
+  );
 
-  genvar slot;
-  generate
-    for (slot = 0; slot < UPD_DEPTH; slot = slot + 1) begin : g_upd_slot
-      assign upd_head_hot[slot] = upd_head_reg == slot;
-      assign upd_tail_hot[slot] = upd_tail_reg == slot;
-      assign snoop_set_match[slot] = upd_slot_valid_reg[slot]
-          & (upd_slot_reg[slot*UPD_W+2*DATA_W+WAY_W+:`KMR_SF_SET_W] == snoop_set);
-      assign request_set_match[slot] = upd_slot_valid_reg[slot]
-          & (upd_slot_reg[slot*UPD_W+2*DATA_W+WAY_W+:`KMR_SF_SET_W] == request_set);
-
-      always @(posedge clk) begin
-        if (rst) begin
-          upd_slot_valid_reg[slot] <= 1'b0;
-        end else if (upd_push & upd_tail_hot[slot]) begin
-          upd_slot_valid_reg[slot] <= 1'b1;
-        end else if (upd_pop & upd_head_hot[slot]) begin
-          upd_slot_valid_reg[slot] <= 1'b0;
-        end
-        if (upd_push & upd_tail_hot[slot]) begin
-          upd_slot_reg[slot*UPD_W+:UPD_W] <= {
-            ltt_upd_cluster, ltt_upd_set, ltt_upd_way, ltt_upd_mask, ltt_upd_value
-          };
-        end
-      end
-    end
-  endgenerate
-
-  always @* begin : b_upd_head
-    integer index;
-    upd_head_data = {UPD_W{1'b0}};
-    for (index = 0; index < UPD_DEPTH; index = index + 1) begin
-      upd_head_data = upd_head_data | upd_slot_reg[index*UPD_W+:UPD_W] & {UPD_W{upd_head_hot[index]}};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst) begin
-      upd_head_reg <= {UPD_POINTER_W{1'b0}};
-      upd_tail_reg <= {UPD_POINTER_W{1'b0}};
-    end else begin
-      if (upd_push) begin
-        upd_tail_reg <= upd_tail_reg + 1'b1;
-      end
-      if (upd_pop) begin
-        upd_head_reg <= upd_head_reg + 1'b1;
-      end
-    end
-  end
-
-  // A lookup is not offered while a write of its set waits here. The update path does not take a
-  // direct write of a set whose lookup sits in its issue stage, so the lookup would miss it.
-  assign snoop_set_busy = |snoop_set_match | upd_push & (ltt_upd_set == snoop_set);
-  assign request_set_busy = |request_set_match | upd_push & (ltt_upd_set == request_set);
-
-  assign rsp_ready = ltt_rsp_ready;
 
   // data egress
   wire [CLUSTERS-1:0] fill_space;
@@ -630,20 +527,20 @@ module kmr_engine (
       .m_dec_evict_cluster(dec_evict_cluster),
       .m_dec_evict_index(dec_evict_index),
       .m_dec_walk_taken(dec_walk_taken),
-      .s_wbq_valid(wbq_pending_reg),
-      .s_wbq_entry(wbq_entry_reg),
+      .s_wbq_valid(wbq_valid),
+      .s_wbq_entry(wbq_entry),
       .s_wbq_hit(s_wbq_hit),
       .s_wbq_index(s_wbq_index),
-      .s_rsp_valid(rsp_any),
-      .s_rsp_ready(ltt_rsp_ready),
+      .s_rsp_valid(rsp_valid),
+      .s_rsp_ready(rsp_ready),
       .s_rsp_cluster(rsp_cluster),
-      .s_rsp_msg(s_cl_rsp_msg[rsp_cluster*`KMR_CRSPU_W+:`KMR_CRSPU_W]),
+      .s_rsp_msg(rsp_msg),
       .m_rsp_error(rsp_error),
-      .s_map_cluster(dat_cluster),
-      .s_map_reqid(dat_msg[258+:`KMR_REQID_W]),
+      .s_map_cluster(map_cluster),
+      .s_map_reqid(map_reqid),
       .m_map_index(map_index),
-      .s_beat_valid(beat_write & write_ready),
-      .s_beat_index(beat_entry),
+      .s_beat_valid(beat_valid),
+      .s_beat_index(beat_index),
       .s_beat_number(beat_number),
       .m_beat_drop(beat_drop),
       .s_grant_valid(grant_taken),
@@ -784,15 +681,11 @@ module kmr_engine (
 
   wire unused_engine;
   assign unused_engine = ^{
-    snoop_line[LINE_W-1:3*`KMR_SF_SET_W+2],
-    snoop_line[1:0],
     rec_set,
     rec_bcast_way,
     rec_bcast_count,
     rec_corrected,
-    read_result_valid,
-    dat_msg[`KMR_CDATU_WB-1:258+INDEX_W],
-    s_grant_index
+    read_result_valid
   };
 
 endmodule
