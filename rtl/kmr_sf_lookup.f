@@ -15,4 +15,5 @@ rtl/engine/kmr_sf_compare.v
 rtl/engine/kmr_sf_update_queue.v
 rtl/engine/kmr_sf_update.v
 rtl/engine/kmr_sf_lookup_record.v
+rtl/engine/kmr_sf_lookup_issue.v
 rtl/engine/kmr_sf_lookup.v

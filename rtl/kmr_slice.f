@@ -17,6 +17,7 @@ rtl/engine/kmr_sf_update_queue.v
 rtl/engine/kmr_sf_update.v
 rtl/engine/kmr_sf_lookup_walk.v
 rtl/engine/kmr_sf_lookup_record.v
+rtl/engine/kmr_sf_lookup_issue.v
 rtl/engine/kmr_sf_lookup.v
 rtl/engine/kmr_dbuf_copy.v
 rtl/engine/kmr_dbuf.v

@@ -100,16 +100,10 @@ module kmr_sf_lookup #(
   localparam INDEX_W = $clog2(ENTRIES);
   localparam LINE_W = `KMR_LINE_W;
   localparam LINE_DATA_W = WAYS * DATA_W;
-  localparam SCRUB_W = `KMR_DIR_SET_W;
 
   // lookups from issue to build, each of which may queue one write per cluster
   localparam STAGES = 6;
   localparam INFLIGHT_W = $clog2(STAGES + 1);
-
-  localparam [1:0] KIND_SNOOP = 2'd0;
-  localparam [1:0] KIND_REQUEST = 2'd1;
-  localparam [1:0] KIND_SCRUB = 2'd2;
-  localparam [1:0] KIND_WALK = 2'd3;
 
   function [INFLIGHT_W-1:0] ones;
     input [STAGES-1:0] vector;
@@ -130,13 +124,12 @@ module kmr_sf_lookup #(
   end
 
   // stage registers, each stage holds one lookup
-  reg c_valid_reg;
-  reg [1:0] c_kind_reg;
-  reg [INDEX_W-1:0] c_index_reg;
-  reg [LINE_W-1:0] c_line_reg;
-  reg [SET_W-1:0] c_set_reg;
-  reg c_insert_reg;
-  reg [SCRUB_W-1:0] c_scrub_reg;
+  wire c_valid;
+  wire [1:0] c_kind;
+  wire [INDEX_W-1:0] c_index;
+  wire [LINE_W-1:0] c_line;
+  wire [SET_W-1:0] c_set;
+  wire c_insert;
 
   reg r_valid_reg;
   reg [1:0] r_kind_reg;
@@ -200,142 +193,54 @@ module kmr_sf_lookup #(
   assign init_done   = &array_init_done;
   assign m_init_done = init_done;
 
-  // A lookup waits at issue while one of the same set is between read and build, or while the
-  // update path holds a write of its set, so that the array read gives it current entries.
+  // sources and the issue stage
   wire update_hold;
-  wire same_set;
   wire issue_room;
-  wire hold;
   wire issue;
-  wire c_ready;
-  wire scrub_valid;
-  wire scrub_late;
-  wire scrub_accept;
-  wire [SCRUB_W-1:0] scrub_index;
-
-  assign same_set = r_valid_reg & (r_set_reg == c_set_reg) | e_valid_reg & (e_set_reg == c_set_reg)
-      | f_valid_reg & (f_set_reg == c_set_reg) | t_valid_reg & (t_set_reg == c_set_reg)
-      | d_valid & (d_set == c_set_reg) | b_valid & (b_set == c_set_reg);
-  assign hold = same_set | update_hold;
-  assign issue = c_valid_reg & init_done & issue_room & ~hold;
-  assign c_ready = init_done & (~c_valid_reg | issue);
-
-  // sources, snoops first, then the link-down walk, requests and the scrubber
-  // The walk goes ahead of every source in a slot that follows another source's lookup, so it has
-  // at least every other slot and its bound holds under any snoop load. It gives way to an offered
-  // request after three walk lookups in a row, so requests keep a quarter of the slots. A scrub
-  // read takes a slot that no other source wants until it has waited 15 cycles, and then moves up
-  // behind snoops, so it takes at most one slot in 16 cycles from requests.
-  wire walk_valid;
-  wire walk_first;
-  wire walk_offer;
-  wire walk_accept;
-  wire [SET_W-1:0] walk_set;
-  wire [`KMR_SOCKETS-1:0] lost_homes;
-  wire walk_active;
-  wire scrub_first;
-  wire scrub_take;
-  reg [1:0] walk_run_reg;
-  reg walk_last_reg;
-
-  assign walk_first = walk_valid & ~walk_last_reg;
-  assign walk_offer = walk_first | walk_valid & ~(&walk_run_reg & s_req_valid);
-  assign scrub_first = scrub_valid & scrub_late;
-  assign scrub_take = scrub_valid & ~walk_first & ~s_snp_valid
-      & (scrub_late | ~walk_offer & ~s_req_valid);
-  assign s_snp_ready = c_ready & ~walk_first;
-  assign scrub_accept = c_ready & scrub_take;
-  assign walk_accept = c_ready & walk_offer & (walk_first | ~s_snp_valid & ~scrub_first);
-  assign s_req_ready = c_ready & ~s_snp_valid & ~scrub_first & ~walk_offer;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      walk_run_reg  <= 2'd0;
-      walk_last_reg <= 1'b0;
-    end else if (walk_accept) begin
-      walk_run_reg  <= walk_run_reg + 1'b1;
-      walk_last_reg <= 1'b1;
-    end else if (c_ready & (s_snp_valid | scrub_valid | s_req_valid)) begin
-      walk_run_reg  <= 2'd0;
-      walk_last_reg <= 1'b0;
-    end
-  end
-
-  kmr_scrub #(
-      .INDEX_W   (SCRUB_W),
-      .INTERVAL_W(24)
-  ) u_scrub (
-      .clk(clk),
-      .rst(rst),
-      .s_enable(init_done),
-      .cfg_scrub_interval(cfg_scrub_interval),
-      .m_valid(scrub_valid),
-      .m_late(scrub_late),
-      .m_ready(scrub_accept),
-      .m_index(scrub_index)
-  );
-
+  wire search;
   wire walk_record;
   wire walk_again;
   wire walk_later;
+  wire [`KMR_SOCKETS-1:0] lost_homes;
 
-  kmr_sf_lookup_walk #(
-      .SETS(SETS)
-  ) u_walk (
+  kmr_sf_lookup_issue #(
+      .STAGES(STAGES)
+  ) u_issue (
       .clk(clk),
       .rst(rst),
-      .s_enable(init_done),
+      .s_init_done(init_done),
       .socket_id(socket_id),
       .link_down(link_down),
       .m_lost_homes(lost_homes),
-      .m_valid(walk_valid),
-      .m_ready(walk_accept),
-      .m_set(walk_set),
-      .s_record_valid(walk_record),
-      .s_record_set(d_set),
-      .s_record_again(walk_again),
-      .s_record_later(walk_later),
-      .m_active(walk_active)
+      .cfg_scrub_interval(cfg_scrub_interval),
+      .s_snp_valid(s_snp_valid),
+      .s_snp_ready(s_snp_ready),
+      .s_snp_line(s_snp_line),
+      .s_snp_index(s_snp_index),
+      .s_req_valid(s_req_valid),
+      .s_req_ready(s_req_ready),
+      .s_req_line(s_req_line),
+      .s_req_index(s_req_index),
+      .s_req_insert(s_req_insert),
+      .s_stage_valid({r_valid_reg, e_valid_reg, f_valid_reg, t_valid_reg, d_valid, b_valid}),
+      .s_stage_set({r_set_reg, e_set_reg, f_set_reg, t_set_reg, d_set, b_set}),
+      .s_update_hold(update_hold),
+      .s_issue_room(issue_room),
+      .m_issue(issue),
+      .m_search(search),
+      .m_valid(c_valid),
+      .m_kind(c_kind),
+      .m_index(c_index),
+      .m_line(c_line),
+      .m_set(c_set),
+      .m_insert(c_insert),
+      .m_dir_scrub_valid(m_dir_scrub_valid),
+      .m_dir_scrub_set(m_dir_scrub_set),
+      .s_walk_record(walk_record),
+      .s_walk_record_set(d_set),
+      .s_walk_again(walk_again),
+      .s_walk_later(walk_later)
   );
-
-  always @(posedge clk) begin
-    if (rst) begin
-      c_valid_reg <= 1'b0;
-    end else if (c_ready) begin
-      c_valid_reg <= s_snp_valid | scrub_valid | walk_offer | s_req_valid;
-    end
-    if (c_ready) begin
-      if (s_snp_valid & ~walk_first) begin
-        c_kind_reg   <= KIND_SNOOP;
-        c_index_reg  <= s_snp_index;
-        c_line_reg   <= s_snp_line;
-        c_set_reg    <= `KMR_SF_SET_OF(s_snp_line);
-        c_insert_reg <= 1'b1;
-      end else if (scrub_take) begin
-        c_kind_reg   <= KIND_SCRUB;
-        c_index_reg  <= {INDEX_W{1'b0}};
-        c_line_reg   <= {LINE_W{1'b0}};
-        c_set_reg    <= scrub_index[SET_W-1:0];
-        c_insert_reg <= 1'b0;
-      end else if (walk_offer) begin
-        c_kind_reg   <= KIND_WALK;
-        c_index_reg  <= {INDEX_W{1'b0}};
-        c_line_reg   <= {LINE_W{1'b0}};
-        c_set_reg    <= walk_set;
-        c_insert_reg <= 1'b0;
-      end else begin
-        c_kind_reg   <= KIND_REQUEST;
-        c_index_reg  <= s_req_index;
-        c_line_reg   <= s_req_line;
-        c_set_reg    <= `KMR_SF_SET_OF(s_req_line);
-        c_insert_reg <= s_req_insert;
-      end
-      c_scrub_reg <= scrub_index;
-    end
-  end
-
-  assign m_dir_scrub_valid = issue & (c_kind_reg == KIND_SCRUB);
-  assign m_dir_scrub_set   = c_scrub_reg;
 
   // hazard cam, searched at issue, probed with the victims of the record and given eviction
   // entries by the build stage
@@ -343,11 +248,10 @@ module kmr_sf_lookup #(
   wire [CLUSTERS-1:0] victim_locked;
   wire cam_hit;
   wire [INDEX_W-1:0] cam_pred;
-  wire search;
   wire head_insert;
 
-  assign search = issue & (c_kind_reg != KIND_SCRUB) & (c_kind_reg != KIND_WALK);
   assign head_insert = b_valid & b_evict_valid;
+
 
   kmr_hazard_cam #(
       .ENTRIES(ENTRIES),
@@ -357,9 +261,9 @@ module kmr_sf_lookup #(
       .clk(clk),
       .rst(rst),
       .s_search_valid(search),
-      .s_search_line(c_line_reg),
-      .s_search_insert(c_insert_reg),
-      .s_search_index(c_index_reg),
+      .s_search_line(c_line),
+      .s_search_insert(c_insert),
+      .s_search_index(c_index),
       .m_search_hit(cam_hit),
       .m_search_pred(cam_pred),
       .s_head_valid(head_insert),
@@ -396,11 +300,11 @@ module kmr_sf_lookup #(
       inflight_reg <= ones({issue, r_valid_reg, e_valid_reg, f_valid_reg, t_valid_reg, d_valid});
     end
 
-    r_kind_reg <= c_kind_reg;
-    r_index_reg <= c_index_reg;
-    r_line_reg <= c_line_reg;
-    r_set_reg <= c_set_reg;
-    r_insert_reg <= c_insert_reg;
+    r_kind_reg <= c_kind;
+    r_index_reg <= c_index;
+    r_line_reg <= c_line;
+    r_set_reg <= c_set;
+    r_insert_reg <= c_insert;
     r_cam_hit_reg <= cam_hit;
     r_cam_pred_reg <= cam_pred;
 
@@ -484,8 +388,8 @@ module kmr_sf_lookup #(
       .s_direct_mask(s_upd_mask),
       .s_direct_value(s_upd_value),
       .s_lookup_issue(issue),
-      .s_issue_valid(c_valid_reg),
-      .s_issue_set(c_set_reg),
+      .s_issue_valid(c_valid),
+      .s_issue_set(c_set),
       .m_issue_pending(update_hold),
       .s_read_stage_valid(r_valid_reg),
       .s_read_stage_set(r_set_reg),
@@ -528,7 +432,7 @@ module kmr_sf_lookup #(
           .rst(rst),
           .m_init_done(array_init_done[cluster]),
           .s_lookup_valid(issue),
-          .s_lookup_set(c_set_reg),
+          .s_lookup_set(c_set),
           .m_lookup_valid(array_valid[cluster]),
           .m_lookup_data(array_data[cluster*LINE_DATA_W+:LINE_DATA_W]),
           .m_lookup_corrected(array_corrected[cluster*WAYS+:WAYS]),
@@ -633,8 +537,6 @@ module kmr_sf_lookup #(
   // The same-set spacing gives the transaction table time to show every hold in s_busy_ways, so
   // the hold of the build stage is not needed here.
   wire unused_stage;
-  assign unused_stage = ^{
-    array_valid, update_result_valid, s_dec_hold_valid, s_dec_hold_way, walk_active
-  };
+  assign unused_stage = ^{array_valid, update_result_valid, s_dec_hold_valid, s_dec_hold_way};
 
 endmodule

@@ -1404,7 +1404,7 @@ module tb_engine_lookup;
     bit hit;
     int pred;
 
-    if (dut.search && dut.c_insert_reg) cam_from[dut.c_index_reg] = cycle + 1;
+    if (dut.search && dut.u_issue.c_insert_reg) cam_from[dut.u_issue.c_index_reg] = cycle + 1;
 
     if (wake_valid) begin
       int index;
@@ -1704,8 +1704,8 @@ module tb_engine_lookup;
   task automatic settle();
     #1;
     // a new lost home starts a new pass of the sweep
-    if (dut.u_walk.rise) sweep_reads.delete();
-    if (snp_valid && snp_ready || dut.scrub_valid && dut.scrub_accept || dut.walk_accept
+    if (dut.u_issue.u_walk.rise) sweep_reads.delete();
+    if (snp_valid && snp_ready || dut.u_issue.scrub_valid && dut.u_issue.scrub_accept || dut.u_issue.walk_accept
         || req_valid && req_ready) begin
       lookups_accepted++;
       if (inject_on && inject_lookups > 0 && $urandom_range(inject_lookups - 1) == 0)
@@ -1720,7 +1720,7 @@ module tb_engine_lookup;
       entry_line[index] = snp_line;
       entry_inserting[index] = 1;
       accepted_lookups.push_back('{KIND_SNOOP, index, snp_line, set_of(snp_line), 1});
-    end else if (dut.scrub_valid && dut.scrub_accept) begin
+    end else if (dut.u_issue.scrub_valid && dut.u_issue.scrub_accept) begin
       accepted_lookups.push_back('{KIND_SCRUB, 0, '0, scrub_counter % SETS, 0});
       directory_scrubs.push_back(scrub_counter % (1 << `KMR_DIR_SET_W));
       scrub_counter++;
@@ -1733,14 +1733,14 @@ module tb_engine_lookup;
         last_scrub_before_request = cycle;
         scrubs_before_request++;
       end
-    end else if (dut.walk_accept) begin
-      accepted_lookups.push_back('{KIND_WALK, 0, '0, int'(dut.walk_set), 0});
+    end else if (dut.u_issue.walk_accept) begin
+      accepted_lookups.push_back('{KIND_WALK, 0, '0, int'(dut.u_issue.walk_set), 0});
       walk_lookups++;
-      walk_reads[int'(dut.walk_set)] = 1;
-      if (dut.u_walk.take_sweep && !dut.u_walk.rise) begin
-        if (sweep_reads.exists(int'(dut.walk_set)))
-          fail($sformatf("the sweep read set %0h twice in one pass", dut.walk_set));
-        sweep_reads[int'(dut.walk_set)] = 1;
+      walk_reads[int'(dut.u_issue.walk_set)] = 1;
+      if (dut.u_issue.u_walk.take_sweep && !dut.u_issue.u_walk.rise) begin
+        if (sweep_reads.exists(int'(dut.u_issue.walk_set)))
+          fail($sformatf("the sweep read set %0h twice in one pass", dut.u_issue.walk_set));
+        sweep_reads[int'(dut.u_issue.walk_set)] = 1;
       end
     end else if (req_valid && req_ready) begin
       int index;
@@ -1958,12 +1958,12 @@ module tb_engine_lookup;
   longint walk_waits;
 
   always @(negedge clk) begin
-    if (!rst && dut.c_valid_reg && dut.init_done && !dut.issue) begin
-      if (dut.same_set) stall_hold++;
+    if (!rst && dut.u_issue.c_valid_reg && dut.init_done && !dut.issue) begin
+      if (dut.u_issue.same_set) stall_hold++;
       else if (dut.update_hold) stall_image++;
       else if (!dut.issue_room) stall_room++;
     end
-    if (!rst && dut.walk_active && !dut.walk_valid) walk_waits++;
+    if (!rst && dut.u_issue.walk_active && !dut.u_issue.walk_valid) walk_waits++;
     if (!rst && engine_on && allow_new && !req_valid) offered_idle++;
   end
 
@@ -2483,14 +2483,14 @@ module tb_engine_lookup;
       $display("link %0d down at cycle %0d: %0d lost ways, P %0d", links[down], cycle,
                lost_before, copies);
       run(4, traffic, 0);
-      if (!dut.walk_active) fail("no walk after the containment");
+      if (!dut.u_issue.walk_active) fail("no walk after the containment");
     end
     bound = 4096 + 2 * (lost_before > copies ? lost_before : copies) + 32 * densest;
     stall_hold = 0;
     stall_image = 0;
     stall_room = 0;
     walk_waits = 0;
-    while (dut.walk_active) begin
+    while (dut.u_issue.walk_active) begin
       run(1, traffic, 0);
       if (cycle - start > bound)
         fail($sformatf({"walk not done within %0d cycles: %0d lost ways left, %0d walk lookups, ",
