@@ -58,4 +58,6 @@ rtl/remote/kmr_remote.v
 rtl/top/kmr_link_switch_buffer.v
 rtl/slice/kmr_slice_out.v
 rtl/slice/kmr_slice_in.v
+rtl/slice/kmr_slice_events.v
+rtl/slice/kmr_slice_streams.v
 rtl/slice/kmr_slice.v

@@ -127,16 +127,9 @@ module kmr_slice (
   localparam MSG_W = `KMR_LMSG_W;
   localparam HDR_W = `KMR_LDAT_HDR_W;
   localparam BEAT_W = `KMR_BEAT_W;
-  localparam DAT_W = BEAT_W + HDR_W;
   localparam WB_INDEX_W = $clog2(`KMR_WB_ENTRIES);
   localparam LINKS = `KMR_LINKS;
   localparam LINE_W = `KMR_LINE_W;
-  localparam [1:0] LEVEL_CORE = 2'd0;
-  localparam [1:0] LEVEL_SOCKET = 2'd1;
-  localparam [1:0] LEVEL_REQUEST = 2'd2;
-  // opcode position in a message and in a dat transfer, whose header sits at the bottom
-  localparam MSG_OP_LSB = 56;
-  localparam DAT_OP_LSB = 16;
 
   // engine to remote side
   wire esc_valid;
@@ -528,260 +521,150 @@ module kmr_slice (
 
   assign m_init_done = engine_init_done & home_init_done;
 
-  // timeout and lost-line events, the home's first because its own cannot wait, the engine's last
-  reg [LINKS-1:0] contain_reg;
-  reg timeout_reg;
-  reg [1:0] timeout_level_reg;
-  reg [LINK_W-1:0] timeout_link_reg;
-  reg [`KMR_CLUSTER_W-1:0] timeout_cluster_reg;
-  reg [`KMR_CORE_W-1:0] timeout_core_reg;
-  reg [LINE_W-1:0] timeout_line_reg;
-  reg lost_reg;
-  reg [LINE_W-1:0] lost_line_reg;
-
-  wire core_timeout = ~home_timeout_valid & ~remote_timeout_valid;
-
-  assign home_timeout_ready = 1'b1;
-  assign remote_timeout_ready = ~home_timeout_valid;
-  assign engine_timeout_ready = core_timeout;
-  assign remote_lost_ready = ~home_lost_valid;
-  assign engine_lost_ready = ~home_lost_valid & ~remote_lost_valid;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      contain_reg <= {LINKS{1'b0}};
-      timeout_reg <= 1'b0;
-      lost_reg <= 1'b0;
-    end else begin
-      contain_reg <= remote_contain | home_contain;
-      timeout_reg <= home_timeout_valid | remote_timeout_valid | engine_timeout_valid;
-      lost_reg <= home_lost_valid | remote_lost_valid | engine_lost_valid;
-    end
-    timeout_level_reg <= home_timeout_valid ? LEVEL_SOCKET
-        : remote_timeout_valid ? LEVEL_REQUEST : LEVEL_CORE;
-    timeout_link_reg <= home_timeout_valid ? home_timeout_link
-        : remote_timeout_valid ? remote_timeout_link : {LINK_W{1'b0}};
-    timeout_cluster_reg <= core_timeout ? engine_timeout_cluster : {`KMR_CLUSTER_W{1'b0}};
-    timeout_core_reg <= core_timeout ? engine_timeout_core : {`KMR_CORE_W{1'b0}};
-    timeout_line_reg <= home_timeout_valid ? home_timeout_line
-        : remote_timeout_valid ? remote_timeout_line : engine_timeout_line;
-    lost_line_reg <= home_lost_valid ? home_lost_line
-        : remote_lost_valid ? remote_lost_line : engine_lost_line;
-  end
-
-  assign m_contain_link = contain_reg;
-  assign m_err_timeout = timeout_reg;
-  assign m_err_timeout_level = timeout_level_reg;
-  assign m_err_timeout_link = timeout_link_reg;
-  assign m_err_timeout_cluster = timeout_cluster_reg;
-  assign m_err_timeout_core = timeout_core_reg;
-  assign m_err_timeout_line = timeout_line_reg;
-  assign m_err_poison_lost = lost_reg;
-  assign m_err_poison_lost_line = lost_line_reg;
-
-  assign m_inject_done = engine_inject_done | home_inject_done;
+  // timeout, lost-line, containment and protocol events
+  kmr_slice_events u_events (
+      .clk(clk),
+      .rst(rst),
+      .s_home_timeout_valid(home_timeout_valid),
+      .s_home_timeout_ready(home_timeout_ready),
+      .s_home_timeout_link(home_timeout_link),
+      .s_home_timeout_line(home_timeout_line),
+      .s_home_lost_valid(home_lost_valid),
+      .s_home_lost_line(home_lost_line),
+      .s_remote_timeout_valid(remote_timeout_valid),
+      .s_remote_timeout_ready(remote_timeout_ready),
+      .s_remote_timeout_link(remote_timeout_link),
+      .s_remote_timeout_line(remote_timeout_line),
+      .s_remote_lost_valid(remote_lost_valid),
+      .s_remote_lost_ready(remote_lost_ready),
+      .s_remote_lost_line(remote_lost_line),
+      .s_engine_timeout_valid(engine_timeout_valid),
+      .s_engine_timeout_ready(engine_timeout_ready),
+      .s_engine_timeout_cluster(engine_timeout_cluster),
+      .s_engine_timeout_core(engine_timeout_core),
+      .s_engine_timeout_line(engine_timeout_line),
+      .s_engine_lost_valid(engine_lost_valid),
+      .s_engine_lost_ready(engine_lost_ready),
+      .s_engine_lost_line(engine_lost_line),
+      .s_home_contain(home_contain),
+      .s_remote_contain(remote_contain),
+      .s_home_protocol(home_protocol),
+      .s_remote_protocol(remote_protocol),
+      .s_engine_protocol(engine_protocol),
+      .s_home_inject_done(home_inject_done),
+      .s_engine_inject_done(engine_inject_done),
+      .m_contain_link(m_contain_link),
+      .m_err_timeout(m_err_timeout),
+      .m_err_timeout_level(m_err_timeout_level),
+      .m_err_timeout_link(m_err_timeout_link),
+      .m_err_timeout_cluster(m_err_timeout_cluster),
+      .m_err_timeout_core(m_err_timeout_core),
+      .m_err_timeout_line(m_err_timeout_line),
+      .m_err_poison_lost(m_err_poison_lost),
+      .m_err_poison_lost_line(m_err_poison_lost_line),
+      .m_err_protocol(m_err_protocol),
+      .m_inject_done(m_inject_done)
+  );
 
   wire unused_config = ^{cfg_timeout_snoop[23:20], cfg_timeout_req[23:20]};
-  // protocol errors of the cycle, counted
-  assign m_err_protocol = {1'b0, engine_protocol} + {1'b0, remote_protocol} + {1'b0, home_protocol};
 
-  // requests, remote side to the links or to the home tracker, each link and the loopback with
-  // its own buffer so that a link without credit holds no other
-  wire loop_req_valid;
-  wire loop_req_ready;
-  wire [MSG_W-1:0] loop_req_msg;
-
-  genvar req_link;
-  generate
-    for (req_link = 0; req_link < LINKS; req_link = req_link + 1) begin : g_req_out
-      kmr_link_switch_buffer #(
-          .WIDTH(MSG_W)
-      ) u_req_out (
-          .clk(clk),
-          .rst(rst),
-          .s_valid(remote_req_valid[req_link]),
-          .s_ready(remote_req_ready[req_link]),
-          .s_data(remote_req_msg[req_link*MSG_W+:MSG_W]),
-          .m_valid(m_ln_req_valid[req_link]),
-          .m_ready(m_ln_req_ready[req_link]),
-          .m_data(m_ln_req_msg[req_link*MSG_W+:MSG_W])
-      );
-    end
-  endgenerate
-
-  kmr_link_switch_buffer #(
-      .WIDTH(MSG_W)
-  ) u_req_loop (
+  // requests, snoops, responses and data between the units, the link switch and the loopback
+  kmr_slice_streams u_streams (
       .clk(clk),
       .rst(rst),
-      .s_valid(remote_req_valid[LINKS]),
-      .s_ready(remote_req_ready[LINKS]),
-      .s_data(remote_req_msg[LINKS*MSG_W+:MSG_W]),
-      .m_valid(loop_req_valid),
-      .m_ready(loop_req_ready),
-      .m_data(loop_req_msg)
-  );
-
-  kmr_slice_in #(
-      .WIDTH(MSG_W),
-      .DESTS(1)
-  ) u_req_in (
-      .clk(clk),
-      .rst(rst),
-      .s_link_valid(s_ln_req_valid),
-      .s_link_ready(s_ln_req_ready),
-      .s_link_link(s_ln_req_link),
-      .s_link_data(s_ln_req_msg),
-      .s_loop_valid(loop_req_valid),
-      .s_loop_ready(loop_req_ready),
-      .s_loop_data(loop_req_msg),
-      .m_valid(home_req_valid),
-      .m_ready(home_req_ready),
-      .m_link(home_req_link),
-      .m_data(home_req_msg)
-  );
-
-  // snoops, home tracker to the links or to its own engine
-  wire loop_snp_valid;
-  wire loop_snp_ready;
-  wire [MSG_W-1:0] loop_snp_msg;
-
-  kmr_slice_out #(
-      .N(1),
-      .WIDTH(MSG_W),
-      .PAIRS(0)
-  ) u_snp_out (
-      .clk(clk),
-      .rst(rst),
-      .s_valid(home_snp_valid),
-      .s_ready(home_snp_ready),
-      .s_link(home_snp_link),
-      .s_data(home_snp_msg),
-      .m_link_valid(m_ln_snp_valid),
-      .m_link_ready(m_ln_snp_ready),
-      .m_link_link(m_ln_snp_link),
-      .m_link_data(m_ln_snp_msg),
-      .m_loop_valid(loop_snp_valid),
-      .m_loop_ready(loop_snp_ready),
-      .m_loop_data(loop_snp_msg)
-  );
-
-  kmr_slice_in #(
-      .WIDTH(MSG_W),
-      .DESTS(1)
-  ) u_snp_in (
-      .clk(clk),
-      .rst(rst),
-      .s_link_valid(s_ln_snp_valid),
-      .s_link_ready(s_ln_snp_ready),
-      .s_link_link(s_ln_snp_link),
-      .s_link_data(s_ln_snp_msg),
-      .s_loop_valid(loop_snp_valid),
-      .s_loop_ready(loop_snp_ready),
-      .s_loop_data(loop_snp_msg),
-      .m_valid(engine_snp_valid),
-      .m_ready(engine_snp_ready),
-      .m_link(engine_snp_link),
-      .m_data(engine_snp_msg)
-  );
-
-  // responses: CompAck, SnpResp and WbGo; WbGo goes to the remote side, the rest to the home
-  wire loop_rsp_valid;
-  wire loop_rsp_ready;
-  wire [MSG_W-1:0] loop_rsp_msg;
-
-  kmr_slice_out #(
-      .N(3),
-      .WIDTH(MSG_W),
-      .PAIRS(0)
-  ) u_rsp_out (
-      .clk(clk),
-      .rst(rst),
-      .s_valid({home_rsp_valid, engine_rsp_valid, remote_rsp_valid}),
-      .s_ready({home_rsp_ready, engine_rsp_ready, remote_rsp_ready}),
-      .s_link({home_rsp_link, engine_rsp_link, remote_rsp_link}),
-      .s_data({home_rsp_msg, engine_rsp_msg, remote_rsp_msg}),
-      .m_link_valid(m_ln_rsp_valid),
-      .m_link_ready(m_ln_rsp_ready),
-      .m_link_link(m_ln_rsp_link),
-      .m_link_data(m_ln_rsp_msg),
-      .m_loop_valid(loop_rsp_valid),
-      .m_loop_ready(loop_rsp_ready),
-      .m_loop_data(loop_rsp_msg)
-  );
-
-  kmr_slice_in #(
-      .WIDTH(MSG_W),
-      .DESTS(2),
-      .OP_LSB(MSG_OP_LSB),
-      .FIRST_OP(`KMR_LOP_WB_GO)
-  ) u_rsp_in (
-      .clk(clk),
-      .rst(rst),
-      .s_link_valid(s_ln_rsp_valid),
-      .s_link_ready(s_ln_rsp_ready),
-      .s_link_link(s_ln_rsp_link),
-      .s_link_data(s_ln_rsp_msg),
-      .s_loop_valid(loop_rsp_valid),
-      .s_loop_ready(loop_rsp_ready),
-      .s_loop_data(loop_rsp_msg),
-      .m_valid({home_in_rsp_valid, remote_in_rsp_valid}),
-      .m_ready({home_in_rsp_ready, remote_in_rsp_ready}),
-      .m_link({home_in_rsp_link, remote_in_rsp_link}),
-      .m_data({home_in_rsp_msg, remote_in_rsp_msg})
-  );
-
-  // data beats: Data goes to the remote side, SnpRespData and WbData to the home
-  wire loop_dat_valid;
-  wire loop_dat_ready;
-  wire [DAT_W-1:0] loop_dat_data;
-
-  kmr_slice_out #(
-      .N(3),
-      .WIDTH(DAT_W),
-      .PAIRS(1)
-  ) u_dat_out (
-      .clk(clk),
-      .rst(rst),
-      .s_valid({home_dat_valid, engine_dat_valid, remote_dat_valid}),
-      .s_ready({home_dat_ready, engine_dat_ready, remote_dat_ready}),
-      .s_link({home_dat_link, engine_dat_link, remote_dat_link}),
-      .s_data({
-        home_dat_beat,
-        home_dat_hdr,
-        engine_dat_beat,
-        engine_dat_hdr,
-        remote_dat_beat,
-        remote_dat_hdr
-      }),
-      .m_link_valid(m_ln_dat_valid),
-      .m_link_ready(m_ln_dat_ready),
-      .m_link_link(m_ln_dat_link),
-      .m_link_data({m_ln_dat_beat, m_ln_dat_hdr}),
-      .m_loop_valid(loop_dat_valid),
-      .m_loop_ready(loop_dat_ready),
-      .m_loop_data(loop_dat_data)
-  );
-
-  kmr_slice_in #(
-      .WIDTH(DAT_W),
-      .DESTS(2),
-      .OP_LSB(DAT_OP_LSB),
-      .FIRST_OP(`KMR_LOP_DATA)
-  ) u_dat_in (
-      .clk(clk),
-      .rst(rst),
-      .s_link_valid(s_ln_dat_valid),
-      .s_link_ready(s_ln_dat_ready),
-      .s_link_link(s_ln_dat_link),
-      .s_link_data({s_ln_dat_beat, s_ln_dat_hdr}),
-      .s_loop_valid(loop_dat_valid),
-      .s_loop_ready(loop_dat_ready),
-      .s_loop_data(loop_dat_data),
-      .m_valid({home_in_dat_valid, remote_in_dat_valid}),
-      .m_ready({home_in_dat_ready, remote_in_dat_ready}),
-      .m_link({home_in_dat_link, remote_in_dat_link}),
-      .m_data({home_in_dat_beat, home_in_dat_hdr, remote_in_dat_beat, remote_in_dat_hdr})
+      .m_ln_req_valid(m_ln_req_valid),
+      .m_ln_req_ready(m_ln_req_ready),
+      .m_ln_req_msg(m_ln_req_msg),
+      .m_ln_snp_valid(m_ln_snp_valid),
+      .m_ln_snp_ready(m_ln_snp_ready),
+      .m_ln_snp_link(m_ln_snp_link),
+      .m_ln_snp_msg(m_ln_snp_msg),
+      .m_ln_rsp_valid(m_ln_rsp_valid),
+      .m_ln_rsp_ready(m_ln_rsp_ready),
+      .m_ln_rsp_link(m_ln_rsp_link),
+      .m_ln_rsp_msg(m_ln_rsp_msg),
+      .m_ln_dat_valid(m_ln_dat_valid),
+      .m_ln_dat_ready(m_ln_dat_ready),
+      .m_ln_dat_link(m_ln_dat_link),
+      .m_ln_dat_hdr(m_ln_dat_hdr),
+      .m_ln_dat_beat(m_ln_dat_beat),
+      .s_ln_req_valid(s_ln_req_valid),
+      .s_ln_req_ready(s_ln_req_ready),
+      .s_ln_req_link(s_ln_req_link),
+      .s_ln_req_msg(s_ln_req_msg),
+      .s_ln_snp_valid(s_ln_snp_valid),
+      .s_ln_snp_ready(s_ln_snp_ready),
+      .s_ln_snp_link(s_ln_snp_link),
+      .s_ln_snp_msg(s_ln_snp_msg),
+      .s_ln_rsp_valid(s_ln_rsp_valid),
+      .s_ln_rsp_ready(s_ln_rsp_ready),
+      .s_ln_rsp_link(s_ln_rsp_link),
+      .s_ln_rsp_msg(s_ln_rsp_msg),
+      .s_ln_dat_valid(s_ln_dat_valid),
+      .s_ln_dat_ready(s_ln_dat_ready),
+      .s_ln_dat_link(s_ln_dat_link),
+      .s_ln_dat_hdr(s_ln_dat_hdr),
+      .s_ln_dat_beat(s_ln_dat_beat),
+      .s_remote_req_valid(remote_req_valid),
+      .s_remote_req_ready(remote_req_ready),
+      .s_remote_req_msg(remote_req_msg),
+      .s_home_snp_valid(home_snp_valid),
+      .s_home_snp_ready(home_snp_ready),
+      .s_home_snp_link(home_snp_link),
+      .s_home_snp_msg(home_snp_msg),
+      .s_home_rsp_valid(home_rsp_valid),
+      .s_home_rsp_ready(home_rsp_ready),
+      .s_home_rsp_link(home_rsp_link),
+      .s_home_rsp_msg(home_rsp_msg),
+      .s_engine_rsp_valid(engine_rsp_valid),
+      .s_engine_rsp_ready(engine_rsp_ready),
+      .s_engine_rsp_link(engine_rsp_link),
+      .s_engine_rsp_msg(engine_rsp_msg),
+      .s_remote_rsp_valid(remote_rsp_valid),
+      .s_remote_rsp_ready(remote_rsp_ready),
+      .s_remote_rsp_link(remote_rsp_link),
+      .s_remote_rsp_msg(remote_rsp_msg),
+      .s_home_dat_valid(home_dat_valid),
+      .s_home_dat_ready(home_dat_ready),
+      .s_home_dat_link(home_dat_link),
+      .s_home_dat_hdr(home_dat_hdr),
+      .s_home_dat_beat(home_dat_beat),
+      .s_engine_dat_valid(engine_dat_valid),
+      .s_engine_dat_ready(engine_dat_ready),
+      .s_engine_dat_link(engine_dat_link),
+      .s_engine_dat_hdr(engine_dat_hdr),
+      .s_engine_dat_beat(engine_dat_beat),
+      .s_remote_dat_valid(remote_dat_valid),
+      .s_remote_dat_ready(remote_dat_ready),
+      .s_remote_dat_link(remote_dat_link),
+      .s_remote_dat_hdr(remote_dat_hdr),
+      .s_remote_dat_beat(remote_dat_beat),
+      .m_home_req_valid(home_req_valid),
+      .m_home_req_ready(home_req_ready),
+      .m_home_req_link(home_req_link),
+      .m_home_req_msg(home_req_msg),
+      .m_engine_snp_valid(engine_snp_valid),
+      .m_engine_snp_ready(engine_snp_ready),
+      .m_engine_snp_link(engine_snp_link),
+      .m_engine_snp_msg(engine_snp_msg),
+      .m_home_rsp_valid(home_in_rsp_valid),
+      .m_home_rsp_ready(home_in_rsp_ready),
+      .m_home_rsp_link(home_in_rsp_link),
+      .m_home_rsp_msg(home_in_rsp_msg),
+      .m_remote_rsp_valid(remote_in_rsp_valid),
+      .m_remote_rsp_ready(remote_in_rsp_ready),
+      .m_remote_rsp_link(remote_in_rsp_link),
+      .m_remote_rsp_msg(remote_in_rsp_msg),
+      .m_home_dat_valid(home_in_dat_valid),
+      .m_home_dat_ready(home_in_dat_ready),
+      .m_home_dat_link(home_in_dat_link),
+      .m_home_dat_hdr(home_in_dat_hdr),
+      .m_home_dat_beat(home_in_dat_beat),
+      .m_remote_dat_valid(remote_in_dat_valid),
+      .m_remote_dat_ready(remote_in_dat_ready),
+      .m_remote_dat_link(remote_in_dat_link),
+      .m_remote_dat_hdr(remote_in_dat_hdr),
+      .m_remote_dat_beat(remote_in_dat_beat)
   );
 
 endmodule
