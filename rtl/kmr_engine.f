@@ -16,6 +16,7 @@ rtl/engine/kmr_sf_update_queue.v
 rtl/engine/kmr_sf_update.v
 rtl/engine/kmr_sf_lookup_walk.v
 rtl/engine/kmr_sf_lookup_record.v
+rtl/engine/kmr_sf_lookup_issue.v
 rtl/engine/kmr_sf_lookup.v
 rtl/engine/kmr_dbuf_copy.v
 rtl/engine/kmr_dbuf.v
@@ -31,4 +32,7 @@ rtl/engine/kmr_engine_line.v
 rtl/engine/kmr_engine_decide.v
 rtl/engine/kmr_ltt.v
 rtl/engine/kmr_engine_egress.v
+rtl/engine/kmr_engine_ingress.v
+rtl/engine/kmr_engine_upstream.v
+rtl/engine/kmr_engine_update_queue.v
 rtl/engine/kmr_engine.v

@@ -17,6 +17,7 @@ rtl/engine/kmr_sf_update_queue.v
 rtl/engine/kmr_sf_update.v
 rtl/engine/kmr_sf_lookup_walk.v
 rtl/engine/kmr_sf_lookup_record.v
+rtl/engine/kmr_sf_lookup_issue.v
 rtl/engine/kmr_sf_lookup.v
 rtl/engine/kmr_dbuf_copy.v
 rtl/engine/kmr_dbuf.v
@@ -32,6 +33,9 @@ rtl/engine/kmr_engine_line.v
 rtl/engine/kmr_engine_decide.v
 rtl/engine/kmr_ltt.v
 rtl/engine/kmr_engine_egress.v
+rtl/engine/kmr_engine_ingress.v
+rtl/engine/kmr_engine_upstream.v
+rtl/engine/kmr_engine_update_queue.v
 rtl/engine/kmr_engine.v
 rtl/dir/kmr_dir_write.v
 rtl/dir/kmr_dir_result.v
@@ -54,4 +58,6 @@ rtl/remote/kmr_remote.v
 rtl/top/kmr_link_switch_buffer.v
 rtl/slice/kmr_slice_out.v
 rtl/slice/kmr_slice_in.v
+rtl/slice/kmr_slice_events.v
+rtl/slice/kmr_slice_streams.v
 rtl/slice/kmr_slice.v
