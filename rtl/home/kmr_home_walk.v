@@ -50,17 +50,7 @@ module kmr_home_walk #(
   localparam [SET_W-1:0] LAST_SET = {SET_W{1'b1}};
   localparam [3:0] SCRUB_WAIT = 4'd14;
 
-  function automatic [LINE_W-1:0] entry_line;
-    input [TAG_W-1:0] tag;
-    input [SET_W-1:0] set;
-    input [`KMR_SOCKET_W-1:0] socket;
-    input [`KMR_SLICE_W-1:0] slice;
-    reg [LINE_W-1:0] upper;
-    begin
-      upper = {socket, tag, set ^ tag[SET_W-1:0] ^ tag[2*SET_W-1:SET_W], 2'b00};
-      entry_line = {upper[LINE_W-1:2], slice ^ `KMR_SLICE_OF(upper)};
-    end
-  endfunction
+  `include "kmr_dir_line.vh"
 
   // hold of each lost link, counted from its loss
   reg [HOLD_W-1:0] hold_count_reg[0:LINKS-1];
