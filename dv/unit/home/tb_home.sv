@@ -1130,6 +1130,14 @@ module tb_home;
     if (pending[a][l] != PEND_NONE) fail($sformatf("read of line %0d by socket %0d did not complete", l, a));
   endtask
 
+  // a RdShared that must complete without an error in the given state
+  task automatic read_shared_granted(int a, int l, int expected);
+    issue_read(a, l, `KMR_LOP_RD_SHARED);
+    finish_read(a, l);
+    if (done_err[a][l] || state[a][l] != expected)
+      fail($sformatf("RdShared of line %0d by socket %0d not granted %s", l, a, expected == ST_O ? "O" : "S"));
+  endtask
+
   // idle before HOLD has passed, so the directory is as the transactions left it
   task automatic settle();
     for (int waited = 0; waited < 2 * BOUND && !idle(); waited++) @(negedge clk);
@@ -1164,9 +1172,7 @@ module tb_home;
       fail($sformatf("failed read changed the directory entry of line 0 from %h to %h", entry_before, shadow_entry(0)));
     drain();
     if (lost_seen[0] || mem_poison[0]) fail("line 0 poisoned by the clean-up of a read that was never granted");
-    issue_read(1, 0, `KMR_LOP_RD_SHARED);
-    finish_read(1, 0);
-    if (done_err[1][0] || state[1][0] != ST_O) fail("RdShared of line 0 by socket 1 not granted O");
+    read_shared_granted(1, 0, ST_O);
     drain();
   endtask
 
@@ -1187,9 +1193,7 @@ module tb_home;
       fail($sformatf("directory entry %h of line 1 does not record the grant to socket 0", entry));
     drain();
     if (!lost_seen[1] || !mem_poison[1]) fail("line 1 granted to the lost socket not poisoned and reported");
-    issue_read(1, 1, `KMR_LOP_RD_SHARED);
-    finish_read(1, 1);
-    if (done_err[1][1] || state[1][1] != ST_O) fail("RdShared of line 1 by socket 1 not granted O");
+    read_shared_granted(1, 1, ST_O);
     drain();
   endtask
 
@@ -1264,9 +1268,7 @@ module tb_home;
     if (entry[`KMR_DIR_E_SHARERS] != 3'b010 || !entry[`KMR_DIR_E_OWNED])
       fail($sformatf("failed read changed the directory entry of line 3 to %h", entry));
 
-    issue_read(2, 3, `KMR_LOP_RD_SHARED);
-    finish_read(2, 3);
-    if (done_err[2][3] || state[2][3] != ST_O) fail("RdShared of line 3 by socket 2 not granted O");
+    read_shared_granted(2, 3, ST_O);
     drain();
   endtask
 
@@ -1372,21 +1374,30 @@ module tb_home;
     drain();
   endtask
 
+  // a line held by no agent and an agent with nothing outstanding
+  function automatic void idle_line(int l);
+    writes_out[l] = 0;
+    window[l] = -1;
+    for (int a = 0; a < AGENTS; a++) begin
+      state[a][l]   = ST_I;
+      dirty[a][l]   = 1'b0;
+      pending[a][l] = PEND_NONE;
+    end
+  endfunction
+
+  function automatic void idle_agent(int a);
+    outstanding[a] = 0;
+    for (int t = 0; t < TAGS; t++) tag_line[a][t] = -1;
+  endfunction
+
   // a reset of the home and its sockets drops every copy, dirty data is lost
   function automatic void reset_models();
     for (int l = 0; l < line_count; l++) begin
       latest[l] = memory[l];
-      writes_out[l] = 0;
-      window[l] = -1;
-      for (int a = 0; a < AGENTS; a++) begin
-        state[a][l]   = ST_I;
-        dirty[a][l]   = 1'b0;
-        pending[a][l] = PEND_NONE;
-      end
+      idle_line(l);
     end
     for (int a = 0; a < AGENTS; a++) begin
-      outstanding[a] = 0;
-      for (int t = 0; t < TAGS; t++) tag_line[a][t] = -1;
+      idle_agent(a);
       req_q[a].delete();
       rsp_q[a].delete();
       dat_q[a].delete();
@@ -1447,18 +1458,9 @@ module tb_home;
       index_of[lines[l]] = l;
       latest[l] = {16{32'(l) ^ 32'hC0DE_0000}};
       memory[l] = latest[l];
-      writes_out[l] = 0;
-      window[l] = -1;
-      for (int a = 0; a < AGENTS; a++) begin
-        state[a][l]   = ST_I;
-        dirty[a][l]   = 1'b0;
-        pending[a][l] = PEND_NONE;
-      end
+      idle_line(l);
     end
-    for (int a = 0; a < AGENTS; a++) begin
-      outstanding[a] = 0;
-      for (int t = 0; t < TAGS; t++) tag_line[a][t] = -1;
-    end
+    for (int a = 0; a < AGENTS; a++) idle_agent(a);
 
     cfg_hold = 16'd1;
     cfg_timeout_snoop = 20'd3000;
