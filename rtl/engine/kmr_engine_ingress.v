@@ -10,7 +10,7 @@ module kmr_engine_ingress (
     input [`KMR_CLUSTERS*`KMR_CREQ_W-1:0] s_cl_req_msg,
     input s_ln_snp_valid,
     output s_ln_snp_ready,
-    input [3:0] s_ln_snp_op,
+    input [`KMR_LOP_W-1:0] s_ln_snp_op,
     input [`KMR_LINE_W-1:0] s_ln_snp_line,
 
     // free entries and repeated lookups of the transaction table
