@@ -199,11 +199,17 @@ module kmr_slice_chk (
   `KMR_SLICE_HELD(a_home_rsp_held, home_rsp_valid, home_rsp_ready, home_rsp)
   `KMR_SLICE_HELD(a_home_dat_held, home_dat_valid, home_dat_ready, home_dat)
 
-  // the environment keeps the same rule on the streams into the slice
-  `KMR_SLICE_HELD(a_in_req_held, s_ln_req_valid, s_ln_req_ready, s_ln_req)
-  `KMR_SLICE_HELD(a_in_snp_held, s_ln_snp_valid, s_ln_snp_ready, s_ln_snp)
-  `KMR_SLICE_HELD(a_in_rsp_held, s_ln_rsp_valid, s_ln_rsp_ready, s_ln_rsp)
-  `KMR_SLICE_HELD(a_in_dat_held, s_ln_dat_valid, s_ln_dat_ready, s_ln_dat)
+  // The environment keeps the same rule on the streams into the slice, except that the link switch
+  // withdraws a waiting message of a link in the cycle in which the slice sees that link go down.
+  // The link is the top field of each stream, and link 3, the loopback, never goes down.
+`define KMR_SLICE_HELD_IN(name, valid, ready, message) \
+  name : assert property (@(posedge clk) disable iff (rst) (valid) && !(ready) |=> (valid) && $stable(message) \
+      || |(link_down & (3'b001 << $past(message[$bits(message)-1-:2]))));
+
+  `KMR_SLICE_HELD_IN(a_in_req_held, s_ln_req_valid, s_ln_req_ready, s_ln_req)
+  `KMR_SLICE_HELD_IN(a_in_snp_held, s_ln_snp_valid, s_ln_snp_ready, s_ln_snp)
+  `KMR_SLICE_HELD_IN(a_in_rsp_held, s_ln_rsp_valid, s_ln_rsp_ready, s_ln_rsp)
+  `KMR_SLICE_HELD_IN(a_in_dat_held, s_ln_dat_valid, s_ln_dat_ready, s_ln_dat)
 
   genvar port;
   generate
@@ -223,6 +229,7 @@ module kmr_slice_chk (
   endgenerate
 
 `undef KMR_SLICE_HELD
+`undef KMR_SLICE_HELD_IN
 
 endmodule
 

@@ -139,6 +139,7 @@ module tb_slice;
   logic err_lost;
   logic [LINE_W-1:0] err_lost_line;
   logic [2:0] cleanup_done;
+  logic [2:0] link_down;
   logic inject_arm;
   logic inject_double_bit;
   logic [1:0] inject_cluster;
@@ -162,7 +163,7 @@ module tb_slice;
       .cfg_inject_cluster(inject_cluster),
       .cfg_inject_bit(inject_bit),
       .link_up(3'b111),
-      .link_down(3'b000),
+      .link_down(link_down),
       .m_init_done(init_done),
       .m_home_open(home_open),
       .s_cl_req_valid(req_valid),
@@ -1694,11 +1695,13 @@ module tb_slice;
       memory_write(mem_wr_tag, mem_wr_line, mem_wr_data, mem_wr_poison);
 
     // links
+    // the link layer of a down link drops what the slice sends to it
     for (int link = 0; link < LINKS; link++)
-      if (lreq_valid[link] && lreq_ready[link]) link_request(2'(link), lreq_msg[link*64+:64]);
-    if (lsnp_valid && lsnp_ready) peer_snoop(lsnp_link, lsnp_msg);
-    if (lrsp_valid && lrsp_ready) link_response(lrsp_link, lrsp_msg);
-    if (ldat_valid && ldat_ready) link_data(ldat_link, ldat_hdr, ldat_beat);
+      if (lreq_valid[link] && lreq_ready[link] && !link_down[link])
+        link_request(2'(link), lreq_msg[link*64+:64]);
+    if (lsnp_valid && lsnp_ready && !link_lost(lsnp_link)) peer_snoop(lsnp_link, lsnp_msg);
+    if (lrsp_valid && lrsp_ready && !link_lost(lrsp_link)) link_response(lrsp_link, lrsp_msg);
+    if (ldat_valid && ldat_ready && !link_lost(ldat_link)) link_data(ldat_link, ldat_hdr, ldat_beat);
     if (in_snp_valid && in_snp_ready) begin
       if (race_core >= 0 && line_of.exists(in_snp_msg[`KMR_LMSG_LINE]))
         race_snoop_arrives(line_of[in_snp_msg[`KMR_LMSG_LINE]]);
@@ -1750,6 +1753,12 @@ module tb_slice;
   always @(posedge clk) begin
     if (!rst && init_done) begin
       cycle_step();
+      if (drop_armed && !drop_done && in_req_valid && !in_req_ready
+          && in_req_link == 2'(drop_link)) begin
+        drop_done = 1;
+        link_down[drop_link] <= 1'b1;
+        drop_peer(drop_link);
+      end
       for (int c = 0; c < CLUSTERS; c++) begin
         req_valid[c] <= req_q[c].size() > 0 && req_q[c][0].due <= cycle;
         if (req_q[c].size() > 0) req_msg[c*`KMR_CREQ_W+:`KMR_CREQ_W] <= req_q[c][0].msg;
@@ -2755,6 +2764,61 @@ module tb_slice;
     return total;
   endfunction
 
+  // A link that goes down while a request of its socket waits at the slice. The link switch then
+  // withdraws the request in the cycle in which the slice sees the link go down, and drops every
+  // later message of the link.
+  int drop_link;
+  bit drop_armed;
+  bit drop_done;
+
+  function automatic bit link_lost(logic [1:0] link);
+    return link != 2'd3 && link_down[link];
+  endfunction
+
+  task automatic drop_peer(int link);
+    in_req_q = in_req_q.find(item) with (item.link != 2'(link));
+    in_snp_q = in_snp_q.find(item) with (item.link != 2'(link));
+    in_rsp_q = in_rsp_q.find(item) with (item.link != 2'(link));
+    in_dat_q = in_dat_q.find(item) with (item.link != 2'(link));
+    for (int li = 0; li < pool; li++) begin
+      if (peer_request[link][li].active) begin
+        peer_request[link][li].active = 0;
+        peer_open--;
+      end
+      peer_state[link][li] = LST_I;
+      peer_dirty[link][li] = 0;
+    end
+    if (trace) $display("%0d LINK %0d DOWN", cycle, link);
+  endtask
+
+  // Each round, eight cores read lines of this socket that nobody holds, so that their requests
+  // reach the home through the loopback, while the socket on link 1 sends a burst of reads of
+  // other such lines. Its requests then meet the cores' at the home's input.
+  task automatic directed_link_drop();
+    int next_line;
+    drop_link = 1;
+    drop_armed = 1;
+    next_line = 3;
+    for (int round = 0; round < 6 && !drop_done && next_line + 15 < pool; round++) begin
+      for (int c = 0; c < CLUSTERS; c++) begin
+        for (int k = 0; k < 2; k++) begin
+          issue(c, k, RS, next_line);
+          next_line++;
+        end
+      end
+      for (int count = 0; count < 7; count++) begin
+        peer_send(drop_link, next_line, `KMR_LOP_RD_SHARED);
+        in_req_q[in_req_q.size()-1].due = cycle + 4 + 4 * round;
+        next_line++;
+      end
+      repeat (40) @(posedge clk);
+      settle(BOUND);
+    end
+    if (!drop_done) fail("no request of another socket waited at the slice");
+    settle(4 * BOUND);
+    if (!quiet()) fail("the slice did not settle after the link went down");
+  endtask
+
   task automatic peer_run(int link, int op, int li);
     int waited;
     peer_send(link, li, op);
@@ -3040,6 +3104,10 @@ module tb_slice;
     lrsp_ready = 0;
     ldat_ready = 0;
     in_req_valid = 0;
+    link_down = '0;
+    drop_link = 0;
+    drop_armed = 0;
+    drop_done = 0;
     in_snp_valid = 0;
     in_rsp_valid = 0;
     in_dat_valid = 0;
@@ -3083,6 +3151,7 @@ module tb_slice;
       "evict_snp_unique": directed_evict_target(2);
       "rogue_forward": directed_rogue_forward();
       "upgrade_error": directed_upgrade_error();
+      "link_drop": directed_link_drop();
       "random": begin
         fork
           begin
