@@ -242,7 +242,7 @@ module kmr_engine_decide #(
   wire park_behind;
 
   assign remote_home = s_rec_line[`KMR_LINE_HOME] != socket_id;
-  assign lost_home = s_lost_homes[s_rec_line[`KMR_LINE_HOME]];
+  assign lost_home   = s_lost_homes[s_rec_line[`KMR_LINE_HOME]];
   assign park_behind = |(s_wait_same & (s_waiting ? s_older : {REQUESTS{1'b1}}));
 
   // A request chained ahead of a home snoop that has not yet started is served first when the

@@ -236,7 +236,7 @@ module kmr_ltt_port #(
   wire [ENTRIES-1:0] rsp_held;
   wire [ENTRIES-1:0] done_ready;
 
-  assign rsp_held = {{(ENTRIES - 1) {1'b0}}, rsp_valid_reg & ~m_rsp_ready} << rsp_index_reg;
+  assign rsp_held   = {{(ENTRIES - 1) {1'b0}}, rsp_valid_reg & ~m_rsp_ready} << rsp_index_reg;
   assign done_ready = s_done_request & ~s_rsp_request & ~rsp_held;
 
   // request ended at the port

@@ -115,6 +115,7 @@ module kmr_port_req (
   wire [CORE_W-1:0] in_core;
   wire in_evict;
   wire in_answered;
+  wire apply_answered;
   wire [`KMR_LINE_W-1:0] in_line;
   wire [SLICE_W-1:0] in_slice;
   wire in_credited;
@@ -156,6 +157,8 @@ module kmr_port_req (
   assign in_core = in_msg_reg[`KMR_CREQ_CORE];
   assign in_evict = in_msg_reg[`KMR_CREQ_OP] == `KMR_OP_EVICT;
   assign in_answered = in_evict | (in_msg_reg[`KMR_CREQ_OP] == `KMR_OP_WRITE_BACK);
+  assign apply_answered = (apply_msg_reg[`KMR_CREQ_OP] == `KMR_OP_EVICT)
+      | (apply_msg_reg[`KMR_CREQ_OP] == `KMR_OP_WRITE_BACK);
 
   // arrival checks, with the request in the apply stage counted as queued
   assign in_credited = in_valid_reg & cluster_has_reg;
@@ -196,7 +199,7 @@ module kmr_port_req (
     answer_wait_next = answer_wait_reg;
     if (sent_valid_reg) begin
       answer_wait_next[sent_id_reg] = 1'b0;
-      done_held_next[sent_id_reg] = 1'b0;
+      done_held_next[sent_id_reg]   = 1'b0;
       if (done_held_reg[sent_id_reg]) begin
         done_count = done_count + 3'd1;
       end
@@ -218,18 +221,17 @@ module kmr_port_req (
       answer_wait_next[read_id_reg] = answered_op_reg[read_id_reg];
     end
     if (bypass_any) begin
-      answer_wait_next[apply_id_reg] = apply_msg_reg[`KMR_CREQ_OP] == `KMR_OP_EVICT
-          | apply_msg_reg[`KMR_CREQ_OP] == `KMR_OP_WRITE_BACK;
+      answer_wait_next[apply_id_reg] = apply_answered;
     end
   end
 
   always @(posedge clk) begin
     if (rst) begin
-      done_valid_reg <= {SLICES{1'b0}};
-      sent_valid_reg <= 1'b0;
+      done_valid_reg  <= {SLICES{1'b0}};
+      sent_valid_reg  <= 1'b0;
       answered_op_reg <= {IDS{1'b0}};
       answer_wait_reg <= {IDS{1'b0}};
-      done_held_reg <= {IDS{1'b0}};
+      done_held_reg   <= {IDS{1'b0}};
     end else begin
       done_valid_reg <= s2p_done_valid;
       sent_valid_reg <= s_rsp_sent;
@@ -237,7 +239,7 @@ module kmr_port_req (
         answered_op_reg[in_id] <= in_answered;
       end
       answer_wait_reg <= answer_wait_next;
-      done_held_reg <= done_held_next;
+      done_held_reg   <= done_held_next;
     end
     done_id_reg <= s2p_done_reqid;
     sent_id_reg <= s_rsp_sent_reqid;
