@@ -177,6 +177,12 @@ module kmr_axi_mem_model
     return memory.exists(line) ? memory[line].poison : 2'b00;
   endfunction
 
+  function automatic void poison_line(bit [LINE_W-1:0] line);
+    line_t entry = read_line(line);
+    entry.poison = 2'b11;
+    memory[line] = entry;
+  endfunction
+
   function automatic bit idle();
     return aw_queue.size() == 0 && w_queue.size() == 0 && write_list.size() == 0 && read_list.size() == 0 &&
         bursts.size() == 0 && !r_busy;

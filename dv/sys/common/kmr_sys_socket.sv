@@ -494,6 +494,11 @@ module kmr_sys_socket
     return g_memory[1].u_memory.poison_of(line);
   endfunction
 
+  function automatic void poison_memory(line_t line);
+    if (slice_of(line) % 2 == 0) g_memory[0].u_memory.poison_line(line);
+    else g_memory[1].u_memory.poison_line(line);
+  endfunction
+
   kmr_apb_driver u_apb (
       .clk(clk),
       .rst(rst),

@@ -2581,6 +2581,7 @@ module tb_four_socket
   endtask
 
   `include "dv/sys/four_socket/kmr_sys4_ras_tests.svh"
+  `include "dv/sys/four_socket/kmr_sys4_recovery_tests.svh"
 
   initial begin
     line_t lines[$];
@@ -2628,6 +2629,10 @@ module tb_four_socket
       "system_reset_mid_traffic": system_reset_mid_traffic(count);
       "ras_logs_traffic": ras_logs_traffic();
       "timeout_order": timeout_order();
+      "contained_snoop_other_holder", "lost_home_cached_reads", "sf_count_two_holders",
+          "dir_count_two_holders", "dir_count_home_clusters", "dir_ue_log_line", "poison_log_line",
+          "dir_errors_logged_once", "wb_full_home_snoops":
+      recovery_test(u_env.test_name);
       "case": begin
         if (!$value$plusargs("case=%s", path)) fail("+test=case without +case=<file>");
         u_env.test_case(path);
