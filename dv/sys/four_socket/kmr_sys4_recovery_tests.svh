@@ -500,25 +500,32 @@
     u_env.finish_test();
   endtask
 
+  // a wrong log is reported at once and failed at the end, so that every source is seen
+  string poison_problem = "";
+
   task automatic expect_poison_log(int s, line_t line, int detail, string what);
     line_t logged;
     bit [31:0] info;
     int count;
+    string problem = "";
     u_env.log_count(s, ERR_POISON, count);
     log_first(s, ERR_POISON, logged, info);
     $display("%0d: socket %0d POISON count %0d, line %h, info %h (%s)", u_env.cycle_now(), s, count,
              logged, info, what);
-    if (count == 0) fail($sformatf("socket %0d logged no POISON %s", s, what));
-    if (int'(info[INFO_DETAIL_LO+:2]) != detail || logged != line)
-      fail($sformatf(
-           "socket %0d POISON %s records line %h with DETAIL %0d, expected line %h and DETAIL %0d",
-           s,
-           what,
-           logged,
-           info[INFO_DETAIL_LO+:2],
-           line,
-           detail
-           ));
+    if (count == 0) problem = $sformatf("socket %0d logged no POISON %s", s, what);
+    else if (int'(info[INFO_DETAIL_LO+:2]) != detail || logged != line)
+      problem = $sformatf(
+          "socket %0d POISON %s records line %h with DETAIL %0d, expected line %h and DETAIL %0d (cycle %0d)",
+          s,
+          what,
+          logged,
+          info[INFO_DETAIL_LO+:2],
+          line,
+          detail,
+          u_env.cycle_now()
+      );
+    if (problem != "") $display("%s", problem);
+    if (problem != "" && poison_problem == "") poison_problem = problem;
     u_env.apb_write(s, reg_log_status(ERR_POISON), 32'h1);
   endtask
 
@@ -550,6 +557,7 @@
     u_env.st(2, 0, 0, line);
     u_env.wait_idle();
     expect_poison_log(2, line, 2, "for the Data of a store");
+    if (poison_problem != "") fail(poison_problem);
     u_env.finish_test();
   endtask
 
