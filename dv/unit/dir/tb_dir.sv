@@ -1081,14 +1081,15 @@ module tb_dir;
 
   // the read that follows the marked write
   initial begin
-    if (mode == "inject_read" || mode == "inject_same_cycle") begin
+    if (mode == "inject_read" || mode == "inject_same_cycle" || mode == "inject_rewrite") begin
       wait (!rst && init_done);
       repeat (500) @(posedge clk);
       while (!finishing) begin
         quiet = 1;
         do @(posedge clk); while (!dut_quiet() || lookup_valid || walk_valid);
         port_inject_phase = 1;
-        inject_then_read(mode == "inject_same_cycle");
+        if (mode == "inject_rewrite") inject_then_rewrite();
+        else inject_then_read(mode == "inject_same_cycle");
         port_inject_phase = 0;
         quiet = 0;
         repeat (100 + $urandom_range(100)) @(posedge clk);
@@ -1240,6 +1241,50 @@ module tb_dir;
         fail($sformatf("%0d corrected errors reported for the one armed in set %0d way %0d",
                        ce_reports - ce_before, set, way));
     end
+    reads_after_inject++;
+  endtask
+
+  // The tracker that wrote the armed entry writes its way again at once, with no lookup or walk
+  // of the set in between. The error must still be reported, once.
+  task automatic inject_then_rewrite();
+    int set = hot_sets[$urandom_range(HOT_SETS-1)];
+    int way = -1;
+    int bit_index = $urandom_range(ENTRY_W - 1);
+    bit twice = 1'($urandom_range(1));
+    longint ce_before = ce_reports;
+    longint ue_before = ue_reports;
+    entry_t entry;
+    @(negedge clk);
+    for (int candidate = 0; candidate < WAYS; candidate++) begin
+      if (!busy_map[set][candidate] && model_flips(set, candidate) == '0
+          && state_of(model_entry(set, candidate)) == `KMR_DIR_ST_VALID)
+        way = candidate;
+    end
+    if (way < 0) return;
+    entry = model_entry(set, way);
+    entry[`KMR_DIR_E_SHARERS] = LINKS'($urandom());
+    entry[`KMR_DIR_E_OWNED] = 1'b0;
+    busy_map[set][way] = 1'b1;
+    @(posedge clk);
+    inject_arm <= 1'b1;
+    inject_bit <= 6'(bit_index);
+    inject_double <= twice;
+    writes.push_front('{set, way, entry, -1});
+    do @(posedge clk); while (!(update_valid && update_ready));
+    writes.push_front('{set, way, entry, -1});
+    wait (inject_done);
+    flips[key_of(set, way)] = (flip_t'(1) << bit_index)
+        | (twice ? flip_t'(1) << ((bit_index + 1) % ENTRY_W) : flip_t'(0));
+    port_injections++;
+    @(posedge clk);
+    inject_arm <= 1'b0;
+    do @(posedge clk); while (writes.size() != 0 && writes[0].txn < 0);
+    busy_map[set][way] <= 1'b0;
+    @(negedge clk);
+    wait_quiet();
+    if (ce_reports + ue_reports != ce_before + ue_before + 1)
+      fail($sformatf("%0d errors reported for the one armed in set %0d way %0d, written again at once",
+                     ce_reports + ue_reports - ce_before - ue_before, set, way));
     reads_after_inject++;
   endtask
 
@@ -1430,7 +1475,8 @@ module tb_dir;
       fail("a repair did not reach a younger access of its set at every stage");
     end
     if (mode == "reset" && resets == 0) fail("no reset");
-    if ((mode == "inject_read" || mode == "inject_same_cycle") && reads_after_inject < 20)
+    if ((mode == "inject_read" || mode == "inject_same_cycle" || mode == "inject_rewrite")
+        && reads_after_inject < 20)
       fail("too few armed writes were read");
     if (mode == "walk_pass" && walk_pass_errors != 30) fail("the walk pass did not run");
     if (mode == "busy_once" && busy_rounds < 10) fail($sformatf("only %0d held ways took errors", busy_rounds));
