@@ -491,12 +491,27 @@ module tb_four_socket
   // cluster, half Evict, on lines homed at the requesting socket and spread over the four slices
   task automatic lookup_rate(int lines_per_cluster);
     localparam int DISTANCE = 64;
+    localparam int IDS = 1 << `KMR_REQID_W;
     line_t lines[SOCKETS][CLUSTERS][$];
     bit [31:0] cycles[SOCKETS];
     bit [31:0] lookups[SOCKETS][CLUSTERS];
     real worst[CLUSTERS];
     longint target[SOCKETS][CLUSTERS];
     bit issued;
+
+    // what each port saw in the window, from its REQ, SNP and RSP channels and the cluster's credits
+    longint window = 0;
+    longint sent[SOCKETS][CLUSTERS];
+    longint starved[SOCKETS][CLUSTERS];
+    longint held[SOCKETS][CLUSTERS];
+    longint rsp_up[SOCKETS][CLUSTERS];
+    longint rsp_starved[SOCKETS][CLUSTERS];
+    longint sent_at[SOCKETS][CLUSTERS][IDS];
+    longint snooped_at[SOCKETS][CLUSTERS][IDS];
+    bit reading[SOCKETS][CLUSTERS][IDS];
+    longint to_snoop[SOCKETS][CLUSTERS][2];
+    longint to_compack[SOCKETS][CLUSTERS][2];
+    longint to_comp[SOCKETS][CLUSTERS][2];
 
     u_env.start_system();
     for (int s = 0; s < SOCKETS; s++)
@@ -517,9 +532,67 @@ module tb_four_socket
         end
       end
 
+    foreach (sent[s, c]) begin
+      sent[s][c] = 0;
+      starved[s][c] = 0;
+      held[s][c] = 0;
+      rsp_up[s][c] = 0;
+      rsp_starved[s][c] = 0;
+      for (int k = 0; k < 2; k++) begin
+        to_snoop[s][c][k] = 0;
+        to_compack[s][c][k] = 0;
+        to_comp[s][c][k] = 0;
+      end
+      for (int id = 0; id < IDS; id++) reading[s][c][id] = 1'b0;
+    end
+
     // the window closes when every port has sent its last request
     do begin
       u_env.step(1);
+      window++;
+      for (int s = 0; s < SOCKETS; s++)
+      for (int c = 0; c < CLUSTERS; c++) begin
+        cluster_status_t status = cluster_status[s][c];
+        bit [`KMR_CREQ_W-1:0] req = tap_req_msg[s][c*`KMR_CREQ_W+:`KMR_CREQ_W];
+        bit [`KMR_CSNP_W-1:0] snp = tap_snp_msg[s][c*`KMR_CSNP_W+:`KMR_CSNP_W];
+        bit [`KMR_CRSPU_W-1:0] rspu = tap_rspu_msg[s][c*`KMR_CRSPU_W+:`KMR_CRSPU_W];
+        bit [`KMR_CRSPD_W-1:0] rspd = tap_rspd_msg[s][c*`KMR_CRSPD_W+:`KMR_CRSPD_W];
+        int id;
+        if (tap_req_valid[s][c]) begin
+          id = int'(req[`KMR_CREQ_REQID]);
+          sent[s][c]++;
+          sent_at[s][c][id] = window;
+          snooped_at[s][c][id] = -1;
+          reading[s][c][id] = int'(req[`KMR_CREQ_OP]) == OP_READ_SHARED;
+        end else if (status.req_credits == 0) starved[s][c]++;
+        held[s][c] += longint'(`KMR_CL_REQ_CREDITS) - longint'(status.req_credits);
+        if (tap_snp_valid[s][c] && int'(snp[`KMR_CSNP_OP]) == OP_SNP_FWD_SHARED) begin
+          id = int'(snp[`KMR_CSNP_REQID]);
+          if (reading[s][c][id] && snooped_at[s][c][id] < 0) begin
+            snooped_at[s][c][id] = window;
+            to_snoop[s][c][0] += window - sent_at[s][c][id];
+            to_snoop[s][c][1]++;
+          end
+        end
+        if (tap_rspu_valid[s][c]) begin
+          rsp_up[s][c]++;
+          id = int'(rspu[`KMR_REQID_W-1:0]);
+          if (int'(rspu[`KMR_CRSPU_OP]) == int'(`KMR_OP_COMP_ACK) && reading[s][c][id] &&
+              snooped_at[s][c][id] >= 0) begin
+            to_compack[s][c][0] += window - snooped_at[s][c][id];
+            to_compack[s][c][1]++;
+            reading[s][c][id] = 1'b0;
+          end
+        end
+        if (status.rsp_credits == 0) rsp_starved[s][c]++;
+        if (tap_rspd_valid[s][c] && rspd[`KMR_CRSPD_OP] == `KMR_OP_COMP) begin
+          id = int'(rspd[`KMR_CRSPD_REQID]);
+          if (!reading[s][c][id]) begin
+            to_comp[s][c][0] += window - sent_at[s][c][id];
+            to_comp[s][c][1]++;
+          end
+        end
+      end
       issued = 1'b1;
       for (int s = 0; s < SOCKETS; s++)
       for (int c = 0; c < CLUSTERS; c++)
@@ -536,8 +609,19 @@ module tb_four_socket
       worst[c] = 2.0;
       for (int s = 0; s < SOCKETS; s++) begin
         real rate = cycles[s] == 0 ? 0.0 : real'(lookups[s][c]) / real'(cycles[s]);
+        real request_rate = real'(sent[s][c]) / real'(window);
         $display("socket %0d port %0d: %0d lookups in %0d cycles (%0.3f)", s, c, lookups[s][c],
                  cycles[s], rate);
+        $display("socket %0d port %0d: %0d requests in %0d cycles (%0.3f), no REQ credit in %0.1f%% of cycles, a credit and no request in %0.1f%%",
+                 s, c, sent[s][c], window, request_rate, 100.0 * real'(starved[s][c]) / real'(window),
+                 100.0 * real'(window - sent[s][c] - starved[s][c]) / real'(window));
+        $display("socket %0d port %0d: %0.1f requests held, %0.1f cycles each, ReadShared to SnpFwdShared %0.1f cycles, SnpFwdShared to CompAck %0.1f, Evict to Comp %0.1f",
+                 s, c, real'(held[s][c]) / real'(window), real'(held[s][c]) / real'(sent[s][c]),
+                 real'(to_snoop[s][c][0]) / real'(to_snoop[s][c][1]),
+                 real'(to_compack[s][c][0]) / real'(to_compack[s][c][1]),
+                 real'(to_comp[s][c][0]) / real'(to_comp[s][c][1]));
+        $display("socket %0d port %0d: RSP up %0.3f messages per cycle, no RSP up credit in %0.1f%% of cycles",
+                 s, c, real'(rsp_up[s][c]) / real'(window), 100.0 * real'(rsp_starved[s][c]) / real'(window));
         if (rate < worst[c]) worst[c] = rate;
       end
     end
