@@ -31,4 +31,5 @@ rtl/engine/kmr_engine_line.v
 rtl/engine/kmr_engine_decide.v
 rtl/engine/kmr_ltt.v
 rtl/engine/kmr_engine_egress.v
+rtl/engine/kmr_engine_poison.v
 rtl/engine/kmr_engine.v

@@ -32,6 +32,7 @@ rtl/engine/kmr_engine_line.v
 rtl/engine/kmr_engine_decide.v
 rtl/engine/kmr_ltt.v
 rtl/engine/kmr_engine_egress.v
+rtl/engine/kmr_engine_poison.v
 rtl/engine/kmr_engine.v
 rtl/dir/kmr_dir_write.v
 rtl/dir/kmr_dir_result.v

@@ -14,7 +14,8 @@ module kmr_top_events_chk #(
     input logic [`KMR_SLICES-1:0] s_timeout,
     input logic [`KMR_SLICES-1:0] s_poison_lost,
     input logic [`KMR_CLUSTERS*`KMR_PORT_ERR_W-1:0] s_port_protocol,
-    input logic [`KMR_CLUSTERS-1:0] s_port_poison,
+    input logic [`KMR_SLICES-1:0] s_slice_poison_cluster,
+    input logic [`KMR_SLICES-1:0] s_slice_poison_link,
     input logic [`KMR_LINKS-1:0] s_link_crc,
     input logic [`KMR_LINKS-1:0] s_link_replay,
     input logic [`KMR_LINKS-1:0] s_link_retrain,
@@ -73,7 +74,8 @@ module kmr_top_events_chk #(
       `KMR_ERR_PROTOCOL: return protocol_errors();
       `KMR_ERR_TIMEOUT: return $countones(s_timeout);
       `KMR_ERR_POISON:
-      return $countones({s_poison_lost, s_link_poison, s_port_poison}) + int'(s_poison_count);
+      return $countones({s_poison_lost, s_link_poison, s_slice_poison_link, s_slice_poison_cluster})
+          + int'(s_poison_count);
       `KMR_ERR_CONTAIN: return $countones({new_cores, s_link_contain});
       `KMR_ERR_MEM: return int'(s_mem_count);
       default: return 0;
@@ -196,7 +198,7 @@ module kmr_top_events_chk #(
   cover property (@(posedge clk) disable iff (rst) new_cores != 0);
   c_poison_sources :
   cover property (@(posedge clk) disable iff (rst) $countones(
-      {s_poison_lost, s_link_poison, s_port_poison, s_poison_count != 0}
+      {s_poison_lost, s_link_poison, s_slice_poison_link, s_slice_poison_cluster, s_poison_count != 0}
   ) > 1);
   c_protocol_both :
   cover property (@(posedge clk) disable iff (rst) s_slice_protocol != 0 && s_port_protocol != 0);
@@ -217,7 +219,8 @@ bind kmr_top_events kmr_top_events_chk #(
     .s_timeout(s_timeout),
     .s_poison_lost(s_poison_lost),
     .s_port_protocol(s_port_protocol),
-    .s_port_poison(s_port_poison),
+    .s_slice_poison_cluster(s_slice_poison_cluster),
+    .s_slice_poison_link(s_slice_poison_link),
     .s_link_crc(s_link_crc),
     .s_link_replay(s_link_replay),
     .s_link_retrain(s_link_retrain),

@@ -93,6 +93,12 @@ module kmr_engine (
     output [`KMR_CLUSTERS-1:0] m_err_sf_ue,
     output [`KMR_CLUSTERS*`KMR_SF_SET_W-1:0] m_err_sf_set,
     output m_err_protocol,
+    output m_err_poison_cluster,
+    output [`KMR_CLUSTER_W-1:0] m_err_poison_cluster_id,
+    output [`KMR_LINE_W-1:0] m_err_poison_cluster_line,
+    output m_err_poison_link,
+    output [`KMR_LINK_W-1:0] m_err_poison_link_id,
+    output [`KMR_LINE_W-1:0] m_err_poison_link_line,
     output m_inject_done,
     output [`KMR_CLUSTERS-1:0] m_perf_lookup,
 
@@ -571,6 +577,7 @@ module kmr_engine (
   wire [`KMR_LINK_W-1:0] out_read_link;
   wire [`KMR_LDAT_HDR_W-1:0] out_read_header;
   wire [LINE_W-1:0] out_read_line;
+  wire [ENTRIES*LINE_W-1:0] entry_line;
 
   kmr_ltt u_ltt (
       .clk(clk),
@@ -724,7 +731,8 @@ module kmr_engine (
       .m_timeout_line(m_timeout_line),
       .m_lost_valid(m_lost_valid),
       .m_lost_ready(m_lost_ready),
-      .m_lost_line(m_lost_line)
+      .m_lost_line(m_lost_line),
+      .m_entry_line(entry_line)
   );
 
   assign read_valid = {out_read_valid, fill_read_valid};
@@ -781,6 +789,29 @@ module kmr_engine (
           & |err_uncorrectable[error_port*WAYS+:WAYS];
     end
   endgenerate
+
+  kmr_engine_poison #(
+      .ENTRIES(ENTRIES)
+  ) u_poison (
+      .clk(clk),
+      .rst(rst),
+      .socket_id(socket_id),
+      .s_entry_line(entry_line),
+      .s_beat_valid(dat_taken),
+      .s_beat_poison(dat_msg[`KMR_CDATU_POISON]),
+      .s_beat_entry(dat_entry),
+      .s_beat_cluster(dat_cluster),
+      .s_grant_valid(grant_taken),
+      .s_grant_poison(s_grant_poison),
+      .s_grant_err(s_grant_err),
+      .s_grant_entry({{(INDEX_W - REQUEST_W) {1'b0}}, s_grant_index[REQUEST_W-1:0]}),
+      .m_cluster_valid(m_err_poison_cluster),
+      .m_cluster(m_err_poison_cluster_id),
+      .m_cluster_line(m_err_poison_cluster_line),
+      .m_link_valid(m_err_poison_link),
+      .m_link(m_err_poison_link_id),
+      .m_link_line(m_err_poison_link_line)
+  );
 
   assign m_err_sf_set   = err_set;
   assign m_err_protocol = rsp_error | snoop_bad;

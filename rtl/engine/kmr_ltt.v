@@ -175,7 +175,10 @@ module kmr_ltt (
     output [`KMR_LINE_W-1:0] m_timeout_line,
     output m_lost_valid,
     input m_lost_ready,
-    output [`KMR_LINE_W-1:0] m_lost_line
+    output [`KMR_LINE_W-1:0] m_lost_line,
+
+    // line of every entry
+    output [`KMR_LTT_ENTRIES*`KMR_LINE_W-1:0] m_entry_line
 );
 
   localparam ENTRIES = `KMR_LTT_ENTRIES;
@@ -211,6 +214,8 @@ module kmr_ltt (
   wire [ENTRIES-1:0] stale;
   wire [ENTRIES-1:0] woken;
   wire [ENTRIES*LINE_W-1:0] line;
+
+  assign m_entry_line = line;
   wire [ENTRIES*SET_W-1:0] set;
   wire [ENTRIES*`KMR_CLUSTER_W-1:0] cluster;
   wire [ENTRIES*`KMR_CORE_W-1:0] core;

@@ -119,6 +119,12 @@ module kmr_slice (
     output [`KMR_LINE_W-1:0] m_err_timeout_line,
     output m_err_poison_lost,
     output [`KMR_LINE_W-1:0] m_err_poison_lost_line,
+    output m_err_poison_cluster,
+    output [`KMR_CLUSTER_W-1:0] m_err_poison_cluster_id,
+    output [`KMR_LINE_W-1:0] m_err_poison_cluster_line,
+    output m_err_poison_link,
+    output [`KMR_LINK_W-1:0] m_err_poison_link_id,
+    output [`KMR_LINE_W-1:0] m_err_poison_link_line,
     output [`KMR_LINKS-1:0] m_cleanup_done,
     output m_inject_done
 );
@@ -373,6 +379,12 @@ module kmr_slice (
       .m_err_sf_ue(m_err_sf_ue),
       .m_err_sf_set(m_err_sf_set),
       .m_err_protocol(engine_protocol),
+      .m_err_poison_cluster(m_err_poison_cluster),
+      .m_err_poison_cluster_id(m_err_poison_cluster_id),
+      .m_err_poison_cluster_line(m_err_poison_cluster_line),
+      .m_err_poison_link(m_err_poison_link),
+      .m_err_poison_link_id(m_err_poison_link_id),
+      .m_err_poison_link_line(m_err_poison_link_line),
       .m_perf_lookup(m_perf_lookup),
       .m_inject_done(engine_inject_done)
   );

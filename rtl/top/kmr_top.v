@@ -200,7 +200,12 @@ module kmr_top (
   wire [CLUSTERS*`KMR_CORES-1:0] slice_contain_core;
   wire inject_done;
   wire [CLUSTERS*`KMR_PORT_ERR_W-1:0] port_protocol;
-  wire [CLUSTERS-1:0] port_poison;
+  wire [SLICES-1:0] slice_poison_cluster;
+  wire [SLICES*`KMR_CLUSTER_W-1:0] slice_poison_cluster_id;
+  wire [SLICES*LINE_W-1:0] slice_poison_cluster_line;
+  wire [SLICES-1:0] slice_poison_link;
+  wire [SLICES*`KMR_LINK_W-1:0] slice_poison_link_id;
+  wire [SLICES*LINE_W-1:0] slice_poison_link_line;
 
   // cluster ports and address slices
   kmr_top_slices u_slices (
@@ -300,7 +305,6 @@ module kmr_top (
       .m_err_dir_line(slice_dir_line),
       .m_err_slice_protocol(slice_protocol),
       .m_err_port_protocol(port_protocol),
-      .m_err_port_poison(port_poison),
       .m_perf_lookup(slice_perf_lookup),
       .m_err_timeout(slice_timeout),
       .m_err_timeout_level(slice_timeout_level),
@@ -310,6 +314,12 @@ module kmr_top (
       .m_err_timeout_line(slice_timeout_line),
       .m_err_poison_lost(slice_poison_lost),
       .m_err_poison_lost_line(slice_poison_lost_line),
+      .m_err_poison_cluster(slice_poison_cluster),
+      .m_err_poison_cluster_id(slice_poison_cluster_id),
+      .m_err_poison_cluster_line(slice_poison_cluster_line),
+      .m_err_poison_link(slice_poison_link),
+      .m_err_poison_link_id(slice_poison_link_id),
+      .m_err_poison_link_line(slice_poison_link_line),
       .m_link_timeout(slice_link_timeout),
       .m_cleanup_done(cleanup_done),
       .m_contain_core(slice_contain_core),
@@ -498,7 +508,12 @@ module kmr_top (
       .s_poison_lost(slice_poison_lost),
       .s_poison_lost_line(slice_poison_lost_line),
       .s_port_protocol(port_protocol),
-      .s_port_poison(port_poison),
+      .s_slice_poison_cluster(slice_poison_cluster),
+      .s_slice_poison_cluster_id(slice_poison_cluster_id),
+      .s_slice_poison_cluster_line(slice_poison_cluster_line),
+      .s_slice_poison_link(slice_poison_link),
+      .s_slice_poison_link_id(slice_poison_link_id),
+      .s_slice_poison_link_line(slice_poison_link_line),
       .s_link_crc(link_crc_error),
       .s_link_replay(link_replay),
       .s_link_retrain(link_retrain),

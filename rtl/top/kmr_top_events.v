@@ -24,9 +24,16 @@ module kmr_top_events #(
     input [`KMR_SLICES-1:0] s_poison_lost,
     input [`KMR_SLICES*`KMR_LINE_W-1:0] s_poison_lost_line,
 
-    // cluster ports, poisoned DAT up beats as the slices take them
+    // poisoned DAT up beats and poisoned Data from a link, with their cluster or link and line
+    input [`KMR_SLICES-1:0] s_slice_poison_cluster,
+    input [`KMR_SLICES*`KMR_CLUSTER_W-1:0] s_slice_poison_cluster_id,
+    input [`KMR_SLICES*`KMR_LINE_W-1:0] s_slice_poison_cluster_line,
+    input [`KMR_SLICES-1:0] s_slice_poison_link,
+    input [`KMR_SLICES*`KMR_LINK_W-1:0] s_slice_poison_link_id,
+    input [`KMR_SLICES*`KMR_LINE_W-1:0] s_slice_poison_link_line,
+
+    // cluster ports
     input [`KMR_CLUSTERS*`KMR_PORT_ERR_W-1:0] s_port_protocol,
-    input [`KMR_CLUSTERS-1:0] s_port_poison,
 
     // links
     input [`KMR_LINKS-1:0] s_link_crc,
@@ -63,7 +70,7 @@ module kmr_top_events #(
   localparam REPLAY_SOURCES = 2 * LINKS;
   localparam CORES = CLUSTERS * `KMR_CORES;
   localparam CONTAIN_SOURCES = LINKS + CORES;
-  localparam POISON_SOURCES = 1 + CLUSTERS + LINKS + SLICES;
+  localparam POISON_SOURCES = 1 + 3 * SLICES + LINKS;
 
   // Slices count their protocol errors and the memory adapter its poisoned beats, at most three and
   // two in a cycle, so the poison class takes a two-bit count from every source. A cluster port
@@ -212,22 +219,31 @@ module kmr_top_events #(
       timeout_info[slice*INFO_W+INFO_DETAIL+:2] = s_timeout_level[slice*2+:2];
     end
 
-    // poison: memory, then ports 0 to 3, links 0 to 2 and lost data in slices 0 to 3
+    // Poison: memory, DAT up beats taken by slices 0 to 3, Data taken by slices 0 to 3, snoop
+    // answers and writebacks from links 0 to 2, and lost data in slices 0 to 3. Beats of snoop
+    // answers and writebacks from a link are logged without a line.
     poison_info[0+:INFO_W] = s_poison_info;
     poison_line[0+:LINE_W] = s_poison_line;
     poison_count[0+:COUNT_PAIR_W] = s_poison_count[COUNT_PAIR_W-1:0];
-    for (cluster = 0; cluster < CLUSTERS; cluster = cluster + 1) begin
-      poison_info[(1+cluster)*INFO_W+INFO_CLUSTER+:2] = cluster[1:0];
-      poison_info[(1+cluster)*INFO_W+INFO_DETAIL+:2] = DETAIL_CLUSTER_POISON;
-      poison_count[(1+cluster)*COUNT_PAIR_W] = s_port_poison[cluster];
+    for (slice = 0; slice < SLICES; slice = slice + 1) begin
+      source = 1 + slice;
+      poison_count[source*COUNT_PAIR_W] = s_slice_poison_cluster[slice];
+      poison_info[source*INFO_W+INFO_CLUSTER+:2] = s_slice_poison_cluster_id[slice*2+:2];
+      poison_info[source*INFO_W+INFO_DETAIL+:2] = DETAIL_CLUSTER_POISON;
+      poison_line[source*LINE_W+:LINE_W] = s_slice_poison_cluster_line[slice*LINE_W+:LINE_W];
+      source = 1 + SLICES + slice;
+      poison_count[source*COUNT_PAIR_W] = s_slice_poison_link[slice];
+      poison_info[source*INFO_W+INFO_LINK+:2] = s_slice_poison_link_id[slice*2+:2];
+      poison_info[source*INFO_W+INFO_DETAIL+:2] = DETAIL_LINK_POISON;
+      poison_line[source*LINE_W+:LINE_W] = s_slice_poison_link_line[slice*LINE_W+:LINE_W];
     end
     for (link = 0; link < LINKS; link = link + 1) begin
-      poison_info[(1+CLUSTERS+link)*INFO_W+INFO_LINK+:2] = link[1:0];
-      poison_info[(1+CLUSTERS+link)*INFO_W+INFO_DETAIL+:2] = DETAIL_LINK_POISON;
-      poison_count[(1+CLUSTERS+link)*COUNT_PAIR_W] = s_link_poison[link];
+      poison_info[(1+2*SLICES+link)*INFO_W+INFO_LINK+:2] = link[1:0];
+      poison_info[(1+2*SLICES+link)*INFO_W+INFO_DETAIL+:2] = DETAIL_LINK_POISON;
+      poison_count[(1+2*SLICES+link)*COUNT_PAIR_W] = s_link_poison[link];
     end
     for (slice = 0; slice < SLICES; slice = slice + 1) begin
-      source = 1 + CLUSTERS + LINKS + slice;
+      source = 1 + 2 * SLICES + LINKS + slice;
       poison_count[source*COUNT_PAIR_W] = s_poison_lost[slice];
       poison_info[source*INFO_W+INFO_SLICE+:2] = slice[1:0];
       poison_info[source*INFO_W+INFO_DETAIL+:2] = DETAIL_LOST;

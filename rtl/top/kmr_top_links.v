@@ -237,11 +237,18 @@ module kmr_top_links (
     end
   endgenerate
 
-  // poisoned beats as the slices take them from a link
+  // Poisoned beats of snoop answers and writebacks as the slices take them from a link. The slices
+  // report poisoned Data themselves, with its line.
   generate
     for (link = 0; link < LINKS; link = link + 1) begin : g_link_poison
-      assign m_evt_poison[link] = rx_dat_valid[link] & rx_dat_ready[link]
-          & rx_dat_hdr[link*HDR_W+`KMR_LDAT_POISON];
+      // only the POISON and OP fields of the header are read here
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [HDR_W-1:0] header;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign header = rx_dat_hdr[link*HDR_W+:HDR_W];
+      assign m_evt_poison[link] = rx_dat_valid[link] & rx_dat_ready[link] & header[`KMR_LDAT_POISON]
+          & (header[`KMR_LDAT_OP] != `KMR_LOP_DATA);
     end
   endgenerate
 

@@ -108,7 +108,6 @@ module kmr_top_slices (
     output [`KMR_SLICES*`KMR_LINE_W-1:0] m_err_dir_line,
     output [`KMR_SLICES*2-1:0] m_err_slice_protocol,
     output [`KMR_CLUSTERS*`KMR_PORT_ERR_W-1:0] m_err_port_protocol,
-    output [`KMR_CLUSTERS-1:0] m_err_port_poison,
     output [`KMR_SLICES*`KMR_CLUSTERS-1:0] m_perf_lookup,
     output [`KMR_SLICES-1:0] m_err_timeout,
     output [`KMR_SLICES*2-1:0] m_err_timeout_level,
@@ -118,6 +117,12 @@ module kmr_top_slices (
     output [`KMR_SLICES*`KMR_LINE_W-1:0] m_err_timeout_line,
     output [`KMR_SLICES-1:0] m_err_poison_lost,
     output [`KMR_SLICES*`KMR_LINE_W-1:0] m_err_poison_lost_line,
+    output [`KMR_SLICES-1:0] m_err_poison_cluster,
+    output [`KMR_SLICES*`KMR_CLUSTER_W-1:0] m_err_poison_cluster_id,
+    output [`KMR_SLICES*`KMR_LINE_W-1:0] m_err_poison_cluster_line,
+    output [`KMR_SLICES-1:0] m_err_poison_link,
+    output [`KMR_SLICES*`KMR_LINK_W-1:0] m_err_poison_link_id,
+    output [`KMR_SLICES*`KMR_LINE_W-1:0] m_err_poison_link_line,
 
     // reports merged over the slices
     output [`KMR_LINKS-1:0] m_link_timeout,
@@ -433,25 +438,15 @@ module kmr_top_slices (
           .m_err_timeout_line(m_err_timeout_line[slice*LINE_W+:LINE_W]),
           .m_err_poison_lost(m_err_poison_lost[slice]),
           .m_err_poison_lost_line(m_err_poison_lost_line[slice*LINE_W+:LINE_W]),
+          .m_err_poison_cluster(m_err_poison_cluster[slice]),
+          .m_err_poison_cluster_id(m_err_poison_cluster_id[slice*`KMR_CLUSTER_W+:`KMR_CLUSTER_W]),
+          .m_err_poison_cluster_line(m_err_poison_cluster_line[slice*LINE_W+:LINE_W]),
+          .m_err_poison_link(m_err_poison_link[slice]),
+          .m_err_poison_link_id(m_err_poison_link_id[slice*LINK_W+:LINK_W]),
+          .m_err_poison_link_line(m_err_poison_link_line[slice*LINE_W+:LINE_W]),
           .m_cleanup_done(slice_cleanup_done[slice*LINKS+:LINKS]),
           .m_inject_done(slice_inject_done[slice])
       );
-    end
-  endgenerate
-
-  // poisoned beats as the slices take them from a cluster port
-  generate
-    for (port = 0; port < CLUSTERS; port = port + 1) begin : g_port_poison
-      wire [SLICES-1:0] taken;
-
-      for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_taken
-        localparam P = port * SLICES + slice;
-
-        assign taken[slice] = port_dat_valid[P] & port_dat_ready[P]
-            & port_dat_msg[P*DATU_W+`KMR_CDATU_POISON];
-      end
-
-      assign m_err_port_poison[port] = |taken;
     end
   endgenerate
 

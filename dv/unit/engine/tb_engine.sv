@@ -102,6 +102,12 @@ module tb_engine;
   logic [CLUSTERS-1:0] err_ue;
   logic [CLUSTERS*11-1:0] err_set;
   logic err_protocol;
+  logic poison_cluster_valid;
+  logic [1:0] poison_cluster;
+  logic [LINE_W-1:0] poison_cluster_line;
+  logic poison_link_valid;
+  logic [1:0] poison_link;
+  logic [LINE_W-1:0] poison_link_line;
   logic [CLUSTERS-1:0] perf_lookup;
   logic [CLUSTERS*CORES-1:0] contain_mask;
   logic [CLUSTERS*CORES-1:0] contain_request;
@@ -205,6 +211,12 @@ module tb_engine;
       .m_err_sf_ue(err_ue),
       .m_err_sf_set(err_set),
       .m_err_protocol(err_protocol),
+      .m_err_poison_cluster(poison_cluster_valid),
+      .m_err_poison_cluster_id(poison_cluster),
+      .m_err_poison_cluster_line(poison_cluster_line),
+      .m_err_poison_link(poison_link_valid),
+      .m_err_poison_link_id(poison_link),
+      .m_err_poison_link_line(poison_link_line),
       .m_perf_lookup(perf_lookup),
       .m_contain_core(contain_request),
       .m_timeout_valid(timeout_valid),
@@ -328,6 +340,7 @@ module tb_engine;
   bit stall_wb[CLUSTERS][CORES];
   bit expect_contain;
   bit snp_hold[CLUSTERS];
+  bit poison_beat;
   bit rspd_hold;
   bit wb_hold;
   bit report_hold;
@@ -562,6 +575,7 @@ module tb_engine;
       msg[`KMR_CDATU_BEAT] = 1'(beat);
       msg[`KMR_CDATU_ID] = 9'(id);
       msg[`KMR_CDATU_WB] = wb;
+      msg[`KMR_CDATU_POISON] = poison_beat;
       dat_q[c].push_back('{msg, cycle + delay});
     end
   endtask
@@ -1191,7 +1205,7 @@ module tb_engine;
       cycle++;
       if (err_protocol) fail("protocol error reported by the engine");
       if ((mode.substr(0, 4) == "evict" || mode == "bcast" || mode == "park_cycle"
-          || mode == "park_order" || mode.substr(0, 10) == "snoop_order" || mode == "lost_home"
+          || mode == "park_order" || mode.substr(0, 10) == "snoop_order" || mode == "lost_home" || mode == "poison_line"
           || expect_contain)
           && cycle > 200000) begin
         fail("directed test still running after 200000 cycles");
@@ -1924,6 +1938,57 @@ module tb_engine;
     $display("lost_home: %0d error fills, %0d walk snoops", error_fills, count_evict_snoop);
   endtask
 
+  // POISON reports of the engine, with the line of the transaction that takes the beat
+  typedef struct {
+    int source;
+    logic [LINE_W-1:0] line;
+  } poison_report_t;
+  poison_report_t cluster_poison_q[$];
+  poison_report_t link_poison_q[$];
+
+  always @(posedge clk) begin
+    if (!rst && poison_cluster_valid) cluster_poison_q.push_back('{poison_cluster, poison_cluster_line});
+    if (!rst && poison_link_valid) link_poison_q.push_back('{poison_link, poison_link_line});
+  end
+
+  // Core 0.0 writes back line 0 with poisoned beats, core 2.0 answers a SnpShared of line 2 with
+  // poisoned data, and core 1.0 reads line 1, which its remote home grants with poisoned beats.
+  task automatic poison_line_test();
+    int link;
+    issue(0, 0, RU, 0);
+    wait_quiet();
+    issue(2, 0, RU, 2);
+    wait_quiet();
+    poison_ok[0] = 1;
+    poison_ok[2] = 1;
+    line_poisoned[2] = 1;
+    poison_beat = 1;
+    issue(0, 0, WB, 0);
+    wait_quiet();
+    issue(3, 0, RS, 2);
+    wait_quiet();
+    poison_beat = 0;
+    mem_poison[1] = 1;
+    line_poisoned[1] = 1;
+    issue(1, 0, RS, 1);
+    wait_quiet();
+    link = (int'(lines[1][39:38]) + 3) % 4;
+    if (cluster_poison_q.size() != 4) begin
+      fail($sformatf("%0d cluster POISON reports, expected four", cluster_poison_q.size()));
+    end else begin
+      for (int beat = 0; beat < 4; beat++) begin
+        if (cluster_poison_q[beat].source != 2 * (beat / 2)
+            || cluster_poison_q[beat].line !== lines[2*(beat/2)])
+          fail($sformatf("cluster POISON report %0d from cluster %0d for line %0h", beat,
+                         cluster_poison_q[beat].source, cluster_poison_q[beat].line));
+      end
+    end
+    if (link_poison_q.size() != 2 || link_poison_q[0].source != link
+        || link_poison_q[0].line !== lines[1] || link_poison_q[1].line !== lines[1])
+      fail($sformatf("%0d link POISON reports, expected two of line 1 from link %0d",
+                     link_poison_q.size(), link));
+  endtask
+
   // Cores of every cluster evict lines that they hold in S while the port takes no RSP down, so
   // every Comp waits at the engine
   task automatic evict_done_test();
@@ -2043,14 +2108,15 @@ module tb_engine;
     expect_contain = mode.substr(0, 6) == "contain" || mode == "walk";
     link_down = 3'b000;
     rspd_hold = 0;
+    poison_beat = 0;
     if (mode == "latency" || mode.substr(0, 4) == "evict" || mode == "bcast" || mode == "park_cycle"
-        || mode == "park_order" || mode.substr(0, 10) == "snoop_order" || mode == "lost_home"
+        || mode == "park_order" || mode.substr(0, 10) == "snoop_order" || mode == "lost_home" || mode == "poison_line"
         || expect_contain) begin
       ready_rate = 100;
       snoop_rate = 0;
     end
     if (mode.substr(0, 4) == "evict" || mode == "bcast" || mode == "park_cycle"
-        || mode == "park_order" || mode.substr(0, 10) == "snoop_order" || mode == "lost_home"
+        || mode == "park_order" || mode.substr(0, 10) == "snoop_order" || mode == "lost_home" || mode == "poison_line"
         || expect_contain)
       ops_total = 0;
     repeat (5) @(posedge clk);
@@ -2104,6 +2170,8 @@ module tb_engine;
       lost_home_test();
     end else if (mode == "evict_done") begin
       evict_done_test();
+    end else if (mode == "poison_line") begin
+      poison_line_test();
     end else if (mode == "park_order") begin
       park_order_test();
     end else if (mode == "snoop_order") begin

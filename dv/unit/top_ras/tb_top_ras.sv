@@ -45,7 +45,12 @@ module tb_top_ras;
   logic [SLICES-1:0] poison_lost;
   logic [SLICES*LINE_W-1:0] poison_lost_line;
   logic [CLUSTERS*PORT_ERR_W-1:0] port_protocol;
-  logic [CLUSTERS-1:0] port_poison;
+  logic [SLICES-1:0] slice_poison_cluster;
+  logic [SLICES*2-1:0] slice_poison_cluster_id;
+  logic [SLICES*LINE_W-1:0] slice_poison_cluster_line;
+  logic [SLICES-1:0] slice_poison_link;
+  logic [SLICES*2-1:0] slice_poison_link_id;
+  logic [SLICES*LINE_W-1:0] slice_poison_link_line;
   logic [LINKS-1:0] link_poison;
   logic [CLUSTERS*8-1:0] contain_core_mask;
   logic [CLUSTERS*8-1:0] events_core_mask;
@@ -86,7 +91,12 @@ module tb_top_ras;
       .s_poison_lost(poison_lost),
       .s_poison_lost_line(poison_lost_line),
       .s_port_protocol(port_protocol),
-      .s_port_poison(port_poison),
+      .s_slice_poison_cluster(slice_poison_cluster),
+      .s_slice_poison_cluster_id(slice_poison_cluster_id),
+      .s_slice_poison_cluster_line(slice_poison_cluster_line),
+      .s_slice_poison_link(slice_poison_link),
+      .s_slice_poison_link_id(slice_poison_link_id),
+      .s_slice_poison_link_line(slice_poison_link_line),
       .s_link_crc(link_crc),
       .s_link_replay(link_replay),
       .s_link_retrain(link_retrain),
@@ -260,17 +270,21 @@ module tb_top_ras;
         info[INFO_LINK+:2] = timeout_link[source*2+:2];
         info[INFO_DETAIL+:2] = timeout_level[source*2+:2];
       end
+      // memory, DAT up and link Data taken by each slice, other link data, lost data by slice
       `KMR_ERR_POISON: begin
         if (source == 0) begin
           info = poison_info;
-        end else if (source <= CLUSTERS) begin
-          info[INFO_CLUSTER+:2] = 2'(source - 1);
+        end else if (source <= SLICES) begin
+          info[INFO_CLUSTER+:2] = slice_poison_cluster_id[(source-1)*2+:2];
           info[INFO_DETAIL+:2]  = 2'd1;
-        end else if (source <= CLUSTERS + LINKS) begin
-          info[INFO_LINK+:2]   = 2'(source - 1 - CLUSTERS);
+        end else if (source <= 2 * SLICES) begin
+          info[INFO_LINK+:2]   = slice_poison_link_id[(source-1-SLICES)*2+:2];
+          info[INFO_DETAIL+:2] = 2'd2;
+        end else if (source <= 2 * SLICES + LINKS) begin
+          info[INFO_LINK+:2]   = 2'(source - 1 - 2 * SLICES);
           info[INFO_DETAIL+:2] = 2'd2;
         end else begin
-          info[INFO_SLICE+:2]  = 2'(source - 1 - CLUSTERS - LINKS);
+          info[INFO_SLICE+:2]  = 2'(source - 1 - 2 * SLICES - LINKS);
           info[INFO_DETAIL+:2] = 2'd3;
         end
       end
@@ -293,7 +307,7 @@ module tb_top_ras;
       `KMR_ERR_CONTAIN: return LINKS + CLUSTERS * 8;
       `KMR_ERR_PROTOCOL: return CLUSTERS + 3 * SLICES;
       `KMR_ERR_TIMEOUT: return SLICES;
-      `KMR_ERR_POISON: return 1 + CLUSTERS + LINKS + SLICES;
+      `KMR_ERR_POISON: return 1 + 3 * SLICES + LINKS;
       `KMR_ERR_MEM: return 1;
       default: return 0;
     endcase
@@ -384,7 +398,8 @@ module tb_top_ras;
     poison_count = 0;
     timeout = '0;
     poison_lost = '0;
-    port_poison = '0;
+    slice_poison_cluster = '0;
+    slice_poison_link = '0;
     link_poison = '0;
     core_mask_next = contain_core_mask;
     for (int slice = 0; slice < SLICES; slice++) begin
@@ -394,6 +409,10 @@ module tb_top_ras;
       timeout_link[slice*2+:2] = 2'($urandom_range(2));
       timeout_line[slice*LINE_W+:LINE_W] = {8'($urandom()), 32'($urandom())};
       poison_lost_line[slice*LINE_W+:LINE_W] = {8'($urandom()), 32'($urandom())};
+      slice_poison_cluster_id[slice*2+:2] = 2'($urandom());
+      slice_poison_cluster_line[slice*LINE_W+:LINE_W] = {8'($urandom()), 32'($urandom())};
+      slice_poison_link_id[slice*2+:2] = 2'($urandom_range(2));
+      slice_poison_link_line[slice*LINE_W+:LINE_W] = {8'($urandom()), 32'($urandom())};
     end
     for (int source = 0; source < SLICES * CLUSTERS; source++) begin
       sf_set[source*SET_W+:SET_W] = SET_W'($urandom());
@@ -472,13 +491,17 @@ module tb_top_ras;
             if (source == 0) begin
               poison_count = 1;
               line = poison_line;
-            end else if (source <= CLUSTERS) begin
-              port_poison[source-1] = 1;
-            end else if (source <= CLUSTERS + LINKS) begin
-              link_poison[source-1-CLUSTERS] = 1;
+            end else if (source <= SLICES) begin
+              slice_poison_cluster[source-1] = 1;
+              line = slice_poison_cluster_line[(source-1)*LINE_W+:LINE_W];
+            end else if (source <= 2 * SLICES) begin
+              slice_poison_link[source-1-SLICES] = 1;
+              line = slice_poison_link_line[(source-1-SLICES)*LINE_W+:LINE_W];
+            end else if (source <= 2 * SLICES + LINKS) begin
+              link_poison[source-1-2*SLICES] = 1;
             end else begin
-              poison_lost[source-1-CLUSTERS-LINKS] = 1;
-              line = poison_lost_line[(source-1-CLUSTERS-LINKS)*LINE_W+:LINE_W];
+              poison_lost[source-1-2*SLICES-LINKS] = 1;
+              line = poison_lost_line[(source-1-2*SLICES-LINKS)*LINE_W+:LINE_W];
             end
           end
         endcase
@@ -701,6 +724,37 @@ module tb_top_ras;
                      class_number, info, line_high, line_low));
   endtask
 
+  // Poisoned data from a cluster or a link, one source at a time after a clear, logs the line of
+  // the transaction that receives it
+  task automatic poison_test();
+    logic [31:0] data;
+    bit error;
+    for (int round = 0; round < 40; round++) begin
+      int source = 1 + $urandom_range(2 * SLICES - 1);
+      @(negedge clk);
+      observe();
+      drive_events(0, `KMR_ERR_POISON, 0);
+      first_known[`KMR_ERR_POISON] = 0;
+      first_expected[`KMR_ERR_POISON].delete();
+      if (source <= SLICES) slice_poison_cluster[source-1] = 1;
+      else slice_poison_link[source-1-SLICES] = 1;
+      inject(`KMR_ERR_POISON, source, info_of(`KMR_ERR_POISON, source, '0, '0),
+             source <= SLICES ? slice_poison_cluster_line[(source-1)*LINE_W+:LINE_W]
+             : slice_poison_link_line[(source-1-SLICES)*LINE_W+:LINE_W]);
+      cycle++;
+      repeat (4) begin
+        @(negedge clk);
+        observe();
+        drive_events(0);
+        cycle++;
+      end
+      check_log(`KMR_ERR_POISON, 1, first_expected[`KMR_ERR_POISON]);
+      apb(1, ADDR_LOG + 12'(16 * `KMR_ERR_POISON), 32'd1, data, error);
+      if (error) fail("clear of the POISON log refused");
+    end
+    $display("40 poisoned beats from clusters and links logged with their lines");
+  endtask
+
   // Core containment and core timeouts as the slices report them. Each slice asks for cores to be
   // contained with one-cycle requests, which are ORed as at the top, and times out on cores with
   // level 0. The mask must rise in the cycle after a request and hold until reset, each core must be
@@ -873,6 +927,7 @@ module tb_top_ras;
       "several": several_test();
       "core":    core_test();
       "protocol": protocol_test();
+      "poison": poison_test();
       default:   fail($sformatf("unknown mode %s", mode));
     endcase
     $display("TEST PASSED");
