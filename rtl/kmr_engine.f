@@ -35,4 +35,5 @@ rtl/engine/kmr_engine_egress.v
 rtl/engine/kmr_engine_ingress.v
 rtl/engine/kmr_engine_upstream.v
 rtl/engine/kmr_engine_update_queue.v
+rtl/engine/kmr_engine_poison.v
 rtl/engine/kmr_engine.v
