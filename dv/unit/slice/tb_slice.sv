@@ -2459,6 +2459,23 @@ module tb_slice;
              count_evict_snoop, count_sf_ue, count_bcast_stray);
   endtask
 
+  // a dirty line of core c.0 in the aliasing set whose entry is lost with its last write, or -1
+  // where the set has too few aliasing lines
+  task automatic lost_dirty_line(input int c, output int lost);
+    int reports;
+    lost = distinct_alias(3, -1);
+    if (lost < 0 || alias_count < 2) begin
+      fail("the test needs aliasing lines, one with a tag far from a broadcast way");
+      lost = -1;
+      return;
+    end
+    reports = inject_reports;
+    arm_inject_at_fill(c, 0, alias_set);
+    run(c, 0, RU, lost);
+    expect_injected("lost dirty line", reports);
+    store(c, 0, lost);
+  endtask
+
   // an Evict whose entry a snoop removed first meets a set whose broadcast way covers a dirty lost
   // line. It snoops the whole cluster and releases nothing, and the dirty line is found later.
   task automatic directed_bcast_stale_evict(int rounds);
@@ -2466,7 +2483,6 @@ module tb_slice;
     int other;
     int lost;
     int line;
-    int reports;
     int offset;
     int seen;
     int total;
@@ -2475,19 +2491,10 @@ module tb_slice;
     int stale;
     c = 1;
     other = 3;
-    lost = distinct_alias(3, -1);
-    if (lost < 0 || alias_count < 2) begin
-      fail("the test needs aliasing lines, one with a tag far from a broadcast way");
-      return;
-    end
 
-    // a dirty line whose entry is lost with its last write, which the first read of the set in the
-    // loop below turns into the broadcast way
-    reports = inject_reports;
-    arm_inject_at_fill(c, 0, alias_set);
-    run(c, 0, RU, lost);
-    expect_injected("lost dirty line", reports);
-    store(c, 0, lost);
+    // the first read of the set in the loop below turns the lost entry into the broadcast way
+    lost_dirty_line(c, lost);
+    if (lost < 0) return;
 
     stale = 0;
     for (int round = 0; round < rounds; round++) begin
@@ -2538,21 +2545,12 @@ module tb_slice;
     int other;
     int lost;
     int line;
-    int reports;
     int waited;
     int held;
     c = 1;
     other = 2;
-    lost = distinct_alias(3, -1);
-    if (lost < 0 || alias_count < 2) begin
-      fail("the test needs aliasing lines, one with a tag far from a broadcast way");
-      return;
-    end
-    reports = inject_reports;
-    arm_inject_at_fill(c, 0, alias_set);
-    run(c, 0, RU, lost);
-    expect_injected("lost dirty line", reports);
-    store(c, 0, lost);
+    lost_dirty_line(c, lost);
+    if (lost < 0) return;
 
     held = 0;
     for (int round = 0; round < rounds; round++) begin
