@@ -117,6 +117,7 @@ module kmr_engine (
   localparam CLUSTERS = `KMR_CLUSTERS;
   localparam ENTRIES = `KMR_LTT_ENTRIES;
   localparam INDEX_W = $clog2(ENTRIES);
+  localparam REQUEST_W = $clog2(`KMR_LTT_REQ_ENTRIES);
   localparam WAYS = `KMR_SF_WAYS;
   localparam WAY_W = `KMR_SF_WAY_W;
   localparam DATA_W = `KMR_SF_DATA_W;
@@ -351,6 +352,11 @@ module kmr_engine (
   wire [2*BEAT_W-1:0] write_data;
   wire [1:0] write_poison;
 
+  wire dat_taken;
+  wire dat_poison;
+  wire [INDEX_W-1:0] dat_entry;
+  wire [`KMR_CLUSTER_W-1:0] dat_cluster;
+
   kmr_engine_upstream u_upstream (
       .clk(clk),
       .rst(rst),
@@ -387,7 +393,11 @@ module kmr_engine (
       .m_write_poison(write_poison),
       .m_beat_valid(beat_valid),
       .m_beat_index(beat_index),
-      .m_beat_number(beat_number)
+      .m_beat_number(beat_number),
+      .m_dat_taken(dat_taken),
+      .m_dat_poison(dat_poison),
+      .m_dat_entry(dat_entry),
+      .m_dat_cluster(dat_cluster)
   );
 
   // line buffers
@@ -695,7 +705,7 @@ module kmr_engine (
       .socket_id(socket_id),
       .s_entry_line(entry_line),
       .s_beat_valid(dat_taken),
-      .s_beat_poison(dat_msg[`KMR_CDATU_POISON]),
+      .s_beat_poison(dat_poison),
       .s_beat_entry(dat_entry),
       .s_beat_cluster(dat_cluster),
       .s_grant_valid(grant_taken),

@@ -44,7 +44,13 @@ module kmr_engine_upstream (
     output [1:0] m_write_poison,
     output m_beat_valid,
     output [$clog2(`KMR_LTT_ENTRIES)-1:0] m_beat_index,
-    output m_beat_number
+    output m_beat_number,
+
+    // cluster beats taken, for the poison log
+    output m_dat_taken,
+    output m_dat_poison,
+    output [$clog2(`KMR_LTT_ENTRIES)-1:0] m_dat_entry,
+    output [`KMR_CLUSTER_W-1:0] m_dat_cluster
 );
 
   localparam CLUSTERS = `KMR_CLUSTERS;
@@ -133,6 +139,10 @@ module kmr_engine_upstream (
   assign m_beat_valid = beat_write & s_write_ready;
   assign m_beat_index = beat_entry;
   assign m_beat_number = beat_number;
+  assign m_dat_taken = dat_taken;
+  assign m_dat_poison = dat_msg[`KMR_CDATU_POISON];
+  assign m_dat_entry = dat_entry;
+  assign m_dat_cluster = dat_cluster;
 
   wire unused_upstream;
   assign unused_upstream = ^{dat_msg[`KMR_CDATU_WB-1:258+INDEX_W], s_grant_index};
