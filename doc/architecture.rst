@@ -330,12 +330,28 @@ rounds.
 
 An answer without HIT to a snoop that was not a broadcast snoop is a protocol error unless the port
 marked its core as evicting. A read whose forwarding or data target answers in this way takes it as a
-miss. The answer removes the core from its snoop filter entry like any answer with STATE I, and once
-every other answer and data beat of the operation is in, the read gives up its ways and repeats its
-lookup through the retry phase. The repeated lookup forwards from another holder, reads through the
-bridge or escalates, and the core's Evict, which is chained behind the read, then finds the core gone
-and sends no socket Evict. When an invalidation of the same operation brought dirty data meanwhile,
-the read is filled from that data instead.
+miss. The answer removes the core from its snoop filter entry like any answer with STATE I. Once
+every other answer and data beat of the operation is in, the read is filled from the kept line of its
+line when it recorded one (below). Otherwise it gives up its ways and repeats its lookup through the
+retry phase. The repeated lookup forwards from another holder, reads through the bridge or escalates,
+and the core's Evict, which is chained behind the read, then finds the core gone and sends no socket
+Evict. When an invalidation of the same operation brought dirty data meanwhile, the read is filled
+from that data instead.
+
+A core may send Evict as soon as it has sent its CompAck, so the next request of the chain can find
+its forwarding target gone. To serve that request without the home, a read that ends while a request
+of its line is chained behind it keeps its line buffer when the buffer holds the clean line that its
+requester received, from a grant or through the bridge. The entry leaves the CAM and wakes its
+successor as usual, but it stays allocated as the kept line of its line and takes part in no
+decision. A request that decides a forward or a read through the bridge records the kept line of its
+line, and when its target answers as evicting it is filled from that buffer in the state that the
+forward or read would have given. The copy is current because a core sends Evict only for a clean
+line, and a written line is held in M, which passes only to another core in M or leaves the socket
+through a WriteBack or a home snoop. A line has at most one kept line. It is given up when an
+operation of its line other than a parked request ends with no request chained behind it, when
+another read of the line keeps its own buffer, when a WriteBack or a read that received dirty data
+ends, and when a home snoop of the line is decided active. A request chained behind a home snoop
+therefore never uses a copy from before the snoop.
 
 Answers, CompAck, WbData headers and grants change the entry directly. Each such event writes at
 most one snoop filter entry, through a four-entry queue in front of the update path. One operation ends
@@ -667,16 +683,19 @@ arrived before it, each of which ends within the socket timeout of the live sock
 Remote tracker, writeback buffer and snoop handler
 ==================================================
 
-Every escalated request takes a remote tracker entry in its slice, for a line of another home and for
-a line of this socket alike. A slice has 48 entries, each bound to the LTT request entry that it
-serves. The entry sends RdShared, or RdUnique when the engine asks for it (a ReadUnique, or a
-ReadShared with requests chained behind it), with SRC_TAG ``{slice, entry}``. A line of home socket h
-goes to link k with ``(socket + k + 1) mod 4 = h``, and a line of this socket goes to link 3, the
-slice's loopback to its own home tracker, so the home tracker sees its own socket's requests as
-ordinary link messages. The two Data beats are passed on to the LTT as a grant with the state and
-error of their data header, in the order they arrive, and land in the buffer of the LTT entry, which
-fills the core once its invalidations are answered. After the core's CompAck the entry sends CompAck
-to the home, with TAG set to the SRC_TAG of the Data, and is freed.
+Every escalated request takes a remote tracker entry in its slice, for a line of another home and
+for a line of this socket alike. A slice has 48 entries, each bound to the LTT request entry that it
+serves. The entry sends RdShared, or RdUnique for a ReadUnique or a ReadShared with requests chained
+behind it, with SRC_TAG ``{slice, entry}``. The engine reads that flag from the LTT entry when the
+remote side takes the escalation, and afterwards names every LTT entry behind which it chains a
+request. The remote side marks the tracker entry of such an LTT entry, and a RdShared of an entry
+marked before the message is first offered toward the link or the loopback is offered as RdUnique. A
+line of home socket h goes to link k with ``(socket + k + 1) mod 4 = h``, and a line of this socket
+goes to link 3, the slice's loopback to its own home tracker, so the home tracker sees its own
+socket's requests as ordinary link messages. The two Data beats are passed on to the LTT as a grant
+with the state and error of their data header, in the order they arrive, and land in the buffer of
+the LTT entry, which fills the core once its invalidations are answered. After the core's CompAck
+the entry sends CompAck to the home, with TAG set to the SRC_TAG of the Data, and is freed.
 
 The remote side keeps a queue of unsent entries for each of links 0 to 2 and the loopback, deep
 enough for every tracker and writeback buffer entry, so an escalation is taken as soon as a tracker
@@ -1084,6 +1103,10 @@ Performance.
 
 A ReadUnique that must also invalidate other holders sends its invalidations together with the snoop
 that fetches the data, so it needs no extra round trip. A hand-off is therefore taken as 25 cycles.
+When the holder has sent Evict after its CompAck, its answer without the line comes back within the
+same 4 cycles as a forward, and the request is then filled from the line that the read before it
+kept (see Hazard CAM and transaction table). The fill from the bridge takes the place of the forward,
+so such a hand-off takes about as long as a forward and never needs the home.
 
 .. list-table::
    :header-rows: 1
@@ -1118,13 +1141,14 @@ next transaction starts at cycle 113. A visit is therefore taken as 115 cycles. 
 uncached line reads memory instead of snooping and is shorter, and so is a visit to the home's own
 socket.
 
-Every request on the line is served either by a visit (its grant) or by a hand-off inside its socket.
-A socket escalates at most one request per line at a time, so at most three other sockets' requests
-are ahead of it at the home. A request that escalates itself therefore waits for at most four visits.
-A request chained behind its socket's RdShared that was granted S must escalate again, and waits for
-at most three visits before that RdShared, the RdShared itself, three more visits and its own, which
-is eight. With 128 requests in all, the last request waits for at most
-``8 x 115 + 120 x 25 = 920 + 3,000 = 3,920`` cycles, against the limit of 4,000.
+Every request on the line is served either by a visit (its grant) or by a hand-off inside its
+socket, whether or not the holder before it keeps its copy. A socket escalates at most one request
+per line at a time, so at most three other sockets' requests are ahead of it at the home. A request
+that escalates itself therefore waits for at most four visits. A request chained behind its socket's
+RdShared that was granted S must escalate again, and waits for at most three visits before that
+RdShared, the RdShared itself, three more visits and its own, which is eight. With 128 requests in
+all, the last request waits for at most ``8 x 115 + 120 x 25 = 920 + 3,000 = 3,920`` cycles, against
+the limit of 4,000.
 
 The worst mix found for a single burst is this. All 128 cores request one line that no core holds. In
 socket A, 32 cores send ReadShared, and in each of sockets B, C and D one core sends ReadShared and 31
@@ -1140,4 +1164,6 @@ wait, and each socket's chain is served in one visit. The mix then takes 4 visit
 the higher figures. The rules do not remove the eight-visit case, which needs the requests of a socket
 to arrive just after its RdShared has left while no other request waits at the home. Its margin of 80
 cycles rests on the visit and hand-off figures above, so the system test that puts all 128 cores on
-one line measures and reports the worst completion time.
+one line measures and reports the worst completion time, and so does the test in which the readers of
+a line of the home socket send Evict after every CompAck while the other sockets keep requests for the
+line at the home.

@@ -122,6 +122,8 @@ module kmr_ltt (
     output [`KMR_ENTRY_W-1:0] m_esc_index,
     output [`KMR_LINE_W-1:0] m_esc_line,
     output m_esc_unique,
+    output m_upgrade_valid,
+    output [`KMR_ENTRY_W-1:0] m_upgrade_index,
     output m_ack_valid,
     input m_ack_ready,
     output [`KMR_ENTRY_W-1:0] m_ack_index,
@@ -271,11 +273,19 @@ module kmr_ltt (
   wire [ENTRIES*REQUESTS-1:0] older;
   wire [ENTRIES-1:0] lost_taken;
   wire [ENTRIES*FORGE_W-1:0] forge_fields;
+  wire [ENTRIES-1:0] renew;
+  wire [ENTRIES-1:0] kept;
+  wire [ENTRIES-1:0] successor;
+  wire [ENTRIES-1:0] borrow;
+  wire [ENTRIES*INDEX_W-1:0] source;
   wire tick;
   wire [WAIT_W-1:0] wait_limit;
 
   // decision
+  wire [ENTRIES-1:0] line_equal;
   wire [ENTRIES-1:0] line_match;
+  wire [ENTRIES-1:0] keeper_match;
+  reg [INDEX_W-1:0] keeper_index;
   wire decide;
   wire decide_successor;
   wire [2:0] d_phase;
@@ -331,9 +341,25 @@ module kmr_ltt (
   genvar entry;
   generate
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_match
-      assign line_match[entry] = valid[entry] & (line[entry*LINE_W+:LINE_W] == s_rec_line);
+      assign line_equal[entry] = valid[entry] & (line[entry*LINE_W+:LINE_W] == s_rec_line);
     end
   endgenerate
+
+  // A kept line is invisible to the decision except as the source of a missed hand-off. A line
+  // has at most one kept copy.
+  assign line_match   = line_equal & ~kept;
+  assign keeper_match = line_equal & kept;
+
+  always @* begin : b_keeper
+    integer scan_keeper;
+
+    keeper_index = {INDEX_W{1'b0}};
+    for (scan_keeper = 0; scan_keeper < REQUESTS; scan_keeper = scan_keeper + 1) begin
+      if (keeper_match[scan_keeper]) begin
+        keeper_index = keeper_index | scan_keeper[INDEX_W-1:0];
+      end
+    end
+  end
 
   // Fields of the entries are read through one-hot selects, because index-driven reads of the
   // wide entry vectors become shifters that synthesis tries to share.
@@ -864,6 +890,30 @@ module kmr_ltt (
       .m_value  (end_hold)
   );
 
+  // whether the ending operation parked, has a request behind it, and keeps its line or brought
+  // dirty data
+  wire [ENTRIES*3-1:0] end_flags_vector;
+  wire end_parked;
+  wire end_successor;
+  wire end_renew;
+
+  generate
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_end_flags
+      assign end_flags_vector[entry*3+:3] = {
+        phase[entry*3+:3] == PHASE_PARKED, successor[entry], renew[entry]
+      };
+    end
+  endgenerate
+
+  kmr_ltt_select #(
+      .ENTRIES(ENTRIES),
+      .WIDTH  (3)
+  ) u_end_flags (
+      .s_one_hot(end_grant),
+      .s_vector (end_flags_vector),
+      .m_value  ({end_parked, end_successor, end_renew})
+  );
+
   assign end_line  = end_common[0+:LINE_W];
   assign set_free  = end_any & |end_hold;
   assign evict_end = end_any & (end_index >= FIRST_EVICT);
@@ -1022,7 +1072,25 @@ module kmr_ltt (
 
   assign m_esc_index  = {{(`KMR_ENTRY_W - REQUEST_W) {1'b0}}, esc_index[REQUEST_W-1:0]};
   assign m_esc_line   = esc_message[0+:LINE_W];
-  assign m_esc_unique = esc_message[LINE_W];
+  // The op is read again from the entry, because a request chained behind it may have set its
+  // successor flag since the stream took the entry.
+  assign m_esc_unique = esc_message[LINE_W] | unique_read[esc_index];
+
+  // a request chained behind an escalated read turns its unsent RdShared into RdUnique
+  reg upgrade_valid_reg;
+  reg [REQUEST_W-1:0] upgrade_index_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      upgrade_valid_reg <= 1'b0;
+    end else begin
+      upgrade_valid_reg <= decide_successor & (s_rec_cam_pred < REQUESTS);
+    end
+    upgrade_index_reg <= s_rec_cam_pred[REQUEST_W-1:0];
+  end
+
+  assign m_upgrade_valid = upgrade_valid_reg;
+  assign m_upgrade_index = {{(`KMR_ENTRY_W - REQUEST_W) {1'b0}}, upgrade_index_reg};
 
   wire ack_load;
   wire [INDEX_W-1:0] ack_pick;
@@ -1154,6 +1222,8 @@ module kmr_ltt (
       .s_mwb_beat(mwb_beat),
       .s_wb_space(s_wb_space),
       .s_mwb_hold(line_match & {ENTRIES{decide}}),
+      .s_fill_borrow(borrow),
+      .s_fill_source(source),
       .s_common_out(common_out),
       .s_lend_valid(snoop_decide),
       .s_lend_slot(snoop_slot),
@@ -1273,6 +1343,10 @@ module kmr_ltt (
           .s_set_write_valid(upd_valid & s_upd_space),
           .s_set_write_set(m_upd_set),
           .s_evict_end_valid(evict_end),
+          .s_line_end_parked(end_parked),
+          .s_line_end_successor(end_successor),
+          .s_line_end_renew(end_renew),
+          .s_keeper_release(snoop_decide & (d_phase == PHASE_ACTIVE) & keeper_match[entry]),
           .s_lend(decide & d_lend_valid & (d_lend_index == entry)),
           .s_snoop_waits(snoop_decide & d_ahead[entry] & ~d_lend_valid),
           .s_lend_snoop(snoop_slot),
@@ -1319,6 +1393,8 @@ module kmr_ltt (
           .d_fill_err(d_fill_err),
           .d_rsp_err(d_rsp_err),
           .d_holders_any(d_holders_any),
+          .d_keeper_valid(|keeper_match),
+          .d_keeper_index(keeper_index),
           .s_alloc_owned(walk_record ? walk_state == `KMR_SF_ST_O : d_evict_owned),
           .s_alloc_walk(walk_record),
           .s_alloc_hold(walk_lowest & {CLUSTERS{walk_record}}),
@@ -1444,7 +1520,12 @@ module kmr_ltt (
           .m_free_pend(free_pend[entry]),
           .m_lost(lost_pending[entry]),
           .m_waiting(waiting[entry]),
-          .m_older(older[entry*REQUESTS+:REQUESTS])
+          .m_older(older[entry*REQUESTS+:REQUESTS]),
+          .m_renew(renew[entry]),
+          .m_kept(kept[entry]),
+          .m_successor(successor[entry]),
+          .m_borrow(borrow[entry]),
+          .m_source(source[entry*INDEX_W+:INDEX_W])
       );
     end
   endgenerate

@@ -40,6 +40,12 @@ module kmr_ltt_entry #(
     input [`KMR_SF_SET_W-1:0] s_set_write_set,
     input s_evict_end_valid,
 
+    // the ending operation of a line, and a home snoop that takes a kept line
+    input s_line_end_parked,
+    input s_line_end_successor,
+    input s_line_end_renew,
+    input s_keeper_release,
+
     // a home snoop takes the entry's dirty line, and the entry's writeback, Evict and CompAck
     // have left
     input s_lend,
@@ -90,6 +96,8 @@ module kmr_ltt_entry #(
     input d_fill_err,
     input d_rsp_err,
     input d_holders_any,
+    input d_keeper_valid,
+    input [$clog2(ENTRIES)-1:0] d_keeper_index,
     input s_alloc_owned,
     input s_alloc_walk,
     input [`KMR_CLUSTERS-1:0] s_alloc_hold,
@@ -215,7 +223,12 @@ module kmr_ltt_entry #(
     output m_free_pend,
     output m_lost,
     output m_waiting,
-    output [`KMR_LTT_REQ_ENTRIES-1:0] m_older
+    output [`KMR_LTT_REQ_ENTRIES-1:0] m_older,
+    output m_renew,
+    output m_kept,
+    output m_successor,
+    output m_borrow,
+    output [$clog2(ENTRIES)-1:0] m_source
 );
 
   localparam CLUSTERS = `KMR_CLUSTERS;
@@ -308,6 +321,13 @@ module kmr_ltt_entry #(
   reg fwd_after_next;
   reg missed_reg;
   reg missed_next;
+  reg kept_line_reg;
+  reg kept_line_next;
+  reg source_valid_reg;
+  reg source_valid_next;
+  reg [$clog2(ENTRIES)-1:0] source_reg;
+  reg borrow_reg;
+  reg borrow_next;
 
   reg escalated_reg;
   reg esc_pend_reg;
@@ -528,8 +548,16 @@ module kmr_ltt_entry #(
 
   // every snoop sent and answered, and any data that an answer announced has landed
   assign quiet = ~|snoop_reg & ~|wait_reg & (~data_expected_reg | &data_beats_reg);
-  assign data_in = ~data_need_reg | fill_err_reg | &data_beats_reg;
+  assign data_in = ~data_need_reg | fill_err_reg | &data_beats_reg | borrow_reg;
   assign grant_in = &grant_beats_reg;
+
+  // A read whose buffer holds the clean line that it filled keeps the line for the request chained
+  // behind it, because its requester may send Evict before that request's hand-off arrives.
+  wire keep;
+
+  assign keep = (SNOOP == 0) & (EVICT == 0) & successor_reg & ~borrow_reg & ~fill_contained_reg
+      & (escalated_reg ? grant_in & ~grant_err_reg
+      : data_need_reg & &data_beats_reg & ~dirty_reg & ~fill_err_reg);
 
   always @* begin
     phase_next = phase_reg;
@@ -545,6 +573,9 @@ module kmr_ltt_entry #(
     wait_next = wait_reg;
     fwd_after_next = fwd_after_reg;
     missed_next = missed_reg;
+    kept_line_next = kept_line_reg;
+    source_valid_next = source_valid_reg;
+    borrow_next = borrow_reg;
     esc_pend_next = esc_pend_reg & ~s_esc_sent;
     grant_beats_next = grant_beats_reg;
     grant_state_next = grant_state_reg;
@@ -739,6 +770,9 @@ module kmr_ltt_entry #(
       missed_next = 1'b0;
       if (data_expected_reg) begin
         fill_need_next = 1'b1;
+      end else if (source_valid_reg) begin
+        borrow_next = 1'b1;
+        fill_need_next = 1'b1;
       end else begin
         phase_next = PHASE_RETRY;
         hold_next = {CLUSTERS{1'b0}};
@@ -843,6 +877,8 @@ module kmr_ltt_entry #(
     if (s_decide & (EVICT == 0)) begin
       phase_next = d_phase;
       first_next = 1'b0;
+      source_valid_next = (d_phase == PHASE_ACTIVE) & d_keeper_valid & ~d_escalated;
+      borrow_next = 1'b0;
       waitsnp_index_next = d_waitsnp_index;
       ahead_next = d_ahead;
       park_evict_next = d_park_evict;
@@ -907,6 +943,9 @@ module kmr_ltt_entry #(
       first_next = 1'b1;
       woken_next = 1'b0;
       successor_next = 1'b0;
+      kept_line_next = 1'b0;
+      source_valid_next = 1'b0;
+      borrow_next = 1'b0;
       hold_next = {CLUSTERS{1'b0}};
       bcast_next = 1'b0;
       bcast_done_next = {CLUSTERS{1'b0}};
@@ -958,10 +997,22 @@ module kmr_ltt_entry #(
     // two sets full of each other's parked lines cannot wait for ever.
     if (s_end & (phase_reg == PHASE_PARKED)) begin
       in_cam_next = 1'b0;
+    end else if (s_end & keep) begin
+      kept_line_next = 1'b1;
+      hold_next = {CLUSTERS{1'b0}};
+      in_cam_next = 1'b0;
     end else if (s_end) begin
       phase_next  = PHASE_FREE;
       hold_next   = {CLUSTERS{1'b0}};
       in_cam_next = 1'b0;
+    end
+
+    // A kept line is given up when its line's chain runs dry, when a newer line is kept, when
+    // dirty data of the line has passed or when a home snoop may take the line.
+    if (kept_line_reg & (s_keeper_release | s_line_end_valid & (s_line_end_line == line_reg)
+        & ~s_line_end_parked & (~s_line_end_successor | s_line_end_renew))) begin
+      kept_line_next = 1'b0;
+      phase_next = PHASE_FREE;
     end
 
     // a contained core is sent no more snoops
@@ -980,6 +1031,9 @@ module kmr_ltt_entry #(
       wait_reg <= {HOLDERS{1'b0}};
       fwd_after_reg <= 1'b0;
       missed_reg <= 1'b0;
+      kept_line_reg <= 1'b0;
+      source_valid_reg <= 1'b0;
+      borrow_reg <= 1'b0;
       esc_pend_reg <= 1'b0;
       grant_beats_reg <= 2'b00;
       data_beats_reg <= 2'b00;
@@ -1031,6 +1085,9 @@ module kmr_ltt_entry #(
       wait_reg <= wait_next;
       fwd_after_reg <= fwd_after_next;
       missed_reg <= missed_next;
+      kept_line_reg <= kept_line_next;
+      source_valid_reg <= source_valid_next;
+      borrow_reg <= borrow_next;
       esc_pend_reg <= esc_pend_next;
       grant_beats_reg <= grant_beats_next;
       data_beats_reg <= data_beats_next;
@@ -1116,6 +1173,9 @@ module kmr_ltt_entry #(
       rsp_err_reg <= 1'b0;
       way_reg <= {CLUSTERS{s_alloc_way}};
     end
+    if (s_decide & (EVICT == 0)) begin
+      source_reg <= d_keeper_index;
+    end
     if (s_decide & (EVICT == 0) & (d_phase == PHASE_ACTIVE)) begin
       way_reg <= d_way;
       busy_reg <= d_busy;
@@ -1174,9 +1234,9 @@ module kmr_ltt_entry #(
   assign m_retry = phase_reg == PHASE_RETRY;
   assign m_blocking = (phase_reg == PHASE_LOOKUP) | (phase_reg == PHASE_RETRY)
       | (phase_reg == PHASE_CHAINED) & (s_wake | woken_reg)
-      | (phase_reg == PHASE_ACTIVE) & local_only;
+      | (phase_reg == PHASE_ACTIVE) & local_only & ~kept_line_reg;
   assign m_end_ready = (SNOOP == 0) & (EVICT == 0) & (phase_reg == PHASE_PARKED) & in_cam_reg
-      | (phase_reg == PHASE_ACTIVE) & quiet & ~fwd_after_reg & ~esc_pend_reg
+      | (phase_reg == PHASE_ACTIVE) & ~kept_line_reg & quiet & ~fwd_after_reg & ~esc_pend_reg
       & ~(escalated_reg & ~grant_in) & ~fill_need_reg & ~rsp_pend_reg & ~rsp_after_wait_reg
       & ~ack_wait_reg & ~ack_pend_reg & ~done_pend_reg & ~wb_wait_reg & ~mwb_pend_reg
       & ~evict_pend_reg & ~answer_after_reg & ~lrsp_pend_reg & ~ldat_pend_reg & ~wbsnp_pend_reg
@@ -1235,5 +1295,11 @@ module kmr_ltt_entry #(
   assign m_lendable = ((EVICT != 0) | core_wb) & (phase_reg == PHASE_ACTIVE) & ~check_pend_reg
       & lendable & ~lent_reg;
   assign m_wb_drop = drop_reg;
+  // a kept line of the same line is stale once dirty data has passed through the socket
+  assign m_renew = keep | (SNOOP == 0) & (EVICT == 0) & (dirty_reg | core_wb);
+  assign m_kept = kept_line_reg;
+  assign m_successor = successor_reg;
+  assign m_borrow = borrow_reg;
+  assign m_source = source_reg;
 
 endmodule

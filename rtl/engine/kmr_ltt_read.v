@@ -13,6 +13,10 @@ module kmr_ltt_read #(
     input [`KMR_CLUSTERS-1:0] s_fill_space,
     input [ENTRIES*(COMMON_W+`KMR_CORE_ST_W+2)-1:0] s_common_fill,
 
+    // entries filled from the line that another entry keeps, and that entry
+    input [ENTRIES-1:0] s_fill_borrow,
+    input [ENTRIES*$clog2(ENTRIES)-1:0] s_fill_source,
+
     // entries with SnpRespData or writeback beats due, and their {ldat beat, writeback, common}
     input [ENTRIES-1:0] s_ldat_ready,
     input s_ldat_space,
@@ -70,9 +74,14 @@ module kmr_ltt_read #(
   wire [INDEX_W-1:0] fill_pick;
   wire [`KMR_CLUSTER_W-1:0] fill_cluster;
 
+  wire [ENTRIES*(INDEX_W+1)-1:0] fill_source_vector;
+
   genvar entry;
   generate
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_fill
+      assign fill_source_vector[entry*(INDEX_W+1)+:INDEX_W+1] = {
+        s_fill_borrow[entry], s_fill_source[entry*INDEX_W+:INDEX_W]
+      };
       assign fill_request[entry] = s_fill_ready[entry]
           & s_fill_space[s_common_fill[entry*FILL_W+C_CLUSTER+:`KMR_CLUSTER_W]];
     end
@@ -105,10 +114,21 @@ module kmr_ltt_read #(
       .m_value  ({fill_fields, fill_common})
   );
 
+  wire [INDEX_W:0] fill_buffer;
+
+  kmr_ltt_select #(
+      .ENTRIES(ENTRIES),
+      .WIDTH  (INDEX_W + 1)
+  ) u_fill_buffer (
+      .s_one_hot(fill_grant),
+      .s_vector (fill_source_vector),
+      .m_value  (fill_buffer)
+  );
+
   assign {fill_pick_beat, fill_pick_err, fill_pick_state} = fill_fields;
   assign fill_cluster = fill_common[C_CLUSTER+:`KMR_CLUSTER_W];
   assign m_fill_read_valid = fill_any;
-  assign m_fill_read_index = fill_pick;
+  assign m_fill_read_index = fill_buffer[INDEX_W] ? fill_buffer[INDEX_W-1:0] : fill_pick;
   assign m_fill_read_beat = fill_pick_beat;
   assign m_fill_read_cluster = fill_cluster;
   assign m_fill_read_header = {

@@ -14,6 +14,8 @@ module kmr_remote (
     input [`KMR_ENTRY_W-1:0] s_esc_index,
     input [`KMR_LINE_W-1:0] s_esc_line,
     input s_esc_unique,
+    input s_upgrade_valid,
+    input [`KMR_ENTRY_W-1:0] s_upgrade_index,
     output m_grant_valid,
     input m_grant_ready,
     output [`KMR_ENTRY_W-1:0] m_grant_index,
@@ -128,6 +130,7 @@ module kmr_remote (
   wire [LINKS:0] esc_req_valid;
   wire [LINKS:0] esc_req_ready;
   wire [(LINKS+1)*MSG_W-1:0] esc_req_msg;
+  wire [`KMR_RT_ENTRIES-1:0] tracker_unique;
   wire tracker_error;
   wire [LINKS-1:0] tracker_contain;
   wire tracker_timeout_valid;
@@ -145,6 +148,9 @@ module kmr_remote (
       .s_esc_line(s_esc_line),
       .s_esc_unique(s_esc_unique),
       .s_esc_link(esc_link),
+      .s_upgrade_valid(s_upgrade_valid),
+      .s_upgrade_index(s_upgrade_index),
+      .m_unique(tracker_unique),
       .m_req_valid(esc_req_valid),
       .m_req_ready(esc_req_ready),
       .m_req_msg(esc_req_msg),
@@ -252,6 +258,8 @@ module kmr_remote (
   end
 
   // one queue and one outgoing stream per home
+  wire [(LINKS+1)*MSG_W-1:0] queue_msg;
+
   kmr_remote_reqq u_reqq (
       .clk(clk),
       .rst(rst),
@@ -267,8 +275,56 @@ module kmr_remote (
       .s_esc_msg(esc_req_msg),
       .m_valid(m_ln_req_valid),
       .m_ready(m_ln_req_ready),
-      .m_msg(m_ln_req_msg)
+      .m_msg(queue_msg)
   );
+
+  // An escalation is offered as RdUnique when its tracker entry has meanwhile been asked for it,
+  // so that a request queued behind it while the message waited is served by the same grant. The
+  // op is kept from the cycle the message is first offered until it is taken.
+  localparam TRACKER_W = $clog2(`KMR_RT_ENTRIES);
+
+  wire [(1<<TRACKER_W)-1:0] unique_entry;
+
+  assign unique_entry = {{((1 << TRACKER_W) - `KMR_RT_ENTRIES) {1'b0}}, tracker_unique};
+
+  genvar home;
+  generate
+    for (home = 0; home <= LINKS; home = home + 1) begin : g_req_op
+      wire [MSG_W-1:0] message;
+      wire [`KMR_TAG_W-1:0] source;
+      wire unused_source;
+      wire fresh;
+      wire upgrade;
+      reg offered_reg;
+      reg offered_upgrade_reg;
+      reg [MSG_W-1:0] sent;
+
+      assign message = queue_msg[home*MSG_W+:MSG_W];
+      assign source = message[`KMR_LMSG_SRC_TAG];
+      assign unused_source = ^source[`KMR_TAG_W-1:TRACKER_W];
+      assign fresh = (message[`KMR_LMSG_OP] == `KMR_LOP_RD_SHARED)
+          & unique_entry[source[TRACKER_W-1:0]];
+      assign upgrade = offered_reg ? offered_upgrade_reg : fresh;
+
+      always @(posedge clk) begin
+        if (rst) begin
+          offered_reg <= 1'b0;
+        end else begin
+          offered_reg <= m_ln_req_valid[home] & ~m_ln_req_ready[home];
+        end
+        offered_upgrade_reg <= upgrade;
+      end
+
+      always @* begin
+        sent = message;
+        if (upgrade) begin
+          sent[`KMR_LMSG_OP] = `KMR_LOP_RD_UNIQUE;
+        end
+      end
+
+      assign m_ln_req_msg[home*MSG_W+:MSG_W] = sent;
+    end
+  endgenerate
 
   assign m_err_protocol = tracker_error | wb_error;
 

@@ -16,6 +16,11 @@ module kmr_remote_tracker #(
     input s_esc_unique,
     input [`KMR_LINK_W-1:0] s_esc_link,
 
+    // a request chained behind the escalation of an LTT entry, and the entries asked for RdUnique
+    input s_upgrade_valid,
+    input [`KMR_ENTRY_W-1:0] s_upgrade_index,
+    output [`KMR_RT_ENTRIES-1:0] m_unique,
+
     // request messages toward the per-home queues, links 0-2 and the loopback
     output [`KMR_LINKS:0] m_req_valid,
     input [`KMR_LINKS:0] m_req_ready,
@@ -409,7 +414,16 @@ module kmr_remote_tracker #(
   end
 
   // entry fields
+  wire upgrade;
+  wire [INDEX_W-1:0] upgrade_entry;
+
+  assign upgrade = s_upgrade_valid & ltt_active_reg[s_upgrade_index[LTT_INDEX_W-1:0]];
+  assign upgrade_entry = entry_of_ltt_reg[s_upgrade_index[LTT_INDEX_W-1:0]];
+
   always @(posedge clk) begin
+    if (upgrade) begin
+      unique_reg[upgrade_entry] <= 1'b1;
+    end
     if (allocate) begin
       ltt_reg[free_entry] <= s_esc_index;
       line_reg[free_entry] <= s_esc_line;
@@ -423,8 +437,9 @@ module kmr_remote_tracker #(
   end
 
   assign m_err_protocol = error_reg;
+  assign m_unique = unique_reg;
 
   wire unused_cancel;
-  assign unused_cancel = ^{s_dat_hdr[`KMR_LDAT_CANCEL], s_ack_index};
+  assign unused_cancel = ^{s_dat_hdr[`KMR_LDAT_CANCEL], s_ack_index, s_upgrade_index};
 
 endmodule

@@ -144,6 +144,8 @@ module kmr_slice (
   wire [`KMR_ENTRY_W-1:0] esc_index;
   wire [`KMR_LINE_W-1:0] esc_line;
   wire esc_unique;
+  wire upgrade_valid;
+  wire [`KMR_ENTRY_W-1:0] upgrade_index;
   wire grant_valid;
   wire grant_ready;
   wire [`KMR_ENTRY_W-1:0] grant_index;
@@ -337,6 +339,8 @@ module kmr_slice (
       .m_esc_index(esc_index),
       .m_esc_line(esc_line),
       .m_esc_unique(esc_unique),
+      .m_upgrade_valid(upgrade_valid),
+      .m_upgrade_index(upgrade_index),
       .s_grant_valid(grant_valid),
       .s_grant_ready(grant_ready),
       .s_grant_index(grant_index),
@@ -389,6 +393,8 @@ module kmr_slice (
       .s_esc_index(esc_index),
       .s_esc_line(esc_line),
       .s_esc_unique(esc_unique),
+      .s_upgrade_valid(upgrade_valid),
+      .s_upgrade_index(upgrade_index),
       .m_grant_valid(grant_valid),
       .m_grant_ready(grant_ready),
       .m_grant_index(grant_index),

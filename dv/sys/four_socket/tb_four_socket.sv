@@ -2581,6 +2581,7 @@ module tb_four_socket
   endtask
 
   `include "dv/sys/four_socket/kmr_sys4_ras_tests.svh"
+  `include "dv/sys/four_socket/kmr_sys4_bound_tests.svh"
 
   initial begin
     line_t lines[$];
@@ -2628,6 +2629,8 @@ module tb_four_socket
       "system_reset_mid_traffic": system_reset_mid_traffic(count);
       "ras_logs_traffic": ras_logs_traffic();
       "timeout_order": timeout_order();
+      "home_line_evict_chain": home_line_evict_chain();
+      "escalation_upgrade": escalation_upgrade();
       "case": begin
         if (!$value$plusargs("case=%s", path)) fail("+test=case without +case=<file>");
         u_env.test_case(path);

@@ -66,6 +66,8 @@ module tb_engine;
   logic [5:0] esc_index;
   logic [LINE_W-1:0] esc_line;
   logic esc_unique;
+  logic upgrade_valid;
+  logic [5:0] upgrade_index;
   logic grant_valid;
   logic grant_ready;
   logic [5:0] grant_index;
@@ -169,6 +171,8 @@ module tb_engine;
       .m_esc_index(esc_index),
       .m_esc_line(esc_line),
       .m_esc_unique(esc_unique),
+      .m_upgrade_valid(upgrade_valid),
+      .m_upgrade_index(upgrade_index),
       .s_grant_valid(grant_valid),
       .s_grant_ready(grant_ready),
       .s_grant_index(grant_index),
@@ -964,6 +968,9 @@ module tb_engine;
 
     // remote side handshakes
     if (hsnp_valid && hsnp_ready) hsnp_valid <= 0;
+    // the remote side model sends every escalation as the engine hands it over
+    if (upgrade_valid && int'(upgrade_index) >= `KMR_LTT_REQ_ENTRIES)
+      fail("RdUnique asked for an entry that is not a request");
     if (esc_valid && esc_ready) begin
       int li;
       li = line_of.exists(esc_line) ? line_of[esc_line] : -1;

@@ -105,6 +105,8 @@ module tb_remote;
   logic [5:0] s_esc_index;
   logic [LINE_W-1:0] s_esc_line;
   logic s_esc_unique;
+  logic s_upgrade_valid;
+  logic [5:0] s_upgrade_index;
   logic m_grant_valid;
   logic m_grant_ready;
   logic [5:0] m_grant_index;
@@ -179,6 +181,8 @@ module tb_remote;
       .s_esc_index(s_esc_index),
       .s_esc_line(s_esc_line),
       .s_esc_unique(s_esc_unique),
+      .s_upgrade_valid(s_upgrade_valid),
+      .s_upgrade_index(s_upgrade_index),
       .m_grant_valid(m_grant_valid),
       .m_grant_ready(m_grant_ready),
       .m_grant_index(m_grant_index),
@@ -243,6 +247,7 @@ module tb_remote;
 
   // traffic knobs, in percent per cycle
   int esc_rate;
+  int upgrade_rate;
   int wb_rate;
   int evict_rate;
   int snoop_rate;
@@ -290,6 +295,11 @@ module tb_remote;
   bit ltt_seen[LTTS][2];
   int ltt_read[LTTS];
   longint ltt_since[LTTS];
+  // cycle of the first request for RdUnique after allocation, -1 without one
+  longint ltt_upgraded[LTTS];
+  // cycle in which each home's current request was first offered, and whether it is still offered
+  longint offer_start[DESTS];
+  bit offer_held[DESTS];
   longint ltt_wait_start[LTTS];
   int ack_queue[$];
   longint ack_due[$];
@@ -319,6 +329,8 @@ module tb_remote;
 
   // counters
   longint n_esc;
+  longint n_upgrade;
+  longint n_upgraded_sent;
   longint n_wb;
   longint n_evict;
   longint n_grant_beats;
@@ -394,6 +406,7 @@ module tb_remote;
     ack_due.delete();
     recent_lines.delete();
     for (int dest = 0; dest < DESTS; dest++) expected[dest].delete();
+    offer_held = '{default: 0};
     reads.delete();
     wbs.delete();
     dat_pending.delete();
@@ -409,6 +422,7 @@ module tb_remote;
     errors_expected = 0;
     errors_seen = 0;
     s_esc_valid <= 1'b0;
+    s_upgrade_valid <= 1'b0;
     s_ack_valid <= 1'b0;
     s_wb_valid <= 1'b0;
     s_evict_valid <= 1'b0;
@@ -464,6 +478,12 @@ module tb_remote;
       if (!down(link)) expected[link].push_back('{OP_EVICT, s_evict_line, -1});
       n_evict++;
     end
+    // a message that leaves in the cycle of the request keeps its op
+    if (s_upgrade_valid && ltt_state[s_upgrade_index] == LTT_WAITING
+        && ltt_upgraded[s_upgrade_index] < 0) begin
+      ltt_upgraded[s_upgrade_index] = cycle;
+      n_upgrade++;
+    end
     if (s_esc_valid && s_esc_ready) begin
       int ltt = int'(s_esc_index);
       ltt_state[ltt] = LTT_WAITING;
@@ -472,6 +492,7 @@ module tb_remote;
       ltt_read[ltt] = -1;
       ltt_since[ltt] = cycle;
       ltt_wait_start[ltt] = cycle;
+      ltt_upgraded[ltt] = -1;
       if (!down(ltt_link[ltt])) begin
         expected[ltt_link[ltt]].push_back('{s_esc_unique ? OP_RD_UNIQUE : OP_RD_SHARED, s_esc_line, ltt});
       end
@@ -532,6 +553,8 @@ module tb_remote;
     // decision order, and a message never leaves ahead of an earlier message of its own line,
     // except a WriteBack or Evict ahead of a read, a pair that the engine never hands over.
     for (int link = 0; link < DESTS; link++) begin
+      if (m_ln_req_valid[link] && !offer_held[link]) offer_start[link] = cycle;
+      offer_held[link] = m_ln_req_valid[link] && !m_ln_req_ready[link];
       if (!(m_ln_req_valid[link] && m_ln_req_ready[link])) continue;
       begin
       logic [MSG_W-1:0] msg = m_ln_req_msg[link*MSG_W+:MSG_W];
@@ -555,6 +578,11 @@ module tb_remote;
             fail($sformatf("link %0d: op %0d of line %h ahead of an earlier message of its line", link, op, head.line));
         end
         expected[link].delete(pick);
+        if (head.op == OP_RD_SHARED && head.owner >= 0 && ltt_upgraded[head.owner] >= 0
+            && ltt_upgraded[head.owner] < offer_start[link]) begin
+          head.op = OP_RD_UNIQUE;
+          n_upgraded_sent++;
+        end
         if (head.op != op || head.line != msg[`KMR_LMSG_LINE]) begin
           fail($sformatf("link %0d: op %0d line %h where op %0d line %h was decided first", link, op,
                          msg[`KMR_LMSG_LINE], head.op, head.line));
@@ -601,6 +629,8 @@ module tb_remote;
           int id = head.owner;
           if (src_tag >> 6 != SLICE || (src_tag & 63) >= WBS) fail($sformatf("WriteBack SRC_TAG %h", src_tag));
           wbs[id].wb = src_tag & 63;
+          // a home never gives a tag that an unfinished WriteBack still holds
+          while (wb_of_tag.exists(ht_next & 255)) ht_next++;
           wbs[id].ht = ht_next & 255;
           ht_next++;
           wbs[id].state = WB_AT_HOME;
@@ -733,6 +763,12 @@ module tb_remote;
     // escalation
     if (!s_esc_valid || s_esc_ready) begin
       s_esc_valid <= 1'b0;
+      s_upgrade_valid <= 1'b0;
+      if (generating() && $urandom_range(99) < upgrade_rate) begin
+        int ltt = $urandom_range(LTTS - 1);
+        s_upgrade_valid <= 1'b1;
+        s_upgrade_index <= 6'(ltt);
+      end
       if (generating() && $urandom_range(99) < esc_rate) begin
         int ltt = $urandom_range(LTTS - 1);
         logic [LINE_W-1:0] line = random_line();
@@ -1149,6 +1185,8 @@ module tb_remote;
                  cycle, n_esc, n_wb, n_evict, n_grant_beats, n_error_beats, n_compack, n_wbdata, n_cancelled, n_snoops);
         $display("search checks %0d hits %0d resets %0d first-cycle %0d protocol errors %0d same-line orders %0d",
                  n_wbq_checks, n_wbq_hits, n_resets, n_first_cycle, errors_seen, n_same_line);
+        $display("RdUnique requests %0d, reads sent as RdUnique after one %0d", n_upgrade,
+                 n_upgraded_sent);
         if (down_at != 0) begin
           $display("reads waiting at the loss %0d writebacks waiting %0d longest wait for an error fill %0d",
                    n_lost_waiting, n_lost_wbs, max_fail_wait);
@@ -1190,6 +1228,7 @@ module tb_remote;
     if (!$value$plusargs("cycles=%d", cycles_limit)) cycles_limit = 20000;
     void'($urandom(seed));
     esc_rate = 30;
+    upgrade_rate = 10;
     wb_rate = 10;
     evict_rate = 10;
     snoop_rate = 20;
