@@ -2666,6 +2666,7 @@ module tb_four_socket
 
   `include "dv/sys/four_socket/kmr_sys4_ras_tests.svh"
   `include "dv/sys/four_socket/kmr_sys4_recovery_tests.svh"
+  `include "dv/sys/four_socket/kmr_sys4_bound_tests.svh"
 
   initial begin
     line_t lines[$];
@@ -2717,6 +2718,8 @@ module tb_four_socket
           "dir_count_two_holders", "dir_count_home_clusters", "dir_ue_log_line", "poison_log_line",
           "dir_errors_logged_once", "wb_full_home_snoops":
       recovery_test(u_env.test_name);
+      "home_line_evict_chain": home_line_evict_chain();
+      "escalation_upgrade": escalation_upgrade();
       "case": begin
         if (!$value$plusargs("case=%s", path)) fail("+test=case without +case=<file>");
         u_env.test_case(path);
