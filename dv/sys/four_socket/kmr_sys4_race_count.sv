@@ -396,7 +396,6 @@ module kmr_sys4_race_count
     int tag = int'(msg[`KMR_LMSG_TAG]);
     int source = int'(msg[`KMR_LMSG_SRC_TAG]);
     longint evict_key = line_key(t, line);
-    int key;
     case (op)
       LOP_RD_SHARED, LOP_RD_UNIQUE: begin
         link_read_t read = '{line: line, home: t, unique_read: op == LOP_RD_UNIQUE};
@@ -447,14 +446,19 @@ module kmr_sys4_race_count
         home_arrives(t, line, snoop.invalidating);
       end
       LOP_SNP_RESP: begin
-        key = (t * TAGS + tag) * 4 + f;
-        if (link_snoops.exists(key)) begin
-          home_leaves(f, link_snoops[key].line, link_snoops[key].invalidating);
-          link_snoops.delete(key);
-        end
+        snoop_answered(f, t, tag);
       end
       default: ;
     endcase
+  endfunction
+
+  // a SnpResp or SnpRespData from socket f to the home t closes the home's snoop of that socket
+  function automatic void snoop_answered(int f, int t, int tag);
+    int key = (t * TAGS + tag) * 4 + f;
+    if (link_snoops.exists(key)) begin
+      home_leaves(f, link_snoops[key].line, link_snoops[key].invalidating);
+      link_snoops.delete(key);
+    end
   endfunction
 
   function automatic void on_link_data(int f, int t, ldat_hdr_t header);
@@ -473,11 +477,7 @@ module kmr_sys4_race_count
         end
       end
       LOP_SNP_RESP_DATA: begin
-        key = (t * TAGS + tag) * 4 + f;
-        if (link_snoops.exists(key)) begin
-          home_leaves(f, link_snoops[key].line, link_snoops[key].invalidating);
-          link_snoops.delete(key);
-        end
+        snoop_answered(f, t, tag);
       end
       LOP_WB_DATA: begin
         key = f * TAGS + source;

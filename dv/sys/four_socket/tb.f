@@ -1,9 +1,5 @@
 --timescale 1ns/1ps
 +define+KMR_SMALL
 -f rtl/kmr_top.f
--f dv/sys/common/checkers.f
--f dv/sys/common/tb_common.f
-dv/sys/four_socket/kmr_sys4_link_ledger.sv
-dv/sys/four_socket/kmr_sys4_race_count.sv
-dv/sys/four_socket/tb_four_socket.sv
+-f dv/sys/four_socket/tb_four_socket.f
 --top-module tb_four_socket
