@@ -171,6 +171,8 @@ module kmr_ras #(
   reg wdata_hold_zero_reg;
   reg [NEED_W-1:0] wdata_link_need_reg;
   reg wdata_inject_bad_reg;
+  reg access_next_reg;
+  reg pwrite_reg;
 
   // configuration
   reg [TIMEOUT_W-1:0] to_core_reg;
@@ -295,6 +297,7 @@ module kmr_ras #(
 
   // setup registers, the refusal sums are formed here so the access phase only compares
   always @(posedge clk) begin
+    pwrite_reg <= s_apb_pwrite;
     select_reg <= select;
     log_select_reg <= log_select;
     log_word_reg <= s_apb_paddr[3:2];
@@ -348,9 +351,16 @@ module kmr_ras #(
   assign log_clear_overflow = log_select_reg & {CLASSES{write_ok & wdata_reg[1]}};
   assign perf_clear = write_select[SEL_PERF_CTRL] & wdata_reg[1];
 
+  // An access phase follows every setup phase and a waiting access. The response is gated by this
+  // flag instead of PENABLE, so that no path runs from an input of the port to its outputs.
+  always @(posedge clk) begin
+    access_next_reg <= s_apb_psel & ~(s_apb_penable & s_apb_pready);
+  end
+
   assign s_apb_pready = ~rst;
-  assign s_apb_pslverr = access & (~mapped | (s_apb_pwrite & (~strobe_full_reg | refused)));
-  assign s_apb_prdata = access ? read_data : {DATA_W{1'b0}};
+  assign s_apb_pslverr = access_next_reg & ~rst
+      & (~mapped | (pwrite_reg & (~strobe_full_reg | refused)));
+  assign s_apb_prdata = access_next_reg & ~rst ? read_data : {DATA_W{1'b0}};
 
   // registered inputs
   always @(posedge clk) begin
