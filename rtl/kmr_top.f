@@ -19,6 +19,7 @@ rtl/link/kmr_link_datq.v
 rtl/link/kmr_link_rxbuf.v
 rtl/link/kmr_link_ctrl.v
 rtl/link/kmr_link.v
+rtl/top/kmr_link_switch_skid.v
 rtl/top/kmr_link_switch_merge.v
 rtl/top/kmr_link_switch_queue.v
 rtl/top/kmr_link_switch_vc.v

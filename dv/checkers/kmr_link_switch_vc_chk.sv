@@ -112,8 +112,6 @@ module kmr_link_switch_vc_chk #(
 
   a_quiet_in_reset :
   assert property (@(posedge clk) rst |-> s_tx_ready == 0 && s_link_ready == 0);
-  a_tx_taken_valid :
-  assert property (@(posedge clk) disable iff (rst) (s_tx_ready & ~s_tx_valid) == '0);
   a_tx_once_in_order :
   assert property (@(posedge clk) disable iff (rst) !tx_error);
   a_rx_once_in_order :

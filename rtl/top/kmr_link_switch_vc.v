@@ -51,8 +51,34 @@ module kmr_link_switch_vc #(
 
   genvar link;
   genvar slice;
+  genvar tx_stream;
 
   wire [LINKS*SLICES-1:0] tx_taken;
+
+  // transmit skid per stream, which keeps the merge arbitration off the path to s_tx_ready
+  localparam TX_W = LINK_W + WIDTH;
+
+  wire [SLICES*STREAMS-1:0] tx_valid;
+  reg [SLICES*STREAMS-1:0] tx_ready;
+  wire [SLICES*STREAMS*LINK_W-1:0] tx_link;
+  wire [SLICES*STREAMS*WIDTH-1:0] tx_data;
+
+  generate
+    for (tx_stream = 0; tx_stream < SLICES * STREAMS; tx_stream = tx_stream + 1) begin : g_tx_skid
+      kmr_link_switch_skid #(
+          .WIDTH(TX_W)
+      ) u_skid (
+          .clk(clk),
+          .rst(rst),
+          .s_valid(s_tx_valid[tx_stream]),
+          .s_ready(s_tx_ready[tx_stream]),
+          .s_data({s_tx_link[tx_stream*LINK_W+:LINK_W], s_tx_data[tx_stream*WIDTH+:WIDTH]}),
+          .m_valid(tx_valid[tx_stream]),
+          .m_ready(tx_ready[tx_stream]),
+          .m_data({tx_link[tx_stream*LINK_W+:LINK_W], tx_data[tx_stream*WIDTH+:WIDTH]})
+      );
+    end
+  endgenerate
 
   // transmit, one merge of the four slices per link
   generate
@@ -72,10 +98,10 @@ module kmr_link_switch_vc #(
 
         for (source = 0; source < SLICES; source = source + 1) begin
           index = source * STREAMS + STREAM;
-          request[source] = s_tx_valid[index] & (s_tx_link[index*LINK_W+:LINK_W] == THIS_LINK);
-          first[source] = ~s_tx_data[index*WIDTH+BEAT_BIT] & ~s_tx_data[index*WIDTH+CANCEL_BIT];
-          last[source] = s_tx_data[index*WIDTH+BEAT_BIT];
-          data[source*WIDTH+:WIDTH] = s_tx_data[index*WIDTH+:WIDTH];
+          request[source] = tx_valid[index] & (tx_link[index*LINK_W+:LINK_W] == THIS_LINK);
+          first[source] = ~tx_data[index*WIDTH+BEAT_BIT] & ~tx_data[index*WIDTH+CANCEL_BIT];
+          last[source] = tx_data[index*WIDTH+BEAT_BIT];
+          data[source*WIDTH+:WIDTH] = tx_data[index*WIDTH+:WIDTH];
         end
       end
 
@@ -102,8 +128,6 @@ module kmr_link_switch_vc #(
   endgenerate
 
   // each stream asks one link at a time, so at most one merge grants it
-  reg [SLICES*STREAMS-1:0] tx_ready;
-
   always @* begin : b_tx_ready
     integer source;
     integer stream;
@@ -121,8 +145,6 @@ module kmr_link_switch_vc #(
       end
     end
   end
-
-  assign s_tx_ready = tx_ready;
 
   // receive, a registered stage per link that routes
   wire [LINKS-1:0] in_valid;

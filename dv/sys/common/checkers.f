@@ -20,6 +20,7 @@ dv/checkers/kmr_link_rx_chk.sv
 dv/checkers/kmr_link_rxbuf_chk.sv
 dv/checkers/kmr_link_rxq_chk.sv
 dv/checkers/kmr_link_switch_buffer_chk.sv
+dv/checkers/kmr_link_switch_skid_chk.sv
 dv/checkers/kmr_link_switch_chk.sv
 dv/checkers/kmr_link_switch_merge_chk.sv
 dv/checkers/kmr_link_switch_queue_chk.sv
