@@ -4,7 +4,7 @@ rtl/common/kmr_rr_arb.v
 rtl/common/kmr_fifo.v
 rtl/common/kmr_ram_1r1w.v
 rtl/top/kmr_link_switch_buffer.v
-rtl/top/kmr_link_switch_skid.v
+rtl/common/kmr_skid.v
 rtl/top/kmr_link_switch_merge.v
 rtl/top/kmr_link_switch_queue.v
 rtl/top/kmr_link_switch_vc.v

@@ -4,6 +4,7 @@ rtl/common/kmr_credit_tx.v
 rtl/common/kmr_credit_rx.v
 rtl/common/kmr_crc32.v
 rtl/common/kmr_crc32_pipe.v
+rtl/common/kmr_skid.v
 rtl/port/kmr_port_req.v
 rtl/port/kmr_port_rspu.v
 rtl/port/kmr_port_datu.v
@@ -19,7 +20,6 @@ rtl/link/kmr_link_datq.v
 rtl/link/kmr_link_rxbuf.v
 rtl/link/kmr_link_ctrl.v
 rtl/link/kmr_link.v
-rtl/top/kmr_link_switch_skid.v
 rtl/top/kmr_link_switch_merge.v
 rtl/top/kmr_link_switch_queue.v
 rtl/top/kmr_link_switch_vc.v

@@ -65,7 +65,7 @@ module kmr_link_switch_vc #(
 
   generate
     for (tx_stream = 0; tx_stream < SLICES * STREAMS; tx_stream = tx_stream + 1) begin : g_tx_skid
-      kmr_link_switch_skid #(
+      kmr_skid #(
           .WIDTH(TX_W)
       ) u_skid (
           .clk(clk),

@@ -20,7 +20,6 @@ dv/checkers/kmr_link_rx_chk.sv
 dv/checkers/kmr_link_rxbuf_chk.sv
 dv/checkers/kmr_link_rxq_chk.sv
 dv/checkers/kmr_link_switch_buffer_chk.sv
-dv/checkers/kmr_link_switch_skid_chk.sv
 dv/checkers/kmr_link_switch_chk.sv
 dv/checkers/kmr_link_switch_merge_chk.sv
 dv/checkers/kmr_link_switch_queue_chk.sv
@@ -32,6 +31,7 @@ dv/checkers/kmr_ltt_chk.sv
 dv/checkers/kmr_mem_chk.sv
 dv/checkers/kmr_mem_events_chk.sv
 dv/checkers/kmr_mem_port_chk.sv
+dv/checkers/kmr_skid_chk.sv
 dv/checkers/kmr_port_chk.sv
 dv/checkers/kmr_port_up_chk.sv
 dv/checkers/kmr_port_datu_chk.sv

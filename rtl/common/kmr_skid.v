@@ -1,4 +1,4 @@
-module kmr_link_switch_skid #(
+module kmr_skid #(
     parameter WIDTH = 64
 ) (
     input clk,
@@ -13,9 +13,9 @@ module kmr_link_switch_skid #(
     output [WIDTH-1:0] m_data
 );
 
-  // A transfer passes straight through while the hold register is empty and is parked there when
-  // the merge does not take it. The ready is the empty hold register alone, so it does not depend
-  // on this cycle's arbitration and a stream still moves one transfer per cycle.
+  // A transfer passes straight through while the hold register is empty and is parked there when it
+  // is not taken. Ready is the empty hold register alone, so it does not depend on the arbitration of
+  // the cycle, and a stream still moves one transfer per cycle.
   reg hold_valid_reg;
   reg [WIDTH-1:0] hold_reg;
 

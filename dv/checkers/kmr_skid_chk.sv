@@ -1,4 +1,4 @@
-module kmr_link_switch_skid_chk #(
+module kmr_skid_chk #(
     parameter int WIDTH = 64
 ) (
     input logic clk,
@@ -31,9 +31,9 @@ module kmr_link_switch_skid_chk #(
 
 endmodule
 
-bind kmr_link_switch_skid kmr_link_switch_skid_chk #(
+bind kmr_skid kmr_skid_chk #(
     .WIDTH(WIDTH)
-) u_kmr_link_switch_skid_chk (
+) u_kmr_skid_chk (
     .clk(clk),
     .rst(rst),
     .s_valid(s_valid),
