@@ -31,6 +31,7 @@ dv/checkers/kmr_ltt_chk.sv
 dv/checkers/kmr_mem_chk.sv
 dv/checkers/kmr_mem_events_chk.sv
 dv/checkers/kmr_mem_port_chk.sv
+dv/checkers/kmr_skid_chk.sv
 dv/checkers/kmr_port_chk.sv
 dv/checkers/kmr_port_up_chk.sv
 dv/checkers/kmr_port_datu_chk.sv
