@@ -14,8 +14,8 @@ configuration (`dv/sys/four_socket_full`) and at a reduced configuration (`dv/sy
 `KMR_SMALL`), and both run in `make test`. The idle intra-cluster forward and the directed cases and
 races listed as passing below pass there. A core gives up a line when it sends Evict and answers a
 later snoop of it as a miss, and the engine serves a read whose forward or snoop data meets such a
-core from the holders left or the home; every reduced-size slice test passes with it, and the shipped-size slice tests pass except random_hot and random_peer_hot, which ran past the 600 s wall-clock limit in a -O0 build on a loaded machine and are listed. The features
-and checks still missing are listed under Known issues.
+core from the holders left or the home. The features and checks still missing, and every test that
+fails, are listed under Known issues.
 
 ```
              cluster 0..3 (REQ, SNP, RSP, DAT, credited)
@@ -66,7 +66,7 @@ and checks still missing are listed under Known issues.
 | cluster port (x4) | `kmr_port` | six credited channels, 64-entry request table, routing to slices without head-of-line blocking, per-channel arbitration of the slices, snoops held behind older RSP down messages to the same core, protocol error detection |
 | lookup path (x4) | `kmr_sf_lookup` | hazard CAM, one lookup per cycle over the four clusters' snoop filter sets, SECDED correction, tag compare, victim choice that refuses lines with active operations, update path with a 12-write queue per cluster that holds lookups of sets with pending writes, broadcast way with a count of lost lines, scrubber, the link-down walk that offers the ways of a lost home's lines, error injection through INJECT |
 | snoop filter and directory storage | `kmr_set_array` | banked set-associative array with per-entry SECDED, staged whole-set writes, initialization sweep |
-| engine (x4) | `kmr_engine` | transaction table of 64 request, 16 snoop and 16 eviction entries, the decision for ReadShared, ReadUnique, WriteBack and Evict (intra-cluster forward, cross-cluster read, invalidations before any forward or E/M grant, dataless grant, escalation), snoop filter evictions with back-invalidation, clean-victim Evict and dirty-victim writeback, broadcast snooping of sets with a broadcast or uncorrectable way, parking oldest first per set that gives up the hazard CAM entry, home snoops with chaining and answers, the core timeout TO_CORE and contained cores, invalidation of a lost home's lines after link down, port egress, 96 line buffers |
+| engine (x4) | `kmr_engine` | transaction table of 64 request, 16 snoop and 16 eviction entries, the decision for ReadShared, ReadUnique, WriteBack and Evict (intra-cluster forward, cross-cluster read, invalidations before any forward or E/M grant, dataless grant, escalation), snoop filter evictions with back-invalidation, clean-victim Evict (none while another cluster may hold the line uncovered) and dirty-victim writeback, broadcast snooping of sets with a broadcast or uncorrectable way, parking oldest first per set that gives up the hazard CAM entry, home snoops with chaining and answers, the core timeout TO_CORE and contained cores, whose made-up answers carry data only when the snoop round began with them as the line's last holder, invalidation of a lost home's lines after link down and error fills for every new request to a lost home, a read's line kept for the request chained behind it when the hand-off target has evicted, port egress, 96 line buffers |
 | home tracker (x4) | `kmr_home` | 64 entries with 4 kept for directory back-invalidations, home CAM with one chain per line, directory lookup and update, snoops to remote sockets and own clusters, memory reads and writes, line blocked until CompAck and write responses, opening after reset, TO_SNOOP timeout, error completions for a lost socket that leave the directory entry as read, and the directory clean-up walk after HOLD with at most 12 cycles per set besides clean-ups, 64 line buffers |
 | directory (x4) | `kmr_dir` | per-way directory slice with lookup, victim choice, correction, broadcast-way recovery and walk |
 | remote side (x4) | `kmr_remote` | 48 remote tracker entries, 32-line writeback buffer answering home snoops, posted Evicts, one request queue per home, TO_REQ timeout, lost-line reports for a lost home |
