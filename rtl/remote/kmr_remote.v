@@ -92,10 +92,10 @@ module kmr_remote (
 
   // link toward the home of a line, the loopback for this socket's own lines
   function [LINK_W-1:0] home_link;
-    input [`KMR_SOCKET_W-1:0] home;
+    input [`KMR_SOCKET_W-1:0] line_home;
     input [`KMR_SOCKET_W-1:0] socket;
     begin
-      home_link = home == socket ? `KMR_LINK_LOCAL : home - socket - 1'b1;
+      home_link = line_home == socket ? `KMR_LINK_LOCAL : line_home - socket - 1'b1;
     end
   endfunction
 
