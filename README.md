@@ -63,7 +63,7 @@ fails, are listed under Known issues.
 | --- | --- | --- |
 | configuration | `rtl/include/kmr_defs.vh` | every size of the bridge in one place, with widths, entry fields and set hashes derived from the counts; the shipped configuration by default and a reduced one for testbenches under the define `KMR_SMALL` (sizes in Kenmare-SCB Architecture, section Configurations) |
 | common library | `kmr_fifo`, `kmr_credit_tx`, `kmr_credit_rx`, `kmr_rr_arb`, `kmr_secded_enc`, `kmr_secded_dec`, `kmr_crc32`, `kmr_crc32_pipe`, `kmr_ram_sp`, `kmr_ram_1r1w` | FIFOs, credit counters, round-robin arbiter, SECDED, zlib-compatible CRC-32, RAM wrappers that map arrays over 4,096 bits to ASAP7 macros |
-| cluster port (x4) | `kmr_port` | six credited channels, 64-entry request table, routing to slices without head-of-line blocking, per-channel arbitration of the slices, snoops held behind older RSP down messages to the same core, protocol error detection |
+| cluster port (x4) | `kmr_port` | six credited channels, 64-entry request table, routing to slices without head-of-line blocking, a skid per slice on the SNP, RSP down and DAT down inputs, per-channel arbitration of the slices, snoops held behind older RSP down messages to the same core, protocol error detection that counts every error |
 | lookup path (x4) | `kmr_sf_lookup` | hazard CAM, one lookup per cycle over the four clusters' snoop filter sets, SECDED correction, tag compare, victim choice that refuses lines with active operations, update path with a 12-write queue per cluster that holds lookups of sets with pending writes, broadcast way with a count of lost lines, scrubber, the link-down walk that offers the ways of a lost home's lines, error injection through INJECT |
 | snoop filter and directory storage | `kmr_set_array` | banked set-associative array with per-entry SECDED, staged whole-set writes, initialization sweep |
 | engine (x4) | `kmr_engine` | transaction table of 64 request, 16 snoop and 16 eviction entries, the decision for ReadShared, ReadUnique, WriteBack and Evict (intra-cluster forward, cross-cluster read, invalidations before any forward or E/M grant, dataless grant, escalation), snoop filter evictions with back-invalidation, clean-victim Evict (none while another cluster may hold the line uncovered) and dirty-victim writeback, broadcast snooping of sets with a broadcast or uncorrectable way, parking oldest first per set that gives up the hazard CAM entry, home snoops with chaining and answers, the core timeout TO_CORE and contained cores, whose made-up answers carry data only when the snoop round began with them as the line's last holder, invalidation of a lost home's lines after link down and error fills for every new request to a lost home, a read's line kept for the request chained behind it when the hand-off target has evicted, port egress, 96 line buffers |
@@ -72,11 +72,11 @@ fails, are listed under Known issues.
 | remote side (x4) | `kmr_remote` | 48 remote tracker entries, 32-line writeback buffer answering home snoops, posted Evicts, one request queue per home, TO_REQ timeout, lost-line reports for a lost home |
 | slice (x4) | `kmr_slice` | engine, remote side and home tracker, with the routing of their link streams and the loopback that serves this socket's own lines |
 | data buffer | `kmr_dbuf` | line buffers with per-beat poison, two writes and two reads per cycle, size set per instance |
-| link layer (x3) | `kmr_link` | four credited virtual channels, five-slot control flits and data flits with two slots, CRC-32, 8-bit sequence numbers, 256-flit go-back-N replay buffer, NAK and replay timeout, cumulative acknowledgement and credits in every flit, initialization handshake, retrain after eight replays without progress, link down and containment |
-| link switch | `kmr_link_switch` | per-link and per-VC arbitration of the four slices, a request queue per link and slice |
+| link layer (x3) | `kmr_link` | four credited virtual channels, five-slot control flits and data flits with two slots, CRC-32, 8-bit sequence numbers, 256-flit go-back-N replay buffer, NAK and replay timeout (a NAK withdrawn when its episode ends before it leaves, a NAK outside the replay window ignored), cumulative acknowledgement and credits in every flit, initialization handshake, retrain after eight replays without progress, link down and containment |
+| link switch | `kmr_link_switch` | a skid per slice stream, per-link and per-VC arbitration of the four slices, a request queue per link and slice |
 | memory adapter | `kmr_mem` | two AXI4 256-bit master ports, two-beat bursts, poison on RUSER and WUSER, error events |
-| RAS unit | `kmr_ras` | APB4 register port, per-class error logs, interrupt, timeout configuration with the nesting check, CONTAIN_CORE mask, INJECT per slice; `sw/kmr_regs.h` is checked by the test `ras/header` |
-| top level | `kmr_top` | the units above, the error event merge that counts every event of a class (TIMEOUT and POISON from the slices, ports and links included), link containment after the initialization limit or a slice's timeout, core containment from the slices' TO_CORE, ports idle in reset |
+| RAS unit | `kmr_ras` | APB4 register port with its response gated by a registered access flag, per-class error logs, interrupt, timeout configuration with the nesting check, CONTAIN_CORE mask, INJECT per slice; `sw/kmr_regs.h` is checked by the test `ras/header` |
+| top level | `kmr_top` | the units above, the error event merge that counts every event of a class (TIMEOUT and POISON from the slices, ports and links included, POISON from a cluster or a link with the line of the receiving transaction, DIR_CE and DIR_UE each with its own line), link containment after the initialization limit or a slice's timeout, core containment from the slices' TO_CORE, ports idle in reset |
 
 ## Measured results
 
@@ -134,11 +134,12 @@ packages. It runs these targets and ends with a line `N passed, M failed`.
 | `make lint` | Verilator `-Wall` and slang on every `rtl/kmr_*.f` build |
 | `make elab` | Yosys reads every build and fails on a latch, combinational loop, undriven or multiply driven net |
 | `make test` | every unit test in `dv/unit/*/tests` and the four-socket system tests in `dv/sys/four_socket` (reduced configuration) and `dv/sys/four_socket_full` (shipped configuration), on fixed seeds, from random initial state, with assertions on; `make test UNITS="link port"` runs a subset |
+| `make formal` | the SymbiYosys proofs in `formal/` and the equivalence proofs of the waived mutants |
 | `make mutants` | the rows of `dv/mutants/mutants.tsv` for the units in `dv/mutants/enabled` |
 
 Outside CI: `make test UNITS=two_socket` runs the two-socket system testbench, `dv/testbugs/run t001`
 and `dv/testbugs/run t002` run the deliberate test bugs of `dv/testbugs`, `make model` runs
-the Murphi models in `model/` with rumur, `make formal` runs the SymbiYosys proofs, and `make synth`
+the Murphi models in `model/` with rumur, and `make synth`
 and `make pnr` run the OpenROAD flow (see `syn/`).
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, rumur and the OpenROAD
@@ -171,7 +172,7 @@ weakness found while the units were built.
 | the inclusion check fires only in the two-socket test bug run | test bug t002 (`dv/testbugs`, one presence-bit update dropped, applied to a copy) fails two_socket/case_pair_second_core_shared on the inclusion check at cycle 4,343, with nothing before it; its compile was finished by hand after `dv/testbugs/run` reached the 3,600 s compile limit on a loaded machine. Test bug t001 on four_socket_full/race_forward_m_vs_home is caught by the reference model first |
 | poison from a cluster or a link is logged with line address 0 | Kenmare-SCB Interface (section Registers) asks for the line of the transaction that receives the beat, which the engine, remote tracker and home know from the line buffer's owner, but none of them yet reports it with the beat, so the event merge still has no line for these sources |
 | the slice mutant rows run at the reduced size only | m031 to m033 name the reduced slice test random (`slice_small`), which kills all three: m031 fails at cycle 0 on a lost-line report, m032 on `a_home_dat` of `kmr_slice_chk` and m033 on `kmr_slice_out_chk`. The shipped-size slice build was not used for them, because each row rebuilds a whole slice |
-| mutants m024 and m034 are waived as equivalent, and row m027 has left the table | m024 is proved by a SymbiYosys induction at depth 3 on a copy of `kmr_remote_wb` to which `dv/bin/mutant apply` has applied the row, against a model of the unmutated register, assuming the engine's stream rule (formal/mutants/m024.sby), which the engine checker asserts in simulation; m034 is proved by Yosys equivalence of every register and output (formal/mutants/m034.ys). Both proofs stop with an error when their row no longer matches its line. `make formal` runs them and is not part of `make ci`. The line of m027 in `kmr_remote_tracker.v` is gone, because its width is now derived from the entry count (INDEX_W), so the row, its waiver and its proof were removed; the same fault on the new line was proved equivalent by hand (7,608 of 7,608 equivalence cells) |
+| mutants m024 and m034 are waived as equivalent, and row m027 has left the table | m024 is proved by a SymbiYosys induction at depth 3 on a copy of `kmr_remote_wb` to which `dv/bin/mutant apply` has applied the row, against a model of the unmutated register, assuming the engine's stream rule (formal/mutants/m024.sby), which the engine checker asserts in simulation; m034 is proved by Yosys equivalence of every register and output (formal/mutants/m034.ys). Both proofs stop with an error when their row no longer matches its line. `make formal` runs them in `make ci`. The line of m027 in `kmr_remote_tracker.v` is gone, because its width is now derived from the entry count (INDEX_W), so the row, its waiver and its proof were removed; the same fault on the new line was proved equivalent by hand (7,608 of 7,608 equivalence cells) |
 | `kmr_sf_lookup` misses 533 MHz by 4.5 ps at the slow corner | with the CAM compares split into `kmr_hazard_cam_match` and hierarchical synthesis, the flow's synthesis steps (run outside `make synth`, which was not rerun) gave 423,124 cells, 128 macros and -4.5 ps setup slack; every failing endpoint lies on one path from `c_set_reg` through the update queue's pending check and the issue hold to the bank select and SRAM address |
 | `kmr_engine`, `kmr_slice` and `kmr_top` have not been through `make synth` | the resource-sharing stall of `kmr_engine` came from shift decodes in every transaction table entry, now written as compares (share on the flattened engine then took 39 s), but no whole run was made |
 | several files are longer than the 600-line split guideline | `kmr_ltt.v` (1,458 lines), `kmr_ltt_entry.v` (1,237), `kmr_engine.v` (798), `kmr_slice.v` (787), `kmr_home.v` (668, of which the logic is the timeout tick and the error register), `kmr_home_entry.v` (641, about 190 of them ports) and `kmr_sf_lookup.v` (631, whose issue stage stays because its testbench reads it by name). A split of `kmr_ltt.v` and `kmr_ltt_entry.v` into allocation, end, port, stream, lookup, snoop, send and timeout parts (`kmr_ltt_entry` proved equivalent by Yosys) was made on the previous engine and not landed, because this landing's two engine changes touch the same lines |
