@@ -93,20 +93,24 @@ Every figure comes from the make target named beside it, at the seed in the test
 | request on the slice's port to forwarded snoop, idle intra-cluster forward | 14 cycles from the cluster port, of which the port takes about 3 | 8 cycles at the slice | `make test UNITS=engine` (test latency) |
 | request accepted at the cluster port to forwarded snoop issued, idle intra-cluster forward through `kmr_top` | at most 14 cycles | 12 cycles | `make test UNITS=two_socket` (test intra_cluster_forward) |
 | request accepted at the cluster port to forwarded snoop issued, idle intra-cluster forward on each of four sockets, reduced configuration | at most 14 cycles | 11, 12, 11 and 12 cycles | `make test UNITS=four_socket` (test intra_cluster_forward) |
-| snoop filter lookups per cycle at each cluster port of `kmr_top`, shipped configuration, conflict-free forwarded reads and Evicts on every port | at least 0.9 | 0.535 to 0.569 on the 16 ports (worst 0.535, socket 0 port 0), missed, see Known issues | `make test UNITS=four_socket_full` (test lookup_rate) |
+| snoop filter lookups per cycle at each cluster port of `kmr_top`, shipped configuration, conflict-free forwarded reads and Evicts on every port | at least 0.9 | 0.534 to 0.569 on the 16 ports (worst socket 2 port 2), missed, see Known issues | `make test UNITS=four_socket_full` (test lookup_rate) |
 | idle cross-cluster read and idle remote miss on every socket, reduced configuration, memory reads of 20 cycles and an 8-cycle PHY | for reference | snoop 11 cycles after the request and first fill beat after 22 to 23 (cross-cluster); first fill beat after 127 cycles on all 12 socket-to-home pairs (remote miss) | `make test UNITS=four_socket` (test idle_latency) |
 | remote line rate with every remote tracker in use, reduced configuration (48 trackers per socket) | 1.3 lines per cycle for 192 trackers | 0.339 lines per cycle (1,355 fills in 4,000 cycles); the shipped size was not measured | `make test UNITS=four_socket` (test remote_line_rate) |
 | requests looked up per cycle at SCRUB 1 with a request offered every cycle, one slice | scrub reads take at most one slot in 16 | 0.890, against 0.944 with scrubbing off; one directory pass in 8,241 cycles | `make test UNITS="engine_lookup home"` (tests scrub_starve) |
 | link switch transfers per cycle | 1 | 1.000 | `make test UNITS=link_switch` (test rate) |
 | link-down walk of one slice's snoop filters, quiet, under traffic, with a second link lost during the pass, with every way of 120 sets and of one to three clusters of 40 more lost under traffic, and the same quiet with a broadcast way kept in one cluster of each such set | within 4,096 + 2M + 32K cycles (13,256, 13,284, 14,728, 31,114 and 29,988 for the ways and copies held) | 3,832, 5,831, 8,640, 26,069 and 20,161 cycles | `make test UNITS=engine_lookup` (tests walk, walk_traffic, walk_two, walk_full, walk_bcast) |
-| worst setup slack after synthesis at 1,876 ps, slow corner | 0 or more | kmr_link +1,031.9 ps, kmr_mem +1,138 ps, kmr_port +763 ps, kmr_ras +708 ps, kmr_set_array +702 ps, kmr_dbuf +547.5 ps, kmr_link_switch +698.9 ps, kmr_sf_update +265.8 ps, kmr_home +202.3 ps, kmr_remote +328.0 ps | `make synth UNIT=<unit>` |
-| cells after synthesis | the update path of one slice at most 40,000 | kmr_sf_update 38,298, kmr_dbuf 91,422 (80 macros), kmr_link_switch 57,801 (3 macros), kmr_home 224,706 (112 macros), kmr_remote 100,910 (4 macros), kmr_link 56,584 (24 macros) | `make synth UNIT=<unit>` |
+| worst setup slack after synthesis at 1,876 ps, slow corner, with half the cycle on each side of a unit boundary and 75 ps of setup uncertainty | 0 or more | kmr_mem +513.4 ps, kmr_link +394.1 ps, kmr_link_switch +365.4 ps, kmr_ras +135.0 ps, kmr_port +102.9 ps, kmr_set_array +41.3 ps; missed by kmr_dbuf -90.3 ps, kmr_dir -337.3 ps, kmr_home -671.7 ps, kmr_remote -727.0 ps and kmr_sf_update -973.7 ps (see Known issues). kmr_link_switch, kmr_ras, kmr_port and kmr_dir were run on this landing's RTL, the others on the RTL before this landing's changes to them | `make synth UNIT=<unit>` |
+| cells after synthesis, same runs | the update path of one slice at most 40,000 | kmr_sf_update 44,922 (missed; 38,298 under the earlier port budgets of 0.2 of the cycle), kmr_dbuf 91,422 (80 macros), kmr_link_switch 59,425 (3 macros), kmr_home 254,091 (112 macros), kmr_remote 99,731 (4 macros), kmr_link 56,396 (24 macros), kmr_set_array 69,941 (32 macros), kmr_mem 18,674 (4 macros), kmr_ras 11,195, kmr_port 72,446 (before its skids) | `make synth UNIT=<unit>` |
 
 Hold slack after synthesis is with ideal clocks and no wires, so it is not reported here.
 
 Not yet measured: the link-error throughput on four bridges and the remote line rate at the shipped
 size. The 4,000-cycle completion bound is checked in every four-socket test and missed in three of
-them (see Known issues).
+them (see Known issues). In the four-socket test home_line_evict_chain (16 readers of a line homed at
+the socket, whose holders evict at once, with every other socket keeping a request for it) the
+slowest request took 1,831 cycles, and in wb_full_home_snoops (a slice's writeback buffer full of
+another home's lines while that home snoops lines being written back) 689 cycles, both measured with
+`make test UNITS=four_socket`.
 
 The reduced four-socket build was measured outside `make test` with the commands of `dv/bin/run`
 (one conversion job, one compile job) under `/usr/bin/time -v`, on the 8-core development machine at a
@@ -155,9 +159,9 @@ weakness found while the units were built.
 | a four-socket system build takes about 20 minutes | conversion takes 2 to 6 minutes and the C++ compile 13 to 24 minutes on a loaded machine, and at about 140 (reduced) or 56 (shipped) simulated cycles per CPU-second a race sweep takes several minutes and the shipped-size ones up to 16; `--threads 2` was slower and not reproducible (see Measured results) |
 | some four-socket tests fail | on the `.ci/run` of this landing before its LINK_REPLAY change, 47 of the 52 reduced-size tests passed, among them the four lone-reset tests, race_forward_vs_evict, ce_scrubbed, retrain_fail_shared_owned, stalled_core_contained, timeout_order, idle_latency, the link and retrain tests and every race and case test; random_alias, all_cores_one_line and one_line_mixed miss the 4,000-cycle bound, and array_errors and ras_logs_traffic do not see an injected directory error logged. At the shipped size intra_cluster_forward, random_hot64 and race_forward_m_vs_home pass and lookup_rate misses its target. Each failure is listed in `dv/known_failures`. After the LINK_REPLAY change only the link and top_ras unit tests and the four-socket tests link_errors, link_error_links and ras_logs_traffic were rerun, and after the directory injection change the dir and home unit tests and the four-socket tests array_errors (now passing), ce_scrubbed, dir_ue_invalidate and ras_logs_traffic |
 | four-socket random_alias misses the completion bound | not a hang: at the reduced configuration (seed 302) every line of the aliasing set is homed at one home slice, whose 4-way directory set refuses a way to 1,236 of 1,334 lookups, because every way is busy or its line has a home entry, so requests queue at the port, in the home tracker and behind the retrying transaction until one waits over 4,000 cycles. Directory ways are not given in age order, so a line without a way waits until some resident line's queue empties. With 8 directory ways or one request per core the bound is still missed, so the test's load (16 requests per port) is also beyond what the bound allows |
-| the 4,000-cycle bound is missed when every core stores to one line | all_cores_one_line (4,679 cycles, from 7,113) and one_line_mixed (4,582, from 7,427), measured with the new order of requests ahead of a home snoop and without the repeated broadcast rounds. A socket now serves every request chained before a home snoop, but a slice of the reduced configuration holds 16 requests, so a burst visits each socket twice. Requests reach a slice from the four ports in turn, so every hand-off inside a socket is between clusters, and such a hand-off takes 33 cycles against the plan's 27, because the woken request repeats its whole lookup (about 21 cycles from a CompAck to the next snoop at the ports, against 11). The 119 such hand-offs of a burst take about 3,950 cycles. At the shipped size a burst would visit each socket once, but its 124 hand-offs between clusters would still take about 4,100 cycles; meeting the bound needs a woken request that does not repeat its lookup. The shipped size was not run |
-| an injected directory error can still be overwritten unread | the error goes into the first staged directory write that drains, and a lookup that took that write from staging saw a clean entry, after which the way's next write erased the error (array_errors and ras_logs_traffic, found with a debug checker bound in a scratch copy). While an error is armed the directory now holds lookups and walks whenever a write is staged (dir test inject_read, array_errors passes), but the hold starts one cycle after the armed write is accepted, and ras_logs_traffic still loses the error of its window 3. A corrected directory entry in a way that the home tracker holds is reported on every read and not repaired until the holder writes it, so the log can count more corrected errors than were injected |
-| the slice testbench draws its stimulus from `+verilator+seed`, not from `+seed` | its main initial block uses fork and disable fork, so Verilator gives it its own random generator, which `$urandom(seed)` does not reseed; `dv/bin/run` passes the same value to both, so runs repeat. random_bcast failed with several such seeds until a repeated lookup snooped whole every cluster that lost the line's entry after the first broadcast. With that change seed 4 still fails (cycle 6,106, an Evict reaches its home while core 3.3 holds the line in S): after a snoop filter eviction the repeated lookup decides to send the socket's Evict from the holders it sees, ignoring clusters whose entry was lost. Not fixed |
+| the 4,000-cycle bound is missed when every core stores to one line | all_cores_one_line (4,661 cycles) and one_line_mixed (4,562). A socket serves every request chained before a home snoop, but a slice of the reduced configuration holds 16 requests, so a burst visits each socket twice. Requests reach a slice from the four ports in turn, so every hand-off inside a socket is between clusters, and such a hand-off takes about 33 cycles against the plan's 27, because the woken request repeats its whole lookup. The 119 such hand-offs of a burst take about 3,950 cycles. Meeting the bound needs a woken request that does not repeat its lookup, which is not built. The shipped size was not run |
+| an armed directory error can be overwritten unread | each directory error is now reported once, but an armed error whose way the home tracker writes again before any lookup, walk or scrub reads the set is never reported (dir test inject_rewrite, listed), and the four-socket test dir_errors_logged_once logs five of six single-bit errors, probably for this reason. A forced read of the set after each injection mended inject_rewrite in a trial, but it found every error before the request lookups that the tests scrub_pass and ue_own_line expect, so it was not kept |
+| the slice testbench draws its stimulus from `+verilator+seed`, not from `+seed` | its main initial block uses fork and disable fork, so Verilator gives it its own random generator, which `$urandom(seed)` does not reseed; `dv/bin/run` passes the same value to both, so runs repeat. A snoop filter eviction now sends no Evict while its line misses a broadcast or lost way in any cluster, after seeds 39 and 48 of random_bcast (now test lines, with seed 4) showed an Evict reaching its home while a core of a cluster with a lost entry held the line; random_bcast passes on seeds 1 to 60 |
 | the slice testbench sets a core to I on every error fill | Kenmare-SCB Interface lets a core that held the line in S keep it after an error completion of its upgrade, as the cluster model of the system testbench does; the slice test upgrade_error corrects the state itself |
 | a contained core's late DAT up beats are dropped only while their operation is open | DAT up beats carry no core, so a beat that comes after its operation has ended can land in a reused entry; the engine tests contain_late_data and contain_late_wb see the drop only as beats taken without error after the line buffer was read, and containment has not run at the slice or system level |
 | the link-down walk leaves the lines that only a broadcast way's count covers | their addresses are not known, so no snoop can reach them, and a core may keep such a line of the lost home until it evicts it, as Kenmare-SCB Interface (section Link down) states |
@@ -170,30 +174,37 @@ weakness found while the units were built.
 | a request whose lookup straddles the end of a home snoop on its line may decide on a presence read taken before the snoop's writes | seen only while a cancelled WriteBack briefly stopped being local-only (engine tests hot_stall and two_lines); keeping it local-only avoids the case, but the race itself is not closed |
 | the slice testbench reaches the snoop filter macros by hierarchical name to count lost lines, and runs each test on one seed | its link side now sends requests, WriteBacks, Evicts and snoop answers of the other three sockets, but random WriteBacks from them are covered only by the 40 directed rounds of peer_wb_snoop |
 | the inclusion check fires only in the two-socket test bug run | test bug t002 (`dv/testbugs`, one presence-bit update dropped, applied to a copy) fails two_socket/case_pair_second_core_shared on the inclusion check at cycle 4,343, with nothing before it; its compile was finished by hand after `dv/testbugs/run` reached the 3,600 s compile limit on a loaded machine. Test bug t001 on four_socket_full/race_forward_m_vs_home is caught by the reference model first |
-| poison from a cluster or a link is logged with line address 0 | Kenmare-SCB Interface (section Registers) asks for the line of the transaction that receives the beat, which the engine, remote tracker and home know from the line buffer's owner, but none of them yet reports it with the beat, so the event merge still has no line for these sources |
+| POISON of poisoned SnpRespData or WbData that a remote socket sends to this socket's home logs line 0 | poisoned data from a cluster and poisoned Data from a link are logged with the line of the receiving transaction, but only the home tracker knows the line of a remote socket's answer or writeback, and it does not yet report it with the beat |
 | the slice mutant rows run at the reduced size only | m031 to m033 name the reduced slice test random (`slice_small`), which kills all three: m031 fails at cycle 0 on a lost-line report, m032 on `a_home_dat` of `kmr_slice_chk` and m033 on `kmr_slice_out_chk`. The shipped-size slice build was not used for them, because each row rebuilds a whole slice |
 | mutants m024 and m034 are waived as equivalent, and row m027 has left the table | m024 is proved by a SymbiYosys induction at depth 3 on a copy of `kmr_remote_wb` to which `dv/bin/mutant apply` has applied the row, against a model of the unmutated register, assuming the engine's stream rule (formal/mutants/m024.sby), which the engine checker asserts in simulation; m034 is proved by Yosys equivalence of every register and output (formal/mutants/m034.ys). Both proofs stop with an error when their row no longer matches its line. `make formal` runs them in `make ci`. The line of m027 in `kmr_remote_tracker.v` is gone, because its width is now derived from the entry count (INDEX_W), so the row, its waiver and its proof were removed; the same fault on the new line was proved equivalent by hand (7,608 of 7,608 equivalence cells) |
 | `kmr_sf_lookup` misses 533 MHz by 4.5 ps at the slow corner | with the CAM compares split into `kmr_hazard_cam_match` and hierarchical synthesis, the flow's synthesis steps (run outside `make synth`, which was not rerun) gave 423,124 cells, 128 macros and -4.5 ps setup slack; every failing endpoint lies on one path from `c_set_reg` through the update queue's pending check and the issue hold to the bank select and SRAM address |
-| `kmr_engine`, `kmr_slice` and `kmr_top` have not been through `make synth` | the resource-sharing stall of `kmr_engine` came from shift decodes in every transaction table entry, now written as compares (share on the flattened engine then took 39 s), but no whole run was made |
-| several files are longer than the 600-line split guideline | `kmr_ltt.v` (1,458 lines), `kmr_ltt_entry.v` (1,237), `kmr_engine.v` (798), `kmr_slice.v` (787), `kmr_home.v` (668, of which the logic is the timeout tick and the error register), `kmr_home_entry.v` (641, about 190 of them ports) and `kmr_sf_lookup.v` (631, whose issue stage stays because its testbench reads it by name). A split of `kmr_ltt.v` and `kmr_ltt_entry.v` into allocation, end, port, stream, lookup, snoop, send and timeout parts (`kmr_ltt_entry` proved equivalent by Yosys) was made on the previous engine and not landed, because this landing's two engine changes touch the same lines |
-| a duplicate search before landing (`duplicates --change`) found repeated code | the at-most-two-bits function of `kmr_dir_resolve.v` and `kmr_sf_update_queue.v` is now the module `kmr_at_most_two`, the credit accounting of the `kmr_port_datu` and `kmr_port_rspu` checkers is the checker `kmr_port_up_chk`, and the top_ras testbench drives its register port through the APB model `kmr_apb_driver`. The RAS testbench keeps a driver of its own, because it holds PSEL between back-to-back transfers and resets the block in mid-transfer. The timeout counter and report block of `kmr_remote_tracker.v` and `kmr_remote_wb.v` is now the module `kmr_remote_timeout`. Still repeated are the line of an entry from its tag and set in `kmr_home_walk.v` and `kmr_dir_result.v`, the per-entry containment OR of `kmr_ltt_contain.v` and `kmr_home_table.v`, blocks of the same shape in the transaction table and home tracker files, the port list of kmr_top in its testbench wrapper `kmr_sys_bridge` and in the AXI and APB models, the race sweeps of `tb_four_socket.sv`, the race counter, the directed rounds of `tb_home.sv` and `tb_slice.sv`, and the four-socket tb.f files. The search of this landing (`duplicates --change --base fc3e85b`, 223 pairs) finds mostly the parameter and port lists that the new parts of the split files share with their parents, a same-shape block inside `kmr_sf_lookup_record.v`, and the shapes of `kmr_home_entry.v` and `kmr_ltt_entry.v` listed above. The search of this landing (`duplicates --change --base 308cd79`, 38 pairs) finds mostly the instances of `kmr_remote_timeout` in the tracker and the writeback buffer and the parameter and port lists that the new modules share with others |
+| `kmr_engine`, `kmr_slice` and `kmr_top` have not been through `make synth`, so the assembled `kmr_top` has never been timed and 533 MHz is not shown for it | `kmr_home` alone is 254,091 cells and took 25 minutes, `kmr_sf_lookup` needs hierarchical synthesis at 423,124 cells, and the Yosys elaboration of `kmr_top` alone takes about 11.5 GB |
+| five units miss 533 MHz after synthesis under the port budgets | `syn/constraint.sdc` gives each side of a unit boundary half the cycle, with a hold guarantee on outputs and clock uncertainty, so that the budgets of neighbours add up to one cycle. Under it kmr_dbuf (-90.3 ps, input to register), kmr_dir (-337.3 ps, from INJECT and the update valid through the armed-error hold of `kmr_dir_write` to the lookup, walk and update readies, and from the lookup valid to the walk ready), kmr_home (-671.7 ps, input to output and the timeout line select), kmr_remote (-727.0 ps, input to output from the writeback queue line) and kmr_sf_update (-973.7 ps, input to output from the read data) fail. kmr_ras, kmr_port and kmr_link_switch passed after their input-to-output paths were cut with registers and skids. The walk ready of kmr_dir is specified as a same-cycle condition and the home walk counts a fixed delay after it, so cutting it needs both changed. Hold after synthesis is about -17 ps on registered outputs against the output hold guarantee, with ideal clocks, and is left to layout |
+| some files are longer than the 600-line split guideline | `kmr_ltt.v` (1,561 lines), `kmr_ltt_entry.v` (1,310), `kmr_home.v` (672, of which the logic is the timeout tick and the error register) and `kmr_home_entry.v` (651, mostly ports). `kmr_engine.v`, `kmr_slice.v` and `kmr_sf_lookup.v` were split along their functions (ingress, upstream and update queue; events and streams; issue stage), each proved equivalent to the file before it with Yosys at the reduced configuration, and are now 739, 690 and 545 lines with this landing's later changes, mostly ports and instances. The transaction table files were not split, because this landing's engine changes touch the same lines |
+| a duplicate search before landing (`duplicates --change`) found repeated code | folded so far: the at-most-two-bits function (`kmr_at_most_two`), the credit accounting of two port checkers (`kmr_port_up_chk`), the register port driver of the top_ras testbench (`kmr_apb_driver`), the timeout block of the remote tracker and writeback buffer (`kmr_remote_timeout`), the line of a directory entry from its tag and set (`rtl/include/kmr_dir_line.vh`, shared by `kmr_home_walk.v` and `kmr_dir_result.v`), the race counter's snoop answers, set-up sequences of `tb_home.sv` and `tb_slice.sv`, and the four-socket file lists (`tb_four_socket.f`). The RAS testbench keeps an APB driver of its own, because it holds PSEL between back-to-back transfers and resets the block in mid-transfer. Still repeated are the per-entry containment OR of `kmr_ltt_contain.v` and `kmr_home_table.v`, blocks of the same shape in the transaction table and home tracker files, the port list of kmr_top in `kmr_sys_bridge` and in the AXI and APB models, and the race sweeps of `tb_four_socket.sv`. The search of this landing (`duplicates --change --base 048f136`, 208 pairs, 188 by shape alone) finds mostly the port lists that the split files share with their parents and neighbours, the new directory count tasks of `tb_home.sv` and tests of `tb_engine_lookup.sv` and `tb_dir.sv` that repeat set-up steps, and `kmr_skid.v`, whose hold register is close to `kmr_link_switch_buffer.v` |
 | a set whose free way or near-empty entry takes a double error can broadcast until reset | such a way is within two bits of the broadcast pattern and is taken as a lost broadcast way with the count 255 |
 | an Evict for a home whose link has no REQ credit can hold the Evicts of a slice for the other homes | the engine hands Evicts to the remote side on one stream, and an Evict waits for room in its home's queue of eight messages. Reads and WriteBacks wait in queues per home that hold every remote tracker and writeback buffer entry, so no home holds them for another, but a home that takes no request for long gathers those shared entries, which the remote test req_hold avoids by limiting its traffic to the held home |
 | two protocol errors of one slice unit in one cycle are counted once | the slice counts the errors of its engine, remote side and home tracker, but each reports one bit per cycle: the engine ORs a bad RSP up and a bad snoop answer, the remote side its tracker and writeback buffer, and the home its request, table and data checks |
 | two corrected or uncorrectable ways found in one set read are counted once | the engine reports one SF_CE or SF_UE event per cluster and lookup, and the home one DIR_CE or DIR_UE event per lookup, whatever the number of ways in error |
 | a link that holds 32 requests of one slice still stops that link | the link returns its credit when the link switch takes a message |
 | the same-set hold spaces lookups of one set at least 7 cycles apart | lookups of a set with a pending write wait for it, which the rate test shows costs 0.026 of the cycles at random addresses |
-| `kmr_home` has 224,706 cells after synthesis | far above the 40,000 cells at which `make pnr` must use reduced sizes, which are not yet chosen |
+| `kmr_home` has 254,091 cells after synthesis | far above the 40,000 cells at which `make pnr` must use reduced sizes, which are not yet chosen |
 | the message model is checked with at most two operations in flight for two cores per cluster | races of three requests, such as two clusters and a remote socket on one line, are reached only with one core per cluster |
 | `make model` can exceed its five-minute limit on a loaded machine | the message model with the Evict miss and the read from a listed owner took 420 s wall (267 s CPU) at a load of 14 to 26 at the size that doc/model_checking.rst gives, run outside `make model` |
 | the link proof `make formal` (kmr_link_deliver) is bounded at depth 34 | it leaves out initialization, retrain, the SNP, RSP and DAT channels, backpressure and the real CRC, which the link testbench covers in simulation |
 | the link test replay_limit reaches 255 unacknowledged flits only by rewriting ACK on the wire | the link credits let a real partner leave at most 192 flits unacknowledged |
-| LINK_REPLAY counts every dropped flit, so its count depends on load | the receiver raises one event for each flit dropped for a bad CRC or an unexpected sequence number, and a corrupted flit at full load costs about 30 drops in the link test drop_count and about 5 in the four-socket test ras_logs_traffic, so at one corrupted flit in 1,000 on three links the 16-bit COUNT saturates after about 0.7 million cycles unless software clears the log. The replay that resumes a link after a successful retrain raises no replay event, which Kenmare-SCB Interface does not settle |
+| LINK_REPLAY counts every dropped flit, so its count depends on load | the receiver raises one event for each flit dropped for a bad CRC or an unexpected sequence number, and a corrupted flit at full load costs about 30 drops in the link test drop_count and about 5 in the four-socket test ras_logs_traffic, so at one corrupted flit in 1,000 on three links the 16-bit COUNT saturates after about 0.7 million cycles unless software clears the log. |
 | a request id that the cluster reuses before the slice ends its transaction is held, as the specification allows | a real duplicate of a request already at its slice cannot be detected, and the protocol error carries no address |
 | the set array error-injection test reaches the macro models by instance name | it stops compiling if the RAM wrapper picks another macro |
 | mutants m003 and m011 are waived | both are argued equivalent from the code, not proved with eqy |
 | no unit has completed `make pnr` | kmr_mem reached global routing with positive setup and hold slack at both corners on estimated wires, and detailed routing ran out of memory at 11.8 GB; the larger units need reduced sizes, not yet chosen |
 | the REQ and SNP receive buffers of each link are kept in flops | the RAM wrappers keep arrays of 4,096 bits or fewer in flops, unless a caller of `kmr_ram_1r1w` lowers FLOP_BITS. Each of these buffers holds 32 messages of 64 bits in eight banks of four rows, so that one flit can write five messages to one channel, and no macro is that small. The writeback buffer data (four fakeregfile_64x64 per slice) and the RSP receive buffer (five fakeregfile_64x64 per link) are on register-file macros. |
 | testbench files of the link layer are not formatted by Verible | the formatter stops on a macro token in `tb_link.sv` |
-| the two-socket system testbench is not run by `make test` or CI | it runs only when named, to keep CI short. On the RTL of the previous landing 34 of its 37 tests passed and link_init_limit passed alone in 1,352 s, within the system test limit of `dv/bin/run`, now 2,400 s; lone_reset_mid_traffic and retrain_fail_shared_owned wait too briefly or too long for CLEANUP_DONE and are listed in `dv/known_failures`. It has not run on this landing's RTL |
+| the two-socket system testbench is not run by `make test` or CI | it runs only when named, to keep CI short. On the RTL of an earlier landing 34 of its 37 tests passed and link_init_limit passed alone in 1,352 s, within the system test limit of `dv/bin/run` (2,400 s); lone_reset_mid_traffic and retrain_fail_shared_owned wait too briefly or too long for CLEANUP_DONE and are listed in `dv/known_failures`. On this landing's RTL only read_remote, intra_cluster_forward and cross_cluster_read were run (all pass, on the RTL with the port and link switch skids) |
+| coverage is not measured in CI | there is no `make coverage`; `dv/bin/run` builds without coverage, and a whole-suite coverage run takes as long as `make test`. Measured by hand with `--coverage-line` on four unit testbenches, RTL files only and no exclusions: ras 99.6% of lines and 100% of branches, port 84.8% and 95.2%, link 82.4% and 59.3%, mem 62.8% and 91.2%, much of the miss being the unchosen macro branches of the RAM wrapper. The 90% target, its exclusions and the test plan's cover points are not done |
+| the netlist test of `make pnr` is missing | no netlist of `kmr_top` exists (see above), so neither the top-level test on the netlist nor the start from X in Icarus has run on it. Run by hand on the synthesized netlists of 11 units with the ASAP7 cell models and the inputs held at zero, every valid and ready output was known after reset, and only payload fields stayed X |
+| a read's line kept for the request chained behind it is not in the Murphi models or the design review table | the engine keeps the clean line of a finished read when a request is chained behind it and fills that request from it when its hand-off target has evicted (four-socket test home_line_evict_chain). The argument that the copy is current (a core evicts only a clean line, and written data stays in M until it leaves the socket) is written in Kenmare-SCB Architecture, section Completion bound, but no model explores it |
+| no test measures when a request counts as queued behind an escalated ReadShared | Kenmare-SCB Interface, section Home and requester protocol, gives 10 cycles from REQ on an idle slice; the test escalation_upgrade checks RdUnique at gaps of 0, 16 and 64 cycles only |
+| a NAK naming a flit beyond ACK+1 inside the window replays from the oldest unacknowledged flit | Kenmare-SCB Interface, section Errors and replay, asks for a replay from the named flit, but a partner that follows the specification always names ACK+1, which the link checker and testbench now assert, so the case cannot come from a conforming partner |
+| one case of the port's snoop order count is not known to be tested | with the skids, a snoop to a core waits for up to two RSP down messages of its slice (one in the skid, one offered behind it); the port test rsp_order checks the order end to end but may not reach the count of two |
 | CI takes about 46 minutes against the aim of half an hour | the `.ci/run` of this landing on the 8-core development machine, with no other work, took about 2,760 s: `make test` 2,724 s (the slice builds 15 minutes each including the wait for the conversion lock, the two system builds 8 and 13 minutes), `make mutants` 2,727 s beside it, `make elab` 781 s and `make lint` 460 s. The previous landing's run took 3,685 s |
