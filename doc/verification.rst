@@ -278,6 +278,37 @@ Cover points
    * - two uncorrectable ways in one aliased set, a stale Evict of a line a broadcast snoop removed,
        and a broadcast snoop crossing an Evict's Comp
      - ``slice/ue_alias_set``, ``slice/bcast_stale_evict``, ``slice/bcast_evict_comp``
+   * - a contained core's made-up answer when another holder of the snoop round supplies the line
+     - ``engine/contain_other_holder``, ``four_socket/contained_snoop_other_holder``
+   * - new requests for lines of a lost home that the socket still caches, each an error fill
+     - ``engine/lost_home``, ``four_socket/lost_home_cached_reads``
+   * - a broadcast count lowered once for each broadcast snoop that finds its line, with two holders
+       of one lost line, and a directory count left alone by the answers of the home's own clusters
+     - ``engine/bcast_two``, ``home/bcast_two_holders``, ``home/bcast_local_answer``,
+       ``four_socket/sf_count_two_holders``, ``four_socket/dir_count_two_holders``,
+       ``four_socket/dir_count_home_clusters``
+   * - an armed snoop filter error taken by a rewrite of the broadcast way
+     - ``engine_lookup/inject_bcast``
+   * - each directory error logged once with its line and set, an armed error next to a lookup of
+       its set, and POISON from a cluster or a link with the line of the receiving transaction
+     - ``dir/busy_once``, ``dir/inject_same_cycle``, ``dir/inject_rewrite``, ``home/ue_own_line``,
+       ``engine/poison_line``, ``top_ras/poison``, ``four_socket/dir_ue_log_line``,
+       ``four_socket/poison_log_line``, ``four_socket/dir_errors_logged_once``
+   * - every protocol error of a cluster port counted, twelve in one cycle included
+     - ``port/protocol_burst``, ``top_ras/protocol``
+   * - the REQ credit of an Evict returned only once its Comp has left
+     - ``engine/evict_done``, ``port/evict_credit``
+   * - a NAK whose error episode ends before it leaves, and NAKs outside the replay window
+     - ``link/late_nak``, ``link/nak_window``
+   * - SCRUB written while scrub reads fall due, and a message withdrawn at a slice when its link goes
+       down
+     - ``engine_lookup/scrub_change``, ``slice_small/link_drop``
+   * - chained reads of a home line whose holders evict at once, against the completion bound, and an
+       escalated ReadShared sent as RdUnique when a request is queued behind it
+     - ``four_socket/home_line_evict_chain``, ``four_socket/escalation_upgrade``
+   * - a slice's writeback buffer full of another home's lines while that home snoops lines being
+       written back, against the completion bound
+     - ``four_socket/wb_full_home_snoops``
    * - reset in mid-traffic and an access in the first cycle after it, at the cluster port (with
        transfers and credits driven during reset), the link, the memory adapter and the register port
      - ``port/reset``, ``link/partner_reset``, ``link/reset_both``, ``mem/reset``,
