@@ -122,13 +122,9 @@ On the way out, each port channel has a round-robin arbiter over the four slices
 for the cluster's credits. SNP, RSP down and DAT down have separate queues, and RSP down and DAT
 down never wait for another channel. A snoop waits while an RSP down message to its core, offered by a
 slice in an earlier cycle, has not left, so a core receives the Comp of its Evict before any later
-snoop of the line. Every channel from a slice enters the port through a one-entry skid whose ready is
-its empty entry alone, so that no ready depends on the arbitration of the same cycle. A message that
-the arbiter does not take waits in the skid, and the slice's next message waits behind it. For each
-slice and core the port registers how many waiting RSP down messages must leave up to the last one to
-that core (at most two), and an arriving snoop records these counts and follows each slice until its
-count is used up. Neither the skid nor the check adds a cycle to a message that has nothing to wait
-for.
+snoop of the line. The port registers the core of every waiting RSP down message, and an arriving
+snoop records which of them it must follow. The check adds no cycle to a snoop that has nothing to
+wait for.
 The DAT down arbiter keeps the channel for a slice from a beat 0 of that slice until its next beat,
 whichever fill that beat belongs to. A slice that offers both beats of a fill in turn therefore sees
 them leave back to back, and the other slices wait meanwhile. A slice that offers beat 0 of another

@@ -235,7 +235,6 @@ module kmr_port_chk (
 
 endmodule
 
-// the arbitration toward the cluster is checked behind the skids, where it takes its transfers
 bind kmr_port kmr_port_chk u_kmr_port_chk (
     .clk(clk),
     .rst(rst),
@@ -262,14 +261,14 @@ bind kmr_port kmr_port_chk u_kmr_port_chk (
     .p2s_dat_valid(p2s_dat_valid),
     .p2s_dat_ready(p2s_dat_ready),
     .p2s_dat_msg(p2s_dat_msg),
-    .s2p_snp_valid(snp_valid),
-    .s2p_snp_ready(snp_taken),
-    .s2p_snp_msg(snp_msg),
-    .s2p_rsp_valid(rsp_valid),
-    .s2p_rsp_ready(rsp_taken),
-    .s2p_rsp_msg(rsp_msg),
-    .s2p_dat_valid(dat_valid),
-    .s2p_dat_ready(dat_taken),
-    .s2p_dat_msg(dat_msg),
+    .s2p_snp_valid(s2p_snp_valid),
+    .s2p_snp_ready(s2p_snp_ready),
+    .s2p_snp_msg(s2p_snp_msg),
+    .s2p_rsp_valid(s2p_rsp_valid),
+    .s2p_rsp_ready(s2p_rsp_ready),
+    .s2p_rsp_msg(s2p_rsp_msg),
+    .s2p_dat_valid(s2p_dat_valid),
+    .s2p_dat_ready(s2p_dat_ready),
+    .s2p_dat_msg(s2p_dat_msg),
     .err_protocol(err_protocol)
 );

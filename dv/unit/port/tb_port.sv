@@ -1053,8 +1053,7 @@ module tb_port;
     end
     if (rst_seen) begin
       if (m_cl_snp_valid || m_cl_rsp_valid || m_cl_dat_valid || p2s_req_valid != 0 || p2s_rsp_valid != 0
-          || p2s_dat_valid != 0 || (s2p_snp_valid & s2p_snp_ready) != 0
-          || (s2p_rsp_valid & s2p_rsp_ready) != 0 || (s2p_dat_valid & s2p_dat_ready) != 0)
+          || p2s_dat_valid != 0 || s2p_snp_ready != 0 || s2p_rsp_ready != 0 || s2p_dat_ready != 0)
         fail("port active in reset");
     end
   end
