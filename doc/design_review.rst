@@ -2,8 +2,9 @@
 Kenmare-SCB Design Review
 =========================
 
-The architecture was reviewed twice before design work, by working concrete cases through it. Each row
-below is a failing case that a review showed, with the fix now in Kenmare-SCB Interface and
+The architecture was reviewed twice before design work, by working concrete cases through it, and
+later changes to it were reviewed in the same way (rows D1 to D3). Each row below is a failing case
+that a review showed, with the fix now in Kenmare-SCB Interface and
 Kenmare-SCB Architecture, and the test or run that covers it. A test marked planned does not exist
 yet, and one marked not yet passing exists but has not passed against the design. ``make model`` runs the Murphi models.
 
@@ -220,3 +221,32 @@ yet, and one marked not yet passing exists but has not passed against the design
        set's new broadcast way takes the count 255, which it keeps until reset.
      - dv/unit/engine_lookup test bcast_lost, and the lost-line coverage check of every engine_lookup
        test
+   * - D1
+     - A read chained behind another read of its line forwards from a holder that has sent Evict, and
+       the bridge fills it from the clean line that it kept from the earlier read. Kenmare-SCB
+       Interface said that such a read is served by the holders left or escalates, so a model written
+       from it rejects the fill.
+     - medium
+     - Kenmare-SCB Interface, section Snoops and answers, allows the fill from the kept line and makes
+       the choice free.
+     - dv/sys/four_socket test home_line_evict_chain, whose reference model checks the value only
+   * - D2
+     - With a one-entry skid on each slice channel of the cluster port, a snoop waits in the skid for a
+       credit while its core is contained. The engine, which withdraws only the snoops it still holds,
+       makes up the answer and completes the read with an error fill, and the snoop then leaves to the
+       core, which may answer a completed read. A beat 0 in the DAT skid can likewise leave as a good
+       fill after its requester is contained.
+     - high
+     - The skids were taken out of the cluster port again, so its path from a slice's snoop to its
+       ready misses the port budget (see the README). They can return once the port withdraws the skid
+       entries of contained cores from the first cycle of their CONTAIN_CORE bit.
+     - a port test with a snoop waiting for a credit when its core is contained (planned)
+   * - D3
+     - An escalated ReadShared is marked for RdUnique only by a request chained directly behind it,
+       so a request chained behind a home snoop that passed it is missed, and a marked request whose
+       successor is contained and leaves the chain still goes as RdUnique.
+     - low
+     - None yet. The miss costs at most one more home visit, which the completion bound's count of
+       visits already holds. Carrying the nearest escalated request ahead in every chain entry would
+       close it.
+     - dv/sys/four_socket test escalation_upgrade covers the direct case only (planned)

@@ -597,7 +597,10 @@ before the cycle in which the snoop arrives. The bridge has then received that E
 answer, and the answer is not an error. The operation goes on as if the core had not held the line. A
 read that was to receive the line from that core, through a forward or the data of SnpShared or
 SnpUnique, is served from the holders left in the socket, or escalates to the home when none is left,
-and it receives the latest value in a state that the request table allows. Broadcast snoops (see Array
+and it receives the latest value in a state that the request table allows. The bridge may
+instead fill it, with no message on a link, from the clean line that an earlier read of the line
+received when this read was chained behind that one, in the state that the request table gives.
+Which of these happens is free. Broadcast snoops (see Array
 errors) also reach cores that do not hold the line. The bridge takes an answer without HIT as such a
 miss when it holds an Evict of the answering core, of any line, that was on the REQ channel in or
 before the cycle of the answer and has not yet ended at the port, which it does at the latest when

@@ -63,7 +63,7 @@ fails, are listed under Known issues.
 | --- | --- | --- |
 | configuration | `rtl/include/kmr_defs.vh` | every size of the bridge in one place, with widths, entry fields and set hashes derived from the counts; the shipped configuration by default and a reduced one for testbenches under the define `KMR_SMALL` (sizes in Kenmare-SCB Architecture, section Configurations) |
 | common library | `kmr_fifo`, `kmr_credit_tx`, `kmr_credit_rx`, `kmr_rr_arb`, `kmr_secded_enc`, `kmr_secded_dec`, `kmr_crc32`, `kmr_crc32_pipe`, `kmr_ram_sp`, `kmr_ram_1r1w` | FIFOs, credit counters, round-robin arbiter, SECDED, zlib-compatible CRC-32, RAM wrappers that map arrays over 4,096 bits to ASAP7 macros |
-| cluster port (x4) | `kmr_port` | six credited channels, 64-entry request table, routing to slices without head-of-line blocking, a skid per slice on the SNP, RSP down and DAT down inputs, per-channel arbitration of the slices, snoops held behind older RSP down messages to the same core, protocol error detection that counts every error |
+| cluster port (x4) | `kmr_port` | six credited channels, 64-entry request table, routing to slices without head-of-line blocking, per-channel arbitration of the slices, snoops held behind older RSP down messages to the same core, protocol error detection that counts every error |
 | lookup path (x4) | `kmr_sf_lookup` | hazard CAM, one lookup per cycle over the four clusters' snoop filter sets, SECDED correction, tag compare, victim choice that refuses lines with active operations, update path with a 12-write queue per cluster that holds lookups of sets with pending writes, broadcast way with a count of lost lines, scrubber, the link-down walk that offers the ways of a lost home's lines, error injection through INJECT |
 | snoop filter and directory storage | `kmr_set_array` | banked set-associative array with per-entry SECDED, staged whole-set writes, initialization sweep |
 | engine (x4) | `kmr_engine` | transaction table of 64 request, 16 snoop and 16 eviction entries, the decision for ReadShared, ReadUnique, WriteBack and Evict (intra-cluster forward, cross-cluster read, invalidations before any forward or E/M grant, dataless grant, escalation), snoop filter evictions with back-invalidation, clean-victim Evict (none while another cluster may hold the line uncovered) and dirty-victim writeback, broadcast snooping of sets with a broadcast or uncorrectable way, parking oldest first per set that gives up the hazard CAM entry, home snoops with chaining and answers, the core timeout TO_CORE and contained cores, whose made-up answers carry data only when the snoop round began with them as the line's last holder, invalidation of a lost home's lines after link down and error fills for every new request to a lost home, a read's line kept for the request chained behind it when the hand-off target has evicted, port egress, 96 line buffers |
@@ -99,8 +99,8 @@ Every figure comes from the make target named beside it, at the seed in the test
 | requests looked up per cycle at SCRUB 1 with a request offered every cycle, one slice | scrub reads take at most one slot in 16 | 0.890, against 0.944 with scrubbing off; one directory pass in 8,241 cycles | `make test UNITS="engine_lookup home"` (tests scrub_starve) |
 | link switch transfers per cycle | 1 | 1.000 | `make test UNITS=link_switch` (test rate) |
 | link-down walk of one slice's snoop filters, quiet, under traffic, with a second link lost during the pass, with every way of 120 sets and of one to three clusters of 40 more lost under traffic, and the same quiet with a broadcast way kept in one cluster of each such set | within 4,096 + 2M + 32K cycles (13,256, 13,284, 14,728, 31,114 and 29,988 for the ways and copies held) | 3,832, 5,831, 8,640, 26,069 and 20,161 cycles | `make test UNITS=engine_lookup` (tests walk, walk_traffic, walk_two, walk_full, walk_bcast) |
-| worst setup slack after synthesis at 1,876 ps, slow corner, with half the cycle on each side of a unit boundary and 75 ps of setup uncertainty | 0 or more | kmr_mem +513.4 ps, kmr_link +394.1 ps, kmr_link_switch +365.4 ps, kmr_ras +135.0 ps, kmr_port +102.9 ps, kmr_set_array +41.3 ps; missed by kmr_dbuf -90.3 ps, kmr_dir -337.3 ps, kmr_home -671.7 ps, kmr_remote -727.0 ps and kmr_sf_update -973.7 ps (see Known issues). kmr_link_switch, kmr_ras, kmr_port and kmr_dir were run on this landing's RTL, the others on the RTL before this landing's changes to them | `make synth UNIT=<unit>` |
-| cells after synthesis, same runs | the update path of one slice at most 40,000 | kmr_sf_update 44,922 (missed; 38,298 under the earlier port budgets of 0.2 of the cycle), kmr_dbuf 91,422 (80 macros), kmr_link_switch 59,425 (3 macros), kmr_home 254,091 (112 macros), kmr_remote 99,731 (4 macros), kmr_link 56,396 (24 macros), kmr_set_array 69,941 (32 macros), kmr_mem 18,674 (4 macros), kmr_ras 11,195, kmr_port 72,446 (before its skids) | `make synth UNIT=<unit>` |
+| worst setup slack after synthesis at 1,876 ps, slow corner, with half the cycle on each side of a unit boundary and 75 ps of setup uncertainty | 0 or more | kmr_mem +513.4 ps, kmr_link +394.1 ps, kmr_link_switch +365.4 ps, kmr_ras +135.0 ps, kmr_set_array +41.3 ps; missed by kmr_port -591.3 ps, kmr_dbuf -90.3 ps, kmr_dir -337.3 ps, kmr_home -671.7 ps, kmr_remote -727.0 ps and kmr_sf_update -973.7 ps (see Known issues). kmr_link_switch, kmr_ras, kmr_port and kmr_dir were run on this landing's RTL, the others on the RTL before this landing's changes to them | `make synth UNIT=<unit>` |
+| cells after synthesis, same runs | the update path of one slice at most 40,000 | kmr_sf_update 44,922 (missed; 38,298 under the earlier port budgets of 0.2 of the cycle), kmr_dbuf 91,422 (80 macros), kmr_link_switch 59,425 (3 macros), kmr_home 254,091 (112 macros), kmr_remote 99,731 (4 macros), kmr_link 56,396 (24 macros), kmr_set_array 69,941 (32 macros), kmr_mem 18,674 (4 macros), kmr_ras 11,195, kmr_port 72,446 | `make synth UNIT=<unit>` |
 
 Hold slack after synthesis is with ideal clocks and no wires, so it is not reported here.
 
@@ -179,7 +179,7 @@ weakness found while the units were built.
 | mutants m024 and m034 are waived as equivalent, and row m027 has left the table | m024 is proved by a SymbiYosys induction at depth 3 on a copy of `kmr_remote_wb` to which `dv/bin/mutant apply` has applied the row, against a model of the unmutated register, assuming the engine's stream rule (formal/mutants/m024.sby), which the engine checker asserts in simulation; m034 is proved by Yosys equivalence of every register and output (formal/mutants/m034.ys). Both proofs stop with an error when their row no longer matches its line. `make formal` runs them in `make ci`. The line of m027 in `kmr_remote_tracker.v` is gone, because its width is now derived from the entry count (INDEX_W), so the row, its waiver and its proof were removed; the same fault on the new line was proved equivalent by hand (7,608 of 7,608 equivalence cells) |
 | `kmr_sf_lookup` misses 533 MHz by 4.5 ps at the slow corner | with the CAM compares split into `kmr_hazard_cam_match` and hierarchical synthesis, the flow's synthesis steps (run outside `make synth`, which was not rerun) gave 423,124 cells, 128 macros and -4.5 ps setup slack; every failing endpoint lies on one path from `c_set_reg` through the update queue's pending check and the issue hold to the bank select and SRAM address |
 | `kmr_engine`, `kmr_slice` and `kmr_top` have not been through `make synth`, so the assembled `kmr_top` has never been timed and 533 MHz is not shown for it | `kmr_home` alone is 254,091 cells and took 25 minutes, `kmr_sf_lookup` needs hierarchical synthesis at 423,124 cells, and the Yosys elaboration of `kmr_top` alone takes about 11.5 GB |
-| five units miss 533 MHz after synthesis under the port budgets | `syn/constraint.sdc` gives each side of a unit boundary half the cycle, with a hold guarantee on outputs and clock uncertainty, so that the budgets of neighbours add up to one cycle. Under it kmr_dbuf (-90.3 ps, input to register), kmr_dir (-337.3 ps, from INJECT and the update valid through the armed-error hold of `kmr_dir_write` to the lookup, walk and update readies, and from the lookup valid to the walk ready), kmr_home (-671.7 ps, input to output and the timeout line select), kmr_remote (-727.0 ps, input to output from the writeback queue line) and kmr_sf_update (-973.7 ps, input to output from the read data) fail. kmr_ras, kmr_port and kmr_link_switch passed after their input-to-output paths were cut with registers and skids. The walk ready of kmr_dir is specified as a same-cycle condition and the home walk counts a fixed delay after it, so cutting it needs both changed. Hold after synthesis is about -17 ps on registered outputs against the output hold guarantee, with ideal clocks, and is left to layout |
+| six units miss 533 MHz after synthesis under the port budgets | `syn/constraint.sdc` gives each side of a unit boundary half the cycle, with a hold guarantee on outputs and clock uncertainty, so that the budgets of neighbours add up to one cycle. Under it kmr_port (-591.3 ps, from a slice's snoop through the arbitration and the snoop order check to the slice's ready), kmr_dbuf (-90.3 ps, input to register), kmr_dir (-337.3 ps, from INJECT and the update valid through the armed-error hold of `kmr_dir_write` to the lookup, walk and update readies, and from the lookup valid to the walk ready), kmr_home (-671.7 ps, input to output and the timeout line select), kmr_remote (-727.0 ps, input to output from the writeback queue line) and kmr_sf_update (-973.7 ps, input to output from the read data) fail. kmr_ras and kmr_link_switch passed after their input-to-output paths were cut with a register and skids. Skids on the slice channels of kmr_port passed too (+102.9 ps) but were taken out, because a snoop parked in one reached a core after its containment (Kenmare-SCB Design Review, row D2); they can return once the port withdraws the skid entries of contained cores. The walk ready of kmr_dir is specified as a same-cycle condition and the home walk counts a fixed delay after it, so cutting it needs both changed. Hold after synthesis is about -17 ps on registered outputs against the output hold guarantee, with ideal clocks, and is left to layout |
 | some files are longer than the 600-line split guideline | `kmr_ltt.v` (1,561 lines), `kmr_ltt_entry.v` (1,310), `kmr_home.v` (672, of which the logic is the timeout tick and the error register) and `kmr_home_entry.v` (651, mostly ports). `kmr_engine.v`, `kmr_slice.v` and `kmr_sf_lookup.v` were split along their functions (ingress, upstream and update queue; events and streams; issue stage), each proved equivalent to the file before it with Yosys at the reduced configuration, and are now 739, 690 and 545 lines with this landing's later changes, mostly ports and instances. The transaction table files were not split, because this landing's engine changes touch the same lines |
 | a duplicate search before landing (`duplicates --change`) found repeated code | folded so far: the at-most-two-bits function (`kmr_at_most_two`), the credit accounting of two port checkers (`kmr_port_up_chk`), the register port driver of the top_ras testbench (`kmr_apb_driver`), the timeout block of the remote tracker and writeback buffer (`kmr_remote_timeout`), the line of a directory entry from its tag and set (`rtl/include/kmr_dir_line.vh`, shared by `kmr_home_walk.v` and `kmr_dir_result.v`), the race counter's snoop answers, set-up sequences of `tb_home.sv` and `tb_slice.sv`, and the four-socket file lists (`tb_four_socket.f`). The RAS testbench keeps an APB driver of its own, because it holds PSEL between back-to-back transfers and resets the block in mid-transfer. Still repeated are the per-entry containment OR of `kmr_ltt_contain.v` and `kmr_home_table.v`, blocks of the same shape in the transaction table and home tracker files, the port list of kmr_top in `kmr_sys_bridge` and in the AXI and APB models, and the race sweeps of `tb_four_socket.sv`. The search of this landing (`duplicates --change --base 048f136`, 208 pairs, 188 by shape alone) finds mostly the port lists that the split files share with their parents and neighbours, the new directory count tasks of `tb_home.sv` and tests of `tb_engine_lookup.sv` and `tb_dir.sv` that repeat set-up steps, and `kmr_skid.v`, whose hold register is close to `kmr_link_switch_buffer.v` |
 | a set whose free way or near-empty entry takes a double error can broadcast until reset | such a way is within two bits of the broadcast pattern and is taken as a lost broadcast way with the count 255 |
@@ -205,6 +205,6 @@ weakness found while the units were built.
 | the netlist test of `make pnr` is missing | no netlist of `kmr_top` exists (see above), so neither the top-level test on the netlist nor the start from X in Icarus has run on it. Run by hand on the synthesized netlists of 11 units with the ASAP7 cell models and the inputs held at zero, every valid and ready output was known after reset, and only payload fields stayed X |
 | a read's line kept for the request chained behind it is not in the Murphi models or the design review table | the engine keeps the clean line of a finished read when a request is chained behind it and fills that request from it when its hand-off target has evicted (four-socket test home_line_evict_chain). The argument that the copy is current (a core evicts only a clean line, and written data stays in M until it leaves the socket) is written in Kenmare-SCB Architecture, section Completion bound, but no model explores it |
 | no test measures when a request counts as queued behind an escalated ReadShared | Kenmare-SCB Interface, section Home and requester protocol, gives 10 cycles from REQ on an idle slice; the test escalation_upgrade checks RdUnique at gaps of 0, 16 and 64 cycles only |
+| an escalated ReadShared is marked for RdUnique only by a request chained directly behind it | a request chained behind a home snoop that passed the read is missed, and a marked read whose successor is contained still goes as RdUnique (Kenmare-SCB Design Review, row D3); the miss costs at most one more home visit |
 | a NAK naming a flit beyond ACK+1 inside the window replays from the oldest unacknowledged flit | Kenmare-SCB Interface, section Errors and replay, asks for a replay from the named flit, but a partner that follows the specification always names ACK+1, which the link checker and testbench now assert, so the case cannot come from a conforming partner |
-| one case of the port's snoop order count is not known to be tested | with the skids, a snoop to a core waits for up to two RSP down messages of its slice (one in the skid, one offered behind it); the port test rsp_order checks the order end to end but may not reach the count of two |
 | CI takes about 46 minutes against the aim of half an hour | the `.ci/run` of this landing on the 8-core development machine, with no other work, took about 2,760 s: `make test` 2,724 s (the slice builds 15 minutes each including the wait for the conversion lock, the two system builds 8 and 13 minutes), `make mutants` 2,727 s beside it, `make elab` 781 s and `make lint` 460 s. The previous landing's run took 3,685 s |
