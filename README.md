@@ -85,6 +85,7 @@ Every figure comes from the make target named beside it, at the seed in the test
 | figure | target | result | make target |
 | --- | --- | --- | --- |
 | link throughput loss with one flit in 1,000 corrupted | at most 5% | 3.14% and 3.40% (two directions) | `make test UNITS=link` (test corrupt) |
+| request throughput loss on four bridges with corrupted flits on every link, reduced configuration | at most 5% | 0.34% (0.8112 against 0.8140 requests per cycle, 462 of 922,716 flits corrupted, 35 of them second data beats), worst single link 4.59% of its flits and 1.05% of requests | `make test UNITS=four_socket` (test link_errors) |
 | link data rate, both directions, with messages in the free slots | 0.5 lines per cycle | 0.500 lines per cycle | `make test UNITS=link` (test dat_rate) |
 | memory adapter line rate per port | 0.5 read and 0.5 write lines per cycle | 0.500 and 0.500 | `make test UNITS=mem` (test rate) |
 | data buffer beats per cycle, 96, 64 and 32 lines | 2 writes and 2 reads | 1.9991, 1.9996 and 2.0000 writes, 2.000 reads | `make test UNITS=dbuf` (test rate) |
@@ -95,7 +96,7 @@ Every figure comes from the make target named beside it, at the seed in the test
 | request accepted at the cluster port to forwarded snoop issued, idle intra-cluster forward on each of four sockets, reduced configuration | at most 14 cycles | 11, 12, 11 and 12 cycles | `make test UNITS=four_socket` (test intra_cluster_forward) |
 | snoop filter lookups per cycle at each cluster port of `kmr_top`, shipped configuration, conflict-free forwarded reads and Evicts on every port | at least 0.9 | 0.534 to 0.569 on the 16 ports (worst socket 2 port 2), missed, see Known issues | `make test UNITS=four_socket_full` (test lookup_rate) |
 | idle cross-cluster read and idle remote miss on every socket, reduced configuration, memory reads of 20 cycles and an 8-cycle PHY | for reference | snoop 11 cycles after the request and first fill beat after 22 to 23 (cross-cluster); first fill beat after 127 cycles on all 12 socket-to-home pairs (remote miss) | `make test UNITS=four_socket` (test idle_latency) |
-| remote line rate with every remote tracker in use, reduced configuration (48 trackers per socket) | 1.3 lines per cycle for 192 trackers | 0.339 lines per cycle (1,355 fills in 4,000 cycles); the shipped size was not measured | `make test UNITS=four_socket` (test remote_line_rate) |
+| remote line rate with every remote tracker in use, reduced configuration (48 trackers per socket) | 1.3 lines per cycle for 192 trackers | 0.335 lines per cycle (1,341 fills in 4,000 cycles); the shipped size was not measured | `make test UNITS=four_socket` (test remote_line_rate) |
 | requests looked up per cycle at SCRUB 1 with a request offered every cycle, one slice | scrub reads take at most one slot in 16 | 0.890, against 0.944 with scrubbing off; one directory pass in 8,241 cycles | `make test UNITS="engine_lookup home"` (tests scrub_starve) |
 | link switch transfers per cycle | 1 | 1.000 | `make test UNITS=link_switch` (test rate) |
 | link-down walk of one slice's snoop filters, quiet, under traffic, with a second link lost during the pass, with every way of 120 sets and of one to three clusters of 40 more lost under traffic, and the same quiet with a broadcast way kept in one cluster of each such set | within 4,096 + 2M + 32K cycles (13,256, 13,284, 14,728, 31,114 and 29,988 for the ways and copies held) | 3,832, 5,831, 8,640, 26,069 and 20,161 cycles | `make test UNITS=engine_lookup` (tests walk, walk_traffic, walk_two, walk_full, walk_bcast) |
@@ -104,8 +105,7 @@ Every figure comes from the make target named beside it, at the seed in the test
 
 Hold slack after synthesis is with ideal clocks and no wires, so it is not reported here.
 
-Not yet measured: the link-error throughput on four bridges and the remote line rate at the shipped
-size. The 4,000-cycle completion bound is checked in every four-socket test and missed in three of
+Not yet measured: the remote line rate at the shipped size. The 4,000-cycle completion bound is checked in every four-socket test and missed in three of
 them (see Known issues). In the four-socket test home_line_evict_chain (16 readers of a line homed at
 the socket, whose holders evict at once, with every other socket keeping a request for it) the
 slowest request took 1,831 cycles, and in wb_full_home_snoops (a slice's writeback buffer full of
@@ -157,7 +157,7 @@ weakness found while the units were built.
 | issue | reason |
 | --- | --- |
 | a four-socket system build takes about 20 minutes | conversion takes 2 to 6 minutes and the C++ compile 13 to 24 minutes on a loaded machine, and at about 140 (reduced) or 56 (shipped) simulated cycles per CPU-second a race sweep takes several minutes and the shipped-size ones up to 16; `--threads 2` was slower and not reproducible (see Measured results) |
-| some four-socket tests fail | on the `.ci/run` of this landing before its LINK_REPLAY change, 47 of the 52 reduced-size tests passed, among them the four lone-reset tests, race_forward_vs_evict, ce_scrubbed, retrain_fail_shared_owned, stalled_core_contained, timeout_order, idle_latency, the link and retrain tests and every race and case test; random_alias, all_cores_one_line and one_line_mixed miss the 4,000-cycle bound, and array_errors and ras_logs_traffic do not see an injected directory error logged. At the shipped size intra_cluster_forward, random_hot64 and race_forward_m_vs_home pass and lookup_rate misses its target. Each failure is listed in `dv/known_failures`. After the LINK_REPLAY change only the link and top_ras unit tests and the four-socket tests link_errors, link_error_links and ras_logs_traffic were rerun, and after the directory injection change the dir and home unit tests and the four-socket tests array_errors (now passing), ce_scrubbed, dir_ue_invalidate and ras_logs_traffic |
+| some four-socket tests fail | on the `.ci/run` of this landing (before the cluster port's skids were taken out again), 59 of the 63 reduced-size tests passed, among them every race, case, lone-reset, link, timeout and array error test and the new tests of contained snoops, lost homes, broadcast counts, error logs, kept lines, RdUnique escalation and a full writeback buffer; random_alias, all_cores_one_line and one_line_mixed miss the 4,000-cycle bound and dir_errors_logged_once loses one injected error. At the shipped size intra_cluster_forward, random_hot64 and race_forward_m_vs_home pass and lookup_rate misses its target. Each failure is listed in `dv/known_failures` |
 | four-socket random_alias misses the completion bound | not a hang: at the reduced configuration (seed 302) every line of the aliasing set is homed at one home slice, whose 4-way directory set refuses a way to 1,236 of 1,334 lookups, because every way is busy or its line has a home entry, so requests queue at the port, in the home tracker and behind the retrying transaction until one waits over 4,000 cycles. Directory ways are not given in age order, so a line without a way waits until some resident line's queue empties. With 8 directory ways or one request per core the bound is still missed, so the test's load (16 requests per port) is also beyond what the bound allows |
 | the 4,000-cycle bound is missed when every core stores to one line | all_cores_one_line (4,661 cycles) and one_line_mixed (4,562). A socket serves every request chained before a home snoop, but a slice of the reduced configuration holds 16 requests, so a burst visits each socket twice. Requests reach a slice from the four ports in turn, so every hand-off inside a socket is between clusters, and such a hand-off takes about 33 cycles against the plan's 27, because the woken request repeats its whole lookup. The 119 such hand-offs of a burst take about 3,950 cycles. Meeting the bound needs a woken request that does not repeat its lookup, which is not built. The shipped size was not run |
 | an armed directory error can be overwritten unread | each directory error is now reported once, but an armed error whose way the home tracker writes again before any lookup, walk or scrub reads the set is never reported (dir test inject_rewrite, listed), and the four-socket test dir_errors_logged_once logs five of six single-bit errors, probably for this reason. A forced read of the set after each injection mended inject_rewrite in a trial, but it found every error before the request lookups that the tests scrub_pass and ue_own_line expect, so it was not kept |
@@ -207,4 +207,4 @@ weakness found while the units were built.
 | no test measures when a request counts as queued behind an escalated ReadShared | Kenmare-SCB Interface, section Home and requester protocol, gives 10 cycles from REQ on an idle slice; the test escalation_upgrade checks RdUnique at gaps of 0, 16 and 64 cycles only |
 | an escalated ReadShared is marked for RdUnique only by a request chained directly behind it | a request chained behind a home snoop that passed the read is missed, and a marked read whose successor is contained still goes as RdUnique (Kenmare-SCB Design Review, row D3); the miss costs at most one more home visit |
 | a NAK naming a flit beyond ACK+1 inside the window replays from the oldest unacknowledged flit | Kenmare-SCB Interface, section Errors and replay, asks for a replay from the named flit, but a partner that follows the specification always names ACK+1, which the link checker and testbench now assert, so the case cannot come from a conforming partner |
-| CI takes about 46 minutes against the aim of half an hour | the `.ci/run` of this landing on the 8-core development machine, with no other work, took about 2,760 s: `make test` 2,724 s (the slice builds 15 minutes each including the wait for the conversion lock, the two system builds 8 and 13 minutes), `make mutants` 2,727 s beside it, `make elab` 781 s and `make lint` 460 s. The previous landing's run took 3,685 s |
+| CI time | the `.ci/run` of this landing on a clean clone with an empty HOME took 1,536 s on the 8-core development machine with little other load, within the aim of half an hour; the previous landing's took about 2,760 s |
