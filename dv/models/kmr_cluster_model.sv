@@ -79,6 +79,7 @@ module kmr_cluster_model
   typedef struct {
     int state;
     bit poison;
+    bit [1:0] poisoned_beats;
     bit [DATA_W-1:0] data;
   } copy_t;
 
@@ -120,6 +121,7 @@ module kmr_cluster_model
     int snpid;
     bit [DATA_W-1:0] data;
     bit poison;
+    bit [1:0] poisoned_beats;
     bit forward;
     forward_t item;
     longint due;
@@ -131,6 +133,7 @@ module kmr_cluster_model
     int reqid;
     int core;
     bit [LINE_W-1:0] line;
+    int owner;
   } outgoing_t;
 
   // knobs
@@ -154,6 +157,8 @@ module kmr_cluster_model
   bit stall_snoops[CORES];
   bit stall_compack[CORES];
   bit stall_wbdata[CORES];
+  bit hold_beats[CORES];
+  int extra_credits[3];
 
   // statistics
   longint cycle;
@@ -252,6 +257,27 @@ module kmr_cluster_model
     end
   endfunction
 
+  // A core whose L2 loses a dirty line sends the given beats of it poisoned from now on.
+  function automatic void poison_beats(int core, bit [LINE_W-1:0] line, bit [1:0] beats);
+    if (state_of(core, line) != CORE_M)
+      protocol_error($sformatf(
+                     "poison of line %h in core %0d, which does not hold it in M", line, core));
+    cache[core][line].poison = 1'b1;
+    cache[core][line].poisoned_beats = beats;
+    if (tracked(core)) check(kmr_ref_poison(SOCKET, CLUSTER, core, longint'(line)));
+  endfunction
+
+  // The core sends the header of its next WbData and holds the beats until they are released. It is
+  // taken out of the reference model there, because the bridge must contain it.
+  function automatic void hold_data(int core, bit hold);
+    hold_beats[core] = hold;
+  endfunction
+
+  // credits returned beyond the window of a down channel, one per cycle without a credit of its own
+  function automatic void surplus_credits(int channel, int count);
+    extra_credits[channel] += count;
+  endfunction
+
   // Commands of a case file for this cluster, each issued when its offset from the call has passed.
   task automatic run_case(kmr_case_reader reader);
     longint start = cycle;
@@ -283,7 +309,9 @@ module kmr_cluster_model
       if (operations[core].size() != 0 || random_left[core] != 0 || outstanding[core] != 0)
         return 1'b0;
     end
-    return answers.size() == 0 && forwards.size() == 0 && rsp_queue.size() == 0 && dat_queue.size() == 0;
+    return answers.size() == 0 && forwards.size() == 0 && rsp_queue.size() == 0 &&
+        sendable_beats() == 0 && extra_credits[CH_SNP] == 0 && extra_credits[CH_RSP] == 0 &&
+        extra_credits[CH_DAT] == 0;
   endfunction
 
   task automatic wait_idle();
@@ -324,23 +352,41 @@ module kmr_cluster_model
     item.reqid = reqid;
     item.core = core;
     item.line = line;
+    item.owner = -1;
     rsp_queue.push_back(item);
   endfunction
 
-  function automatic void queue_line(int id, bit wb, bit [DATA_W-1:0] data, bit poison, int reqid);
+  function automatic void queue_line(int id, bit wb, bit [DATA_W-1:0] data, bit [1:0] poison,
+                                     int reqid, int owner);
     for (int beat = 0; beat < `KMR_BEATS; beat++) begin
       outgoing_t item;
       item.msg = '0;
       item.msg[`KMR_CDATU_DATA] = data[beat*`KMR_BEAT_W+:`KMR_BEAT_W];
-      item.msg[`KMR_CDATU_POISON] = poison;
+      item.msg[`KMR_CDATU_POISON] = poison[beat];
       item.msg[`KMR_CDATU_BEAT] = beat[0];
       item.msg[`KMR_CDATU_ID] = id[`KMR_SNPID_W-1:0];
       item.msg[`KMR_CDATU_WB] = wb;
       item.reqid = reqid;
       item.core = -1;
       item.line = '0;
+      item.owner = owner;
       dat_queue.push_back(item);
     end
+  endfunction
+
+  function automatic bit [1:0] poison_mask(copy_t copy);
+    if (!copy.poison) return 2'b00;
+    return copy.poisoned_beats != 2'b00 ? copy.poisoned_beats : 2'b11;
+  endfunction
+
+  function automatic bit beat_held(outgoing_t item);
+    return item.owner >= 0 && hold_beats[item.owner];
+  endfunction
+
+  function automatic int sendable_beats();
+    int count = 0;
+    foreach (dat_queue[index]) count += int'(!beat_held(dat_queue[index]));
+    return count;
   endfunction
 
   // request table
@@ -531,12 +577,14 @@ module kmr_cluster_model
                          request.line,
                          copy.state
                          ));
+        if (hold_beats[core]) stall(core, 1'b0, 1'b0, 1'b0);
         if (tracked(core))
           check(kmr_ref_writeback(
                 SOCKET, CLUSTER, core, longint'(request.line), copy.data, int'(copy.poison), 0));
         requests[reqid].messages_left = 3;
+        requests[reqid].stalled = hold_beats[core];
         queue_rsp(rsp_message(WB_DATA, reqid, core, CORE_I, 1'b0, 1'b0, 1'b0), reqid, -1, '0);
-        queue_line(reqid, 1'b1, copy.data, copy.poison, reqid);
+        queue_line(reqid, 1'b1, copy.data, poison_mask(copy), reqid, core);
         cache[core].delete(request.line);
       end else begin
         if (tracked(core))
@@ -785,6 +833,7 @@ module kmr_cluster_model
     answer.has_data = has_data;
     answer.data = copy.data;
     answer.poison = copy.poison;
+    answer.poisoned_beats = poison_mask(copy);
     answer.forward = forward;
     answer.due = cycle + longint'(snoop_delay_min);
     if (snoop_delay_max > snoop_delay_min)
@@ -811,7 +860,7 @@ module kmr_cluster_model
 
   function automatic void release_answer(answer_t answer);
     queue_rsp(answer.header, -1, answer.core, answer.line);
-    if (answer.has_data) queue_line(answer.snpid, 1'b0, answer.data, answer.poison, -1);
+    if (answer.has_data) queue_line(answer.snpid, 1'b0, answer.data, answer.poisoned_beats, -1, -1);
     if (answer.forward) begin
       forwards.push_back(answer.item);
       forwards_sent++;
@@ -954,6 +1003,7 @@ module kmr_cluster_model
     forwards.delete();
     rsp_queue.delete();
     dat_queue.delete();
+    for (int channel = 0; channel < 3; channel++) extra_credits[channel] = 0;
     req_credits = 0;
     rsp_credits = 0;
     dat_credits = 0;
@@ -979,6 +1029,7 @@ module kmr_cluster_model
       stall_compack[core] = 1'b0;
       stall_wbdata[core] = 1'b0;
       excluded[core] = 1'b0;
+      hold_beats[core] = 1'b0;
     end
     clear();
   end
@@ -992,6 +1043,7 @@ module kmr_cluster_model
     bit core_sent;
     int core;
     int pick;
+    int ready[$];
     outgoing_t item;
     forward_t forwarded;
 
@@ -1093,6 +1145,13 @@ module kmr_cluster_model
           down_window[channel]++;
           credit_pulse[channel] = 1'b1;
         end
+
+      // surplus credits, which the bridge must ignore
+      for (int channel = 0; channel < 3; channel++)
+      if (!credit_pulse[channel] && extra_credits[channel] > 0) begin
+        extra_credits[channel]--;
+        credit_pulse[channel] = 1'b1;
+      end
     end
 
     // drive the port
@@ -1108,11 +1167,13 @@ module kmr_cluster_model
       if (item.core >= 0) snooping[item.core].delete(item.line);
       message_sent(item.reqid);
     end
-    if (!rst && dat_queue.size() != 0 && dat_credits > 0) begin
+    if (!rst && sendable_beats() != 0 && dat_credits > 0) begin
+      ready.delete();
+      foreach (dat_queue[index]) if (!beat_held(dat_queue[index])) ready.push_back(index);
       pick = dat_shuffle_window > 1 ? $urandom_range(dat_shuffle_window - 1) : 0;
-      if (pick >= dat_queue.size()) pick = dat_queue.size() - 1;
-      item = dat_queue[pick];
-      dat_queue.delete(pick);
+      if (pick >= ready.size()) pick = ready.size() - 1;
+      item = dat_queue[ready[pick]];
+      dat_queue.delete(ready[pick]);
       dat_credits--;
       m_dat_valid <= 1'b1;
       m_dat_msg   <= item.msg;

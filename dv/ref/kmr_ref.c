@@ -172,11 +172,25 @@ int kmr_ref_initial_data(long long line, uint32_t *data) {
 }
 
 /* decode a line value and make sure it belongs to the line's coherence order */
+/* the known line whose value a wrong line's data is, for the report */
+static const char *data_owner(const uint32_t *data) {
+  static char text[96];
+  uint64_t slot;
+  long long value;
+  for (slot = 0; slot < table_size; slot++)
+    if (table[slot] && kmr_ref_version_of((long long)table[slot]->line, data, &value)) {
+      snprintf(text, sizeof text, ", it is version %lld of line 0x%010llx", value,
+               (unsigned long long)table[slot]->line);
+      return text;
+    }
+  return "";
+}
+
 static int decode(line_t *entry, const uint32_t *data, uint64_t *version, const char *what) {
   long long value;
   if (!kmr_ref_version_of((long long)entry->line, data, &value))
-    return fail(KMR_REF_ERR_CORRUPT, "%s of line 0x%010llx carries data that is no value of the line", what,
-                (unsigned long long)entry->line);
+    return fail(KMR_REF_ERR_CORRUPT, "%s of line 0x%010llx carries data that is no value of the line%s", what,
+                (unsigned long long)entry->line, data_owner(data));
   if ((uint64_t)value > entry->latest)
     return fail(KMR_REF_ERR_CORRUPT, "%s of line 0x%010llx carries version %llu, beyond the latest %llu", what,
                 (unsigned long long)entry->line, (unsigned long long)value, (unsigned long long)entry->latest);
@@ -497,6 +511,20 @@ int kmr_ref_writeback(int socket, int cluster, int core, long long line, const u
   }
   if (cut_off(entry, index)) entry->lost = 1;
   set_state(entry, index, KMR_REF_I);
+  return KMR_REF_OK;
+}
+
+int kmr_ref_poison(int socket, int cluster, int core, long long line) {
+  line_t *entry;
+  int index, rc;
+  if ((rc = prepare(socket, cluster, core, line, &entry, &index, "poison"))) return rc;
+  if (entry->state[index] != KMR_REF_M)
+    return fail(KMR_REF_ERR_STATE, "poison of line 0x%010llx in %s, which holds it in %s",
+                (unsigned long long)entry->line, core_name(index), state_name[entry->state[index]]);
+  entry->poison[index] = 1;
+  entry->may_poison = 1;
+  entry->lost = 1;
+  counters[KMR_REF_CNT_LINES_LOST]++;
   return KMR_REF_OK;
 }
 

@@ -90,6 +90,8 @@ int kmr_ref_writeback(int socket, int cluster, int core, long long line, const u
 /* a read sent toward another home, which may list the socket as a holder before any core fills */
 int kmr_ref_request(int socket, int cluster, int core, long long line);
 int kmr_ref_exclude(int socket, int cluster, int core);
+/* a dirty copy that its core can no longer read, whose value is lost */
+int kmr_ref_poison(int socket, int cluster, int core, long long line);
 int kmr_ref_excluded_fill(int socket, int cluster, int core, long long line, int state);
 
 /* faults that legitimately lose data */

@@ -134,6 +134,12 @@ package kmr_ref_pkg;
     input int cluster,
     input int core
   );
+  import "DPI-C" function int kmr_ref_poison(
+    input int socket,
+    input int cluster,
+    input int core,
+    input longint line
+  );
   import "DPI-C" function int kmr_ref_excluded_fill(
     input int socket,
     input int cluster,

@@ -88,3 +88,138 @@
     end
     u_env.finish_test();
   endtask
+
+  // one read of line L escalated while every remote tracker entry of its slice waits on a slow
+  // home, and another read of L offered a given number of cycles after it (or none)
+  localparam int QUEUE_CYCLES = 10;
+
+  typedef struct {
+    longint first;
+    longint second;
+    longint sent;
+    longint data;
+    int shared_count;
+    int unique_count;
+  } edge_round_t;
+
+  task automatic escalation_round(int round, int offset, output edge_round_t result);
+    int slice = round % `KMR_SLICES;
+    line_t line = sf_alias_line(1, slice, `KMR_RT_ENTRIES + 1, round);
+    line_t holders[$];
+    longint pushed;
+
+    u_env.start_log();
+    for (int index = 0; index <= `KMR_RT_ENTRIES; index++) begin
+      holders.push_back(sf_alias_line(1, slice, index, round));
+      u_env.ld(0, index / CORES, index % CORES, holders[index]);
+    end
+    u_env.step(40);
+    u_env.ld(0, 2, 0, line);
+    pushed = u_env.cycle_now();
+    if (offset >= 0) begin
+      while (u_env.cycle_now() < pushed + longint'(offset)) u_env.step(1);
+      u_env.ld(0, 3, 0, line);
+    end
+    u_env.wait_idle();
+
+    result.first = request_sent(0, 2, 0, line);
+    result.second = offset >= 0 ? request_sent(0, 3, 0, line) : -1;
+    result.shared_count = u_env.link_count(0, 1, LOP_RD_SHARED, line);
+    result.unique_count = u_env.link_count(0, 1, LOP_RD_UNIQUE, line);
+    result.sent = first_link_message(0, 1, LOP_RD_SHARED, line, 0);
+    if (result.sent < 0) result.sent = first_link_message(0, 1, LOP_RD_UNIQUE, line, 0);
+    result.data = -1;
+    foreach (link_log[index])
+      if (link_log[index].data && link_log[index].from_socket == 1 &&
+          link_log[index].to_socket == 0 && link_log[index].op == LOP_DATA &&
+          link_log[index].cycle > result.first) begin
+        result.data = link_log[index].cycle;
+        break;
+      end
+
+    // every line goes again, so that the next round finds its sets empty
+    foreach (holders[index]) u_env.ev(0, index / CORES, index % CORES, holders[index]);
+    u_env.ev(0, 2, 0, line);
+    if (offset >= 0) u_env.ev(0, 3, 0, line);
+    u_env.wait_idle();
+  endtask
+
+  // A request is queued 10 cycles after its REQ on an otherwise idle slice, and an escalated
+  // ReadShared leaves as RdUnique exactly when another read of its line is queued as its message is
+  // sent. The message waits for a remote tracker entry, so the second read is swept across its
+  // send. The send itself does not show at the ports, and the fills that free the entry keep the
+  // slice busy before it. The ports bound it between the first Data that can free an entry and the
+  // flit on the link: a second read offered 10 cycles before that Data must make the message
+  // RdUnique, and one offered fewer than 10 cycles before the flit must leave it RdShared.
+  task automatic escalation_queue_edge();
+    edge_round_t calibration;
+    edge_round_t result;
+    int offsets[$];
+    int round = 0;
+    longint closest_unique = -1;
+    longint to_flit;
+    longint to_data;
+    string problem = "";
+
+    u_env.all_clusters_knob(KNOB_LATENCY_LIMIT, 0);
+    u_env.socket_memory_knob(1, MEM_READ_LATENCY, UPGRADE_READ_LATENCY);
+    u_env.start_system();
+
+    escalation_round(round++, -1, calibration);
+    if (calibration.sent < 0 || calibration.data < 0 || calibration.unique_count != 0)
+      fail($sformatf(
+           "the calibration read was not escalated as one RdShared after a Data (RdShared at %0d, first Data at %0d, %0d RdUnique)",
+           calibration.sent,
+           calibration.data,
+           calibration.unique_count
+           ));
+    to_flit = calibration.sent - calibration.first;
+    to_data = calibration.data - calibration.first;
+    $display(
+        "MEASURED escalation_edge_calibration RdShared %0d and first Data %0d cycles after the REQ",
+        to_flit, to_data);
+    for (longint at = to_data - QUEUE_CYCLES - 6; at <= to_data - QUEUE_CYCLES; at += 3)
+      offsets.push_back(int'(at));
+    for (longint at = to_flit - 4 * QUEUE_CYCLES; at <= to_flit + 2; at++)
+      if (at > to_data - QUEUE_CYCLES && (at >= to_flit - 2 * QUEUE_CYCLES || at % 2 == 0))
+        offsets.push_back(int'(at));
+
+    foreach (offsets[index]) begin
+      longint gap;
+      escalation_round(round++, offsets[index], result);
+      gap = result.sent - result.second;
+      $display(
+          "MEASURED escalation_edge offset %0d: second REQ %0d cycles before the flit, %0d before the first Data, RdShared %0d RdUnique %0d",
+          result.second - result.first, gap, result.data - result.second, result.shared_count,
+          result.unique_count);
+      if (result.second < 0 || result.sent < 0 || result.shared_count + result.unique_count != 1) begin
+        if (problem == "")
+          problem = $sformatf(
+              "offset %0d: socket 0 sent %0d RdShared and %0d RdUnique for one escalated read, second REQ at %0d",
+              offsets[index],
+              result.shared_count,
+              result.unique_count,
+              result.second
+          );
+        continue;
+      end
+      if (result.unique_count == 1 && (closest_unique < 0 || gap < closest_unique))
+        closest_unique = gap;
+      if (result.data >= 0 && result.second + QUEUE_CYCLES <= result.data &&
+          result.unique_count != 1 && problem == "")
+        problem = $sformatf(
+            "a read offered %0d cycles before the first Data on an idle slice was queued by then, but the escalation left as RdShared at cycle %0d",
+            result.data - result.second,
+            result.sent
+        );
+      if (result.second + QUEUE_CYCLES > result.sent && result.unique_count != 0 && problem == "")
+        problem = $sformatf(
+            "a read offered %0d cycles before the RdShared flit cannot have been queued when the message was sent, but it left as RdUnique at cycle %0d",
+            gap,
+            result.sent
+        );
+    end
+    $display("MEASURED escalation_edge_closest_unique %0d cycles before the flit", closest_unique);
+    if (problem != "") fail(problem);
+    u_env.finish_test();
+  endtask

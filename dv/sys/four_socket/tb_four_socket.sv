@@ -118,6 +118,55 @@ module tb_four_socket
 
   final u_ledger.summary();
 
+  // calls into one cluster model that the command queue does not carry
+  typedef enum int {
+    CALL_POISON,
+    CALL_HOLD_DATA,
+    CALL_SURPLUS
+  } model_call_e;
+
+  typedef struct {
+    model_call_e kind;
+    int index;
+    line_t line;
+    int value;
+  } model_call_t;
+
+  // down channels as the cluster model numbers them
+  localparam int DOWN_SNP = 0;
+  localparam int DOWN_RSP = 1;
+  localparam int DOWN_DAT = 2;
+
+  model_call_t model_calls[SOCKETS][CLUSTERS][$];
+
+  for (genvar s = 0; s < SOCKETS; s++) begin : g_call
+    for (genvar c = 0; c < CLUSTERS; c++) begin : g_cluster
+      always @(posedge u_env.clk) begin
+        model_call_t call;
+        while (model_calls[s][c].size() != 0) begin
+          call = model_calls[s][c].pop_front();
+          case (call.kind)
+            CALL_POISON:
+            u_env.g_socket[s].u_socket.g_cluster[c].u_cluster.poison_beats(call.index, call.line,
+                                                                           2'(call.value));
+            CALL_HOLD_DATA:
+            u_env.g_socket[s].u_socket.g_cluster[c].u_cluster.hold_data(call.index,
+                                                                        call.value != 0);
+            default:
+            u_env.g_socket[s].u_socket.g_cluster[c].u_cluster.surplus_credits(call.index,
+                                                                              call.value);
+          endcase
+        end
+      end
+    end
+  end
+
+  function automatic void model_call(int s, int c, model_call_e kind, int index, line_t line,
+                                     int value);
+    model_call_t call = '{kind: kind, index: index, line: line, value: value};
+    model_calls[s][c].push_back(call);
+  endfunction
+
   // the message ledger must balance before a link test ends
   function automatic void check_ledger(string when);
     string problem = u_ledger.check();
@@ -2667,6 +2716,8 @@ module tb_four_socket
   `include "dv/sys/four_socket/kmr_sys4_ras_tests.svh"
   `include "dv/sys/four_socket/kmr_sys4_recovery_tests.svh"
   `include "dv/sys/four_socket/kmr_sys4_bound_tests.svh"
+  `include "dv/sys/four_socket/kmr_sys4_poison_tests.svh"
+  `include "dv/sys/four_socket/kmr_sys4_contain_tests.svh"
 
   initial begin
     line_t lines[$];
@@ -2720,6 +2771,14 @@ module tb_four_socket
       recovery_test(u_env.test_name);
       "home_line_evict_chain": home_line_evict_chain();
       "escalation_upgrade": escalation_upgrade();
+      "escalation_queue_edge": escalation_queue_edge();
+      "poison_remote_home": poison_remote_home();
+      "error_storm": error_storm();
+      "contained_queued_snoop": contained_queued_snoop();
+      "contained_decided_read": contained_decided_read();
+      "contained_request_waits": contained_request_waits();
+      "contained_late_beats": contained_late_beats();
+      "lost_home_walk": lost_home_walk();
       "case": begin
         if (!$value$plusargs("case=%s", path)) fail("+test=case without +case=<file>");
         u_env.test_case(path);
