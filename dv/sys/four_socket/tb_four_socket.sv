@@ -1190,110 +1190,170 @@ module tb_four_socket
            ));
   endfunction
 
-  // Directed crossings of issue order at cycle level. Socket 0 holds the line, socket 1 is its home
-  // and socket 2 asks for it, each sweep moving the second operation across the first.
-  task automatic races(string which);
-    race_op_t setup[$];
-    u_env.start_system();
+  // one directed crossing: setup operations, the two operations that cross, the first line number
+  // and the race class that the crossing must hit
+  typedef struct {
+    int index_base;
+    bit forward;
+    int race_class;
+    int setups;
+    race_op_t setup[2];
+    race_op_t first;
+    race_op_t second;
+  } race_plan_t;
+
+  localparam race_op_t NO_MOVE = '{s: -1, c: 0, k: 0, kind: CMD_LOAD};
+
+  function automatic race_plan_t plan(int index_base, bit forward, int race_class, race_op_t first,
+                                      race_op_t second, race_op_t setup,
+                                      race_op_t more_setup = NO_MOVE);
+    race_plan_t result;
+    result.index_base = index_base;
+    result.forward = forward;
+    result.race_class = race_class;
+    result.setups = more_setup.s < 0 ? 1 : 2;
+    result.setup[0] = setup;
+    result.setup[1] = more_setup;
+    result.first = first;
+    result.second = second;
+    return result;
+  endfunction
+
+  // Socket 0 holds the line, socket 1 is its home and socket 2 asks for it.
+  function automatic race_plan_t race_plan(string which);
+    race_plan_t none;
+    none.index_base = -1;
     case (which)
 
-      // intra-cluster forward from M, and from E, while the home takes the line for socket 2
-      "race_forward_m_vs_home": begin
-        setup.push_back(u_env.race_op(0, 0, 0, CMD_STORE));
-        forward_crossing(which, 2000, setup, u_env.race_op(0, 0, 1, CMD_LOAD), u_env.race_op(
-                         2, 1, 0, CMD_STORE));
-      end
-      "race_forward_e_vs_home": begin
-        setup.push_back(u_env.race_op(0, 0, 0, CMD_LOAD));
-        forward_crossing(which, 2100, setup, u_env.race_op(0, 0, 1, CMD_STORE), u_env.race_op(
-                         2, 1, 0, CMD_STORE));
-      end
-
-      // intra-cluster forward from S while the home invalidates the sharing sockets
-      "race_forward_s_vs_home_inv": begin
-        setup.push_back(u_env.race_op(0, 0, 0, CMD_LOAD));
-        setup.push_back(u_env.race_op(3, 0, 0, CMD_LOAD));
-        forward_crossing(which, 2200, setup, u_env.race_op(0, 0, 1, CMD_LOAD), u_env.race_op(
-                         2, 1, 0, CMD_STORE));
-      end
+      // intra-cluster forward from M, E and S while the home takes the line for socket 2
+      "race_forward_m_vs_home":
+      return plan(
+          2000,
+          1'b1,
+          RACE_FORWARD,
+          '{0, 0, 1, CMD_LOAD},
+          '{2, 1, 0, CMD_STORE},
+          '{0, 0, 0, CMD_STORE}
+      );
+      "race_forward_e_vs_home":
+      return plan(
+          2100,
+          1'b1,
+          RACE_FORWARD,
+          '{0, 0, 1, CMD_STORE},
+          '{2, 1, 0, CMD_STORE},
+          '{0, 0, 0, CMD_LOAD}
+      );
+      "race_forward_s_vs_home_inv":
+      return plan(
+          2200,
+          1'b1,
+          RACE_FORWARD,
+          '{0, 0, 1, CMD_LOAD},
+          '{2, 1, 0, CMD_STORE},
+          '{0, 0, 0, CMD_LOAD},
+          '{3, 0, 0, CMD_LOAD}
+      );
 
       // cross-cluster read through the bridge while the home invalidates or asks for the line shared
-      "race_cross_cluster_vs_home": begin
-        setup.push_back(u_env.race_op(0, 0, 0, CMD_STORE));
-        u_env.race_sweep(which, 1, 2300, setup, u_env.race_op(0, 2, 0, CMD_LOAD), u_env.race_op(
-                         2, 1, 0, CMD_STORE), -40, 40);
-      end
-      "race_cross_cluster_vs_home_shared": begin
-        setup.push_back(u_env.race_op(0, 0, 0, CMD_STORE));
-        u_env.race_sweep(which, 1, 2400, setup, u_env.race_op(0, 2, 0, CMD_LOAD), u_env.race_op(
-                         2, 1, 0, CMD_LOAD), -40, 40);
-      end
+      "race_cross_cluster_vs_home":
+      return plan(
+          2300,
+          1'b0,
+          RACE_CROSS_CLUSTER,
+          '{0, 2, 0, CMD_LOAD},
+          '{2, 1, 0, CMD_STORE},
+          '{0, 0, 0, CMD_STORE}
+      );
+      "race_cross_cluster_vs_home_shared":
+      return plan(
+          2400,
+          1'b0,
+          RACE_CROSS_CLUSTER,
+          '{0, 2, 0, CMD_LOAD},
+          '{2, 1, 0, CMD_LOAD},
+          '{0, 0, 0, CMD_STORE}
+      );
 
       // a dirty core WriteBack, which is also the socket's WriteBack, against a home snoop from a
       // read of the home's own core and from a store of socket 2
-      "race_writeback_vs_home_read": begin
-        setup.push_back(u_env.race_op(0, 0, 0, CMD_STORE));
-        u_env.race_sweep(which, 1, 2500, setup, u_env.race_op(0, 0, 0, CMD_EVICT), u_env.race_op(
-                         1, 1, 0, CMD_LOAD), -40, 40);
-      end
-      "race_writeback_vs_remote_store": begin
-        setup.push_back(u_env.race_op(0, 0, 0, CMD_STORE));
-        u_env.race_sweep(which, 1, 2600, setup, u_env.race_op(0, 0, 0, CMD_EVICT), u_env.race_op(
-                         2, 1, 0, CMD_STORE), -40, 40);
-      end
+      "race_writeback_vs_home_read":
+      return plan(
+          2500,
+          1'b0,
+          RACE_WRITEBACK,
+          '{0, 0, 0, CMD_EVICT},
+          '{1, 1, 0, CMD_LOAD},
+          '{0, 0, 0, CMD_STORE}
+      );
+      "race_writeback_vs_remote_store":
+      return plan(
+          2600,
+          1'b0,
+          RACE_WRITEBACK,
+          '{0, 0, 0, CMD_EVICT},
+          '{2, 1, 0, CMD_STORE},
+          '{0, 0, 0, CMD_STORE}
+      );
 
       // an upgrade from S against the home's invalidation for another sharer's upgrade
-      "race_upgrade_vs_home_inv": begin
-        setup.push_back(u_env.race_op(0, 0, 0, CMD_LOAD));
-        setup.push_back(u_env.race_op(2, 0, 0, CMD_LOAD));
-        u_env.race_sweep(which, 1, 2800, setup, u_env.race_op(0, 0, 0, CMD_STORE), u_env.race_op(
-                         2, 0, 0, CMD_STORE), -40, 40);
-      end
+      "race_upgrade_vs_home_inv":
+      return plan(
+          2800,
+          1'b0,
+          RACE_UPGRADE,
+          '{0, 0, 0, CMD_STORE},
+          '{2, 0, 0, CMD_STORE},
+          '{0, 0, 0, CMD_LOAD},
+          '{2, 0, 0, CMD_LOAD}
+      );
 
       // an Evict of the socket's last clean copy against a read of another socket
-      "race_evict_vs_remote_read": begin
-        setup.push_back(u_env.race_op(0, 0, 0, CMD_LOAD));
-        u_env.race_sweep(which, 1, 2900, setup, u_env.race_op(0, 0, 0, CMD_EVICT), u_env.race_op(
-                         2, 1, 0, CMD_LOAD), -40, 40);
-      end
+      "race_evict_vs_remote_read":
+      return plan(
+          2900, 1'b0, RACE_EVICT, '{0, 0, 0, CMD_EVICT}, '{2, 1, 0, CMD_LOAD}, '{0, 0, 0, CMD_LOAD}
+      );
 
       // the holder of a clean line sends Evict while a read of its own cluster, or of another
       // cluster, is about to be served from it
-      "race_forward_vs_evict": begin
-        setup.push_back(u_env.race_op(0, 0, 0, CMD_LOAD));
-        u_env.race_sweep(which, 1, 3000, setup, u_env.race_op(0, 0, 1, CMD_LOAD), u_env.race_op(
-                         0, 0, 0, CMD_EVICT), -40, 40);
-      end
-      "race_cross_cluster_vs_evict": begin
-        setup.push_back(u_env.race_op(0, 0, 0, CMD_LOAD));
-        u_env.race_sweep(which, 1, 3100, setup, u_env.race_op(0, 2, 1, CMD_LOAD), u_env.race_op(
-                         0, 0, 0, CMD_EVICT), -40, 40);
-      end
-      default: fail($sformatf("unknown race '%s'", which));
-    endcase
-
-    // a snoop that needs the data of a core that has sent Evict is seen by the reference model
-    if (which == "race_forward_vs_evict" || which == "race_cross_cluster_vs_evict") begin
-      $display("RACE %s: %0d snoops reached a core after its Evict, %0d of them not SnpInv", which,
-               kmr_ref_counter(KMR_REF_CNT_EVICT_SNOOPS),
-               kmr_ref_counter(KMR_REF_CNT_EVICT_SNOOPS_DATA));
-      if (kmr_ref_counter(KMR_REF_CNT_EVICT_SNOOPS_DATA) == 0)
-        fail($sformatf("race %s never sent a forward or data snoop to a core after its Evict", which));
-    end else if (u_races.hits_of(race_class_of(which)) == 0)
-      fail($sformatf("race %s never hit its race class (%0d)", which, race_class_of(which) + 1));
-    u_env.finish_test();
-  endtask
-
-  function automatic int race_class_of(string which);
-    case (which)
-      "race_forward_m_vs_home", "race_forward_e_vs_home", "race_forward_s_vs_home_inv":
-      return RACE_FORWARD;
-      "race_cross_cluster_vs_home", "race_cross_cluster_vs_home_shared": return RACE_CROSS_CLUSTER;
-      "race_writeback_vs_home_read", "race_writeback_vs_remote_store": return RACE_WRITEBACK;
-      "race_upgrade_vs_home_inv": return RACE_UPGRADE;
-      default: return RACE_EVICT;
+      "race_forward_vs_evict":
+      return plan(
+          3000, 1'b0, -1, '{0, 0, 1, CMD_LOAD}, '{0, 0, 0, CMD_EVICT}, '{0, 0, 0, CMD_LOAD}
+      );
+      "race_cross_cluster_vs_evict":
+      return plan(
+          3100, 1'b0, -1, '{0, 2, 1, CMD_LOAD}, '{0, 0, 0, CMD_EVICT}, '{0, 0, 0, CMD_LOAD}
+      );
+      default: return none;
     endcase
   endfunction
+
+  // Directed crossings of issue order at cycle level, each swept over the offsets of its second
+  // operation, or aimed across a forward inside socket 0.
+  task automatic races(string which);
+    race_plan_t crossing = race_plan(which);
+    race_op_t setup[$];
+    u_env.start_system();
+    if (crossing.index_base < 0) fail($sformatf("unknown race '%s'", which));
+    for (int index = 0; index < crossing.setups; index++) setup.push_back(crossing.setup[index]);
+    if (crossing.forward)
+      forward_crossing(which, crossing.index_base, setup, crossing.first, crossing.second);
+    else
+      u_env.race_sweep(which, 1, crossing.index_base, setup, crossing.first, crossing.second, -40,
+                       40);
+
+    // a snoop that needs the data of a core that has sent Evict is seen by the reference model
+    if (crossing.race_class < 0) begin
+      $display("RACE %s: %0d snoops reached a core after its Evict, %0d of them not SnpInv", which,
+               kmr_ref_counter(KMR_REF_CNT_EVICT_SNOOPS), kmr_ref_counter(
+               KMR_REF_CNT_EVICT_SNOOPS_DATA));
+      if (kmr_ref_counter(KMR_REF_CNT_EVICT_SNOOPS_DATA) == 0)
+        fail($sformatf("race %s never sent a forward or data snoop to a core after its Evict", which
+             ));
+    end else if (u_races.hits_of(crossing.race_class) == 0)
+      fail($sformatf("race %s never hit its race class (%0d)", which, crossing.race_class + 1));
+    u_env.finish_test();
+  endtask
 
 
   // one core operation of a crossing, at a cycle relative to the others
