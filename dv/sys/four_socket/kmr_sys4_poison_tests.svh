@@ -290,3 +290,112 @@
     if (ras_replay_problem != "") fail(ras_replay_problem);
     u_env.finish_test();
   endtask
+
+  localparam int MEM_LINES = 24;
+  localparam int ALWAYS = 1000000;
+
+  task automatic set_memory_errors(int read_rate, int write_rate);
+    for (int s = 0; s < SOCKETS; s++)
+      for (int p = 0; p < PORTS; p++) begin
+        memory_error_rate[s][p][0] = read_rate;
+        memory_error_rate[s][p][1] = write_rate;
+      end
+    u_env.step(2);
+  endtask
+
+  function automatic longint memory_error_total(int s, int kind);
+    longint total = 0;
+    for (int p = 0; p < PORTS; p++) total += memory_errors[s][p][kind];
+    return total;
+  endfunction
+
+  // the i-th dirty line of another home that socket s writes back
+  function automatic line_t written_line(int s, int i);
+    return home_line((s + 1 + i % 3) % SOCKETS, 2800 + 32 * s + i);
+  endfunction
+
+  // MEM of one socket against the error responses its memory gave, with the first error's place
+  task automatic expect_memory_log(int s, longint expected, int detail, line_t lines[$],
+                                   string what);
+    line_t logged;
+    bit [31:0] info;
+    int count;
+    bit [1:0] slice;
+    bit known = 1'b0;
+    u_env.log_count(s, ERR_MEM, count);
+    log_first(s, ERR_MEM, logged, info);
+    foreach (lines[index]) known |= logged == lines[index];
+    $display("%0d: socket %0d MEM COUNT %0d, expected %0d %s, line %h, info %h", u_env.cycle_now(),
+             s, count, expected, what, logged, info);
+    if (longint'(count) != expected)
+      fail($sformatf(
+           "socket %0d MEM COUNT is %0d %s, memory gave %0d error responses",
+           s,
+           count,
+           what,
+           expected
+           ));
+    slice = slice_of(logged);
+    if (!known || int'(info[INFO_DETAIL_LO+:2]) != detail || info[INFO_SLICE_LO+:2] != slice ||
+        info[28] != slice[0])
+      fail($sformatf(
+           "socket %0d MEM %s records line %h with info %h, expected one of the lines, DETAIL %0d and its slice and port",
+           s,
+           what,
+           logged,
+           info,
+           detail
+           ));
+    u_env.apb_write(s, reg_log_status(ERR_MEM), 32'h1);
+  endtask
+
+  // Every home answers every write with SLVERR while the other sockets write back lines in all
+  // slices at once, and then every read beat with an error. MEM counts each write response and
+  // each read beat.
+  task automatic mem_error_count();
+    line_t written[SOCKETS][$];
+    line_t read[SOCKETS][$];
+    longint earlier[SOCKETS];
+
+    u_env.allowed_classes[ERR_MEM] = 1'b1;
+    u_env.allowed_classes[ERR_POISON] = 1'b1;
+    u_env.all_memory_knob(MEM_ALLOW_ERRORS, 1);
+    u_env.all_clusters_knob(KNOB_ALLOW_ERRORS, 1);
+    u_env.start_system();
+    u_env.start_log();
+    for (int s = 0; s < SOCKETS; s++)
+      for (int i = 0; i < MEM_LINES; i++) begin
+        line_t line = written_line(s, i);
+        u_env.st(s, i % CLUSTERS, (i / CLUSTERS) % CORES, line);
+        written[home_of(line)].push_back(line);
+      end
+    u_env.wait_idle();
+
+    // write responses
+    for (int s = 0; s < SOCKETS; s++) earlier[s] = memory_error_total(s, 1);
+    set_memory_errors(0, ALWAYS);
+    for (int s = 0; s < SOCKETS; s++)
+      for (int i = 0; i < MEM_LINES; i++)
+        u_env.ev(s, i % CLUSTERS, (i / CLUSTERS) % CORES, written_line(s, i));
+    u_env.wait_idle();
+    set_memory_errors(0, 0);
+    for (int s = 0; s < SOCKETS; s++)
+      expect_memory_log(s, memory_error_total(s, 1) - earlier[s], 1, written[s],
+                        "after the writebacks");
+
+    // read beats
+    for (int s = 0; s < SOCKETS; s++) earlier[s] = memory_error_total(s, 0);
+    set_memory_errors(ALWAYS, 0);
+    for (int s = 0; s < SOCKETS; s++)
+      for (int i = 0; i < MEM_LINES; i++) begin
+        line_t line = home_line((s + 1 + i % 3) % SOCKETS, 2900 + 32 * s + i);
+        u_env.ld(s, i % CLUSTERS, (i / CLUSTERS) % CORES, line);
+        read[home_of(line)].push_back(line);
+      end
+    u_env.wait_idle();
+    set_memory_errors(0, 0);
+    for (int s = 0; s < SOCKETS; s++)
+      expect_memory_log(s, 2 * (memory_error_total(s, 0) - earlier[s]), 0, read[s],
+                        "after the reads");
+    u_env.finish_test();
+  endtask

@@ -161,6 +161,23 @@ module tb_four_socket
     end
   end
 
+  // error rates of the memory models, read and write, and the bursts they answered with an error
+  int memory_error_rate[SOCKETS][PORTS][2];
+  longint memory_errors[SOCKETS][PORTS][2];
+
+  for (genvar s = 0; s < SOCKETS; s++) begin : g_memory_call
+    for (genvar p = 0; p < PORTS; p++) begin : g_port
+      always @(posedge u_env.clk) begin
+        u_env.g_socket[s].u_socket.g_memory[p].u_memory.read_error_per_million =
+            memory_error_rate[s][p][0];
+        u_env.g_socket[s].u_socket.g_memory[p].u_memory.write_error_per_million =
+            memory_error_rate[s][p][1];
+        memory_errors[s][p][0] = u_env.g_socket[s].u_socket.g_memory[p].u_memory.read_errors;
+        memory_errors[s][p][1] = u_env.g_socket[s].u_socket.g_memory[p].u_memory.write_errors;
+      end
+    end
+  end
+
   function automatic void model_call(int s, int c, model_call_e kind, int index, line_t line,
                                      int value);
     model_call_t call = '{kind: kind, index: index, line: line, value: value};
@@ -2839,6 +2856,7 @@ module tb_four_socket
       "contained_request_waits": contained_request_waits();
       "contained_late_beats": contained_late_beats();
       "lost_home_walk": lost_home_walk();
+      "mem_error_count": mem_error_count();
       "case": begin
         if (!$value$plusargs("case=%s", path)) fail("+test=case without +case=<file>");
         u_env.test_case(path);
