@@ -21,6 +21,9 @@ rtl/engine/kmr_sf_lookup_issue.v
 rtl/engine/kmr_sf_lookup.v
 rtl/engine/kmr_dbuf_copy.v
 rtl/engine/kmr_dbuf.v
+rtl/engine/kmr_ltt_entry_round.v
+rtl/engine/kmr_ltt_entry_finish.v
+rtl/engine/kmr_ltt_entry_timeout.v
 rtl/engine/kmr_ltt_entry.v
 rtl/engine/kmr_ltt_busy.v
 rtl/engine/kmr_ltt_select.v
@@ -29,6 +32,11 @@ rtl/engine/kmr_ltt_stream.v
 rtl/engine/kmr_ltt_event.v
 rtl/engine/kmr_ltt_read.v
 rtl/engine/kmr_ltt_contain.v
+rtl/engine/kmr_ltt_decision.v
+rtl/engine/kmr_ltt_rsp.v
+rtl/engine/kmr_ltt_issue.v
+rtl/engine/kmr_ltt_end.v
+rtl/engine/kmr_ltt_streams.v
 rtl/engine/kmr_engine_line.v
 rtl/engine/kmr_engine_decide.v
 rtl/engine/kmr_ltt.v

@@ -99,6 +99,8 @@ endmodule
 
 bind kmr_ltt kmr_ltt_chk u_kmr_ltt_chk (
     .*,
-    .rec_requester({rec_fields[2+:`KMR_CLUSTER_W], rec_fields[2+`KMR_CLUSTER_W+:`KMR_CORE_W]}),
-    .rec_lookup(u_decide.lookup_record)
+    .rec_requester({
+        u_decision.rec_fields[2+:`KMR_CLUSTER_W], u_decision.rec_fields[2+`KMR_CLUSTER_W+:`KMR_CORE_W]
+    }),
+    .rec_lookup(u_decision.u_decide.lookup_record)
 );

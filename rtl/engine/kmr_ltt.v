@@ -187,10 +187,7 @@ module kmr_ltt (
   localparam INDEX_W = $clog2(ENTRIES);
   localparam REQUESTS = `KMR_LTT_REQ_ENTRIES;
   localparam SNOOPS = `KMR_LTT_SNP_ENTRIES;
-  localparam EVICTS = `KMR_LTT_EVICT_ENTRIES;
-  localparam REQUEST_W = $clog2(REQUESTS);
   localparam SNOOP_W = $clog2(SNOOPS);
-  localparam ID_PAD_W = `KMR_ENTRY_W - SNOOP_W;
   localparam FIRST_EVICT = REQUESTS + SNOOPS;
   localparam CLUSTERS = `KMR_CLUSTERS;
   localparam CORES = `KMR_CORES;
@@ -201,12 +198,9 @@ module kmr_ltt (
   localparam SET_W = `KMR_SF_SET_W;
   localparam WB_W = $clog2(`KMR_WB_ENTRIES);
 
-  localparam [INDEX_W-1:0] FIRST_SNOOP = REQUESTS;
   localparam HOLDER_W = `KMR_CLUSTER_W + `KMR_CORE_W;
   localparam FORGE_W = HOLDER_W + 5;
   localparam WAIT_W = 17;
-  localparam [1:0] KIND_WALK = 2'd3;
-  localparam [2:0] PHASE_PARKED = 3'd5;
   localparam [2:0] PHASE_ACTIVE = 3'd7;
 
   // entry outputs
@@ -287,13 +281,16 @@ module kmr_ltt (
   wire tick;
   wire [WAIT_W-1:0] wait_limit;
 
-  // decision
-  wire [ENTRIES-1:0] line_equal;
+  // decision of the lookup record
   wire [ENTRIES-1:0] line_match;
   wire [ENTRIES-1:0] keeper_match;
-  reg [INDEX_W-1:0] keeper_index;
+  wire [INDEX_W-1:0] keeper_index;
   wire decide;
   wire decide_successor;
+  wire snoop_decide;
+  wire [SNOOP_W-1:0] snoop_slot;
+  wire set_wake;
+  wire [SET_W-1:0] rec_set;
   wire [2:0] d_phase;
   wire [SNOOP_W-1:0] d_waitsnp_index;
   wire [ENTRIES-1:0] d_ahead;
@@ -324,48 +321,27 @@ module kmr_ltt (
   wire [1:0] d_answer_state;
   wire d_answer_hit;
   wire d_wbsnp_pend;
-  wire d_evict_valid;
-  wire [`KMR_CLUSTER_W-1:0] d_evict_cluster;
-  wire [LINE_W-1:0] d_evict_line;
-  wire [HOLDERS-1:0] d_evict_targets;
   wire d_park_evict;
   wire d_lend_valid;
+  wire [INDEX_W-1:0] d_lend_index;
   wire d_bcast;
   wire d_bcast_alone;
   wire [CLUSTERS-1:0] d_bcast_clusters;
-  wire d_evict_owned;
   wire d_owned;
   wire d_fill_err;
   wire d_rsp_err;
   wire d_holders_any;
-  wire [INDEX_W-1:0] d_lend_index;
+  wire evict_alloc_valid;
+  wire [`KMR_CLUSTER_W-1:0] evict_alloc_cluster;
+  wire [LINE_W-1:0] evict_alloc_line;
+  wire [HOLDERS-1:0] evict_alloc_targets;
+  wire evict_alloc_owned;
+  wire evict_alloc_walk;
+  wire [CLUSTERS-1:0] evict_alloc_hold;
+  wire [WAY_W-1:0] evict_alloc_way;
   wire free_evict_valid;
   wire [INDEX_W-1:0] free_evict_index;
-  reg [CLUSTERS*WAYS-1:0] busy_ways_reg;
-  reg [CLUSTERS*WAYS-1:0] busy_decide_reg;
-
-  genvar entry;
-  generate
-    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_match
-      assign line_equal[entry] = valid[entry] & (line[entry*LINE_W+:LINE_W] == s_rec_line);
-    end
-  endgenerate
-
-  // A kept line is invisible to the decision except as the source of a missed hand-off. A line
-  // has at most one kept copy.
-  assign line_match   = line_equal & ~kept;
-  assign keeper_match = line_equal & kept;
-
-  always @* begin : b_keeper
-    integer scan_keeper;
-
-    keeper_index = {INDEX_W{1'b0}};
-    for (scan_keeper = 0; scan_keeper < REQUESTS; scan_keeper = scan_keeper + 1) begin
-      if (keeper_match[scan_keeper]) begin
-        keeper_index = keeper_index | scan_keeper[INDEX_W-1:0];
-      end
-    end
-  end
+  wire [CLUSTERS*WAYS-1:0] busy_decide;
 
   // Fields of the entries are read through one-hot selects, because index-driven reads of the
   // wide entry vectors become shifters that synthesis tries to share.
@@ -375,15 +351,12 @@ module kmr_ltt (
   localparam C_LINK = C_REQID + `KMR_REQID_W;
   localparam C_TAG = C_LINK + `KMR_LINK_W;
   localparam COMMON_W = C_TAG + `KMR_TAG_W;
-  localparam DEC_W = 2 + `KMR_CLUSTER_W + `KMR_CORE_W + `KMR_CREQ_OP_W + `KMR_LOP_W + 1 + CLUSTERS;
 
   wire [ENTRIES*COMMON_W-1:0] common;
   wire [ENTRIES*(COMMON_W+`KMR_CORE_ST_W+2)-1:0] common_fill;
   wire [ENTRIES*(COMMON_W+2)-1:0] common_out;
-  wire [ENTRIES*DEC_W-1:0] decide_fields;
-  wire [ENTRIES-1:0] rec_hot;
-  wire [DEC_W-1:0] rec_fields;
 
+  genvar entry;
   generate
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_common
       assign common[entry*COMMON_W+:COMMON_W] = {
@@ -403,70 +376,15 @@ module kmr_ltt (
       assign common_out[entry*(COMMON_W+2)+:COMMON_W+2] = {
         ldat_beat[entry], mwb_ready[entry], common[entry*COMMON_W+:COMMON_W]
       };
-      assign decide_fields[entry*DEC_W+:DEC_W] = {
-        bcast_done[entry*CLUSTERS+:CLUSTERS],
-        wbq_hit[entry],
-        lop[entry*`KMR_LOP_W+:`KMR_LOP_W],
-        op[entry*`KMR_CREQ_OP_W+:`KMR_CREQ_OP_W],
-        core[entry*`KMR_CORE_W+:`KMR_CORE_W],
-        cluster[entry*`KMR_CLUSTER_W+:`KMR_CLUSTER_W],
-        stale[entry],
-        first[entry]
-      };
-      assign rec_hot[entry] = s_rec_index == entry;
     end
   endgenerate
 
-  kmr_ltt_select #(
-      .ENTRIES(ENTRIES),
-      .WIDTH  (DEC_W)
-  ) u_rec_select (
-      .s_one_hot(rec_hot),
-      .s_vector (decide_fields),
-      .m_value  (rec_fields)
-  );
-
-  // requests waiting for a way of the record's set in the record's cluster, and the record's age
-  wire [REQUESTS-1:0] wait_same;
-  wire [REQUESTS-1:0] rec_older;
-  wire rec_waiting;
-  wire [SET_W-1:0] rec_set;
-  wire d_park_room;
-  wire set_wake;
-
-  assign rec_set = `KMR_SF_SET_OF(s_rec_line);
-  assign rec_waiting = |(waiting[REQUESTS-1:0] & rec_hot[REQUESTS-1:0]);
-
-  generate
-    for (entry = 0; entry < REQUESTS; entry = entry + 1) begin : g_wait_same
-      assign wait_same[entry] = waiting[entry] & (set[entry*SET_W+:SET_W] == rec_set)
-          & (cluster[entry*`KMR_CLUSTER_W+:`KMR_CLUSTER_W] == rec_fields[2+:`KMR_CLUSTER_W]);
-    end
-  endgenerate
-
-  kmr_ltt_select #(
-      .ENTRIES(REQUESTS),
-      .WIDTH  (REQUESTS)
-  ) u_older_select (
-      .s_one_hot(rec_hot[REQUESTS-1:0]),
-      .s_vector (older[REQUESTS*REQUESTS-1:0]),
-      .m_value  (rec_older)
-  );
-
-  // home snoops that have started
-  wire [SNOOPS-1:0] snoop_running;
-
-  generate
-    for (entry = 0; entry < SNOOPS; entry = entry + 1) begin : g_snoop_running
-      assign snoop_running[entry] = phase[(REQUESTS+entry)*3+:3] == PHASE_ACTIVE;
-    end
-  endgenerate
-
-  kmr_engine_decide #(
-      .ENTRIES (ENTRIES),
-      .REQUESTS(REQUESTS)
-  ) u_decide (
+  kmr_ltt_decision #(
+      .ENTRIES(ENTRIES)
+  ) u_decision (
       .socket_id(socket_id),
+      .s_contain(s_contain),
+      .s_lost_homes(s_lost_homes),
       .s_rec_valid(s_rec_valid),
       .s_rec_kind(s_rec_kind),
       .s_rec_index(s_rec_index),
@@ -481,46 +399,51 @@ module kmr_ltt (
       .s_rec_victim_way(s_rec_victim_way),
       .s_rec_victim_line(s_rec_victim_line),
       .s_rec_victim_presence(s_rec_victim_presence),
+      .s_rec_victim_state(s_rec_victim_state),
       .s_rec_bcast_valid(s_rec_bcast_valid),
       .s_rec_uncorrectable(s_rec_uncorrectable),
-      .s_rec_victim_state(s_rec_victim_state),
-      .s_contain(s_contain),
-      .s_lost_homes(s_lost_homes),
-      .s_first(rec_fields[0]),
-      .s_stale(rec_fields[1]),
-      .s_cluster(rec_fields[2+:`KMR_CLUSTER_W]),
-      .s_core(rec_fields[2+`KMR_CLUSTER_W+:`KMR_CORE_W]),
-      .s_op(rec_fields[2+`KMR_CLUSTER_W+`KMR_CORE_W+:`KMR_CREQ_OP_W]),
-      .s_lop(rec_fields[2+`KMR_CLUSTER_W+`KMR_CORE_W+`KMR_CREQ_OP_W+:`KMR_LOP_W]),
-      .s_wbq_hit(rec_fields[DEC_W-CLUSTERS-1]),
-      .s_bcast_done(rec_fields[DEC_W-CLUSTERS+:CLUSTERS]),
-      .s_line_match(line_match),
+      .s_valid(valid),
+      .s_phase(phase),
+      .s_first(first),
+      .s_stale(stale),
+      .s_line(line),
+      .s_set(set),
+      .s_cluster(cluster),
+      .s_core(core),
+      .s_op(op),
+      .s_lop(lop),
+      .s_wbq_hit(wbq_hit),
+      .s_bcast_done(bcast_done),
       .s_blocking(blocking),
-      .s_busy_ways(busy_decide_reg),
-      .s_evict_free(free_evict_valid),
       .s_lendable(lendable),
-      .s_wait_same(wait_same),
-      .s_waiting(rec_waiting),
-      .s_older(rec_older),
-      .s_snoop_running(snoop_running),
+      .s_waiting(waiting),
+      .s_older(older),
+      .s_kept(kept),
+      .s_busy_ways(busy_decide),
+      .s_evict_free(free_evict_valid),
+      .m_line_match(line_match),
+      .m_keeper_match(keeper_match),
+      .m_keeper_index(keeper_index),
       .m_write_valid(m_dec_write_valid),
       .m_write_way(m_dec_write_way),
       .m_write_mask(m_dec_write_mask),
       .m_write_value(m_dec_write_value),
       .m_hold_valid(m_dec_hold_valid),
-      .m_evict_valid(d_evict_valid),
-      .m_evict_owned(d_evict_owned),
-      .m_evict_cluster(d_evict_cluster),
-      .m_evict_line(d_evict_line),
-      .m_evict_targets(d_evict_targets),
-      .m_park_evict(d_park_evict),
-      .m_lend_valid(d_lend_valid),
-      .m_bcast(d_bcast),
-      .m_bcast_alone(d_bcast_alone),
-      .m_bcast_clusters(d_bcast_clusters),
-      .m_lend_index(d_lend_index),
+      .m_alloc_valid(evict_alloc_valid),
+      .m_alloc_cluster(evict_alloc_cluster),
+      .m_alloc_line(evict_alloc_line),
+      .m_alloc_targets(evict_alloc_targets),
+      .m_alloc_owned(evict_alloc_owned),
+      .m_alloc_walk(evict_alloc_walk),
+      .m_alloc_hold(evict_alloc_hold),
+      .m_alloc_way(evict_alloc_way),
+      .m_walk_taken(m_dec_walk_taken),
       .m_decide(decide),
       .m_successor(decide_successor),
+      .m_snoop_decide(snoop_decide),
+      .m_snoop_slot(snoop_slot),
+      .m_set_wake(set_wake),
+      .m_rec_set(rec_set),
       .m_phase(d_phase),
       .m_waitsnp_index(d_waitsnp_index),
       .m_ahead(d_ahead),
@@ -551,155 +474,48 @@ module kmr_ltt (
       .m_answer_state(d_answer_state),
       .m_answer_hit(d_answer_hit),
       .m_wbsnp_pend(d_wbsnp_pend),
+      .m_park_evict(d_park_evict),
+      .m_lend_valid(d_lend_valid),
+      .m_lend_index(d_lend_index),
+      .m_bcast(d_bcast),
+      .m_bcast_alone(d_bcast_alone),
+      .m_bcast_clusters(d_bcast_clusters),
       .m_owned(d_owned),
       .m_fill_err(d_fill_err),
       .m_rsp_err(d_rsp_err),
-      .m_holders_any(d_holders_any),
-      .m_park_room(d_park_room)
+      .m_holders_any(d_holders_any)
   );
-
-  // parked requests of the set look up again when a waiting request leaves, or when a younger one
-  // parked behind them although the set had room
-  assign set_wake = decide & (rec_waiting & (d_phase != PHASE_PARKED) | d_park_room);
 
   assign m_dec_hold_way = d_way;
-  // A link-down walk record offers a lost way in some clusters. The lowest one is taken into an
-  // eviction entry when one is free, and the others are offered again by the walk's revisit.
-  wire walk_record;
-  wire [CLUSTERS-1:0] walk_lowest;
-  wire walk_take;
-  wire [`KMR_CLUSTER_W-1:0] walk_cluster;
-  wire [LINE_W-1:0] walk_line;
-  wire [CORES-1:0] walk_presence;
-  wire [`KMR_SF_ST_W-1:0] walk_state;
-  wire [WAY_W-1:0] walk_way;
-  wire [HOLDERS-1:0] walk_targets;
-  wire evict_alloc_valid;
-  wire [`KMR_CLUSTER_W-1:0] evict_alloc_cluster;
-
-  assign walk_record = s_rec_valid & (s_rec_kind == KIND_WALK);
-  assign walk_lowest = s_rec_victim_valid & ~(s_rec_victim_valid - 1'b1);
-  assign walk_take = walk_record & |s_rec_victim_valid & free_evict_valid;
-  assign walk_cluster = {walk_lowest[3] | walk_lowest[2], walk_lowest[3] | walk_lowest[1]};
-
-  kmr_ltt_select #(
-      .ENTRIES(CLUSTERS),
-      .WIDTH  (LINE_W + CORES + `KMR_SF_ST_W + WAY_W)
-  ) u_walk_select (
-      .s_one_hot(walk_lowest),
-      .s_vector({
-        s_rec_victim_line[3*LINE_W+:LINE_W],
-        s_rec_victim_presence[3*CORES+:CORES],
-        s_rec_victim_state[3*`KMR_SF_ST_W+:`KMR_SF_ST_W],
-        s_rec_victim_way[3*WAY_W+:WAY_W],
-        s_rec_victim_line[2*LINE_W+:LINE_W],
-        s_rec_victim_presence[2*CORES+:CORES],
-        s_rec_victim_state[2*`KMR_SF_ST_W+:`KMR_SF_ST_W],
-        s_rec_victim_way[2*WAY_W+:WAY_W],
-        s_rec_victim_line[1*LINE_W+:LINE_W],
-        s_rec_victim_presence[1*CORES+:CORES],
-        s_rec_victim_state[1*`KMR_SF_ST_W+:`KMR_SF_ST_W],
-        s_rec_victim_way[1*WAY_W+:WAY_W],
-        s_rec_victim_line[0+:LINE_W],
-        s_rec_victim_presence[0+:CORES],
-        s_rec_victim_state[0+:`KMR_SF_ST_W],
-        s_rec_victim_way[0+:WAY_W]
-      }),
-      .m_value({walk_line, walk_presence, walk_state, walk_way})
-  );
-
-  generate
-    for (entry = 0; entry < HOLDERS; entry = entry + 1) begin : g_walk_targets
-      assign walk_targets[entry] = walk_lowest[entry/CORES] & walk_presence[entry%CORES];
-    end
-  endgenerate
-  assign evict_alloc_valid = d_evict_valid | walk_take;
-  assign evict_alloc_cluster = walk_record ? walk_cluster : d_evict_cluster;
-
   assign m_dec_evict_valid = evict_alloc_valid;
   assign m_dec_evict_cluster = evict_alloc_cluster;
   assign m_dec_evict_index = free_evict_index;
-  assign m_dec_walk_taken = walk_lowest & {CLUSTERS{walk_take}};
-
-  wire snoop_decide;
-  wire [SNOOP_W-1:0] snoop_slot;
-
-  assign snoop_decide = decide & (s_rec_index >= REQUESTS) & (s_rec_index < FIRST_EVICT);
   assign m_lend_valid = decide & d_lend_valid;
   assign m_lend_index = d_lend_index;
-  assign snoop_slot   = s_rec_index[SNOOP_W-1:0];
 
-  // entry of an RSP up message and its snoop filter write
-  localparam EVENT_W = CLUSTERS * WAY_W + HOLDERS + CLUSTERS + `KMR_LOP_W + 8;
-
-  wire [ENTRIES*EVENT_W-1:0] event_fields;
+  // RSP up events and snoop filter writes
   wire [INDEX_W-1:0] rsp_index;
   wire answer_event;
   wire compack_event;
   wire wbhdr_event;
-  wire [`KMR_CRSPU_OP_W-1:0] rsp_op_in;
-  wire [`KMR_CLUSTER_W-1:0] answer_cluster;
-  wire [`KMR_CORE_W-1:0] answer_core;
-  wire [`KMR_CORE_ST_W-1:0] answer_new_state;
-  wire upd_valid;
-
-  generate
-    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_event
-      assign event_fields[entry*EVENT_W+:EVENT_W] = {
-        way[entry*CLUSTERS*WAY_W+:CLUSTERS*WAY_W],
-        presence[entry*HOLDERS+:HOLDERS],
-        busy[entry*CLUSTERS+:CLUSTERS],
-        lop[entry*`KMR_LOP_W+:`KMR_LOP_W],
-        valid[entry],
-        escalated[entry],
-        grant_err[entry],
-        grant_state[entry*2+:2],
-        fill_err[entry],
-        present[entry],
-        bcast[entry]
-      };
-    end
-  endgenerate
-
-  // RSP up into the event path: a made-up message first, and messages of contained cores dropped
-  wire forge_rsp_valid;
-  wire [`KMR_CLUSTER_W-1:0] forge_rsp_cluster;
-  wire [`KMR_CRSPU_W-1:0] forge_rsp_msg;
-  wire rsp_drop;
-  wire [HOLDERS-1:0] rsp_contained;
-  wire event_rsp_valid;
-  wire event_rsp_ready;
   wire [`KMR_CLUSTER_W-1:0] event_rsp_cluster;
   wire [`KMR_CRSPU_W-1:0] event_rsp_msg;
+  wire [ENTRIES-1:0] free_pend;
+  wire [ENTRIES-1:0] free_sent;
+  wire upd_valid;
+  wire forge_rsp_valid;
+  wire forge_rsp_ready;
+  wire [`KMR_CLUSTER_W-1:0] forge_rsp_cluster;
+  wire [`KMR_CRSPU_W-1:0] forge_rsp_msg;
 
-  generate
-    for (entry = 0; entry < HOLDERS; entry = entry + 1) begin : g_rsp_drop
-      assign rsp_contained[entry] = s_contain[entry]
-          & ({s_rsp_cluster, s_rsp_msg[`KMR_CRSPU_CORE]} == entry);
-    end
-  endgenerate
-
-  assign rsp_drop = |rsp_contained;
-  assign event_rsp_valid = forge_rsp_valid | s_rsp_valid & ~rsp_drop;
-  assign event_rsp_cluster = forge_rsp_valid ? forge_rsp_cluster : s_rsp_cluster;
-  assign event_rsp_msg = forge_rsp_valid ? forge_rsp_msg : s_rsp_msg;
-  assign s_rsp_ready = ~forge_rsp_valid & (rsp_drop | event_rsp_ready);
-
-  wire event_upd_valid;
-  wire [`KMR_CLUSTER_W-1:0] event_upd_cluster;
-  wire [SET_W-1:0] event_upd_set;
-  wire [WAY_W-1:0] event_upd_way;
-  wire [`KMR_SF_DATA_W-1:0] event_upd_mask;
-  wire [`KMR_SF_DATA_W-1:0] event_upd_value;
-
-  kmr_ltt_event #(
+  kmr_ltt_rsp #(
       .ENTRIES (ENTRIES),
-      .EVENT_W (EVENT_W),
       .COMMON_W(COMMON_W)
-  ) u_event (
+  ) u_rsp (
       .clk(clk),
       .rst(rst),
       .slice_id(slice_id),
+      .s_contain(s_contain),
       .s_new_valid(s_new_valid),
       .s_new_index(s_new_index),
       .s_new_cluster(s_new_cluster),
@@ -707,249 +523,123 @@ module kmr_ltt (
       .s_map_cluster(s_map_cluster),
       .s_map_reqid(s_map_reqid),
       .m_map_index(m_map_index),
-      .s_rsp_valid(event_rsp_valid),
-      .s_rsp_ready(event_rsp_ready),
-      .s_rsp_cluster(event_rsp_cluster),
-      .s_rsp_msg(event_rsp_msg),
+      .s_rsp_valid(s_rsp_valid),
+      .s_rsp_ready(s_rsp_ready),
+      .s_rsp_cluster(s_rsp_cluster),
+      .s_rsp_msg(s_rsp_msg),
       .m_rsp_error(m_rsp_error),
-      .s_event_fields(event_fields),
+      .s_forge_valid(forge_rsp_valid),
+      .s_forge_ready(forge_rsp_ready),
+      .s_forge_cluster(forge_rsp_cluster),
+      .s_forge_msg(forge_rsp_msg),
+      .s_valid(valid),
+      .s_set(set),
+      .s_cluster(cluster),
+      .s_way(way),
+      .s_presence(presence),
+      .s_busy(busy),
+      .s_lop(lop),
+      .s_escalated(escalated),
+      .s_grant_err(grant_err),
+      .s_grant_state(grant_state),
+      .s_fill_err(fill_err),
+      .s_present(present),
+      .s_bcast(bcast),
       .s_common(common),
+      .s_free_pend(free_pend),
       .m_index(rsp_index),
       .m_answer(answer_event),
       .m_compack(compack_event),
       .m_wbhdr(wbhdr_event),
-      .m_upd_valid(event_upd_valid),
+      .m_event_cluster(event_rsp_cluster),
+      .m_event_msg(event_rsp_msg),
+      .m_free_sent(free_sent),
+      .m_upd_valid(upd_valid),
       .s_upd_space(s_upd_space),
-      .m_upd_cluster(event_upd_cluster),
-      .m_upd_set(event_upd_set),
-      .m_upd_way(event_upd_way),
-      .m_upd_mask(event_upd_mask),
-      .m_upd_value(event_upd_value)
+      .m_upd_cluster(m_upd_cluster),
+      .m_upd_set(m_upd_set),
+      .m_upd_way(m_upd_way),
+      .m_upd_mask(m_upd_mask),
+      .m_upd_value(m_upd_value)
   );
 
-  // the way freed by a walk entry is written when no event writes in the cycle
-  wire [ENTRIES-1:0] free_pend;
-  wire free_any;
-  wire [ENTRIES-1:0] free_grant;
-  wire [INDEX_W-1:0] free_index;
-  wire free_sent;
-  wire [`KMR_CLUSTER_W+SET_W+WAY_W-1:0] free_fields;
-  wire [ENTRIES*(`KMR_CLUSTER_W+SET_W+WAY_W)-1:0] free_vector_fields;
-
-  generate
-    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_free_fields
-      assign free_vector_fields[entry*(`KMR_CLUSTER_W+SET_W+WAY_W)+:`KMR_CLUSTER_W+SET_W+WAY_W] = {
-        cluster[entry*`KMR_CLUSTER_W+:`KMR_CLUSTER_W],
-        set[entry*SET_W+:SET_W],
-        way[entry*CLUSTERS*WAY_W+:WAY_W]
-      };
-    end
-  endgenerate
-
-  kmr_rr_arb #(
-      .N(ENTRIES)
-  ) u_free_arb (
-      .clk(clk),
-      .rst(rst),
-      .s_request(free_pend),
-      .s_accept(free_sent),
-      .m_valid(free_any),
-      .m_grant(free_grant),
-      .m_index(free_index)
-  );
-
-  kmr_ltt_select #(
-      .ENTRIES(ENTRIES),
-      .WIDTH  (`KMR_CLUSTER_W + SET_W + WAY_W)
-  ) u_free_select (
-      .s_one_hot(free_grant),
-      .s_vector (free_vector_fields),
-      .m_value  (free_fields)
-  );
-
-  assign free_sent = free_any & ~event_upd_valid & s_upd_space;
-  assign upd_valid = event_upd_valid | free_any;
   assign m_upd_valid = upd_valid;
-  assign m_upd_cluster = event_upd_valid ? event_upd_cluster : free_fields[SET_W+WAY_W+:`KMR_CLUSTER_W];
-  assign m_upd_set = event_upd_valid ? event_upd_set : free_fields[WAY_W+:SET_W];
-  assign m_upd_way = event_upd_valid ? event_upd_way : free_fields[0+:WAY_W];
-  assign m_upd_mask = event_upd_valid ? event_upd_mask : {`KMR_SF_DATA_W{1'b1}};
-  assign m_upd_value = event_upd_valid ? event_upd_value : {`KMR_SF_DATA_W{1'b0}};
-  assign rsp_op_in = event_rsp_msg[`KMR_CRSPU_OP];
-  assign answer_cluster = event_rsp_cluster;
-  assign answer_core = event_rsp_msg[`KMR_CRSPU_CORE];
-  assign answer_new_state = event_rsp_msg[`KMR_CRSPU_STATE];
 
-  // picks
-  wire [ENTRIES-1:0] free_vector;
-  reg [INDEX_W-1:0] free_request;
-  reg [INDEX_W-1:0] free_snoop;
-  reg [INDEX_W-1:0] free_evict;
-  integer scan;
-
-  assign free_vector = ~valid;
-
-  always @* begin
-    free_request = {INDEX_W{1'b0}};
-    free_snoop   = FIRST_SNOOP;
-    free_evict   = FIRST_EVICT;
-    for (scan = REQUESTS - 1; scan >= 0; scan = scan - 1) begin
-      if (free_vector[scan]) begin
-        free_request = scan[INDEX_W-1:0];
-      end
-    end
-    for (scan = REQUESTS + SNOOPS - 1; scan >= REQUESTS; scan = scan - 1) begin
-      if (free_vector[scan]) begin
-        free_snoop = scan[INDEX_W-1:0];
-      end
-    end
-    for (scan = ENTRIES - 1; scan >= FIRST_EVICT; scan = scan - 1) begin
-      if (free_vector[scan]) begin
-        free_evict = scan[INDEX_W-1:0];
-      end
-    end
-  end
-
-  assign free_evict_valid = |free_vector[FIRST_EVICT+:EVICTS];
-  assign free_evict_index = free_evict;
-
-  assign m_free_request_valid = |free_vector[REQUESTS-1:0];
-  assign m_free_request_index = free_request;
-  assign m_free_snoop_valid = |free_vector[REQUESTS+:SNOOPS];
-  assign m_free_snoop_index = free_snoop;
-
-  // repeated lookups
-  wire retry_any;
-  wire [ENTRIES-1:0] retry_grant;
+  // free entries and repeated lookups
   wire [INDEX_W-1:0] retry_index;
 
-  kmr_rr_arb #(
-      .N(ENTRIES)
-  ) u_retry_arb (
+  kmr_ltt_issue #(
+      .ENTRIES (ENTRIES),
+      .COMMON_W(COMMON_W)
+  ) u_issue (
       .clk(clk),
       .rst(rst),
-      .s_request(retry),
-      .s_accept(s_retry_taken),
-      .m_valid(retry_any),
-      .m_grant(retry_grant),
-      .m_index(retry_index)
+      .s_valid(valid),
+      .s_retry(retry),
+      .s_in_cam(in_cam),
+      .s_common(common),
+      .m_free_request_valid(m_free_request_valid),
+      .m_free_request_index(m_free_request_index),
+      .m_free_snoop_valid(m_free_snoop_valid),
+      .m_free_snoop_index(m_free_snoop_index),
+      .m_free_evict_valid(free_evict_valid),
+      .m_free_evict_index(free_evict_index),
+      .m_retry_valid(m_retry_valid),
+      .m_retry_index(retry_index),
+      .m_retry_line(m_retry_line),
+      .m_retry_cluster(m_retry_cluster),
+      .m_retry_insert(m_retry_insert),
+      .s_retry_taken(s_retry_taken)
   );
 
-  assign m_retry_valid = retry_any;
   assign m_retry_index = retry_index;
-  wire [COMMON_W-1:0] retry_common;
 
-  kmr_ltt_select #(
-      .ENTRIES(ENTRIES),
-      .WIDTH  (COMMON_W)
-  ) u_retry_select (
-      .s_one_hot(retry_grant),
-      .s_vector (common),
-      .m_value  (retry_common)
-  );
-
-  assign m_retry_line = retry_common[0+:LINE_W];
-  assign m_retry_cluster = retry_common[C_CLUSTER+:`KMR_CLUSTER_W];
-  assign m_retry_insert = |(retry_grant & ~in_cam);
-
-  // End of operations, one per cycle through the cam. An operation ends only when its snoop filter
-  // writes have reached the update path, where the lookup of a woken successor can see them.
+  // end of operations and busy ways
   wire end_any;
   wire [ENTRIES-1:0] end_grant;
   wire [INDEX_W-1:0] end_index;
+  wire [LINE_W-1:0] end_line;
   wire snoop_end;
   wire set_free;
   wire evict_end;
-
-  kmr_rr_arb #(
-      .N(ENTRIES)
-  ) u_end_arb (
-      .clk(clk),
-      .rst(rst),
-      .s_request(end_ready & {ENTRIES{s_upd_idle & ~upd_valid}}),
-      .s_accept(end_any),
-      .m_valid(end_any),
-      .m_grant(end_grant),
-      .m_index(end_index)
-  );
-
-  assign m_remove_valid = end_any;
-  assign m_remove_index = end_index;
-  assign snoop_end = end_any & (end_index >= REQUESTS) & (end_index < REQUESTS + SNOOPS);
-  wire [COMMON_W-1:0] end_common;
-  wire [CLUSTERS-1:0] end_hold;
-  wire [  LINE_W-1:0] end_line;
-
-  kmr_ltt_select #(
-      .ENTRIES(ENTRIES),
-      .WIDTH  (COMMON_W)
-  ) u_end_select (
-      .s_one_hot(end_grant),
-      .s_vector (common),
-      .m_value  (end_common)
-  );
-
-  kmr_ltt_select #(
-      .ENTRIES(ENTRIES),
-      .WIDTH  (CLUSTERS)
-  ) u_end_hold (
-      .s_one_hot(end_grant),
-      .s_vector (hold),
-      .m_value  (end_hold)
-  );
-
-  // whether the ending operation parked, has a request behind it, and keeps its line or brought
-  // dirty data
-  wire [ENTRIES*3-1:0] end_flags_vector;
   wire end_parked;
   wire end_successor;
   wire end_renew;
 
-  generate
-    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_end_flags
-      assign end_flags_vector[entry*3+:3] = {
-        phase[entry*3+:3] == PHASE_PARKED, successor[entry], renew[entry]
-      };
-    end
-  endgenerate
-
-  kmr_ltt_select #(
-      .ENTRIES(ENTRIES),
-      .WIDTH  (3)
-  ) u_end_flags (
-      .s_one_hot(end_grant),
-      .s_vector (end_flags_vector),
-      .m_value  ({end_parked, end_successor, end_renew})
-  );
-
-  assign end_line  = end_common[0+:LINE_W];
-  assign set_free  = end_any & |end_hold;
-  assign evict_end = end_any & (end_index >= FIRST_EVICT);
-
-  // busy ways of the queried set, and their copy for the decision stage
-  wire [CLUSTERS*WAYS-1:0] busy_ways;
-
-  kmr_ltt_busy #(
-      .ENTRIES(ENTRIES)
-  ) u_busy (
-      .s_query_set(s_busy_query_set),
+  kmr_ltt_end #(
+      .ENTRIES (ENTRIES),
+      .COMMON_W(COMMON_W)
+  ) u_end (
+      .clk(clk),
+      .rst(rst),
+      .s_end_ready(end_ready),
+      .s_phase(phase),
+      .s_successor(successor),
+      .s_renew(renew),
+      .s_common(common),
       .s_set(set),
       .s_hold(hold),
       .s_way(way),
-      .m_busy_ways(busy_ways)
+      .s_upd_idle(s_upd_idle),
+      .s_upd_valid(upd_valid),
+      .m_end_valid(end_any),
+      .m_end_grant(end_grant),
+      .m_end_index(end_index),
+      .m_end_line(end_line),
+      .m_snoop_end(snoop_end),
+      .m_set_free(set_free),
+      .m_evict_end(evict_end),
+      .m_end_parked(end_parked),
+      .m_end_successor(end_successor),
+      .m_end_renew(end_renew),
+      .s_busy_query_valid(s_busy_query_valid),
+      .s_busy_query_set(s_busy_query_set),
+      .m_busy_ways(m_busy_ways),
+      .m_busy_decide(busy_decide)
   );
 
-  always @(posedge clk) begin
-    if (rst) begin
-      busy_ways_reg   <= {CLUSTERS * WAYS{1'b0}};
-      busy_decide_reg <= {CLUSTERS * WAYS{1'b0}};
-    end else begin
-      busy_ways_reg   <= s_busy_query_valid ? busy_ways : {CLUSTERS * WAYS{1'b0}};
-      busy_decide_reg <= busy_ways_reg;
-    end
-  end
-
-  assign m_busy_ways = busy_ways_reg;
+  assign m_remove_valid = end_any;
+  assign m_remove_index = end_index;
 
   // snoops, completions and done of each port
   localparam SPEC_W = `KMR_CSNP_OP_W + `KMR_CORE_W + `KMR_CLUSTER_W;
@@ -1031,181 +721,76 @@ module kmr_ltt (
   endgenerate
 
   // single streams toward the remote side and the link
-  localparam ESC_W = LINE_W + 1;
-  localparam WBSNP_W = WB_W + `KMR_TAG_W + `KMR_LINK_W;
-  localparam LRSP_W = 3 + `KMR_TAG_W + `KMR_LINK_W + LINE_W;
-
-  wire [  ENTRIES*ESC_W-1:0] esc_fields;
-  wire [ENTRIES*WBSNP_W-1:0] wbsnp_fields;
-  wire [ ENTRIES*LRSP_W-1:0] lrsp_fields;
-
-  generate
-    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_stream_fields
-      assign esc_fields[entry*ESC_W+:ESC_W] = {unique_read[entry], line[entry*LINE_W+:LINE_W]};
-      assign wbsnp_fields[entry*WBSNP_W+:WBSNP_W] = {
-        wbq_index[entry*WB_W+:WB_W],
-        src_tag[entry*`KMR_TAG_W+:`KMR_TAG_W],
-        link[entry*`KMR_LINK_W+:`KMR_LINK_W]
-      };
-      assign lrsp_fields[entry*LRSP_W+:LRSP_W] = {
-        answer_hit[entry],
-        answer_state[entry*2+:2],
-        src_tag[entry*`KMR_TAG_W+:`KMR_TAG_W],
-        link[entry*`KMR_LINK_W+:`KMR_LINK_W],
-        line[entry*LINE_W+:LINE_W]
-      };
-    end
-  endgenerate
-
   wire esc_load;
   wire [INDEX_W-1:0] esc_pick;
-  wire [INDEX_W-1:0] esc_index;
-  wire [ESC_W-1:0] esc_message;
-
-  kmr_ltt_stream #(
-      .ENTRIES(ENTRIES),
-      .WIDTH  (ESC_W)
-  ) u_esc (
-      .clk(clk),
-      .rst(rst),
-      .s_request(esc_pend),
-      .s_fields(esc_fields),
-      .m_sent(esc_load),
-      .m_pick(esc_pick),
-      .m_valid(m_esc_valid),
-      .m_ready(m_esc_ready),
-      .m_index(esc_index),
-      .m_fields(esc_message)
-  );
-
-  assign m_esc_index  = {{(`KMR_ENTRY_W - REQUEST_W) {1'b0}}, esc_index[REQUEST_W-1:0]};
-  assign m_esc_line   = esc_message[0+:LINE_W];
-  // The op is read again from the entry, because a request chained behind it may have set its
-  // successor flag since the stream took the entry.
-  assign m_esc_unique = esc_message[LINE_W] | unique_read[esc_index];
-
-  // a request chained behind an escalated read turns its unsent RdShared into RdUnique
-  reg upgrade_valid_reg;
-  reg [REQUEST_W-1:0] upgrade_index_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      upgrade_valid_reg <= 1'b0;
-    end else begin
-      upgrade_valid_reg <= decide_successor & (s_rec_cam_pred < REQUESTS);
-    end
-    upgrade_index_reg <= s_rec_cam_pred[REQUEST_W-1:0];
-  end
-
-  assign m_upgrade_valid = upgrade_valid_reg;
-  assign m_upgrade_index = {{(`KMR_ENTRY_W - REQUEST_W) {1'b0}}, upgrade_index_reg};
-
   wire ack_load;
   wire [INDEX_W-1:0] ack_pick;
   wire [INDEX_W-1:0] ack_index;
-  wire ack_message;
-
-  kmr_ltt_stream #(
-      .ENTRIES(ENTRIES),
-      .WIDTH  (1)
-  ) u_ack (
-      .clk(clk),
-      .rst(rst),
-      .s_request(ack_pend),
-      .s_fields({ENTRIES{1'b0}}),
-      .m_sent(ack_load),
-      .m_pick(ack_pick),
-      .m_valid(m_ack_valid),
-      .m_ready(m_ack_ready),
-      .m_index(ack_index),
-      .m_fields(ack_message)
-  );
-
-  assign m_ack_index = {{(`KMR_ENTRY_W - REQUEST_W) {1'b0}}, ack_index[REQUEST_W-1:0]};
-
   wire evict_load;
   wire [INDEX_W-1:0] evict_pick;
   wire [INDEX_W-1:0] evict_index;
-
-  kmr_ltt_stream #(
-      .ENTRIES(ENTRIES),
-      .WIDTH  (LINE_W)
-  ) u_evict (
-      .clk(clk),
-      .rst(rst),
-      .s_request(evict_pend),
-      .s_fields(line),
-      .m_sent(evict_load),
-      .m_pick(evict_pick),
-      .m_valid(m_evict_valid),
-      .m_ready(m_evict_ready),
-      .m_index(evict_index),
-      .m_fields(m_evict_line)
-  );
-
   wire wbsnp_load;
   wire [INDEX_W-1:0] wbsnp_pick;
-  wire [INDEX_W-1:0] wbsnp_index;
-  wire [WBSNP_W-1:0] wbsnp_message;
-  wire [INDEX_W-1:0] wbsnp_handler;
-
-  kmr_ltt_stream #(
-      .ENTRIES(ENTRIES),
-      .WIDTH  (WBSNP_W)
-  ) u_wbsnp (
-      .clk(clk),
-      .rst(rst),
-      .s_request(wbsnp_pend),
-      .s_fields(wbsnp_fields),
-      .m_sent(wbsnp_load),
-      .m_pick(wbsnp_pick),
-      .m_valid(m_wbsnp_valid),
-      .m_ready(m_wbsnp_ready),
-      .m_index(wbsnp_index),
-      .m_fields(wbsnp_message)
-  );
-
-  assign wbsnp_handler = wbsnp_index - FIRST_SNOOP;
-  assign m_wbsnp_index = wbsnp_message[WBSNP_W-1-:WB_W];
-  assign m_wbsnp_link = wbsnp_message[0+:`KMR_LINK_W];
-  assign m_wbsnp_tag = wbsnp_message[`KMR_LINK_W+:`KMR_TAG_W];
-  assign m_wbsnp_src_tag = {slice_id, {ID_PAD_W{1'b0}}, wbsnp_handler[SNOOP_W-1:0]};
-
   wire lrsp_load;
   wire [INDEX_W-1:0] lrsp_pick;
-  wire [INDEX_W-1:0] lrsp_index;
-  wire [LRSP_W-1:0] lrsp_message;
-  wire [INDEX_W-1:0] lrsp_handler;
 
-  kmr_ltt_stream #(
-      .ENTRIES(ENTRIES),
-      .WIDTH  (LRSP_W)
-  ) u_lrsp (
+  kmr_ltt_streams #(
+      .ENTRIES(ENTRIES)
+  ) u_streams (
       .clk(clk),
       .rst(rst),
-      .s_request(lrsp_pend),
-      .s_fields(lrsp_fields),
-      .m_sent(lrsp_load),
-      .m_pick(lrsp_pick),
-      .m_valid(m_ln_rsp_valid),
-      .m_ready(m_ln_rsp_ready),
-      .m_index(lrsp_index),
-      .m_fields(lrsp_message)
+      .slice_id(slice_id),
+      .s_esc_pend(esc_pend),
+      .s_unique(unique_read),
+      .s_ack_pend(ack_pend),
+      .s_evict_pend(evict_pend),
+      .s_wbsnp_pend(wbsnp_pend),
+      .s_lrsp_pend(lrsp_pend),
+      .s_line(line),
+      .s_link(link),
+      .s_src_tag(src_tag),
+      .s_wbq_index(wbq_index),
+      .s_answer_hit(answer_hit),
+      .s_answer_state(answer_state),
+      .s_successor(decide_successor),
+      .s_cam_pred(s_rec_cam_pred),
+      .m_esc_sent(esc_load),
+      .m_esc_pick(esc_pick),
+      .m_ack_sent(ack_load),
+      .m_ack_pick(ack_pick),
+      .m_ack_entry(ack_index),
+      .m_evict_sent(evict_load),
+      .m_evict_pick(evict_pick),
+      .m_evict_entry(evict_index),
+      .m_wbsnp_sent(wbsnp_load),
+      .m_wbsnp_pick(wbsnp_pick),
+      .m_lrsp_sent(lrsp_load),
+      .m_lrsp_pick(lrsp_pick),
+      .m_esc_valid(m_esc_valid),
+      .m_esc_ready(m_esc_ready),
+      .m_esc_index(m_esc_index),
+      .m_esc_line(m_esc_line),
+      .m_esc_unique(m_esc_unique),
+      .m_upgrade_valid(m_upgrade_valid),
+      .m_upgrade_index(m_upgrade_index),
+      .m_ack_valid(m_ack_valid),
+      .m_ack_ready(m_ack_ready),
+      .m_ack_index(m_ack_index),
+      .m_evict_valid(m_evict_valid),
+      .m_evict_ready(m_evict_ready),
+      .m_evict_line(m_evict_line),
+      .m_wbsnp_valid(m_wbsnp_valid),
+      .m_wbsnp_ready(m_wbsnp_ready),
+      .m_wbsnp_index(m_wbsnp_index),
+      .m_wbsnp_link(m_wbsnp_link),
+      .m_wbsnp_tag(m_wbsnp_tag),
+      .m_wbsnp_src_tag(m_wbsnp_src_tag),
+      .m_ln_rsp_valid(m_ln_rsp_valid),
+      .m_ln_rsp_ready(m_ln_rsp_ready),
+      .m_ln_rsp_link(m_ln_rsp_link),
+      .m_ln_rsp_msg(m_ln_rsp_msg)
   );
 
-  assign lrsp_handler = lrsp_index - FIRST_SNOOP;
-  assign m_ln_rsp_link = lrsp_message[LINE_W+:`KMR_LINK_W];
-  assign m_ln_rsp_msg = {
-    lrsp_message[LRSP_W-1],
-    1'b0,
-    lrsp_message[LRSP_W-2-:2],
-    `KMR_LOP_SNP_RESP,
-    slice_id,
-    {ID_PAD_W{1'b0}},
-    lrsp_handler[SNOOP_W-1:0],
-    lrsp_message[LINE_W+`KMR_LINK_W+:`KMR_TAG_W],
-    lrsp_message[0+:LINE_W]
-  };
 
   // line buffer reads of fills, SnpRespData and writebacks
   wire fill_any;
@@ -1278,7 +863,7 @@ module kmr_ltt (
       .s_lost(lost_pending),
       .m_lost_taken(lost_taken),
       .m_rsp_valid(forge_rsp_valid),
-      .m_rsp_ready(event_rsp_ready),
+      .m_rsp_ready(forge_rsp_ready),
       .m_rsp_cluster(forge_rsp_cluster),
       .m_rsp_msg(forge_rsp_msg),
       .m_dat_valid(m_forge_dat_valid),
@@ -1324,7 +909,7 @@ module kmr_ltt (
           .clk(clk),
           .rst(rst),
           .s_alloc((entry >= FIRST_EVICT) ? is_evict_alloc : is_new | is_snoop_alloc),
-          .s_alloc_line((entry >= FIRST_EVICT) ? (walk_record ? walk_line : d_evict_line)
+          .s_alloc_line((entry >= FIRST_EVICT) ? evict_alloc_line
               : is_new ? s_new_msg[`KMR_CREQ_LINE] : s_snoop_msg[`KMR_LMSG_LINE]),
           .s_alloc_cluster((entry >= FIRST_EVICT) ? evict_alloc_cluster : s_new_cluster),
           .s_alloc_core(s_new_msg[`KMR_CREQ_CORE]),
@@ -1333,7 +918,7 @@ module kmr_ltt (
           .s_alloc_link(s_snoop_link),
           .s_alloc_src_tag(s_snoop_msg[`KMR_LMSG_SRC_TAG]),
           .s_alloc_lop(s_snoop_msg[`KMR_LMSG_OP]),
-          .s_alloc_targets(walk_record ? walk_targets : d_evict_targets),
+          .s_alloc_targets(evict_alloc_targets),
           .s_issue(s_retry_taken & (retry_index == entry)),
           .s_wake(s_wake_valid & (s_wake_index == entry)),
           .s_successor(decide_successor & (s_rec_cam_pred == entry)),
@@ -1403,11 +988,11 @@ module kmr_ltt (
           .d_holders_any(d_holders_any),
           .d_keeper_valid(|keeper_match),
           .d_keeper_index(keeper_index),
-          .s_alloc_owned(walk_record ? walk_state == `KMR_SF_ST_O : d_evict_owned),
-          .s_alloc_walk(walk_record),
-          .s_alloc_hold(walk_lowest & {CLUSTERS{walk_record}}),
-          .s_alloc_way(walk_way),
-          .s_free_sent(free_sent & free_grant[entry]),
+          .s_alloc_owned(evict_alloc_owned),
+          .s_alloc_walk(evict_alloc_walk),
+          .s_alloc_hold(evict_alloc_hold),
+          .s_alloc_way(evict_alloc_way),
+          .s_free_sent(free_sent[entry]),
           .s_lost_taken(lost_taken[entry]),
           .s_contain(s_contain),
           .s_tick(tick),
@@ -1418,10 +1003,10 @@ module kmr_ltt (
           .s_wbq_hit(s_wbq_hit),
           .s_wbq_index(s_wbq_index),
           .s_answer(answer_event & (rsp_index == entry)),
-          .s_answer_cluster(answer_cluster),
-          .s_answer_core(answer_core),
-          .s_answer_op(rsp_op_in),
-          .s_answer_state(answer_new_state),
+          .s_answer_cluster(event_rsp_cluster),
+          .s_answer_core(event_rsp_msg[`KMR_CRSPU_CORE]),
+          .s_answer_op(event_rsp_msg[`KMR_CRSPU_OP]),
+          .s_answer_state(event_rsp_msg[`KMR_CRSPU_STATE]),
           .s_answer_dirty(event_rsp_msg[`KMR_CRSPU_DIRTY]),
           .s_answer_hit(event_rsp_msg[`KMR_CRSPU_HIT]),
           .s_answer_evicting(event_rsp_msg[`KMR_CRSPU_EVICTING]),
@@ -1538,24 +1123,7 @@ module kmr_ltt (
     end
   endgenerate
 
-  wire unused_picks;
-  assign unused_picks = ^{
-    ack_message,
-    esc_index[INDEX_W-1:REQUEST_W],
-    ack_index[INDEX_W-1:REQUEST_W],
-    retry_grant,
-    end_grant,
-    phase,
-    woken,
-    s_snoop_msg[63:60],
-    s_snoop_msg[47:40],
-    retry_common[COMMON_W-1:C_CORE],
-    end_common[COMMON_W-1:C_CLUSTER],
-    wbsnp_handler[INDEX_W-1:SNOOP_W],
-    lrsp_handler[INDEX_W-1:SNOOP_W],
-    free_index,
-    waiting[ENTRIES-1:REQUESTS],
-    older[ENTRIES*REQUESTS-1:REQUESTS*REQUESTS]
-  };
+  wire unused_fields;
+  assign unused_fields = ^{woken, s_snoop_msg[63:60], s_snoop_msg[47:40], event_rsp_msg[`KMR_CRSPU_ID]};
 
 endmodule

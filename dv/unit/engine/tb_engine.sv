@@ -1160,11 +1160,11 @@ module tb_engine;
       $display("%0d DECIDE entry %0d line %0d phase %0d cluster %0d core %0d op %0d snoop %h spec %0d.%0d op %0d esc %0d presence %h state %h hit %b cam %0d first %0d",
                cycle, dut.u_ltt.s_rec_index,
                line_of.exists(dut.u_ltt.s_rec_line) ? line_of[dut.u_ltt.s_rec_line] : -1,
-               dut.u_ltt.d_phase, dut.u_ltt.u_decide.s_cluster, dut.u_ltt.u_decide.s_core,
-               dut.u_ltt.u_decide.s_op, dut.u_ltt.d_snoop, dut.u_ltt.d_spec_cluster,
+               dut.u_ltt.d_phase, dut.u_ltt.u_decision.u_decide.s_cluster, dut.u_ltt.u_decision.u_decide.s_core,
+               dut.u_ltt.u_decision.u_decide.s_op, dut.u_ltt.d_snoop, dut.u_ltt.d_spec_cluster,
                dut.u_ltt.d_spec_core, dut.u_ltt.d_spec_op, dut.u_ltt.d_escalated,
                dut.u_ltt.s_rec_presence, dut.u_ltt.s_rec_state, dut.u_ltt.s_rec_hit,
-               dut.u_ltt.s_rec_cam_hit, dut.u_ltt.u_decide.s_first);
+               dut.u_ltt.s_rec_cam_hit, dut.u_ltt.u_decision.u_decide.s_first);
   end
 
   always @(posedge clk) begin

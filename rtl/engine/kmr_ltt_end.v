@@ -1,0 +1,153 @@
+`include "kmr_defs.vh"
+
+module kmr_ltt_end #(
+    parameter ENTRIES  = `KMR_LTT_ENTRIES,
+    parameter COMMON_W = 1
+) (
+    input clk,
+    input rst,
+
+    // entries
+    input [ENTRIES-1:0] s_end_ready,
+    input [ENTRIES*3-1:0] s_phase,
+    input [ENTRIES-1:0] s_successor,
+    input [ENTRIES-1:0] s_renew,
+    input [ENTRIES*COMMON_W-1:0] s_common,
+    input [ENTRIES*`KMR_SF_SET_W-1:0] s_set,
+    input [ENTRIES*`KMR_CLUSTERS-1:0] s_hold,
+    input [ENTRIES*`KMR_CLUSTERS*`KMR_SF_WAY_W-1:0] s_way,
+
+    // snoop filter writes in flight
+    input s_upd_idle,
+    input s_upd_valid,
+
+    // the operation that ends
+    output m_end_valid,
+    output [ENTRIES-1:0] m_end_grant,
+    output [$clog2(ENTRIES)-1:0] m_end_index,
+    output [`KMR_LINE_W-1:0] m_end_line,
+    output m_snoop_end,
+    output m_set_free,
+    output m_evict_end,
+    output m_end_parked,
+    output m_end_successor,
+    output m_end_renew,
+
+    // busy ways of the queried set, and their copy for the decision stage
+    input s_busy_query_valid,
+    input [`KMR_SF_SET_W-1:0] s_busy_query_set,
+    output [`KMR_CLUSTERS*`KMR_SF_WAYS-1:0] m_busy_ways,
+    output [`KMR_CLUSTERS*`KMR_SF_WAYS-1:0] m_busy_decide
+);
+
+  localparam INDEX_W = $clog2(ENTRIES);
+  localparam REQUESTS = `KMR_LTT_REQ_ENTRIES;
+  localparam SNOOPS = `KMR_LTT_SNP_ENTRIES;
+  localparam FIRST_EVICT = REQUESTS + SNOOPS;
+  localparam CLUSTERS = `KMR_CLUSTERS;
+  localparam WAYS = `KMR_SF_WAYS;
+  localparam LINE_W = `KMR_LINE_W;
+  localparam C_CLUSTER = LINE_W;
+
+  localparam [2:0] PHASE_PARKED = 3'd5;
+
+  // End of operations, one per cycle through the cam. An operation ends only when its snoop filter
+  // writes have reached the update path, where the lookup of a woken successor can see them.
+  wire end_any;
+  wire [ENTRIES-1:0] end_grant;
+  wire [INDEX_W-1:0] end_index;
+  wire [COMMON_W-1:0] end_common;
+  wire [CLUSTERS-1:0] end_hold;
+
+  kmr_rr_arb #(
+      .N(ENTRIES)
+  ) u_end_arb (
+      .clk(clk),
+      .rst(rst),
+      .s_request(s_end_ready & {ENTRIES{s_upd_idle & ~s_upd_valid}}),
+      .s_accept(end_any),
+      .m_valid(end_any),
+      .m_grant(end_grant),
+      .m_index(end_index)
+  );
+
+  kmr_ltt_select #(
+      .ENTRIES(ENTRIES),
+      .WIDTH  (COMMON_W)
+  ) u_end_select (
+      .s_one_hot(end_grant),
+      .s_vector (s_common),
+      .m_value  (end_common)
+  );
+
+  kmr_ltt_select #(
+      .ENTRIES(ENTRIES),
+      .WIDTH  (CLUSTERS)
+  ) u_end_hold (
+      .s_one_hot(end_grant),
+      .s_vector (s_hold),
+      .m_value  (end_hold)
+  );
+
+  // whether the ending operation parked, has a request behind it, and keeps its line or brought
+  // dirty data
+  wire [ENTRIES*3-1:0] end_flags_vector;
+
+  genvar entry;
+  generate
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_end_flags
+      assign end_flags_vector[entry*3+:3] = {
+        s_phase[entry*3+:3] == PHASE_PARKED, s_successor[entry], s_renew[entry]
+      };
+    end
+  endgenerate
+
+  kmr_ltt_select #(
+      .ENTRIES(ENTRIES),
+      .WIDTH  (3)
+  ) u_end_flags (
+      .s_one_hot(end_grant),
+      .s_vector (end_flags_vector),
+      .m_value  ({m_end_parked, m_end_successor, m_end_renew})
+  );
+
+  assign m_end_valid = end_any;
+  assign m_end_grant = end_grant;
+  assign m_end_index = end_index;
+  assign m_end_line  = end_common[0+:LINE_W];
+  assign m_snoop_end = end_any & (end_index >= REQUESTS) & (end_index < REQUESTS + SNOOPS);
+  assign m_set_free  = end_any & |end_hold;
+  assign m_evict_end = end_any & (end_index >= FIRST_EVICT);
+
+  // busy ways
+  wire [CLUSTERS*WAYS-1:0] busy_ways;
+  reg  [CLUSTERS*WAYS-1:0] busy_ways_reg;
+  reg  [CLUSTERS*WAYS-1:0] busy_decide_reg;
+
+  kmr_ltt_busy #(
+      .ENTRIES(ENTRIES)
+  ) u_busy (
+      .s_query_set(s_busy_query_set),
+      .s_set(s_set),
+      .s_hold(s_hold),
+      .s_way(s_way),
+      .m_busy_ways(busy_ways)
+  );
+
+  always @(posedge clk) begin
+    if (rst) begin
+      busy_ways_reg   <= {CLUSTERS * WAYS{1'b0}};
+      busy_decide_reg <= {CLUSTERS * WAYS{1'b0}};
+    end else begin
+      busy_ways_reg   <= s_busy_query_valid ? busy_ways : {CLUSTERS * WAYS{1'b0}};
+      busy_decide_reg <= busy_ways_reg;
+    end
+  end
+
+  assign m_busy_ways   = busy_ways_reg;
+  assign m_busy_decide = busy_decide_reg;
+
+  wire unused_common;
+  assign unused_common = ^end_common[COMMON_W-1:C_CLUSTER];
+
+endmodule
