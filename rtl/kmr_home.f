@@ -2,6 +2,7 @@
 -f rtl/macros.f
 rtl/common/kmr_at_most_two.v
 rtl/common/kmr_ram_sp.v
+rtl/common/kmr_ram_1r1w.v
 rtl/common/kmr_secded_enc.v
 rtl/common/kmr_secded_dec.v
 rtl/common/kmr_fifo.v

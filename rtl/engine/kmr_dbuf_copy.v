@@ -224,7 +224,9 @@ module kmr_dbuf_copy #(
       assign drain_here[bank] = |pick & ~read_here[bank];
       assign row = read_here[bank] ? read_address[ADDRESS_W-1:BANK_W] : drain_row;
 
-      // poison sits in its own narrow array so that the data maps to whole macros
+      // Poison sits in its own narrow array so that the data maps to whole macros. It is written at
+      // the staged row alone, because a write address muxed with the read address put the input
+      // read entry through the write decode of every poison flop.
       kmr_ram_sp #(
           .DEPTH(ROWS),
           .WIDTH(`KMR_BEAT_W)
@@ -238,17 +240,18 @@ module kmr_dbuf_copy #(
           .m_read_data(bank_words[bank*WORD_W+:`KMR_BEAT_W])
       );
 
-      kmr_ram_sp #(
+      kmr_ram_1r1w #(
           .DEPTH(ROWS),
           .WIDTH(1)
       ) u_poison (
           .clk(clk),
           .rst(rst),
           .s_read(read_here[bank]),
+          .s_read_address(read_address[ADDRESS_W-1:BANK_W]),
+          .m_read_data(bank_words[bank*WORD_W+`KMR_BEAT_W]),
           .s_write(drain_here[bank]),
-          .s_address(row),
-          .s_write_data(drain_word[`KMR_BEAT_W]),
-          .m_read_data(bank_words[bank*WORD_W+`KMR_BEAT_W])
+          .s_write_address(drain_row),
+          .s_write_data(drain_word[`KMR_BEAT_W])
       );
     end
   endgenerate
