@@ -122,15 +122,31 @@ On the way out, each port channel has a round-robin arbiter over the four slices
 for the cluster's credits. SNP, RSP down and DAT down have separate queues, and RSP down and DAT
 down never wait for another channel. A snoop waits while an RSP down message to its core, offered by a
 slice in an earlier cycle, has not left, so a core receives the Comp of its Evict before any later
-snoop of the line. The port registers the core of every waiting RSP down message, and an arriving
-snoop records which of them it must follow. The check adds no cycle to a snoop that has nothing to
-wait for.
+snoop of the line. Every channel from a slice enters the port through a one-entry skid whose ready is
+its empty entry alone, so that no ready depends on the arbitration of the same cycle. A message that
+the arbiter does not take waits in the skid, and the slice's next message waits behind it. For each
+slice and core the port registers how many waiting RSP down messages must leave up to the last one to
+that core (at most two), and an arriving snoop records these counts and follows each slice until its
+count is used up. Neither the skid nor the check adds a cycle to a message that has nothing to wait
+for.
 The DAT down arbiter keeps the channel for a slice from a beat 0 of that slice until its next beat,
 whichever fill that beat belongs to. A slice that offers both beats of a fill in turn therefore sees
 them leave back to back, and the other slices wait meanwhile. A slice that offers beat 0 of another
 fill next interleaves its fills on the port, as the interface allows. A fill starts only when the port
 holds two DAT down credits. Until the credit count has first reached two after reset, a single credit
 is also used, provided that no credit return is in flight.
+
+The port takes the cluster's bits of ``contain_core_mask`` as well. From the first cycle of a core's
+bit, a snoop to that core that waits in a skid, or enters an empty one, is dropped there and never
+reaches the arbiter, which is what Kenmare-SCB Interface (section Contained cores) requires of a snoop
+that has not left the port. The engine has already made up its answer. RSP down messages to the core
+still leave, because the interface gives a contained core its Comp with ERR and every grant decided
+before it was contained, and because the REQ credit of an Evict or a failed WriteBack returns only
+once its Comp has left. A fill to the core is not dropped either. The port registers the mask and
+sends every beat 0 that leaves after the first cycle of the bit with ERR set, STATE I and POISON set,
+together with its beat 1, which it recognises by a flag per request id. A fill whose beat 0 left
+earlier is completed unchanged. The engine counts a fill as sent when it reads beat 0, so a fill that
+it built as good, still in its fill queue or in the skid, becomes an error fill here.
 
 Every output of the port reads idle in every cycle of ``rst``, the first included. The valids toward
 the cluster and the slices, the credit returns, the slice readies and the protocol error are gated

@@ -237,10 +237,14 @@ yet, and one marked not yet passing exists but has not passed against the design
        core, which may answer a completed read. A beat 0 in the DAT skid can likewise leave as a good
        fill after its requester is contained.
      - high
-     - The skids were taken out of the cluster port again, so its path from a slice's snoop to its
-       ready misses the port budget (see the README). They can return once the port withdraws the skid
-       entries of contained cores from the first cycle of their CONTAIN_CORE bit.
-     - a port test with a snoop waiting for a credit when its core is contained (planned)
+     - From the first cycle of a core's CONTAIN_CORE bit the port drops every snoop to the core that
+       waits in a skid or enters one, and a fill to the core whose beat 0 leaves after that cycle
+       leaves as an error fill (Kenmare-SCB Interface, section Contained cores). RSP down messages to
+       the core still leave, because the interface gives a contained core its Comp with ERR and every
+       grant decided before it was contained.
+     - dv/unit/port tests contain_snoop (a snoop waiting for a credit when its core is contained) and
+       contain_fill (a beat 0 waiting for a credit), both failing on the skids without the
+       withdrawal, and contain_random
    * - D3
      - An escalated ReadShared is marked for RdUnique only by a request chained directly behind it,
        so a request chained behind a home snoop that passed it is missed, and a marked request whose

@@ -1406,7 +1406,8 @@ an error fill, and its WriteBacks and Evicts with Comp and ERR. A core stays con
 
 The port sends a contained core no SNP message after the first cycle in which its CONTAIN_CORE bit is
 set. A snoop that was built for the core but had not yet left the port is withdrawn and answered for
-the core as above.
+the core as above. A fill to the core whose beat 0 leaves the port after that first cycle is an error
+fill, with ERR set, STATE I and both beats poisoned, however it was decided.
 
 Requests of a contained core complete at their decision and change no snoop filter state. They do
 not wait behind other operations on their line or for a home snoop. A request that still waits in

@@ -4,6 +4,7 @@ module kmr_port_chk (
     input logic clk,
     input logic rst,
     input logic init_done,
+    input logic [`KMR_CORES-1:0] contain_core_mask,
     input logic s_cl_req_valid,
     input logic s_cl_rsp_valid,
     input logic s_cl_dat_valid,
@@ -14,6 +15,7 @@ module kmr_port_chk (
     input logic s_cl_rsp_credit,
     input logic s_cl_dat_credit,
     input logic m_cl_snp_valid,
+    input logic [`KMR_CSNP_W-1:0] m_cl_snp_msg,
     input logic m_cl_rsp_valid,
     input logic m_cl_dat_valid,
     input logic [`KMR_CDATD_W-1:0] m_cl_dat_msg,
@@ -97,6 +99,78 @@ module kmr_port_chk (
   assert property (@(posedge clk) disable iff (rst) s2p_rsp_ready != 0 |=> m_cl_rsp_valid);
   a_dat_sent :
   assert property (@(posedge clk) disable iff (rst) s2p_dat_ready != 0 |=> m_cl_dat_valid);
+
+  // Offers at the arbiters stay until taken. A snoop is withdrawn instead when its core is
+  // contained.
+  for (genvar slice = 0; slice < SLICES; slice++) begin : g_offer
+    logic [`KMR_CSNP_W-1:0] snp_message;
+    logic [`KMR_CORE_W-1:0] snp_core_last;
+    assign snp_message = s2p_snp_msg[slice*`KMR_CSNP_W+:`KMR_CSNP_W];
+
+    always @(posedge clk) snp_core_last <= snp_message[`KMR_CSNP_CORE];
+
+    a_snp_offer_held :
+    assert property (@(posedge clk) disable iff (rst)
+        s2p_snp_valid[slice] && !s2p_snp_ready[slice]
+        |=> !s2p_snp_valid[slice] || $stable(
+        s2p_snp_msg[slice*`KMR_CSNP_W+:`KMR_CSNP_W]
+    ));
+    a_snp_offer_withdrawn :
+    assert property (@(posedge clk) disable iff (rst)
+        s2p_snp_valid[slice] && !s2p_snp_ready[slice]
+        |=> s2p_snp_valid[slice] || contain_core_mask[snp_core_last]);
+    a_rsp_offer_held :
+    assert property (@(posedge clk) disable iff (rst)
+        s2p_rsp_valid[slice] && !s2p_rsp_ready[slice]
+        |=> s2p_rsp_valid[slice] && $stable(
+        s2p_rsp_msg[slice*`KMR_CRSPD_W+:`KMR_CRSPD_W]
+    ));
+    a_dat_offer_held :
+    assert property (@(posedge clk) disable iff (rst)
+        s2p_dat_valid[slice] && !s2p_dat_ready[slice]
+        |=> s2p_dat_valid[slice] && $stable(
+        s2p_dat_msg[slice*DATD_W+:DATD_W]
+    ));
+    a_snp_offer_live :
+    assert property (@(posedge clk) disable iff (rst)
+        s2p_snp_valid[slice] |-> !contain_core_mask[snp_message[`KMR_CSNP_CORE]]);
+  end
+
+  // Contained cores, from the first cycle of their bit: no snoop leaves for them, and a fill whose
+  // beat 0 leaves after that cycle is an error fill in both beats.
+  logic [`KMR_CORES-1:0] contained;
+  logic [(1<<`KMR_REQID_W)-1:0] fill_failed;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      contained   <= '0;
+      fill_failed <= '0;
+    end else begin
+      contained <= contain_core_mask;
+      if (m_cl_dat_valid)
+        fill_failed[m_cl_dat_msg[`KMR_CDATD_REQID]] <= !m_cl_dat_msg[`KMR_CDATD_BEAT]
+            && contained[m_cl_dat_msg[`KMR_CDATD_CORE]];
+    end
+  end
+
+  a_no_snoop_contained :
+  assert property (@(posedge clk) disable iff (rst)
+      m_cl_snp_valid |-> !contained[m_cl_snp_msg[`KMR_CSNP_CORE]]);
+  a_fill_failed :
+  assert property (@(posedge clk) disable iff (rst)
+      m_cl_dat_valid && (m_cl_dat_msg[`KMR_CDATD_BEAT] ? fill_failed[m_cl_dat_msg[`KMR_CDATD_REQID]]
+      : contained[m_cl_dat_msg[`KMR_CDATD_CORE]])
+      |-> m_cl_dat_msg[`KMR_CDATD_ERR] && m_cl_dat_msg[`KMR_CDATD_POISON]
+      && m_cl_dat_msg[`KMR_CDATD_STATE] == `KMR_CORE_I);
+  c_snoop_withdrawn :
+  cover property (@(posedge clk) disable iff (rst) s2p_snp_valid == '0 && $past(
+      s2p_snp_valid != '0 && s2p_snp_ready == '0
+  ) && contain_core_mask != $past(
+      contain_core_mask
+  ));
+  c_fill_failed :
+  cover property (@(posedge clk) disable iff (rst)
+      m_cl_dat_valid && !m_cl_dat_msg[`KMR_CDATD_BEAT] && contained[m_cl_dat_msg[`KMR_CDATD_CORE]]);
 
   // handshakes toward the slices
   for (genvar slice = 0; slice < SLICES; slice++) begin : g_slice
@@ -235,10 +309,12 @@ module kmr_port_chk (
 
 endmodule
 
+// the arbitration toward the cluster is checked behind the skids, where it takes its transfers
 bind kmr_port kmr_port_chk u_kmr_port_chk (
     .clk(clk),
     .rst(rst),
     .init_done(init_done),
+    .contain_core_mask(contain_core_mask),
     .s_cl_req_valid(s_cl_req_valid),
     .s_cl_rsp_valid(s_cl_rsp_valid),
     .s_cl_dat_valid(s_cl_dat_valid),
@@ -249,6 +325,7 @@ bind kmr_port kmr_port_chk u_kmr_port_chk (
     .s_cl_rsp_credit(s_cl_rsp_credit),
     .s_cl_dat_credit(s_cl_dat_credit),
     .m_cl_snp_valid(m_cl_snp_valid),
+    .m_cl_snp_msg(m_cl_snp_msg),
     .m_cl_rsp_valid(m_cl_rsp_valid),
     .m_cl_dat_valid(m_cl_dat_valid),
     .m_cl_dat_msg(m_cl_dat_msg),
@@ -261,14 +338,14 @@ bind kmr_port kmr_port_chk u_kmr_port_chk (
     .p2s_dat_valid(p2s_dat_valid),
     .p2s_dat_ready(p2s_dat_ready),
     .p2s_dat_msg(p2s_dat_msg),
-    .s2p_snp_valid(s2p_snp_valid),
-    .s2p_snp_ready(s2p_snp_ready),
-    .s2p_snp_msg(s2p_snp_msg),
-    .s2p_rsp_valid(s2p_rsp_valid),
-    .s2p_rsp_ready(s2p_rsp_ready),
-    .s2p_rsp_msg(s2p_rsp_msg),
-    .s2p_dat_valid(s2p_dat_valid),
-    .s2p_dat_ready(s2p_dat_ready),
-    .s2p_dat_msg(s2p_dat_msg),
+    .s2p_snp_valid(snp_offered),
+    .s2p_snp_ready(snp_taken),
+    .s2p_snp_msg(snp_msg),
+    .s2p_rsp_valid(rsp_valid),
+    .s2p_rsp_ready(rsp_taken),
+    .s2p_rsp_msg(rsp_msg),
+    .s2p_dat_valid(dat_valid),
+    .s2p_dat_ready(dat_taken),
+    .s2p_dat_msg(dat_msg),
     .err_protocol(err_protocol)
 );

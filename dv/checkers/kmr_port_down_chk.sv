@@ -54,12 +54,13 @@ module kmr_port_down_chk #(
   assert property (@(posedge clk) disable iff (rst)
       locked |-> (s2p_ready & ~(SLICES'(1) << lock_index)) == '0);
 
-  // the slices hold what they offer
+  // An offer that is not taken stays unchanged while it is offered. The port withdraws a snoop to a
+  // contained core, so the offer itself may end, which kmr_port_chk checks per channel.
   for (genvar slice = 0; slice < SLICES; slice++) begin : g_slice
     a_offer_held :
     assert property (@(posedge clk) disable iff (rst)
         s2p_valid[slice] && !s2p_ready[slice]
-        |=> s2p_valid[slice] && $stable(
+        |=> !s2p_valid[slice] || $stable(
         s2p_msg[slice*MSG_W+:MSG_W]
     ));
   end

@@ -4,6 +4,7 @@ module kmr_port (
     input clk,
     input rst,
     input init_done,
+    input [`KMR_CORES-1:0] contain_core_mask,
 
     input s_cl_req_valid,
     input [`KMR_CREQ_W-1:0] s_cl_req_msg,
@@ -55,23 +56,32 @@ module kmr_port (
   localparam SLICES = `KMR_SLICES;
   localparam CORES = `KMR_CORES;
   localparam CORE_W = `KMR_CORE_W;
+  localparam SNP_W = `KMR_CSNP_W;
+  localparam RSP_W = `KMR_CRSPD_W;
+  localparam DAT_W = `KMR_CDATD_W;
+  localparam IDS = 1 << `KMR_REQID_W;
+  localparam DEPTH_W = 2;
+  localparam [DEPTH_W-1:0] DEPTH_ZERO = 2'd0;
+  localparam [DEPTH_W-1:0] DEPTH_ONE = 2'd1;
+  localparam [DEPTH_W-1:0] DEPTH_TWO = 2'd2;
 
   reg [ERROR_W-1:0] error_count;
   reg [ERROR_W-1:0] error_count_reg;
   reg [ERRORS-1:0] errors_reg;
 
-  reg [SLICES*CORES-1:0] rsp_queued_reg;
+  reg [SLICES*CORES*DEPTH_W-1:0] rsp_depth_reg;
+  reg [SLICES*CORES*DEPTH_W-1:0] rsp_depth_next;
   reg [CORES-1:0] core_queued_reg;
-  reg [SLICES-1:0] snp_waiting_reg;
-  reg [SLICES*SLICES-1:0] snp_behind_reg;
   reg [CORES-1:0] core_queued_next;
+  reg [SLICES-1:0] snp_waiting_reg;
+  reg [SLICES*SLICES*DEPTH_W-1:0] snp_behind_reg;
+  reg [SLICES*SLICES*DEPTH_W-1:0] snp_behind;
+  reg [SLICES*SLICES*DEPTH_W-1:0] snp_behind_next;
+  reg [SLICES-1:0] snp_hold;
 
   wire [ROUTE_W-1:0] route_slice;
   wire [CORES-1:0] evicting;
   wire [ERRORS-1:0] errors;
-  wire [SLICES*CORES-1:0] rsp_queued_next;
-  wire [SLICES*SLICES-1:0] snp_behind;
-  wire [SLICES-1:0] snp_hold;
 
   // requests
   kmr_port_req u_req (
@@ -124,71 +134,165 @@ module kmr_port (
       .m_err_no_credit(errors[3])
   );
 
-  // RSP down waiting for the cluster, by slice and by core
-  generate
-    genvar queued;
-    for (queued = 0; queued < SLICES; queued = queued + 1) begin : g_rsp_queued
-      // only the CORE field of the message is read here
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [`KMR_CRSPD_W-1:0] message;
-      /* verilator lint_on UNUSEDSIGNAL */
-      wire waiting;
+  // skid per slice and channel down, so that no ready depends on the arbitration of the cycle
+  wire [SLICES-1:0] snp_valid;
+  wire [SLICES-1:0] snp_taken;
+  wire [SLICES*SNP_W-1:0] snp_msg;
+  wire [SLICES-1:0] rsp_valid;
+  wire [SLICES-1:0] rsp_taken;
+  wire [SLICES*RSP_W-1:0] rsp_msg;
+  wire [SLICES-1:0] dat_valid;
+  wire [SLICES-1:0] dat_taken;
+  wire [SLICES*DAT_W-1:0] dat_msg;
+  wire [DAT_W-1:0] dat_out;
+  wire [SLICES-1:0] snp_drop;
+  wire [SLICES-1:0] snp_offered;
+  wire [SLICES*CORE_W-1:0] snp_core;
+  wire [SLICES*CORE_W-1:0] rsp_core;
+  wire [SLICES*CORE_W-1:0] rsp_offered_core;
 
-      assign message = s2p_rsp_msg[queued*`KMR_CRSPD_W+:`KMR_CRSPD_W];
-      assign waiting = s2p_rsp_valid[queued] & ~s2p_rsp_ready[queued];
-      assign rsp_queued_next[queued*CORES+:CORES] = {{(CORES - 1) {1'b0}}, waiting} << message[`KMR_CRSPD_CORE];
+  generate
+    genvar skid;
+    for (skid = 0; skid < SLICES; skid = skid + 1) begin : g_skid
+      // only the CORE fields are read here
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [SNP_W-1:0] snoop;
+      wire [RSP_W-1:0] response;
+      wire [RSP_W-1:0] offered;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign snoop = snp_msg[skid*SNP_W+:SNP_W];
+      assign response = rsp_msg[skid*RSP_W+:RSP_W];
+      assign offered = s2p_rsp_msg[skid*RSP_W+:RSP_W];
+      assign snp_core[skid*CORE_W+:CORE_W] = snoop[`KMR_CSNP_CORE];
+      assign rsp_core[skid*CORE_W+:CORE_W] = response[`KMR_CRSPD_CORE];
+      assign rsp_offered_core[skid*CORE_W+:CORE_W] = offered[`KMR_CRSPD_CORE];
+
+      // a snoop to a contained core leaves the skid without reaching the arbiter
+      assign snp_drop[skid] = snp_valid[skid] & contain_core_mask[snoop[`KMR_CSNP_CORE]];
+      assign snp_offered[skid] = snp_valid[skid] & ~snp_drop[skid];
+
+      kmr_skid #(
+          .WIDTH(SNP_W)
+      ) u_snp_skid (
+          .clk(clk),
+          .rst(rst),
+          .s_valid(s2p_snp_valid[skid]),
+          .s_ready(s2p_snp_ready[skid]),
+          .s_data(s2p_snp_msg[skid*SNP_W+:SNP_W]),
+          .m_valid(snp_valid[skid]),
+          .m_ready(snp_taken[skid] | snp_drop[skid]),
+          .m_data(snp_msg[skid*SNP_W+:SNP_W])
+      );
+
+      kmr_skid #(
+          .WIDTH(RSP_W)
+      ) u_rsp_skid (
+          .clk(clk),
+          .rst(rst),
+          .s_valid(s2p_rsp_valid[skid]),
+          .s_ready(s2p_rsp_ready[skid]),
+          .s_data(s2p_rsp_msg[skid*RSP_W+:RSP_W]),
+          .m_valid(rsp_valid[skid]),
+          .m_ready(rsp_taken[skid]),
+          .m_data(rsp_msg[skid*RSP_W+:RSP_W])
+      );
+
+      kmr_skid #(
+          .WIDTH(DAT_W)
+      ) u_dat_skid (
+          .clk(clk),
+          .rst(rst),
+          .s_valid(s2p_dat_valid[skid]),
+          .s_ready(s2p_dat_ready[skid]),
+          .s_data(s2p_dat_msg[skid*DAT_W+:DAT_W]),
+          .m_valid(dat_valid[skid]),
+          .m_ready(dat_taken[skid]),
+          .m_data(dat_msg[skid*DAT_W+:DAT_W])
+      );
     end
   endgenerate
 
-  always @* begin : core_queued_update
+  // RSP down waiting for the cluster, per slice and core the number that must leave up to the last
+  // one to the core. A slice holds at most two, one in its skid and one still offered behind it.
+  always @* begin : rsp_depth_update
     integer slice;
+    integer core;
+    reg [CORE_W-1:0] skid_core;
+    reg [CORE_W-1:0] offered_core;
+    reg skid_left;
+    reg offered_left;
+
+    rsp_depth_next   = {(SLICES * CORES * DEPTH_W) {1'b0}};
     core_queued_next = {CORES{1'b0}};
     for (slice = 0; slice < SLICES; slice = slice + 1) begin
-      core_queued_next = core_queued_next | rsp_queued_next[slice*CORES+:CORES];
+      skid_core = rsp_core[slice*CORE_W+:CORE_W];
+      offered_core = rsp_offered_core[slice*CORE_W+:CORE_W];
+      skid_left = rsp_valid[slice] & ~rsp_taken[slice];
+      offered_left = s2p_rsp_valid[slice] & ~s2p_rsp_ready[slice];
+      for (core = 0; core < CORES; core = core + 1) begin
+        if (offered_left & (offered_core == core[CORE_W-1:0])) begin
+          rsp_depth_next[(slice*CORES+core)*DEPTH_W+:DEPTH_W] = skid_left ? DEPTH_TWO : DEPTH_ONE;
+        end else if (skid_left & (skid_core == core[CORE_W-1:0])) begin
+          rsp_depth_next[(slice*CORES+core)*DEPTH_W+:DEPTH_W] = DEPTH_ONE;
+        end
+        core_queued_next[core] = core_queued_next[core]
+            | (rsp_depth_next[(slice*CORES+core)*DEPTH_W+:DEPTH_W] != DEPTH_ZERO);
+      end
     end
   end
 
   // A snoop leaves only after every RSP down to its core that a slice offered before it, because a
   // core that still waits for the Comp of its Evict would answer the snoop with HIT. A snoop that
-  // arrives records the slices whose RSP down it must follow, and RSP down never waits for SNP.
-  generate
-    genvar snoop;
-    genvar older;
-    for (snoop = 0; snoop < SLICES; snoop = snoop + 1) begin : g_snp_order
-      // only the CORE field of the message is read here
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [`KMR_CSNP_W-1:0] message;
-      /* verilator lint_on UNUSEDSIGNAL */
-      wire [CORE_W-1:0] core;
-      wire arrived;
+  // arrives records how many RSP down of each slice it must follow, and RSP down never waits for SNP.
+  always @* begin : snp_order_update
+    integer snoop;
+    integer older;
+    integer core;
+    reg arrived;
 
-      assign message = s2p_snp_msg[snoop*`KMR_CSNP_W+:`KMR_CSNP_W];
-      assign core = message[`KMR_CSNP_CORE];
-      assign arrived = s2p_snp_valid[snoop] & ~snp_waiting_reg[snoop];
-      assign snp_hold[snoop] = arrived ? core_queued_reg[core] : |snp_behind_reg[snoop*SLICES+:SLICES];
-
-      for (older = 0; older < SLICES; older = older + 1) begin : g_older
-        assign snp_behind[snoop*SLICES+older] = arrived ? rsp_queued_reg[older*CORES+core]
-            : snp_behind_reg[snoop*SLICES+older];
+    for (snoop = 0; snoop < SLICES; snoop = snoop + 1) begin
+      core = {{(32 - CORE_W) {1'b0}}, snp_core[snoop*CORE_W+:CORE_W]};
+      arrived = snp_valid[snoop] & ~snp_waiting_reg[snoop];
+      snp_hold[snoop] = arrived ? core_queued_reg[core]
+          : |snp_behind_reg[snoop*SLICES*DEPTH_W+:SLICES*DEPTH_W];
+      for (older = 0; older < SLICES; older = older + 1) begin
+        snp_behind[(snoop*SLICES+older)*DEPTH_W+:DEPTH_W] = arrived
+            ? rsp_depth_reg[(older*CORES+core)*DEPTH_W+:DEPTH_W]
+            : snp_behind_reg[(snoop*SLICES+older)*DEPTH_W+:DEPTH_W];
       end
     end
-  endgenerate
+  end
 
-  always @(posedge clk) begin : order_registers
-    integer slice;
+  // each RSP down that leaves from a slice is one fewer to wait for
+  always @* begin : snp_behind_update
+    integer snoop;
+    integer older;
+    reg [DEPTH_W-1:0] behind;
+
+    for (snoop = 0; snoop < SLICES; snoop = snoop + 1) begin
+      for (older = 0; older < SLICES; older = older + 1) begin
+        behind = snp_behind[(snoop*SLICES+older)*DEPTH_W+:DEPTH_W];
+        if (rsp_taken[older] & (behind != DEPTH_ZERO)) begin
+          behind = behind - DEPTH_ONE;
+        end
+        snp_behind_next[(snoop*SLICES+older)*DEPTH_W+:DEPTH_W] =
+            snp_offered[snoop] & ~snp_taken[snoop] ? behind : DEPTH_ZERO;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
     if (rst) begin
-      rsp_queued_reg  <= {(SLICES * CORES) {1'b0}};
+      rsp_depth_reg   <= {(SLICES * CORES * DEPTH_W) {1'b0}};
       core_queued_reg <= {CORES{1'b0}};
       snp_waiting_reg <= {SLICES{1'b0}};
-      snp_behind_reg  <= {(SLICES * SLICES) {1'b0}};
+      snp_behind_reg  <= {(SLICES * SLICES * DEPTH_W) {1'b0}};
     end else begin
-      rsp_queued_reg  <= rsp_queued_next;
+      rsp_depth_reg   <= rsp_depth_next;
       core_queued_reg <= core_queued_next;
-      snp_waiting_reg <= s2p_snp_valid & ~s2p_snp_ready;
-      for (slice = 0; slice < SLICES; slice = slice + 1) begin
-        snp_behind_reg[slice*SLICES+:SLICES] <= snp_behind[slice*SLICES+:SLICES] & ~s2p_rsp_ready
-            & {SLICES{s2p_snp_valid[slice] & ~s2p_snp_ready[slice]}};
-      end
+      snp_waiting_reg <= snp_offered & ~snp_taken;
+      snp_behind_reg  <= snp_behind_next;
     end
   end
 
@@ -200,9 +304,9 @@ module kmr_port (
   ) u_snp (
       .clk(clk),
       .rst(rst),
-      .s2p_valid(s2p_snp_valid & ~snp_hold),
-      .s2p_ready(s2p_snp_ready),
-      .s2p_msg(s2p_snp_msg),
+      .s2p_valid(snp_offered & ~snp_hold),
+      .s2p_ready(snp_taken),
+      .s2p_msg(snp_msg),
       .m_cl_valid(m_cl_snp_valid),
       .m_cl_msg(m_cl_snp_msg),
       .m_cl_credit(m_cl_snp_credit),
@@ -216,9 +320,9 @@ module kmr_port (
   ) u_rspd (
       .clk(clk),
       .rst(rst),
-      .s2p_valid(s2p_rsp_valid),
-      .s2p_ready(s2p_rsp_ready),
-      .s2p_msg(s2p_rsp_msg),
+      .s2p_valid(rsp_valid),
+      .s2p_ready(rsp_taken),
+      .s2p_msg(rsp_msg),
       .m_cl_valid(m_cl_rsp_valid),
       .m_cl_msg(m_cl_rsp_msg),
       .m_cl_credit(m_cl_rsp_credit),
@@ -232,14 +336,48 @@ module kmr_port (
   ) u_datd (
       .clk(clk),
       .rst(rst),
-      .s2p_valid(s2p_dat_valid),
-      .s2p_ready(s2p_dat_ready),
-      .s2p_msg(s2p_dat_msg),
+      .s2p_valid(dat_valid),
+      .s2p_ready(dat_taken),
+      .s2p_msg(dat_msg),
       .m_cl_valid(m_cl_dat_valid),
-      .m_cl_msg(m_cl_dat_msg),
+      .m_cl_msg(dat_out),
       .m_cl_credit(m_cl_dat_credit),
       .m_err_overflow(errors[6])
   );
+
+  // A fill whose beat 0 leaves after the first cycle of its core's CONTAIN_CORE bit is sent as an
+  // error fill, whichever cycle the slice offered it in. The mask is registered because a beat on
+  // the channel was chosen a cycle earlier.
+  reg [CORES-1:0] contained_reg;
+  reg [IDS-1:0] fill_failed_reg;
+  reg [DAT_W-1:0] dat_sent;
+  wire fill_failed;
+
+  assign fill_failed = contained_reg[dat_out[`KMR_CDATD_CORE]]
+      & (~dat_out[`KMR_CDATD_BEAT] | fill_failed_reg[dat_out[`KMR_CDATD_REQID]]);
+
+  always @* begin
+    dat_sent = dat_out;
+    if (fill_failed) begin
+      dat_sent[`KMR_CDATD_ERR] = 1'b1;
+      dat_sent[`KMR_CDATD_STATE] = `KMR_CORE_I;
+      dat_sent[`KMR_CDATD_POISON] = 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      contained_reg   <= {CORES{1'b0}};
+      fill_failed_reg <= {IDS{1'b0}};
+    end else begin
+      contained_reg <= contain_core_mask;
+      if (m_cl_dat_valid) begin
+        fill_failed_reg[dat_out[`KMR_CDATD_REQID]] <= fill_failed & ~dat_out[`KMR_CDATD_BEAT];
+      end
+    end
+  end
+
+  assign m_cl_dat_msg = dat_sent;
 
   // protocol errors of the cycle, counted
   always @* begin : error_update

@@ -244,6 +244,7 @@ module kmr_top_slices (
           .clk(clk),
           .rst(rst),
           .init_done(sweep_done),
+          .contain_core_mask(contain_core_mask[port*`KMR_CORES+:`KMR_CORES]),
           .s_cl_req_valid(s_cl_req_valid[port]),
           .s_cl_req_msg(s_cl_req_msg[port*REQ_W+:REQ_W]),
           .s_cl_req_credit(s_cl_req_credit[port]),

@@ -5,6 +5,7 @@ dv/checkers/kmr_credit_tx_chk.sv
 dv/checkers/kmr_credit_rx_chk.sv
 dv/checkers/kmr_rr_arb_chk.sv
 dv/checkers/kmr_ram_1r1w_chk.sv
+dv/checkers/kmr_skid_chk.sv
 dv/checkers/kmr_port_chk.sv
 dv/checkers/kmr_port_req_chk.sv
 dv/checkers/kmr_port_up_chk.sv

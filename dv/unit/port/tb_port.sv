@@ -125,6 +125,7 @@ module tb_port;
   logic [SLICES-1:0] s2p_done_valid;
   logic [SLICES*ID_W-1:0] s2p_done_reqid;
   logic [`KMR_PORT_ERR_W-1:0] err_protocol;
+  logic [`KMR_CORES-1:0] contain_core_mask;
 
   always #5 clk = ~clk;
 
@@ -139,6 +140,7 @@ module tb_port;
       .clk(clk),
       .rst(rst),
       .init_done(init_done),
+      .contain_core_mask(contain_core_mask),
       .s_cl_req_valid(s_cl_req_valid | reset_noise[0]),
       .s_cl_req_msg(s_cl_req_msg),
       .s_cl_req_credit(s_cl_req_credit),
@@ -227,6 +229,16 @@ module tb_port;
   rspu_item_t rspu_queue[$];
   datu_item_t datu_queue[$];
   bit datd_open[IDS];
+
+  // Contained cores, as the port saw them a cycle ago. A fill whose beat 0 reaches the cluster after
+  // the first cycle of its core's bit is an error fill, and so is its beat 1.
+  logic [`KMR_CORES-1:0] contained_seen;
+  longint contained_at[`KMR_CORES];
+  bit fill_failed[IDS];
+  int snoops_withdrawn;
+  int snoops_withdrawn_waiting;
+  int fills_failed;
+  int fills_failed_waiting;
   longint datd_open_cycle[IDS];
   bit interleave_fills;
   int fills_interleaved;
@@ -440,6 +452,13 @@ module tb_port;
       else if (order_rsp_at < 0)
         fail($sformatf("SNP %h to core %0d before the RSP down offered ahead of it", msg, order_core));
     end
+    if (contained_seen[msg[`KMR_CSNP_CORE]])
+      fail($sformatf(
+           "SNP %h to core %0d, contained since cycle %0d",
+           msg,
+           msg[`KMR_CSNP_CORE],
+           contained_at[msg[`KMR_CSNP_CORE]]
+           ));
     if (expect_snp[slice].size() == 0)
       fail($sformatf("SNP %h from slice %0d not sent by the slice", msg, slice));
     if (expect_snp[slice][0].msg != msg)
@@ -507,9 +526,30 @@ module tb_port;
   function automatic void cluster_fill(logic [DATD_W-1:0] msg);
     int id = int'(msg[`KMR_CDATD_REQID]);
     int slice = txn_slice[id];
+    int core = int'(msg[`KMR_CDATD_CORE]);
+    logic [DATD_W-1:0] expected;
     if (!txn_live[id]) fail($sformatf("DAT down beat for request %0d, which no slice holds", id));
-    if (expect_datd[slice].size() == 0 || expect_datd[slice][0].msg != msg)
-      fail($sformatf("DAT down %h from slice %0d out of order or changed", msg[DATD_W-1:256], slice
+    if (expect_datd[slice].size() == 0)
+      fail($sformatf("DAT down %h from slice %0d not sent by the slice", msg[DATD_W-1:256], slice));
+    expected = expect_datd[slice][0].msg;
+    if (!msg[`KMR_CDATD_BEAT]) begin
+      fill_failed[id] = contained_seen[core];
+      if (fill_failed[id]) begin
+        fills_failed++;
+        if (expect_datd[slice][0].at < contained_at[core]) fills_failed_waiting++;
+      end
+    end
+    if (fill_failed[id]) begin
+      expected[`KMR_CDATD_ERR] = 1'b1;
+      expected[`KMR_CDATD_STATE] = `KMR_CORE_I;
+      expected[`KMR_CDATD_POISON] = 1'b1;
+    end
+    if (expected != msg)
+      fail($sformatf(
+           "DAT down %h from slice %0d out of order or changed, expected %h",
+           msg[DATD_W-1:256],
+           slice,
+           expected[DATD_W-1:256]
            ));
     void'(expect_datd[slice].pop_front());
     if (!msg[`KMR_CDATD_BEAT]) begin
@@ -709,6 +749,30 @@ module tb_port;
     end
   endfunction
 
+  // A snoop to a contained core that the port has taken but not sent never leaves, and its entry is
+  // answered for the core, as the engine does.
+  function automatic void withdraw_contained();
+    for (int core = 0; core < `KMR_CORES; core++) begin
+      if (contain_core_mask[core] && !contained_seen[core]) contained_at[core] = cycle;
+    end
+    for (int slice = 0; slice < SLICES; slice++) begin
+      for (int index = expect_snp[slice].size() - 1; index >= 0; index--) begin
+        logic [SNP_W-1:0] msg = expect_snp[slice][index].msg;
+        int core = int'(msg[`KMR_CSNP_CORE]);
+        int entry = int'(msg[`KMR_CSNP_SNPID]) % ENTRIES;
+        if (contain_core_mask[core]) begin
+          snoops_withdrawn++;
+          if (expect_snp[slice][index].at < contained_at[core]) snoops_withdrawn_waiting++;
+          expect_snp[slice].delete(index);
+          if (entry < PROBE_ENTRY && snoop_busy[slice][entry]) begin
+            snoop_busy[slice][entry] = 1'b0;
+            snoops_open[slice]--;
+          end
+        end
+      end
+    end
+  endfunction
+
   function automatic void slice_new_snoop(int slice, int core = -1);
     int entry;
     logic [SNP_W-1:0] msg = '0;
@@ -745,7 +809,10 @@ module tb_port;
     end
     rspu_queue.delete();
     datu_queue.delete();
-    for (int id = 0; id < IDS; id++) datd_open[id] = 1'b0;
+    for (int id = 0; id < IDS; id++) begin
+      datd_open[id]   = 1'b0;
+      fill_failed[id] = 1'b0;
+    end
     for (int channel = 0; channel < 3; channel++) begin
       owed[channel] = 0;
       initial_owed[channel] = 0;
@@ -810,6 +877,7 @@ module tb_port;
       s2p_rsp_valid   <= '0;
       s2p_dat_valid   <= '0;
       s2p_done_valid  <= '0;
+      contained_seen = '0;
       cluster_start   <= cycle + longint'(init_delay);
     end else begin
       step();
@@ -882,7 +950,9 @@ module tb_port;
         if (item.done_id >= 0) slice_end(item.done_id);
       end
       if (s2p_dat_valid[slice] && s2p_dat_ready[slice]) begin
-        expect_datd[slice].push_back(datd_queue[slice].pop_front());
+        datd_item_t item = datd_queue[slice].pop_front();
+        item.at = cycle;
+        expect_datd[slice].push_back(item);
       end
       if (s2p_done_valid[slice]) begin
         int id = int'(s2p_done_reqid[slice*ID_W+:ID_W]);
@@ -895,6 +965,7 @@ module tb_port;
         open_to[slice]--;
       end
     end
+    withdraw_contained();
     if (!hold_completions) begin
       for (int slice = 0; slice < SLICES; slice++) begin
         while (parked[slice].size() != 0) slice_respond(parked[slice].pop_front());
@@ -1041,6 +1112,7 @@ module tb_port;
         p2s_dat_ready[slice] <= 1'b0;
       end
     end
+    contained_seen = contain_core_mask;
   endtask
 
   // checks on reset and initialization, one cycle after the inputs that they follow
@@ -1053,7 +1125,8 @@ module tb_port;
     end
     if (rst_seen) begin
       if (m_cl_snp_valid || m_cl_rsp_valid || m_cl_dat_valid || p2s_req_valid != 0 || p2s_rsp_valid != 0
-          || p2s_dat_valid != 0 || s2p_snp_ready != 0 || s2p_rsp_ready != 0 || s2p_dat_ready != 0)
+          || p2s_dat_valid != 0 || (s2p_snp_valid & s2p_snp_ready) != 0
+          || (s2p_rsp_valid & s2p_rsp_ready) != 0 || (s2p_dat_valid & s2p_dat_ready) != 0)
         fail("port active in reset");
     end
   end
@@ -1114,6 +1187,7 @@ module tb_port;
 
   task automatic reset_port(int cycles, int sweep);
     rst = 1'b1;
+    contain_core_mask = '0;
     init_done = 1'b0;
     wait_cycles(cycles);
     rst = 1'b0;
@@ -1462,6 +1536,115 @@ module tb_port;
     drain("protocol_burst");
   endtask
 
+  // Snoops to core k wait in the port for SNP credits when k is contained. None of them may reach
+  // the cluster, while snoops to other cores still leave.
+  task automatic test_contain_snoop();
+    gen_enable   = 1'b0;
+    snoop_enable = 1'b0;
+    for (int round = 0; round < 8; round++) begin
+      int core = $urandom_range(7);
+      int waited = 0;
+      int waiting;
+      credit_hold[SNP] = 1'b1;
+      reset_port($urandom_range(4, 1), $urandom_range(20, 5));
+      wait_cycles(40);
+      for (int slice = 0; slice < SLICES; slice++) begin
+        slice_new_snoop(slice, core);
+        slice_new_snoop(slice, core);
+        slice_new_snoop(slice, (core + 1 + $urandom_range(6)) % 8);
+      end
+      do begin
+        wait_cycles(1);
+        waiting = 0;
+        for (int slice = 0; slice < SLICES; slice++) begin
+          for (int index = 0; index < expect_snp[slice].size(); index++)
+          if (int'(expect_snp[slice][index].msg[`KMR_CSNP_CORE]) == core) waiting++;
+        end
+        if (++waited > 100) fail("no snoop to the core waits in the port");
+      end while (waiting == 0);
+      wait_cycles($urandom_range(4));
+      contain_core_mask[core] = 1'b1;
+      wait_cycles($urandom_range(6));
+      credit_hold[SNP] = 1'b0;
+      drain($sformatf("contain_snoop round %0d", round));
+      $display(
+          "contain_snoop: round %0d, core %0d, %0d snoops withdrawn, %0d of them waiting in the port",
+          round, core, snoops_withdrawn, snoops_withdrawn_waiting);
+    end
+    if (snoops_withdrawn_waiting == 0)
+      fail("no snoop waited in the port when its core was contained");
+  endtask
+
+  // Reads of core k wait in the port for DAT down credits when k is contained. Every fill whose beat
+  // 0 then leaves is an error fill, both beats poisoned, and fills of other cores leave unchanged.
+  task automatic test_contain_fill();
+    gen_enable   = 1'b0;
+    snoop_enable = 1'b0;
+    for (int round = 0; round < 8; round++) begin
+      int core = $urandom_range(7);
+      int waited = 0;
+      int waiting;
+      int failed_before = fills_failed;
+      credit_hold[DATD] = 1'b1;
+      reset_port($urandom_range(4, 1), $urandom_range(20, 5));
+      wait_cycles(40);
+      for (int count = 0; count < 12; count++) begin
+        int id = free_ids.pop_front();
+        int requester = count % 3 == 2 ? (core + 1 + $urandom_range(6)) % 8 : core;
+        logic [LINE_W-1:0] line = line_for($urandom_range(SLICES - 1));
+        force_req_msg = req_message($urandom_range(1), requester, id, line);
+        force_req_expected = 1'b1;
+        force_req = 1'b1;
+        wait_cycles(2);
+      end
+      do begin
+        wait_cycles(1);
+        waiting = 0;
+        for (int slice = 0; slice < SLICES; slice++) begin
+          for (int index = 0; index < expect_datd[slice].size(); index++)
+          if (int'(expect_datd[slice][index].msg[`KMR_CDATD_CORE]) == core
+              && !expect_datd[slice][index].msg[`KMR_CDATD_BEAT])
+            waiting++;
+        end
+        if (++waited > 200) fail("no beat 0 to the core waits in the port");
+      end while (waiting == 0);
+      wait_cycles($urandom_range(4));
+      contain_core_mask[core] = 1'b1;
+      wait_cycles($urandom_range(6));
+      credit_hold[DATD] = 1'b0;
+      drain($sformatf("contain_fill round %0d", round));
+      if (fills_failed == failed_before) fail("no error fill reached the contained core");
+      $display(
+          "contain_fill: round %0d, core %0d, %0d error fills, %0d of them waiting in the port",
+          round, core, fills_failed, fills_failed_waiting);
+    end
+    if (fills_failed_waiting == 0) fail("no fill waited in the port when its core was contained");
+  endtask
+
+  // random traffic in which cores are contained at random times, with a reset between rounds
+  task automatic test_contain_random();
+    for (int round = 0; round < 4; round++) begin
+      req_rate = $urandom_range(100, 30);
+      credit_rate = $urandom_range(100, 20);
+      done_delay = $urandom_range(30);
+      gen_enable = 1'b1;
+      snoop_enable = 1'b1;
+      snoop_rate = 30;
+      for (int step = 0; step < 3; step++) begin
+        wait_cycles($urandom_range(2000, 300));
+        contain_core_mask[$urandom_range(7)] = 1'b1;
+      end
+      wait_cycles(2000);
+      drain($sformatf("contain_random round %0d", round));
+      $display(
+          "contain_random: round %0d, cores %b contained, %0d snoops withdrawn, %0d error fills",
+          round, contain_core_mask, snoops_withdrawn, fills_failed);
+      reset_port($urandom_range(4, 1), $urandom_range(20, 5));
+    end
+    if (snoops_withdrawn == 0 || fills_failed == 0)
+      fail("containment met no waiting snoop or fill");
+  endtask
+
   task automatic test_reset();
     reset_noise_enable = 1'b1;
     for (int round = 0; round < 4; round++) begin
@@ -1519,6 +1702,12 @@ module tb_port;
     first_request_phase = 0;
     send_on_first_credit = 1'b0;
     order_core = -1;
+    contain_core_mask = '0;
+    contained_seen = '0;
+    snoops_withdrawn = 0;
+    snoops_withdrawn_waiting = 0;
+    fills_failed = 0;
+    fills_failed_waiting = 0;
     for (int channel = 0; channel < 3; channel++) credit_hold[channel] = 1'b0;
     for (int slice = 0; slice < SLICES; slice++) delivered[slice] = 0;
     set_defaults();
@@ -1561,6 +1750,9 @@ module tb_port;
       "rsp_order": test_rsp_order();
       "evict_credit": test_evict_credit();
       "protocol_burst": test_protocol_burst();
+      "contain_snoop": test_contain_snoop();
+      "contain_fill": test_contain_fill();
+      "contain_random": test_contain_random();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
