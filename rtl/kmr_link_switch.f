@@ -3,7 +3,6 @@
 rtl/common/kmr_rr_arb.v
 rtl/common/kmr_fifo.v
 rtl/common/kmr_ram_1r1w.v
-rtl/top/kmr_link_switch_buffer.v
 rtl/common/kmr_skid.v
 rtl/top/kmr_link_switch_merge.v
 rtl/top/kmr_link_switch_queue.v

@@ -4,7 +4,6 @@ rtl/common/kmr_credit_tx.v
 rtl/common/kmr_credit_rx.v
 rtl/common/kmr_crc32.v
 rtl/common/kmr_crc32_pipe.v
-rtl/common/kmr_skid.v
 rtl/port/kmr_port_req.v
 rtl/port/kmr_port_rspu.v
 rtl/port/kmr_port_datu.v

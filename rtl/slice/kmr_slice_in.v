@@ -76,8 +76,9 @@ module kmr_slice_in #(
 
       assign source_taken[dest*2+:2] = grant & {2{buffer_ready}};
 
-      kmr_link_switch_buffer #(
-          .WIDTH(OUT_W)
+      kmr_skid #(
+          .WIDTH(OUT_W),
+          .REGISTERED(1)
       ) u_buffer (
           .clk(clk),
           .rst(rst),

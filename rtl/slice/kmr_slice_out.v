@@ -135,8 +135,9 @@ module kmr_slice_out #(
   wire unused_loop_index;
   assign unused_loop_index = ^{loop_index, link_index};
 
-  kmr_link_switch_buffer #(
-      .WIDTH(LINK_DATA_W)
+  kmr_skid #(
+      .WIDTH(LINK_DATA_W),
+      .REGISTERED(1)
   ) u_link_buffer (
       .clk(clk),
       .rst(rst),
@@ -148,8 +149,9 @@ module kmr_slice_out #(
       .m_data({m_link_link, m_link_data})
   );
 
-  kmr_link_switch_buffer #(
-      .WIDTH(WIDTH)
+  kmr_skid #(
+      .WIDTH(WIDTH),
+      .REGISTERED(1)
   ) u_loop_buffer (
       .clk(clk),
       .rst(rst),

@@ -122,8 +122,9 @@ module kmr_slice_streams (
   genvar req_link;
   generate
     for (req_link = 0; req_link < LINKS; req_link = req_link + 1) begin : g_req_out
-      kmr_link_switch_buffer #(
-          .WIDTH(MSG_W)
+      kmr_skid #(
+          .WIDTH(MSG_W),
+          .REGISTERED(1)
       ) u_req_out (
           .clk(clk),
           .rst(rst),
@@ -137,8 +138,9 @@ module kmr_slice_streams (
     end
   endgenerate
 
-  kmr_link_switch_buffer #(
-      .WIDTH(MSG_W)
+  kmr_skid #(
+      .WIDTH(MSG_W),
+      .REGISTERED(1)
   ) u_req_loop (
       .clk(clk),
       .rst(rst),

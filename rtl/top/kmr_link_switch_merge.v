@@ -90,8 +90,9 @@ module kmr_link_switch_merge #(
   wire unused_index;
   assign unused_index = ^grant_index;
 
-  kmr_link_switch_buffer #(
-      .WIDTH(WIDTH)
+  kmr_skid #(
+      .WIDTH(WIDTH),
+      .REGISTERED(1)
   ) u_buffer (
       .clk(clk),
       .rst(rst),

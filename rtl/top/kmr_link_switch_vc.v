@@ -178,8 +178,9 @@ module kmr_link_switch_vc #(
         assign unused_entry = ^tag[TAG_W-SLICE_W-1:0];
       end
 
-      kmr_link_switch_buffer #(
-          .WIDTH(IN_W)
+      kmr_skid #(
+          .WIDTH(IN_W),
+          .REGISTERED(1)
       ) u_in (
           .clk(clk),
           .rst(rst),

@@ -19,7 +19,6 @@ dv/checkers/kmr_link_replay_chk.sv
 dv/checkers/kmr_link_rx_chk.sv
 dv/checkers/kmr_link_rxbuf_chk.sv
 dv/checkers/kmr_link_rxq_chk.sv
-dv/checkers/kmr_link_switch_buffer_chk.sv
 dv/checkers/kmr_link_switch_chk.sv
 dv/checkers/kmr_link_switch_merge_chk.sv
 dv/checkers/kmr_link_switch_queue_chk.sv

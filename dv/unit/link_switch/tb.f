@@ -3,7 +3,6 @@
 dv/checkers/kmr_rr_arb_chk.sv
 dv/checkers/kmr_fifo_chk.sv
 dv/checkers/kmr_ram_1r1w_chk.sv
-dv/checkers/kmr_link_switch_buffer_chk.sv
 dv/checkers/kmr_skid_chk.sv
 dv/checkers/kmr_link_switch_merge_chk.sv
 dv/checkers/kmr_link_switch_queue_chk.sv

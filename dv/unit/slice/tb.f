@@ -1,7 +1,7 @@
 --timescale 1ns/1ps
 --output-groups 8
 -f rtl/kmr_slice.f
-dv/checkers/kmr_link_switch_buffer_chk.sv
+dv/checkers/kmr_skid_chk.sv
 dv/checkers/kmr_slice_in_chk.sv
 dv/checkers/kmr_slice_out_chk.sv
 dv/checkers/kmr_slice_chk.sv

@@ -2,7 +2,7 @@
 --output-groups 8
 +define+KMR_SMALL
 -f rtl/kmr_slice.f
-dv/checkers/kmr_link_switch_buffer_chk.sv
+dv/checkers/kmr_skid_chk.sv
 dv/checkers/kmr_slice_in_chk.sv
 dv/checkers/kmr_slice_out_chk.sv
 dv/checkers/kmr_slice_chk.sv
