@@ -829,7 +829,8 @@ A buffer keeps two copies of its beats, one for each read port, and every write 
 copy has four single-port banks, selected by the beat number and bit 0 of the line index, so the two
 beats of a line never share a bank. A bank holds 48 beats in the engine's buffer and 32 in the home
 tracker's. The data bits are placed in fakeram7_64x28 macros, ten per bank, and the poison bits
-are kept in flops.
+are kept in flops (``kmr_ram_1r1w``), which are read at the read's row and written at the staged
+beat's row, so that the read address does not reach their write decode.
 
 A read has priority over a write on its bank. Writes therefore enter a write staging register of 16
 slots in each copy, shared by the four banks, and a bank takes one staged beat in every cycle in which

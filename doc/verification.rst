@@ -227,6 +227,9 @@ Cover points
      - ``port/interleave``
    * - a snoop to a core held behind an older RSP down message to the same core
      - ``port/rsp_order``
+   * - a snoop and a fill beat 0 waiting in the cluster port for a credit when their core is
+       contained, and cores contained under random traffic
+     - ``port/contain_snoop``, ``port/contain_fill``, ``port/contain_random``
    * - core timeout for a missing snoop answer, CompAck or WbData, the answers made up for a
        contained core, and a read of a line whose only holder in an O socket is contained
      - ``engine/contain_snoop``, ``engine/contain_ack``, ``engine/contain_wb``,
