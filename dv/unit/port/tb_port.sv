@@ -237,6 +237,7 @@ module tb_port;
   bit fill_failed[IDS];
   int snoops_withdrawn;
   int snoops_withdrawn_waiting;
+  int snoops_held_back;
   int fills_failed;
   int fills_failed_waiting;
   longint datd_open_cycle[IDS];
@@ -750,12 +751,25 @@ module tb_port;
   endfunction
 
   // A snoop to a contained core that the port has taken but not sent never leaves, and its entry is
-  // answered for the core, as the engine does.
+  // answered for the core, as the engine does. A slice also withdraws such a snoop that it still
+  // offers, at random, so that some reach the port after the containment and some do not.
   function automatic void withdraw_contained();
     for (int core = 0; core < `KMR_CORES; core++) begin
       if (contain_core_mask[core] && !contained_seen[core]) contained_at[core] = cycle;
     end
     for (int slice = 0; slice < SLICES; slice++) begin
+      for (int index = snp_queue[slice].size() - 1; index >= 0; index--) begin
+        logic [SNP_W-1:0] msg = snp_queue[slice][index].msg;
+        int entry = int'(msg[`KMR_CSNP_SNPID]) % ENTRIES;
+        if (contain_core_mask[msg[`KMR_CSNP_CORE]] && chance(50)) begin
+          snp_queue[slice].delete(index);
+          snoops_held_back++;
+          if (entry < PROBE_ENTRY && snoop_busy[slice][entry]) begin
+            snoop_busy[slice][entry] = 1'b0;
+            snoops_open[slice]--;
+          end
+        end
+      end
       for (int index = expect_snp[slice].size() - 1; index >= 0; index--) begin
         logic [SNP_W-1:0] msg = expect_snp[slice][index].msg;
         int core = int'(msg[`KMR_CSNP_CORE]);
@@ -1568,11 +1582,11 @@ module tb_port;
       credit_hold[SNP] = 1'b0;
       drain($sformatf("contain_snoop round %0d", round));
       $display(
-          "contain_snoop: round %0d, core %0d, %0d snoops withdrawn, %0d of them waiting in the port",
-          round, core, snoops_withdrawn, snoops_withdrawn_waiting);
+          "contain_snoop: round %0d, core %0d, %0d snoops withdrawn at the port, %0d of them waiting there, %0d at the slices",
+          round, core, snoops_withdrawn, snoops_withdrawn_waiting, snoops_held_back);
     end
-    if (snoops_withdrawn_waiting == 0)
-      fail("no snoop waited in the port when its core was contained");
+    if (snoops_withdrawn_waiting == 0 || snoops_held_back == 0)
+      fail("no snoop waited in the port, or at a slice, when its core was contained");
   endtask
 
   // Reads of core k wait in the port for DAT down credits when k is contained. Every fill whose beat
@@ -1706,6 +1720,7 @@ module tb_port;
     contained_seen = '0;
     snoops_withdrawn = 0;
     snoops_withdrawn_waiting = 0;
+    snoops_held_back = 0;
     fills_failed = 0;
     fills_failed_waiting = 0;
     for (int channel = 0; channel < 3; channel++) credit_hold[channel] = 1'b0;
