@@ -46,8 +46,8 @@ the link, so each socket plays one side of the protocol. The model holds the fol
    * - cluster
      - the snoop filter entry of the line, with presence vector and socket-level state (I, S, O)
    * - slice
-     - the local transaction, the home snoop and the snoop filter eviction of the line, and the
-       writeback buffer entry
+     - the local transaction, the home snoop and the snoop filter eviction of the line, the
+       writeback buffer entry and the kept line
    * - home
      - directory entry (no remote holder, shared or owned by socket 1), home tracker, memory and
        one open memory write
@@ -65,6 +65,14 @@ forward, SnpShared or SnpUnique can reach a core that no longer holds the line. 
 again from the holders left in the socket and escalates when none is left. The escalation can reach
 the home while the directory still lists the socket, even as owner, and the home serves it without
 snooping the requester.
+
+A read that ends while a request of its line waits in its socket keeps its line, when its
+requester was filled with clean data from a grant or through the bridge. A read whose forwarding
+or data target answers as evicting, and which would otherwise decide again, may instead be filled
+from the kept line in S for a ReadShared and in E for a ReadUnique, and both choices are explored.
+The kept line is given up at the end of a WriteBack, of a read that received dirty data through the
+bridge, and of any operation that leaves no request waiting, and when a home snoop starts. Another
+read that keeps its line replaces it.
 
 The data value of every copy, in caches, messages, buffers and memory, only tells the latest version
 from an older one. A store marks every other copy as older, so an older copy that is read or written
@@ -113,7 +121,8 @@ The invariant ``coherence`` is checked in every state. Its assertions are listed
      - the home socket's own O state agrees with its directory
 
 Assertions in the rules also fail when a core without an outstanding Evict is snooped while it holds
-no copy, and when a socket escalates a ReadShared while one of its cores holds a readable copy.
+no copy, when a socket escalates a ReadShared while one of its cores holds a readable copy, and when
+a kept line that fills a read is older than the last store.
 
 Progress is checked through the deadlock check. New requests and evictions may stop at
 any step and resume only when no request, message, transaction or memory write is in flight. A
@@ -125,6 +134,10 @@ The checks were shown to fail on four seeded faults, each found within a minute 
 cluster: a home snoop that passes a core WriteBack between WbGo and its data, a home tracker that
 ends before its memory write response, a socket in O that answers SnpShared without snooping its
 single holder, and a home snoop that passes a cross-cluster read.
+Two faults seeded in the kept line were found with two clusters of two cores: a kept line that is
+replaced by a later keep but never given up, found in 52 s by the assertion on kept lines, and a
+ReadShared filled from the kept line in E, found in 16 s by the invariant that E and M occur only in
+a socket that holds O.
 
 Checked configuration
 ---------------------
@@ -184,10 +197,10 @@ other jobs, whose load stayed between 10 and 22.
      - 307 s
      - complete, no violation
 
-The three runs with one core per cluster were repeated with the current version, at a load near 20,
-and found no violation. They explored 197,866 states in 14 s, 734,350 states in 58 s and 1,641,302
-states in 132 s, in the order of the table. The run with two cores per cluster and ``ACTIVE_LIMIT`` 3
-was not repeated.
+The three runs with one core per cluster were repeated with the version before the kept line, at a
+load near 20, and found no violation. They explored 197,866 states in 14 s, 734,350 states in 58 s
+and 1,641,302 states in 132 s, in the order of the table. The run with two cores per cluster and
+``ACTIVE_LIMIT`` 3 was not repeated.
 
 What the message model leaves out
 ---------------------------------
@@ -214,6 +227,12 @@ What the message model leaves out
   between the home tracker and the slice of its own socket. These are delivered at once.
 * Fairness. The progress check asks that everything in flight can finish, not that every request
   is served under every schedule while others keep arriving.
+* The chain of the hazard CAM for the kept line. The model cannot tell a request still in the port
+  from one chained in the slice, so a read keeps its line whenever another request of the line
+  waits in the socket, and an operation gives the kept line up only when none waits. An
+  intra-cluster forward from M, whose data the engine never sees, does not give it up either. The
+  kept line therefore lives at least as long as in the engine, and every fill taken from it is
+  checked.
 
 Pipeline model
 ==============
@@ -537,14 +556,15 @@ Results
 =======
 
 Both models find no error in the checked configuration. The message model's figures are from its
-current version, built with the commands of ``make model`` and run alone with a limit of 900 s
-instead of 300 s, and the pipeline model's from its final version, run with the commands of
-``make model``. The pipeline model was not changed and not run again. Times are those the verifiers
-report, on an eight-core machine shared with other jobs, at a load average between 14 and 26 for
-the message model, when its four threads got 63% of one processor's time on average, and between 20
-and 30 for the pipeline model, so they are longer than on an idle machine. The processor time of
-each verifier is given as well. Divided by the number of threads, it gives the time on an idle
-machine, about 70 s on four cores for the message model.
+current version, with the kept line, built with the commands of ``make model`` and run alone with a
+limit of 900 s instead of 300 s, and the pipeline model's from its final version, run with the
+commands of ``make model``. The pipeline model was not changed and not run again. Times are those
+the verifiers report, on an eight-core machine shared with other jobs, at a load average between 20
+and 28 for the message model, when its four threads got 67% of one processor's time on average, and
+between 20 and 30 for the pipeline model, so they are longer than on an idle machine. The processor
+time of each verifier is given as well. Divided by the number of threads, it gives the time on an
+idle machine, about 100 s on four cores for the message model. The kept line raised the message
+model's states from 1,345,667 in the version before it.
 
 .. list-table::
    :header-rows: 1
@@ -556,17 +576,16 @@ machine, about 70 s on four cores for the message model.
      - time
      - processor time
    * - ``kmr_protocol``
-     - 1,345,667
-     - 5,628,475
-     - 420 s
-     - 267 s
+     - 2,826,591
+     - 11,882,074
+     - 574 s
+     - 385 s
    * - ``kmr_slice_pipeline``
      - 825,732
      - 7,972,373
      - 216 s
      - 201 s
 
-A state of the message model takes 83 bytes and one of the pipeline model 21 bytes. Translating
-and compiling the message model took a further 90 s at that load, and the pipeline model one
-minute. ``make model`` itself was not run on the current message model. At the load of the run
-above its verifier ran past the limit of 300 s that ``make model`` sets.
+A state of the message model takes 84 bytes and one of the pipeline model 21 bytes. Translating and
+compiling the message model took a further 70 s at that load, and the pipeline model one minute. At
+that load the message model's verifier runs past the limit of 300 s that ``make model`` sets.

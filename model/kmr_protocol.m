@@ -31,6 +31,7 @@ type
   HomeKind: enum {RemoteRead, RemoteUnique, RemoteWriteBack, LocalRead, LocalUnique,
                   LocalWriteBack, DirectoryEvict};
   HomePhase: enum {HomeSnooping, HomeWaitData, HomeWaitAck, HomeWaitMemory};
+  KeepKind: enum {KeepLine, KeepPass, KeepDrop};
 
   -- fresh is the data value: the latest version or an older one
   Copy: record
@@ -79,6 +80,7 @@ type
     escalated: boolean;
     live: boolean;
     acked: boolean;
+    keep: KeepKind;
   end;
 
   SnoopOp: record
@@ -96,6 +98,10 @@ type
   Buffer: record
     fresh: boolean;
     taken: boolean;
+  end;
+
+  KeptLine: record
+    fresh: boolean;
   end;
 
   Message: record
@@ -129,6 +135,7 @@ var
   snoop: array[Socket] of SnoopOp;
   evict: array[Socket] of Eviction;
   wbBuf: array[Socket] of Buffer;
+  kept: array[Socket] of KeptLine;
 
   -- socket link, indexed by sender
   link: array[Socket] of array[Channel] of array[Slot] of Message;
@@ -365,6 +372,12 @@ begin
   endfor;
 end;
 
+-- the kept line after an operation of the line has ended
+procedure operationEnded(s: Socket);
+begin
+  if !queued(s) then undefine kept[s]; endif;
+end;
+
 -- the way goes to a line of another set, so the entry is gone at once
 procedure startEviction(s: Socket; c: Cluster);
 begin
@@ -397,6 +410,7 @@ begin
   else
     assert isundefined(e.fresh) "evicted dirty copy while other copies remain";
   endif;
+  operationEnded(s);
 end;
 
 procedure allocate(s: Socket; c: Cluster);
@@ -422,6 +436,11 @@ end;
 procedure deliverFill(s: Socket);
 begin
   alias t: trans[s] do
+    if t.dirty then
+      t.keep := KeepDrop;
+    else
+      t.keep := KeepLine;
+    endif;
     setPresent(s, t.cluster, t.core, true);
     sendFill(s, t.cluster, t.core, t.fill, t.fresh);
     undefine t.fill;
@@ -595,6 +614,8 @@ begin
 end;
 
 procedure endTransaction(s: Socket);
+var keep: KeepKind;
+    fresh: boolean;
 begin
   if trans[s].escalated then
     if s = HOME then
@@ -603,8 +624,22 @@ begin
       send(s, VcRsp, LinkCompAck);
     endif;
   endif;
+  if isundefined(trans[s].keep) then
+    keep := KeepPass;
+  else
+    keep := trans[s].keep;
+  endif;
+  if keep = KeepLine then fresh := cache[s][trans[s].cluster][trans[s].core].fresh; endif;
   undefine trans[s];
   freeEmpty(s);
+  if keep = KeepDrop then
+    undefine kept[s];
+  elsif keep = KeepLine & queued(s) then
+    undefine kept[s];
+    kept[s].fresh := fresh;
+  else
+    operationEnded(s);
+  endif;
 end;
 
 -- the read decision, also taken again when a holder answers as a core in I
@@ -654,6 +689,22 @@ begin
   endif;
 end;
 
+-- a forward or data snoop that found no copy, served from the line that an earlier read kept
+procedure fillFromKept(s: Socket);
+begin
+  alias t: trans[s] do
+    assert !isundefined(kept[s].fresh) "fill from a kept line that is gone";
+    assert kept[s].fresh "a kept line holds the latest value when it fills a read";
+    setPresent(s, t.cluster, t.core, true);
+    if t.kind = ReadShared then
+      sendFill(s, t.cluster, t.core, Shared, kept[s].fresh);
+    else
+      sendFill(s, t.cluster, t.core, Exclusive, kept[s].fresh);
+    endif;
+    t.phase := Acking;
+  endalias;
+end;
+
 -- a forward or data snoop that found no copy: the read starts over from the holders left
 procedure retryRead(s: Socket);
 begin
@@ -682,6 +733,7 @@ begin
       if holders(s) = 0 & s != HOME then send(s, VcReq, LinkEvict); endif;
     endif;
     sendDown(s, c, k, Comp);
+    operationEnded(s);
 
   case WriteBack:
     undefine trans[s];
@@ -803,6 +855,7 @@ end;
 
 procedure startSnoop(s: Socket; kind: SnoopKind);
 begin
+  undefine kept[s];
   undefine snoop[s];
   snoop[s].kind := kind;
   if !isundefined(wbBuf[s].taken) & !wbBuf[s].taken then
@@ -936,6 +989,7 @@ begin
     if !isundefined(snoop[s].fresh) then snoop[s].fresh := false; endif;
     if !isundefined(evict[s].fresh) then evict[s].fresh := false; endif;
     if !isundefined(wbBuf[s].fresh) then wbBuf[s].fresh := false; endif;
+    if !isundefined(kept[s].fresh) then kept[s].fresh := false; endif;
     for v: Channel do for i: Slot do
       if !isundefined(link[s][v][i].fresh) then link[s][v][i].fresh := false; endif;
     endfor; endfor;
@@ -1207,6 +1261,7 @@ ruleset s: Socket; c: Cluster; k: Core do
         assert m.cancelled "writeback data after a snoop had taken the line";
       endif;
       undefine t;
+      undefine kept[s];
     endalias;
   endrule;
 
@@ -1228,6 +1283,18 @@ ruleset s: Socket; hc: Cluster; hk: Core do
   ==>
   begin
     decideRead(s, hc, hk);
+  endrule;
+endruleset;
+
+-- Only a forward or a read through the bridge retries, so a retrying read recorded the kept
+-- line at its decision, and nothing gives the line up while the read is active. Whether the
+-- read retries or takes the kept line is free.
+ruleset s: Socket do
+  rule "engine fill from kept line"
+    !isundefined(trans[s].kind) & trans[s].phase = Retrying & !isundefined(kept[s].fresh)
+  ==>
+  begin
+    fillFromKept(s);
   endrule;
 endruleset;
 
@@ -1442,6 +1509,7 @@ begin
   undefine snoop;
   undefine evict;
   undefine wbBuf;
+  undefine kept;
   undefine link;
   undefine homeEsc;
   undefine homeSnp;
