@@ -24,6 +24,13 @@ module kmr_sys_env
 
   // A request is taken, and its wait begins, well within the completion bound after it is sent.
   localparam int TAKE_LIMIT = 4000;
+
+  // The clean-up walk reads a set in at most 12 cycles, and so does each clean-up. In a socket
+  // without traffic a clean-up waits only for its lookup and its poisoned write, whose response
+  // the memory model gives within 30 cycles. The margin covers the 4,096-cycle unit of HOLD.
+  localparam int CLEANUP_SET_CYCLES = 12;
+  localparam int CLEANUP_WAIT_CYCLES = 200;
+  localparam int CLEANUP_MARGIN = 4096;
   localparam int RESULT_FAIL = 1;
 
   // pair p joins link ka of socket sa (end a) with link kb of socket sb (end b)
@@ -495,6 +502,55 @@ module kmr_sys_env
 
   task automatic log_info(int s, int class_index, output bit [31:0] info);
     apb_read(s, reg_log_info(class_index), info);
+  endtask
+
+  function automatic bit socket_idle(int s);
+    if (socket_rst[s]) return 1'b0;
+    for (int c = 0; c < CLUSTERS; c++)
+    if (!cluster_status[s][c].idle || cluster_commands[s][c].size() != 0) return 1'b0;
+    for (int p = 0; p < PORTS; p++) if (!memory_status[s][p].idle) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic int lines_homed_at(line_t lines[$], int s);
+    int count = 0;
+    foreach (lines[index]) if (home_of(lines[index]) == s) count++;
+    return count;
+  endfunction
+
+  // CLEANUP_DONE of a contained link, waited for until the latest cycle that Kenmare-SCB
+  // Architecture, section Home tracker and directory, allows. The walk starts when HOLD has passed,
+  // or with the next pass when a pass for another link is under way then, so two passes are
+  // allowed. The clean-ups are counted as lines of the test homed at the socket, and the socket
+  // is first left to drain, so that no clean-up waits for a transaction of its line.
+  task automatic wait_cleanup(int s, int link, longint contained_at, int cleanups, string what);
+    longint hold_cycles = longint'(hold_units > 0 ? hold_units : `KMR_HOLD_RESET) * `KMR_HOLD_UNIT;
+    longint pass = longint'(CLEANUP_SET_CYCLES) * ((1 << `KMR_DIR_SET_W) + cleanups) +
+        longint'(CLEANUP_WAIT_CYCLES) * cleanups;
+    longint start = cycle_now();
+    longint walk_from;
+    longint deadline;
+    bit [31:0] mask = 32'(1 << link) << STATUS_CLEANUP_DONE;
+    int quiet = 0;
+
+    while (quiet < QUIET_CYCLES) begin
+      step(1);
+      quiet = socket_idle(s) ? quiet + 1 : 0;
+      if (cycle_now() - start > drain_limit)
+        fail($sformatf("socket %0d not idle %0d cycles after the containment of link %0d", s,
+                       cycle_now() - contained_at, link));
+    end
+    walk_from = contained_at + hold_cycles;
+    if (cycle_now() > walk_from) walk_from = cycle_now();
+    deadline = walk_from + 2 * pass + CLEANUP_MARGIN;
+    wait_register(s, REG_STATUS, mask, mask, deadline - cycle_now(), what);
+    note($sformatf(
+         "socket %0d CLEANUP_DONE of link %0d seen %0d cycles after the containment, limit %0d",
+         s,
+         link,
+         cycle_now() - contained_at,
+         deadline - contained_at
+         ));
   endtask
 
   // wait until a register field reaches a value
@@ -1382,6 +1438,7 @@ module kmr_sys_env
     line_t other_store = home_line(0, 901);
     bit [31:0] data;
     bit [2:0] partner_links;
+    longint contained_at[SOCKETS];
 
     hold_units = 8;
     allowed_classes[ERR_LINK_DOWN] = 1'b1;
@@ -1439,15 +1496,18 @@ module kmr_sys_env
              ));
     end
 
-    // the partners contain the reset socket
+    // the partners contain the reset socket and remove it from their directories
     for (int s = 0; s < SOCKETS; s++) begin
       if (s == reset) continue;
       partner_links = 3'(1 << link_toward(s, reset));
       wait_register(s, REG_CONTAIN_LINK, 32'(partner_links), 32'(partner_links), 20000,
                     "containment of the reset socket");
-      wait_register(s, REG_STATUS, 32'(partner_links) << STATUS_CLEANUP_DONE,
-                    32'(partner_links) << STATUS_CLEANUP_DONE, 60000,
-                    "directory cleanup of the reset socket");
+      contained_at[s] = cycle_now();
+    end
+    for (int s = 0; s < SOCKETS; s++) begin
+      if (s == reset) continue;
+      wait_cleanup(s, link_toward(s, reset), contained_at[s], lines_homed_at(lines, s),
+                   "directory cleanup of the reset socket");
     end
 
     // the reset socket gives up on its partners and opens its home
@@ -1474,6 +1534,7 @@ module kmr_sys_env
     int poisoned;
     int retrains;
     bit [1:0] poison;
+    longint down_at[2];
 
     hold_units = 8;
     allowed_classes[ERR_LINK_REPLAY] = 1'b1;
@@ -1526,16 +1587,23 @@ module kmr_sys_env
 
     wait_register(0, REG_STATUS, 32'h1 << (STATUS_LINK_DOWN + link_toward(0, 1)),
                   32'h1 << (STATUS_LINK_DOWN + link_toward(0, 1)), 80000, "link down at socket 0");
+    down_at[0] = cycle_now();
     wait_register(1, REG_STATUS, 32'h1 << (STATUS_LINK_DOWN + link_toward(1, 0)),
                   32'h1 << (STATUS_LINK_DOWN + link_toward(1, 0)), 20000, "link down at socket 1");
+    down_at[1] = cycle_now();
     retrains = u_phy.retrains[0][0] + u_phy.retrains[0][1];
     if (retrains == 0) fail("the link went down without a retrain request");
-    wait_register(1, REG_STATUS, 32'h1 << (STATUS_CLEANUP_DONE + link_toward(1, 0)),
-                  32'h1 << (STATUS_CLEANUP_DONE + link_toward(1, 0)), 80000,
-                  "home cleanup at socket 1");
-    wait_register(0, REG_STATUS, 32'h1 << (STATUS_CLEANUP_DONE + link_toward(0, 1)),
-                  32'h1 << (STATUS_CLEANUP_DONE + link_toward(0, 1)), 80000,
-                  "home cleanup at socket 0");
+    foreach (pool[index]) lines.push_back(pool[index]);
+    for (int i = 0; i < 4; i++) begin
+      lines.push_back(shared_0[i]);
+      lines.push_back(owned_0[i]);
+      lines.push_back(shared_1[i]);
+      lines.push_back(owned_1[i]);
+    end
+    wait_cleanup(1, link_toward(1, 0), down_at[1], lines_homed_at(lines, 1),
+                 "home cleanup at socket 1");
+    wait_cleanup(0, link_toward(0, 1), down_at[0], lines_homed_at(lines, 0),
+                 "home cleanup at socket 0");
     wait_idle();
 
     // each side has dropped the lines of the lost home, and each home poisoned what the other owned
