@@ -558,13 +558,13 @@ Results
 Both models find no error in the checked configuration. The message model's figures are from its
 current version, with the kept line, built with the commands of ``make model`` and run alone with a
 limit of 900 s instead of 300 s, and the pipeline model's from its final version, run with the
-commands of ``make model``. The pipeline model was not changed and not run again. Times are those
-the verifiers report, on an eight-core machine shared with other jobs, at a load average between 20
-and 28 for the message model, when its four threads got 67% of one processor's time on average, and
-between 20 and 30 for the pipeline model, so they are longer than on an idle machine. The processor
-time of each verifier is given as well. Divided by the number of threads, it gives the time on an
-idle machine, about 100 s on four cores for the message model. The kept line raised the message
-model's states from 1,345,667 in the version before it.
+commands of ``make model``. The pipeline model was not changed, and the table keeps the figures of
+its earlier run. Times are those the verifiers report, on an eight-core machine shared with other
+jobs, at a load average between 20 and 28 for the message model, when its four threads got 67% of
+one processor's time on average, and between 20 and 30 for the pipeline model, so they are longer
+than on an idle machine. The processor time of each verifier is given as well. Divided by the number
+of threads, it gives the time on an idle machine, about 100 s on four cores for the message model.
+The version before the kept line had 1,345,667 states.
 
 .. list-table::
    :header-rows: 1
@@ -587,5 +587,7 @@ model's states from 1,345,667 in the version before it.
      - 201 s
 
 A state of the message model takes 84 bytes and one of the pipeline model 21 bytes. Translating and
-compiling the message model took a further 70 s at that load, and the pipeline model one minute. At
-that load the message model's verifier runs past the limit of 300 s that ``make model`` sets.
+compiling the message model took a further 70 s at that load, and the pipeline model one minute.
+``make model`` was run twice on the current files at a load between 10 and 27. Both times the
+pipeline model passed, in 100 s and 117 s, and the message model's verifier reached about 2,460,000
+states before the limit of 300 s that ``make model`` sets stopped it, so ``make model`` failed.
