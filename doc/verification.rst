@@ -244,6 +244,12 @@ Cover points
        limits a stalled core contained by its own socket alone, its reader filled no earlier than
        TO_CORE and no later than TO_CORE plus 512 cycles and 400 cycles for the answer after the snoop
      - ``four_socket/timeout_order``
+   * - socket and request timeouts toward a partner whose answers never arrive, the link contained
+       no earlier than the limit after the request and no later than the limit plus 512 cycles after
+       the message that the answer belongs to, with its TIMEOUT and CONTAIN logs, the partner gone
+       down by silence and the clean-ups of both homes
+     - ``four_socket/timeout_snoop_bounds``, ``four_socket/timeout_read_bounds``,
+       ``four_socket/timeout_writeback_bounds``
    * - a link or the loopback that takes no request for thousands of cycles while the other homes'
        requests complete
      - ``remote/req_hold``, ``link_switch/req_hold``, ``link_switch/stall``
