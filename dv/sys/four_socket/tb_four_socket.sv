@@ -2793,6 +2793,7 @@ module tb_four_socket
   `include "dv/sys/four_socket/kmr_sys4_ras_tests.svh"
   `include "dv/sys/four_socket/kmr_sys4_recovery_tests.svh"
   `include "dv/sys/four_socket/kmr_sys4_bound_tests.svh"
+  `include "dv/sys/four_socket/kmr_sys4_timeout_tests.svh"
   `include "dv/sys/four_socket/kmr_sys4_poison_tests.svh"
   `include "dv/sys/four_socket/kmr_sys4_contain_tests.svh"
 
@@ -2848,6 +2849,8 @@ module tb_four_socket
       recovery_test(u_env.test_name);
       "home_line_evict_chain": home_line_evict_chain();
       "escalation_upgrade": escalation_upgrade();
+      "timeout_snoop_bounds", "timeout_read_bounds", "timeout_writeback_bounds":
+      timeout_test(u_env.test_name);
       "escalation_queue_edge": escalation_queue_edge();
       "poison_remote_home": poison_remote_home();
       "error_storm": error_storm();
