@@ -55,10 +55,12 @@ a check of the testbench fires. They are never part of the shipped RTL.
      - eight MESI cores with private caches. Each core answers snoops from the state it has when the
        snoop arrives, forwards data to another core of the cluster, does the two-phase WriteBack,
        sends CompAck and keeps the credits of every channel. A core can be stalled (no snoop answer,
-       no CompAck or no WbData), which takes it out of the reference model.
+       no CompAck or no WbData), which takes it out of the reference model. A core can also lose
+       chosen beats of a dirty line, which it then sends poisoned, or send the header of a WbData and
+       hold its beats, and a cluster can return credits beyond the window of a down channel.
    * - memory model
-     - one AXI4 port with programmable latency, jitter, ready rate, read interleaving, read errors
-       and poison. It fails a read of a line issued before the write response of an earlier write of
+     - one AXI4 port with programmable latency, jitter, ready rate, read interleaving, read and
+       write errors and poison. It fails a read of a line issued before the write response of an earlier write of
        that line.
    * - PHY model
      - a fixed latency of 8 cycles per direction, random or forced corruption of single flits, and
@@ -236,7 +238,8 @@ Cover points
        ``engine/contain_owned``, ``engine/hot_timeout``, ``top_ras/core``
    * - every error counted, several of one class in one cycle from different sources included, with
        saturation and the first record, and an error storm at the memory adapter with no event lost
-     - ``top_ras/several``, ``top_ras/several_2``, ``top_ras/events``, ``mem/error_storm``
+     - ``top_ras/several``, ``top_ras/several_2``, ``top_ras/events``, ``mem/error_storm``,
+       ``four_socket/error_storm``, ``four_socket/mem_error_count``
    * - error logs of four bridges read and cleared over APB4 while random traffic runs, with link
        corruption and injected array errors as sources, counts against the link monitors and INJECT,
        and ``irq`` raised only by the enabled classes
@@ -264,12 +267,15 @@ Cover points
        cancelled made-up WbData and a TIMEOUT report held until taken
      - ``engine/contain_queued``, ``engine/contain_requester``, ``engine/contain_chained``,
        ``engine/contain_late_data``, ``engine/contain_late_wb``, ``engine/contain_wb_cancel``,
-       ``engine/contain_report_held``
+       ``engine/contain_report_held``, ``four_socket/contained_queued_snoop``,
+       ``four_socket/contained_decided_read``, ``four_socket/contained_request_waits``,
+       ``four_socket/contained_late_beats``
    * - link-down walk of the snoop filters, alone, under traffic and with a second link lost in the
        middle of a pass, with every way of some sets lost and with broadcast ways present, within
        4,096 + 2M + 32K cycles
      - ``engine_lookup/walk``, ``engine_lookup/walk_traffic``, ``engine_lookup/walk_two``,
-       ``engine_lookup/walk_full``, ``engine_lookup/walk_bcast``, ``engine/walk``
+       ``engine_lookup/walk_full``, ``engine_lookup/walk_bcast``, ``engine/walk``,
+       ``four_socket/lost_home_walk``
    * - scrubbing at SCRUB 1 against requests offered in every cycle, taking at most one lookup slot
        and one directory slot in 16 cycles from them and still ending its pass, and keeping its
        interval at SCRUB 20
@@ -302,7 +308,8 @@ Cover points
        its set, and POISON from a cluster or a link with the line of the receiving transaction
      - ``dir/busy_once``, ``dir/inject_same_cycle``, ``dir/inject_rewrite``, ``home/ue_own_line``,
        ``engine/poison_line``, ``top_ras/poison``, ``four_socket/dir_ue_log_line``,
-       ``four_socket/poison_log_line``, ``four_socket/dir_errors_logged_once``
+       ``four_socket/poison_log_line``, ``four_socket/dir_errors_logged_once``,
+       ``four_socket/poison_remote_home``
    * - every protocol error of a cluster port counted, twelve in one cycle included
      - ``port/protocol_burst``, ``top_ras/protocol``
    * - the REQ credit of an Evict returned only once its Comp has left
@@ -313,8 +320,10 @@ Cover points
        down
      - ``engine_lookup/scrub_change``, ``slice_small/link_drop``
    * - chained reads of a home line whose holders evict at once, against the completion bound, and an
-       escalated ReadShared sent as RdUnique when a request is queued behind it
-     - ``four_socket/home_line_evict_chain``, ``four_socket/escalation_upgrade``
+       escalated ReadShared sent as RdUnique when a request is queued behind it, with a second read
+       swept across the send
+     - ``four_socket/home_line_evict_chain``, ``four_socket/escalation_upgrade``,
+       ``four_socket/escalation_queue_edge``
    * - a slice's writeback buffer full of another home's lines while that home snoops lines being
        written back, against the completion bound
      - ``four_socket/wb_full_home_snoops``

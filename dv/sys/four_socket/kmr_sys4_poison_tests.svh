@@ -164,9 +164,10 @@
 
   // Errors of several classes from every slice, port and link of the four bridges at once. Array
   // errors wait in three slices of each socket, all in one set index and two of each correctable
-  // class, until the scrubber starts. Then cores of clusters 0 and 1 write back lines with a poisoned beat while clusters 2
-  // and 3 return surplus credits on all three down channels and every link corrupts flits. Each
-  // COUNT must equal the errors made, and PROTOCOL must stop at its maximum.
+  // class, until the scrubber starts. Then cores of clusters 0 and 1 write back lines with a
+  // poisoned beat while clusters 2 and 3 return surplus credits on all three down channels and
+  // every link corrupts flits. Each COUNT must equal the errors made, and PROTOCOL must stop at its
+  // maximum.
   task automatic error_storm();
     longint drops_in[SOCKETS];
     longint crc_in[SOCKETS];
