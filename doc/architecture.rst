@@ -985,9 +985,16 @@ fills in their LOG_INFO fields. The classes with sources of several kinds take t
    * - TIMEOUT
      - slices 0 to 3, each with its level and the core or link waited for
    * - POISON
-     - the memory adapter, cluster ports 0 to 3, links 0 to 2, then data lost in slices 0 to 3
+     - the memory adapter, beats from the clusters taken by slices 0 to 3, beats from the links taken
+       by slices 0 to 3, then data lost in slices 0 to 3
    * - CONTAIN
      - links 0 to 2, then core k of cluster c as source ``3 + 8c + k``
+
+A poisoned beat from a link is reported by the unit of the slice that takes it. The remote side
+reports poisoned Data and the home tracker poisoned SnpRespData and WbData, each with the link and the
+line of the transaction that receives the beat. Beats of the home's own clusters, which come over the loopback link, were reported where they
+entered the socket and are not reported again. The slice passes both units' beats of a cycle as one
+source with a count of up to two.
 
 A slice asks for a core to be contained with a one-cycle request, and the RAS unit sets and holds the
 core's CONTAIN_CORE bit from the next cycle until ``rst``. The register leaves the unit as

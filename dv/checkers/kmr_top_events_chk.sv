@@ -15,13 +15,12 @@ module kmr_top_events_chk #(
     input logic [`KMR_SLICES-1:0] s_poison_lost,
     input logic [`KMR_CLUSTERS*`KMR_PORT_ERR_W-1:0] s_port_protocol,
     input logic [`KMR_SLICES-1:0] s_slice_poison_cluster,
-    input logic [`KMR_SLICES-1:0] s_slice_poison_link,
+    input logic [`KMR_SLICES*2-1:0] s_slice_poison_link,
     input logic [`KMR_LINKS-1:0] s_link_crc,
     input logic [`KMR_LINKS-1:0] s_link_replay,
     input logic [`KMR_LINKS-1:0] s_link_retrain,
     input logic [`KMR_LINKS-1:0] s_link_down,
     input logic [`KMR_LINKS-1:0] s_link_contain,
-    input logic [`KMR_LINKS-1:0] s_link_poison,
     input logic [`KMR_CLUSTERS*`KMR_CORES-1:0] s_contain_core_mask,
     input logic [EVENTS_W-1:0] s_mem_count,
     input logic [`KMR_LINE_W-1:0] s_mem_line,
@@ -54,6 +53,12 @@ module kmr_top_events_chk #(
     else mask_last <= s_contain_core_mask;
   end
 
+  function automatic int link_poison();
+    int sum = 0;
+    for (int slice = 0; slice < `KMR_SLICES; slice++) sum += int'(s_slice_poison_link[slice*2+:2]);
+    return sum;
+  endfunction
+
   function automatic int protocol_errors();
     int sum = 0;
     for (int slice = 0; slice < `KMR_SLICES; slice++) sum += int'(s_slice_protocol[slice*2+:2]);
@@ -74,7 +79,7 @@ module kmr_top_events_chk #(
       `KMR_ERR_PROTOCOL: return protocol_errors();
       `KMR_ERR_TIMEOUT: return $countones(s_timeout);
       `KMR_ERR_POISON:
-      return $countones({s_poison_lost, s_link_poison, s_slice_poison_link, s_slice_poison_cluster})
+      return $countones({s_poison_lost, s_slice_poison_cluster}) + link_poison()
           + int'(s_poison_count);
       `KMR_ERR_CONTAIN: return $countones({new_cores, s_link_contain});
       `KMR_ERR_MEM: return int'(s_mem_count);
@@ -198,7 +203,7 @@ module kmr_top_events_chk #(
   cover property (@(posedge clk) disable iff (rst) new_cores != 0);
   c_poison_sources :
   cover property (@(posedge clk) disable iff (rst) $countones(
-      {s_poison_lost, s_link_poison, s_slice_poison_link, s_slice_poison_cluster, s_poison_count != 0}
+      {s_poison_lost, s_slice_poison_link != 0, s_slice_poison_cluster, s_poison_count != 0}
   ) > 1);
   c_protocol_both :
   cover property (@(posedge clk) disable iff (rst) s_slice_protocol != 0 && s_port_protocol != 0);
@@ -226,7 +231,6 @@ bind kmr_top_events kmr_top_events_chk #(
     .s_link_retrain(s_link_retrain),
     .s_link_down(s_link_down),
     .s_link_contain(s_link_contain),
-    .s_link_poison(s_link_poison),
     .s_contain_core_mask(s_contain_core_mask),
     .s_mem_count(s_mem_count),
     .s_mem_line(s_mem_line),

@@ -79,6 +79,9 @@ module kmr_home (
     output [`KMR_LINE_W-1:0] m_err_dir_ce_line,
     output [`KMR_LINE_W-1:0] m_err_dir_ue_line,
     output m_err_protocol,
+    output m_err_poison,
+    output [`KMR_LINK_W-1:0] m_err_poison_link,
+    output [`KMR_LINE_W-1:0] m_err_poison_line,
 
     // socket timeouts, lines lost with a contained link, and the end of its clean-up
     output [`KMR_LINKS-1:0] m_contain_link,
@@ -644,7 +647,10 @@ module kmr_home (
       .m_mem_wr_data(m_mem_wr_data),
       .m_mem_wr_poison(m_mem_wr_poison),
       .m_err_protocol(data_error),
-      .m_err_overflow(data_overflow)
+      .m_err_overflow(data_overflow),
+      .m_err_poison(m_err_poison),
+      .m_err_poison_link(m_err_poison_link),
+      .m_err_poison_line(m_err_poison_line)
   );
 
   // events

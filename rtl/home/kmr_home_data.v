@@ -59,7 +59,10 @@ module kmr_home_data #(
     output [1:0] m_mem_wr_poison,
 
     output m_err_protocol,
-    output m_err_overflow
+    output m_err_overflow,
+    output m_err_poison,
+    output [`KMR_LINK_W-1:0] m_err_poison_link,
+    output [`KMR_LINE_W-1:0] m_err_poison_line
 );
 
   localparam INDEX_W = `KMR_ENTRY_W;
@@ -353,6 +356,33 @@ module kmr_home_data #(
   assign m_mem_wr_line = write_data[2*BEAT_W+2+:LINE_W];
   assign m_mem_wr_data = write_data[2+:2*BEAT_W];
   assign m_mem_wr_poison = write_data[1:0];
+
+  // poisoned beats from other sockets, logged with the line of the entry that takes them
+  reg poison_taken_reg;
+  reg [LINK_W-1:0] poison_taken_link_reg;
+  reg [ENTRY_INDEX_W-1:0] poison_taken_index_reg;
+  reg poison_reg;
+  reg [LINK_W-1:0] poison_link_reg;
+  reg [LINE_W-1:0] poison_line_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      poison_taken_reg <= 1'b0;
+      poison_reg <= 1'b0;
+    end else begin
+      poison_taken_reg <= m_data_valid & ~in_cancel & s_ln_dat_hdr[`KMR_LDAT_POISON]
+          & (s_ln_dat_link != `KMR_LINK_LOCAL);
+      poison_reg <= poison_taken_reg;
+    end
+    poison_taken_link_reg <= s_ln_dat_link;
+    poison_taken_index_reg <= in_tag[ENTRY_INDEX_W-1:0];
+    poison_link_reg <= poison_taken_link_reg;
+    poison_line_reg <= s_line[poison_taken_index_reg*LINE_W+:LINE_W];
+  end
+
+  assign m_err_poison = poison_reg;
+  assign m_err_poison_link = poison_link_reg;
+  assign m_err_poison_line = poison_line_reg;
 
   wire unused = ^{rdata_index, read_entry, rdata_count, rdata_full, rdata_empty, out_full, out_empty, write_full, write_empty,
                   data_valid[0], s_ln_dat_hdr[`KMR_LDAT_SRC_TAG], s_ln_dat_hdr[`KMR_LDAT_ERR],

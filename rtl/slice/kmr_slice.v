@@ -123,7 +123,7 @@ module kmr_slice (
     output m_err_poison_cluster,
     output [`KMR_CLUSTER_W-1:0] m_err_poison_cluster_id,
     output [`KMR_LINE_W-1:0] m_err_poison_cluster_line,
-    output m_err_poison_link,
+    output [1:0] m_err_poison_link,
     output [`KMR_LINK_W-1:0] m_err_poison_link_id,
     output [`KMR_LINE_W-1:0] m_err_poison_link_line,
     output [`KMR_LINKS-1:0] m_cleanup_done,
@@ -202,6 +202,12 @@ module kmr_slice (
   wire engine_inject_done;
   wire [LINE_W-1:0] home_lost_line;
   wire home_protocol;
+  wire engine_poison;
+  wire [LINK_W-1:0] engine_poison_link;
+  wire [LINE_W-1:0] engine_poison_line;
+  wire home_poison;
+  wire [LINK_W-1:0] home_poison_link;
+  wire [LINE_W-1:0] home_poison_line;
 
   // link-format streams of the units
   wire engine_snp_valid;
@@ -380,9 +386,9 @@ module kmr_slice (
       .m_err_poison_cluster(m_err_poison_cluster),
       .m_err_poison_cluster_id(m_err_poison_cluster_id),
       .m_err_poison_cluster_line(m_err_poison_cluster_line),
-      .m_err_poison_link(m_err_poison_link),
-      .m_err_poison_link_id(m_err_poison_link_id),
-      .m_err_poison_link_line(m_err_poison_link_line),
+      .m_err_poison_link(engine_poison),
+      .m_err_poison_link_id(engine_poison_link),
+      .m_err_poison_link_line(engine_poison_line),
       .m_perf_lookup(m_perf_lookup),
       .m_inject_done(engine_inject_done)
   );
@@ -529,6 +535,9 @@ module kmr_slice (
       .m_err_dir_ce_line(m_err_dir_ce_line),
       .m_err_dir_ue_line(m_err_dir_ue_line),
       .m_err_protocol(home_protocol),
+      .m_err_poison(home_poison),
+      .m_err_poison_link(home_poison_link),
+      .m_err_poison_line(home_poison_line),
       .m_contain_link(home_contain),
       .m_timeout_valid(home_timeout_valid),
       .m_timeout_ready(home_timeout_ready),
@@ -573,6 +582,12 @@ module kmr_slice (
       .s_engine_protocol(engine_protocol),
       .s_home_inject_done(home_inject_done),
       .s_engine_inject_done(engine_inject_done),
+      .s_engine_poison(engine_poison),
+      .s_engine_poison_link(engine_poison_link),
+      .s_engine_poison_line(engine_poison_line),
+      .s_home_poison(home_poison),
+      .s_home_poison_link(home_poison_link),
+      .s_home_poison_line(home_poison_line),
       .m_contain_link(m_contain_link),
       .m_err_timeout(m_err_timeout),
       .m_err_timeout_level(m_err_timeout_level),
@@ -582,6 +597,9 @@ module kmr_slice (
       .m_err_timeout_line(m_err_timeout_line),
       .m_err_poison_lost(m_err_poison_lost),
       .m_err_poison_lost_line(m_err_poison_lost_line),
+      .m_err_poison_link(m_err_poison_link),
+      .m_err_poison_link_id(m_err_poison_link_id),
+      .m_err_poison_link_line(m_err_poison_link_line),
       .m_err_protocol(m_err_protocol),
       .m_inject_done(m_inject_done)
   );

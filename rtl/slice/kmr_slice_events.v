@@ -36,6 +36,15 @@ module kmr_slice_events (
     input s_home_inject_done,
     input s_engine_inject_done,
 
+    // poisoned Data taken by the remote side, and poisoned snoop answers and writebacks taken by
+    // the home, each from a link
+    input s_engine_poison,
+    input [`KMR_LINK_W-1:0] s_engine_poison_link,
+    input [`KMR_LINE_W-1:0] s_engine_poison_line,
+    input s_home_poison,
+    input [`KMR_LINK_W-1:0] s_home_poison_link,
+    input [`KMR_LINE_W-1:0] s_home_poison_line,
+
     output [`KMR_LINKS-1:0] m_contain_link,
     output m_err_timeout,
     output [1:0] m_err_timeout_level,
@@ -45,6 +54,9 @@ module kmr_slice_events (
     output [`KMR_LINE_W-1:0] m_err_timeout_line,
     output m_err_poison_lost,
     output [`KMR_LINE_W-1:0] m_err_poison_lost_line,
+    output [1:0] m_err_poison_link,
+    output [`KMR_LINK_W-1:0] m_err_poison_link_id,
+    output [`KMR_LINE_W-1:0] m_err_poison_link_line,
     output [1:0] m_err_protocol,
     output m_inject_done
 );
@@ -106,6 +118,25 @@ module kmr_slice_events (
   assign m_err_timeout_line = timeout_line_reg;
   assign m_err_poison_lost = lost_reg;
   assign m_err_poison_lost_line = lost_line_reg;
+
+  // poison from links, both counted when they meet and the home's line kept
+  reg [1:0] poison_link_reg;
+  reg [LINK_W-1:0] poison_link_id_reg;
+  reg [LINE_W-1:0] poison_link_line_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      poison_link_reg <= 2'd0;
+    end else begin
+      poison_link_reg <= {1'b0, s_engine_poison} + {1'b0, s_home_poison};
+    end
+    poison_link_id_reg   <= s_home_poison ? s_home_poison_link : s_engine_poison_link;
+    poison_link_line_reg <= s_home_poison ? s_home_poison_line : s_engine_poison_line;
+  end
+
+  assign m_err_poison_link = poison_link_reg;
+  assign m_err_poison_link_id = poison_link_id_reg;
+  assign m_err_poison_link_line = poison_link_line_reg;
 
   assign m_inject_done = s_engine_inject_done | s_home_inject_done;
 

@@ -204,7 +204,7 @@ module kmr_top (
   wire [SLICES-1:0] slice_poison_cluster;
   wire [SLICES*`KMR_CLUSTER_W-1:0] slice_poison_cluster_id;
   wire [SLICES*LINE_W-1:0] slice_poison_cluster_line;
-  wire [SLICES-1:0] slice_poison_link;
+  wire [SLICES*2-1:0] slice_poison_link;
   wire [SLICES*`KMR_LINK_W-1:0] slice_poison_link_id;
   wire [SLICES*LINE_W-1:0] slice_poison_link_line;
 
@@ -332,7 +332,6 @@ module kmr_top (
   wire [LINKS-1:0] link_crc_error;
   wire [LINKS-1:0] link_replay;
   wire [LINKS-1:0] link_retrain;
-  wire [LINKS-1:0] link_poison;
 
   kmr_top_links u_links (
       .clk(clk),
@@ -387,8 +386,7 @@ module kmr_top (
       .s_phy_retrain_ok(s_phy_retrain_ok),
       .m_evt_crc_error(link_crc_error),
       .m_evt_replay(link_replay),
-      .m_evt_retrain(link_retrain),
-      .m_evt_poison(link_poison)
+      .m_evt_retrain(link_retrain)
   );
 
   // link containment and the initialization limit
@@ -522,7 +520,6 @@ module kmr_top (
       .s_link_retrain(link_retrain),
       .s_link_down(evt_link_down),
       .s_link_contain(evt_link_contain),
-      .s_link_poison(link_poison),
       .s_contain_core_mask(contain_core_mask),
       .s_mem_count(mem_err_count),
       .s_mem_line(mem_err_line),

@@ -25,11 +25,12 @@ module kmr_top_events #(
     input [`KMR_SLICES-1:0] s_poison_lost,
     input [`KMR_SLICES*`KMR_LINE_W-1:0] s_poison_lost_line,
 
-    // poisoned DAT up beats and poisoned Data from a link, with their cluster or link and line
+    // poisoned DAT up beats, and poisoned beats from a link (two at most per slice), with their
+    // cluster or link and line
     input [`KMR_SLICES-1:0] s_slice_poison_cluster,
     input [`KMR_SLICES*`KMR_CLUSTER_W-1:0] s_slice_poison_cluster_id,
     input [`KMR_SLICES*`KMR_LINE_W-1:0] s_slice_poison_cluster_line,
-    input [`KMR_SLICES-1:0] s_slice_poison_link,
+    input [`KMR_SLICES*2-1:0] s_slice_poison_link,
     input [`KMR_SLICES*`KMR_LINK_W-1:0] s_slice_poison_link_id,
     input [`KMR_SLICES*`KMR_LINE_W-1:0] s_slice_poison_link_line,
 
@@ -42,7 +43,6 @@ module kmr_top_events #(
     input [`KMR_LINKS-1:0] s_link_retrain,
     input [`KMR_LINKS-1:0] s_link_down,
     input [`KMR_LINKS-1:0] s_link_contain,
-    input [`KMR_LINKS-1:0] s_link_poison,
 
     // contained cores, held by the RAS unit, core k of cluster c at bit 8c+k
     input [`KMR_CLUSTERS*`KMR_CORES-1:0] s_contain_core_mask,
@@ -71,10 +71,11 @@ module kmr_top_events #(
   localparam REPLAY_SOURCES = 2 * LINKS;
   localparam CORES = CLUSTERS * `KMR_CORES;
   localparam CONTAIN_SOURCES = LINKS + CORES;
-  localparam POISON_SOURCES = 1 + 3 * SLICES + LINKS;
+  localparam POISON_SOURCES = 1 + 3 * SLICES;
 
-  // Slices count their protocol errors and the memory adapter its poisoned beats, at most three and
-  // two in a cycle, so the poison class takes a two-bit count from every source. A cluster port
+  // Slices count their protocol errors and poisoned link beats, and the memory adapter its poisoned
+  // beats, at most three or two in a cycle, so the poison class takes a two-bit count from every
+  // source. A cluster port
   // finds up to seven protocol errors in a cycle, so that class takes a three-bit count.
   localparam COUNT_PAIR_W = 2;
   localparam PROTOCOL_W = `KMR_PORT_ERR_W;
@@ -231,9 +232,8 @@ module kmr_top_events #(
       timeout_info[slice*INFO_W+INFO_DETAIL+:2] = s_timeout_level[slice*2+:2];
     end
 
-    // Poison: memory, DAT up beats taken by slices 0 to 3, Data taken by slices 0 to 3, snoop
-    // answers and writebacks from links 0 to 2, and lost data in slices 0 to 3. Beats of snoop
-    // answers and writebacks from a link are logged without a line.
+    // poison: memory, DAT up beats taken by slices 0 to 3, link beats taken by slices 0 to 3, and
+    // lost data in slices 0 to 3
     poison_info[0+:INFO_W] = s_poison_info;
     poison_line[0+:LINE_W] = s_poison_line;
     poison_count[0+:COUNT_PAIR_W] = s_poison_count[COUNT_PAIR_W-1:0];
@@ -244,18 +244,13 @@ module kmr_top_events #(
       poison_info[source*INFO_W+INFO_DETAIL+:2] = DETAIL_CLUSTER_POISON;
       poison_line[source*LINE_W+:LINE_W] = s_slice_poison_cluster_line[slice*LINE_W+:LINE_W];
       source = 1 + SLICES + slice;
-      poison_count[source*COUNT_PAIR_W] = s_slice_poison_link[slice];
+      poison_count[source*COUNT_PAIR_W+:COUNT_PAIR_W] = s_slice_poison_link[slice*2+:2];
       poison_info[source*INFO_W+INFO_LINK+:2] = s_slice_poison_link_id[slice*2+:2];
       poison_info[source*INFO_W+INFO_DETAIL+:2] = DETAIL_LINK_POISON;
       poison_line[source*LINE_W+:LINE_W] = s_slice_poison_link_line[slice*LINE_W+:LINE_W];
     end
-    for (link = 0; link < LINKS; link = link + 1) begin
-      poison_info[(1+2*SLICES+link)*INFO_W+INFO_LINK+:2] = link[1:0];
-      poison_info[(1+2*SLICES+link)*INFO_W+INFO_DETAIL+:2] = DETAIL_LINK_POISON;
-      poison_count[(1+2*SLICES+link)*COUNT_PAIR_W] = s_link_poison[link];
-    end
     for (slice = 0; slice < SLICES; slice = slice + 1) begin
-      source = 1 + 2 * SLICES + LINKS + slice;
+      source = 1 + 2 * SLICES + slice;
       poison_count[source*COUNT_PAIR_W] = s_poison_lost[slice];
       poison_info[source*INFO_W+INFO_SLICE+:2] = slice[1:0];
       poison_info[source*INFO_W+INFO_DETAIL+:2] = DETAIL_LOST;

@@ -62,8 +62,7 @@ module kmr_top_links (
     // events, poisoned beats as the slices take them
     output [`KMR_LINKS-1:0] m_evt_crc_error,
     output [`KMR_LINKS-1:0] m_evt_replay,
-    output [`KMR_LINKS-1:0] m_evt_retrain,
-    output [`KMR_LINKS-1:0] m_evt_poison
+    output [`KMR_LINKS-1:0] m_evt_retrain
 );
 
   localparam LINKS = `KMR_LINKS;
@@ -234,21 +233,6 @@ module kmr_top_links (
           .s_phy_retrain_done(s_phy_retrain_done[link]),
           .s_phy_retrain_ok(s_phy_retrain_ok[link])
       );
-    end
-  endgenerate
-
-  // Poisoned beats of snoop answers and writebacks as the slices take them from a link. The slices
-  // report poisoned Data themselves, with its line.
-  generate
-    for (link = 0; link < LINKS; link = link + 1) begin : g_link_poison
-      // only the POISON and OP fields of the header are read here
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [HDR_W-1:0] header;
-      /* verilator lint_on UNUSEDSIGNAL */
-
-      assign header = rx_dat_hdr[link*HDR_W+:HDR_W];
-      assign m_evt_poison[link] = rx_dat_valid[link] & rx_dat_ready[link] & header[`KMR_LDAT_POISON]
-          & (header[`KMR_LDAT_OP] != `KMR_LOP_DATA);
     end
   endgenerate
 

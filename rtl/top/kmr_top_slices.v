@@ -121,7 +121,7 @@ module kmr_top_slices (
     output [`KMR_SLICES-1:0] m_err_poison_cluster,
     output [`KMR_SLICES*`KMR_CLUSTER_W-1:0] m_err_poison_cluster_id,
     output [`KMR_SLICES*`KMR_LINE_W-1:0] m_err_poison_cluster_line,
-    output [`KMR_SLICES-1:0] m_err_poison_link,
+    output [`KMR_SLICES*2-1:0] m_err_poison_link,
     output [`KMR_SLICES*`KMR_LINK_W-1:0] m_err_poison_link_id,
     output [`KMR_SLICES*`KMR_LINE_W-1:0] m_err_poison_link_line,
 
@@ -443,7 +443,7 @@ module kmr_top_slices (
           .m_err_poison_cluster(m_err_poison_cluster[slice]),
           .m_err_poison_cluster_id(m_err_poison_cluster_id[slice*`KMR_CLUSTER_W+:`KMR_CLUSTER_W]),
           .m_err_poison_cluster_line(m_err_poison_cluster_line[slice*LINE_W+:LINE_W]),
-          .m_err_poison_link(m_err_poison_link[slice]),
+          .m_err_poison_link(m_err_poison_link[slice*2+:2]),
           .m_err_poison_link_id(m_err_poison_link_id[slice*LINK_W+:LINK_W]),
           .m_err_poison_link_line(m_err_poison_link_line[slice*LINE_W+:LINE_W]),
           .m_cleanup_done(slice_cleanup_done[slice*LINKS+:LINKS]),

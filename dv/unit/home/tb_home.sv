@@ -122,6 +122,9 @@ module tb_home;
   wire [39:0] err_line;
   wire [39:0] err_ue_line;
   wire err_protocol;
+  wire err_poison;
+  wire [1:0] err_poison_link;
+  wire [39:0] err_poison_line;
   logic [19:0] cfg_timeout_snoop;
   wire [2:0] contain_link;
   wire timeout_valid;
@@ -209,6 +212,9 @@ module tb_home;
       .m_err_dir_ce_line(err_line),
       .m_err_dir_ue_line(err_ue_line),
       .m_err_protocol(err_protocol),
+      .m_err_poison(err_poison),
+      .m_err_poison_link(err_poison_link),
+      .m_err_poison_line(err_poison_line),
       .m_contain_link(contain_link),
       .m_timeout_valid(timeout_valid),
       .m_timeout_ready(timeout_ready),
@@ -255,6 +261,16 @@ module tb_home;
   logic [7:0] fill_hdr_src[AGENTS][TAGS];
   bit fill_err[AGENTS][TAGS];
   bit [1:0] fill_poison[AGENTS][TAGS];
+
+  // sockets that send their copy of a line poisoned, lines whose latest value is poisoned, and the
+  // POISON events of the home
+  typedef struct {
+    logic [1:0]  link;
+    logic [39:0] line;
+  } poison_event_t;
+  bit send_poisoned[AGENTS][MAX_LINES];
+  bit poisoned[MAX_LINES];
+  poison_event_t poison_events[$];
 
   // a socket lost with its link: the lines it held, and what the home owes for them
   bit mem_poison[MAX_LINES];
@@ -509,6 +525,7 @@ module tb_home;
                          home_tag, 8'h11, `KMR_LOP_SNP_RESP_DATA, 1'b0, 1'b0, copy[a][l][255:0]));
       dat_q[a].push_back(make_beat(
                          home_tag, 8'h11, `KMR_LOP_SNP_RESP_DATA, 1'b0, 1'b1, copy[a][l][511:256]));
+      poison_last_beats(a, l);
       state[a][l] = ST_I;
       dirty[a][l] = 1'b0;
       if (pending[a][l] == PEND_WB) cancel[a][l] = 1'b1;
@@ -520,6 +537,14 @@ module tb_home;
       rsp_q[a].push_back(make_msg(lines[l], home_tag, 8'h11, `KMR_LOP_SNP_RESP, `KMR_LST_I, hit));
     end
   endtask
+
+  // both beats just queued by a socket that sends the line poisoned
+  function automatic void poison_last_beats(int a, int l);
+    if (!send_poisoned[a][l]) return;
+    dat_q[a][dat_q[a].size()-1].hdr[`KMR_LDAT_POISON] = 1'b1;
+    dat_q[a][dat_q[a].size()-2].hdr[`KMR_LDAT_POISON] = 1'b1;
+    poisoned[l] = 1'b1;
+  endfunction
 
   // a grant of two beats completes a read
   task automatic take_grant(int a, int t);
@@ -553,7 +578,8 @@ module tb_home;
       count_poisoned_fills++;
     end else begin
       if (fill[a][t] !== latest[l]) fail($sformatf("socket %0d line %0d read stale data", a, l));
-      if (fill_poison[a][t] != 2'b00) fail($sformatf("socket %0d line %0d read poison", a, l));
+      if (fill_poison[a][t] != {2{poisoned[l]}})
+        fail($sformatf("socket %0d line %0d read poison %b", a, l, fill_poison[a][t]));
     end
     if (fill_state[a][t] == `KMR_LST_O) begin
       state[a][l] = ST_O;
@@ -597,6 +623,7 @@ module tb_home;
       dat_q[a].push_back(
           make_beat(m[`KMR_LMSG_SRC_TAG], 8'(t), `KMR_LOP_WB_DATA, 1'b0, 1'b1, copy[a][l][511:256]
           ));
+      poison_last_beats(a, l);
       state[a][l] = ST_I;
       dirty[a][l] = 1'b0;
     end
@@ -861,6 +888,7 @@ module tb_home;
       watch_walk();
       if (u_dut.u_table.s_victim_alloc) count_victims++;
       if (err_protocol) fail("protocol error event");
+      if (err_poison) poison_events.push_back('{err_poison_link, err_poison_line});
       if (err_ce) begin
         count_ce++;
         ce_lines.push_back(err_line);
@@ -1531,6 +1559,72 @@ module tb_home;
     drain();
   endtask
 
+  // a WriteBack of a dirty line that a socket owns
+  task automatic write_back(int a, int l);
+    automatic int t = free_tag(a);
+    tag_line[a][t] = l;
+    tag_since[a][t] = cycle;
+    pending[a][l] = PEND_WB;
+    cancel[a][l] = 1'b0;
+    outstanding[a]++;
+    count_writebacks++;
+    req_q[a].push_back(make_msg(lines[l], 8'd0, 8'(t), `KMR_LOP_WRITE_BACK, 2'd0, 1'b0));
+    for (int waited = 0; waited < 2000 && pending[a][l] != PEND_NONE; waited++) @(negedge clk);
+    if (pending[a][l] != PEND_NONE) fail($sformatf("WriteBack of line %0d by socket %0d did not complete", l, a));
+  endtask
+
+  // new data in a line that a socket owns
+  function automatic void store(int a, int l);
+    for (int word = 0; word < 16; word++) copy[a][l][32*word+:32] = $urandom;
+    latest[l] = copy[a][l];
+    dirty[a][l] = 1'b1;
+  endfunction
+
+  // the POISON events since the list was cleared, against the link and line of each beat
+  function automatic void expect_poison(int link, int l, int beats, string what);
+    if (poison_events.size() != beats)
+      fail($sformatf("%s: %0d POISON events, expected %0d", what, poison_events.size(), beats));
+    foreach (poison_events[index])
+      if (poison_events[index].link != 2'(link) || poison_events[index].line !== lines[l])
+        fail($sformatf("%s: POISON event with link %0d and line %h, expected link %0d and line %h", what,
+                       poison_events[index].link, poison_events[index].line, link, lines[l]));
+    poison_events.delete();
+  endfunction
+
+  // Poisoned SnpRespData and WbData from other sockets are each reported for every poisoned beat,
+  // with their link and the line of the entry that takes them. A poisoned WriteBack of the home's own
+  // clusters, whose beats were reported where they entered the socket, is not reported again.
+  task automatic poison_line();
+    issue_read(0, 0, `KMR_LOP_RD_UNIQUE);
+    finish_read(0, 0);
+    store(0, 0);
+    send_poisoned[0][0] = 1'b1;
+    settle();
+    poison_events.delete();
+
+    issue_read(1, 0, `KMR_LOP_RD_UNIQUE);
+    finish_read(1, 0);
+    settle();
+    expect_poison(0, 0, 2, "SnpRespData of socket 0");
+    if (state[1][0] != ST_O) fail("RdUnique of line 0 did not make socket 1 the owner");
+
+    store(1, 0);
+    send_poisoned[1][0] = 1'b1;
+    write_back(1, 0);
+    settle();
+    expect_poison(1, 0, 2, "WbData of socket 1");
+    if (!mem_poison[0]) fail("poisoned WbData of line 0 reached memory unpoisoned");
+
+    issue_read(3, 1, `KMR_LOP_RD_UNIQUE);
+    finish_read(3, 1);
+    store(3, 1);
+    send_poisoned[3][1] = 1'b1;
+    write_back(3, 1);
+    settle();
+    expect_poison(3, 1, 0, "WbData of the home's own clusters");
+    drain();
+  endtask
+
   // a line held by no agent and an agent with nothing outstanding
   function automatic void idle_line(int l);
     writes_out[l] = 0;
@@ -1597,7 +1691,8 @@ module tb_home;
     directed = mode == "lost_memory_wait" || mode == "lost_grant_sent" || mode == "lost_error_at_once"
         || mode == "lost_requester_dirty" || mode == "owner_read_shared" || mode == "owner_read_unique"
         || mode == "sharer_read_shared" || mode == "sharer_read_unique" || mode == "scrub_pass"
-        || mode == "bcast_two_holders" || mode == "bcast_local_answer" || mode == "ue_own_line";
+        || mode == "bcast_two_holders" || mode == "bcast_local_answer" || mode == "ue_own_line"
+        || mode == "poison_line";
     silent_on = mode == "silent";
     if (directed) phases = 0;
     hot_walk = mode == "lost_hot";
@@ -1685,6 +1780,7 @@ module tb_home;
         "bcast_two_holders": bcast_two_holders();
         "bcast_local_answer": bcast_local_answer();
         "ue_own_line": ue_own_line();
+        "poison_line": poison_line();
         default: lost_error_at_once();
       endcase
       // the shadow still holds the entries that the errors destroyed

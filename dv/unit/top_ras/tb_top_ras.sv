@@ -49,10 +49,9 @@ module tb_top_ras;
   logic [SLICES-1:0] slice_poison_cluster;
   logic [SLICES*2-1:0] slice_poison_cluster_id;
   logic [SLICES*LINE_W-1:0] slice_poison_cluster_line;
-  logic [SLICES-1:0] slice_poison_link;
+  logic [SLICES*2-1:0] slice_poison_link;
   logic [SLICES*2-1:0] slice_poison_link_id;
   logic [SLICES*LINE_W-1:0] slice_poison_link_line;
-  logic [LINKS-1:0] link_poison;
   logic [CLUSTERS*8-1:0] contain_core_mask;
   logic [CLUSTERS*8-1:0] events_core_mask;
   logic [LINKS-1:0] link_crc;
@@ -104,7 +103,6 @@ module tb_top_ras;
       .s_link_retrain(link_retrain),
       .s_link_down(link_down_event),
       .s_link_contain(link_contain_event),
-      .s_link_poison(link_poison),
       .s_contain_core_mask(events_core_mask),
       .s_mem_count(mem_count),
       .s_mem_line(mem_line),
@@ -272,21 +270,19 @@ module tb_top_ras;
         info[INFO_LINK+:2] = timeout_link[source*2+:2];
         info[INFO_DETAIL+:2] = timeout_level[source*2+:2];
       end
-      // memory, DAT up and link Data taken by each slice, other link data, lost data by slice
+      // memory, DAT up taken by each slice, link beats taken by the remote side and the home of
+      // each slice, lost data by slice
       `KMR_ERR_POISON: begin
         if (source == 0) begin
           info = poison_info;
         end else if (source <= SLICES) begin
           info[INFO_CLUSTER+:2] = slice_poison_cluster_id[(source-1)*2+:2];
           info[INFO_DETAIL+:2]  = 2'd1;
-        end else if (source <= 2 * SLICES) begin
-          info[INFO_LINK+:2]   = slice_poison_link_id[(source-1-SLICES)*2+:2];
-          info[INFO_DETAIL+:2] = 2'd2;
-        end else if (source <= 2 * SLICES + LINKS) begin
-          info[INFO_LINK+:2]   = 2'(source - 1 - 2 * SLICES);
+        end else if (source <= 3 * SLICES) begin
+          info[INFO_LINK+:2]   = slice_poison_link_id[(source-1-SLICES)/2*2+:2];
           info[INFO_DETAIL+:2] = 2'd2;
         end else begin
-          info[INFO_SLICE+:2]  = 2'(source - 1 - 2 * SLICES - LINKS);
+          info[INFO_SLICE+:2]  = 2'(source - 1 - 3 * SLICES);
           info[INFO_DETAIL+:2] = 2'd3;
         end
       end
@@ -309,7 +305,7 @@ module tb_top_ras;
       `KMR_ERR_CONTAIN: return LINKS + CLUSTERS * 8;
       `KMR_ERR_PROTOCOL: return CLUSTERS + 3 * SLICES;
       `KMR_ERR_TIMEOUT: return SLICES;
-      `KMR_ERR_POISON: return 1 + 3 * SLICES + LINKS;
+      `KMR_ERR_POISON: return 1 + 4 * SLICES;
       `KMR_ERR_MEM: return 1;
       default: return 0;
     endcase
@@ -402,7 +398,6 @@ module tb_top_ras;
     poison_lost = '0;
     slice_poison_cluster = '0;
     slice_poison_link = '0;
-    link_poison = '0;
     core_mask_next = contain_core_mask;
     for (int slice = 0; slice < SLICES; slice++) begin
       timeout_level[slice*2+:2] = 2'($urandom_range(2));
@@ -497,14 +492,12 @@ module tb_top_ras;
             end else if (source <= SLICES) begin
               slice_poison_cluster[source-1] = 1;
               line = slice_poison_cluster_line[(source-1)*LINE_W+:LINE_W];
-            end else if (source <= 2 * SLICES) begin
-              slice_poison_link[source-1-SLICES] = 1;
-              line = slice_poison_link_line[(source-1-SLICES)*LINE_W+:LINE_W];
-            end else if (source <= 2 * SLICES + LINKS) begin
-              link_poison[source-1-2*SLICES] = 1;
+            end else if (source <= 3 * SLICES) begin
+              slice_poison_link[(source-1-SLICES)/2*2+:2] += 2'd1;
+              line = slice_poison_link_line[(source-1-SLICES)/2*LINE_W+:LINE_W];
             end else begin
-              poison_lost[source-1-2*SLICES-LINKS] = 1;
-              line = poison_lost_line[(source-1-2*SLICES-LINKS)*LINE_W+:LINE_W];
+              poison_lost[source-1-3*SLICES] = 1;
+              line = poison_lost_line[(source-1-3*SLICES)*LINE_W+:LINE_W];
             end
           end
         endcase
@@ -733,17 +726,17 @@ module tb_top_ras;
     logic [31:0] data;
     bit error;
     for (int round = 0; round < 40; round++) begin
-      int source = 1 + $urandom_range(2 * SLICES - 1);
+      int source = 1 + $urandom_range(3 * SLICES - 1);
       @(negedge clk);
       observe();
       drive_events(0, `KMR_ERR_POISON, 0);
       first_known[`KMR_ERR_POISON] = 0;
       first_expected[`KMR_ERR_POISON].delete();
       if (source <= SLICES) slice_poison_cluster[source-1] = 1;
-      else slice_poison_link[source-1-SLICES] = 1;
+      else slice_poison_link[(source-1-SLICES)/2*2+:2] = 2'd1;
       inject(`KMR_ERR_POISON, source, info_of(`KMR_ERR_POISON, source, '0, '0),
              source <= SLICES ? slice_poison_cluster_line[(source-1)*LINE_W+:LINE_W]
-             : slice_poison_link_line[(source-1-SLICES)*LINE_W+:LINE_W]);
+             : slice_poison_link_line[(source-1-SLICES)/2*LINE_W+:LINE_W]);
       cycle++;
       repeat (4) begin
         @(negedge clk);
