@@ -491,11 +491,18 @@ changes its way, as the merge stage sees it. The set array inverts the chosen bi
 it has generated the check bits, so the error is stored as an array fault would be, and the next
 read of the set finds it. The directory puts the error into the first marked update port write that
 drains from its staging in the same way, and its repairs never take the error. A directory access
-that forwarded the marked write from staging would see the entry without the error, and the way's
-next write would erase it unread. While an error is armed, the directory therefore takes a port
-write only when no access of the three cycles before can forward it, and issues no lookup or walk
-while a write is offered or staged. Only a write taken in this way is marked, so the next read of its
-way finds the error.
+that forwarded the marked write from staging would see the entry without the error. While an error
+is armed, the directory therefore takes a port write only after it has been offered for one cycle,
+during which no lookup or walk is issued, and only when no access of the three cycles before can
+forward it. No lookup or walk is issued while a marked write is staged, so the next read of its way
+finds the error.
+
+The directory keeps the set and way of up to four injected errors that no access has reported yet,
+and drops each once an access reports its way. A port write of such a way, or of a marked write
+still staged, is held, and the directory reads the set ahead of lookups and walks until the error is
+reported, so no write erases an injected error unread. Each port write is compared with the kept
+errors in the cycle before it is taken, so while any is kept a write takes two cycles. When four are
+kept and another error is armed, the armed write waits and the set of the first kept error is read.
 
 The scrubber is a lookup source that reads set ``i`` of all four clusters and the directory set ``i``
 of its slice, for i stepping through every set, one read every SCRUB cycles. Its timer
@@ -576,33 +583,39 @@ The request and answer registers and the opening after reset are in ``kmr_home_i
 entry's transaction is one ``kmr_home_entry``.
 
 The directory is read by a pipeline of its own, one access per cycle and slice, with a fixed latency
-of seven cycles. An access sees every update accepted up to three cycles after its own, and the
-repairs of every older access. It needs no same-set hold, because a way handed out as a victim by one
-of the three results before it is masked from its own victim choice. An access writes back the
-lowest corrected way of its set and turns the lowest uncorrectable way into a lost line, and it
-reports exactly these two, so the errors of a set are reported one access at a time and each once. A
-way that the home tracker holds is corrected in the same way, but an uncorrectable one is freed and
-not counted, because its holder writes the whole entry when it ends. An error in a way that the port
-has written since the access forwarded it is reported and left to that write, and the next access of
-the set does not report it again. Each way is two 2,048 x 37
-single-port arrays split on the top set bit, so a write changes one way without a read-modify-write
-and a staged write can drain into the half that the lookup is not reading. A transaction that must grant a line to another socket
-and finds no entry allocates one, choosing an invalid way or a non-busy valid way that is not the
-broadcast way. A valid victim is back-invalidated in a reserved entry, which sends SnpInv to its
-sharers, writes any dirty data to memory and frees the way, and the transaction waits for that way.
+of seven cycles from issue. Lookups are issued in the cycle the directory takes them. The clean-up
+walk and the scrub reads have ports of their own. Either is issued at once when no lookup is
+offered, and otherwise waits in a register of its port until it is due and one lookup has gone ahead
+of it. A clean-up walk is due at once and goes ahead of a scrub read, and a scrub read is due once
+it has waited 14 cycles. Every ready of the directory is a register or a function of registers, so
+no ready depends on another port's valid in the same cycle. A read of a set with an unread injected
+error (see below) goes ahead of all of them. Walks and scrub reads return with their own operation
+codes, so the home tracker finds the result of its clean-up walk by its code. An access sees every
+update accepted up to three cycles after its own, and the repairs of every older access. It needs no
+same-set hold, because a way handed out as a victim by one of the three results before it is masked
+from its own victim choice. An access writes back the lowest corrected way of its set and turns the
+lowest uncorrectable way into a lost line, and it reports exactly these two, so the errors of a set
+are reported one access at a time and each once. A way that the home tracker holds is corrected in
+the same way, but an uncorrectable one is freed and not counted, because its holder writes the whole
+entry when it ends. An error in a way that the port has written since the access forwarded it is
+reported and left to that write, and the next access of the set does not report it again. Each way
+is two 2,048 x 37 single-port arrays split on the top set bit, so a write changes one way without a
+read-modify-write and a staged write can drain into the half that the lookup is not reading. A
+transaction that must grant a line to another socket and finds no entry allocates one, choosing an
+invalid way or a non-busy valid way that is not the broadcast way. A valid victim is
+back-invalidated in a reserved entry, which sends SnpInv to its sharers, writes any dirty data to
+memory and frees the way, and the transaction waits for that way.
 
 The head issues its directory lookup through a round-robin arbiter that also carries the release
-lookups, which lower a broadcast count. A scrub walk set waits in a register. It is offered to the
-directory only in a cycle in which the directory is ready for a walk without an offer, which means
-that no lookup wants it, until it has waited 14 cycles, and from then on it stays offered and is taken
-after at most one more lookup. Sets that the scrubber offers while one waits are counted,
-and the sets above the one taken are read in turn until the count is zero, so a pass reads every set.
-The result is decided in the cycle it returns. From then on the entry holds the hit way, or the victim way
-of a remote read that misses, and reports it to the directory as busy until its own directory write
-is accepted. A valid victim is taken only when a reserved entry is free and no entry of the victim
-line is in the CAM. The reserved entry then heads the victim line's chain, so later requests for that
-line wait behind it. A victim that cannot be taken, or a set without a usable way, sends the
-transaction back to look up again.
+lookups, which lower a broadcast count. A scrub set waits in a register and is offered to the scrub
+port of the directory, which gives it a slot as described above. Sets that the scrubber offers while
+one waits are counted, and the sets above the one taken are read in turn until the count is zero, so
+a pass reads every set. The result is decided in the cycle it returns. From then on the entry holds
+the hit way, or the victim way of a remote read that misses, and reports it to the directory as busy
+until its own directory write is accepted. A valid victim is taken only when a reserved entry is
+free and no entry of the victim line is in the CAM. The reserved entry then heads the victim line's
+chain, so later requests for that line wait behind it. A victim that cannot be taken, or a set
+without a usable way, sends the transaction back to look up again.
 
 The active transaction decides as Kenmare-SCB Interface, section Home and requester protocol, gives.
 The requester's own bit is masked from the snoop targets and from the sharers that set the granted

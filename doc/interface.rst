@@ -1506,9 +1506,9 @@ slice (4,096, or 32 with ``KMR_SMALL``) and reads each snoop filter set twice.
 Scrubbing yields to requests at every value of SCRUB. A scrub read falls due SCRUB cycles after the
 previous one fell due and takes a snoop filter lookup slot that no home snoop, request or link-down
 walk lookup wants. Once it has waited 15 cycles it goes ahead of requests and walk lookups, though
-never ahead of a home snoop. The directory read of the same set waits in the home tracker for a cycle
-in which no directory lookup is offered, and once it has waited 14 cycles it is taken after at most
-one more lookup. When requests are offered in every cycle, scrubbing therefore takes no more than one
+never ahead of a home snoop. The directory read of the same set waits for a cycle in which no
+directory lookup is offered, and once it has waited 14 cycles it is taken after at most one more
+lookup. When requests are offered in every cycle, scrubbing therefore takes no more than one
 snoop filter lookup slot and one directory slot in 16 cycles. A waiting read delays the next one only
 if it is still waiting when that one falls due, and the next read then follows it at once. Apart from
 the slots taken by home snoops and by the walks of a contained link, and from cycles in which a lookup

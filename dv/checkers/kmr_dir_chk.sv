@@ -13,6 +13,9 @@ module kmr_dir_chk (
     input logic s_walk_valid,
     input logic s_walk_ready,
     input logic [`KMR_DIR_SET_W-1:0] s_walk_set,
+    input logic s_scrub_valid,
+    input logic s_scrub_ready,
+    input logic [`KMR_DIR_SET_W-1:0] s_scrub_set,
     input logic s_update_valid,
     input logic s_update_ready,
     input logic [`KMR_DIR_SET_W-1:0] s_update_set,
@@ -21,6 +24,9 @@ module kmr_dir_chk (
 
     input logic issue_valid,
     input logic [`KMR_DIR_SET_W-1:0] issue_set,
+    input logic walk_issue,
+    input logic scrub_issue,
+    input logic check_issue,
     input logic may_repair,
     input logic repair_valid,
     input logic [2*`KMR_DIR_WAYS-1:0] write_ways,
@@ -74,9 +80,11 @@ module kmr_dir_chk (
 
   // reset and sweep
   a_closed_in_reset :
-  assert property (@(posedge clk) rst |-> !s_lookup_ready && !s_walk_ready && !s_update_ready);
+  assert property (@(posedge clk)
+      rst |-> !s_lookup_ready && !s_walk_ready && !s_scrub_ready && !s_update_ready);
   a_closed_before_init :
-  assert property (@(posedge clk) (s_lookup_ready || s_walk_ready || s_update_ready) |-> init_done);
+  assert property (@(posedge clk)
+      (s_lookup_ready || s_walk_ready || s_scrub_ready || s_update_ready) |-> init_done);
   a_sweep_length :
   assert property (@(posedge clk) disable iff (rst) $fell(
       rst
@@ -97,6 +105,11 @@ module kmr_dir_chk (
       s_walk_valid && !s_walk_ready |=> s_walk_valid && $stable(
       s_walk_set
   ));
+  a_scrub_stable :
+  assert property (@(posedge clk) disable iff (rst)
+      s_scrub_valid && !s_scrub_ready |=> s_scrub_valid && $stable(
+      s_scrub_set
+  ));
   a_update_stable :
   assert property (@(posedge clk) disable iff (rst)
       s_update_valid && !s_update_ready |=> s_update_valid && $stable(
@@ -108,11 +121,14 @@ module kmr_dir_chk (
   `KMR_DIR_ST_INV
   || s_update_entry[`KMR_DIR_E_STATE] == `KMR_DIR_ST_VALID);
 
-  // issue and fixed latency
+  // issue and fixed latency, a walk issued from the port or from its register
   a_one_issue :
-  assert property (@(posedge clk) disable iff (rst) !(lookup_accept && walk_accept));
+  assert property (@(posedge clk) disable iff (rst) $onehot0(
+      {lookup_accept, walk_issue, scrub_issue, check_issue}
+  ));
   a_issue_matches :
-  assert property (@(posedge clk) disable iff (rst) issue_valid == (lookup_accept || walk_accept));
+  assert property (@(posedge clk) disable iff (rst)
+      issue_valid == (lookup_accept || walk_issue || scrub_issue || check_issue));
   a_latency :
   assert property (@(posedge clk) disable iff (rst) issue_valid |-> ##LATENCY m_result_valid);
   a_only_issued :
@@ -206,6 +222,9 @@ bind kmr_dir kmr_dir_chk u_kmr_dir_chk (
     .s_walk_valid(s_walk_valid),
     .s_walk_ready(s_walk_ready),
     .s_walk_set(s_walk_set),
+    .s_scrub_valid(s_scrub_valid),
+    .s_scrub_ready(s_scrub_ready),
+    .s_scrub_set(s_scrub_set),
     .s_update_valid(s_update_valid),
     .s_update_ready(s_update_ready),
     .s_update_set(s_update_set),
@@ -213,6 +232,9 @@ bind kmr_dir kmr_dir_chk u_kmr_dir_chk (
     .s_update_entry(s_update_entry),
     .issue_valid(issue_valid),
     .issue_set(issue_set),
+    .walk_issue(walk_issue),
+    .scrub_issue(scrub_issue),
+    .check_issue(check_issue),
     .may_repair(may_repair),
     .repair_valid(repair_valid),
     .write_ways(write_ways),

@@ -14,7 +14,9 @@ module kmr_dir_write_chk #(
     input logic s_inject_arm,
     input logic m_inject_done,
     input logic armed,
+    input logic hold_marked,
     input logic [STAGE-1:0] valid,
+    input logic [STAGE-1:0] marks,
     input logic [STAGE*`KMR_DIR_SET_W-1:0] sets,
     input logic [STAGE*`KMR_DIR_WAY_W-1:0] ways,
     input logic [2*STAGE-1:0] picks,
@@ -78,11 +80,12 @@ module kmr_dir_write_chk #(
 
   // while an error is armed, no access forwards a write that may carry it
   a_inject_no_issue :
-  assert property (@(posedge clk) disable iff (rst)
-      armed && (s_update_valid || |valid) |-> !s_issue_valid);
+  assert property (@(posedge clk) disable iff (rst) armed && |(valid & marks) |-> !s_issue_valid);
+  a_inject_marked_hold :
+  assert property (@(posedge clk) disable iff (rst) hold_marked == (armed && |(valid & marks)));
   a_inject_no_forward :
   assert property (@(posedge clk) disable iff (rst)
-      armed && s_update_valid && s_update_ready |-> !$past(
+      armed && s_update_valid && s_update_ready |-> !s_issue_valid && !$past(
       s_issue_valid, 1
   ) && !$past(
       s_issue_valid, 2
@@ -105,8 +108,10 @@ bind kmr_dir_write kmr_dir_write_chk #(
     .s_repair_set(s_repair_set),
     .s_inject_arm(s_inject_arm),
     .m_inject_done(m_inject_done),
-    .armed(armed),
+    .armed(armed_reg),
+    .hold_marked(hold_marked),
     .valid(valid_reg),
+    .marks(mark_reg),
     .sets(m_stage_set),
     .ways(m_stage_way),
     .picks({pick_reg[1], pick_reg[0]}),

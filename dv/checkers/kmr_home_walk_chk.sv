@@ -19,21 +19,21 @@ module kmr_home_walk_chk #(
     input logic [`KMR_LINKS-1:0] done_reg,
     input logic [`KMR_LINKS-1:0] cleaning_reg,
     input logic [`KMR_LINKS-1:0] link_down,
-    input logic scrub_offer,
-    input logic scrub_late,
     input logic scrub_take,
-    input logic offer_scrub,
-    input logic offer_held_reg,
-    input logic s_walk_ready
+    input logic m_walk_valid,
+    input logic s_walk_ready,
+    input logic m_scrub_valid,
+    input logic s_scrub_ready
 );
 
-  // one set in flight at a time, and its result arrives at the fixed latency
+  // one set in flight at a time, and its result no sooner than the directory latency after it was
+  // taken, because the directory may hold it for a few cycles first
   a_one_in_flight :
   assert property (@(posedge clk) disable iff (rst) !(wait_reg && issue_reg));
   a_result_expected :
   assert property (@(posedge clk) disable iff (rst) result_mine |-> wait_reg);
   a_result_latency :
-  assert property (@(posedge clk) disable iff (rst) walk_mine |-> ##LATENCY result_mine);
+  assert property (@(posedge clk) disable iff (rst) walk_mine |=> !result_mine [* LATENCY - 1]);
 
   // one clean-up at a time, and the set is read again only after it has ended
   a_allocate_candidate :
@@ -52,15 +52,14 @@ module kmr_home_walk_chk #(
   a_done_kept :
   assert property (@(posedge clk) disable iff (rst) ($past(done_reg) & ~done_reg) == '0);
 
-  // a scrub set is newly offered only to an idle directory or once it is late
-  a_scrub_idle_or_late :
-  assert property (@(posedge clk) disable iff (rst)
-      scrub_offer && offer_scrub && !offer_held_reg && !s_walk_ready |-> scrub_late);
+  // a set offered and not taken stays offered
+  a_walk_held :
+  assert property (@(posedge clk) disable iff (rst) m_walk_valid && !s_walk_ready |=> m_walk_valid);
+  a_scrub_held :
+  assert property (@(posedge clk) disable iff (rst) m_scrub_valid && !s_scrub_ready |=> m_scrub_valid);
 
-  c_scrub_late :
-  cover property (@(posedge clk) disable iff (rst) scrub_take && scrub_late);
-  c_scrub_idle :
-  cover property (@(posedge clk) disable iff (rst) scrub_take && !scrub_late && !offer_held_reg);
+  c_scrub_waits :
+  cover property (@(posedge clk) disable iff (rst) m_scrub_valid && !s_scrub_ready);
 
   c_clean :
   cover property (@(posedge clk) disable iff (rst) allocate);
@@ -71,9 +70,7 @@ module kmr_home_walk_chk #(
 
 endmodule
 
-bind kmr_home_walk kmr_home_walk_chk #(
-    .LATENCY(LATENCY)
-) u_kmr_home_walk_chk (
+bind kmr_home_walk kmr_home_walk_chk u_kmr_home_walk_chk (
     .clk(clk),
     .rst(rst),
     .wait_reg(wait_reg),
@@ -90,10 +87,9 @@ bind kmr_home_walk kmr_home_walk_chk #(
     .done_reg(done_reg),
     .cleaning_reg(cleaning_reg),
     .link_down(link_down),
-    .scrub_offer(scrub_offer),
-    .scrub_late(scrub_late),
     .scrub_take(scrub_take),
-    .offer_scrub(offer_scrub),
-    .offer_held_reg(offer_held_reg),
-    .s_walk_ready(s_walk_ready)
+    .m_walk_valid(m_walk_valid),
+    .s_walk_ready(s_walk_ready),
+    .m_scrub_valid(m_scrub_valid),
+    .s_scrub_ready(s_scrub_ready)
 );

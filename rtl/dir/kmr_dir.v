@@ -17,6 +17,10 @@ module kmr_dir (
     output s_walk_ready,
     input [`KMR_DIR_SET_W-1:0] s_walk_set,
 
+    input s_scrub_valid,
+    output s_scrub_ready,
+    input [`KMR_DIR_SET_W-1:0] s_scrub_set,
+
     output m_busy_valid,
     output [`KMR_DIR_SET_W-1:0] m_busy_set,
     input [`KMR_DIR_WAYS-1:0] s_busy_ways,
@@ -68,10 +72,13 @@ module kmr_dir (
   localparam LINE_W = `KMR_LINE_W;
   localparam STAGE = 4;
   localparam HOLD_W = 2;
+  localparam AGE_W = 4;
+  localparam [AGE_W-1:0] SCRUB_WAIT = 4'd14;
 
   localparam [1:0] OP_LOOKUP = 2'd0;
   localparam [1:0] OP_RELEASE = 2'd1;
   localparam [1:0] OP_WALK = 2'd2;
+  localparam [1:0] OP_SCRUB = 2'd3;
 
   // a macro per way and set half, so a write needs no read-modify-write and drains beside a read
 
@@ -101,30 +108,93 @@ module kmr_dir (
 
   assign m_init_done = init_done_reg & ~rst;
 
-  // issue, lookups first and a waiting walk in the next cycle
+  // Issue order: a read that must find an injected error before its way is written again, then a
+  // lookup, then a clean-up walk, then a scrub read. A walk or scrub read that cannot go at once
+  // waits in a register of its own, and takes the next slot once it is due and a lookup has gone
+  // ahead of it. A clean-up walk is due at once, and a scrub read after 14 cycles. Both also wait
+  // while an armed write is offered, so that they read the way after the error is in it.
   reg open_reg;
   reg open_next;
   reg walk_turn_reg;
+  reg walk_held_reg;
+  reg [SET_W-1:0] walk_held_set_reg;
+  reg scrub_held_reg;
+  reg [SET_W-1:0] scrub_held_set_reg;
+  reg [AGE_W-1:0] scrub_age_reg;
   reg [HOLD_W-1:0] hold_reg;
   reg [HOLD_W-1:0] hold_next;
 
   wire urgent;
-  wire inject_hold;
+  wire armed;
+  wire hold_offer;
+  wire hold_marked;
+  wire check_valid;
+  wire [SET_W-1:0] check_set;
   wire may_repair;
+  wire issue_open;
   wire lookup_accept;
   wire walk_accept;
+  wire scrub_accept;
+  wire walk_offer;
+  wire scrub_offer;
+  wire walk_due;
+  wire walk_go;
+  wire walk_issue;
+  wire scrub_issue;
+  wire [SET_W-1:0] walk_set;
+  wire check_issue;
   wire issue_valid;
   wire [SET_W-1:0] issue_set;
   wire [1:0] issue_op;
 
-  assign s_lookup_ready = open_reg & ~urgent & ~inject_hold & ~walk_turn_reg & ~rst;
-  assign s_walk_ready = open_reg & ~urgent & ~inject_hold & (walk_turn_reg | ~s_lookup_valid)
-      & ~rst;
+  assign issue_open = open_reg & ~urgent & ~rst;
+  assign s_lookup_ready = issue_open & ~hold_offer & ~hold_marked & ~check_valid & ~walk_turn_reg;
+  assign s_walk_ready = init_done_reg & ~walk_held_reg & ~rst;
+  assign s_scrub_ready = init_done_reg & ~scrub_held_reg & ~rst;
   assign lookup_accept = s_lookup_valid & s_lookup_ready;
   assign walk_accept = s_walk_valid & s_walk_ready;
-  assign issue_valid = lookup_accept | walk_accept;
-  assign issue_set = walk_accept ? s_walk_set : `KMR_DIR_SET_OF(s_lookup_line);
-  assign issue_op = walk_accept ? OP_WALK : (s_lookup_release ? OP_RELEASE : OP_LOOKUP);
+  assign scrub_accept = s_scrub_valid & s_scrub_ready;
+  assign check_issue = issue_open & ~hold_marked & check_valid;
+  assign walk_offer = walk_held_reg | walk_accept;
+  assign scrub_offer = scrub_held_reg | scrub_accept;
+  assign walk_go = issue_open & ~hold_offer & ~hold_marked & ~check_valid & (walk_offer | scrub_offer)
+      & (walk_turn_reg | ~s_lookup_valid) & ~(armed & s_update_valid);
+  assign walk_issue = walk_go & walk_offer;
+  assign scrub_issue = walk_go & ~walk_offer;
+  assign walk_set = walk_offer ? (walk_held_reg ? walk_held_set_reg : s_walk_set)
+      : (scrub_held_reg ? scrub_held_set_reg : s_scrub_set);
+  assign walk_due = walk_offer | (scrub_held_reg & (scrub_age_reg == SCRUB_WAIT));
+  assign issue_valid = check_issue | lookup_accept | walk_go;
+  assign issue_set = check_issue ? check_set : (walk_go ? walk_set :
+      `KMR_DIR_SET_OF(s_lookup_line)
+      );
+  assign issue_op = (check_issue | scrub_issue) ? OP_SCRUB
+      : (walk_issue ? OP_WALK : (s_lookup_release ? OP_RELEASE : OP_LOOKUP));
+
+  always @(posedge clk) begin
+    if (rst) begin
+      walk_held_reg  <= 1'b0;
+      scrub_held_reg <= 1'b0;
+      walk_turn_reg  <= 1'b0;
+      scrub_age_reg  <= {AGE_W{1'b0}};
+    end else begin
+      walk_held_reg <= walk_offer & ~walk_issue;
+      scrub_held_reg <= scrub_offer & ~scrub_issue;
+      walk_turn_reg  <= ((walk_offer & ~walk_issue) | (scrub_offer & ~scrub_issue))
+          & ((walk_turn_reg & ~walk_go) | (walk_due & lookup_accept));
+      if (~scrub_held_reg) begin
+        scrub_age_reg <= {AGE_W{1'b0}};
+      end else if (scrub_age_reg != SCRUB_WAIT) begin
+        scrub_age_reg <= scrub_age_reg + 1'b1;
+      end
+    end
+    if (~walk_held_reg) begin
+      walk_held_set_reg <= s_walk_set;
+    end
+    if (~scrub_held_reg) begin
+      scrub_held_set_reg <= s_scrub_set;
+    end
+  end
 
   // an access that may repair closes issue for three cycles, so its write finds the ram idle
   always @* begin
@@ -138,11 +208,9 @@ module kmr_dir (
   always @(posedge clk) begin
     if (rst) begin
       open_reg <= 1'b0;
-      walk_turn_reg <= 1'b0;
       hold_reg <= {HOLD_W{1'b0}};
     end else begin
       open_reg <= open_next;
-      walk_turn_reg <= s_walk_valid & ~walk_accept & (walk_turn_reg | lookup_accept);
       hold_reg <= hold_next;
     end
   end
@@ -159,6 +227,9 @@ module kmr_dir (
   wire [SET_W-1:0] repair_set;
   wire [WAYS-1:0] repair_mask;
   wire [WAYS*DATA_W-1:0] repair_data;
+  wire report_valid;
+  wire [SET_W-1:0] report_set;
+  wire [WAYS-1:0] report_ways;
 
   // read stage
   reg read_valid_reg;
@@ -186,6 +257,12 @@ module kmr_dir (
       .s_repair_set(repair_set),
       .s_repair_mask(repair_mask),
       .s_repair_data(repair_data),
+      .s_report_valid(report_valid),
+      .s_report_set(report_set),
+      .s_report_ways(report_ways),
+      .m_check_valid(check_valid),
+      .m_check_set(check_set),
+      .s_check_issue(check_issue),
       .s_inject_arm(s_inject_arm),
       .s_inject_bit(s_inject_bit),
       .s_inject_double(s_inject_double),
@@ -198,7 +275,9 @@ module kmr_dir (
       .m_write_row(write_row),
       .m_write_code(write_code),
       .m_urgent(urgent),
-      .m_inject_hold(inject_hold)
+      .m_armed(armed),
+      .m_hold_offer(hold_offer),
+      .m_hold_marked(hold_marked)
   );
 
   // rams, way w of half h at [(h*WAYS+w)*ENTRY_W]
@@ -342,6 +421,9 @@ module kmr_dir (
       .m_repair_set(repair_set),
       .m_repair_mask(repair_mask),
       .m_repair_data(repair_data),
+      .m_report_valid(report_valid),
+      .m_report_set(report_set),
+      .m_report_ways(report_ways),
       .m_result_valid(m_result_valid),
       .m_result_op(m_result_op),
       .m_result_line(m_result_line),

@@ -38,6 +38,10 @@ module kmr_dir_resolve #(
     output [`KMR_DIR_WAYS-1:0] m_repair_mask,
     output [`KMR_DIR_WAYS*`KMR_DIR_DATA_W-1:0] m_repair_data,
 
+    output m_report_valid,
+    output [`KMR_DIR_SET_W-1:0] m_report_set,
+    output [`KMR_DIR_WAYS-1:0] m_report_ways,
+
     output m_result_valid,
     output [1:0] m_result_op,
     output [`KMR_LINE_W-1:0] m_result_line,
@@ -101,6 +105,7 @@ module kmr_dir_resolve #(
   reg [WAYS-1:0] repair_bcast_reg;
   reg [COUNT_W-1:0] repair_count_reg;
   reg [WAYS-1:0] resolved_reg;
+  reg [WAYS-1:0] dropped_reg;
 
   assign m_repair_valid = repair_valid_reg;
   assign m_repair_set   = repair_set_reg;
@@ -336,9 +341,10 @@ module kmr_dir_resolve #(
     reg [DATA_W-1:0] new_entry;
     reg [DATA_W-1:0] first_entry;
 
-    patch_all = b_patch_same_reg & repair_valid_reg;
+    patch_all = b_patch_same_reg & (repair_valid_reg | |dropped_reg);
     for (way_index = 0; way_index < WAYS; way_index = way_index + 1) begin
-      patch = patch_all & repair_mask_reg[way_index];
+      patch = b_patch_same_reg & ((repair_valid_reg & repair_mask_reg[way_index])
+          | dropped_reg[way_index]);
       resolved = b_patch_same_reg & resolved_reg[way_index];
       entry = patch ? repair_data_reg[way_index*DATA_W+:DATA_W]
           : b_image_reg[way_index*DATA_W+:DATA_W];
@@ -400,15 +406,22 @@ module kmr_dir_resolve #(
     b_uncorrectable_entry = select_entry(uncorrectable_first, b_image);
   end
 
+  assign m_report_valid = b_valid_reg;
+  assign m_report_set   = b_set_reg;
+  assign m_report_ways  = b_reported;
+
   // The errors that an access reports are gone after it, even where the port overwrote them, so
-  // the access behind it on the same set does not report them again.
+  // the access behind it on the same set does not report them again. That access also sees the
+  // repairs that the port write replaced, because it reads the port write only as held.
   always @(posedge clk) begin
     if (rst) begin
       repair_valid_reg <= 1'b0;
       resolved_reg <= {WAYS{1'b0}};
+      dropped_reg <= {WAYS{1'b0}};
     end else begin
       repair_valid_reg <= b_valid_reg & |(b_mask & ~b_port_hit);
       resolved_reg <= b_reported & {WAYS{b_valid_reg}};
+      dropped_reg <= b_mask & b_port_hit & {WAYS{b_valid_reg}};
     end
     repair_set_reg <= b_set_reg;
     repair_mask_reg <= b_mask & ~b_port_hit;

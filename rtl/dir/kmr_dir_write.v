@@ -25,6 +25,14 @@ module kmr_dir_write #(
     input [`KMR_DIR_WAYS-1:0] s_repair_mask,
     input [`KMR_DIR_WAYS*`KMR_DIR_DATA_W-1:0] s_repair_data,
 
+    // ways whose errors an access reports, and the reads of sets with an unread injected error
+    input s_report_valid,
+    input [`KMR_DIR_SET_W-1:0] s_report_set,
+    input [`KMR_DIR_WAYS-1:0] s_report_ways,
+    output m_check_valid,
+    output [`KMR_DIR_SET_W-1:0] m_check_set,
+    input s_check_issue,
+
     input s_inject_arm,
     input [5:0] s_inject_bit,
     input s_inject_double,
@@ -40,7 +48,9 @@ module kmr_dir_write #(
     output [2*`KMR_DIR_WAYS*`KMR_DIR_ENTRY_W-1:0] m_write_code,
 
     output m_urgent,
-    output m_inject_hold
+    output m_armed,
+    output m_hold_offer,
+    output m_hold_marked
 );
 
   localparam WAYS = `KMR_DIR_WAYS;
@@ -51,6 +61,8 @@ module kmr_dir_write #(
   localparam ROW_W = SET_W - 1;
   localparam HALF = SET_W - 1;
   localparam WAIT_W = 3;
+  localparam PENDING = 4;
+  localparam FLIGHT = 5;
   localparam [5:0] LAST_BIT = ENTRY_W[5:0] - 1'b1;
 
   function automatic [STAGE-1:0] lowest_slot;
@@ -66,6 +78,19 @@ module kmr_dir_write #(
     end
   endfunction
 
+  function automatic [PENDING-1:0] lowest_entry;
+    input [PENDING-1:0] vector;
+    integer shift;
+    reg [PENDING-1:0] below;
+    begin
+      below = vector << 1;
+      for (shift = 1; shift < PENDING; shift = shift * 2) begin
+        below = below | (below << shift);
+      end
+      lowest_entry = vector & ~below;
+    end
+  endfunction
+
   // staged port writes, one way each and at most one per set and way
   reg [STAGE-1:0] valid_reg;
   reg [STAGE-1:0] valid_next;
@@ -75,6 +100,11 @@ module kmr_dir_write #(
   reg [STAGE-1:0] mark_reg;
   reg [2:0] issued_reg;
   reg inject_used_reg;
+  reg inject_used_next;
+  reg armed_reg;
+  reg armed_next;
+  wire armed_now;
+  reg inject_now;
   reg ready_reg;
   reg ready_next;
   reg urgent_reg;
@@ -87,7 +117,9 @@ module kmr_dir_write #(
   reg [STAGE-1:0] pick_next[0:1];
 
   wire accept;
-  wire armed;
+  wire vetted;
+  wire free_pass;
+  wire arm_pass;
   wire [ENTRY_W-1:0] update_code;
   wire [1:0] repair_half;
   wire [1:0] issue_half;
@@ -96,14 +128,43 @@ module kmr_dir_write #(
   reg [STAGE-1:0] match;
   reg [STAGE-1:0] load;
 
-  // While an error is armed, a port write is taken only when no access of the last three cycles
-  // can forward it, and no access is issued while a write is offered or staged. The first write
-  // taken in this way carries the error, so the next read of its way finds it.
-  assign armed = s_inject_arm & ~inject_used_reg & (s_inject_bit <= LAST_BIT);
-  assign s_update_ready = ready_reg & ~rst & ~(armed & |issued_reg);
+  // injected errors not yet read, the port write offered in the last cycle, and whether that write
+  // would overwrite one of them
+  reg [PENDING-1:0] pending_valid_reg;
+  reg [SET_W-1:0] pending_set_reg[0:PENDING-1];
+  reg [WAY_W-1:0] pending_way_reg[0:PENDING-1];
+  reg offered_reg;
+  reg clash_reg;
+  reg hold_offer_reg;
+  reg check_valid_reg;
+  reg [SET_W-1:0] check_set_reg;
+  reg [FLIGHT-1:0] check_flight_reg;
+  wire hold_marked;
+  wire pending_full;
+
+  // While an error is armed, a port write is taken only after it has waited a cycle, in which no
+  // access was issued, and only when no access of the last three cycles can forward it. No access
+  // is issued while a marked write is staged, so the next read of its way finds the error. A write
+  // taken in the cycle in which ARM rises is marked too, and accesses issued before it may still
+  // forward it, because they read the set before the error is in it.
+  assign armed_now = s_inject_arm & ~inject_used_reg & (s_inject_bit <= LAST_BIT);
+  assign hold_marked = armed_reg & |(valid_reg & mark_reg);
+  assign pending_full = &pending_valid_reg;
+  assign arm_pass = ~armed_reg | (offered_reg & ~|issued_reg & ~pending_full & ~check_valid_reg);
+
+  // A write that would overwrite an unread injected error, or the write that is to carry one, waits
+  // until a read of the set has reported it. Every write is compared a cycle before it is taken
+  // while such an error exists.
+  assign free_pass = ~|pending_valid_reg & ~hold_marked;
+  assign vetted = offered_reg & ~clash_reg;
+  assign s_update_ready = ready_reg & ~rst & (free_pass | vetted) & arm_pass;
   assign accept = s_update_valid & s_update_ready;
   assign m_urgent = urgent_reg;
-  assign m_inject_hold = armed & (s_update_valid | |valid_reg);
+  assign m_armed = armed_now;
+  assign m_hold_offer = hold_offer_reg;
+  assign m_hold_marked = hold_marked;
+  assign m_check_valid = check_valid_reg;
+  assign m_check_set = check_set_reg;
 
   kmr_secded_enc #(
       .DATA_W(DATA_W)
@@ -186,7 +247,7 @@ module kmr_dir_write #(
         set_reg[slot]  <= s_update_set;
         way_reg[slot]  <= s_update_way;
         code_reg[slot] <= update_code;
-        mark_reg[slot] <= armed;
+        mark_reg[slot] <= armed_now & ~pending_full;
       end
     end
   end
@@ -262,13 +323,17 @@ module kmr_dir_write #(
   reg inject_done_reg;
   reg [WAYS-1:0] inject_ways[0:1];
   reg [ENTRY_W-1:0] flip;
-  reg inject_now;
+  reg [SET_W-1:0] inject_set;
+  reg [WAY_W-1:0] inject_way;
 
   always @* begin : b_inject
     integer position;
+    integer slot;
     reg [5:0] second_bit;
     reg [1:0] marked;
-    integer slot;
+    reg [1:0] inject_half;
+    reg [SET_W-1:0] half_set[0:1];
+    reg [WAY_W-1:0] half_way[0:1];
 
     second_bit = (s_inject_bit == LAST_BIT) ? 6'd0 : s_inject_bit + 1'b1;
     for (position = 0; position < ENTRY_W; position = position + 1) begin
@@ -276,24 +341,92 @@ module kmr_dir_write #(
           | (s_inject_double & (second_bit == position[5:0]));
     end
     marked = 2'b00;
+    half_set[0] = {SET_W{1'b0}};
+    half_set[1] = {SET_W{1'b0}};
+    half_way[0] = {WAY_W{1'b0}};
+    half_way[1] = {WAY_W{1'b0}};
     for (slot = 0; slot < STAGE; slot = slot + 1) begin
-      marked[0] = marked[0] | (pick_reg[0][slot] & mark_reg[slot]);
-      marked[1] = marked[1] | (pick_reg[1][slot] & mark_reg[slot]);
+      marked[0]   = marked[0] | (pick_reg[0][slot] & mark_reg[slot]);
+      marked[1]   = marked[1] | (pick_reg[1][slot] & mark_reg[slot]);
+      half_set[0] = half_set[0] | (set_reg[slot] & {SET_W{pick_reg[0][slot]}});
+      half_set[1] = half_set[1] | (set_reg[slot] & {SET_W{pick_reg[1][slot]}});
+      half_way[0] = half_way[0] | (way_reg[slot] & {WAY_W{pick_reg[0][slot]}});
+      half_way[1] = half_way[1] | (way_reg[slot] & {WAY_W{pick_reg[1][slot]}});
     end
     marked = marked & {|port_ways[1], |port_ways[0]};
-    inject_now = armed & |marked;
-    inject_ways[0] = port_ways[0] & {WAYS{inject_now & marked[0]}};
-    inject_ways[1] = port_ways[1] & {WAYS{inject_now & ~marked[0]}};
+    inject_half = {~marked[0], marked[0]};
+    inject_now = armed_reg & |marked;
+    inject_ways[0] = port_ways[0] & {WAYS{inject_now & inject_half[0]}};
+    inject_ways[1] = port_ways[1] & {WAYS{inject_now & inject_half[1]}};
+    inject_set = marked[0] ? half_set[0] : half_set[1];
+    inject_way = marked[0] ? half_way[0] : half_way[1];
+    inject_used_next = s_inject_arm & (inject_used_reg | inject_now);
+    armed_next = s_inject_arm & ~inject_used_next & (s_inject_bit <= LAST_BIT);
   end
 
-  always @(posedge clk) begin
+  // the offered write against the unread errors and the marked writes
+  reg [PENDING-1:0] clash_pending;
+  reg clash_marked;
+  reg [SET_W-1:0] clash_set;
+  reg [PENDING-1:0] pending_free;
+  reg [PENDING-1:0] pending_clear;
+
+  always @* begin : b_clash
+    integer entry;
+    integer slot;
+
+    clash_set = pending_set_reg[0];
+    for (entry = PENDING - 1; entry >= 0; entry = entry - 1) begin
+      clash_pending[entry] = pending_valid_reg[entry] & (pending_set_reg[entry] == s_update_set)
+          & (pending_way_reg[entry] == s_update_way);
+      pending_clear[entry] = pending_valid_reg[entry] & s_report_valid
+          & (pending_set_reg[entry] == s_report_set) & s_report_ways[pending_way_reg[entry]];
+      if (clash_pending[entry]) begin
+        clash_set = pending_set_reg[entry];
+      end
+    end
+    clash_marked = 1'b0;
+    for (slot = 0; slot < STAGE; slot = slot + 1) begin
+      clash_marked = clash_marked | (valid_reg[slot] & mark_reg[slot] & (set_reg[slot] == s_update_set)
+          & (way_reg[slot] == s_update_way));
+    end
+    clash_marked = clash_marked & armed_reg;
+    pending_free = lowest_entry(~pending_valid_reg);
+  end
+
+  always @(posedge clk) begin : b_pending
+    integer entry;
+
     if (rst) begin
       inject_used_reg <= 1'b0;
       inject_done_reg <= 1'b0;
+      armed_reg <= 1'b0;
+      pending_valid_reg <= {PENDING{1'b0}};
+      offered_reg <= 1'b0;
+      clash_reg <= 1'b0;
+      hold_offer_reg <= 1'b0;
+      check_valid_reg <= 1'b0;
+      check_flight_reg <= {FLIGHT{1'b0}};
     end else begin
-      inject_used_reg <= s_inject_arm & (inject_used_reg | inject_now);
+      inject_used_reg <= inject_used_next;
       inject_done_reg <= inject_now;
+      armed_reg <= armed_next;
+      pending_valid_reg <= (pending_valid_reg & ~pending_clear)
+          | (pending_free & {PENDING{inject_now}});
+      offered_reg <= s_update_valid & ~accept;
+      clash_reg <= s_update_valid & ~accept & (|clash_pending | clash_marked);
+      hold_offer_reg <= armed_next & s_update_valid & ~accept;
+      check_valid_reg <= ((s_update_valid & ~accept & |clash_pending) | (armed_reg & pending_full))
+          & ~s_check_issue & ~|check_flight_reg;
+      check_flight_reg <= {check_flight_reg[FLIGHT-2:0], s_check_issue};
     end
+    for (entry = 0; entry < PENDING; entry = entry + 1) begin
+      if (inject_now & pending_free[entry]) begin
+        pending_set_reg[entry] <= inject_set;
+        pending_way_reg[entry] <= inject_way;
+      end
+    end
+    check_set_reg <= clash_set;
   end
 
   assign m_inject_done = inject_done_reg;

@@ -152,6 +152,9 @@ module kmr_home (
   wire [WAY_W-1:0] dir_err_ue_way;
   wire walk_valid;
   wire [SET_W-1:0] walk_set;
+  wire scrub_valid;
+  wire scrub_ready;
+  wire [SET_W-1:0] scrub_set;
 
   kmr_dir u_dir (
       .clk(clk),
@@ -166,6 +169,9 @@ module kmr_home (
       .s_walk_valid(walk_valid),
       .s_walk_ready(walk_ready),
       .s_walk_set(walk_set),
+      .s_scrub_valid(scrub_valid),
+      .s_scrub_ready(scrub_ready),
+      .s_scrub_set(scrub_set),
       .m_busy_valid(busy_valid),
       .m_busy_set(busy_set),
       .s_busy_ways(busy_ways),
@@ -214,9 +220,7 @@ module kmr_home (
   wire reserved_free;
   wire victim_alloc;
 
-  kmr_home_walk #(
-      .LATENCY(LATENCY)
-  ) u_walk (
+  kmr_home_walk u_walk (
       .clk(clk),
       .rst(rst),
       .slice_id(slice_id),
@@ -228,6 +232,9 @@ module kmr_home (
       .m_walk_valid(walk_valid),
       .s_walk_ready(walk_ready),
       .m_walk_set(walk_set),
+      .m_scrub_valid(scrub_valid),
+      .s_scrub_ready(scrub_ready),
+      .m_scrub_set(scrub_set),
       .s_result_valid(result_valid),
       .s_result_op(result_op),
       .s_result_entries(dir_result_entries),
@@ -323,6 +330,12 @@ module kmr_home (
   wire [ENTRIES*WAY_W-1:0] entry_way;
   wire [ENTRIES*DATA_W-1:0] entry_update;
   wire victim_present;
+  wire table_timeout_valid;
+  wire table_timeout_ready;
+  wire [LINK_W-1:0] table_timeout_link;
+  wire [LINE_W-1:0] table_timeout_line;
+  wire table_lost_valid;
+  wire [LINE_W-1:0] table_lost_line;
   wire [ENTRIES-1:0] entry_grant_err;
   wire [ENTRIES-1:0] entry_poison;
   wire table_error;
@@ -526,13 +539,13 @@ module kmr_home (
       .s_tick(tick_reg),
       .s_wait_limit(wait_limit_reg),
       .m_contain_link(m_contain_link),
-      .m_timeout_valid(m_timeout_valid),
-      .m_timeout_ready(m_timeout_ready),
-      .m_timeout_link(m_timeout_link),
-      .m_timeout_line(m_timeout_line),
-      .m_lost_valid(m_lost_valid),
+      .m_timeout_valid(table_timeout_valid),
+      .m_timeout_ready(table_timeout_ready),
+      .m_timeout_link(table_timeout_link),
+      .m_timeout_line(table_timeout_line),
+      .m_lost_valid(table_lost_valid),
       .m_lost_ready(1'b1),
-      .m_lost_line(m_lost_line),
+      .m_lost_line(table_lost_line),
       .m_err_protocol(table_error)
   );
 
@@ -652,6 +665,39 @@ module kmr_home (
       .m_err_poison_link(m_err_poison_link),
       .m_err_poison_line(m_err_poison_line)
   );
+
+  // timeout and lost-line reports leave through registers, because the table picks them from all
+  // entries
+  reg timeout_valid_reg;
+  reg [LINK_W-1:0] timeout_link_reg;
+  reg [LINE_W-1:0] timeout_line_reg;
+  reg lost_valid_reg;
+  reg [LINE_W-1:0] lost_line_reg;
+
+  assign table_timeout_ready = ~timeout_valid_reg | m_timeout_ready;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      timeout_valid_reg <= 1'b0;
+      lost_valid_reg <= 1'b0;
+    end else begin
+      if (table_timeout_ready) begin
+        timeout_valid_reg <= table_timeout_valid;
+      end
+      lost_valid_reg <= table_lost_valid;
+    end
+    if (table_timeout_ready) begin
+      timeout_link_reg <= table_timeout_link;
+      timeout_line_reg <= table_timeout_line;
+    end
+    lost_line_reg <= table_lost_line;
+  end
+
+  assign m_timeout_valid = timeout_valid_reg;
+  assign m_timeout_link = timeout_link_reg;
+  assign m_timeout_line = timeout_line_reg;
+  assign m_lost_valid = lost_valid_reg;
+  assign m_lost_line = lost_line_reg;
 
   // events
   reg protocol_reg;

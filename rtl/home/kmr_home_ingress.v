@@ -63,29 +63,41 @@ module kmr_home_ingress (
 
   assign m_home_open = open_reg;
 
-  // request input register
+  // Requests wait in two registers, so that ready is the spare register alone and does not depend
+  // on the table or the link state of the cycle.
   reg request_valid_reg;
   reg [LINK_W-1:0] request_link_reg;
   reg [`KMR_LMSG_W-1:0] request_msg_reg;
+  reg spare_valid_reg;
+  reg [LINK_W-1:0] spare_link_reg;
+  reg [`KMR_LMSG_W-1:0] spare_msg_reg;
   wire [`KMR_LOP_W-1:0] request_op = request_msg_reg[`KMR_LMSG_OP];
   wire request_good = (request_op == `KMR_LOP_RD_SHARED) | (request_op == `KMR_LOP_RD_UNIQUE)
       | (request_op == `KMR_LOP_WRITE_BACK) | (request_op == `KMR_LOP_EVICT);
   wire request_live = (request_link_reg == `KMR_LINK_LOCAL) | ~link_down[request_link_reg];
   wire request_done = request_valid_reg & (m_insert_ready | ~request_good | ~request_live);
+  wire request_move = ~request_valid_reg | request_done;
+  wire request_take = s_ln_req_valid & s_ln_req_ready;
 
-  assign s_ln_req_ready = open_reg & (~request_valid_reg | request_done) & ~rst;
+  assign s_ln_req_ready = open_reg & ~spare_valid_reg & ~rst;
 
   always @(posedge clk) begin
     if (rst) begin
       request_valid_reg <= 1'b0;
-    end else if (s_ln_req_ready) begin
-      request_valid_reg <= s_ln_req_valid;
-    end else if (request_done) begin
-      request_valid_reg <= 1'b0;
+      spare_valid_reg   <= 1'b0;
+    end else if (request_move) begin
+      request_valid_reg <= spare_valid_reg | request_take;
+      spare_valid_reg   <= 1'b0;
+    end else begin
+      spare_valid_reg <= spare_valid_reg | request_take;
     end
-    if (s_ln_req_ready) begin
-      request_link_reg <= s_ln_req_link;
-      request_msg_reg  <= s_ln_req_msg;
+    if (request_move) begin
+      request_link_reg <= spare_valid_reg ? spare_link_reg : s_ln_req_link;
+      request_msg_reg  <= spare_valid_reg ? spare_msg_reg : s_ln_req_msg;
+    end
+    if (~spare_valid_reg) begin
+      spare_link_reg <= s_ln_req_link;
+      spare_msg_reg  <= s_ln_req_msg;
     end
   end
 

@@ -254,7 +254,7 @@ module kmr_home_issue #(
   wire [INDEX_W-1:0] read_index;
   wire [ENTRY_INDEX_W-1:0] read_slot;
   reg read_valid_reg;
-  reg [INDEX_W-1:0] read_index_reg;
+  reg [`KMR_TAG_W-1:0] read_tag_reg;
   reg [LINE_W-1:0] read_line_reg;
   wire read_load = ~read_valid_reg | m_mem_rd_ready;
 
@@ -282,13 +282,13 @@ module kmr_home_issue #(
       read_valid_reg <= read_valid;
     end
     if (read_load) begin
-      read_index_reg <= read_index;
-      read_line_reg  <= s_line[read_index*LINE_W+:LINE_W];
+      read_tag_reg  <= {slice_id, read_index};
+      read_line_reg <= s_line[read_index*LINE_W+:LINE_W];
     end
   end
 
   assign m_mem_rd_valid = read_valid_reg;
-  assign m_mem_rd_tag   = {slice_id, read_index_reg};
+  assign m_mem_rd_tag   = read_tag_reg;
   assign m_mem_rd_line  = read_line_reg;
 
   // end stream, the entry in the register is kept out of the next pick

@@ -1,8 +1,6 @@
 `include "kmr_defs.vh"
 
-module kmr_home_walk #(
-    parameter LATENCY = 7
-) (
+module kmr_home_walk (
     input clk,
     input rst,
     input [`KMR_SLICE_W-1:0] slice_id,
@@ -18,6 +16,9 @@ module kmr_home_walk #(
     output m_walk_valid,
     input s_walk_ready,
     output [`KMR_DIR_SET_W-1:0] m_walk_set,
+    output m_scrub_valid,
+    input s_scrub_ready,
+    output [`KMR_DIR_SET_W-1:0] m_scrub_set,
     input s_result_valid,
     input [1:0] s_result_op,
     input [`KMR_DIR_WAYS*`KMR_DIR_DATA_W-1:0] s_result_entries,
@@ -48,7 +49,6 @@ module kmr_home_walk #(
   localparam HOLD_W = 16 + 12;
   localparam [1:0] OP_WALK = 2'd2;
   localparam [SET_W-1:0] LAST_SET = {SET_W{1'b1}};
-  localparam [3:0] SCRUB_WAIT = 4'd14;
 
   `include "kmr_dir_line.vh"
 
@@ -84,27 +84,17 @@ module kmr_home_walk #(
   reg [SET_W-1:0] set_reg;
   reg [LINKS-1:0] pass_reg;
   reg [LINKS-1:0] done_reg;
-  reg [LATENCY-1:0] flight_reg;
   reg [LINE_W-1:0] clean_line_reg;
   reg scrub_valid_reg;
-  reg offer_held_reg;
-  reg offer_scrub_reg;
   reg [SET_W-1:0] scrub_set_reg;
   reg [SET_W-1:0] scrub_backlog_reg;
-  reg [3:0] scrub_age_reg;
 
-  // the walk goes first, but a set offered and not yet taken stays offered
-  wire offer_scrub = offer_held_reg ? offer_scrub_reg : ~issue_reg;
-  wire scrub_take = scrub_valid_reg & offer_scrub & s_walk_ready;
-
-  // While nothing is offered, walk ready means that no lookup wants the directory, and a scrub set
-  // is offered only then, until it has waited 14 cycles. A late set is taken after at most one
-  // more lookup, so scrub reads take at most one slot in 16 cycles from lookups.
-  wire scrub_late = scrub_age_reg == SCRUB_WAIT;
-  wire scrub_offer = scrub_valid_reg & (offer_held_reg | scrub_late | s_walk_ready);
-  wire walk_mine = issue_reg & ~offer_scrub & s_walk_ready;
+  // The directory holds a scrub set until no lookup wants it, so scrub reads yield to lookups there.
+  // Only the clean-up walk reads with the walk operation, and it has one read out at a time.
+  wire scrub_take = scrub_valid_reg & s_scrub_ready;
+  wire walk_mine = issue_reg & s_walk_ready;
   wire start = ~running_reg & |(cleaning_reg & ~done_reg);
-  wire result_mine = s_result_valid & (s_result_op == OP_WALK) & flight_reg[LATENCY-1];
+  wire result_mine = s_result_valid & (s_result_op == OP_WALK);
 
   // ways that still name a link of this pass
   reg [WAYS-1:0] need;
@@ -142,14 +132,9 @@ module kmr_home_walk #(
       clean_wait_reg <= 1'b0;
       pass_reg <= {LINKS{1'b0}};
       done_reg <= {LINKS{1'b0}};
-      flight_reg <= {LATENCY{1'b0}};
       scrub_valid_reg <= 1'b0;
       scrub_backlog_reg <= {SET_W{1'b0}};
-      scrub_age_reg <= 4'd0;
-      offer_held_reg <= 1'b0;
     end else begin
-      offer_held_reg <= (issue_reg | scrub_offer) & ~s_walk_ready;
-      flight_reg <= {flight_reg[LATENCY-2:0], walk_mine};
 
       if (start) begin
         running_reg <= 1'b1;
@@ -199,11 +184,6 @@ module kmr_home_walk #(
       end else if (~scrub_take & s_scrub_valid & ~&scrub_backlog_reg) begin
         scrub_backlog_reg <= scrub_backlog_reg + 1'b1;
       end
-      if (~scrub_valid_reg | scrub_take) begin
-        scrub_age_reg <= 4'd0;
-      end else if (~scrub_late) begin
-        scrub_age_reg <= scrub_age_reg + 1'b1;
-      end
     end
 
     if (start) begin
@@ -216,14 +196,15 @@ module kmr_home_walk #(
     end else if (scrub_take) begin
       scrub_set_reg <= scrub_set_reg + 1'b1;
     end
-    offer_scrub_reg <= offer_scrub;
     if (wait_reg & result_mine) begin
       clean_line_reg <= entry_line(first_tag, set_reg, socket_id, slice_id);
     end
   end
 
-  assign m_walk_valid = issue_reg | scrub_offer;
-  assign m_walk_set = offer_scrub ? scrub_set_reg : set_reg;
+  assign m_walk_valid = issue_reg;
+  assign m_walk_set = set_reg;
+  assign m_scrub_valid = scrub_valid_reg;
+  assign m_scrub_set = scrub_set_reg;
   assign m_clean_line = clean_line_reg;
   assign m_clean_alloc = allocate;
   assign m_clean_wait = candidate_reg;

@@ -21,6 +21,7 @@ module tb_dir;
   localparam int OP_LOOKUP = 0;
   localparam int OP_RELEASE = 1;
   localparam int OP_WALK = 2;
+  localparam int OP_SCRUB = 3;
 
   localparam logic [1:0] SOCKET = 2'd2;
   localparam logic [1:0] SLICE = 2'd1;
@@ -105,6 +106,9 @@ module tb_dir;
   logic walk_valid;
   logic walk_ready;
   logic [SET_W-1:0] walk_set;
+  logic scrub_valid;
+  logic scrub_ready;
+  logic [SET_W-1:0] scrub_set;
   logic busy_valid;
   logic [SET_W-1:0] busy_set;
   logic [WAYS-1:0] busy_ways;
@@ -155,6 +159,9 @@ module tb_dir;
       .s_walk_valid(walk_valid),
       .s_walk_ready(walk_ready),
       .s_walk_set(walk_set),
+      .s_scrub_valid(scrub_valid),
+      .s_scrub_ready(scrub_ready),
+      .s_scrub_set(scrub_set),
       .m_busy_valid(busy_valid),
       .m_busy_set(busy_set),
       .s_busy_ways(busy_ways),
@@ -544,7 +551,7 @@ module tb_dir;
     if (int'(result_op) != want.op || int'(result_set) != want.set) begin
       fail($sformatf("%s: op %0d set %0d", where, result_op, result_set));
     end
-    if (want.op != OP_WALK && result_line != want.line) fail({where, ": line"});
+    if (want.op < OP_WALK && result_line != want.line) fail({where, ": line"});
     if (result_hit != want.hit || (want.hit && int'(result_hit_way) != want.hit_way)) begin
       fail($sformatf(
            "%s: hit %0d way %0d, expected %0d way %0d",
@@ -630,8 +637,7 @@ module tb_dir;
     int   id;
     bit   write;
 
-    if (want.op == OP_RELEASE) return;
-    if (want.op == OP_WALK) return;
+    if (want.op != OP_LOOKUP) return;
     if (!want.hit && want.bcast && $urandom_range(99) < 50) release_sets.push_back(want.set);
     if (!want.hit && !want.victim_valid) begin
       line_active.delete(want.line);
@@ -712,8 +718,10 @@ module tb_dir;
 
   function automatic bit dut_quiet();
     return dut.u_write.valid_reg == '0 && !dut.repair_valid && !dut.read_valid_reg
+        && !dut.walk_held_reg && !dut.scrub_held_reg
         && !dut.decode_valid_reg && !dut.forward_valid_reg && !dut.u_resolve.a_valid_reg
-        && !dut.u_resolve.b_valid_reg && !dut.u_resolve.r_valid_reg && accesses.size() == 0
+        && !dut.u_resolve.b_valid_reg && !dut.u_resolve.r_valid_reg && !result_valid
+        && accesses.size() == 0
         && expected.size() == 0 && !update_valid;
   endfunction
 
@@ -796,6 +804,8 @@ module tb_dir;
     lookup_line = '0;
     walk_valid = 1'b0;
     walk_set = '0;
+    scrub_valid = 1'b0;
+    scrub_set = '0;
     update_valid = 1'b0;
     update_set = '0;
     update_way = '0;
@@ -829,7 +839,7 @@ module tb_dir;
     if (now > WATCHDOG) fail("watchdog");
 
     if (rst) begin
-      if (lookup_ready || walk_ready || update_ready) fail("ready during reset");
+      if (lookup_ready || walk_ready || scrub_ready || update_ready) fail("ready during reset");
       if (now >= reset_release) begin
         // a lookup waits through the sweep, so it goes in the first cycle after it
         logic [LINE_W-1:0] line = pool[$urandom_range(pool.size()-1)];
@@ -848,25 +858,20 @@ module tb_dir;
     // sweep
     if (!init_done) begin
       if (now - sweep_start >= SWEEP_LIMIT) fail("sweep longer than 4096 cycles");
-      if (lookup_ready || walk_ready || update_ready) fail("ready during the sweep");
+      if (lookup_ready || walk_ready || scrub_ready || update_ready) fail("ready during the sweep");
     end
 
-    // access issue
-    if (lookup_valid && lookup_ready) begin
+    // access issue, where a walk or scrub read may wait in the directory and a read of its own may
+    // go first
+    if (dut.issue_valid) begin
       access_t access;
-      access.op = lookup_release ? OP_RELEASE : OP_LOOKUP;
-      access.set = dir_set_of(lookup_line);
-      access.line = lookup_line;
+      access.op = int'(dut.issue_op);
+      access.set = int'(dut.issue_set);
+      access.line = access.op < OP_WALK ? lookup_line : '0;
       access.issued = now;
       accesses.push_back(access);
-    end
-    if (walk_valid && walk_ready) begin
-      access_t access;
-      access.op = OP_WALK;
-      access.set = int'(walk_set);
-      access.line = '0;
-      access.issued = now;
-      accesses.push_back(access);
+      if (access.op < OP_WALK && !(lookup_valid && lookup_ready)) fail("lookup issued without its handshake");
+      if (access.op < OP_WALK && access.set != dir_set_of(lookup_line)) fail("lookup issued for another set");
     end
     if (first_access_due && init_done) begin
       if (previous_init_done || !(lookup_valid && lookup_ready)) begin
@@ -875,11 +880,12 @@ module tb_dir;
       first_access_due = 0;
     end
     previous_init_done = init_done;
-    if (init_done && (lookup_valid || walk_valid)) begin
+    if (init_done && (lookup_valid || walk_valid || scrub_valid)) begin
       offered_cycles++;
-      if ((lookup_valid && lookup_ready) || (walk_valid && walk_ready)) taken_cycles++;
+      if ((lookup_valid && lookup_ready) || (walk_valid && walk_ready) || (scrub_valid && scrub_ready))
+        taken_cycles++;
     end
-    if ((lookup_valid && lookup_ready) || (walk_valid && walk_ready)) begin
+    if (dut.issue_valid) begin
       int set = accesses[$].set;
       issued++;
       if (set == last_issue_set && last_issue_cycle == now - 1) same_set_next++;
@@ -937,6 +943,7 @@ module tb_dir;
       clear_state();
       lookup_valid <= 1'b0;
       walk_valid   <= 1'b0;
+      scrub_valid  <= 1'b0;
       update_valid <= 1'b0;
       return;
     end
@@ -1004,26 +1011,29 @@ module tb_dir;
       lookup_line <= LINE_W'({$urandom(), $urandom()});
     end
 
-    // walks
-    if (walk_valid && !walk_ready) begin
+    // walks, on the clean-up walk port or the scrub port
+    if ((walk_valid && !walk_ready) || (scrub_valid && !scrub_ready)) begin
     end else if (directed_walk_due) begin
-      walk_valid <= 1'b1;
+      bit scrub = 1'($urandom_range(1));
+      walk_valid <= !scrub;
+      scrub_valid <= scrub;
       walk_set <= SET_W'(directed_walk_set);
+      scrub_set <= SET_W'(directed_walk_set);
       directed_walk_due = 0;
       walks++;
     end else if (!quiet && !finishing && $urandom_range(99) < walk_percent) begin
-      walk_valid <= 1'b1;
-      walk_set <= SET_W'($urandom_range(
-          99
-      ) < 70 ? hot_sets[$urandom_range(
-          HOT_SETS-1
-      )] : $urandom_range(
-          SETS - 1
-      ));
+      bit scrub = 1'($urandom_range(1));
+      int set = $urandom_range(99) < 70 ? hot_sets[$urandom_range(HOT_SETS-1)] : $urandom_range(SETS - 1);
+      walk_valid <= !scrub;
+      scrub_valid <= scrub;
+      walk_set <= SET_W'(set);
+      scrub_set <= SET_W'(set);
       walks++;
     end else begin
-      walk_valid <= 1'b0;
-      walk_set   <= SET_W'($urandom());
+      walk_valid  <= 1'b0;
+      scrub_valid <= 1'b0;
+      walk_set    <= SET_W'($urandom());
+      scrub_set   <= SET_W'($urandom());
     end
   endtask
 
@@ -1034,7 +1044,7 @@ module tb_dir;
       wait (!rst && init_done);
       repeat (500) @(posedge clk);
       quiet = 1;
-      do @(posedge clk); while (!dut_quiet() || lookup_valid || walk_valid);
+      do @(posedge clk); while (!dut_quiet() || lookup_valid || walk_valid || scrub_valid);
       walk_pass();
       quiet = 0;
     end
@@ -1044,7 +1054,7 @@ module tb_dir;
         repeat (300 + $urandom_range(300)) @(posedge clk);
         if (finishing) break;
         quiet = 1;
-        do @(posedge clk); while (!dut_quiet() || lookup_valid || walk_valid);
+        do @(posedge clk); while (!dut_quiet() || lookup_valid || walk_valid || scrub_valid);
         port_inject_phase = 1;
         busy_error_round();
         port_inject_phase = 0;
@@ -1062,7 +1072,7 @@ module tb_dir;
         @(posedge clk);
         if (finishing) break;
         quiet = 1;
-        do @(posedge clk); while (!dut_quiet() || lookup_valid || walk_valid);
+        do @(posedge clk); while (!dut_quiet() || lookup_valid || walk_valid || scrub_valid);
         repeat (2) @(posedge clk);
         if (!dut_quiet()) fail("pipeline not quiet");
         @(negedge clk);
@@ -1086,7 +1096,7 @@ module tb_dir;
       repeat (500) @(posedge clk);
       while (!finishing) begin
         quiet = 1;
-        do @(posedge clk); while (!dut_quiet() || lookup_valid || walk_valid);
+        do @(posedge clk); while (!dut_quiet() || lookup_valid || walk_valid || scrub_valid);
         port_inject_phase = 1;
         if (mode == "inject_rewrite") inject_then_rewrite();
         else inject_then_read(mode == "inject_same_cycle");
@@ -1098,7 +1108,7 @@ module tb_dir;
   end
 
   task automatic wait_quiet();
-    do @(posedge clk); while (!dut_quiet() || walk_valid || directed_walk_due);
+    do @(posedge clk); while (!dut_quiet() || walk_valid || scrub_valid || directed_walk_due);
   endtask
 
   // injection through the inject port: the next port write takes the flips. Half the time a

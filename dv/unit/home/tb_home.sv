@@ -745,7 +745,7 @@ module tb_home;
     if (rst) begin
       last_scrub_ahead <= -16;
     end else begin
-      if (u_dut.u_walk.scrub_take && u_dut.u_dir.s_lookup_valid) begin
+      if (u_dut.u_dir.scrub_issue && u_dut.u_dir.s_lookup_valid) begin
         if (cycle - last_scrub_ahead < 16)
           fail($sformatf("scrub sets went ahead of lookups %0d cycles apart", cycle - last_scrub_ahead));
         last_scrub_ahead <= cycle;
