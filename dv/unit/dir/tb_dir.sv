@@ -1091,7 +1091,8 @@ module tb_dir;
 
   // the read that follows the marked write
   initial begin
-    if (mode == "inject_read" || mode == "inject_same_cycle" || mode == "inject_rewrite") begin
+    if (mode == "inject_read" || mode == "inject_same_cycle" || mode == "inject_rewrite"
+        || mode == "inject_unread") begin
       wait (!rst && init_done);
       repeat (500) @(posedge clk);
       while (!finishing) begin
@@ -1099,6 +1100,7 @@ module tb_dir;
         do @(posedge clk); while (!dut_quiet() || lookup_valid || walk_valid || scrub_valid);
         port_inject_phase = 1;
         if (mode == "inject_rewrite") inject_then_rewrite();
+        else if (mode == "inject_unread") inject_unread_round();
         else inject_then_read(mode == "inject_same_cycle");
         port_inject_phase = 0;
         quiet = 0;
@@ -1298,6 +1300,67 @@ module tb_dir;
     reads_after_inject++;
   endtask
 
+  // Six errors are armed one after another with no read of their sets, more than the directory
+  // keeps, so the armed write waits for a read of the first kept error. Each way is then written
+  // again, and every error must have been reported exactly once.
+  longint unread_rounds;
+
+  task automatic inject_unread_round();
+    int sets[6];
+    int ways[6];
+    entry_t entries[6];
+    int count = 0;
+    longint reports_before = ce_reports + ue_reports;
+    for (int round = 0; round < 6; round++) begin
+      int set = hot_sets[$urandom_range(HOT_SETS-1)];
+      int way = -1;
+      int bit_index = $urandom_range(ENTRY_W - 1);
+      bit twice = 1'($urandom_range(1));
+      entry_t entry;
+      @(negedge clk);
+      for (int candidate = 0; candidate < WAYS; candidate++) begin
+        if (!busy_map[set][candidate] && model_flips(set, candidate) == '0
+            && state_of(model_entry(set, candidate)) == `KMR_DIR_ST_VALID)
+          way = candidate;
+      end
+      if (way < 0) continue;
+      entry = model_entry(set, way);
+      entry[`KMR_DIR_E_SHARERS] = LINKS'($urandom());
+      entry[`KMR_DIR_E_OWNED] = 1'b0;
+      busy_map[set][way] = 1'b1;
+      @(posedge clk);
+      inject_arm <= 1'b1;
+      inject_bit <= 6'(bit_index);
+      inject_double <= twice;
+      writes.push_front('{set, way, entry, -1});
+      wait (inject_done);
+      flips[key_of(set, way)] = (flip_t'(1) << bit_index)
+          | (twice ? flip_t'(1) << ((bit_index + 1) % ENTRY_W) : flip_t'(0));
+      port_injections++;
+      @(posedge clk);
+      inject_arm <= 1'b0;
+      do @(posedge clk); while (writes.size() != 0 && writes[0].txn < 0);
+      busy_map[set][way] <= 1'b0;
+      sets[count] = set;
+      ways[count] = way;
+      entries[count] = entry;
+      count++;
+    end
+    @(negedge clk);
+    for (int index = 0; index < count; index++) begin
+      busy_map[sets[index]][ways[index]] = 1'b1;
+      writes.push_front('{sets[index], ways[index], entries[index], -1});
+    end
+    do @(posedge clk); while (writes.size() != 0 && writes[0].txn < 0);
+    for (int index = 0; index < count; index++) busy_map[sets[index]][ways[index]] <= 1'b0;
+    @(negedge clk);
+    wait_quiet();
+    if (ce_reports + ue_reports != reports_before + count)
+      fail($sformatf("%0d errors reported for %0d armed and written again unread",
+                     ce_reports + ue_reports - reports_before, count));
+    if (count > 4) unread_rounds++;
+  endtask
+
   task automatic backdoor(input int set, input int way, input flip_t mask);
     @(negedge clk);
     flip_half = set >> 11;
@@ -1489,6 +1552,7 @@ module tb_dir;
         && reads_after_inject < 20)
       fail("too few armed writes were read");
     if (mode == "walk_pass" && walk_pass_errors != 30) fail("the walk pass did not run");
+    if (mode == "inject_unread" && unread_rounds < 5) fail($sformatf("only %0d rounds armed more than four errors", unread_rounds));
     if (mode == "busy_once" && busy_rounds < 10) fail($sformatf("only %0d held ways took errors", busy_rounds));
     if (mode == "bcast_flip" && bcast_flips < 5) fail($sformatf("only %0d broadcast ways lost",
                                                                bcast_flips));
