@@ -292,9 +292,9 @@ Cover points
    * - each directory error logged once with its line and set, an armed error next to a lookup of
        its set, and POISON from a cluster or a link with the line of the receiving transaction
      - ``dir/busy_once``, ``dir/inject_same_cycle``, ``dir/inject_rewrite``, ``dir/inject_unread``,
-       ``home/ue_own_line``,
-       ``engine/poison_line``, ``home/poison_line``, ``top_ras/poison``, ``four_socket/dir_ue_log_line``,
-       ``four_socket/poison_log_line``, ``four_socket/dir_errors_logged_once``
+       ``home/ue_own_line``, ``engine/poison_line``, ``home/poison_line``, ``top_ras/poison``,
+       ``four_socket/dir_ue_log_line``, ``four_socket/poison_log_line``,
+       ``four_socket/dir_errors_logged_once``
    * - every protocol error of a cluster port counted, twelve in one cycle included
      - ``port/protocol_burst``, ``top_ras/protocol``
    * - the REQ credit of an Evict returned only once its Comp has left
