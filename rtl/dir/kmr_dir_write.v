@@ -160,7 +160,7 @@ module kmr_dir_write #(
   assign s_update_ready = ready_reg & ~rst & (free_pass | vetted) & arm_pass;
   assign accept = s_update_valid & s_update_ready;
   assign m_urgent = urgent_reg;
-  assign m_armed = armed_now;
+  assign m_armed = armed_reg;
   assign m_hold_offer = hold_offer_reg;
   assign m_hold_marked = hold_marked;
   assign m_check_valid = check_valid_reg;

@@ -98,12 +98,35 @@ module kmr_home_data #(
   wire in_take = s_ln_dat_valid & s_ln_dat_ready;
 
   assign s_ln_dat_ready = write_ready & ~rst;
-  assign m_data_valid = in_take & in_good;
-  assign m_data_index = in_tag[INDEX_W-1:0];
-  assign m_data_wb = in_wb;
-  assign m_data_cancel = in_cancel;
-  assign m_data_beat = s_ln_dat_hdr[`KMR_LDAT_BEAT];
-  assign m_data_link = s_ln_dat_link;
+  // The entries learn of a beat a cycle after the buffer takes it, so that a beat arriving from a
+  // link reaches no entry logic, timeouts and containment included, in the cycle it arrives.
+  reg data_valid_reg;
+  reg [INDEX_W-1:0] data_index_reg;
+  reg data_wb_reg;
+  reg data_cancel_reg;
+  reg data_beat_reg;
+  reg [LINK_W-1:0] data_link_reg;
+  wire in_valid = in_take & in_good;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      data_valid_reg <= 1'b0;
+    end else begin
+      data_valid_reg <= in_valid;
+    end
+    data_index_reg <= in_tag[INDEX_W-1:0];
+    data_wb_reg <= in_wb;
+    data_cancel_reg <= in_cancel;
+    data_beat_reg <= s_ln_dat_hdr[`KMR_LDAT_BEAT];
+    data_link_reg <= s_ln_dat_link;
+  end
+
+  assign m_data_valid = data_valid_reg;
+  assign m_data_index = data_index_reg;
+  assign m_data_wb = data_wb_reg;
+  assign m_data_cancel = data_cancel_reg;
+  assign m_data_beat = data_beat_reg;
+  assign m_data_link = data_link_reg;
 
   // memory read data has no ready, so it waits here while the buffer stages writes
   wire rdata_valid;
@@ -370,7 +393,7 @@ module kmr_home_data #(
       poison_taken_reg <= 1'b0;
       poison_reg <= 1'b0;
     end else begin
-      poison_taken_reg <= m_data_valid & ~in_cancel & s_ln_dat_hdr[`KMR_LDAT_POISON]
+      poison_taken_reg <= in_valid & ~in_cancel & s_ln_dat_hdr[`KMR_LDAT_POISON]
           & (s_ln_dat_link != `KMR_LINK_LOCAL);
       poison_reg <= poison_taken_reg;
     end
