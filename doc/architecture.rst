@@ -578,9 +578,12 @@ holds the line of every entry. A request whose line is present is linked behind 
 the line and waits, so each line has one chain in arrival order and only its head is active. Sixty
 entries serve requests, and four are kept for the back-invalidation of directory victims. A RdShared
 is served as RdUnique when a read of another link was linked behind it before it became the head.
-The request and answer registers and the opening after reset are in ``kmr_home_ingress``. The table
-(``kmr_home_table``) allocates entries, links chains and collects the per-entry reports, and each
-entry's transaction is one ``kmr_home_entry``.
+The request and answer registers and the opening after reset are in ``kmr_home_ingress``. Requests
+wait in two registers there, so that the ready toward the links is a register and depends on neither
+the table nor the link state. The table (``kmr_home_table``) allocates entries, links chains and
+collects the per-entry reports, and each entry's transaction is one ``kmr_home_entry``. The entries
+learn of a data beat from a link in the cycle after the line buffer has taken it, and the timeout and
+lost-line reports leave the tracker through registers.
 
 The directory is read by a pipeline of its own, one access per cycle and slice, with a fixed latency
 of seven cycles from issue. Lookups are issued in the cycle the directory takes them. The clean-up
@@ -589,22 +592,22 @@ offered, and otherwise waits in a register of its port until it is due and one l
 of it. A clean-up walk is due at once and goes ahead of a scrub read, and a scrub read is due once
 it has waited 14 cycles. Every ready of the directory is a register or a function of registers, so
 no ready depends on another port's valid in the same cycle. A read of a set with an unread injected
-error (see below) goes ahead of all of them. Walks and scrub reads return with their own operation
-codes, so the home tracker finds the result of its clean-up walk by its code. An access sees every
-update accepted up to three cycles after its own, and the repairs of every older access. It needs no
-same-set hold, because a way handed out as a victim by one of the three results before it is masked
-from its own victim choice. An access writes back the lowest corrected way of its set and turns the
-lowest uncorrectable way into a lost line, and it reports exactly these two, so the errors of a set
-are reported one access at a time and each once. A way that the home tracker holds is corrected in
-the same way, but an uncorrectable one is freed and not counted, because its holder writes the whole
-entry when it ends. An error in a way that the port has written since the access forwarded it is
-reported and left to that write, and the next access of the set does not report it again. Each way
-is two 2,048 x 37 single-port arrays split on the top set bit, so a write changes one way without a
-read-modify-write and a staged write can drain into the half that the lookup is not reading. A
-transaction that must grant a line to another socket and finds no entry allocates one, choosing an
-invalid way or a non-busy valid way that is not the broadcast way. A valid victim is
-back-invalidated in a reserved entry, which sends SnpInv to its sharers, writes any dirty data to
-memory and frees the way, and the transaction waits for that way.
+error (section Snoop filter update path) goes ahead of all of them. Walks and scrub reads return
+with their own operation codes, so the home tracker finds the result of its clean-up walk by its
+code. An access sees every update accepted up to three cycles after its own, and the repairs of
+every older access. It needs no same-set hold, because a way handed out as a victim by one of the
+three results before it is masked from its own victim choice. An access writes back the lowest
+corrected way of its set and turns the lowest uncorrectable way into a lost line, and it reports
+exactly these two, so the errors of a set are reported one access at a time and each once. A way
+that the home tracker holds is corrected in the same way, but an uncorrectable one is freed and not
+counted, because its holder writes the whole entry when it ends. An error in a way that the port has
+written since the access forwarded it is reported and left to that write, and the next access of the
+set does not report it again. Each way is two 2,048 x 37 single-port arrays split on the top set
+bit, so a write changes one way without a read-modify-write and a staged write can drain into the
+half that the lookup is not reading. A transaction that must grant a line to another socket and
+finds no entry allocates one, choosing an invalid way or a non-busy valid way that is not the
+broadcast way. A valid victim is back-invalidated in a reserved entry, which sends SnpInv to its
+sharers, writes any dirty data to memory and frees the way, and the transaction waits for that way.
 
 The head issues its directory lookup through a round-robin arbiter that also carries the release
 lookups, which lower a broadcast count. A scrub set waits in a register and is offered to the scrub
