@@ -87,46 +87,47 @@ module kmr_home_data #(
   wire [2*BEAT_W-1:0] data_beat;
   wire [1:0] data_poison;
 
-  // link data in, SnpRespData and WbData for one of this slice's entries
-  wire [`KMR_LOP_W-1:0] in_op = s_ln_dat_hdr[`KMR_LDAT_OP];
-  wire [TAG_W-1:0] in_tag = s_ln_dat_hdr[`KMR_LDAT_TAG];
-  wire in_wb = in_op == `KMR_LOP_WB_DATA;
-  wire in_live = (s_ln_dat_link == `KMR_LINK_LOCAL) | ~link_down[s_ln_dat_link];
-  wire in_good = (in_wb | (in_op == `KMR_LOP_SNP_RESP_DATA))
-      & (in_tag[TAG_W-1:INDEX_W] == slice_id) & in_live;
-  wire in_cancel = in_wb & s_ln_dat_hdr[`KMR_LDAT_CANCEL];
-  wire in_take = s_ln_dat_valid & s_ln_dat_ready;
+  // Link data in, SnpRespData and WbData for one of this slice's entries. A beat waits in a register
+  // with the state of its link on arrival, so that neither the buffer nor the entries see a port or
+  // link_down in the cycle the beat arrives.
+  reg beat_valid_reg;
+  reg [LINK_W-1:0] beat_link_reg;
+  reg [HDR_W-1:0] beat_hdr_reg;
+  reg [BEAT_W-1:0] beat_data_reg;
+  reg beat_live_reg;
 
-  assign s_ln_dat_ready = write_ready & ~rst;
-  // The entries learn of a beat a cycle after the buffer takes it, so that a beat arriving from a
-  // link reaches no entry logic, timeouts and containment included, in the cycle it arrives.
-  reg data_valid_reg;
-  reg [INDEX_W-1:0] data_index_reg;
-  reg data_wb_reg;
-  reg data_cancel_reg;
-  reg data_beat_reg;
-  reg [LINK_W-1:0] data_link_reg;
-  wire in_valid = in_take & in_good;
+  assign s_ln_dat_ready = (~beat_valid_reg | write_ready) & ~rst;
 
   always @(posedge clk) begin
     if (rst) begin
-      data_valid_reg <= 1'b0;
-    end else begin
-      data_valid_reg <= in_valid;
+      beat_valid_reg <= 1'b0;
+    end else if (s_ln_dat_ready) begin
+      beat_valid_reg <= s_ln_dat_valid;
     end
-    data_index_reg <= in_tag[INDEX_W-1:0];
-    data_wb_reg <= in_wb;
-    data_cancel_reg <= in_cancel;
-    data_beat_reg <= s_ln_dat_hdr[`KMR_LDAT_BEAT];
-    data_link_reg <= s_ln_dat_link;
+    if (s_ln_dat_ready) begin
+      beat_link_reg <= s_ln_dat_link;
+      beat_hdr_reg  <= s_ln_dat_hdr;
+      beat_data_reg <= s_ln_dat_beat;
+      beat_live_reg <= (s_ln_dat_link == `KMR_LINK_LOCAL) | ~link_down[s_ln_dat_link];
+    end
   end
 
-  assign m_data_valid = data_valid_reg;
-  assign m_data_index = data_index_reg;
-  assign m_data_wb = data_wb_reg;
-  assign m_data_cancel = data_cancel_reg;
-  assign m_data_beat = data_beat_reg;
-  assign m_data_link = data_link_reg;
+  wire [`KMR_LOP_W-1:0] in_op = beat_hdr_reg[`KMR_LDAT_OP];
+  wire [TAG_W-1:0] in_tag = beat_hdr_reg[`KMR_LDAT_TAG];
+  wire in_wb = in_op == `KMR_LOP_WB_DATA;
+  wire in_live = beat_live_reg;
+  wire in_good = (in_wb | (in_op == `KMR_LOP_SNP_RESP_DATA))
+      & (in_tag[TAG_W-1:INDEX_W] == slice_id) & in_live;
+  wire in_cancel = in_wb & beat_hdr_reg[`KMR_LDAT_CANCEL];
+  wire in_take = beat_valid_reg & write_ready;
+  wire in_valid = in_take & in_good;
+
+  assign m_data_valid = in_valid;
+  assign m_data_index = in_tag[INDEX_W-1:0];
+  assign m_data_wb = in_wb;
+  assign m_data_cancel = in_cancel;
+  assign m_data_beat = beat_hdr_reg[`KMR_LDAT_BEAT];
+  assign m_data_link = beat_link_reg;
 
   // memory read data has no ready, so it waits here while the buffer stages writes
   wire rdata_valid;
@@ -168,12 +169,12 @@ module kmr_home_data #(
   ) u_dbuf (
       .clk(clk),
       .rst(rst),
-      .s_write_valid({s_ln_dat_valid & in_good & ~in_cancel, rdata_valid}),
+      .s_write_valid({beat_valid_reg & in_good & ~in_cancel, rdata_valid}),
       .s_write_ready(write_ready),
       .s_write_entry({in_tag[ENTRY_INDEX_W-1:0], rdata_index[ENTRY_INDEX_W-1:0]}),
-      .s_write_beat({s_ln_dat_hdr[`KMR_LDAT_BEAT], rdata[BEAT_W+1]}),
-      .s_write_data({s_ln_dat_beat, rdata[BEAT_W-1:0]}),
-      .s_write_poison({s_ln_dat_hdr[`KMR_LDAT_POISON], rdata[BEAT_W]}),
+      .s_write_beat({beat_hdr_reg[`KMR_LDAT_BEAT], rdata[BEAT_W+1]}),
+      .s_write_data({beat_data_reg, rdata[BEAT_W-1:0]}),
+      .s_write_poison({beat_hdr_reg[`KMR_LDAT_POISON], rdata[BEAT_W]}),
       .s_read_valid(read_valid),
       .s_read_entry({read_entry[INDEX_W+:ENTRY_INDEX_W], read_entry[0+:ENTRY_INDEX_W]}),
       .s_read_beat(read_beat),
@@ -381,26 +382,19 @@ module kmr_home_data #(
   assign m_mem_wr_poison = write_data[1:0];
 
   // poisoned beats from other sockets, logged with the line of the entry that takes them
-  reg poison_taken_reg;
-  reg [LINK_W-1:0] poison_taken_link_reg;
-  reg [ENTRY_INDEX_W-1:0] poison_taken_index_reg;
   reg poison_reg;
   reg [LINK_W-1:0] poison_link_reg;
   reg [LINE_W-1:0] poison_line_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      poison_taken_reg <= 1'b0;
       poison_reg <= 1'b0;
     end else begin
-      poison_taken_reg <= in_valid & ~in_cancel & s_ln_dat_hdr[`KMR_LDAT_POISON]
-          & (s_ln_dat_link != `KMR_LINK_LOCAL);
-      poison_reg <= poison_taken_reg;
+      poison_reg <= in_valid & ~in_cancel & beat_hdr_reg[`KMR_LDAT_POISON]
+          & (beat_link_reg != `KMR_LINK_LOCAL);
     end
-    poison_taken_link_reg <= s_ln_dat_link;
-    poison_taken_index_reg <= in_tag[ENTRY_INDEX_W-1:0];
-    poison_link_reg <= poison_taken_link_reg;
-    poison_line_reg <= s_line[poison_taken_index_reg*LINE_W+:LINE_W];
+    poison_link_reg <= beat_link_reg;
+    poison_line_reg <= s_line[in_tag[ENTRY_INDEX_W-1:0]*LINE_W+:LINE_W];
   end
 
   assign m_err_poison = poison_reg;
@@ -408,8 +402,8 @@ module kmr_home_data #(
   assign m_err_poison_line = poison_line_reg;
 
   wire unused = ^{rdata_index, read_entry, rdata_count, rdata_full, rdata_empty, out_full, out_empty, write_full, write_empty,
-                  data_valid[0], s_ln_dat_hdr[`KMR_LDAT_SRC_TAG], s_ln_dat_hdr[`KMR_LDAT_ERR],
-                  s_ln_dat_hdr[`KMR_LDAT_STATE], s_mem_rdata_tag[TAG_W-1:INDEX_W]};
+                  data_valid[0], beat_hdr_reg[`KMR_LDAT_SRC_TAG], beat_hdr_reg[`KMR_LDAT_ERR],
+                  beat_hdr_reg[`KMR_LDAT_STATE], s_mem_rdata_tag[TAG_W-1:INDEX_W]};
 
   assign m_err_protocol = in_take & ~in_good & in_live;
   assign m_err_overflow = (s_mem_rdata_valid & ~rdata_in_ready) | (out_push & ~out_ready)

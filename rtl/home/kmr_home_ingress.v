@@ -45,17 +45,19 @@ module kmr_home_ingress (
   // opening after reset
   reg open_reg;
   reg [HOLD_W-1:0] hold_count_reg;
-  wire hold_passed = hold_count_reg >= {cfg_hold, 12'd0};
+  reg hold_passed_reg;
 
   always @(posedge clk) begin
     if (rst) begin
       open_reg <= 1'b0;
       hold_count_reg <= {HOLD_W{1'b0}};
+      hold_passed_reg <= 1'b0;
     end else begin
-      if (s_init_done & ~hold_passed) begin
+      hold_passed_reg <= hold_count_reg >= {cfg_hold, 12'd0};
+      if (s_init_done & ~hold_passed_reg) begin
         hold_count_reg <= hold_count_reg + 1'b1;
       end
-      if (s_init_done & ((&link_up) | (hold_passed & (&(link_up | link_down))))) begin
+      if (s_init_done & ((&link_up) | (hold_passed_reg & (&(link_up | link_down))))) begin
         open_reg <= 1'b1;
       end
     end
