@@ -6,6 +6,7 @@ rtl/common/kmr_secded_enc.v
 rtl/common/kmr_secded_dec.v
 rtl/common/kmr_fifo.v
 rtl/common/kmr_rr_arb.v
+rtl/common/kmr_or_merge.v
 rtl/dir/kmr_dir_write.v
 rtl/dir/kmr_dir_result.v
 rtl/dir/kmr_dir_resolve.v

@@ -86,27 +86,15 @@ module kmr_ltt_contain #(
   assign m_wait_limit = wait_limit_reg;
 
   // containment requests of every entry that expired in the cycle
-  reg [HOLDERS-1:0] contain_any;
-  reg [HOLDERS-1:0] contain_reg;
-
-  always @* begin : b_contain
-    integer index;
-
-    contain_any = {HOLDERS{1'b0}};
-    for (index = 0; index < ENTRIES; index = index + 1) begin
-      contain_any = contain_any | s_contain_request[index*HOLDERS+:HOLDERS];
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst) begin
-      contain_reg <= {HOLDERS{1'b0}};
-    end else begin
-      contain_reg <= contain_any;
-    end
-  end
-
-  assign m_contain_core = contain_reg;
+  kmr_or_merge #(
+      .COUNT(ENTRIES),
+      .WIDTH(HOLDERS)
+  ) u_contain (
+      .clk(clk),
+      .rst(rst),
+      .s_fields(s_contain_request),
+      .m_merged(m_contain_core)
+  );
 
   // timeout reports
   wire timeout_any;

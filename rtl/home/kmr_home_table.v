@@ -379,26 +379,16 @@ module kmr_home_table #(
 
   assign m_busy_ways = busy_ways;
 
-  reg [LINKS-1:0] contain_next;
-  reg [LINKS-1:0] contain_reg;
+  kmr_or_merge #(
+      .COUNT(ENTRIES),
+      .WIDTH(LINKS)
+  ) u_contain (
+      .clk(clk),
+      .rst(rst),
+      .s_fields(wait_vector),
+      .m_merged(m_contain_link)
+  );
 
-  always @* begin : b_contain
-    integer index;
-    contain_next = {LINKS{1'b0}};
-    for (index = 0; index < ENTRIES; index = index + 1) begin
-      contain_next = contain_next | wait_vector[index*LINKS+:LINKS];
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst) begin
-      contain_reg <= {LINKS{1'b0}};
-    end else begin
-      contain_reg <= contain_next;
-    end
-  end
-
-  assign m_contain_link = contain_reg;
   assign m_timeout_valid = |timeout_pending;
   assign m_timeout_link = timeout_link_vector[timeout_index*`KMR_LINK_W+:`KMR_LINK_W];
   assign m_timeout_line = m_line[timeout_index*LINE_W+:LINE_W];
