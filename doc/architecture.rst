@@ -280,10 +280,11 @@ effect.
 
 The LTT has 64 request entries, 16 snoop entries (the snoop handler) and 16 eviction entries per
 slice, and a snoop id is ``{slice, LTT index}`` with request entries at 0 to 63, snoop entries at 64
-to 79 and eviction entries at 80 to 95. Each entry holds the line, its kind and requester, its phase,
-the way it uses in each cluster, the cores it waits for, its successor in the chain, its data buffer
-state and its timeout counter. A table per port maps the request id to the request entry, so CompAck,
-WbData and their beats find their entry without a search.
+to 79 and eviction entries at 80 to 95. Each entry holds the line, its kind and requester, its
+phase, the way it uses in each cluster, the cores it waits for, its successor in the chain, the
+nearest request ahead of it in the chain, its data buffer state and its timeout counter. A table per
+port maps the request id to the request entry, so CompAck, WbData and their beats find their entry
+without a search.
 
 .. list-table::
    :header-rows: 1
@@ -695,11 +696,15 @@ Remote tracker, writeback buffer and snoop handler
 
 Every escalated request takes a remote tracker entry in its slice, for a line of another home and
 for a line of this socket alike. A slice has 48 entries, each bound to the LTT request entry that it
-serves. The entry sends RdShared, or RdUnique for a ReadUnique or a ReadShared with requests chained
-behind it, with SRC_TAG ``{slice, entry}``. The engine reads that flag from the LTT entry when the
-remote side takes the escalation, and afterwards names every LTT entry behind which it chains a
-request. The remote side marks the tracker entry of such an LTT entry, and a RdShared of an entry
-marked before the message is first offered toward the link or the loopback is offered as RdUnique. A
+serves. The entry sends RdShared, or RdUnique for a ReadUnique or a ReadShared with requests queued
+behind it, with SRC_TAG ``{slice, entry}``. Every LTT request entry counts the requests queued behind
+it. A request that is chained counts toward its predecessor, or, when the predecessor is a home
+snoop, toward the request that the snoop found nearest ahead of itself in the chain, which the snoop
+keeps for that purpose. It counts until it ends, or until that request ends. The engine reads the
+op from the count when the remote side takes the escalation, tells the remote side at once of a
+request chained behind it afterwards, and tells it of any other change of the op one entry per
+cycle. The remote side keeps the op in the tracker entry, and a RdShared whose entry holds RdUnique
+when the message is first offered toward the link or the loopback is offered as RdUnique. A
 line of home socket h goes to link k with ``(socket + k + 1) mod 4 = h``, and a line of this socket
 goes to link 3, the slice's loopback to its own home tracker, so the home tracker sees its own
 socket's requests as ordinary link messages. The two Data beats are passed on to the LTT as a grant
@@ -1070,7 +1075,7 @@ Kenmare-SCB Interface.
   sockets have invalidated their copies. The lost dirty lines cannot be found, so the home memory of
   that socket is undefined until software rewrites it.
 * The home answers RdShared with O, invalidating the other sockets, when another request for the line
-  waits at the home, and a socket sends RdUnique for a ReadShared that has requests chained behind it.
+  waits at the home, and a socket sends RdUnique for a ReadShared that has requests queued behind it.
   A burst of requests on one line then visits each socket once.
 
 Completion bound

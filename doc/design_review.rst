@@ -246,7 +246,9 @@ yet, and one marked not yet passing exists but has not passed against the design
        so a request chained behind a home snoop that passed it is missed, and a marked request whose
        successor is contained and leaves the chain still goes as RdUnique.
      - low
-     - None yet. The miss costs at most one more home visit, which the completion bound's count of
-       visits already holds. Carrying the nearest escalated request ahead in every chain entry would
-       close it.
-     - dv/sys/four_socket test escalation_upgrade covers the direct case only (planned)
+     - Every LTT request entry counts the requests queued behind it, a home snoop in the chain keeps
+       the request nearest ahead of it for the requests chained behind the snoop, and a request leaves
+       the count when it ends. The engine tells the remote side of each change of the op until the
+       message is first offered (Kenmare-SCB Interface, section Home and requester protocol).
+     - dv/unit/engine tests unique_snoop and contain_successor, and dv/sys/four_socket test
+       escalation_upgrade for the direct case

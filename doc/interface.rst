@@ -979,13 +979,16 @@ WriteBack and a later request of the same line arrive in that order. The home se
 one line one at a time in arrival order. The order between requests that arrive at the same time from
 different links or from the home's own slices is free.
 
-A socket escalates a request only when it holds no copy of the line (for ReadShared) or does not hold
-it in O (for ReadUnique). It sends RdUnique for an escalated ReadShared when another request for the
-same line is queued behind it in the socket at the time the message is sent, so that one grant serves
-the whole queue. A request is queued from the second cycle after its lookup has been decided, which
-is 10 cycles after it was on its REQ channel when its slice is otherwise idle. A message is sent when
-the slice's remote side first offers it toward the link layer or the socket's own home tracker, and
-from then on it keeps its op while it waits for a slot or a credit.
+A socket escalates a request only when it holds no copy of the line (for ReadShared) or does not
+hold it in O (for ReadUnique). It sends RdUnique for an escalated ReadShared when another request
+for the same line is queued behind it in the socket at the time the message is sent, so that one
+grant serves the whole queue. A request is queued from the second cycle after its lookup has been
+decided, which is 10 cycles after it was on its REQ channel when its slice is otherwise idle, until
+its transaction ends. A request that waits behind a home snoop which has passed the escalated
+request is queued behind that request as well, and a contained core's request, which fails at once,
+leaves the queue when it ends. A message is sent when the slice's remote side first offers it toward
+the link layer or the socket's own home tracker, and from then on it keeps its op while it waits for
+a slot or a credit.
 
 .. list-table::
    :header-rows: 1

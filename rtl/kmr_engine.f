@@ -37,6 +37,7 @@ rtl/engine/kmr_ltt_rsp.v
 rtl/engine/kmr_ltt_issue.v
 rtl/engine/kmr_ltt_end.v
 rtl/engine/kmr_ltt_streams.v
+rtl/engine/kmr_ltt_unique.v
 rtl/engine/kmr_engine_line.v
 rtl/engine/kmr_engine_decide.v
 rtl/engine/kmr_ltt.v

@@ -23,7 +23,10 @@ module kmr_ltt_chk #(
     input logic m_fill_read_valid,
     input logic m_fill_read_beat,
     input logic [`KMR_CLUSTER_W-1:0] m_fill_read_cluster,
-    input logic [`KMR_CDATD_W-1:0] m_fill_read_header
+    input logic [`KMR_CDATD_W-1:0] m_fill_read_header,
+    input logic leave_valid,
+    input logic [$clog2(`KMR_LTT_REQ_ENTRIES)-1:0] leave_lead,
+    input logic [`KMR_LTT_REQ_ENTRIES-1:0] queued_any
 );
 
   default clocking cb @(posedge clk);
@@ -84,6 +87,10 @@ module kmr_ltt_chk #(
   a_remove_only_ended :
   assert property (m_remove_valid |-> valid[m_remove_index] && end_ready[m_remove_index]);
 
+  // a request that ends leaves only a queue that counts it
+  a_leave_counted :
+  assert property (leave_valid |-> queued_any[leave_lead]);
+
   // a contained core's request completes from its first decision, behind nothing
   a_contained_request_at_once :
   assert property (decide && rec_lookup && s_rec_index < REQUESTS && s_contain[rec_requester]
@@ -102,5 +109,8 @@ bind kmr_ltt kmr_ltt_chk u_kmr_ltt_chk (
     .rec_requester({
         u_decision.rec_fields[2+:`KMR_CLUSTER_W], u_decision.rec_fields[2+`KMR_CLUSTER_W+:`KMR_CORE_W]
     }),
-    .rec_lookup(u_decision.u_decide.lookup_record)
+    .rec_lookup(u_decision.u_decide.lookup_record),
+    .leave_valid(u_unique.s_leave_valid),
+    .leave_lead(u_unique.s_leave_lead),
+    .queued_any(u_unique.queued_any)
 );

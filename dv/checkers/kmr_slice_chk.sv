@@ -181,12 +181,8 @@ module kmr_slice_chk (
   `KMR_SLICE_HELD(a_ln_dat_held, m_ln_dat_valid, m_ln_dat_ready, {m_ln_dat_link, m_ln_dat_hdr, m_ln_dat_beat})
   `KMR_SLICE_HELD(a_mem_rd_held, m_mem_rd_valid, m_mem_rd_ready, m_mem_rd)
   `KMR_SLICE_HELD(a_mem_wr_held, m_mem_wr_valid, m_mem_wr_ready, m_mem_wr)
+  // the op of a waiting escalation follows the requests queued behind it, so only its line is held
   `KMR_SLICE_HELD(a_esc_held, esc_valid, esc_ready, esc[46:1])
-
-  // A waiting escalation may turn from RdShared into RdUnique when a request is chained behind it,
-  // never back.
-  a_esc_unique_held : assert property (@(posedge clk) disable iff (rst)
-      esc_valid && !esc_ready && esc[0] |=> esc[0]);
   `KMR_SLICE_HELD(a_grant_held, grant_valid, grant_ready, grant)
   `KMR_SLICE_HELD(a_ack_held, ack_valid, ack_ready, ack_index)
   `KMR_SLICE_HELD(a_wb_held, wb_valid, wb_ready, wb)

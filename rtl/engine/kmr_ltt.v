@@ -125,6 +125,7 @@ module kmr_ltt (
     output m_esc_unique,
     output m_upgrade_valid,
     output [`KMR_ENTRY_W-1:0] m_upgrade_index,
+    output m_upgrade_unique,
     output m_ack_valid,
     input m_ack_ready,
     output [`KMR_ENTRY_W-1:0] m_ack_index,
@@ -189,6 +190,7 @@ module kmr_ltt (
   localparam SNOOPS = `KMR_LTT_SNP_ENTRIES;
   localparam SNOOP_W = $clog2(SNOOPS);
   localparam FIRST_EVICT = REQUESTS + SNOOPS;
+  localparam REQUEST_W = $clog2(REQUESTS);
   localparam CLUSTERS = `KMR_CLUSTERS;
   localparam CORES = `KMR_CORES;
   localparam WAYS = `KMR_SF_WAYS;
@@ -276,6 +278,8 @@ module kmr_ltt (
   wire [ENTRIES-1:0] renew;
   wire [ENTRIES-1:0] kept;
   wire [ENTRIES-1:0] successor;
+  wire [ENTRIES-1:0] lead_valid;
+  wire [ENTRIES*REQUEST_W-1:0] lead;
   wire [ENTRIES-1:0] borrow;
   wire [ENTRIES*INDEX_W-1:0] source;
   wire tick;
@@ -287,6 +291,7 @@ module kmr_ltt (
   wire [INDEX_W-1:0] keeper_index;
   wire decide;
   wire decide_successor;
+  wire rec_first;
   wire snoop_decide;
   wire [SNOOP_W-1:0] snoop_slot;
   wire set_wake;
@@ -439,6 +444,7 @@ module kmr_ltt (
       .m_alloc_way(evict_alloc_way),
       .m_walk_taken(m_dec_walk_taken),
       .m_decide(decide),
+      .m_first(rec_first),
       .m_successor(decide_successor),
       .m_snoop_decide(snoop_decide),
       .m_snoop_slot(snoop_slot),
@@ -641,6 +647,76 @@ module kmr_ltt (
   assign m_remove_valid = end_any;
   assign m_remove_index = end_index;
 
+  // Requests queued behind each request. The nearest request ahead of a chained entry is its
+  // predecessor or, behind a home snoop, the one that the snoop found ahead of itself.
+  localparam LEAD_W = 1 + REQUEST_W;
+
+  wire [ENTRIES*LEAD_W-1:0] ahead_lead;
+  wire [REQUESTS*LEAD_W-1:0] request_lead;
+  wire [ENTRIES-1:0] pred_hot;
+  wire rec_lead_found;
+  wire [REQUEST_W-1:0] rec_lead;
+  wire rec_lead_valid;
+  wire leave_found;
+  wire [REQUEST_W-1:0] leave_lead;
+  wire [REQUESTS-1:0] queued_unique;
+  wire [REQUESTS-1:0] request_match;
+
+  generate
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_lead
+      localparam integer SELF = entry % REQUESTS;
+
+      assign ahead_lead[entry*LEAD_W+:LEAD_W] = (entry < REQUESTS) ? {1'b1, SELF[REQUEST_W-1:0]}
+          : (entry < FIRST_EVICT) ? {lead_valid[entry], lead[entry*REQUEST_W+:REQUEST_W]}
+          : {LEAD_W{1'b0}};
+      assign pred_hot[entry] = s_rec_cam_pred == entry;
+    end
+    for (entry = 0; entry < REQUESTS; entry = entry + 1) begin : g_request_lead
+      assign request_lead[entry*LEAD_W+:LEAD_W] = {
+        lead_valid[entry], lead[entry*REQUEST_W+:REQUEST_W]
+      };
+    end
+  endgenerate
+
+  kmr_ltt_select #(
+      .ENTRIES(ENTRIES),
+      .WIDTH  (LEAD_W)
+  ) u_lead_select (
+      .s_one_hot(pred_hot),
+      .s_vector (ahead_lead),
+      .m_value  ({rec_lead_found, rec_lead})
+  );
+
+  // a lead that has ended since the lookup read the chain no longer counts
+  assign request_match  = line_match[REQUESTS-1:0];
+  assign rec_lead_valid = rec_lead_found & request_match[rec_lead];
+
+  kmr_ltt_select #(
+      .ENTRIES(REQUESTS),
+      .WIDTH  (LEAD_W)
+  ) u_leave_select (
+      .s_one_hot(end_grant[REQUESTS-1:0]),
+      .s_vector (request_lead),
+      .m_value  ({leave_found, leave_lead})
+  );
+
+  kmr_ltt_unique u_unique (
+      .clk(clk),
+      .rst(rst),
+      .s_read_unique(unique_read[REQUESTS-1:0]),
+      .s_ended(end_grant[REQUESTS-1:0] & {REQUESTS{end_any}}),
+      .s_chain_valid(decide_successor & rec_lead_valid),
+      .s_chain_lead(rec_lead),
+      .s_leave_valid(end_any & leave_found),
+      .s_leave_lead(leave_lead),
+      .s_esc_taken(m_esc_valid & m_esc_ready),
+      .s_esc_index(m_esc_index[REQUEST_W-1:0]),
+      .m_unique(queued_unique),
+      .m_upgrade_valid(m_upgrade_valid),
+      .m_upgrade_index(m_upgrade_index),
+      .m_upgrade_unique(m_upgrade_unique)
+  );
+
   // snoops, completions and done of each port
   localparam SPEC_W = `KMR_CSNP_OP_W + `KMR_CORE_W + `KMR_CLUSTER_W;
   localparam RSP_W = `KMR_CRSPD_OP_W + 1 + `KMR_CORE_ST_W;
@@ -741,7 +817,7 @@ module kmr_ltt (
       .rst(rst),
       .slice_id(slice_id),
       .s_esc_pend(esc_pend),
-      .s_unique(unique_read),
+      .s_unique(queued_unique),
       .s_ack_pend(ack_pend),
       .s_evict_pend(evict_pend),
       .s_wbsnp_pend(wbsnp_pend),
@@ -752,8 +828,6 @@ module kmr_ltt (
       .s_wbq_index(wbq_index),
       .s_answer_hit(answer_hit),
       .s_answer_state(answer_state),
-      .s_successor(decide_successor),
-      .s_cam_pred(s_rec_cam_pred),
       .m_esc_sent(esc_load),
       .m_esc_pick(esc_pick),
       .m_ack_sent(ack_load),
@@ -771,8 +845,6 @@ module kmr_ltt (
       .m_esc_index(m_esc_index),
       .m_esc_line(m_esc_line),
       .m_esc_unique(m_esc_unique),
-      .m_upgrade_valid(m_upgrade_valid),
-      .m_upgrade_index(m_upgrade_index),
       .m_ack_valid(m_ack_valid),
       .m_ack_ready(m_ack_ready),
       .m_ack_index(m_ack_index),
@@ -922,6 +994,11 @@ module kmr_ltt (
           .s_issue(s_retry_taken & (retry_index == entry)),
           .s_wake(s_wake_valid & (s_wake_index == entry)),
           .s_successor(decide_successor & (s_rec_cam_pred == entry)),
+          .s_lead_set((entry < REQUESTS) ? decide_successor & (s_rec_index == entry)
+              : (entry < FIRST_EVICT) & snoop_decide & rec_first & s_rec_cam_hit
+              & (s_rec_index == entry)),
+          .s_lead_valid(rec_lead_valid),
+          .s_lead(rec_lead),
           .s_snoop_end_valid(snoop_end),
           .s_snoop_end_index(end_index[SNOOP_W-1:0]),
           .s_set_free_valid(set_free),
@@ -1118,12 +1195,22 @@ module kmr_ltt (
           .m_kept(kept[entry]),
           .m_successor(successor[entry]),
           .m_borrow(borrow[entry]),
-          .m_source(source[entry*INDEX_W+:INDEX_W])
+          .m_source(source[entry*INDEX_W+:INDEX_W]),
+          .m_lead_valid(lead_valid[entry]),
+          .m_lead(lead[entry*REQUEST_W+:REQUEST_W])
       );
     end
   endgenerate
 
   wire unused_fields;
-  assign unused_fields = ^{woken, s_snoop_msg[63:60], s_snoop_msg[47:40], event_rsp_msg[`KMR_CRSPU_ID]};
+  assign unused_fields = ^{
+    woken,
+    s_snoop_msg[63:60],
+    s_snoop_msg[47:40],
+    event_rsp_msg[`KMR_CRSPU_ID],
+    unique_read[ENTRIES-1:REQUESTS],
+    lead_valid[ENTRIES-1:FIRST_EVICT],
+    lead[ENTRIES*REQUEST_W-1:FIRST_EVICT*REQUEST_W]
+  };
 
 endmodule

@@ -72,6 +72,7 @@ module kmr_ltt_decision #(
 
     // decision of the record's entry
     output m_decide,
+    output m_first,
     output m_successor,
     output m_snoop_decide,
     output [$clog2(`KMR_LTT_SNP_ENTRIES)-1:0] m_snoop_slot,
@@ -342,6 +343,7 @@ module kmr_ltt_decision #(
 
 
   assign m_decide = decide;
+  assign m_first = rec_fields[0];
   assign m_phase = d_phase;
   assign m_way = d_way;
   assign m_lend_valid = d_lend_valid;

@@ -25,6 +25,9 @@ module kmr_ltt_entry #(
     // wake sources
     input s_wake,
     input s_successor,
+    input s_lead_set,
+    input s_lead_valid,
+    input [$clog2(`KMR_LTT_REQ_ENTRIES)-1:0] s_lead,
     input s_snoop_end_valid,
     input [$clog2(`KMR_LTT_SNP_ENTRIES)-1:0] s_snoop_end_index,
     input s_set_free_valid,
@@ -228,7 +231,9 @@ module kmr_ltt_entry #(
     output m_kept,
     output m_successor,
     output m_borrow,
-    output [$clog2(ENTRIES)-1:0] m_source
+    output [$clog2(ENTRIES)-1:0] m_source,
+    output m_lead_valid,
+    output [$clog2(`KMR_LTT_REQ_ENTRIES)-1:0] m_lead
 );
 
   localparam CLUSTERS = `KMR_CLUSTERS;
@@ -236,6 +241,7 @@ module kmr_ltt_entry #(
   localparam HOLDERS = CLUSTERS * CORES;
   localparam HOLDER_W = `KMR_CLUSTER_W + `KMR_CORE_W;
   localparam SNOOP_W = $clog2(`KMR_LTT_SNP_ENTRIES);
+  localparam REQUEST_W = $clog2(`KMR_LTT_REQ_ENTRIES);
 
   localparam [2:0] PHASE_FREE = 3'd0;
   localparam [2:0] PHASE_LOOKUP = 3'd1;
@@ -288,6 +294,13 @@ module kmr_ltt_entry #(
   reg in_cam_reg;
   reg in_cam_next;
   reg waiting_reg;
+  reg lead_valid_reg;
+  reg lead_valid_next;
+  reg [REQUEST_W-1:0] lead_reg;
+  reg [REQUEST_W-1:0] lead_next;
+  wire [`KMR_LTT_REQ_ENTRIES-1:0] ended_request;
+
+  assign ended_request = s_ended[`KMR_LTT_REQ_ENTRIES-1:0];
   reg [`KMR_LTT_REQ_ENTRIES-1:0] older_reg;
 
   wire evict_alloc;
@@ -593,6 +606,8 @@ module kmr_ltt_entry #(
     park_evict_next = park_evict_reg;
     check_pend_next = check_pend_reg;
     in_cam_next = in_cam_reg;
+    lead_valid_next = lead_valid_reg;
+    lead_next = lead_reg;
 
     // waiting phases
     if (s_wake) begin
@@ -700,8 +715,19 @@ module kmr_ltt_entry #(
       end
     end
 
+    // The nearest request ahead in the chain is taken from the predecessor at the first decision,
+    // and forgotten when that request or the entry itself leaves the chain.
+    if (s_lead_set) begin
+      lead_valid_next = s_lead_valid;
+      lead_next = s_lead;
+    end
+    if (ended_request[lead_next] | s_end) begin
+      lead_valid_next = 1'b0;
+    end
+
     // lookup issue and allocation
     if (s_alloc) begin
+      lead_valid_next = 1'b0;
       phase_next = PHASE_LOOKUP;
       stale_next = 1'b0;
       first_next = 1'b1;
@@ -759,6 +785,7 @@ module kmr_ltt_entry #(
       park_evict_reg <= 1'b0;
       check_pend_reg <= 1'b0;
       in_cam_reg <= 1'b0;
+      lead_valid_reg <= 1'b0;
     end else begin
       phase_reg <= phase_next;
       first_reg <= first_next;
@@ -772,6 +799,7 @@ module kmr_ltt_entry #(
       park_evict_reg <= park_evict_next;
       check_pend_reg <= check_pend_next;
       in_cam_reg <= in_cam_next;
+      lead_valid_reg <= lead_valid_next;
       if (s_alloc) begin
         wbq_hit_reg <= 1'b0;
       end else if (s_wbq_valid) begin
@@ -781,6 +809,7 @@ module kmr_ltt_entry #(
 
     waitsnp_index_reg <= waitsnp_index_next;
     ahead_reg <= ahead_next;
+    lead_reg <= lead_next;
     if (s_wbq_valid) begin
       wbq_index_reg <= s_wbq_index;
     end
@@ -825,7 +854,7 @@ module kmr_ltt_entry #(
       & ~missed & ~s_stream_held & ~m_timeout & finish_idle;
   assign m_fill_state = m_escalated ? (m_grant_state == `KMR_LST_O ? `KMR_CORE_E : `KMR_CORE_S)
       : dirty ? `KMR_CORE_M : fill_state;
-  assign m_unique = (op_reg == `KMR_OP_READ_UNIQUE) | successor_reg;
+  assign m_unique = op_reg == `KMR_OP_READ_UNIQUE;
   assign m_in_cam = in_cam_reg;
   assign m_forge_beat = data_beats[0];
   assign m_forge_hit = ~m_bcast;
@@ -837,5 +866,7 @@ module kmr_ltt_entry #(
   assign m_successor = successor_reg;
   assign m_borrow = borrow_reg;
   assign m_source = source_reg;
+  assign m_lead_valid = lead_valid_reg;
+  assign m_lead = lead_reg;
 
 endmodule

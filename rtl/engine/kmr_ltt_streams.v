@@ -9,7 +9,7 @@ module kmr_ltt_streams #(
 
     // entries
     input [ENTRIES-1:0] s_esc_pend,
-    input [ENTRIES-1:0] s_unique,
+    input [`KMR_LTT_REQ_ENTRIES-1:0] s_unique,
     input [ENTRIES-1:0] s_ack_pend,
     input [ENTRIES-1:0] s_evict_pend,
     input [ENTRIES-1:0] s_wbsnp_pend,
@@ -20,10 +20,6 @@ module kmr_ltt_streams #(
     input [ENTRIES*$clog2(`KMR_WB_ENTRIES)-1:0] s_wbq_index,
     input [ENTRIES-1:0] s_answer_hit,
     input [ENTRIES*2-1:0] s_answer_state,
-
-    // a request chained behind the record's cam predecessor
-    input s_successor,
-    input [$clog2(ENTRIES)-1:0] s_cam_pred,
 
     // the entry whose message each stream took
     output m_esc_sent,
@@ -45,8 +41,6 @@ module kmr_ltt_streams #(
     output [`KMR_ENTRY_W-1:0] m_esc_index,
     output [`KMR_LINE_W-1:0] m_esc_line,
     output m_esc_unique,
-    output m_upgrade_valid,
-    output [`KMR_ENTRY_W-1:0] m_upgrade_index,
     output m_ack_valid,
     input m_ack_ready,
     output [`KMR_ENTRY_W-1:0] m_ack_index,
@@ -73,20 +67,17 @@ module kmr_ltt_streams #(
   localparam ID_PAD_W = `KMR_ENTRY_W - SNOOP_W;
   localparam LINE_W = `KMR_LINE_W;
   localparam WB_W = $clog2(`KMR_WB_ENTRIES);
-  localparam ESC_W = LINE_W + 1;
   localparam WBSNP_W = WB_W + `KMR_TAG_W + `KMR_LINK_W;
   localparam LRSP_W = 3 + `KMR_TAG_W + `KMR_LINK_W + LINE_W;
 
   localparam [INDEX_W-1:0] FIRST_SNOOP = REQUESTS;
 
-  wire [  ENTRIES*ESC_W-1:0] esc_fields;
   wire [ENTRIES*WBSNP_W-1:0] wbsnp_fields;
   wire [ ENTRIES*LRSP_W-1:0] lrsp_fields;
 
   genvar entry;
   generate
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_stream_fields
-      assign esc_fields[entry*ESC_W+:ESC_W] = {s_unique[entry], s_line[entry*LINE_W+:LINE_W]};
       assign wbsnp_fields[entry*WBSNP_W+:WBSNP_W] = {
         s_wbq_index[entry*WB_W+:WB_W],
         s_src_tag[entry*`KMR_TAG_W+:`KMR_TAG_W],
@@ -104,45 +95,27 @@ module kmr_ltt_streams #(
 
   // escalations
   wire [INDEX_W-1:0] esc_index;
-  wire [  ESC_W-1:0] esc_message;
 
   kmr_ltt_stream #(
       .ENTRIES(ENTRIES),
-      .WIDTH  (ESC_W)
+      .WIDTH  (LINE_W)
   ) u_esc (
       .clk(clk),
       .rst(rst),
       .s_request(s_esc_pend),
-      .s_fields(esc_fields),
+      .s_fields(s_line),
       .m_sent(m_esc_sent),
       .m_pick(m_esc_pick),
       .m_valid(m_esc_valid),
       .m_ready(m_esc_ready),
       .m_index(esc_index),
-      .m_fields(esc_message)
+      .m_fields(m_esc_line)
   );
 
+  // The op is read from the entry's queue while the message waits, because requests may join or
+  // leave the queue until the remote side takes the message.
   assign m_esc_index  = {{(`KMR_ENTRY_W - REQUEST_W) {1'b0}}, esc_index[REQUEST_W-1:0]};
-  assign m_esc_line   = esc_message[0+:LINE_W];
-  // The op is read again from the entry, because a request chained behind it may have set its
-  // successor flag since the stream took the entry.
-  assign m_esc_unique = esc_message[LINE_W] | s_unique[esc_index];
-
-  // a request chained behind an escalated read turns its unsent RdShared into RdUnique
-  reg upgrade_valid_reg;
-  reg [REQUEST_W-1:0] upgrade_index_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      upgrade_valid_reg <= 1'b0;
-    end else begin
-      upgrade_valid_reg <= s_successor & (s_cam_pred < REQUESTS);
-    end
-    upgrade_index_reg <= s_cam_pred[REQUEST_W-1:0];
-  end
-
-  assign m_upgrade_valid = upgrade_valid_reg;
-  assign m_upgrade_index = {{(`KMR_ENTRY_W - REQUEST_W) {1'b0}}, upgrade_index_reg};
+  assign m_esc_unique = s_unique[esc_index[REQUEST_W-1:0]];
 
   // CompAck toward the remote tracker
   wire [INDEX_W-1:0] ack_index;

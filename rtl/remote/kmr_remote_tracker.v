@@ -16,9 +16,11 @@ module kmr_remote_tracker #(
     input s_esc_unique,
     input [`KMR_LINK_W-1:0] s_esc_link,
 
-    // a request chained behind the escalation of an LTT entry, and the entries asked for RdUnique
+    // the op that the engine gives an escalation as requests join or leave its queue, and the
+    // entries asked for RdUnique
     input s_upgrade_valid,
     input [`KMR_ENTRY_W-1:0] s_upgrade_index,
+    input s_upgrade_unique,
     output [`KMR_RT_ENTRIES-1:0] m_unique,
 
     // request messages toward the per-home queues, links 0-2 and the loopback
@@ -422,7 +424,7 @@ module kmr_remote_tracker #(
 
   always @(posedge clk) begin
     if (upgrade) begin
-      unique_reg[upgrade_entry] <= 1'b1;
+      unique_reg[upgrade_entry] <= s_upgrade_unique;
     end
     if (allocate) begin
       ltt_reg[free_entry] <= s_esc_index;

@@ -146,6 +146,7 @@ module kmr_slice (
   wire esc_unique;
   wire upgrade_valid;
   wire [`KMR_ENTRY_W-1:0] upgrade_index;
+  wire upgrade_unique;
   wire grant_valid;
   wire grant_ready;
   wire [`KMR_ENTRY_W-1:0] grant_index;
@@ -341,6 +342,7 @@ module kmr_slice (
       .m_esc_unique(esc_unique),
       .m_upgrade_valid(upgrade_valid),
       .m_upgrade_index(upgrade_index),
+      .m_upgrade_unique(upgrade_unique),
       .s_grant_valid(grant_valid),
       .s_grant_ready(grant_ready),
       .s_grant_index(grant_index),
@@ -401,6 +403,7 @@ module kmr_slice (
       .s_esc_unique(esc_unique),
       .s_upgrade_valid(upgrade_valid),
       .s_upgrade_index(upgrade_index),
+      .s_upgrade_unique(upgrade_unique),
       .m_grant_valid(grant_valid),
       .m_grant_ready(grant_ready),
       .m_grant_index(grant_index),

@@ -68,6 +68,7 @@ module tb_engine;
   logic esc_unique;
   logic upgrade_valid;
   logic [5:0] upgrade_index;
+  logic upgrade_unique;
   logic grant_valid;
   logic grant_ready;
   logic [5:0] grant_index;
@@ -179,6 +180,7 @@ module tb_engine;
       .m_esc_unique(esc_unique),
       .m_upgrade_valid(upgrade_valid),
       .m_upgrade_index(upgrade_index),
+      .m_upgrade_unique(upgrade_unique),
       .s_grant_valid(grant_valid),
       .s_grant_ready(grant_ready),
       .s_grant_index(grant_index),
@@ -458,6 +460,9 @@ module tb_engine;
   int acks;
   bit evict_pending[MAX_LINES];
   bit grant_hold[MAX_LINES];
+  bit esc_hold;
+  bit lrsp_hold;
+  bit esc_unique_of[MAX_LINES];
 
   always_comb begin
     wbq_hit = 1'b0;
@@ -988,7 +993,8 @@ module tb_engine;
     if (hsnp_valid && hsnp_ready) hsnp_valid <= 0;
     // the remote side model sends every escalation as the engine hands it over
     if (upgrade_valid && int'(upgrade_index) >= `KMR_LTT_REQ_ENTRIES)
-      fail("RdUnique asked for an entry that is not a request");
+      fail($sformatf("%s asked for an entry that is not a request",
+                     upgrade_unique ? "RdUnique" : "RdShared"));
     if (esc_valid && esc_ready) begin
       int li;
       li = line_of.exists(esc_line) ? line_of[esc_line] : -1;
@@ -1005,6 +1011,7 @@ module tb_engine;
         sent_esc_at[li] = cycle;
         if (trace) $display("%0d ESC index %0d line %0d unique %0d", cycle, esc_index, li, esc_unique);
         esc_line_of[esc_index] = li;
+        esc_unique_of[li] = esc_unique;
         esc_q.push_back('{esc_index, li, esc_unique, cycle + $urandom_range(40, 8)});
         count_escalate++;
       end
@@ -1201,20 +1208,20 @@ module tb_engine;
         grant_err <= 0;
         grant_poison <= mem_poison[grant_line_q[0]];
       end
-      esc_ready <= $urandom_range(99) < ready_rate;
+      esc_ready <= !esc_hold && $urandom_range(99) < ready_rate;
       ack_ready <= $urandom_range(99) < ready_rate;
       wb_ready <= wb_expect_beat == 1 || !wb_hold && $urandom_range(99) < ready_rate;
       evict_ready <= $urandom_range(99) < ready_rate;
       timeout_ready <= !report_hold && $urandom_range(99) < ready_rate;
       lost_ready <= $urandom_range(99) < ready_rate;
       wbsnp_ready <= $urandom_range(99) < ready_rate;
-      lrsp_ready <= $urandom_range(99) < ready_rate;
+      lrsp_ready <= !lrsp_hold && $urandom_range(99) < ready_rate;
       ldat_ready <= $urandom_range(99) < ready_rate;
       cycle++;
       if (err_protocol) fail("protocol error reported by the engine");
       if ((mode.substr(0, 4) == "evict" || mode.substr(0, 4) == "bcast" || mode == "park_cycle"
           || mode == "park_order" || mode.substr(0, 10) == "snoop_order" || mode == "lost_home"
-          || mode == "poison_line"
+          || mode == "poison_line" || mode == "unique_snoop"
           || expect_contain)
           && cycle > 200000) begin
         fail("directed test still running after 200000 cycles");
@@ -1596,6 +1603,58 @@ module tb_engine;
                          order[n][1]));
       if (count_escalate != 1) fail($sformatf("%0d escalations instead of 1", count_escalate));
     end
+  endtask
+
+  // The ReadShared of core 0.0 escalates and waits before the remote side. A home SnpUnique of the
+  // line passes it, and its answer waits behind the answer of a snoop of line 1, which the link
+  // holds, when a read of core 1.0 arrives and is chained behind the snoop. The read of core 1.0 is
+  // queued behind the escalation, which leaves as RdUnique, and core 1.0 is then served inside the
+  // socket.
+  task automatic unique_snoop_test();
+    int li;
+    li = 0;
+    esc_hold = 1;
+    lrsp_hold = 1;
+    issue(0, 0, RS, li);
+    repeat (100) @(posedge clk);
+    inject_snoop = 1;
+    repeat (100) @(posedge clk);
+    inject_snoop = li;
+    repeat (100) @(posedge clk);
+    if (!home_snoop[li].active) fail("the home snoop was answered before the second read");
+    issue(1, 0, RS, li);
+    repeat (100) @(posedge clk);
+    lrsp_hold = 0;
+    repeat (100) @(posedge clk);
+    if (home_snoop[li].active) fail("the home snoop waited for the escalated read");
+    esc_hold = 0;
+    wait_quiet();
+    if (count_escalate != 1) fail($sformatf("%0d escalations instead of 1", count_escalate));
+    else if (!esc_unique_of[li]) fail("the escalation left as RdShared with a read queued behind it");
+    if (state[0][0][li] == CI || state[1][0][li] == CI) fail("a read was not served");
+  endtask
+
+  // The ReadShared of core 0.0 escalates and waits before the remote side while a read of core 1.0
+  // is chained behind it. Core 1.0 is contained, and its read fails and leaves the chain, so no
+  // request is queued behind the escalation when it leaves, as RdShared.
+  task automatic contain_successor_test();
+    int li;
+    li = 0;
+    esc_hold = 1;
+    issue(0, 0, RS, li);
+    repeat (100) @(posedge clk);
+    issue(1, 0, RS, li);
+    repeat (100) @(posedge clk);
+    if (!request[1][0].active || request[1][0].filled) fail("the read of core 1.0 did not wait");
+    contain_now(1, 0);
+    repeat (200) @(posedge clk);
+    if (request[1][0].active || error_fills != 1) fail("the chained read of core 1.0 did not fail");
+    esc_hold = 0;
+    wait_quiet();
+    if (count_escalate != 1) fail($sformatf("%0d escalations instead of 1", count_escalate));
+    else if (esc_unique_of[li]) fail("the escalation left as RdUnique with no request queued behind it");
+    if (state[0][0][li] == CI) fail("the read of core 0.0 was not served");
+    if (timeout_q.size() != 0) fail("core timeout reported");
   endtask
 
   // the report of a core timeout, against the wait that it ended
@@ -2192,13 +2251,14 @@ module tb_engine;
     poison_beat = 0;
     if (mode == "latency" || mode.substr(0, 4) == "evict" || mode.substr(0, 4) == "bcast"
         || mode == "park_cycle" || mode == "park_order" || mode.substr(0, 10) == "snoop_order"
-        || mode == "lost_home" || mode == "poison_line" || expect_contain) begin
+        || mode == "lost_home" || mode == "poison_line" || mode == "unique_snoop" || expect_contain)
+    begin
       ready_rate = 100;
       snoop_rate = 0;
     end
     if (mode.substr(0, 4) == "evict" || mode.substr(0, 4) == "bcast" || mode == "park_cycle"
         || mode == "park_order" || mode.substr(0, 10) == "snoop_order" || mode == "lost_home"
-        || mode == "poison_line"
+        || mode == "poison_line" || mode == "unique_snoop"
         || expect_contain)
       ops_total = 0;
     repeat (5) @(posedge clk);
@@ -2264,6 +2324,10 @@ module tb_engine;
       snoop_order_test(0);
     end else if (mode == "snoop_order_shared") begin
       snoop_order_test(1);
+    end else if (mode == "unique_snoop") begin
+      unique_snoop_test();
+    end else if (mode == "contain_successor") begin
+      contain_successor_test();
     end else begin
       fork
         begin

@@ -107,6 +107,7 @@ module tb_remote;
   logic s_esc_unique;
   logic s_upgrade_valid;
   logic [5:0] s_upgrade_index;
+  logic s_upgrade_unique;
   logic m_grant_valid;
   logic m_grant_ready;
   logic [5:0] m_grant_index;
@@ -183,6 +184,7 @@ module tb_remote;
       .s_esc_unique(s_esc_unique),
       .s_upgrade_valid(s_upgrade_valid),
       .s_upgrade_index(s_upgrade_index),
+      .s_upgrade_unique(s_upgrade_unique),
       .m_grant_valid(m_grant_valid),
       .m_grant_ready(m_grant_ready),
       .m_grant_index(m_grant_index),
@@ -423,6 +425,7 @@ module tb_remote;
     errors_seen = 0;
     s_esc_valid <= 1'b0;
     s_upgrade_valid <= 1'b0;
+    s_upgrade_unique <= 1'b1;
     s_ack_valid <= 1'b0;
     s_wb_valid <= 1'b0;
     s_evict_valid <= 1'b0;
