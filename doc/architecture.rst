@@ -709,20 +709,27 @@ the entry sends CompAck to the home, with TAG set to the SRC_TAG of the Data, an
 
 The remote side keeps a queue of unsent entries for each of links 0 to 2 and the loopback, deep
 enough for every tracker and writeback buffer entry, so an escalation is taken as soon as a tracker
-entry is free and a WriteBack line as soon as a writeback buffer entry is free. Posted Evicts wait in
-an eight-message queue of their home. Each home has its own REQ stream out of the slice, through a
+entry is free and a WriteBack line as soon as a writeback buffer entry is free. From there the
+WriteBacks and reads of a home move into an eight-message queue of that home. Posted Evicts are
+taken in every cycle into a second eight-message queue of their home, and an Evict that finds its
+home's Evict queue full is dropped, which the home tolerates as a last copy that left without an
+Evict. The Evicts of a home without REQ credit, such as one whose link retrains, therefore never
+hold back those of another home. Each home has its own REQ stream out of the slice, through a
 two-entry buffer, and the link switch carries the stream of slice s and link k on its input 3s + k,
-so a link without REQ credit holds back only its own requests. Requests for one line keep their
-order, and a read never passes an earlier WriteBack or Evict of its line. An Evict may pass a
-WriteBack or read of another line to the same home. The queues of a home are cleared while its link
-is down.
+so a link without REQ credit holds back only its own requests. The head of a home's Evict queue
+leaves ahead of the head of its other queue, unless that head is already offered, and an offered
+message stays offered until it is taken. Requests for one line keep their order, and a read never
+passes an earlier WriteBack or Evict of its line. An Evict may pass a WriteBack or read of another
+line to the same home. The queues of unsent entries of a home are cleared while its link is down.
 
 The writeback buffer takes dirty lines from core WriteBacks and from evictions when the line leaves
 the socket. It has 32 entries and a line buffer of its own with one line per entry. Beat 0 of a line
 allocates an entry and queues WriteBack with SRC_TAG ``{slice, entry}``, and beat 1 follows into the
 same entry. The entry holds the data until WbGo, whose TAG names it, and then sends WbData with TAG set
 to the SRC_TAG of the WbGo. The CAM stage of the lookup searches the buffer by line, and an entry hits
-while its data has neither gone to a snoop nor started toward the home. A home snoop that hits is
+while its data has neither gone to a snoop nor started toward the home. The buffer registers the
+hits and answers in the next cycle, as of the cycle of the search, and the engine takes the answer
+into the LTT entry then. A home snoop that hits is
 answered from the entry. The engine names the entry, the link and both tags, and the remote side sends
 SnpRespData with STATE I and marks the entry cancelled. Its WbData is then a single beat with CANCEL
 set and zero data. An entry is freed when the last beat of its WbData leaves the remote side.
@@ -731,6 +738,15 @@ WbData and SnpRespData are read from the line buffer one message at a time, so t
 message leave the remote side back to back. A Data beat or WbGo that names no waiting entry, and a
 CompAck from the engine for an entry without a grant, are taken, dropped and reported as a protocol
 error.
+
+No input of the remote side reaches one of its outputs in the same cycle, because each side of a
+unit boundary has half of the cycle. Data beats and buffer snoops enter through skids, whose ready
+is a register. A CompAck is registered and applied in the next cycle, and it is taken only while the
+CompAck queue toward the homes has a slot for it then. The writeback buffer is ready for a beat 0
+while it has a free entry and no lost-line report waits, and that is also its room signal to the
+engine, so a line offered with room is taken. TIMEOUT reports leave from a register, and
+``link_down`` is registered, so the remote side acts on a change of a link's state one cycle after
+the other units of the slice.
 
 When the link to a home is down, a new escalation for it takes an entry but sends no request, and
 every entry still waiting for Data from that home receives the missing beats as an error grant (STATE

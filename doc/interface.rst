@@ -1013,6 +1013,10 @@ requester from the entry before it applies the table, so the entry sends the req
 a read that finds no other holder is served from memory, which is current because any dirty data of
 the requester reached the home ahead of the read on the same REQ channel (see Races).
 
+A socket also drops an Evict when eight Evicts of the same slice already wait for REQ credit toward
+its home, as while the link to that home retrains, so that a home that takes no request never holds
+back the Evicts for the other homes. The home then keeps listing the socket in the same way.
+
 The home socket's own requests reach its home tracker without the link and are served by the same
 rules, except that the home snoops its own clusters only for requests of other sockets, because the
 requesting slice has already dealt with the local holders. The home's snoops of its own clusters go

@@ -147,8 +147,21 @@ module kmr_engine_ingress (
     end
   end
 
-  assign m_wbq_valid = wbq_pending_reg;
-  assign m_wbq_entry = wbq_entry_reg;
+  // the writeback buffer answers in the next cycle, so its answer is matched to the entry then
+  reg wbq_answer_reg;
+  reg [INDEX_W-1:0] wbq_answer_entry_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      wbq_answer_reg <= 1'b0;
+    end else begin
+      wbq_answer_reg <= wbq_pending_reg;
+    end
+    wbq_answer_entry_reg <= wbq_entry_reg;
+  end
+
+  assign m_wbq_valid = wbq_answer_reg;
+  assign m_wbq_entry = wbq_answer_entry_reg;
   assign m_wbq_line  = wbq_line_reg;
 
 endmodule

@@ -86,7 +86,12 @@ module kmr_remote (
 );
 
   localparam LINK_W = `KMR_LINK_W;
+  localparam LINE_W = `KMR_LINE_W;
   localparam MSG_W = `KMR_LMSG_W;
+  localparam HDR_W = `KMR_LDAT_HDR_W;
+  localparam BEAT_W = `KMR_BEAT_W;
+  localparam TAG_W = `KMR_TAG_W;
+  localparam WB_INDEX_W = $clog2(`KMR_WB_ENTRIES);
   localparam LINKS = `KMR_LINKS;
   localparam WAIT_W = 13;
 
@@ -118,6 +123,14 @@ module kmr_remote (
     end
   end
 
+  // Link state is taken through a register, so that no input reaches an output in the same cycle.
+  // It is loaded in reset too, and is known from the first cycle after reset.
+  reg [LINKS-1:0] link_down_reg;
+
+  always @(posedge clk) begin
+    link_down_reg <= link_down;
+  end
+
   wire [LINK_W-1:0] esc_link;
   wire [LINK_W-1:0] wb_link;
   wire [LINK_W-1:0] evict_link;
@@ -137,11 +150,33 @@ module kmr_remote (
   wire [LINK_W-1:0] tracker_timeout_link;
   wire [`KMR_LINE_W-1:0] tracker_timeout_line;
 
+  // Data beats through a skid, whose ready is a register
+  wire dat_valid;
+  wire dat_ready;
+  wire [LINK_W-1:0] dat_link;
+  wire [HDR_W-1:0] dat_hdr;
+  wire [BEAT_W-1:0] dat_beat;
+
+  kmr_skid #(
+      .WIDTH(LINK_W + HDR_W + BEAT_W)
+  ) u_dat_skid (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(s_ln_dat_valid),
+      .s_ready(s_ln_dat_ready),
+      .s_data({s_ln_dat_link, s_ln_dat_hdr, s_ln_dat_beat}),
+      .m_valid(dat_valid),
+      .m_ready(dat_ready),
+      .m_data({dat_link, dat_hdr, dat_beat})
+  );
+
+  wire timeout_load;
+
   kmr_remote_tracker u_tracker (
       .clk(clk),
       .rst(rst),
       .slice_id(slice_id),
-      .link_down(link_down),
+      .link_down(link_down_reg),
       .s_esc_valid(s_esc_valid),
       .s_esc_ready(s_esc_ready),
       .s_esc_index(s_esc_index),
@@ -154,11 +189,11 @@ module kmr_remote (
       .m_req_valid(esc_req_valid),
       .m_req_ready(esc_req_ready),
       .m_req_msg(esc_req_msg),
-      .s_dat_valid(s_ln_dat_valid),
-      .s_dat_ready(s_ln_dat_ready),
-      .s_dat_link(s_ln_dat_link),
-      .s_dat_hdr(s_ln_dat_hdr),
-      .s_dat_beat(s_ln_dat_beat),
+      .s_dat_valid(dat_valid),
+      .s_dat_ready(dat_ready),
+      .s_dat_link(dat_link),
+      .s_dat_hdr(dat_hdr),
+      .s_dat_beat(dat_beat),
       .m_grant_valid(m_grant_valid),
       .m_grant_ready(m_grant_ready),
       .m_grant_index(m_grant_index),
@@ -178,7 +213,7 @@ module kmr_remote (
       .s_wait_limit(wait_limit_reg),
       .m_contain_link(tracker_contain),
       .m_timeout_valid(tracker_timeout_valid),
-      .m_timeout_ready(m_timeout_ready),
+      .m_timeout_ready(timeout_load),
       .m_timeout_link(tracker_timeout_link),
       .m_timeout_line(tracker_timeout_line),
       .m_err_protocol(tracker_error)
@@ -194,11 +229,32 @@ module kmr_remote (
   wire [LINK_W-1:0] wb_timeout_link;
   wire [`KMR_LINE_W-1:0] wb_timeout_line;
 
+  // buffer snoops through a skid
+  wire wbsnp_valid;
+  wire wbsnp_ready;
+  wire [WB_INDEX_W-1:0] wbsnp_index;
+  wire [LINK_W-1:0] wbsnp_link;
+  wire [TAG_W-1:0] wbsnp_tag;
+  wire [TAG_W-1:0] wbsnp_src_tag;
+
+  kmr_skid #(
+      .WIDTH(WB_INDEX_W + LINK_W + 2 * TAG_W)
+  ) u_wbsnp_skid (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(s_wbsnp_valid),
+      .s_ready(s_wbsnp_ready),
+      .s_data({s_wbsnp_index, s_wbsnp_link, s_wbsnp_tag, s_wbsnp_src_tag}),
+      .m_valid(wbsnp_valid),
+      .m_ready(wbsnp_ready),
+      .m_data({wbsnp_index, wbsnp_link, wbsnp_tag, wbsnp_src_tag})
+  );
+
   kmr_remote_wb u_wb (
       .clk(clk),
       .rst(rst),
       .slice_id(slice_id),
-      .link_down(link_down),
+      .link_down(link_down_reg),
       .s_wb_valid(s_wb_valid),
       .s_wb_ready(s_wb_ready),
       .s_wb_line(s_wb_line),
@@ -213,12 +269,12 @@ module kmr_remote (
       .s_wbq_line(s_wbq_line),
       .m_wbq_hit(m_wbq_hit),
       .m_wbq_index(m_wbq_index),
-      .s_wbsnp_valid(s_wbsnp_valid),
-      .s_wbsnp_ready(s_wbsnp_ready),
-      .s_wbsnp_index(s_wbsnp_index),
-      .s_wbsnp_link(s_wbsnp_link),
-      .s_wbsnp_tag(s_wbsnp_tag),
-      .s_wbsnp_src_tag(s_wbsnp_src_tag),
+      .s_wbsnp_valid(wbsnp_valid),
+      .s_wbsnp_ready(wbsnp_ready),
+      .s_wbsnp_index(wbsnp_index),
+      .s_wbsnp_link(wbsnp_link),
+      .s_wbsnp_tag(wbsnp_tag),
+      .s_wbsnp_src_tag(wbsnp_src_tag),
       .s_rsp_valid(s_ln_rsp_valid),
       .s_rsp_ready(s_ln_rsp_ready),
       .s_rsp_link(s_ln_rsp_link),
@@ -232,7 +288,7 @@ module kmr_remote (
       .s_wait_limit(wait_limit_reg),
       .m_contain_link(wb_contain),
       .m_timeout_valid(wb_timeout_valid),
-      .m_timeout_ready(m_timeout_ready & ~tracker_timeout_valid),
+      .m_timeout_ready(timeout_load & ~tracker_timeout_valid),
       .m_timeout_link(wb_timeout_link),
       .m_timeout_line(wb_timeout_line),
       .m_lost_valid(m_lost_valid),
@@ -241,21 +297,13 @@ module kmr_remote (
       .m_err_protocol(wb_error)
   );
 
-  // posted Evict, dropped when its home is behind a down link
+  // posted Evict, taken in every cycle and dropped when its home is behind a down link
   wire evict_link_down;
   wire evict_req_valid;
-  wire evict_req_ready;
-  reg [MSG_W-1:0] evict_msg;
 
-  assign evict_link_down = (evict_link != `KMR_LINK_LOCAL) & link_down[evict_link];
-  assign evict_req_valid = s_evict_valid & ~evict_link_down;
-  assign s_evict_ready   = ~rst & (evict_link_down | evict_req_ready);
-
-  always @* begin
-    evict_msg = {MSG_W{1'b0}};
-    evict_msg[`KMR_LMSG_LINE] = s_evict_line;
-    evict_msg[`KMR_LMSG_OP] = `KMR_LOP_EVICT;
-  end
+  assign evict_link_down = (evict_link != `KMR_LINK_LOCAL) & link_down_reg[evict_link];
+  assign s_evict_ready   = ~rst;
+  assign evict_req_valid = s_evict_valid & s_evict_ready & ~evict_link_down;
 
   // one queue and one outgoing stream per home
   wire [(LINKS+1)*MSG_W-1:0] queue_msg;
@@ -266,13 +314,12 @@ module kmr_remote (
       .s_wb_valid(wb_req_valid),
       .s_wb_ready(wb_req_ready),
       .s_wb_msg(wb_req_msg),
-      .s_evict_valid(evict_req_valid),
-      .s_evict_ready(evict_req_ready),
-      .s_evict_link(evict_link),
-      .s_evict_msg(evict_msg),
       .s_esc_valid(esc_req_valid),
       .s_esc_ready(esc_req_ready),
       .s_esc_msg(esc_req_msg),
+      .s_evict_valid(evict_req_valid),
+      .s_evict_link(evict_link),
+      .s_evict_line(s_evict_line),
       .m_valid(m_ln_req_valid),
       .m_ready(m_ln_req_ready),
       .m_msg(queue_msg)
@@ -339,9 +386,29 @@ module kmr_remote (
     end
   end
 
-  assign m_contain_link  = contain_link_reg;
-  assign m_timeout_valid = tracker_timeout_valid | wb_timeout_valid;
-  assign m_timeout_link  = tracker_timeout_valid ? tracker_timeout_link : wb_timeout_link;
-  assign m_timeout_line  = tracker_timeout_valid ? tracker_timeout_line : wb_timeout_line;
+  assign m_contain_link = contain_link_reg;
+
+  // timeout report register
+  reg timeout_valid_reg;
+  reg [LINK_W-1:0] timeout_link_reg;
+  reg [LINE_W-1:0] timeout_line_reg;
+
+  assign timeout_load = ~timeout_valid_reg | m_timeout_ready;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      timeout_valid_reg <= 1'b0;
+    end else if (timeout_load) begin
+      timeout_valid_reg <= tracker_timeout_valid | wb_timeout_valid;
+    end
+    if (timeout_load) begin
+      timeout_link_reg <= tracker_timeout_valid ? tracker_timeout_link : wb_timeout_link;
+      timeout_line_reg <= tracker_timeout_valid ? tracker_timeout_line : wb_timeout_line;
+    end
+  end
+
+  assign m_timeout_valid = timeout_valid_reg;
+  assign m_timeout_link  = timeout_link_reg;
+  assign m_timeout_line  = timeout_line_reg;
 
 endmodule

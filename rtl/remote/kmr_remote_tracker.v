@@ -77,6 +77,9 @@ module kmr_remote_tracker #(
   localparam MSG_W = `KMR_LMSG_W;
   localparam BEAT_W = `KMR_BEAT_W;
   localparam GRANT_W = ENTRY_W + 2 + 1 + 1 + BEAT_W + 1;
+  localparam RSP_DEPTH = 4;
+  localparam RSP_COUNT_W = $clog2(RSP_DEPTH + 1);
+  localparam [RSP_COUNT_W-1:0] RSP_SLOTS = RSP_DEPTH;
   localparam [ENTRY_W-1:0] LAST_ENTRY = ENTRIES - 1;
 
   function [INDEX_W-1:0] lowest_index;
@@ -268,7 +271,11 @@ module kmr_remote_tracker #(
       .empty(unused_grant_empty)
   );
 
-  // core CompAck, then CompAck home unless the home link went down
+  // Core CompAck, then CompAck home unless the home link went down. A CompAck is registered and
+  // applied in the next cycle, and is taken only while the home queue has a slot for it then.
+  wire [RSP_COUNT_W-1:0] rsp_count;
+  reg ack_valid_reg;
+  reg [LTT_INDEX_W-1:0] ack_ltt_reg;
   wire [INDEX_W-1:0] ack_entry;
   wire ack_good;
   wire ack_take;
@@ -277,11 +284,21 @@ module kmr_remote_tracker #(
   wire rsp_push;
   reg [MSG_W-1:0] rsp_msg;
 
-  assign ack_entry = entry_of_ltt_reg[s_ack_index[LTT_INDEX_W-1:0]];
-  assign ack_good = ltt_active_reg[s_ack_index[LTT_INDEX_W-1:0]] & seen0_reg[ack_entry] & seen1_reg[ack_entry];
+  assign s_ack_ready = ~rst & (rsp_count + {{(RSP_COUNT_W - 1) {1'b0}}, ack_valid_reg} < RSP_SLOTS);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ack_valid_reg <= 1'b0;
+    end else begin
+      ack_valid_reg <= s_ack_valid & s_ack_ready;
+    end
+    ack_ltt_reg <= s_ack_index[LTT_INDEX_W-1:0];
+  end
+
+  assign ack_take = ack_valid_reg;
+  assign ack_entry = entry_of_ltt_reg[ack_ltt_reg];
+  assign ack_good = ltt_active_reg[ack_ltt_reg] & seen0_reg[ack_entry] & seen1_reg[ack_entry];
   assign ack_link_down = (link_reg[ack_entry] != `KMR_LINK_LOCAL) & link_down[link_reg[ack_entry]];
-  assign s_ack_ready = ~rst & rsp_ready;
-  assign ack_take = s_ack_valid & s_ack_ready;
   assign rsp_push = ack_take & ack_good & ~ack_link_down;
 
   always @* begin
@@ -292,13 +309,12 @@ module kmr_remote_tracker #(
     rsp_msg[`KMR_LMSG_OP] = `KMR_LOP_COMP_ACK;
   end
 
-  wire [2:0] unused_rsp_count;
   wire unused_rsp_full;
   wire unused_rsp_empty;
 
   kmr_fifo #(
       .WIDTH(LINK_W + MSG_W),
-      .DEPTH(4)
+      .DEPTH(RSP_DEPTH)
   ) u_rsp (
       .clk(clk),
       .rst(rst),
@@ -308,7 +324,7 @@ module kmr_remote_tracker #(
       .m_valid(m_rsp_valid),
       .m_ready(m_rsp_ready),
       .m_data({m_rsp_link, m_rsp_msg}),
-      .count(unused_rsp_count),
+      .count(rsp_count),
       .full(unused_rsp_full),
       .empty(unused_rsp_empty)
   );
@@ -362,6 +378,11 @@ module kmr_remote_tracker #(
   assign m_timeout_link = link_reg[report_entry];
   assign m_timeout_line = line_reg[report_entry];
 
+  // an LTT entry may escalate again in the cycle in which its CompAck is applied
+  wire ack_frees_escalated;
+
+  assign ack_frees_escalated = ack_take & ack_good & (ack_ltt_reg == s_esc_index[LTT_INDEX_W-1:0]);
+
   // state update
   always @* begin
     valid_next = valid_reg;
@@ -379,7 +400,7 @@ module kmr_remote_tracker #(
 
     if (ack_take & ack_good) begin
       valid_next[ack_entry] = 1'b0;
-      ltt_active_next[s_ack_index[LTT_INDEX_W-1:0]] = 1'b0;
+      ltt_active_next[ack_ltt_reg] = 1'b0;
     end
 
     if (allocate) begin
@@ -404,7 +425,7 @@ module kmr_remote_tracker #(
       seen1_reg <= seen1_next;
       ltt_active_reg <= ltt_active_next;
       error_reg <= (s_dat_valid & s_dat_ready & ~dat_good & ~dat_dropped) | (ack_take & ~ack_good)
-          | (allocate & ltt_active_reg[s_esc_index[LTT_INDEX_W-1:0]]);
+          | (allocate & ltt_active_reg[s_esc_index[LTT_INDEX_W-1:0]] & ~ack_frees_escalated);
       if (fail_push) begin
         fail_turn_reg <= 1'b0;
       end else if (dat_push & |failing) begin
@@ -440,6 +461,6 @@ module kmr_remote_tracker #(
   assign m_unique = unique_reg;
 
   wire unused_cancel;
-  assign unused_cancel = ^{s_dat_hdr[`KMR_LDAT_CANCEL], s_ack_index, s_upgrade_index};
+  assign unused_cancel = ^{s_dat_hdr[`KMR_LDAT_CANCEL], s_ack_index, s_upgrade_index, rsp_ready};
 
 endmodule

@@ -117,24 +117,29 @@ module kmr_remote_wb #(
   reg drop_next;
   reg error_reg;
 
-  // line intake, beat 0 allocates and beat 1 follows into the same entry
+  // Line intake, beat 0 allocates and beat 1 follows into the same entry. Ready is made of
+  // registers alone, a free entry and a free lost-line report for beat 0, so it is the same for
+  // every home and a line offered with room is taken.
   wire any_free;
   wire [INDEX_W-1:0] free_entry;
   wire wb_link_down;
+  wire intake_room;
   wire intake;
   wire allocate;
   wire write_beat;
   wire lost_load;
   reg lost_valid_reg;
+  reg second_reg;
 
   assign any_free = |(~valid_reg);
-  assign m_wb_room = any_free & ~rst;
+  assign intake_room = any_free & ~lost_valid_reg;
+  assign m_wb_room = intake_room & ~rst;
   assign free_entry = lowest_index(~valid_reg);
   assign wb_link_down = (s_wb_link != `KMR_LINK_LOCAL) & link_down[s_wb_link];
   assign lost_load = ~lost_valid_reg | m_lost_ready;
 
   // a line for a home behind a down link is taken and dropped
-  assign s_wb_ready = ~rst & (s_wb_beat | (wb_link_down ? lost_load : any_free));
+  assign s_wb_ready = ~rst & (second_reg | intake_room);
   assign intake = s_wb_valid & s_wb_ready;
   assign allocate = intake & ~s_wb_beat & ~wb_link_down;
   assign write_beat = intake & (s_wb_beat ? ~drop_reg : ~wb_link_down);
@@ -199,8 +204,10 @@ module kmr_remote_wb #(
     end
   endgenerate
 
-  // search by line, entries whose data has neither gone to a snoop nor started home
+  // Search by line, entries whose data has neither gone to a snoop nor started home. The hits are
+  // registered and answered in the next cycle, as of the cycle of the search.
   reg [ENTRIES-1:0] search_hit;
+  reg [ENTRIES-1:0] search_hit_reg;
 
   always @* begin : b_search
     integer entry;
@@ -211,8 +218,16 @@ module kmr_remote_wb #(
     end
   end
 
-  assign m_wbq_hit   = |search_hit;
-  assign m_wbq_index = lowest_index(search_hit);
+  always @(posedge clk) begin
+    if (rst) begin
+      search_hit_reg <= {ENTRIES{1'b0}};
+    end else begin
+      search_hit_reg <= search_hit;
+    end
+  end
+
+  assign m_wbq_hit   = |search_hit_reg;
+  assign m_wbq_index = lowest_index(search_hit_reg);
 
   // WbGo
   wire [TAG_W-1:0] go_tag;
@@ -468,7 +483,7 @@ module kmr_remote_wb #(
   assign drop_candidate = valid_reg & full_reg & entry_down & ~launched_reg & ~snooping_reg
       & ~reporting;
   assign drop_entry = lowest_index(drop_candidate);
-  assign intake_lost = s_wb_valid & ~s_wb_beat & wb_link_down & lost_load & ~rst;
+  assign intake_lost = intake & ~s_wb_beat & wb_link_down;
 
   // a snooped line already went home with the snoop answer and is not lost
   assign drop_lost = ~cancelled_reg[drop_entry];
@@ -558,6 +573,7 @@ module kmr_remote_wb #(
       snooping_reg <= {ENTRIES{1'b0}};
       launched_reg <= {ENTRIES{1'b0}};
       drop_reg <= 1'b0;
+      second_reg <= 1'b0;
       error_reg <= 1'b0;
     end else begin
       valid_reg <= valid_next;
@@ -567,6 +583,7 @@ module kmr_remote_wb #(
       snooping_reg <= snooping_next;
       launched_reg <= launched_next;
       drop_reg <= drop_next;
+      second_reg <= intake ? ~s_wb_beat : second_reg;
       error_reg <= (go_take & ~go_good & ~go_dropped)
           | (snoop_load & (~valid_reg[s_wbsnp_index] | cancelled_reg[s_wbsnp_index]
           | launched_reg[s_wbsnp_index]));

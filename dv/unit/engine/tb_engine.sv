@@ -459,15 +459,25 @@ module tb_engine;
   bit evict_pending[MAX_LINES];
   bit grant_hold[MAX_LINES];
 
-  always_comb begin
-    wbq_hit = 1'b0;
-    wbq_index = 5'd0;
+  // The writeback buffer answers a search in the cycle after it sees the line. The answer is taken
+  // in the middle of the search cycle, after the model's updates of that cycle.
+  logic search_hit;
+  logic [4:0] search_index;
+
+  always @(negedge clk) begin
+    search_hit = 1'b0;
+    search_index = 5'd0;
     for (int slot = 0; slot < WB_SLOTS; slot++) begin
       if (wb_slot[slot].valid && wb_slot[slot].line == wbq_line) begin
-        wbq_hit = 1'b1;
-        wbq_index = 5'(slot);
+        search_hit = 1'b1;
+        search_index = 5'(slot);
       end
     end
+  end
+
+  always @(posedge clk) begin
+    wbq_hit <= search_hit;
+    wbq_index <= search_index;
   end
 
   function automatic int holders_of(int li, output int exclusive, output int shared);

@@ -1,6 +1,7 @@
 --timescale 1ns/1ps
 -f rtl/kmr_remote.f
 dv/checkers/kmr_fifo_chk.sv
+dv/checkers/kmr_skid_chk.sv
 dv/checkers/kmr_rr_arb_chk.sv
 dv/checkers/kmr_remote_chk.sv
 dv/checkers/kmr_remote_tracker_chk.sv

@@ -18,6 +18,8 @@ module tb_remote;
   localparam longint FAIL_LIMIT = 4 * RTS + 32;
   localparam longint SEARCH_LIMIT = 16;
   localparam longint SILENT_LIMIT = 200;
+  // first cycle in which the model sees a link down that the test takes down at down_at
+  localparam longint DOWN_SEEN = 2;
 
   localparam int OP_RD_SHARED = int'(`KMR_LOP_RD_SHARED);
   localparam int OP_RD_UNIQUE = int'(`KMR_LOP_RD_UNIQUE);
@@ -274,18 +276,27 @@ module tb_remote;
   longint n_lost_expected;
   // the loss comes while the WbData of a writeback to that home leaves
   bit down_in_wbdata;
+  longint dat_stall_until;
   int down_link;
   // One link takes no request for thousands of cycles, as in a retrain, while requests and
   // writebacks for the other homes keep completing. The engine model keeps the reads and
-  // writebacks it has open for the held home below the counts that would fill the remote side, and
-  // sends it no Evict, because an Evict waits for room in its home's queue.
+  // writebacks it has open for the held home below the counts that would fill the remote side.
+  // Evicts go to the held home as well only when evict_hold is set, and those beyond its queue of
+  // EVICT_QUEUE are dropped, while the Evicts of the other homes keep leaving.
   int req_hold_link;
+  bit evict_hold;
   longint req_hold_at;
   longint req_hold_until;
   longint req_hold_windows;
   longint hold_requests[DESTS];
   longint hold_compacks[DESTS];
   longint hold_wbdata[DESTS];
+  longint hold_evicts[DESTS];
+  longint hold_dropped;
+  // Evicts taken and not yet sent, per home, and those dropped because the queue was full
+  localparam int EVICT_QUEUE = 8;
+  int evicts_waiting[DESTS];
+  longint n_evict_dropped;
 
   // engine model
   int ltt_state[LTTS];
@@ -320,12 +331,19 @@ module tb_remote;
   longint go_due[int];
   int wb_of_tag[int];
 
-  // protocol injections, one pulse per cycle with any bogus transfer
+  // Protocol injections, one error pulse for each bogus transfer. The remote side reports a bad
+  // CompAck a cycle later than a bad WbGo or Data beat, so a bogus transfer is driven only when the
+  // last one was taken a few cycles before, and no two pulses merge.
   int errors_expected;
   int errors_seen;
   bit ack_bogus;
   bit go_bogus;
   bit dat_bogus;
+  longint bogus_taken_at;
+
+  function automatic bit bogus_allowed();
+    return !ack_bogus && !go_bogus && !dat_bogus && cycle > bogus_taken_at + 4;
+  endfunction
 
   // counters
   longint n_esc;
@@ -362,8 +380,13 @@ module tb_remote;
     return (home - int'(socket_id) - 1 + 4) % 4;
   endfunction
 
+  // The remote side takes link_down through a register and acts on it one cycle later. The model's
+  // view is link_down as the remote side saw it in the cycle whose transfers are being sampled.
+  logic [2:0] link_down_seen;
+  logic [2:0] link_down_last;
+
   function automatic bit down(input int link);
-    return link != LOCAL && link_down[link];
+    return link != LOCAL && link_down_seen[link];
   endfunction
 
   // a home that has stopped answering, its link still up
@@ -407,6 +430,7 @@ module tb_remote;
     recent_lines.delete();
     for (int dest = 0; dest < DESTS; dest++) expected[dest].delete();
     offer_held = '{default: 0};
+    evicts_waiting = '{default: 0};
     reads.delete();
     wbs.delete();
     dat_pending.delete();
@@ -416,6 +440,7 @@ module tb_remote;
     go_due.delete();
     wb_of_tag.delete();
     wb_second = 0;
+    search_due = 0;
     ack_bogus = 0;
     go_bogus = 0;
     dat_bogus = 0;
@@ -475,7 +500,15 @@ module tb_remote;
       int link = link_of(s_evict_line);
       recent_lines.push_back(s_evict_line);
       if (recent_lines.size() > 4) void'(recent_lines.pop_front());
-      if (!down(link)) expected[link].push_back('{OP_EVICT, s_evict_line, -1});
+      if (!down(link)) begin
+        if (evicts_waiting[link] >= EVICT_QUEUE) begin
+          n_evict_dropped++;
+          if (req_holding()) hold_dropped++;
+        end else begin
+          expected[link].push_back('{OP_EVICT, s_evict_line, -1});
+          evicts_waiting[link]++;
+        end
+      end
       n_evict++;
     end
     // a message that leaves in the cycle of the request keeps its op
@@ -638,6 +671,7 @@ module tb_remote;
           go_due[id] = cycle + 2 + $urandom_range(60);
         end else if (op == OP_EVICT) begin
           if (src_tag != 0) fail("Evict with a SRC_TAG");
+          evicts_waiting[link]--;
         end else begin
           fail($sformatf("opcode %0d on REQ", op));
         end
@@ -704,6 +738,8 @@ module tb_remote;
           if (down_in_wbdata && down_at == 0 && !wbs[id].cancelled && beat == 0 && cycle > cycles_limit / 3) begin
             down_at = cycle;
             down_link = link;
+            // beat 1 waits until the remote side sees the loss
+            dat_stall_until = cycle + DOWN_SEEN;
           end
           if (wbs[id].cancelled) begin
             if (!hdr[`KMR_LDAT_CANCEL] || beat != 0 || m_ln_dat_beat != '0) fail("snooped writeback sent uncancelled");
@@ -726,14 +762,34 @@ module tb_remote;
     end
   endtask
 
-  // search port, where the model knows the answer
+  // Search port, where the model knows the answer. The buffer answers in the next cycle, as of the
+  // cycle of the search.
+  bit search_due;
+  bit search_must_miss;
+  bit search_hit_expected;
+  int search_index_expected;
+  logic [LINE_W-1:0] search_line;
+
   task automatic search_check();
     int hits = 0;
     int known = -1;
     bit unsure = 0;
-    if (down_at != 0 && down(link_of(s_wbq_line)) && cycle > down_at + SEARCH_LIMIT) begin
+    if (search_due) begin
       n_wbq_checks++;
-      if (m_wbq_hit) fail($sformatf("search of line %h of a lost home hits", s_wbq_line));
+      if (search_must_miss && m_wbq_hit) fail($sformatf("search of line %h of a lost home hits", search_line));
+      if (!search_must_miss && m_wbq_hit != search_hit_expected) begin
+        fail($sformatf("search of line %h answers %0d", search_line, m_wbq_hit));
+      end
+      if (!search_must_miss && search_hit_expected) begin
+        n_wbq_hits++;
+        if (search_index_expected >= 0 && int'(m_wbq_index) != search_index_expected) fail("search names the wrong entry");
+      end
+    end
+    search_due = 0;
+    search_line = s_wbq_line;
+    if (down_at != 0 && down(link_of(s_wbq_line)) && cycle > down_at + SEARCH_LIMIT) begin
+      search_due = 1;
+      search_must_miss = 1;
       return;
     end
     foreach (wbs[id]) begin
@@ -750,12 +806,10 @@ module tb_remote;
       end
     end
     if (unsure) return;
-    n_wbq_checks++;
-    if (m_wbq_hit != (hits != 0)) fail($sformatf("search of line %h answers %0d", s_wbq_line, m_wbq_hit));
-    if (hits != 0) begin
-      n_wbq_hits++;
-      if (known >= 0 && int'(m_wbq_index) != known) fail("search names the wrong entry");
-    end
+    search_due = 1;
+    search_must_miss = 0;
+    search_hit_expected = hits != 0;
+    search_index_expected = known;
   endtask
 
   // drivers, values for the next cycle
@@ -796,7 +850,7 @@ module tb_remote;
         s_ack_valid <= 1'b1;
         s_ack_index <= 6'(ack_queue.pop_front());
         void'(ack_due.pop_front());
-      end else if (protocol_rate != 0 && $urandom_range(999) < protocol_rate) begin
+      end else if (protocol_rate != 0 && bogus_allowed() && $urandom_range(999) < protocol_rate) begin
         int ltt = $urandom_range(LTTS - 1);
         if (ltt_state[ltt] == LTT_IDLE) begin
           ltt_state[ltt] = LTT_PROBED;
@@ -834,8 +888,8 @@ module tb_remote;
       s_evict_valid <= 1'b0;
       if (generating() && $urandom_range(99) < evict_rate) begin
         logic [LINE_W-1:0] line = random_line();
-        if (!(req_hold_link >= 0 && link_of(line) == req_hold_link && cycle + 64 >= req_hold_at
-            && cycle < req_hold_until)) begin
+        if (evict_hold || !(req_hold_link >= 0 && link_of(line) == req_hold_link
+            && cycle + 64 >= req_hold_at && cycle < req_hold_until)) begin
           s_evict_valid <= 1'b1;
           s_evict_line <= line;
         end
@@ -901,7 +955,7 @@ module tb_remote;
         s_ln_rsp_valid <= 1'b1;
         s_ln_rsp_msg <= go_queue.pop_front();
         s_ln_rsp_link <= 2'(go_link_queue.pop_front());
-      end else if (protocol_rate != 0 && $urandom_range(999) < protocol_rate) begin
+      end else if (protocol_rate != 0 && bogus_allowed() && $urandom_range(999) < protocol_rate) begin
         logic [MSG_W-1:0] msg = '0;
         msg[`KMR_LMSG_TAG] = 8'(((SLICE + 1) % 4) << 6);
         msg[`KMR_LMSG_OP] = `KMR_LOP_WB_GO;
@@ -941,7 +995,7 @@ module tb_remote;
           dat_pending.delete(pick);
           dat_due.delete(pick);
         end
-      end else if (protocol_rate != 0 && $urandom_range(999) < protocol_rate) begin
+      end else if (protocol_rate != 0 && bogus_allowed() && $urandom_range(999) < protocol_rate) begin
         logic [HDR_W-1:0] hdr = '0;
         hdr[`KMR_LDAT_TAG] = 8'((SLICE << 6) | (RTS + $urandom_range(63 - RTS)));
         hdr[`KMR_LDAT_OP] = `KMR_LOP_DATA;
@@ -958,7 +1012,7 @@ module tb_remote;
       m_ln_req_ready[link] <= !(req_holding() && link == req_hold_link) && $urandom_range(99) < ready_rate;
     end
     m_ln_rsp_ready <= 1'($urandom_range(99) < ready_rate);
-    m_ln_dat_ready <= 1'($urandom_range(99) < ready_rate);
+    m_ln_dat_ready <= cycle >= dat_stall_until && $urandom_range(99) < ready_rate;
     m_lost_ready <= 1'($urandom_range(99) < ready_rate);
     m_timeout_ready <= 1'($urandom_range(99) < 50);
   endtask
@@ -987,11 +1041,16 @@ module tb_remote;
         hold_requests[link] = 0;
         hold_compacks[link] = 0;
         hold_wbdata[link] = 0;
+        hold_evicts[link] = 0;
       end
+      hold_dropped = 0;
     end
     if (cycle >= req_hold_at && cycle < req_hold_until) begin
       for (int link = 0; link < DESTS; link++) begin
-        if (m_ln_req_valid[link] && m_ln_req_ready[link]) hold_requests[link]++;
+        if (m_ln_req_valid[link] && m_ln_req_ready[link]) begin
+          hold_requests[link]++;
+          if (int'(m_ln_req_msg[link*MSG_W+56+:4]) == OP_EVICT) hold_evicts[link]++;
+        end
       end
       if (m_ln_rsp_valid && m_ln_rsp_ready) hold_compacks[int'(m_ln_rsp_link)]++;
       if (m_ln_dat_valid && m_ln_dat_ready && m_ln_dat_hdr[`KMR_LDAT_OP] == `KMR_LOP_WB_DATA
@@ -1003,13 +1062,20 @@ module tb_remote;
                hold_requests[2], hold_requests[3], hold_compacks[0], hold_compacks[1],
                hold_compacks[2], hold_compacks[3], hold_wbdata[0], hold_wbdata[1], hold_wbdata[2],
                hold_wbdata[3]);
+      if (evict_hold) begin
+        $display("Evicts sent %0d %0d %0d %0d, dropped for the held home %0d", hold_evicts[0], hold_evicts[1],
+                 hold_evicts[2], hold_evicts[3], hold_dropped);
+      end
       for (int link = 0; link < DESTS; link++) begin
         if (link == req_hold_link) begin
           if (hold_requests[link] != 0) fail("a request left on the held link");
         end else if (hold_requests[link] < 200 || hold_compacks[link] < 100 || hold_wbdata[link] < 10) begin
           fail($sformatf("home %0d stopped while link %0d took no request", link, req_hold_link));
+        end else if (evict_hold && hold_evicts[link] < 100) begin
+          fail($sformatf("Evicts for home %0d stopped while link %0d took no request", link, req_hold_link));
         end
       end
+      if (evict_hold && hold_dropped == 0) fail("no Evict for the held home was dropped");
       req_hold_windows++;
       req_hold_link = (req_hold_link + 1) % 3;
       req_hold_at = cycle + 1000;
@@ -1031,12 +1097,12 @@ module tb_remote;
     for (int ltt = 0; ltt < LTTS; ltt++) begin
       if (ltt_state[ltt] == LTT_WAITING && down(ltt_link[ltt])) begin
         longint since = ltt_since[ltt] > down_at ? ltt_since[ltt] : down_at;
-        if (cycle == down_at + 1) n_lost_waiting++;
+        if (cycle == down_at + DOWN_SEEN) n_lost_waiting++;
         if (cycle - since > max_fail_wait) max_fail_wait = cycle - since;
         if (cycle - since > FAIL_LIMIT) fail($sformatf("LTT %0d of a lost home still waits for its fill", ltt));
       end
     end
-    if (cycle == down_at + 1) begin
+    if (cycle == down_at + DOWN_SEEN) begin
       foreach (wbs[id]) begin
         if (wbs[id].state != WB_DONE && down(wbs[id].link)) begin
           n_lost_wbs++;
@@ -1133,6 +1199,8 @@ module tb_remote;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
+    link_down_seen = link_down_last;
+    link_down_last = link_down;
     if (rst) begin
       clear_models();
       if (cycle >= reset_until) begin
@@ -1157,6 +1225,7 @@ module tb_remote;
       if ((s_ack_valid && s_ack_ready && ack_bogus) || (s_ln_rsp_valid && s_ln_rsp_ready && go_bogus)
           || (s_ln_dat_valid && s_ln_dat_ready && dat_bogus)) begin
         errors_expected++;
+        bogus_taken_at = cycle;
       end
       if (s_ack_valid && s_ack_ready) ack_bogus = 0;
       if (s_ln_rsp_valid && s_ln_rsp_ready) go_bogus = 0;
@@ -1210,7 +1279,8 @@ module tb_remote;
         if (reuse_rate != 0 && n_same_line == 0) fail("no request right behind a message of its line");
         if (n_esc == 0 || n_compack == 0 || n_wbdata == 0) fail("no traffic");
         if (snoop_rate != 0 && n_cancelled == 0) fail("no snooped writeback");
-        if (mode == "req_hold" && req_hold_windows < 2) fail("fewer than two request hold windows");
+        if ((mode == "req_hold" || mode == "evict_hold") && req_hold_windows < 2) fail("fewer than two request hold windows");
+        $display("Evicts dropped for a full queue %0d", n_evict_dropped);
         if (contain_by_timeout && snoop_rate == 0 && n_lost == n_lost_intake) fail("no buffered line reported lost");
         $display("TEST PASSED");
         $finish;
@@ -1241,10 +1311,13 @@ module tb_remote;
     hold_link = -1;
     hold_until = 0;
     req_hold_link = -1;
+    evict_hold = 0;
+    n_evict_dropped = 0;
     req_hold_windows = 0;
     local_longest = 0;
     down_link = -1;
     down_in_wbdata = 0;
+    dat_stall_until = 0;
     hold_at = 0;
     stale_beats = 0;
     contain_by_timeout = 0;
@@ -1317,11 +1390,23 @@ module tb_remote;
         req_hold_at = 2000;
         req_hold_until = req_hold_at + 6000;
       end
+      "evict_hold": begin
+        // as req_hold, with Evicts for every home including the held one
+        local_share = 40;
+        evict_rate = 30;
+        cfg_timeout_req = 20'd12000;
+        req_hold_link = $urandom_range(2);
+        req_hold_at = 2000;
+        req_hold_until = req_hold_at + 6000;
+        evict_hold = 1;
+      end
       "protocol": protocol_rate = 20;
       default: fail({"unknown mode ", mode});
     endcase
     void'($value$plusargs("snoop_rate=%d", snoop_rate));
     link_down = 3'b000;
+    link_down_seen = 3'b000;
+    link_down_last = 3'b000;
     cycle = 0;
     reset_until = 8;
     rst = 1'b1;
@@ -1336,6 +1421,7 @@ module tb_remote;
     wb_count = 0;
     ht_next = 0;
     n_snoops_driven = 0;
+    bogus_taken_at = 0;
   end
 
 endmodule
