@@ -729,9 +729,9 @@ same entry. The entry holds the data until WbGo, whose TAG names it, and then se
 to the SRC_TAG of the WbGo. The CAM stage of the lookup searches the buffer by line, and an entry hits
 while its data has neither gone to a snoop nor started toward the home. The buffer registers the
 hits and answers in the next cycle, as of the cycle of the search, and the engine takes the answer
-into the LTT entry then. A home snoop that hits is
-answered from the entry. The engine names the entry, the link and both tags, and the remote side sends
-SnpRespData with STATE I and marks the entry cancelled. Its WbData is then a single beat with CANCEL
+into the LTT entry then. A home snoop that hits is answered from the entry. The engine names the
+entry, the link and both tags, and the remote side sends SnpRespData with STATE I and marks the
+entry cancelled. Its WbData is then a single beat with CANCEL
 set and zero data. An entry is freed when the last beat of its WbData leaves the remote side.
 
 WbData and SnpRespData are read from the line buffer one message at a time, so the two beats of a
@@ -740,8 +740,8 @@ CompAck from the engine for an entry without a grant, are taken, dropped and rep
 error.
 
 No input of the remote side reaches one of its outputs in the same cycle, because each side of a
-unit boundary has half of the cycle. Data beats and buffer snoops enter through skids, whose ready
-is a register. A CompAck is registered and applied in the next cycle, and it is taken only while the
+unit boundary has half of the cycle. Data beats enter through a two-entry queue and buffer snoops
+through a skid, and both readies are registers. A CompAck is registered and applied in the next cycle, and it is taken only while the
 CompAck queue toward the homes has a slot for it then. The writeback buffer is ready for a beat 0
 while it has a free entry and no lost-line report waits, and that is also its room signal to the
 engine, so a line offered with room is taken. TIMEOUT reports leave from a register, and

@@ -150,24 +150,35 @@ module kmr_remote (
   wire [LINK_W-1:0] tracker_timeout_link;
   wire [`KMR_LINE_W-1:0] tracker_timeout_line;
 
-  // Data beats through a skid, whose ready is a register
+  // Data beats through a two-entry queue, so that the tag select of the tracker starts from a
+  // register. It takes a beat while it is not full, which keeps one beat per cycle moving.
+  wire dat_full;
   wire dat_valid;
   wire dat_ready;
   wire [LINK_W-1:0] dat_link;
   wire [HDR_W-1:0] dat_hdr;
   wire [BEAT_W-1:0] dat_beat;
+  wire unused_dat_ready;
+  wire [1:0] unused_dat_count;
+  wire unused_dat_empty;
 
-  kmr_skid #(
-      .WIDTH(LINK_W + HDR_W + BEAT_W)
-  ) u_dat_skid (
+  assign s_ln_dat_ready = ~rst & ~dat_full;
+
+  kmr_fifo #(
+      .WIDTH(LINK_W + HDR_W + BEAT_W),
+      .DEPTH(2)
+  ) u_dat_queue (
       .clk(clk),
       .rst(rst),
-      .s_valid(s_ln_dat_valid),
-      .s_ready(s_ln_dat_ready),
+      .s_valid(s_ln_dat_valid & ~dat_full),
+      .s_ready(unused_dat_ready),
       .s_data({s_ln_dat_link, s_ln_dat_hdr, s_ln_dat_beat}),
       .m_valid(dat_valid),
       .m_ready(dat_ready),
-      .m_data({dat_link, dat_hdr, dat_beat})
+      .m_data({dat_link, dat_hdr, dat_beat}),
+      .count(unused_dat_count),
+      .full(dat_full),
+      .empty(unused_dat_empty)
   );
 
   wire timeout_load;

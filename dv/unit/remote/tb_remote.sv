@@ -1009,7 +1009,8 @@ module tb_remote;
 
     m_grant_ready <= 1'($urandom_range(99) < ready_rate);
     for (int link = 0; link < DESTS; link++) begin
-      m_ln_req_ready[link] <= !(req_holding() && link == req_hold_link) && $urandom_range(99) < ready_rate;
+      // the ready driven now is sampled by the hold window's count in the next cycle
+      m_ln_req_ready[link] <= !(req_holding_next() && link == req_hold_link) && $urandom_range(99) < ready_rate;
     end
     m_ln_rsp_ready <= 1'($urandom_range(99) < ready_rate);
     m_ln_dat_ready <= cycle >= dat_stall_until && $urandom_range(99) < ready_rate;
@@ -1019,6 +1020,10 @@ module tb_remote;
 
   function automatic bit req_holding();
     return req_hold_link >= 0 && cycle >= req_hold_at && cycle < req_hold_until;
+  endfunction
+
+  function automatic bit req_holding_next();
+    return req_hold_link >= 0 && cycle + 1 >= req_hold_at && cycle + 1 < req_hold_until;
   endfunction
 
   function automatic int open_reads(input int link);
