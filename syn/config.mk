@@ -19,9 +19,10 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
 
-# The lookup path is mapped module by module. Flattened, it gives ABC one net of about 400,000
-# gates, on which ABC ran for more than half an hour without finishing.
-ifeq ($(DESIGN_NAME),kmr_sf_lookup)
+# The lookup path and the units that contain it are mapped module by module. Flattened, the lookup
+# path gives ABC one net of about 400,000 gates, on which ABC ran for more than half an hour without
+# finishing.
+ifneq ($(filter $(DESIGN_NAME),kmr_sf_lookup kmr_engine kmr_slice kmr_top),)
 export SYNTH_HIERARCHICAL = 1
 endif
 
