@@ -248,8 +248,9 @@ Cover points
        requests complete
      - ``remote/req_hold``, ``link_switch/req_hold``, ``link_switch/stall``
    * - Evicts for every home while one home takes no request, those of the other homes leaving and
-       those beyond the held home's eight dropped
-     - ``remote/evict_hold``, ``remote/evict_hold_2``
+       those beyond the held home's eight dropped, in the remote side and while a link of four
+       bridges retrains
+     - ``remote/evict_hold``, ``remote/evict_hold_2``, ``four_socket/evict_retrain``
    * - a home snoop answered from the LTT entry's buffer or the outgoing WriteBack queue while the
        writeback buffer is full
      - ``engine/wb_full_snoop``, ``engine/wb_full_transit``

@@ -2667,6 +2667,7 @@ module tb_four_socket
   `include "dv/sys/four_socket/kmr_sys4_ras_tests.svh"
   `include "dv/sys/four_socket/kmr_sys4_recovery_tests.svh"
   `include "dv/sys/four_socket/kmr_sys4_bound_tests.svh"
+  `include "dv/sys/four_socket/kmr_sys4_evict_tests.svh"
 
   initial begin
     line_t lines[$];
@@ -2720,6 +2721,7 @@ module tb_four_socket
       recovery_test(u_env.test_name);
       "home_line_evict_chain": home_line_evict_chain();
       "escalation_upgrade": escalation_upgrade();
+      "evict_retrain": evict_retrain();
       "case": begin
         if (!$value$plusargs("case=%s", path)) fail("+test=case without +case=<file>");
         u_env.test_case(path);
