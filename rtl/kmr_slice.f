@@ -67,7 +67,6 @@ rtl/remote/kmr_remote_tracker.v
 rtl/remote/kmr_remote_wb_job.v
 rtl/remote/kmr_remote_wb.v
 rtl/remote/kmr_remote.v
-rtl/common/kmr_skid.v
 rtl/slice/kmr_slice_out.v
 rtl/slice/kmr_slice_in.v
 rtl/slice/kmr_slice_events.v
