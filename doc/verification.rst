@@ -259,6 +259,10 @@ Cover points
    * - a link or the loopback that takes no request for thousands of cycles while the other homes'
        requests complete
      - ``remote/req_hold``, ``link_switch/req_hold``, ``link_switch/stall``
+   * - Evicts for every home while one home takes no request, those of the other homes leaving and
+       those beyond the held home's eight dropped, in the remote side and while a link of four
+       bridges retrains
+     - ``remote/evict_hold``, ``remote/evict_hold_2``, ``four_socket/evict_retrain``
    * - a home snoop answered from the LTT entry's buffer or the outgoing WriteBack queue while the
        writeback buffer is full
      - ``engine/wb_full_snoop``, ``engine/wb_full_transit``
@@ -306,10 +310,10 @@ Cover points
      - ``engine_lookup/inject_bcast``
    * - each directory error logged once with its line and set, an armed error next to a lookup of
        its set, and POISON from a cluster or a link with the line of the receiving transaction
-     - ``dir/busy_once``, ``dir/inject_same_cycle``, ``dir/inject_rewrite``, ``home/ue_own_line``,
-       ``engine/poison_line``, ``top_ras/poison``, ``four_socket/dir_ue_log_line``,
-       ``four_socket/poison_log_line``, ``four_socket/dir_errors_logged_once``,
-       ``four_socket/poison_remote_home``
+     - ``dir/busy_once``, ``dir/inject_same_cycle``, ``dir/inject_rewrite``, ``dir/inject_unread``,
+       ``home/ue_own_line``, ``engine/poison_line``, ``home/poison_line``, ``top_ras/poison``,
+       ``four_socket/dir_ue_log_line``, ``four_socket/poison_log_line``,
+       ``four_socket/dir_errors_logged_once``, ``four_socket/poison_remote_home``
    * - every protocol error of a cluster port counted, twelve in one cycle included
      - ``port/protocol_burst``, ``top_ras/protocol``
    * - the REQ credit of an Evict returned only once its Comp has left
