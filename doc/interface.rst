@@ -1237,11 +1237,12 @@ Each error class n has a log of four registers. COUNT counts every error of the 
 that of the line concerned for DIR_CE, DIR_UE, TIMEOUT, MEM and POISON (for poisoned data from a
 cluster or a link, the line of the transaction that receives it) and zero for the other classes. An
 error while VALID is set sets OVERFLOW and changes nothing else but COUNT. Several errors of one class
-can arrive in the same cycle, from different sources or from one source. Each of them is counted,
-and they are taken one after the other in an order that is not specified, so an empty log records one
-of them and sets OVERFLOW. Writing 1 to VALID clears the whole log of the class. Every logged error
-sets its class bit in IRQ_STATUS, and ``irq`` is high while any bit is set in both IRQ_STATUS and
-IRQ_ENABLE.
+can arrive in the same cycle, from different sources or from one source, for example two entries in
+error found by one read of a set, or protocol errors that two checks of one slice find at once. Each
+of them is counted, and they are taken one after the other in an order that is not specified, so an
+empty log records one of them and sets OVERFLOW. Writing 1 to VALID clears the whole log of the
+class. Every logged error sets its class bit in IRQ_STATUS, and ``irq`` is high while any bit is set
+in both IRQ_STATUS and IRQ_ENABLE.
 
 .. list-table::
    :header-rows: 1

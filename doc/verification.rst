@@ -299,6 +299,12 @@ Cover points
        ``four_socket/poison_log_line``, ``four_socket/dir_errors_logged_once``
    * - every protocol error of a cluster port counted, twelve in one cycle included
      - ``port/protocol_burst``, ``top_ras/protocol``
+   * - every entry in error counted when one set read finds two, and every protocol error of a slice
+       counted when checks of one unit find several in one cycle, up to 320 events of a class in one
+       cycle at the RAS unit
+     - ``engine/count_ways``, ``home/count_ways``, ``home/count_lost``, ``engine/count_protocol``,
+       ``home/count_protocol``, ``remote/protocol``, ``remote/protocol_together``,
+       ``slice_small/count_protocol``, ``top_ras/ways``
    * - the REQ credit of an Evict returned only once its Comp has left
      - ``engine/evict_done``, ``port/evict_credit``
    * - a NAK whose error episode ends before it leaves, and NAKs outside the replay window

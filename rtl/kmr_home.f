@@ -1,6 +1,7 @@
 +incdir+rtl/include
 -f rtl/macros.f
 rtl/common/kmr_at_most_two.v
+rtl/common/kmr_count_ones.v
 rtl/common/kmr_ram_sp.v
 rtl/common/kmr_ram_1r1w.v
 rtl/common/kmr_secded_enc.v

@@ -108,12 +108,12 @@ endmodule
 module kmr_home_data_chk (
     input logic clk,
     input logic rst,
-    input logic m_err_overflow
+    input logic [2:0] m_err_overflow
 );
 
   // data queues never overflow, their room is checked before a read is issued
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (rst) !m_err_overflow);
+  assert property (@(posedge clk) disable iff (rst) m_err_overflow == 3'b000);
 
 endmodule
 

@@ -6,11 +6,11 @@ module kmr_top_events_chk #(
 ) (
     input logic clk,
     input logic rst,
-    input logic [`KMR_SLICES*`KMR_CLUSTERS-1:0] s_sf_ce,
-    input logic [`KMR_SLICES*`KMR_CLUSTERS-1:0] s_sf_ue,
-    input logic [`KMR_SLICES-1:0] s_dir_ce,
-    input logic [`KMR_SLICES-1:0] s_dir_ue,
-    input logic [`KMR_SLICES*2-1:0] s_slice_protocol,
+    input logic [`KMR_SLICES*`KMR_CLUSTERS*`KMR_SF_ERR_W-1:0] s_sf_ce,
+    input logic [`KMR_SLICES*`KMR_CLUSTERS*`KMR_SF_ERR_W-1:0] s_sf_ue,
+    input logic [`KMR_SLICES*`KMR_DIR_ERR_W-1:0] s_dir_ce,
+    input logic [`KMR_SLICES*`KMR_DIR_ERR_W-1:0] s_dir_ue,
+    input logic [`KMR_SLICES*`KMR_SLICE_ERR_W-1:0] s_slice_protocol,
     input logic [`KMR_SLICES-1:0] s_timeout,
     input logic [`KMR_SLICES-1:0] s_poison_lost,
     input logic [`KMR_CLUSTERS*`KMR_PORT_ERR_W-1:0] s_port_protocol,
@@ -54,9 +54,18 @@ module kmr_top_events_chk #(
     else mask_last <= s_contain_core_mask;
   end
 
-  function automatic int protocol_errors();
+  // sum of the per-source counts of a vector
+  function automatic int sum_of(input logic [`KMR_SLICES*`KMR_CLUSTERS*`KMR_SF_ERR_W-1:0] counts,
+                                input int sources, input int width);
     int sum = 0;
-    for (int slice = 0; slice < `KMR_SLICES; slice++) sum += int'(s_slice_protocol[slice*2+:2]);
+    for (int source = 0; source < sources; source++)
+      for (int bit_index = 0; bit_index < width; bit_index++)
+        sum += int'(counts[source*width+bit_index]) << bit_index;
+    return sum;
+  endfunction
+
+  function automatic int protocol_errors();
+    int sum = sum_of(s_slice_protocol, `KMR_SLICES, `KMR_SLICE_ERR_W);
     for (int port = 0; port < `KMR_CLUSTERS; port++)
       sum += int'(s_port_protocol[port*`KMR_PORT_ERR_W+:`KMR_PORT_ERR_W]);
     return sum;
@@ -64,10 +73,10 @@ module kmr_top_events_chk #(
 
   function automatic int arrivals(input int class_number);
     case (4'(class_number))
-      `KMR_ERR_SF_CE: return $countones(s_sf_ce);
-      `KMR_ERR_SF_UE: return $countones(s_sf_ue);
-      `KMR_ERR_DIR_CE: return $countones(s_dir_ce);
-      `KMR_ERR_DIR_UE: return $countones(s_dir_ue);
+      `KMR_ERR_SF_CE: return sum_of(s_sf_ce, `KMR_SLICES * `KMR_CLUSTERS, `KMR_SF_ERR_W);
+      `KMR_ERR_SF_UE: return sum_of(s_sf_ue, `KMR_SLICES * `KMR_CLUSTERS, `KMR_SF_ERR_W);
+      `KMR_ERR_DIR_CE: return sum_of(s_dir_ce, `KMR_SLICES, `KMR_DIR_ERR_W);
+      `KMR_ERR_DIR_UE: return sum_of(s_dir_ue, `KMR_SLICES, `KMR_DIR_ERR_W);
       `KMR_ERR_LINK_REPLAY: return $countones({s_link_replay, s_link_crc});
       `KMR_ERR_LINK_RETRAIN: return $countones(s_link_retrain);
       `KMR_ERR_LINK_DOWN: return $countones(s_link_down);
@@ -191,7 +200,10 @@ module kmr_top_events_chk #(
   ));
 
   c_sf_burst :
-  cover property (@(posedge clk) disable iff (rst) $countones(s_sf_ce) > 1);
+  cover property (@(posedge clk) disable iff (rst)
+      sum_of(s_sf_ce, `KMR_SLICES * `KMR_CLUSTERS, `KMR_SF_ERR_W) > 1);
+  c_sf_ways :
+  cover property (@(posedge clk) disable iff (rst) s_sf_ce[`KMR_SF_ERR_W-1:1] != 0);
   c_backlog :
   cover property (@(posedge clk) disable iff (rst) count_of(`KMR_ERR_LINK_REPLAY, m_evt_count) > 1);
   c_core_contained :

@@ -47,9 +47,11 @@ module kmr_dir (
     input [`KMR_DIR_DATA_W-1:0] s_update_entry,
 
     output m_err_ce_valid,
+    output [`KMR_DIR_ERR_W-1:0] m_err_ce_count,
     output [`KMR_DIR_WAY_W-1:0] m_err_ce_way,
     output [`KMR_LINE_W-1:0] m_err_ce_line,
     output m_err_ue_valid,
+    output [`KMR_DIR_ERR_W-1:0] m_err_ue_count,
     output [`KMR_DIR_WAY_W-1:0] m_err_ue_way,
     output [`KMR_LINE_W-1:0] m_err_ue_line,
 
@@ -361,9 +363,11 @@ module kmr_dir (
       .m_result_lost(m_result_lost),
       .m_result_busy(m_result_busy),
       .m_err_ce_valid(m_err_ce_valid),
+      .m_err_ce_count(m_err_ce_count),
       .m_err_ce_way(m_err_ce_way),
       .m_err_ce_line(m_err_ce_line),
       .m_err_ue_valid(m_err_ue_valid),
+      .m_err_ue_count(m_err_ue_count),
       .m_err_ue_way(m_err_ue_way),
       .m_err_ue_line(m_err_ue_line)
   );

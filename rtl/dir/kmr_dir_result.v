@@ -47,9 +47,11 @@ module kmr_dir_result (
     output [`KMR_DIR_WAYS-1:0] m_result_busy,
 
     output m_err_ce_valid,
+    output [`KMR_DIR_ERR_W-1:0] m_err_ce_count,
     output [`KMR_DIR_WAY_W-1:0] m_err_ce_way,
     output [`KMR_LINE_W-1:0] m_err_ce_line,
     output m_err_ue_valid,
+    output [`KMR_DIR_ERR_W-1:0] m_err_ue_count,
     output [`KMR_DIR_WAY_W-1:0] m_err_ue_way,
     output [`KMR_LINE_W-1:0] m_err_ue_line
 );
@@ -62,6 +64,7 @@ module kmr_dir_result (
   localparam LINE_W = `KMR_LINE_W;
   localparam LINKS = `KMR_LINKS;
   localparam IMAGE_W = WAYS * DATA_W;
+  localparam ERR_W = `KMR_DIR_ERR_W;
 
   localparam [1:0] OP_LOOKUP = 2'd0;
 
@@ -121,6 +124,26 @@ module kmr_dir_result (
 
   assign unused_fields = ^{r_hit_entry[`KMR_DIR_E_STATE], r_hit_entry[`KMR_DIR_E_TAG],
                            r_victim_entry[`KMR_DIR_E_STATE]};
+
+  // entries in error, each one event
+  wire [ERR_W-1:0] r_corrected_count;
+  wire [ERR_W-1:0] r_uncorrectable_count;
+
+  kmr_count_ones #(
+      .WIDTH  (WAYS),
+      .COUNT_W(ERR_W)
+  ) u_corrected (
+      .s_vector(s_corrected & {WAYS{s_valid}}),
+      .m_count (r_corrected_count)
+  );
+
+  kmr_count_ones #(
+      .WIDTH  (WAYS),
+      .COUNT_W(ERR_W)
+  ) u_uncorrectable (
+      .s_vector(s_uncorrectable & {WAYS{s_valid}}),
+      .m_count (r_uncorrectable_count)
+  );
 
   always @* begin : b_result
     integer way_index;
@@ -196,9 +219,11 @@ module kmr_dir_result (
   reg [WAYS-1:0] out_lost_reg;
   reg [WAYS-1:0] out_busy_reg;
   reg out_ce_valid_reg;
+  reg [ERR_W-1:0] out_ce_count_reg;
   reg [WAY_W-1:0] out_ce_way_reg;
   reg [LINE_W-1:0] out_ce_line_reg;
   reg out_ue_valid_reg;
+  reg [ERR_W-1:0] out_ue_count_reg;
   reg [WAY_W-1:0] out_ue_way_reg;
   reg [LINE_W-1:0] out_ue_line_reg;
 
@@ -206,7 +231,9 @@ module kmr_dir_result (
     if (rst) begin
       out_valid_reg <= 1'b0;
       out_ce_valid_reg <= 1'b0;
+      out_ce_count_reg <= {ERR_W{1'b0}};
       out_ue_valid_reg <= 1'b0;
+      out_ue_count_reg <= {ERR_W{1'b0}};
       old_valid_reg <= 1'b0;
       pointer_reg <= {WAY_W{1'b0}};
       out_claim_reg <= {WAYS{1'b0}};
@@ -215,7 +242,9 @@ module kmr_dir_result (
     end else begin
       out_valid_reg <= s_valid;
       out_ce_valid_reg <= s_valid & |s_corrected;
+      out_ce_count_reg <= r_corrected_count;
       out_ue_valid_reg <= s_valid & |s_uncorrectable;
+      out_ue_count_reg <= r_uncorrectable_count;
       old_valid_reg <= out_valid_reg;
       pointer_reg <= pointer_next;
       out_claim_reg <= r_claim & {WAYS{s_valid}};
@@ -265,9 +294,11 @@ module kmr_dir_result (
   assign m_result_lost = out_lost_reg;
   assign m_result_busy = out_busy_reg;
   assign m_err_ce_valid = out_ce_valid_reg;
+  assign m_err_ce_count = out_ce_count_reg;
   assign m_err_ce_way = out_ce_way_reg;
   assign m_err_ce_line = out_ce_line_reg;
   assign m_err_ue_valid = out_ue_valid_reg;
+  assign m_err_ue_count = out_ue_count_reg;
   assign m_err_ue_way = out_ue_way_reg;
   assign m_err_ue_line = out_ue_line_reg;
 

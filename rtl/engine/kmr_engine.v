@@ -91,10 +91,10 @@ module kmr_engine (
     output m_dir_scrub_valid,
     output [`KMR_DIR_SET_W-1:0] m_dir_scrub_set,
 
-    output [`KMR_CLUSTERS-1:0] m_err_sf_ce,
-    output [`KMR_CLUSTERS-1:0] m_err_sf_ue,
+    output [`KMR_CLUSTERS*`KMR_SF_ERR_W-1:0] m_err_sf_ce,
+    output [`KMR_CLUSTERS*`KMR_SF_ERR_W-1:0] m_err_sf_ue,
     output [`KMR_CLUSTERS*`KMR_SF_SET_W-1:0] m_err_sf_set,
-    output m_err_protocol,
+    output [`KMR_ENGINE_ERR_SOURCES-1:0] m_err_protocol,
     output m_err_poison_cluster,
     output [`KMR_CLUSTER_W-1:0] m_err_poison_cluster_id,
     output [`KMR_LINE_W-1:0] m_err_poison_cluster_line,
@@ -121,6 +121,7 @@ module kmr_engine (
   localparam INDEX_W = $clog2(ENTRIES);
   localparam REQUEST_W = $clog2(`KMR_LTT_REQ_ENTRIES);
   localparam WAYS = `KMR_SF_WAYS;
+  localparam SF_ERR_W = `KMR_SF_ERR_W;
   localparam WAY_W = `KMR_SF_WAY_W;
   localparam DATA_W = `KMR_SF_DATA_W;
   localparam CORES = `KMR_CORES;
@@ -690,17 +691,50 @@ module kmr_engine (
       .m_wb_poison(m_wb_poison)
   );
 
-  // errors
+  // ways in error per set read, each way one event
+  wire [CLUSTERS*SF_ERR_W-1:0] sf_ce_next;
+  wire [CLUSTERS*SF_ERR_W-1:0] sf_ue_next;
+  reg [CLUSTERS*SF_ERR_W-1:0] sf_ce_reg;
+  reg [CLUSTERS*SF_ERR_W-1:0] sf_ue_reg;
+  reg [CLUSTERS*`KMR_SF_SET_W-1:0] sf_set_reg;
+
   genvar error_port;
   generate
     for (error_port = 0; error_port < CLUSTERS; error_port = error_port + 1) begin : g_error
-      assign m_err_sf_ce[error_port] = err_valid[error_port]
-          & |err_corrected[error_port*WAYS+:WAYS];
-      assign m_err_sf_ue[error_port] = err_valid[error_port]
-          & |err_uncorrectable[error_port*WAYS+:WAYS];
+      kmr_count_ones #(
+          .WIDTH  (WAYS),
+          .COUNT_W(SF_ERR_W)
+      ) u_corrected (
+          .s_vector(err_corrected[error_port*WAYS+:WAYS] & {WAYS{err_valid[error_port]}}),
+          .m_count (sf_ce_next[error_port*SF_ERR_W+:SF_ERR_W])
+      );
+
+      kmr_count_ones #(
+          .WIDTH  (WAYS),
+          .COUNT_W(SF_ERR_W)
+      ) u_uncorrectable (
+          .s_vector(err_uncorrectable[error_port*WAYS+:WAYS] & {WAYS{err_valid[error_port]}}),
+          .m_count (sf_ue_next[error_port*SF_ERR_W+:SF_ERR_W])
+      );
     end
   endgenerate
 
+  always @(posedge clk) begin
+    if (rst) begin
+      sf_ce_reg <= {(CLUSTERS * SF_ERR_W) {1'b0}};
+      sf_ue_reg <= {(CLUSTERS * SF_ERR_W) {1'b0}};
+    end else begin
+      sf_ce_reg <= sf_ce_next;
+      sf_ue_reg <= sf_ue_next;
+    end
+    sf_set_reg <= err_set;
+  end
+
+  assign m_err_sf_ce  = sf_ce_reg;
+  assign m_err_sf_ue  = sf_ue_reg;
+  assign m_err_sf_set = sf_set_reg;
+
+  // poisoned data received
   kmr_engine_poison #(
       .ENTRIES(ENTRIES)
   ) u_poison (
@@ -724,8 +758,7 @@ module kmr_engine (
       .m_link_line(m_err_poison_link_line)
   );
 
-  assign m_err_sf_set   = err_set;
-  assign m_err_protocol = rsp_error | snoop_bad;
+  assign m_err_protocol = {snoop_bad, rsp_error};
 
   wire unused_engine;
   assign unused_engine = ^{

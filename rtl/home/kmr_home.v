@@ -74,11 +74,11 @@ module kmr_home (
     output m_inject_done,
 
     // RAS events
-    output m_err_dir_ce,
-    output m_err_dir_ue,
+    output [`KMR_DIR_ERR_W-1:0] m_err_dir_ce,
+    output [`KMR_DIR_ERR_W-1:0] m_err_dir_ue,
     output [`KMR_LINE_W-1:0] m_err_dir_ce_line,
     output [`KMR_LINE_W-1:0] m_err_dir_ue_line,
-    output m_err_protocol,
+    output [`KMR_HOME_ERR_SOURCES-1:0] m_err_protocol,
 
     // socket timeouts, lines lost with a contained link, and the end of its clean-up
     output [`KMR_LINKS-1:0] m_contain_link,
@@ -139,8 +139,10 @@ module kmr_home (
   wire [WAY_W-1:0] update_way;
   wire [DATA_W-1:0] update_entry;
   wire dir_ce_valid;
+  wire [`KMR_DIR_ERR_W-1:0] dir_ce_count;
   wire [LINE_W-1:0] dir_ce_line;
   wire dir_ue_valid;
+  wire [`KMR_DIR_ERR_W-1:0] dir_ue_count;
   wire [LINE_W-1:0] dir_ue_line;
   wire [WAYS*DATA_W-1:0] dir_result_entries;
   wire [WAYS-1:0] dir_result_lost;
@@ -190,9 +192,11 @@ module kmr_home (
       .s_update_way(update_way),
       .s_update_entry(update_entry),
       .m_err_ce_valid(dir_ce_valid),
+      .m_err_ce_count(dir_ce_count),
       .m_err_ce_way(dir_err_ce_way),
       .m_err_ce_line(dir_ce_line),
       .m_err_ue_valid(dir_ue_valid),
+      .m_err_ue_count(dir_ue_count),
       .m_err_ue_way(dir_err_ue_way),
       .m_err_ue_line(dir_ue_line),
       .s_inject_arm(cfg_inject_arm),
@@ -255,7 +259,7 @@ module kmr_home (
   wire [LINK_W-1:0] rsp_link;
   wire rsp_keep;
   wire rsp_hit;
-  wire ingress_error;
+  wire [1:0] ingress_error;
 
   kmr_home_ingress u_ingress (
       .clk(clk),
@@ -322,7 +326,7 @@ module kmr_home (
   wire victim_present;
   wire [ENTRIES-1:0] entry_grant_err;
   wire [ENTRIES-1:0] entry_poison;
-  wire table_error;
+  wire [1:0] table_error;
 
   // Waits are counted in steps of 256 cycles against ceil(TO_SNOOP / 256) + 1 steps, so an entry
   // times out between TO_SNOOP and TO_SNOOP + 512 cycles after its wait began.
@@ -592,7 +596,7 @@ module kmr_home (
   );
 
   wire data_error;
-  wire data_overflow;
+  wire [2:0] data_overflow;
 
   kmr_home_data #(
       .ENTRIES(ENTRIES)
@@ -647,19 +651,19 @@ module kmr_home (
       .m_err_overflow(data_overflow)
   );
 
-  // events
-  reg protocol_reg;
+  // events, one protocol error bit per source
+  reg [`KMR_HOME_ERR_SOURCES-1:0] protocol_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      protocol_reg <= 1'b0;
+      protocol_reg <= {`KMR_HOME_ERR_SOURCES{1'b0}};
     end else begin
-      protocol_reg <= ingress_error | data_error | data_overflow | table_error;
+      protocol_reg <= {table_error, data_overflow, data_error, ingress_error};
     end
   end
 
-  assign m_err_dir_ce = dir_ce_valid;
-  assign m_err_dir_ue = dir_ue_valid;
+  assign m_err_dir_ce = dir_ce_count;
+  assign m_err_dir_ue = dir_ue_count;
   assign m_err_dir_ce_line = dir_ce_valid ? dir_ce_line : {LINE_W{1'b0}};
   assign m_err_dir_ue_line = dir_ue_valid ? dir_ue_line : {LINE_W{1'b0}};
   assign m_err_protocol = protocol_reg;

@@ -59,7 +59,8 @@ module kmr_home_data #(
     output [1:0] m_mem_wr_poison,
 
     output m_err_protocol,
-    output m_err_overflow
+    // memory read data, grant data and memory write queues
+    output [2:0] m_err_overflow
 );
 
   localparam INDEX_W = `KMR_ENTRY_W;
@@ -359,7 +360,8 @@ module kmr_home_data #(
                   s_ln_dat_hdr[`KMR_LDAT_STATE], s_mem_rdata_tag[TAG_W-1:INDEX_W]};
 
   assign m_err_protocol = in_take & ~in_good & in_live;
-  assign m_err_overflow = (s_mem_rdata_valid & ~rdata_in_ready) | (out_push & ~out_ready)
-      | (write_push & ~write_in_ready);
+  assign m_err_overflow = {
+    write_push & ~write_in_ready, out_push & ~out_ready, s_mem_rdata_valid & ~rdata_in_ready
+  };
 
 endmodule

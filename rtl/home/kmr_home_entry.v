@@ -124,7 +124,8 @@ module kmr_home_entry #(
     output m_timeout_pending,
     output [`KMR_LINK_W-1:0] m_timeout_link,
     output m_lost_pending,
-    output m_err_protocol
+    // unexpected answer and unexpected data
+    output [1:0] m_err_protocol
 );
 
   localparam LINKS = `KMR_LINKS;
@@ -190,7 +191,7 @@ module kmr_home_entry #(
   reg [INDEX_W-1:0] waiter_reg;
   reg found_reg;
   reg release_reg;
-  reg error_reg;
+  reg [1:0] error_reg;
   reg clean_reg;
   reg failed_reg;
   reg grant_err_reg;
@@ -380,15 +381,17 @@ module kmr_home_entry #(
       victim_wait_reg <= 1'b0;
       found_reg <= 1'b0;
       release_reg <= 1'b0;
-      error_reg <= 1'b0;
+      error_reg <= 2'b00;
       clean_reg <= 1'b0;
       failed_reg <= 1'b0;
       grant_err_reg <= 1'b0;
       poison_reg <= 1'b0;
       way_retry_reg <= 1'b0;
     end else begin
-      error_reg <= (rsp_in & ~rsp_expected) | (data_in & ~data_expected)
-          | (wb_data & data_last & ~wb_owner_reg & ~bcast_reg);
+      error_reg <= {
+        (data_in & ~data_expected) | (wb_data & data_last & ~wb_owner_reg & ~bcast_reg),
+        rsp_in & ~rsp_expected
+      };
 
       if (s_victim) begin
         held_reg <= 1'b1;

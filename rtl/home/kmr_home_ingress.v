@@ -34,7 +34,8 @@ module kmr_home_ingress (
     output m_rsp_keep,
     output m_rsp_hit,
 
-    output m_err_protocol
+    // bad request and bad answer
+    output [1:0] m_err_protocol
 );
 
   localparam INDEX_W = `KMR_ENTRY_W;
@@ -126,8 +127,9 @@ module kmr_home_ingress (
   assign m_rsp_hit = rsp_msg_reg[`KMR_LMSG_HIT];
 
   // messages that no home tracker takes
-  assign m_err_protocol = (request_valid_reg & ~request_good & request_live)
-      | (rsp_valid_reg & ~rsp_good & rsp_live);
+  assign m_err_protocol = {
+    rsp_valid_reg & ~rsp_good & rsp_live, request_valid_reg & ~request_good & request_live
+  };
 
   wire unused = ^{request_msg_reg[`KMR_LMSG_TAG], request_msg_reg[63:60], rsp_msg_reg[`KMR_LMSG_ERR],
                   rsp_msg_reg[`KMR_LMSG_SRC_TAG], rsp_msg_reg[`KMR_LMSG_LINE]};

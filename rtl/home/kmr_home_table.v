@@ -130,7 +130,8 @@ module kmr_home_table #(
     input m_lost_ready,
     output [`KMR_LINE_W-1:0] m_lost_line,
 
-    output m_err_protocol
+    // unexpected answer and unexpected data, one entry each at most
+    output [1:0] m_err_protocol
 );
 
   localparam LINKS = `KMR_LINKS;
@@ -245,7 +246,8 @@ module kmr_home_table #(
   wire [ENTRIES-1:0] lost_taken = lost_first & {ENTRIES{m_lost_ready}};
   wire [INDEX_W-1:0] lost_index = encode(lost_first);
 
-  wire [ENTRIES-1:0] protocol_error;
+  wire [ENTRIES-1:0] rsp_error;
+  wire [ENTRIES-1:0] data_error;
   wire [ENTRIES*WAYS-1:0] busy_vector;
 
   assign free = ~m_valid;
@@ -361,7 +363,7 @@ module kmr_home_table #(
           .m_timeout_pending(timeout_pending[entry]),
           .m_timeout_link(timeout_link_vector[entry*`KMR_LINK_W+:`KMR_LINK_W]),
           .m_lost_pending(lost_pending[entry]),
-          .m_err_protocol(protocol_error[entry])
+          .m_err_protocol({data_error[entry], rsp_error[entry]})
       );
     end
   endgenerate
@@ -404,6 +406,6 @@ module kmr_home_table #(
   assign m_timeout_line = m_line[timeout_index*LINE_W+:LINE_W];
   assign m_lost_valid = |lost_pending;
   assign m_lost_line = m_line[lost_index*LINE_W+:LINE_W];
-  assign m_err_protocol = |protocol_error;
+  assign m_err_protocol = {|data_error, |rsp_error};
 
 endmodule

@@ -344,4 +344,15 @@
 `define KMR_ERR_POISON 4'd10
 `define KMR_ERR_CONTAIN 4'd11
 
+// protocol checks of the slice units, and the widths of the per-cycle counts of a slice's protocol
+// errors and of the entries in error that one set read finds
+`define KMR_ENGINE_ERR_SOURCES 2
+`define KMR_REMOTE_ERR_SOURCES 5
+`define KMR_HOME_ERR_SOURCES 8
+`define KMR_SLICE_ERR_SOURCES \
+  (`KMR_ENGINE_ERR_SOURCES + `KMR_REMOTE_ERR_SOURCES + `KMR_HOME_ERR_SOURCES)
+`define KMR_SLICE_ERR_W $clog2(`KMR_SLICE_ERR_SOURCES + 1)
+`define KMR_SF_ERR_W $clog2(`KMR_SF_WAYS + 1)
+`define KMR_DIR_ERR_W $clog2(`KMR_DIR_WAYS + 1)
+
 `endif

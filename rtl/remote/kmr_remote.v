@@ -82,7 +82,7 @@ module kmr_remote (
     input m_lost_ready,
     output [`KMR_LINE_W-1:0] m_lost_line,
 
-    output m_err_protocol
+    output [`KMR_REMOTE_ERR_SOURCES-1:0] m_err_protocol
 );
 
   localparam LINK_W = `KMR_LINK_W;
@@ -131,7 +131,7 @@ module kmr_remote (
   wire [LINKS:0] esc_req_ready;
   wire [(LINKS+1)*MSG_W-1:0] esc_req_msg;
   wire [`KMR_RT_ENTRIES-1:0] tracker_unique;
-  wire tracker_error;
+  wire [2:0] tracker_error;
   wire [LINKS-1:0] tracker_contain;
   wire tracker_timeout_valid;
   wire [LINK_W-1:0] tracker_timeout_link;
@@ -188,7 +188,7 @@ module kmr_remote (
   wire [LINKS:0] wb_req_valid;
   wire [LINKS:0] wb_req_ready;
   wire [(LINKS+1)*MSG_W-1:0] wb_req_msg;
-  wire wb_error;
+  wire [1:0] wb_error;
   wire [LINKS-1:0] wb_contain;
   wire wb_timeout_valid;
   wire [LINK_W-1:0] wb_timeout_link;
@@ -326,7 +326,7 @@ module kmr_remote (
     end
   endgenerate
 
-  assign m_err_protocol = tracker_error | wb_error;
+  assign m_err_protocol = {wb_error, tracker_error};
 
   // timeout reports, the tracker's first
   reg [LINKS-1:0] contain_link_reg;

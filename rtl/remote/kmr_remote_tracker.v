@@ -61,7 +61,8 @@ module kmr_remote_tracker #(
     output [`KMR_LINK_W-1:0] m_timeout_link,
     output [`KMR_LINE_W-1:0] m_timeout_line,
 
-    output m_err_protocol
+    // bad Data, bad CompAck and an escalation for an active entry
+    output [2:0] m_err_protocol
 );
 
   localparam ENTRIES = `KMR_RT_ENTRIES;
@@ -107,7 +108,7 @@ module kmr_remote_tracker #(
   reg [ENTRIES-1:0] unique_reg;
   reg [TAG_W-1:0] home_tag_reg[0:ENTRIES-1];
   reg [INDEX_W-1:0] entry_of_ltt_reg[0:LTT_ENTRIES-1];
-  reg error_reg;
+  reg [2:0] error_reg;
 
   // allocation
   wire any_free;
@@ -396,15 +397,18 @@ module kmr_remote_tracker #(
       seen0_reg <= {ENTRIES{1'b0}};
       seen1_reg <= {ENTRIES{1'b0}};
       ltt_active_reg <= {LTT_ENTRIES{1'b0}};
-      error_reg <= 1'b0;
+      error_reg <= 3'b000;
       fail_turn_reg <= 1'b0;
     end else begin
       valid_reg <= valid_next;
       seen0_reg <= seen0_next;
       seen1_reg <= seen1_next;
       ltt_active_reg <= ltt_active_next;
-      error_reg <= (s_dat_valid & s_dat_ready & ~dat_good & ~dat_dropped) | (ack_take & ~ack_good)
-          | (allocate & ltt_active_reg[s_esc_index[LTT_INDEX_W-1:0]]);
+      error_reg <= {
+        allocate & ltt_active_reg[s_esc_index[LTT_INDEX_W-1:0]],
+        ack_take & ~ack_good,
+        s_dat_valid & s_dat_ready & ~dat_good & ~dat_dropped
+      };
       if (fail_push) begin
         fail_turn_reg <= 1'b0;
       end else if (dat_push & |failing) begin

@@ -63,7 +63,8 @@ module kmr_remote_wb #(
     input m_lost_ready,
     output [`KMR_LINE_W-1:0] m_lost_line,
 
-    output m_err_protocol
+    // bad WbGo and a snoop of a writeback that is not waiting
+    output [1:0] m_err_protocol
 );
 
   localparam ENTRIES = `KMR_WB_ENTRIES;
@@ -115,7 +116,7 @@ module kmr_remote_wb #(
   reg [INDEX_W-1:0] open_entry_reg;
   reg drop_reg;
   reg drop_next;
-  reg error_reg;
+  reg [1:0] error_reg;
 
   // line intake, beat 0 allocates and beat 1 follows into the same entry
   wire any_free;
@@ -558,7 +559,7 @@ module kmr_remote_wb #(
       snooping_reg <= {ENTRIES{1'b0}};
       launched_reg <= {ENTRIES{1'b0}};
       drop_reg <= 1'b0;
-      error_reg <= 1'b0;
+      error_reg <= 2'b00;
     end else begin
       valid_reg <= valid_next;
       full_reg <= full_next;
@@ -567,9 +568,11 @@ module kmr_remote_wb #(
       snooping_reg <= snooping_next;
       launched_reg <= launched_next;
       drop_reg <= drop_next;
-      error_reg <= (go_take & ~go_good & ~go_dropped)
-          | (snoop_load & (~valid_reg[s_wbsnp_index] | cancelled_reg[s_wbsnp_index]
-          | launched_reg[s_wbsnp_index]));
+      error_reg <= {
+        snoop_load & (~valid_reg[s_wbsnp_index] | cancelled_reg[s_wbsnp_index]
+            | launched_reg[s_wbsnp_index]),
+        go_take & ~go_good & ~go_dropped
+      };
     end
   end
 

@@ -99,14 +99,14 @@ module kmr_slice (
     input s_mem_wresp_err,
 
     // RAS events, one-cycle pulses
-    output [`KMR_CLUSTERS-1:0] m_err_sf_ce,
-    output [`KMR_CLUSTERS-1:0] m_err_sf_ue,
+    output [`KMR_CLUSTERS*`KMR_SF_ERR_W-1:0] m_err_sf_ce,
+    output [`KMR_CLUSTERS*`KMR_SF_ERR_W-1:0] m_err_sf_ue,
     output [`KMR_CLUSTERS*`KMR_SF_SET_W-1:0] m_err_sf_set,
-    output m_err_dir_ce,
-    output m_err_dir_ue,
+    output [`KMR_DIR_ERR_W-1:0] m_err_dir_ce,
+    output [`KMR_DIR_ERR_W-1:0] m_err_dir_ue,
     output [`KMR_LINE_W-1:0] m_err_dir_ce_line,
     output [`KMR_LINE_W-1:0] m_err_dir_ue_line,
-    output [1:0] m_err_protocol,
+    output [`KMR_SLICE_ERR_W-1:0] m_err_protocol,
     output [`KMR_CLUSTERS-1:0] m_perf_lookup,
 
     // timeouts, lost data and the home's clean-up of contained links
@@ -182,8 +182,8 @@ module kmr_slice (
   wire [`KMR_DIR_SET_W-1:0] dir_scrub_set;
   wire engine_init_done;
   wire home_init_done;
-  wire engine_protocol;
-  wire remote_protocol;
+  wire [`KMR_ENGINE_ERR_SOURCES-1:0] engine_protocol;
+  wire [`KMR_REMOTE_ERR_SOURCES-1:0] remote_protocol;
   wire [LINKS-1:0] remote_contain;
   wire remote_timeout_valid;
   wire remote_timeout_ready;
@@ -201,7 +201,7 @@ module kmr_slice (
   wire home_inject_done;
   wire engine_inject_done;
   wire [LINE_W-1:0] home_lost_line;
-  wire home_protocol;
+  wire [`KMR_HOME_ERR_SOURCES-1:0] home_protocol;
 
   // link-format streams of the units
   wire engine_snp_valid;

@@ -30,9 +30,9 @@ module kmr_slice_events (
     // containment, protocol errors and injection of the units
     input [`KMR_LINKS-1:0] s_home_contain,
     input [`KMR_LINKS-1:0] s_remote_contain,
-    input s_home_protocol,
-    input s_remote_protocol,
-    input s_engine_protocol,
+    input [`KMR_HOME_ERR_SOURCES-1:0] s_home_protocol,
+    input [`KMR_REMOTE_ERR_SOURCES-1:0] s_remote_protocol,
+    input [`KMR_ENGINE_ERR_SOURCES-1:0] s_engine_protocol,
     input s_home_inject_done,
     input s_engine_inject_done,
 
@@ -45,7 +45,7 @@ module kmr_slice_events (
     output [`KMR_LINE_W-1:0] m_err_timeout_line,
     output m_err_poison_lost,
     output [`KMR_LINE_W-1:0] m_err_poison_lost_line,
-    output [1:0] m_err_protocol,
+    output [`KMR_SLICE_ERR_W-1:0] m_err_protocol,
     output m_inject_done
 );
 
@@ -55,6 +55,8 @@ module kmr_slice_events (
   localparam [1:0] LEVEL_CORE = 2'd0;
   localparam [1:0] LEVEL_SOCKET = 2'd1;
   localparam [1:0] LEVEL_REQUEST = 2'd2;
+  localparam PROTOCOL_W = `KMR_SLICE_ERR_W;
+  localparam PROTOCOL_SOURCES = `KMR_SLICE_ERR_SOURCES;
 
   // timeout and lost-line events, the home's first because its own cannot wait, the engine's last
   reg [LINKS-1:0] contain_reg;
@@ -109,7 +111,26 @@ module kmr_slice_events (
 
   assign m_inject_done = s_engine_inject_done | s_home_inject_done;
 
-  // protocol errors of the cycle, counted
-  assign m_err_protocol = {1'b0, s_engine_protocol} + {1'b0, s_remote_protocol} + {1'b0, s_home_protocol};
+  // protocol errors of the cycle, one from each source that found one
+  wire [PROTOCOL_W-1:0] protocol_next;
+  reg  [PROTOCOL_W-1:0] protocol_reg;
+
+  kmr_count_ones #(
+      .WIDTH  (PROTOCOL_SOURCES),
+      .COUNT_W(PROTOCOL_W)
+  ) u_protocol (
+      .s_vector({s_home_protocol, s_remote_protocol, s_engine_protocol}),
+      .m_count (protocol_next)
+  );
+
+  always @(posedge clk) begin
+    if (rst) begin
+      protocol_reg <= {PROTOCOL_W{1'b0}};
+    end else begin
+      protocol_reg <= protocol_next;
+    end
+  end
+
+  assign m_err_protocol = protocol_reg;
 
 endmodule

@@ -92,8 +92,8 @@ module kmr_top (
   localparam TAG_W = `KMR_TAG_W;
   localparam SF_SET_W = `KMR_SF_SET_W;
   localparam INFO_W = 29;
-  // errors of one class in a cycle, at most 35 (CONTAIN)
-  localparam EVENTS_W = 6;
+  // errors of one class in a cycle, at most 320 (SF_CE or SF_UE, every way of every cluster)
+  localparam EVENTS_W = 9;
 
   // configuration and status
   wire [23:0] cfg_timeout_core;
@@ -177,14 +177,14 @@ module kmr_top (
   wire [SLICES-1:0] mem_wresp_err;
 
   // slice events
-  wire [SLICES*CLUSTERS-1:0] slice_sf_ce;
-  wire [SLICES*CLUSTERS-1:0] slice_sf_ue;
+  wire [SLICES*CLUSTERS*`KMR_SF_ERR_W-1:0] slice_sf_ce;
+  wire [SLICES*CLUSTERS*`KMR_SF_ERR_W-1:0] slice_sf_ue;
   wire [SLICES*CLUSTERS*SF_SET_W-1:0] slice_sf_set;
-  wire [SLICES-1:0] slice_dir_ce;
-  wire [SLICES-1:0] slice_dir_ue;
+  wire [SLICES*`KMR_DIR_ERR_W-1:0] slice_dir_ce;
+  wire [SLICES*`KMR_DIR_ERR_W-1:0] slice_dir_ue;
   wire [SLICES*LINE_W-1:0] slice_dir_ce_line;
   wire [SLICES*LINE_W-1:0] slice_dir_ue_line;
-  wire [SLICES*2-1:0] slice_protocol;
+  wire [SLICES*`KMR_SLICE_ERR_W-1:0] slice_protocol;
   wire [SLICES*CLUSTERS-1:0] slice_perf_lookup;
 
   // slice reports

@@ -7,15 +7,16 @@ module kmr_top_events #(
     input clk,
     input rst,
 
-    // slices, slice s at [s*W +: W], and cluster c of slice s at [(4s+c)*W +: W]
-    input [`KMR_SLICES*`KMR_CLUSTERS-1:0] s_sf_ce,
-    input [`KMR_SLICES*`KMR_CLUSTERS-1:0] s_sf_ue,
+    // slices, slice s at [s*W +: W], and cluster c of slice s at [(4s+c)*W +: W], with the
+    // number of entries or protocol errors found in the cycle
+    input [`KMR_SLICES*`KMR_CLUSTERS*`KMR_SF_ERR_W-1:0] s_sf_ce,
+    input [`KMR_SLICES*`KMR_CLUSTERS*`KMR_SF_ERR_W-1:0] s_sf_ue,
     input [`KMR_SLICES*`KMR_CLUSTERS*`KMR_SF_SET_W-1:0] s_sf_set,
-    input [`KMR_SLICES-1:0] s_dir_ce,
-    input [`KMR_SLICES-1:0] s_dir_ue,
+    input [`KMR_SLICES*`KMR_DIR_ERR_W-1:0] s_dir_ce,
+    input [`KMR_SLICES*`KMR_DIR_ERR_W-1:0] s_dir_ue,
     input [`KMR_SLICES*`KMR_LINE_W-1:0] s_dir_ce_line,
     input [`KMR_SLICES*`KMR_LINE_W-1:0] s_dir_ue_line,
-    input [`KMR_SLICES*2-1:0] s_slice_protocol,
+    input [`KMR_SLICES*`KMR_SLICE_ERR_W-1:0] s_slice_protocol,
     input [`KMR_SLICES-1:0] s_timeout,
     input [`KMR_SLICES*2-1:0] s_timeout_level,
     input [`KMR_SLICES*`KMR_CLUSTER_W-1:0] s_timeout_cluster,
@@ -73,11 +74,14 @@ module kmr_top_events #(
   localparam CONTAIN_SOURCES = LINKS + CORES;
   localparam POISON_SOURCES = 1 + 3 * SLICES + LINKS;
 
-  // Slices count their protocol errors and the memory adapter its poisoned beats, at most three and
-  // two in a cycle, so the poison class takes a two-bit count from every source. A cluster port
-  // finds up to seven protocol errors in a cycle, so that class takes a three-bit count.
+  // The memory adapter counts its poisoned beats, at most two in a cycle, so the poison class
+  // takes a two-bit count from every source. Protocol sources take the wider of the port and slice
+  // counts.
   localparam COUNT_PAIR_W = 2;
-  localparam PROTOCOL_W = `KMR_PORT_ERR_W;
+  localparam SF_ERR_W = `KMR_SF_ERR_W;
+  localparam DIR_ERR_W = `KMR_DIR_ERR_W;
+  localparam SLICE_ERR_W = `KMR_SLICE_ERR_W;
+  localparam PROTOCOL_W = `KMR_PORT_ERR_W > SLICE_ERR_W ? `KMR_PORT_ERR_W : SLICE_ERR_W;
 
   // LOG_INFO fields
   localparam INFO_SLICE = 0;
@@ -194,12 +198,13 @@ module kmr_top_events #(
     // protocol, ports 0 to 3 then slices 0 to 3
     for (cluster = 0; cluster < CLUSTERS; cluster = cluster + 1) begin
       protocol_info[cluster*INFO_W+INFO_CLUSTER+:2] = cluster[1:0];
-      protocol_count[cluster*PROTOCOL_W+:PROTOCOL_W] = s_port_protocol[cluster*PROTOCOL_W+:PROTOCOL_W];
+      protocol_count[cluster*PROTOCOL_W+:`KMR_PORT_ERR_W] =
+          s_port_protocol[cluster*`KMR_PORT_ERR_W+:`KMR_PORT_ERR_W];
     end
     for (slice = 0; slice < SLICES; slice = slice + 1) begin
       protocol_info[(CLUSTERS+slice)*INFO_W+INFO_SLICE+:2] = slice[1:0];
-      protocol_count[(CLUSTERS+slice)*PROTOCOL_W+:COUNT_PAIR_W] =
-          s_slice_protocol[slice*COUNT_PAIR_W+:COUNT_PAIR_W];
+      protocol_count[(CLUSTERS+slice)*PROTOCOL_W+:SLICE_ERR_W] =
+          s_slice_protocol[slice*SLICE_ERR_W+:SLICE_ERR_W];
     end
 
     // links, a drop at 2k and a replay at 2k+1
@@ -266,9 +271,11 @@ module kmr_top_events #(
   // one merge per class with more than one source
   kmr_top_ras_merge #(
       .SOURCES (SF_SOURCES),
+      .SOURCE_W(SF_ERR_W),
       .INFO_W  (INFO_W),
       .EVENTS_W(EVENTS_W),
-      .LINE    (0)
+      .LINE    (0),
+      .GROUP   (4)
   ) u_sf_ce (
       .clk(clk),
       .rst(rst),
@@ -282,9 +289,11 @@ module kmr_top_events #(
 
   kmr_top_ras_merge #(
       .SOURCES (SF_SOURCES),
+      .SOURCE_W(SF_ERR_W),
       .INFO_W  (INFO_W),
       .EVENTS_W(EVENTS_W),
-      .LINE    (0)
+      .LINE    (0),
+      .GROUP   (4)
   ) u_sf_ue (
       .clk(clk),
       .rst(rst),
@@ -298,6 +307,7 @@ module kmr_top_events #(
 
   kmr_top_ras_merge #(
       .SOURCES (SLICES),
+      .SOURCE_W(DIR_ERR_W),
       .INFO_W  (INFO_W),
       .EVENTS_W(EVENTS_W),
       .LINE    (1)
@@ -314,6 +324,7 @@ module kmr_top_events #(
 
   kmr_top_ras_merge #(
       .SOURCES (SLICES),
+      .SOURCE_W(DIR_ERR_W),
       .INFO_W  (INFO_W),
       .EVENTS_W(EVENTS_W),
       .LINE    (1)

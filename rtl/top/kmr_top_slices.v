@@ -100,14 +100,14 @@ module kmr_top_slices (
     input [`KMR_SLICES-1:0] s_mem_wresp_err,
 
     // events, cluster c of slice s at [(4s+c)*W +: W]
-    output [`KMR_SLICES*`KMR_CLUSTERS-1:0] m_err_sf_ce,
-    output [`KMR_SLICES*`KMR_CLUSTERS-1:0] m_err_sf_ue,
+    output [`KMR_SLICES*`KMR_CLUSTERS*`KMR_SF_ERR_W-1:0] m_err_sf_ce,
+    output [`KMR_SLICES*`KMR_CLUSTERS*`KMR_SF_ERR_W-1:0] m_err_sf_ue,
     output [`KMR_SLICES*`KMR_CLUSTERS*`KMR_SF_SET_W-1:0] m_err_sf_set,
-    output [`KMR_SLICES-1:0] m_err_dir_ce,
-    output [`KMR_SLICES-1:0] m_err_dir_ue,
+    output [`KMR_SLICES*`KMR_DIR_ERR_W-1:0] m_err_dir_ce,
+    output [`KMR_SLICES*`KMR_DIR_ERR_W-1:0] m_err_dir_ue,
     output [`KMR_SLICES*`KMR_LINE_W-1:0] m_err_dir_ce_line,
     output [`KMR_SLICES*`KMR_LINE_W-1:0] m_err_dir_ue_line,
-    output [`KMR_SLICES*2-1:0] m_err_slice_protocol,
+    output [`KMR_SLICES*`KMR_SLICE_ERR_W-1:0] m_err_slice_protocol,
     output [`KMR_CLUSTERS*`KMR_PORT_ERR_W-1:0] m_err_port_protocol,
     output [`KMR_SLICES*`KMR_CLUSTERS-1:0] m_perf_lookup,
     output [`KMR_SLICES-1:0] m_err_timeout,
@@ -149,6 +149,9 @@ module kmr_top_slices (
   localparam LINE_W = `KMR_LINE_W;
   localparam TAG_W = `KMR_TAG_W;
   localparam SF_SET_W = `KMR_SF_SET_W;
+  localparam SF_ERR_W = `KMR_SF_ERR_W;
+  localparam DIR_ERR_W = `KMR_DIR_ERR_W;
+  localparam SLICE_ERR_W = `KMR_SLICE_ERR_W;
 
   wire [SLICES-1:0] slice_init_done;
   wire [SLICES-1:0] slice_home_open;
@@ -422,14 +425,14 @@ module kmr_top_slices (
           .s_mem_wresp_valid(s_mem_wresp_valid[slice]),
           .s_mem_wresp_tag(s_mem_wresp_tag[slice*TAG_W+:TAG_W]),
           .s_mem_wresp_err(s_mem_wresp_err[slice]),
-          .m_err_sf_ce(m_err_sf_ce[LOW+:CLUSTERS]),
-          .m_err_sf_ue(m_err_sf_ue[LOW+:CLUSTERS]),
+          .m_err_sf_ce(m_err_sf_ce[LOW*SF_ERR_W+:CLUSTERS*SF_ERR_W]),
+          .m_err_sf_ue(m_err_sf_ue[LOW*SF_ERR_W+:CLUSTERS*SF_ERR_W]),
           .m_err_sf_set(m_err_sf_set[LOW*SF_SET_W+:CLUSTERS*SF_SET_W]),
-          .m_err_dir_ce(m_err_dir_ce[slice]),
-          .m_err_dir_ue(m_err_dir_ue[slice]),
+          .m_err_dir_ce(m_err_dir_ce[slice*DIR_ERR_W+:DIR_ERR_W]),
+          .m_err_dir_ue(m_err_dir_ue[slice*DIR_ERR_W+:DIR_ERR_W]),
           .m_err_dir_ce_line(m_err_dir_ce_line[slice*LINE_W+:LINE_W]),
           .m_err_dir_ue_line(m_err_dir_ue_line[slice*LINE_W+:LINE_W]),
-          .m_err_protocol(m_err_slice_protocol[slice*2+:2]),
+          .m_err_protocol(m_err_slice_protocol[slice*SLICE_ERR_W+:SLICE_ERR_W]),
           .m_perf_lookup(m_perf_lookup[LOW+:CLUSTERS]),
           .m_contain_link(slice_contain_link[slice*LINKS+:LINKS]),
           .m_contain_core(slice_contain_core[slice*CLUSTERS*`KMR_CORES+:CLUSTERS*`KMR_CORES]),

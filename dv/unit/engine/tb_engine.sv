@@ -100,10 +100,10 @@ module tb_engine;
   logic init_done;
   logic dir_scrub_valid;
   logic [11:0] dir_scrub_set;
-  logic [CLUSTERS-1:0] err_ce;
-  logic [CLUSTERS-1:0] err_ue;
+  logic [CLUSTERS*`KMR_SF_ERR_W-1:0] err_ce;
+  logic [CLUSTERS*`KMR_SF_ERR_W-1:0] err_ue;
   logic [CLUSTERS*11-1:0] err_set;
-  logic err_protocol;
+  logic [`KMR_ENGINE_ERR_SOURCES-1:0] err_protocol;
   logic poison_cluster_valid;
   logic [1:0] poison_cluster;
   logic [LINE_W-1:0] poison_cluster_line;
@@ -278,6 +278,30 @@ module tb_engine;
     errors++;
     $display("TEST FAILED at cycle %0d: %s", cycle, text);
     if (errors > 5) $finish;
+  endtask
+
+  // error events as the engine reports them, per cycle and cluster for the snoop filter
+  int protocol_expected;
+  int protocol_seen;
+  int sf_ce_seen;
+  int sf_ue_seen;
+  int sf_ce_most;
+  int sf_ue_most;
+
+  function automatic int sf_events(logic [CLUSTERS*`KMR_SF_ERR_W-1:0] report, int c);
+    return int'(report[c*`KMR_SF_ERR_W+:`KMR_SF_ERR_W]);
+  endfunction
+
+  task automatic count_events();
+    for (int c = 0; c < CLUSTERS; c++) begin
+      sf_ce_seen += sf_events(err_ce, c);
+      sf_ue_seen += sf_events(err_ue, c);
+      if (sf_events(err_ce, c) > sf_ce_most) sf_ce_most = sf_events(err_ce, c);
+      if (sf_events(err_ue, c) > sf_ue_most) sf_ue_most = sf_events(err_ue, c);
+    end
+    protocol_seen += $countones(err_protocol);
+    if (err_protocol != 0 && protocol_seen > protocol_expected)
+      fail("protocol error reported by the engine");
   endtask
 
   // lines of slice 0 and their latest value
@@ -1211,10 +1235,10 @@ module tb_engine;
       lrsp_ready <= $urandom_range(99) < ready_rate;
       ldat_ready <= $urandom_range(99) < ready_rate;
       cycle++;
-      if (err_protocol) fail("protocol error reported by the engine");
+      count_events();
       if ((mode.substr(0, 4) == "evict" || mode.substr(0, 4) == "bcast" || mode == "park_cycle"
           || mode == "park_order" || mode.substr(0, 10) == "snoop_order" || mode == "lost_home"
-          || mode == "poison_line"
+          || mode == "poison_line" || mode.substr(0, 5) == "count_"
           || expect_contain)
           && cycle > 200000) begin
         fail("directed test still running after 200000 cycles");
@@ -1262,13 +1286,14 @@ module tb_engine;
   event inject_event;
   int flip_bank;
   int flip_row;
-  int flip_column[2];
-  int flip_bit[2];
+  int flip_count;
+  int flip_column[4];
+  int flip_bit[4];
 
   for (genvar bank = 0; bank < SF_BANKS; bank++) begin : g_inject_bank
     for (genvar column = 0; column < SF_COLUMNS; column++) begin : g_inject_column
       always @(inject_event) begin
-        for (int flip = 0; flip < 2; flip++) begin
+        for (int flip = 0; flip < flip_count; flip++) begin
           if (flip_bank == bank && flip_column[flip] == column) begin
             dut.u_lookup.g_cluster[0].u_array.g_bank[bank].u_ram.g_macros.g_row[0].g_column[column]
                 .g_256x256.u_macro.memory[flip_row][flip_bit[flip]] =
@@ -1282,11 +1307,20 @@ module tb_engine;
 
   // two flipped tag bits make the entry of one way of the alias set uncorrectable
   task automatic flip_way(int way);
-    flip_bank = alias_set % SF_BANKS;
-    flip_row  = alias_set / SF_BANKS;
-    for (int flip = 0; flip < 2; flip++) begin
-      flip_column[flip] = (way * SF_ENTRY_W + flip) / 256;
-      flip_bit[flip] = (way * SF_ENTRY_W + flip) % 256;
+    flip_ways(way, way + 1, 2);
+  endtask
+
+  // tag bits 0 to bits-1 flipped in each way from first up to last-1, all at once
+  task automatic flip_ways(int first, int last, int bits);
+    flip_bank  = alias_set % SF_BANKS;
+    flip_row   = alias_set / SF_BANKS;
+    flip_count = 0;
+    for (int way = first; way < last; way++) begin
+      for (int flip = 0; flip < bits; flip++) begin
+        flip_column[flip_count] = (way * SF_ENTRY_W + flip) / 256;
+        flip_bit[flip_count] = (way * SF_ENTRY_W + flip) % 256;
+        flip_count++;
+      end
     end
     ->inject_event;
   endtask
@@ -1482,6 +1516,69 @@ module tb_engine;
     if (snoops_to[0][1] != CORES) fail("line 1 was not snooped at the eight cores of cluster 0");
     if (state[0][3][1] != CI) fail("core 0.3 still holds line 1");
     if (state[2][0][1] != CM) fail("the ReadUnique of line 1 was not filled");
+  endtask
+
+  // Lines 0 and 1 take two ways of the alias set in cluster 0, and both entries then take a
+  // single-bit error at once. The read of line 2 finds both in one set read, and each is counted.
+  // Double errors placed in the same two ways are found by the read of line 3 in the same way.
+  task automatic count_ways_test();
+    logic [10:0] set_seen;
+    issue(0, 0, RS, 0);
+    wait_quiet();
+    issue(0, 1, RS, 1);
+    wait_quiet();
+    repeat (200) @(posedge clk);
+    flip_ways(0, 2, 1);
+    issue(0, 2, RS, 2);
+    wait_quiet();
+    $display("single errors in two ways: %0d SF_CE events, at most %0d in one cycle", sf_ce_seen,
+             sf_ce_most);
+    if (sf_ce_seen != 2 || sf_ce_most != 2)
+      fail("two corrected ways of one set read were not counted as two events of one cycle");
+    if (sf_ue_seen != 0) fail("an uncorrectable error reported for single-bit errors");
+    if (state[0][2][2] == CI) fail("line 2 not filled");
+
+    repeat (200) @(posedge clk);
+    flip_ways(0, 2, 2);
+    issue(0, 3, RS, 3);
+    wait_quiet();
+    $display("double errors in two ways: %0d SF_UE events, at most %0d in one cycle", sf_ue_seen,
+             sf_ue_most);
+    if (sf_ue_seen != 2 || sf_ue_most != 2)
+      fail("two uncorrectable ways of one set read were not counted as two events of one cycle");
+    if (sf_ce_seen != 2) fail("a corrected error reported for double-bit errors");
+    if (state[0][3][3] == CI) fail("line 3 not filled");
+  endtask
+
+  // A RSP up with an undefined opcode and a home snoop with an undefined opcode are two protocol
+  // errors of the engine. They are offered at nine offsets around each other, so that in some
+  // rounds both are found in one cycle, and all eighteen must be counted.
+  task automatic count_protocol_test();
+    for (int offset = -4; offset <= 4; offset++) begin
+      protocol_expected += 2;
+      fork
+        begin
+          logic [`KMR_CRSPU_W-1:0] msg;
+          if (offset > 0) repeat (offset) @(posedge clk);
+          msg = '0;
+          msg[`KMR_CRSPU_OP] = 3'd7;
+          rsp_q[0].push_back('{msg, cycle, 0, 0});
+        end
+        begin
+          logic [63:0] msg;
+          if (offset < 0) repeat (-offset) @(posedge clk);
+          msg = '0;
+          msg[`KMR_LMSG_LINE] = lines[0];
+          msg[`KMR_LMSG_OP] = 4'd15;
+          hsnp_msg <= msg;
+          hsnp_link <= 2'd1;
+          hsnp_valid <= 1;
+        end
+      join
+      repeat (50) @(posedge clk);
+    end
+    $display("%0d protocol errors given, %0d counted", protocol_expected, protocol_seen);
+    if (protocol_seen != protocol_expected) fail("protocol errors of one cycle were not all counted");
   endtask
 
   // Cluster 0 holds lines 0 to 19 and cluster 1 lines 20 to 39 in one set, and cluster 2 holds
@@ -2191,14 +2288,14 @@ module tb_engine;
     rspd_hold = 0;
     poison_beat = 0;
     if (mode == "latency" || mode.substr(0, 4) == "evict" || mode.substr(0, 4) == "bcast"
-        || mode == "park_cycle" || mode == "park_order" || mode.substr(0, 10) == "snoop_order"
+        || mode.substr(0, 5) == "count_" || mode == "park_cycle" || mode == "park_order" || mode.substr(0, 10) == "snoop_order"
         || mode == "lost_home" || mode == "poison_line" || expect_contain) begin
       ready_rate = 100;
       snoop_rate = 0;
     end
     if (mode.substr(0, 4) == "evict" || mode.substr(0, 4) == "bcast" || mode == "park_cycle"
         || mode == "park_order" || mode.substr(0, 10) == "snoop_order" || mode == "lost_home"
-        || mode == "poison_line"
+        || mode == "poison_line" || mode.substr(0, 5) == "count_"
         || expect_contain)
       ops_total = 0;
     repeat (5) @(posedge clk);
@@ -2220,6 +2317,10 @@ module tb_engine;
       bcast_test();
     end else if (mode == "bcast_two") begin
       bcast_two_test();
+    end else if (mode == "count_ways") begin
+      count_ways_test();
+    end else if (mode == "count_protocol") begin
+      count_protocol_test();
     end else if (mode == "contain_other_holder") begin
       contain_other_holder_test();
     end else if (mode == "park_cycle") begin

@@ -117,11 +117,11 @@ module tb_home;
   logic [7:0] wresp_tag;
   logic scrub_valid;
   logic [11:0] scrub_set;
-  wire err_ce;
-  wire err_ue;
+  wire [`KMR_DIR_ERR_W-1:0] err_ce;
+  wire [`KMR_DIR_ERR_W-1:0] err_ue;
   wire [39:0] err_line;
   wire [39:0] err_ue_line;
-  wire err_protocol;
+  wire [`KMR_HOME_ERR_SOURCES-1:0] err_protocol;
   logic [19:0] cfg_timeout_snoop;
   wire [2:0] contain_link;
   wire timeout_valid;
@@ -137,6 +137,10 @@ module tb_home;
   wire inject_done;
   longint count_ce = 0;
   longint count_ue = 0;
+  int ce_most = 0;
+  int ue_most = 0;
+  int protocol_expected = 0;
+  int protocol_seen = 0;
   longint count_inject = 0;
   logic [39:0] ue_lines[$];
   logic [39:0] ce_lines[$];
@@ -860,13 +864,16 @@ module tb_home;
       check_victims();
       watch_walk();
       if (u_dut.u_table.s_victim_alloc) count_victims++;
-      if (err_protocol) fail("protocol error event");
-      if (err_ce) begin
-        count_ce++;
+      protocol_seen += $countones(err_protocol);
+      if (err_protocol != 0 && protocol_seen > protocol_expected) fail("protocol error event");
+      if (err_ce != 0) begin
+        count_ce += err_ce;
+        if (int'(err_ce) > ce_most) ce_most = int'(err_ce);
         ce_lines.push_back(err_line);
       end
-      if (err_ue) begin
-        count_ue++;
+      if (err_ue != 0) begin
+        count_ue += err_ue;
+        if (int'(err_ue) > ue_most) ue_most = int'(err_ue);
         ue_lines.push_back(err_ue_line);
       end
       if (inject_done) begin
@@ -1531,6 +1538,59 @@ module tb_home;
     drain();
   endtask
 
+  // Reads of lines 0 and 1 of one set look the set up before either ends, and each leaves an
+  // armed error in its entry as it ends, so no lookup has seen the first error when the second is
+  // placed. The read of line 2 then finds both in one set read, and each is counted.
+  task automatic count_ways(bit double);
+    inject_bit = 6'(double ? 4 : 12);
+    inject_double = double;
+    inject_arm = 1'b1;
+    hold_ack[1] = 1'b1;
+    issue_read(0, 0, `KMR_LOP_RD_SHARED);
+    issue_read(1, 1, `KMR_LOP_RD_SHARED);
+    finish_read(0, 0);
+    finish_read(1, 1);
+    for (int waited = 0; waited < 2000 && count_inject == 0; waited++) @(negedge clk);
+    repeat (2) @(negedge clk);
+    inject_arm = 1'b1;
+    hold_ack[1] = 1'b0;
+    settle();
+    repeat (8) @(negedge clk);
+    inject_double = 1'b0;
+    if (count_inject != 2) fail($sformatf("%0d errors written for the two reads", count_inject));
+    if (count_ce + count_ue != 0) fail("an error was found before the read of line 2");
+
+    issue_read(2, 2, `KMR_LOP_RD_SHARED);
+    finish_read(2, 2);
+    settle();
+    $display("two entries in error: %0d DIR_CE and %0d DIR_UE events, at most %0d and %0d in one cycle",
+             count_ce, count_ue, ce_most, ue_most);
+    if (double ? (count_ue != 2 || ue_most != 2 || count_ce != 0)
+        : (count_ce != 2 || ce_most != 2 || count_ue != 0))
+      fail("two entries in error found by one lookup were not counted as two events of one cycle");
+    if (!double && ce_lines[0] != lines[0] && ce_lines[0] != lines[1])
+      fail($sformatf("DIR_CE logged line %h, which is neither entry's", ce_lines[0]));
+    drain();
+  endtask
+
+  // Every agent sends a request, an answer and a Data beat with undefined opcodes, three times
+  // over. The home finds each as a protocol error, several of them in one cycle.
+  task automatic count_protocol();
+    for (int round = 0; round < 3; round++) begin
+      for (int a = 0; a < AGENTS; a++) begin
+        req_q[a].push_back(make_msg(lines[a], 8'h00, 8'(a), `KMR_LOP_COMP, 2'd0, 1'b0));
+        rsp_q[a].push_back(make_msg(lines[a], 8'h00, 8'(a), `KMR_LOP_DATA, 2'd0, 1'b0));
+        dat_q[a].push_back(make_beat(8'h00, 8'(a), `KMR_LOP_DATA, 1'b0, 1'b0, '0));
+        protocol_expected += 3;
+      end
+      repeat (100) @(negedge clk);
+    end
+    $display("%0d protocol errors given, %0d counted", protocol_expected, protocol_seen);
+    if (protocol_seen != protocol_expected) fail("protocol errors of one cycle were not all counted");
+    read_shared_granted(0, 0, ST_O);
+    drain();
+  endtask
+
   // a line held by no agent and an agent with nothing outstanding
   function automatic void idle_line(int l);
     writes_out[l] = 0;
@@ -1597,7 +1657,8 @@ module tb_home;
     directed = mode == "lost_memory_wait" || mode == "lost_grant_sent" || mode == "lost_error_at_once"
         || mode == "lost_requester_dirty" || mode == "owner_read_shared" || mode == "owner_read_unique"
         || mode == "sharer_read_shared" || mode == "sharer_read_unique" || mode == "scrub_pass"
-        || mode == "bcast_two_holders" || mode == "bcast_local_answer" || mode == "ue_own_line";
+        || mode == "bcast_two_holders" || mode == "bcast_local_answer" || mode == "ue_own_line"
+        || mode == "count_ways" || mode == "count_lost" || mode == "count_protocol";
     silent_on = mode == "silent";
     if (directed) phases = 0;
     hot_walk = mode == "lost_hot";
@@ -1612,7 +1673,8 @@ module tb_home;
     for (int l = 0; l < line_count; l++) begin
       dir_set = mode == "victim" || race_victim ? 12'h5A0 + (l % 2) : $urandom_range(4095);
       if (mode == "scrub_pass" && l < 2) dir_set = 12'h2A4 + l;
-      if ((mode == "bcast_two_holders" || mode == "bcast_local_answer" || mode == "ue_own_line") && l < 4)
+      if ((mode == "bcast_two_holders" || mode == "bcast_local_answer" || mode == "ue_own_line"
+           || mode == "count_ways" || mode == "count_lost") && l < 4)
         dir_set = 12'h3C1;
       do lines[l] = make_line(dir_set); while (index_of.exists(lines[l]));
       index_of[lines[l]] = l;
@@ -1685,6 +1747,12 @@ module tb_home;
         "bcast_two_holders": bcast_two_holders();
         "bcast_local_answer": bcast_local_answer();
         "ue_own_line": ue_own_line();
+        "count_ways": count_ways(0);
+        "count_lost": begin
+          broadcast_on = 1'b1;
+          count_ways(1);
+        end
+        "count_protocol": count_protocol();
         default: lost_error_at_once();
       endcase
       // the shadow still holds the entries that the errors destroyed

@@ -158,7 +158,7 @@ module tb_remote;
   logic [1:0] s_ln_dat_link;
   logic [HDR_W-1:0] s_ln_dat_hdr;
   beat_t s_ln_dat_beat;
-  logic m_err_protocol;
+  logic [`KMR_REMOTE_ERR_SOURCES-1:0] m_err_protocol;
   logic [19:0] cfg_timeout_req;
   logic [2:0] m_contain_link;
   logic m_timeout_valid;
@@ -320,9 +320,10 @@ module tb_remote;
   longint go_due[int];
   int wb_of_tag[int];
 
-  // protocol injections, one pulse per cycle with any bogus transfer
+  // protocol injections, each bogus transfer one error however many share its cycle
   int errors_expected;
   int errors_seen;
+  int n_errors_together;
   bit ack_bogus;
   bit go_bogus;
   bit dat_bogus;
@@ -1153,10 +1154,14 @@ module tb_remote;
         n_first_cycle++;
         first_after_reset = 0;
       end
-      if (m_err_protocol) errors_seen++;
-      if ((s_ack_valid && s_ack_ready && ack_bogus) || (s_ln_rsp_valid && s_ln_rsp_ready && go_bogus)
-          || (s_ln_dat_valid && s_ln_dat_ready && dat_bogus)) begin
-        errors_expected++;
+      errors_seen += $countones(m_err_protocol);
+      begin
+        int bogus;
+        bogus = int'(s_ack_valid && s_ack_ready && ack_bogus)
+            + int'(s_ln_rsp_valid && s_ln_rsp_ready && go_bogus)
+            + int'(s_ln_dat_valid && s_ln_dat_ready && dat_bogus);
+        errors_expected += bogus;
+        if (bogus > 1) n_errors_together++;
       end
       if (s_ack_valid && s_ack_ready) ack_bogus = 0;
       if (s_ln_rsp_valid && s_ln_rsp_ready) go_bogus = 0;
@@ -1187,6 +1192,9 @@ module tb_remote;
                  n_wbq_checks, n_wbq_hits, n_resets, n_first_cycle, errors_seen, n_same_line);
         $display("RdUnique requests %0d, reads sent as RdUnique after one %0d", n_upgrade,
                  n_upgraded_sent);
+        if (protocol_rate != 0)
+          $display("cycles with more than one protocol error %0d", n_errors_together);
+        if (protocol_rate >= 100 && n_errors_together == 0) fail("no two protocol errors in one cycle");
         if (down_at != 0) begin
           $display("reads waiting at the loss %0d writebacks waiting %0d longest wait for an error fill %0d",
                    n_lost_waiting, n_lost_wbs, max_fail_wait);
@@ -1320,6 +1328,7 @@ module tb_remote;
       "protocol": protocol_rate = 20;
       default: fail({"unknown mode ", mode});
     endcase
+    void'($value$plusargs("protocol_rate=%d", protocol_rate));
     void'($value$plusargs("snoop_rate=%d", snoop_rate));
     link_down = 3'b000;
     cycle = 0;

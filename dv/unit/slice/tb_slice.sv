@@ -120,14 +120,14 @@ module tb_slice;
 
   logic init_done;
   logic home_open;
-  logic [CLUSTERS-1:0] err_sf_ce;
-  logic [CLUSTERS-1:0] err_sf_ue;
+  logic [CLUSTERS*`KMR_SF_ERR_W-1:0] err_sf_ce;
+  logic [CLUSTERS*`KMR_SF_ERR_W-1:0] err_sf_ue;
   logic [CLUSTERS*SF_SET_W-1:0] err_sf_set;
-  logic err_dir_ce;
-  logic err_dir_ue;
+  logic [`KMR_DIR_ERR_W-1:0] err_dir_ce;
+  logic [`KMR_DIR_ERR_W-1:0] err_dir_ue;
   logic [LINE_W-1:0] err_dir_ce_line;
   logic [LINE_W-1:0] err_dir_ue_line;
-  logic [1:0] err_protocol;
+  logic [`KMR_SLICE_ERR_W-1:0] err_protocol;
   logic [CLUSTERS-1:0] perf_lookup;
   logic [2:0] contain_link;
   logic err_timeout;
@@ -2093,7 +2093,10 @@ module tb_slice;
     end
   end
 
-  always @(posedge clk) if (!rst) count_sf_ue += $countones(err_sf_ue);
+  always @(posedge clk)
+    if (!rst)
+      for (int c = 0; c < CLUSTERS; c++)
+        count_sf_ue += int'(err_sf_ue[c*`KMR_SF_ERR_W+:`KMR_SF_ERR_W]);
 
   // INJECT as the register drives it: ARM rises once and falls with the report
 
@@ -2706,6 +2709,38 @@ module tb_slice;
     expect_held("read after the rogue answer", 0, 2, li);
   endtask
 
+  // Messages with undefined opcodes, a Data beat for no remote tracker entry and a WbGo of another
+  // slice's writeback buffer arrive in one cycle, four rounds over. Each is one protocol error, and
+  // two of them fall in one unit in every round, the home in even rounds and the remote side in odd.
+  task automatic directed_count_protocol();
+    for (int round = 0; round < 4; round++) begin
+      logic [63:0] msg;
+      logic [HDR_W-1:0] hdr;
+      longint due;
+      logic [1:0] link;
+      due = cycle + 4;
+      link = 2'(round % LINKS);
+      msg = '0;
+      msg[`KMR_LMSG_LINE] = lines[0];
+      msg[`KMR_LMSG_TAG] = 8'(SLICE << 6);
+      msg[`KMR_LMSG_OP] = `KMR_LOP_COMP;
+      in_req_q.push_back('{due, link, msg});
+      msg[`KMR_LMSG_OP] = 4'd15;
+      in_snp_q.push_back('{due, link, msg});
+      msg[`KMR_LMSG_OP] = round % 2 == 0 ? 4'd14 : `KMR_LOP_WB_GO;
+      msg[`KMR_LMSG_TAG] = 8'(((SLICE + 1) % 4) << 6);
+      in_rsp_q.push_back('{due, link, msg});
+      hdr = '0;
+      hdr[`KMR_LDAT_TAG] = 8'((SLICE << 6) | 63);
+      hdr[`KMR_LDAT_OP] = `KMR_LOP_DATA;
+      in_dat_q.push_back('{due, link, hdr, '0});
+      protocol_expected += 4;
+      repeat (60) @(posedge clk);
+    end
+    expect_equal("protocol errors counted", protocol_seen, 16);
+    expect_equal("protocol errors not counted", protocol_expected, 0);
+  endtask
+
   // An upgrade from S escalates and its home answers with an error. The core keeps its S copy, so
   // its cluster's snoop filter must still cover it and a later home snoop must reach it.
   task automatic directed_upgrade_error();
@@ -3150,6 +3185,7 @@ module tb_slice;
       "evict_forward_last": directed_evict_target(1);
       "evict_snp_unique": directed_evict_target(2);
       "rogue_forward": directed_rogue_forward();
+      "count_protocol": directed_count_protocol();
       "upgrade_error": directed_upgrade_error();
       "link_drop": directed_link_drop();
       "random": begin
@@ -3214,14 +3250,16 @@ module tb_slice;
     $finish;
   end
 
-  // protocol errors are pulses, so they are caught as they happen
+  // protocol errors are counted per cycle, so they are caught as they happen
   always @(posedge clk) begin
     if (!rst && err_protocol != 0) begin
-      if (protocol_expected > 0) begin
-        protocol_expected--;
-        protocol_seen++;
+      if (protocol_expected >= int'(err_protocol)) begin
+        protocol_expected -= int'(err_protocol);
+        protocol_seen += int'(err_protocol);
       end else begin
-        fail("the slice reported a protocol error");
+        fail($sformatf("the slice reported %0d protocol errors, %0d expected", err_protocol,
+                       protocol_expected));
+        protocol_expected = 0;
       end
     end
   end

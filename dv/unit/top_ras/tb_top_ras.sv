@@ -9,9 +9,13 @@ module tb_top_ras;
   localparam int LINE_W = `KMR_LINE_W;
   localparam int SET_W = `KMR_SF_SET_W;
   localparam int INFO_W = 29;
-  localparam int EVENTS_W = 6;
+  localparam int EVENTS_W = 9;
   localparam int INIT_LIMIT = `KMR_LINK_INIT_TIMEOUT;
   localparam int PORT_ERR_W = `KMR_PORT_ERR_W;
+  localparam int SF_ERR_W = `KMR_SF_ERR_W;
+  localparam int DIR_ERR_W = `KMR_DIR_ERR_W;
+  localparam int SLICE_ERR_W = `KMR_SLICE_ERR_W;
+  localparam int SLICE_SOURCES = `KMR_SLICE_ERR_SOURCES;
 
   // LOG_INFO fields as the register table gives them
   localparam int INFO_SLICE = 0;
@@ -29,14 +33,14 @@ module tb_top_ras;
   always #2 clk = ~clk;
 
   // event sources
-  logic [SLICES*CLUSTERS-1:0] sf_ce;
-  logic [SLICES*CLUSTERS-1:0] sf_ue;
+  logic [SLICES*CLUSTERS*SF_ERR_W-1:0] sf_ce;
+  logic [SLICES*CLUSTERS*SF_ERR_W-1:0] sf_ue;
   logic [SLICES*CLUSTERS*SET_W-1:0] sf_set;
-  logic [SLICES-1:0] dir_ce;
-  logic [SLICES-1:0] dir_ue;
+  logic [SLICES*DIR_ERR_W-1:0] dir_ce;
+  logic [SLICES*DIR_ERR_W-1:0] dir_ue;
   logic [SLICES*LINE_W-1:0] dir_ce_line;
   logic [SLICES*LINE_W-1:0] dir_ue_line;
-  logic [SLICES*2-1:0] slice_protocol;
+  logic [SLICES*SLICE_ERR_W-1:0] slice_protocol;
   logic [SLICES-1:0] timeout;
   logic [SLICES*2-1:0] timeout_level;
   logic [SLICES*2-1:0] timeout_cluster;
@@ -292,7 +296,7 @@ module tb_top_ras;
       end
       `KMR_ERR_PROTOCOL: begin
         if (source < CLUSTERS) info[INFO_CLUSTER+:2] = 2'(source);
-        else info[INFO_SLICE+:2] = 2'((source - CLUSTERS) / 3);
+        else info[INFO_SLICE+:2] = 2'((source - CLUSTERS) / SLICE_SOURCES);
       end
       default: info = '0;
     endcase
@@ -307,7 +311,7 @@ module tb_top_ras;
       `KMR_ERR_LINK_REPLAY: return 2 * LINKS;
       `KMR_ERR_LINK_RETRAIN, `KMR_ERR_LINK_DOWN: return LINKS;
       `KMR_ERR_CONTAIN: return LINKS + CLUSTERS * 8;
-      `KMR_ERR_PROTOCOL: return CLUSTERS + 3 * SLICES;
+      `KMR_ERR_PROTOCOL: return CLUSTERS + SLICE_SOURCES * SLICES;
       `KMR_ERR_TIMEOUT: return SLICES;
       `KMR_ERR_POISON: return 1 + 3 * SLICES + LINKS;
       `KMR_ERR_MEM: return 1;
@@ -380,11 +384,18 @@ module tb_top_ras;
     end
   endtask
 
+  // entries in error that one set read of a source reports, several in one in five random reads
+  function automatic int entries_of(input int ways, input int only_class);
+    if (only_class >= 0 || $urandom_range(4) != 0) return 1;
+    return $urandom_range(ways, 2);
+  endfunction
+
   // one cycle of random events, rate in percent per source
   // With only_class set, exactly several events of that class are given, from different sources.
   task automatic drive_events(input int rate, input int only_class = -1, input int several = 0);
     int order[$];
     bit chosen[int];
+    int entries;
     sf_ce = '0;
     sf_ue = '0;
     dir_ce = '0;
@@ -445,21 +456,26 @@ module tb_top_ras;
         end
         set  = '0;
         line = '0;
+        entries = 1;
         case (4'(class_number))
           `KMR_ERR_SF_CE: begin
-            sf_ce[source] = 1;
+            entries = entries_of(`KMR_SF_WAYS, only_class);
+            sf_ce[source*SF_ERR_W+:SF_ERR_W] = SF_ERR_W'(entries);
             set = sf_set[source*SET_W+:SET_W];
           end
           `KMR_ERR_SF_UE: begin
-            sf_ue[source] = 1;
+            entries = entries_of(`KMR_SF_WAYS, only_class);
+            sf_ue[source*SF_ERR_W+:SF_ERR_W] = SF_ERR_W'(entries);
             set = sf_set[source*SET_W+:SET_W];
           end
           `KMR_ERR_DIR_CE: begin
-            dir_ce[source] = 1;
+            entries = entries_of(`KMR_DIR_WAYS, only_class);
+            dir_ce[source*DIR_ERR_W+:DIR_ERR_W] = DIR_ERR_W'(entries);
             line = dir_ce_line[source*LINE_W+:LINE_W];
           end
           `KMR_ERR_DIR_UE: begin
-            dir_ue[source] = 1;
+            entries = entries_of(`KMR_DIR_WAYS, only_class);
+            dir_ue[source*DIR_ERR_W+:DIR_ERR_W] = DIR_ERR_W'(entries);
             line = dir_ue_line[source*LINE_W+:LINE_W];
           end
           `KMR_ERR_LINK_REPLAY:
@@ -482,7 +498,8 @@ module tb_top_ras;
           end
           `KMR_ERR_PROTOCOL:
           if (source < CLUSTERS) port_protocol[source*PORT_ERR_W+:PORT_ERR_W] = 1;
-          else slice_protocol[(source-CLUSTERS)/3*2+:2] += 2'd1;
+          else
+            slice_protocol[(source-CLUSTERS)/SLICE_SOURCES*SLICE_ERR_W+:SLICE_ERR_W] += 1'b1;
           `KMR_ERR_MEM: begin
             // the memory adapter counts its own sources
             mem_count = only_class == `KMR_ERR_MEM ? EVENTS_W'(several) : EVENTS_W'(1);
@@ -509,7 +526,8 @@ module tb_top_ras;
           end
         endcase
         if (class_number == `KMR_ERR_MEM) inject(class_number, source, mem_info, line);
-        else inject(class_number, source, info_of(class_number, source, set, line), line);
+        else
+          repeat (entries) inject(class_number, source, info_of(class_number, source, set, line), line);
       end
     end
     contain_core_mask = core_mask_next;
@@ -573,6 +591,61 @@ module tb_top_ras;
         check_log(class_number, given[class_number], first_expected[class_number]);
       end
       $display("class %0d: %0d events in two cycles counted", class_number, given[class_number]);
+    end
+  endtask
+
+  // Each source of the snoop filter and directory classes reports several entries in error from
+  // one set read, and each slice several protocol errors of its units, in one cycle. The last round
+  // gives every way of every snoop filter set in error at once, the most that one cycle can carry.
+  task automatic ways_test();
+    int classes[5] = '{`KMR_ERR_SF_CE, `KMR_ERR_SF_UE, `KMR_ERR_DIR_CE, `KMR_ERR_DIR_UE,
+                       `KMR_ERR_PROTOCOL};
+    for (int round = 0; round < 40; round++) begin
+      @(negedge clk);
+      observe();
+      drive_events(0);
+      for (int source = 0; source < SLICES * CLUSTERS; source++) begin
+        int entries = round == 39 ? `KMR_SF_WAYS : $urandom_range(`KMR_SF_WAYS, 0);
+        sf_ce[source*SF_ERR_W+:SF_ERR_W] = SF_ERR_W'(entries);
+        repeat (entries)
+        inject(`KMR_ERR_SF_CE, source, info_of(`KMR_ERR_SF_CE, source, sf_set[source*SET_W+:SET_W],
+                                               '0), '0);
+        entries = round == 39 ? `KMR_SF_WAYS : $urandom_range(`KMR_SF_WAYS, 0);
+        sf_ue[source*SF_ERR_W+:SF_ERR_W] = SF_ERR_W'(entries);
+        repeat (entries)
+        inject(`KMR_ERR_SF_UE, source, info_of(`KMR_ERR_SF_UE, source, sf_set[source*SET_W+:SET_W],
+                                               '0), '0);
+      end
+      for (int slice = 0; slice < SLICES; slice++) begin
+        logic [LINE_W-1:0] line;
+        int entries = $urandom_range(`KMR_DIR_WAYS, 0);
+        line = dir_ce_line[slice*LINE_W+:LINE_W];
+        dir_ce[slice*DIR_ERR_W+:DIR_ERR_W] = DIR_ERR_W'(entries);
+        repeat (entries) inject(`KMR_ERR_DIR_CE, slice, info_of(`KMR_ERR_DIR_CE, slice, '0, line), line);
+        entries = $urandom_range(`KMR_DIR_WAYS, 0);
+        line = dir_ue_line[slice*LINE_W+:LINE_W];
+        dir_ue[slice*DIR_ERR_W+:DIR_ERR_W] = DIR_ERR_W'(entries);
+        repeat (entries) inject(`KMR_ERR_DIR_UE, slice, info_of(`KMR_ERR_DIR_UE, slice, '0, line), line);
+        entries = $urandom_range(SLICE_SOURCES, 0);
+        slice_protocol[slice*SLICE_ERR_W+:SLICE_ERR_W] = SLICE_ERR_W'(entries);
+        repeat (entries)
+        inject(`KMR_ERR_PROTOCOL, CLUSTERS + slice * SLICE_SOURCES,
+               info_of(`KMR_ERR_PROTOCOL, CLUSTERS + slice * SLICE_SOURCES, '0, '0), '0);
+      end
+      cycle++;
+      repeat (4) begin
+        @(negedge clk);
+        observe();
+        drive_events(0);
+        cycle++;
+      end
+    end
+    foreach (classes[index]) begin
+      int class_number = classes[index];
+      $display("class %0d: %0d injected, %0d counted", class_number, injected[class_number],
+               emitted[class_number]);
+      if (emitted[class_number] != injected[class_number]) fail("events lost or repeated");
+      check_log(class_number, injected[class_number], first_expected[class_number]);
     end
   endtask
 
@@ -931,6 +1004,7 @@ module tb_top_ras;
       "core":    core_test();
       "protocol": protocol_test();
       "poison": poison_test();
+      "ways":   ways_test();
       default:   fail($sformatf("unknown mode %s", mode));
     endcase
     $display("TEST PASSED");
