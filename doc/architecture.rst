@@ -990,12 +990,12 @@ class total, so every event is counted and the log sees it two cycles after it h
 the lowest-numbered source becomes the first if the log is empty. The memory adapter passes its counts
 once per cycle and drops none.
 
-A source can report several events of a class in one cycle. Each cluster of a slice reports the number
-of snoop filter ways in error in one set read, and the directory the number of its entries, with the
-set or line of the lowest-numbered way among them. A slice reports the number of its protocol errors in
-the cycle, one for each check that found one, and registers the sum. The checks are listed below. A
-class can therefore carry up to 320 events in a cycle (SF_CE or SF_UE with every way of every cluster
-in error), and the event counts are 9 bits wide.
+A source can report several events of a class in one cycle. Each cluster of a slice reports the
+number of snoop filter ways in error in one set read, and the directory the number of its entries,
+with the set or line of the lowest-numbered way among them. A slice reports the number of its
+protocol errors in the cycle, one for each check that found one, and registers the sum. The checks
+are listed below. A class can therefore carry up to 320 events in a cycle (SF_CE or SF_UE with every
+way of every cluster in error), and the event counts are 9 bits wide.
 
 .. list-table::
    :header-rows: 1
@@ -1006,9 +1006,9 @@ in error), and the event counts are 9 bits wide.
    * - engine
      - a RSP up message with a bad opcode, slice or answer, and a home snoop with a bad opcode
    * - remote side
-     - a Data beat that no tracker entry expects, a CompAck without a filled entry, an escalation for
-       an active entry, a WbGo that no writeback waits for, and a snoop of a writeback that is not
-       waiting
+     - a Data beat that no tracker entry expects, a CompAck without a filled entry, an escalation
+       for an active entry, a WbGo that no writeback waits for, and a snoop of a writeback that is
+       not waiting
    * - home tracker
      - a bad request, a bad answer and a bad Data beat at the ingress, an overflow of the read data,
        grant data or write queue, an answer that its entry does not expect and data that its entry
