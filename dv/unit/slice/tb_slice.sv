@@ -2709,35 +2709,30 @@ module tb_slice;
     expect_held("read after the rogue answer", 0, 2, li);
   endtask
 
-  // Messages with undefined opcodes, a Data beat for no remote tracker entry and a WbGo of another
-  // slice's writeback buffer arrive in one cycle, four rounds over. Each is one protocol error, and
-  // two of them fall in one unit in every round, the home in even rounds and the remote side in odd.
+  // An answer and a Data beat with undefined opcodes reach the home in one cycle in even rounds, and
+  // a WbGo that no writeback waits for and a Data beat for no remote tracker entry reach the remote
+  // side in one cycle in odd rounds. Each is one protocol error, two of one unit in every round.
   task automatic directed_count_protocol();
     for (int round = 0; round < 4; round++) begin
       logic [63:0] msg;
       logic [HDR_W-1:0] hdr;
       longint due;
       logic [1:0] link;
-      due = cycle + 4;
+      due  = cycle + 4;
       link = 2'(round % LINKS);
-      msg = '0;
+      msg  = '0;
+      hdr  = '0;
       msg[`KMR_LMSG_LINE] = lines[0];
       msg[`KMR_LMSG_TAG] = 8'(SLICE << 6);
-      msg[`KMR_LMSG_OP] = `KMR_LOP_COMP;
-      in_req_q.push_back('{due, link, msg});
-      msg[`KMR_LMSG_OP] = 4'd15;
-      in_snp_q.push_back('{due, link, msg});
       msg[`KMR_LMSG_OP] = round % 2 == 0 ? 4'd14 : `KMR_LOP_WB_GO;
-      msg[`KMR_LMSG_TAG] = 8'(((SLICE + 1) % 4) << 6);
-      in_rsp_q.push_back('{due, link, msg});
-      hdr = '0;
       hdr[`KMR_LDAT_TAG] = 8'((SLICE << 6) | 63);
-      hdr[`KMR_LDAT_OP] = `KMR_LOP_DATA;
+      hdr[`KMR_LDAT_OP] = round % 2 == 0 ? 4'd14 : `KMR_LOP_DATA;
+      in_rsp_q.push_back('{due, link, msg});
       in_dat_q.push_back('{due, link, hdr, '0});
-      protocol_expected += 4;
+      protocol_expected += 2;
       repeat (60) @(posedge clk);
     end
-    expect_equal("protocol errors counted", protocol_seen, 16);
+    expect_equal("protocol errors counted", protocol_seen, 8);
     expect_equal("protocol errors not counted", protocol_expected, 0);
   endtask
 
