@@ -7,6 +7,7 @@ rtl/common/kmr_ram_1r1w.v
 rtl/common/kmr_secded_enc.v
 rtl/common/kmr_secded_dec.v
 rtl/common/kmr_rr_arb.v
+rtl/common/kmr_or_merge.v
 rtl/common/kmr_fifo.v
 rtl/sf/kmr_set_array_read.v
 rtl/sf/kmr_set_array.v
@@ -38,6 +39,7 @@ rtl/engine/kmr_ltt_rsp.v
 rtl/engine/kmr_ltt_issue.v
 rtl/engine/kmr_ltt_end.v
 rtl/engine/kmr_ltt_streams.v
+rtl/engine/kmr_ltt_unique.v
 rtl/engine/kmr_engine_line.v
 rtl/engine/kmr_engine_decide.v
 rtl/engine/kmr_ltt.v
