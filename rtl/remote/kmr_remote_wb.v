@@ -63,7 +63,8 @@ module kmr_remote_wb #(
     input m_lost_ready,
     output [`KMR_LINE_W-1:0] m_lost_line,
 
-    output m_err_protocol
+    // bad WbGo and a snoop of a writeback that is not waiting
+    output [1:0] m_err_protocol
 );
 
   localparam ENTRIES = `KMR_WB_ENTRIES;
@@ -115,7 +116,7 @@ module kmr_remote_wb #(
   reg [INDEX_W-1:0] open_entry_reg;
   reg drop_reg;
   reg drop_next;
-  reg error_reg;
+  reg [1:0] error_reg;
 
   // Line intake, beat 0 allocates and beat 1 follows into the same entry. Ready is made of
   // registers alone, a free entry and a free lost-line report for beat 0, so it is the same for
@@ -574,7 +575,7 @@ module kmr_remote_wb #(
       launched_reg <= {ENTRIES{1'b0}};
       drop_reg <= 1'b0;
       second_reg <= 1'b0;
-      error_reg <= 1'b0;
+      error_reg <= 2'b00;
     end else begin
       valid_reg <= valid_next;
       full_reg <= full_next;
@@ -584,9 +585,11 @@ module kmr_remote_wb #(
       launched_reg <= launched_next;
       drop_reg <= drop_next;
       second_reg <= intake ? ~s_wb_beat : second_reg;
-      error_reg <= (go_take & ~go_good & ~go_dropped)
-          | (snoop_load & (~valid_reg[s_wbsnp_index] | cancelled_reg[s_wbsnp_index]
-          | launched_reg[s_wbsnp_index]));
+      error_reg <= {
+        snoop_load & (~valid_reg[s_wbsnp_index] | cancelled_reg[s_wbsnp_index]
+            | launched_reg[s_wbsnp_index]),
+        go_take & ~go_good & ~go_dropped
+      };
     end
   end
 
