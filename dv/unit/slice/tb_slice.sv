@@ -392,6 +392,12 @@ module tb_slice;
   int race_core;
   int race_cluster;
   bit race_seen[3];
+
+  // the home snoop of the race line as the slice takes it, and reads that left ahead of it
+  int race_line;
+  longint race_snoop_cycle;
+  bit race_open_at_snoop;
+  int race_early;
   bit wb_crossed[MAX_LINES];
   int reqid_next[CLUSTERS];
   int ops_issued;
@@ -1536,6 +1542,9 @@ module tb_slice;
                            link_arrival(link) + (op == `KMR_LOP_WRITE_BACK ? home_wb_delay : 0)});
     if (op == `KMR_LOP_WRITE_BACK && home_txn[li].active && home_txn[li].kind == HT_SNOOP)
       wb_crossed[li] = 1;
+    if (mode == "ru_owned_snoop" && li == race_line && race_snoop_cycle < 0
+        && (op == `KMR_LOP_RD_SHARED || op == `KMR_LOP_RD_UNIQUE))
+      race_early++;
   endtask
 
   task automatic link_response(logic [1:0] link, logic [63:0] msg);
@@ -2236,6 +2245,10 @@ module tb_slice;
       race_seen[2] = 1;
       return;
     end
+    if (mode == "ru_owned_snoop" && li == race_line && race_snoop_cycle < 0) begin
+      race_snoop_cycle = cycle;
+      race_open_at_snoop = r.active && r.line == li && r.op == RU && !r.filled;
+    end
     if (!r.active || r.line != li) return;
     if (mode == "wb_snoop" && r.op == WB) begin
       if (r.phase == 0) race_seen[0] = 1;
@@ -2326,6 +2339,111 @@ module tb_slice;
     end
     $display("home snoops that met an open ReadUnique %0d of %0d", count_window[0], rounds);
     if (count_window[0] == 0) fail("no home snoop met an open ReadUnique");
+  endtask
+
+  // A ReadUnique from I, while the socket holds the line in O through cores of other clusters, meets
+  // a home snoop sent from well before the request to after its fill, in half the rounds behind a
+  // ReadShared of its own cluster. No core gives the line up in a round, so in either order the
+  // snoop finds a holder and answers with HIT. A read served before the snoop needs no home, and a
+  // read that the snoop passes may escalate only once the slice has taken the snoop.
+  task automatic directed_ru_owned_snoop(int rounds);
+    int li;
+    int c;
+    int k;
+    int holder;
+    int third;
+    int j;
+    int kind;
+    int op;
+    int offset;
+    bit chained;
+    int escalations;
+    int served_first[2];
+    int passed[2];
+    grant_s_rate = 0;
+    served_first = '{default: 0};
+    passed = '{default: 0};
+    for (int round = 0; round < rounds; round++) begin
+      li = 1 + round % 2;
+      c = round % CLUSTERS;
+      k = (round / CLUSTERS) % CORES;
+      holder = (c + 1 + round % 3) % CLUSTERS;
+      third = (holder + 1) % CLUSTERS;
+      if (third == c) third = (third + 1) % CLUSTERS;
+      j = (k + 3) % CORES;
+      kind = $urandom_range(2);
+      op = `KMR_LOP_SNP_SHARED + $urandom_range(2);
+      chained = $urandom_range(1);
+      offset = round % 48 - 24;
+
+      // the socket holds the line in O, in E or M of one core or in S of two clusters
+      foreach (state[cl, core]) if (state[cl][core][li] != CI) make_state(cl, core, li, CI);
+      make_state(holder, j, li, kind == 1 ? CM : CE);
+      if (kind == 2) begin
+        run(third, j, RS, li);
+        expect_state("second sharer", holder, j, li, CS);
+      end
+      if (socket_state[li] != LST_O) begin
+        fail($sformatf("round %0d: the home lists the socket as %0d, not O", round,
+                       socket_state[li]));
+        return;
+      end
+
+      mark();
+      race_cluster = c;
+      race_core = k;
+      race_line = li;
+      race_snoop_cycle = -1;
+      race_open_at_snoop = 0;
+      race_early = 0;
+      last_snoop_hit[li] = 0;
+      if (offset < 0) begin
+        start_home_snoop(li, op);
+        repeat (-offset) @(posedge clk);
+      end
+      if (chained) begin
+        issue(c, (k + 1) % CORES, RS, li);
+        repeat (1 + round % 3) @(posedge clk);
+      end
+      issue(c, k, RU, li);
+      if (offset >= 0) begin
+        repeat (offset) @(posedge clk);
+        if (home_txn[li].active || home_q[li].size() > 0)
+          fail($sformatf("round %0d: line %0d reached its home before any home snoop", round, li));
+        else start_home_snoop(li, op);
+      end
+      settle(BOUND);
+      race_core = -1;
+      race_line = -1;
+
+      escalations = count_link_req[`KMR_LOP_RD_SHARED] + count_link_req[`KMR_LOP_RD_UNIQUE]
+          - base_link_req[`KMR_LOP_RD_SHARED] - base_link_req[`KMR_LOP_RD_UNIQUE];
+      if (trace)
+        $display("%0d ROUND %0d kind %0d snoop %0d offset %0d chained %0d escalations %0d open %0d",
+                 cycle, round, kind, op, offset, chained, escalations, race_open_at_snoop);
+      if (request[c][k].active || request[c][(k + 1) % CORES].active)
+        fail($sformatf("round %0d: a read of cluster %0d did not end", round, c));
+      if (race_snoop_cycle < 0)
+        fail($sformatf("round %0d: the slice never took the home snoop", round));
+      if (race_early != 0)
+        fail($sformatf("round %0d: %0d reads of line %0d escalated before the slice took the home snoop, while the socket held it in O",
+                       round, race_early, li));
+      expect_equal($sformatf("round %0d: HIT of the home snoop", round), last_snoop_hit[li], 1);
+
+      // a read served before the snoop is filled as the socket's holders give it
+      if (!chained && escalations > 1)
+        fail($sformatf("round %0d: %0d escalations of one ReadUnique", round, escalations));
+      if (escalations == 0)
+        expect_fill($sformatf("round %0d", round), c, k, kind == 1 ? CM : CE, chained);
+      else if (!chained) expect_fill($sformatf("round %0d", round), c, k, CE, 0);
+      if (escalations == 0 && race_open_at_snoop) served_first[chained]++;
+      if (escalations != 0) passed[chained]++;
+    end
+    $display("ReadUniques served before a home snoop that came while they were open %0d alone and %0d chained, passed by the snoop %0d alone and %0d chained",
+             served_first[0], served_first[1], passed[0], passed[1]);
+    if (served_first[0] == 0 || served_first[1] == 0)
+      fail("no ReadUnique was served in the socket while a home snoop of its line waited");
+    if (passed[0] == 0) fail("no home snoop passed a ReadUnique");
   endtask
 
   // an operation on a set with a lost entry must snoop the whole cluster
@@ -3062,6 +3180,7 @@ module tb_slice;
     if (!$value$plusargs("peer=%d", peer_rate)) peer_rate = 0;
     if (!$value$plusargs("evicts=%d", local_evicts)) local_evicts = 1;
     race_core = -1;
+    race_line = -1;
     inject_fill_core = -1;
     last_end = 0;
     hang_seen = 0;
@@ -3139,6 +3258,7 @@ module tb_slice;
       "remote": directed_remote();
       "wb_snoop": directed_wb_snoop(ops_total);
       "ru_snoop": directed_ru_snoop(ops_total);
+      "ru_owned_snoop": directed_ru_owned_snoop(ops_total);
       "bcast": directed_bcast();
       "ue_alias_set": directed_ue_alias_set();
       "bcast_stale_evict": directed_bcast_stale_evict(ops_total);
