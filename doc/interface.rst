@@ -979,13 +979,16 @@ WriteBack and a later request of the same line arrive in that order. The home se
 one line one at a time in arrival order. The order between requests that arrive at the same time from
 different links or from the home's own slices is free.
 
-A socket escalates a request only when it holds no copy of the line (for ReadShared) or does not hold
-it in O (for ReadUnique). It sends RdUnique for an escalated ReadShared when another request for the
-same line is queued behind it in the socket at the time the message is sent, so that one grant serves
-the whole queue. A request is queued from the second cycle after its lookup has been decided, which
-is 10 cycles after it was on its REQ channel when its slice is otherwise idle. A message is sent when
-the slice's remote side first offers it toward the link layer or the socket's own home tracker, and
-from then on it keeps its op while it waits for a slot or a credit.
+A socket escalates a request only when it holds no copy of the line (for ReadShared) or does not
+hold it in O (for ReadUnique). It sends RdUnique for an escalated ReadShared when another request
+for the same line is queued behind it in the socket at the time the message is sent, so that one
+grant serves the whole queue. A request is queued from the second cycle after its lookup has been
+decided, which is 10 cycles after it was on its REQ channel when its slice is otherwise idle, until
+its transaction ends. A request that waits behind a home snoop which has passed the escalated
+request is queued behind that request as well, and a contained core's request, which fails at once,
+leaves the queue when it ends. A message is sent when the slice's remote side first offers it toward
+the link layer or the socket's own home tracker, and from then on it keeps its op while it waits for
+a slot or a credit.
 
 .. list-table::
    :header-rows: 1
@@ -1012,6 +1015,10 @@ the socket's last copy left without a socket Evict (see Snoops and answers). The
 requester from the entry before it applies the table, so the entry sends the requester no snoop, and
 a read that finds no other holder is served from memory, which is current because any dirty data of
 the requester reached the home ahead of the read on the same REQ channel (see Races).
+
+A socket also drops an Evict when eight Evicts of the same slice already wait for REQ credit toward
+its home, as while the link to that home retrains, so that a home that takes no request never holds
+back the Evicts for the other homes. The home then keeps listing the socket in the same way.
 
 The home socket's own requests reach its home tracker without the link and are served by the same
 rules, except that the home snoops its own clusters only for requests of other sockets, because the
@@ -1507,9 +1514,9 @@ slice (4,096, or 32 with ``KMR_SMALL``) and reads each snoop filter set twice.
 Scrubbing yields to requests at every value of SCRUB. A scrub read falls due SCRUB cycles after the
 previous one fell due and takes a snoop filter lookup slot that no home snoop, request or link-down
 walk lookup wants. Once it has waited 15 cycles it goes ahead of requests and walk lookups, though
-never ahead of a home snoop. The directory read of the same set waits in the home tracker for a cycle
-in which no directory lookup is offered, and once it has waited 14 cycles it is taken after at most
-one more lookup. When requests are offered in every cycle, scrubbing therefore takes no more than one
+never ahead of a home snoop. The directory read of the same set waits for a cycle in which no
+directory lookup is offered, and once it has waited 14 cycles it is taken after at most one more
+lookup. When requests are offered in every cycle, scrubbing therefore takes no more than one
 snoop filter lookup slot and one directory slot in 16 cycles. A waiting read delays the next one only
 if it is still waiting when that one falls due, and the next read then follows it at once. Apart from
 the slots taken by home snoops and by the walks of a contained link, and from cycles in which a lookup

@@ -2668,6 +2668,7 @@ module tb_four_socket
   `include "dv/sys/four_socket/kmr_sys4_recovery_tests.svh"
   `include "dv/sys/four_socket/kmr_sys4_bound_tests.svh"
   `include "dv/sys/four_socket/kmr_sys4_timeout_tests.svh"
+  `include "dv/sys/four_socket/kmr_sys4_evict_tests.svh"
 
   initial begin
     line_t lines[$];
@@ -2723,6 +2724,7 @@ module tb_four_socket
       "escalation_upgrade": escalation_upgrade();
       "timeout_snoop_bounds", "timeout_read_bounds", "timeout_writeback_bounds":
       timeout_test(u_env.test_name);
+      "evict_retrain": evict_retrain();
       "case": begin
         if (!$value$plusargs("case=%s", path)) fail("+test=case without +case=<file>");
         u_env.test_case(path);
