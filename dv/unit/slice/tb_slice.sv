@@ -2341,11 +2341,11 @@ module tb_slice;
     if (count_window[0] == 0) fail("no home snoop met an open ReadUnique");
   endtask
 
-  // A ReadUnique from I, while the socket holds the line in O through cores of other clusters, meets
-  // a home snoop sent from well before the request to after its fill, in half the rounds behind a
-  // ReadShared of its own cluster. No core gives the line up in a round, so in either order the
-  // snoop finds a holder and answers with HIT. A read served before the snoop needs no home, and a
-  // read that the snoop passes may escalate only once the slice has taken the snoop.
+  // A ReadUnique from I or S, while the socket holds the line in O through cores of other clusters,
+  // meets a home snoop sent from well before the request to after its fill, in half the rounds
+  // behind a ReadShared of its own cluster. No core gives the line up in a round, so in either order
+  // the snoop finds a holder and answers with HIT. A read served before the snoop needs no home, and
+  // a read that the snoop passes may escalate only once the slice has taken the snoop.
   task automatic directed_ru_owned_snoop(int rounds);
     int li;
     int c;
@@ -2371,16 +2371,17 @@ module tb_slice;
       third = (holder + 1) % CLUSTERS;
       if (third == c) third = (third + 1) % CLUSTERS;
       j = (k + 3) % CORES;
-      kind = $urandom_range(2);
+      kind = $urandom_range(3);
       op = `KMR_LOP_SNP_SHARED + $urandom_range(2);
       chained = $urandom_range(1);
       offset = round % 48 - 24;
 
-      // the socket holds the line in O, in E or M of one core or in S of two clusters
+      // the socket holds the line in O, in E or M of one core, or in S of two clusters, one of them
+      // the requester
       foreach (state[cl, core]) if (state[cl][core][li] != CI) make_state(cl, core, li, CI);
       make_state(holder, j, li, kind == 1 ? CM : CE);
-      if (kind == 2) begin
-        run(third, j, RS, li);
+      if (kind >= 2) begin
+        run(kind == 2 ? third : c, kind == 2 ? j : k, RS, li);
         expect_state("second sharer", holder, j, li, CS);
       end
       if (socket_state[li] != LST_O) begin
@@ -2434,7 +2435,7 @@ module tb_slice;
       if (!chained && escalations > 1)
         fail($sformatf("round %0d: %0d escalations of one ReadUnique", round, escalations));
       if (escalations == 0)
-        expect_fill($sformatf("round %0d", round), c, k, kind == 1 ? CM : CE, chained);
+        expect_fill($sformatf("round %0d", round), c, k, kind == 1 ? CM : CE, chained && kind != 3);
       else if (!chained) expect_fill($sformatf("round %0d", round), c, k, CE, 0);
       if (escalations == 0 && race_open_at_snoop) served_first[chained]++;
       if (escalations != 0) passed[chained]++;
