@@ -297,6 +297,9 @@ Cover points
    * - two uncorrectable ways in one aliased set, a stale Evict of a line a broadcast snoop removed,
        and a broadcast snoop crossing an Evict's Comp
      - ``slice/ue_alias_set``, ``slice/bcast_stale_evict``, ``slice/bcast_evict_comp``
+   * - a ReadUnique meeting a home snoop while the socket holds the line in O through another
+       cluster, with the snoop sent before and after the request and chained behind a ReadShared
+     - ``slice/ru_owned_snoop``, ``slice_small/ru_owned_snoop``
    * - a contained core's made-up answer when another holder of the snoop round supplies the line
      - ``engine/contain_other_holder``, ``four_socket/contained_snoop_other_holder``
    * - new requests for lines of a lost home that the socket still caches, each an error fill
