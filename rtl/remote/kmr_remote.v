@@ -124,12 +124,15 @@ module kmr_remote (
     end
   end
 
-  // Link state is taken through a register, so that no input reaches an output in the same cycle.
-  // It is loaded in reset too, and is known from the first cycle after reset.
+  // Link state and the slice number are taken through registers, so that no input reaches an
+  // output in the same cycle and the tag compares start from a register. They are loaded in reset
+  // too, and are known from the first cycle after reset.
   reg [LINKS-1:0] link_down_reg;
+  reg [`KMR_SLICE_W-1:0] slice_reg;
 
   always @(posedge clk) begin
     link_down_reg <= link_down;
+    slice_reg <= slice_id;
   end
 
   wire [LINK_W-1:0] esc_link;
@@ -187,7 +190,7 @@ module kmr_remote (
   kmr_remote_tracker u_tracker (
       .clk(clk),
       .rst(rst),
-      .slice_id(slice_id),
+      .slice_id(slice_reg),
       .link_down(link_down_reg),
       .s_esc_valid(s_esc_valid),
       .s_esc_ready(s_esc_ready),
@@ -266,7 +269,7 @@ module kmr_remote (
   kmr_remote_wb u_wb (
       .clk(clk),
       .rst(rst),
-      .slice_id(slice_id),
+      .slice_id(slice_reg),
       .link_down(link_down_reg),
       .s_wb_valid(s_wb_valid),
       .s_wb_ready(s_wb_ready),

@@ -99,6 +99,7 @@ module kmr_remote_wb #(
   // entry state
   reg [ENTRIES-1:0] valid_reg;
   reg [ENTRIES-1:0] valid_next;
+  reg [ENTRIES-1:0] valid_kept;
   reg [ENTRIES-1:0] full_reg;
   reg [ENTRIES-1:0] full_next;
   reg [ENTRIES-1:0] go_reg;
@@ -447,6 +448,9 @@ module kmr_remote_wb #(
 
   assign wait_open = valid_reg & ~go_reg;
 
+  // reports are kept for the entries that stay, since a new entry has none, which keeps the
+  // allocation off the report path
+
   kmr_remote_timeout #(
       .ENTRIES(ENTRIES),
       .WAIT_W (WAIT_W)
@@ -457,7 +461,7 @@ module kmr_remote_wb #(
       .s_open(wait_open),
       .s_link(wait_link),
       .s_restart(restart),
-      .s_valid_next(valid_next),
+      .s_valid_next(valid_kept),
       .s_tick(s_tick),
       .s_wait_limit(s_wait_limit),
       .m_report(reporting),
@@ -553,6 +557,7 @@ module kmr_remote_wb #(
     end else if (retire) begin
       valid_next[out_entry] = 1'b0;
     end
+    valid_kept = valid_next;
 
     if (allocate) begin
       valid_next[free_entry] = 1'b1;
@@ -590,9 +595,10 @@ module kmr_remote_wb #(
     end
   end
 
-  // entry fields
+  // Entry fields, written by every beat 0 taken, so that the link state stays off their enables.
+  // A line dropped for a lost home leaves them in an entry that is still free.
   always @(posedge clk) begin
-    if (allocate) begin
+    if (intake & ~s_wb_beat) begin
       line_reg[free_entry] <= s_wb_line;
       link_reg[free_entry] <= s_wb_link;
       open_entry_reg <= free_entry;
