@@ -36,8 +36,8 @@ set_input_delay -clock clk -reference_pin $reference -min $port_hold $data_input
 set_output_delay -clock clk -reference_pin $reference -max $port_max [all_outputs]
 set_output_delay -clock clk -reference_pin $reference -min [expr {-$port_hold}] [all_outputs]
 
-# socket_id is static while out of reset, so no path from it is timed
-set straps [get_ports -quiet socket_id*]
+# socket_id and slice_id are static while out of reset, so no path from them is timed
+set straps [get_ports -quiet {socket_id* slice_id*}]
 if {[llength $straps] > 0} {
   set_false_path -from $straps
 }

@@ -111,6 +111,19 @@ module kmr_home (
   localparam [1:0] OP_LOOKUP = 2'd0;
   localparam WAIT_W = 13;
 
+  // The entries, their decisions and the walks see a contained link from the cycle after the
+  // intake does, because link_down reaches every entry. The intake drops the link's messages at
+  // once, so no entry takes an answer from a link after it is contained.
+  reg [LINKS-1:0] link_down_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      link_down_reg <= {LINKS{1'b0}};
+    end else begin
+      link_down_reg <= link_down;
+    end
+  end
+
   // directory
   wire dir_init_done;
   wire lookup_valid;
@@ -226,7 +239,7 @@ module kmr_home (
       .slice_id(slice_id),
       .socket_id(socket_id),
       .cfg_hold(cfg_hold),
-      .link_down(link_down),
+      .link_down(link_down_reg),
       .s_scrub_valid(s_dir_scrub_valid),
       .s_scrub_set(s_dir_scrub_set),
       .m_walk_valid(walk_valid),
@@ -384,7 +397,7 @@ module kmr_home (
       .s_op(entry_op[result_index*`KMR_LOP_W+:`KMR_LOP_W]),
       .s_link(entry_link[result_index*LINK_W+:LINK_W]),
       .s_contended(entry_contended[result_index[ENTRY_INDEX_W-1:0]]),
-      .s_lost(link_down),
+      .s_lost(link_down_reg),
       .s_cleaned(cleanup_done),
       .s_hit(result_hit),
       .s_hit_way(result_hit_way),
@@ -444,7 +457,7 @@ module kmr_home (
   ) u_table (
       .clk(clk),
       .rst(rst),
-      .link_down(link_down),
+      .link_down(link_down_reg),
       .link_cleaning(link_cleaning),
       .s_insert_valid(insert_valid),
       .s_insert_ready(insert_ready),
