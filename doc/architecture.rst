@@ -669,7 +669,8 @@ link it waits on and reports a TIMEOUT with level 1 (socket), the lowest of thos
 The entry keeps waiting until the link is contained and then completes as for a lost socket.
 
 When a link is contained, the home tracker takes and drops every request, response and data beat that
-arrives from it. A transaction that still needs a snoop answer, CompAck or WbData from the lost socket
+arrives from it. Its entries, their decisions and the walks see the containment a cycle after the
+intake, because the link state reaches every entry. A transaction that still needs a snoop answer, CompAck or WbData from the lost socket
 stops waiting for it and is marked failed. A failed read decides at once and sends an error grant,
 which gives the requester no state, without waiting for the answers of live sockets. The entry itself
 still waits for those answers, so that their data lands and the line stays blocked, and dirty data
