@@ -269,6 +269,8 @@ module tb_engine;
   int alias_set;
   int grant_o_rate;
   int evict_delay;
+  int answer_delay;
+  int ack_delay;
   string mode;
   longint cycle;
   int errors;
@@ -360,6 +362,7 @@ module tb_engine;
   bit snp_was_valid[CLUSTERS];
   bit snp_was_taken[CLUSTERS];
   longint fill_done_at[CLUSTERS][CORES];
+  longint ack_at[CLUSTERS][CORES];
   longint wbgo_at[CLUSTERS][CORES];
   typedef struct {
     int cluster;
@@ -619,7 +622,8 @@ module tb_engine;
     if (error) error_fills++;
     fill_done_at[c][k] = cycle;
     if (!stall_ack[c][k] && !contained[c][k])
-      send_rsp(c, `KMR_OP_COMP_ACK, request[c][k].reqid, k, 0, 0, 0, 0, $urandom_range(2, 1));
+      send_rsp(c, `KMR_OP_COMP_ACK, request[c][k].reqid, k, 0, 0, 0, 0,
+               ack_delay > 0 ? ack_delay : $urandom_range(2, 1));
     request[c][k].phase = 2;
   endtask
 
@@ -668,7 +672,7 @@ module tb_engine;
       fail($sformatf("snoop overtook the CompAck of core %0d.%0d", c, k));
     st = state[c][k][li];
     data = line_data(value[c][k][li]);
-    delay = $urandom_range(4, 1);
+    delay = answer_delay > 0 ? answer_delay : $urandom_range(4, 1);
     if (evict_delay > 0 && snpid[6:0] >= `KMR_LTT_REQ_ENTRIES + `KMR_LTT_SNP_ENTRIES)
       delay = evict_delay;
     if (st == CI && op != `KMR_OP_SNP_INV)
@@ -700,7 +704,7 @@ module tb_engine;
         end else begin
           send_rsp(c, `KMR_OP_SNP_RESP_DATA, snpid, k, state[c][k][li], st == CM, 0, 1, delay);
           send_data(c, snpid, 0, data, late_beats[c][k] > 0 ? late_beats[c][k]
-                                                         : delay + $urandom_range(2));
+                    : answer_delay > 0 ? delay : delay + $urandom_range(2));
         end
       end
       default: begin
@@ -932,6 +936,7 @@ module tb_engine;
             && item.msg[6:0] >= `KMR_LTT_REQ_ENTRIES + `KMR_LTT_SNP_ENTRIES)
           evict_answered_at = cycle;
         if (item.msg[`KMR_CRSPU_OP] == `KMR_OP_COMP_ACK) begin
+          ack_at[c][k] = cycle;
           if (!(request[c][k].active && request[c][k].reqid == item.msg[5:0])
               && extra[c][item.msg[5:0]].active)
             extra[c][item.msg[5:0]].phase = 3;
@@ -1214,7 +1219,7 @@ module tb_engine;
       if (err_protocol) fail("protocol error reported by the engine");
       if ((mode.substr(0, 4) == "evict" || mode.substr(0, 4) == "bcast" || mode == "park_cycle"
           || mode == "park_order" || mode.substr(0, 10) == "snoop_order" || mode == "lost_home"
-          || mode == "poison_line"
+          || mode == "poison_line" || mode.substr(0, 6) == "handoff"
           || expect_contain)
           && cycle > 200000) begin
         fail("directed test still running after 200000 cycles");
@@ -2131,6 +2136,63 @@ module tb_engine;
     if (state[1][0][target] == CI) fail("the later read of the snooped line was not filled");
   endtask
 
+
+  // steps of one chained request, by LTT entry, for the hand-off tests
+  always @(posedge clk) begin
+    if (mode.substr(0, 6) == "handoff" && !rst) begin
+      if (dut.u_ltt.m_remove_valid)
+        $display("%0d step: entry %0d ends", cycle, dut.u_ltt.m_remove_index);
+      if (dut.u_lookup.m_wake_valid)
+        $display("%0d step: entry %0d woken", cycle, dut.u_lookup.m_wake_index);
+      if (dut.u_ingress.retry_taken)
+        $display("%0d step: entry %0d lookup taken", cycle, dut.u_ingress.s_retry_index);
+      if (dut.u_lookup.issue)
+        $display("%0d step: lookup issued for entry %0d", cycle, dut.u_lookup.c_index);
+      if (dut.u_ltt.decide)
+        $display("%0d step: entry %0d decided, phase %0d", cycle, dut.u_ltt.s_rec_index,
+                 dut.u_ltt.d_phase);
+    end
+  end
+
+  // Core 0.0 takes line 0 in M. One core of each cluster in turn then asks for the line while the
+  // snoop of the first request waits at core 0.0, so that every later request is chained behind the
+  // one before and every hand-off crosses clusters. A hand-off runs from the CompAck of one request
+  // to the CompAck of the next.
+  task automatic handoff_test(int op);
+    localparam int CHAIN = 5;
+    int chain_cluster[CHAIN];
+    int chain_core[CHAIN];
+    longint handoff;
+    issue(0, 0, RU, 0);
+    wait_quiet();
+    if (state[0][0][0] != CM) fail("line 0 not held in M");
+    stall_snoop[0][0] = 1;
+    for (int step = 0; step < CHAIN; step++) begin
+      chain_cluster[step] = (step + 1) % CLUSTERS;
+      chain_core[step] = 1 + step / CLUSTERS;
+      issue(chain_cluster[step], chain_core[step], op, 0);
+      repeat (2) @(posedge clk);
+    end
+    wait (held_q.size() == 1);
+    repeat (100) @(posedge clk);
+    release_snoop(0);
+    wait_quiet();
+    for (int step = 1; step < CHAIN; step++) begin
+      int c = chain_cluster[step];
+      int k = chain_core[step];
+      int before_c = chain_cluster[step-1];
+      int before_k = chain_core[step-1];
+      handoff = ack_at[c][k] - ack_at[before_c][before_k];
+      $display("hand-off from core %0d.%0d to core %0d.%0d: %0d cycles", before_c, before_k, c, k,
+               handoff);
+      if (fill_done_at[c][k] <= ack_at[before_c][before_k])
+        fail($sformatf("core %0d.%0d not filled after the hand-off", c, k));
+      if (handoff > 25)
+        fail($sformatf("cross-cluster hand-off of %0d cycles, over the 25 of the completion bound",
+                       handoff));
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("ops=%d", ops_total)) ops_total = 2000;
@@ -2143,6 +2205,8 @@ module tb_engine;
     if (!$value$plusargs("alias=%d", alias_set)) alias_set = -1;
     if (!$value$plusargs("grant_o=%d", grant_o_rate)) grant_o_rate = 50;
     if (!$value$plusargs("to_core=%d", to_core)) to_core = 0;
+    if (!$value$plusargs("answer_delay=%d", answer_delay)) answer_delay = 0;
+    if (!$value$plusargs("ack_delay=%d", ack_delay)) ack_delay = 0;
     evict_delay = 0;
     inject_snoop = -1;
     void'($urandom(seed));
@@ -2190,15 +2254,15 @@ module tb_engine;
     link_down = 3'b000;
     rspd_hold = 0;
     poison_beat = 0;
-    if (mode == "latency" || mode.substr(0, 4) == "evict" || mode.substr(0, 4) == "bcast"
-        || mode == "park_cycle" || mode == "park_order" || mode.substr(0, 10) == "snoop_order"
+    if (mode == "latency" || mode.substr(0, 6) == "handoff" || mode.substr(0, 4) == "evict"
+        || mode.substr(0, 4) == "bcast" || mode == "park_cycle" || mode == "park_order" || mode.substr(0, 10) == "snoop_order"
         || mode == "lost_home" || mode == "poison_line" || expect_contain) begin
       ready_rate = 100;
       snoop_rate = 0;
     end
     if (mode.substr(0, 4) == "evict" || mode.substr(0, 4) == "bcast" || mode == "park_cycle"
         || mode == "park_order" || mode.substr(0, 10) == "snoop_order" || mode == "lost_home"
-        || mode == "poison_line"
+        || mode == "poison_line" || mode.substr(0, 6) == "handoff"
         || expect_contain)
       ops_total = 0;
     repeat (5) @(posedge clk);
@@ -2264,6 +2328,10 @@ module tb_engine;
       snoop_order_test(0);
     end else if (mode == "snoop_order_shared") begin
       snoop_order_test(1);
+    end else if (mode == "handoff_cross") begin
+      handoff_test(RU);
+    end else if (mode == "handoff_cross_shared") begin
+      handoff_test(RS);
     end else begin
       fork
         begin
