@@ -252,7 +252,8 @@ Hazard CAM and transaction table
 The CAM holds the line address of every active LTT entry. A lookup that hits takes its place in the
 chain of the line, behind the youngest operation on it, and an LTT entry records its successor. A
 request that finds its line active is chained and does nothing until the operation ahead of it ends,
-when it is woken and repeats its lookup.
+when it is woken and repeats its lookup. A chained read may instead repeat its lookup while the read
+ahead of it waits for its CompAck (early wake, below).
 
 An operation is local-only while it is in one of these phases, which finish with resources of the
 socket alone:
@@ -357,6 +358,28 @@ Answers, CompAck, WbData headers and grants change the entry directly. Each such
 most one snoop filter entry, through a four-entry queue in front of the update path. One operation ends
 per cycle, and only while that queue is empty, so the lookup of a woken successor always sees the
 writes of the operation that woke it.
+
+A read wakes its successor early once it has every answer, data beat or grant that its completion
+needs and owes nothing but the requester's CompAck. Its other snoop filter writes are then queued,
+and the write of the CompAck is known in advance: the requester's presence bit in the read's own way,
+or for an escalated read the whole entry with the requester alone in the granted state. The read asks
+the CAM for its successor, one read per cycle, and a successor that is a chained ReadShared or
+ReadUnique moves to the retry phase with that write and the read's index. Its lookup goes through the
+pipeline as usual, and its decision applies the write to the record of the read's way, which gives the
+same result whether or not the array already holds it. When the record does not show that way, for
+instance after an uncorrectable error, the request goes back to the chain and waits for the read to
+end.
+
+A successor decided in this way holds its snoops, completions, fill and made-up messages until the
+CompAck of the read ahead has arrived, because no snoop may reach the requester before it and because
+that CompAck's write must reach the update path ahead of every answer write of the successor. It holds
+its escalation and its end until the read ahead has ended, so the socket still escalates one request
+of a line at a time. Until then the ways that it shares with the read ahead count as held by that
+read alone. The busy flags of its decision, which keep an answer from freeing a way that another
+operation holds, are clear, because the read ahead writes nothing after its CompAck. A home snoop waits for the successor as for any request that is local-only or
+undecided. When the read ahead ends, the successor takes that read's buffer as its kept line if the
+read keeps it, and drops a kept line that the read's end gives up. Other requests, and a successor
+whose own decision comes after the read has ended, are decided as before.
 
 Every LTT entry that waits directly on a core has a core timeout (TO_CORE). It waits on a core for the
 answer of a snoop already sent, for the beats that a SnpRespData announced, for the requester's

@@ -302,6 +302,8 @@ What the pipeline model leaves out
 * The forwarding network itself. Every decision takes the youngest image, as the architecture
   states, and the model checks what the tables and timing do on top of that.
 * Livelock. A request that is woken and parks again forever is not reported.
+* The early wake of a chained read while the read ahead waits for its CompAck. The model wakes a
+  chained request only when the operation ahead has ended.
 * Single-bit errors and the scrubber, more than two lost lines at once, and an uncorrectable error
   in the broadcast way itself.
 * The time between an error and the rewrite that counts it. The model counts a lost entry at once,

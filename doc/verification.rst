@@ -203,6 +203,10 @@ Cover points
        ``four_socket/parked_alias_crossed``
    * - completion bound under one-line contention
      - ``four_socket/all_cores_one_line``, ``four_socket/one_line_mixed``
+   * - cross-cluster hand-offs of ReadUnique and ReadShared along a chain formed behind a held snoop,
+       each within the 25 cycles of the local hand-off, with the core answering in 4 cycles and
+       sending CompAck 2 cycles after its fill
+     - ``engine/handoff_cross``, ``engine/handoff_cross_shared``
    * - link errors and the throughput figure, every message delivered once and in order (the message
        ledger of the four-socket testbench), throughput per link against the same operations run clean
      - ``four_socket/link_errors``, ``four_socket/link_error_links``

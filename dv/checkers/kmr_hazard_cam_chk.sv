@@ -21,6 +21,10 @@ module kmr_hazard_cam_chk #(
     input logic [$clog2(ENTRIES)-1:0] m_wake_index,
     input logic [PROBES*LINE_W-1:0] s_probe_line,
     input logic [PROBES-1:0] m_probe_hit,
+    input logic s_peek_valid,
+    input logic [$clog2(ENTRIES)-1:0] s_peek_index,
+    input logic m_peek_valid,
+    input logic [$clog2(ENTRIES)-1:0] m_peek_index,
 
     input logic [ENTRIES-1:0] valid_reg,
     input logic [ENTRIES-1:0] has_prev_reg,
@@ -231,6 +235,22 @@ module kmr_hazard_cam_chk #(
   a_probe :
   assert property (@(posedge clk) disable iff (rst) m_probe_hit == probe_found);
 
+  // A peek answers with the entry behind the peeked one on its line, and while both are still
+  // active one cycle later nothing has come between them.
+  logic peeked_valid;
+  logic [INDEX_W-1:0] peeked_index;
+
+  always @(posedge clk) begin
+    peeked_valid <= !rst && s_peek_valid;
+    peeked_index <= s_peek_index;
+  end
+
+  a_peek_successor :
+  assert property (@(posedge clk) disable iff (rst)
+      m_peek_valid && valid_reg[m_peek_index] && valid_reg[peeked_index] |->
+      peeked_valid && line_reg[m_peek_index] == line_reg[peeked_index] && !tail_reg[peeked_index]
+      && succ_reg[peeked_index] == m_peek_index);
+
 endmodule
 
 bind kmr_hazard_cam kmr_hazard_cam_chk #(
@@ -255,6 +275,10 @@ bind kmr_hazard_cam kmr_hazard_cam_chk #(
     .m_wake_index(m_wake_index),
     .s_probe_line(s_probe_line),
     .m_probe_hit(m_probe_hit),
+    .s_peek_valid(s_peek_valid),
+    .s_peek_index(s_peek_index),
+    .m_peek_valid(m_peek_valid),
+    .m_peek_index(m_peek_index),
     .valid_reg(valid_reg),
     .has_prev_reg(has_prev_reg),
     .tail_reg(tail_reg),

@@ -143,6 +143,10 @@ module kmr_engine (
   wire [INDEX_W-1:0] remove_index;
   wire wake_valid;
   wire [INDEX_W-1:0] wake_index;
+  wire peek_valid;
+  wire [INDEX_W-1:0] peek_index;
+  wire hand_valid;
+  wire [INDEX_W-1:0] hand_index;
   wire busy_query_valid;
   wire [`KMR_SF_SET_W-1:0] busy_query_set;
   wire [CLUSTERS*WAYS-1:0] busy_ways;
@@ -220,6 +224,10 @@ module kmr_engine (
       .s_remove_index(remove_index),
       .m_wake_valid(wake_valid),
       .m_wake_index(wake_index),
+      .s_peek_valid(peek_valid),
+      .s_peek_index(peek_index),
+      .m_peek_valid(hand_valid),
+      .m_peek_index(hand_index),
       .m_busy_query_valid(busy_query_valid),
       .m_busy_query_set(busy_query_set),
       .s_busy_ways(busy_ways),
@@ -516,6 +524,10 @@ module kmr_engine (
       .s_retry_taken(retry_taken),
       .s_wake_valid(wake_valid),
       .s_wake_index(wake_index),
+      .m_peek_valid(peek_valid),
+      .m_peek_index(peek_index),
+      .s_hand_valid(hand_valid),
+      .s_hand_index(hand_index),
       .m_remove_valid(remove_valid),
       .m_remove_index(remove_index),
       .s_busy_query_valid(busy_query_valid),

@@ -46,6 +46,14 @@ module kmr_engine_decide #(
     input [REQUESTS-1:0] s_older,
     input [`KMR_LTT_SNP_ENTRIES-1:0] s_snoop_running,
 
+    // the CompAck write still owed by the operation ahead, for a request looked up early
+    input s_hand,
+    input [`KMR_CLUSTER_W-1:0] s_hand_cluster,
+    input [`KMR_CORE_W-1:0] s_hand_core,
+    input [`KMR_SF_WAY_W-1:0] s_hand_way,
+    input s_hand_escalated,
+    input s_hand_owned,
+
     // snoop filter writes of the build stage
     output [`KMR_CLUSTERS-1:0] m_write_valid,
     output [`KMR_CLUSTERS*`KMR_SF_WAY_W-1:0] m_write_way,
@@ -142,6 +150,51 @@ module kmr_engine_decide #(
     end
   endfunction
 
+  // An early lookup may have read the way of the operation ahead before its CompAck write, so the
+  // write is applied here. It is the same whether or not the array already has it. When that way
+  // is not found as written, the request goes back to the chain to wait for the operation's end.
+  wire [CLUSTERS-1:0] hand_cluster;
+  wire [CLUSTERS-1:0] hand_found;
+  wire hand_miss;
+  wire [CORES-1:0] hand_core_bit;
+  reg [CLUSTERS*CORES-1:0] rec_presence;
+  reg [CLUSTERS*`KMR_SF_ST_W-1:0] rec_state;
+  integer patch_cluster;
+
+  genvar hand;
+  generate
+    for (hand = 0; hand < CLUSTERS; hand = hand + 1) begin : g_hand
+      assign hand_cluster[hand] = s_hand & (s_hand_cluster == hand);
+      assign hand_found[hand] = hand_cluster[hand] & s_rec_hit[hand]
+          & (s_rec_hit_way[hand*WAY_W+:WAY_W] == s_hand_way);
+    end
+  endgenerate
+
+  assign hand_miss = s_hand & ~|hand_found;
+
+  genvar hand_core;
+  generate
+    for (hand_core = 0; hand_core < CORES; hand_core = hand_core + 1) begin : g_hand_core
+      assign hand_core_bit[hand_core] = s_hand_core == hand_core;
+    end
+  endgenerate
+
+  always @* begin
+    rec_presence = s_rec_presence;
+    rec_state = s_rec_state;
+    for (patch_cluster = 0; patch_cluster < CLUSTERS; patch_cluster = patch_cluster + 1) begin
+      if (hand_found[patch_cluster]) begin
+        if (s_hand_escalated) begin
+          rec_presence[patch_cluster*CORES+:CORES] = {CORES{1'b0}};
+          rec_state[patch_cluster*`KMR_SF_ST_W+:`KMR_SF_ST_W] =
+              s_hand_owned ? `KMR_SF_ST_O : `KMR_SF_ST_S;
+        end
+        rec_presence[patch_cluster*CORES+:CORES] = rec_presence[patch_cluster*CORES+:CORES]
+            | hand_core_bit;
+      end
+    end
+  end
+
   // holders, victim and operations of the line
   wire [HOLDERS-1:0] holders;
   wire socket_owned;
@@ -180,8 +233,8 @@ module kmr_engine_decide #(
   ) u_line (
       .s_rec_hit(s_rec_hit),
       .s_rec_hit_way(s_rec_hit_way),
-      .s_rec_presence(s_rec_presence),
-      .s_rec_state(s_rec_state),
+      .s_rec_presence(rec_presence),
+      .s_rec_state(rec_state),
       .s_rec_victim_valid(s_rec_victim_valid),
       .s_rec_victim_free(s_rec_victim_free),
       .s_rec_victim_way(s_rec_victim_way),
@@ -374,6 +427,9 @@ module kmr_engine_decide #(
         phase = PHASE_CHAINED;
         successor = 1'b1;
         hold = {CLUSTERS{1'b0}};
+      end else if (hand_miss) begin
+        phase = PHASE_CHAINED;
+        hold  = {CLUSTERS{1'b0}};
       end else if (snoop_on_line & ~snoop_yields) begin
         phase = PHASE_WAIT_SNOOP;
         hold  = {CLUSTERS{1'b0}};
@@ -610,7 +666,8 @@ module kmr_engine_decide #(
   assign m_hold = hold;
   assign m_way = way;
   assign m_presence = holders;
-  assign m_busy = way_busy;
+  // the ways that an early lookup finds busy belong to the operation ahead, which ends first
+  assign m_busy = way_busy & {CLUSTERS{~s_hand}};
   assign m_snoop = snoop_targets;
   assign m_spec_cluster = spec_index[4:3];
   assign m_spec_core = spec_index[2:0];

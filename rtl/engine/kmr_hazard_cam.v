@@ -25,6 +25,11 @@ module kmr_hazard_cam #(
     output m_wake_valid,
     output [$clog2(ENTRIES)-1:0] m_wake_index,
 
+    input s_peek_valid,
+    input [$clog2(ENTRIES)-1:0] s_peek_index,
+    output m_peek_valid,
+    output [$clog2(ENTRIES)-1:0] m_peek_index,
+
     input [PROBES*LINE_W-1:0] s_probe_line,
     output [PROBES-1:0] m_probe_hit
 );
@@ -72,6 +77,8 @@ module kmr_hazard_cam #(
   reg wake_valid_next;
   reg [INDEX_W-1:0] wake_index_reg;
   reg [INDEX_W-1:0] wake_index_next;
+  reg peek_valid_reg;
+  reg [INDEX_W-1:0] peek_index_reg;
 
   // parallel compare, one instance per line compared, so that synthesis maps each one apart
   wire [ENTRIES-1:0] search_match;
@@ -278,5 +285,23 @@ module kmr_hazard_cam #(
 
   assign m_wake_valid = wake_valid_reg;
   assign m_wake_index = wake_index_reg;
+
+  // successor of a peeked entry, when the entry is still in the cam and not its line's tail
+  wire peek_found;
+
+  assign peek_found = s_peek_valid & valid_reg[s_peek_index] & ~tail_reg[s_peek_index]
+      & ~(remove & (s_remove_index == s_peek_index));
+
+  always @(posedge clk) begin
+    if (rst) begin
+      peek_valid_reg <= 1'b0;
+    end else begin
+      peek_valid_reg <= peek_found;
+    end
+    peek_index_reg <= succ_reg[s_peek_index];
+  end
+
+  assign m_peek_valid = peek_valid_reg;
+  assign m_peek_index = peek_index_reg;
 
 endmodule

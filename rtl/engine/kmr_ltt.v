@@ -34,6 +34,10 @@ module kmr_ltt (
     // lookup path
     input s_wake_valid,
     input [$clog2(`KMR_LTT_ENTRIES)-1:0] s_wake_index,
+    output m_peek_valid,
+    output [$clog2(`KMR_LTT_ENTRIES)-1:0] m_peek_index,
+    input s_hand_valid,
+    input [$clog2(`KMR_LTT_ENTRIES)-1:0] s_hand_index,
     output m_remove_valid,
     output [$clog2(`KMR_LTT_ENTRIES)-1:0] m_remove_index,
     input s_busy_query_valid,
@@ -202,6 +206,7 @@ module kmr_ltt (
   localparam FORGE_W = HOLDER_W + 5;
   localparam WAIT_W = 17;
   localparam [2:0] PHASE_ACTIVE = 3'd7;
+  localparam HAND_W = `KMR_CLUSTER_W + `KMR_CORE_W + WAY_W + 2;
 
   // entry outputs
   wire [ENTRIES-1:0] valid;
@@ -278,6 +283,10 @@ module kmr_ltt (
   wire [ENTRIES-1:0] successor;
   wire [ENTRIES-1:0] borrow;
   wire [ENTRIES*INDEX_W-1:0] source;
+  wire [ENTRIES-1:0] keep;
+  wire [ENTRIES-1:0] handable;
+  wire [ENTRIES-1:0] hand;
+  wire [ENTRIES*HAND_W-1:0] hand_fields;
   wire tick;
   wire [WAIT_W-1:0] wait_limit;
 
@@ -419,6 +428,8 @@ module kmr_ltt (
       .s_waiting(waiting),
       .s_older(older),
       .s_kept(kept),
+      .s_hand(hand),
+      .s_hand_fields(hand_fields),
       .s_busy_ways(busy_decide),
       .s_evict_free(free_evict_valid),
       .m_line_match(line_match),
@@ -605,6 +616,10 @@ module kmr_ltt (
   wire end_parked;
   wire end_successor;
   wire end_renew;
+  wire end_keep;
+  wire [ENTRIES-1:0] peek_taken;
+  wire [INDEX_W-1:0] hand_pred;
+  wire [HAND_W-1:0] hand_owed;
 
   kmr_ltt_end #(
       .ENTRIES (ENTRIES),
@@ -616,6 +631,10 @@ module kmr_ltt (
       .s_phase(phase),
       .s_successor(successor),
       .s_renew(renew),
+      .s_keep(keep),
+      .s_handable(handable),
+      .s_escalated(escalated),
+      .s_grant_state(grant_state),
       .s_common(common),
       .s_set(set),
       .s_hold(hold),
@@ -632,6 +651,12 @@ module kmr_ltt (
       .m_end_parked(end_parked),
       .m_end_successor(end_successor),
       .m_end_renew(end_renew),
+      .m_end_keep(end_keep),
+      .m_peek_valid(m_peek_valid),
+      .m_peek_index(m_peek_index),
+      .m_peek_taken(peek_taken),
+      .m_hand_pred(hand_pred),
+      .m_hand_fields(hand_owed),
       .s_busy_query_valid(s_busy_query_valid),
       .s_busy_query_set(s_busy_query_set),
       .m_busy_ways(m_busy_ways),
@@ -936,6 +961,19 @@ module kmr_ltt (
           .s_set_write_valid(upd_valid & s_upd_space),
           .s_set_write_set(m_upd_set),
           .s_evict_end_valid(evict_end),
+          .s_hand(s_hand_valid & (s_hand_index == entry)),
+          .s_hand_pred(hand_pred),
+          .s_hand_cluster(hand_owed[0+:`KMR_CLUSTER_W]),
+          .s_hand_core(hand_owed[`KMR_CLUSTER_W+:`KMR_CORE_W]),
+          .s_hand_way(hand_owed[`KMR_CLUSTER_W+`KMR_CORE_W+:WAY_W]),
+          .s_hand_escalated(hand_owed[HAND_W-2]),
+          .s_hand_owned(hand_owed[HAND_W-1]),
+          .s_peek_taken(peek_taken[entry]),
+          .s_end_valid(end_any),
+          .s_end_index(end_index),
+          .s_end_keep(end_keep),
+          .s_acked_valid(compack_event),
+          .s_acked_index(rsp_index),
           .s_line_end_parked(end_parked),
           .s_line_end_successor(end_successor),
           .s_line_end_renew(end_renew),
@@ -951,6 +989,7 @@ module kmr_ltt (
           .d_waitsnp_index(d_waitsnp_index),
           .d_ahead(d_ahead),
           .d_hold(d_hold),
+          .d_hit(s_rec_hit),
           .d_way(d_way),
           .d_presence(d_presence),
           .d_busy(d_busy),
@@ -1118,7 +1157,11 @@ module kmr_ltt (
           .m_kept(kept[entry]),
           .m_successor(successor[entry]),
           .m_borrow(borrow[entry]),
-          .m_source(source[entry*INDEX_W+:INDEX_W])
+          .m_source(source[entry*INDEX_W+:INDEX_W]),
+          .m_keep(keep[entry]),
+          .m_handable(handable[entry]),
+          .m_hand(hand[entry]),
+          .m_hand_fields(hand_fields[entry*HAND_W+:HAND_W])
       );
     end
   endgenerate

@@ -44,6 +44,8 @@ module kmr_ltt_decision #(
     input [ENTRIES-1:0] s_waiting,
     input [ENTRIES*`KMR_LTT_REQ_ENTRIES-1:0] s_older,
     input [ENTRIES-1:0] s_kept,
+    input [ENTRIES-1:0] s_hand,
+    input [ENTRIES*(`KMR_CLUSTER_W+`KMR_CORE_W+`KMR_SF_WAY_W+2)-1:0] s_hand_fields,
     input [`KMR_CLUSTERS*`KMR_SF_WAYS-1:0] s_busy_ways,
     input s_evict_free,
 
@@ -131,6 +133,7 @@ module kmr_ltt_decision #(
   localparam LINE_W = `KMR_LINE_W;
   localparam SET_W = `KMR_SF_SET_W;
   localparam DEC_W = 2 + `KMR_CLUSTER_W + `KMR_CORE_W + `KMR_CREQ_OP_W + `KMR_LOP_W + 1 + CLUSTERS;
+  localparam HAND_W = `KMR_CLUSTER_W + `KMR_CORE_W + WAY_W + 2;
 
   localparam [1:0] KIND_WALK = 2'd3;
   localparam [2:0] PHASE_PARKED = 3'd5;
@@ -209,6 +212,28 @@ module kmr_ltt_decision #(
       .m_value  (rec_fields)
   );
 
+  // the CompAck write owed ahead of a request that looked up early
+  wire [ENTRIES*(HAND_W+1)-1:0] hand_vector;
+  wire rec_hand;
+  wire [HAND_W-1:0] rec_hand_fields;
+
+  generate
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_hand
+      assign hand_vector[entry*(HAND_W+1)+:HAND_W+1] = {
+        s_hand[entry], s_hand_fields[entry*HAND_W+:HAND_W]
+      };
+    end
+  endgenerate
+
+  kmr_ltt_select #(
+      .ENTRIES(ENTRIES),
+      .WIDTH  (HAND_W + 1)
+  ) u_hand_select (
+      .s_one_hot(rec_hot),
+      .s_vector (hand_vector),
+      .m_value  ({rec_hand, rec_hand_fields})
+  );
+
   // requests waiting for a way of the record's set in the record's cluster, and the record's age
   wire [REQUESTS-1:0] wait_same;
   wire [REQUESTS-1:0] rec_older;
@@ -285,6 +310,12 @@ module kmr_ltt_decision #(
       .s_waiting(rec_waiting),
       .s_older(rec_older),
       .s_snoop_running(snoop_running),
+      .s_hand(rec_hand),
+      .s_hand_cluster(rec_hand_fields[0+:`KMR_CLUSTER_W]),
+      .s_hand_core(rec_hand_fields[`KMR_CLUSTER_W+:`KMR_CORE_W]),
+      .s_hand_way(rec_hand_fields[`KMR_CLUSTER_W+`KMR_CORE_W+:WAY_W]),
+      .s_hand_escalated(rec_hand_fields[HAND_W-2]),
+      .s_hand_owned(rec_hand_fields[HAND_W-1]),
       .m_write_valid(m_write_valid),
       .m_write_way(m_write_way),
       .m_write_mask(m_write_mask),

@@ -12,6 +12,10 @@ module kmr_ltt_end #(
     input [ENTRIES*3-1:0] s_phase,
     input [ENTRIES-1:0] s_successor,
     input [ENTRIES-1:0] s_renew,
+    input [ENTRIES-1:0] s_keep,
+    input [ENTRIES-1:0] s_handable,
+    input [ENTRIES-1:0] s_escalated,
+    input [ENTRIES*2-1:0] s_grant_state,
     input [ENTRIES*COMMON_W-1:0] s_common,
     input [ENTRIES*`KMR_SF_SET_W-1:0] s_set,
     input [ENTRIES*`KMR_CLUSTERS-1:0] s_hold,
@@ -32,6 +36,14 @@ module kmr_ltt_end #(
     output m_end_parked,
     output m_end_successor,
     output m_end_renew,
+    output m_end_keep,
+
+    // early wake: the cam read of a successor, and the CompAck write that goes with its answer
+    output m_peek_valid,
+    output [$clog2(ENTRIES)-1:0] m_peek_index,
+    output [ENTRIES-1:0] m_peek_taken,
+    output [$clog2(ENTRIES)-1:0] m_hand_pred,
+    output [`KMR_CLUSTER_W+`KMR_CORE_W+`KMR_SF_WAY_W+1:0] m_hand_fields,
 
     // busy ways of the queried set, and their copy for the decision stage
     input s_busy_query_valid,
@@ -46,8 +58,12 @@ module kmr_ltt_end #(
   localparam FIRST_EVICT = REQUESTS + SNOOPS;
   localparam CLUSTERS = `KMR_CLUSTERS;
   localparam WAYS = `KMR_SF_WAYS;
+  localparam WAY_W = `KMR_SF_WAY_W;
+  localparam REQUEST_W = $clog2(REQUESTS);
+  localparam HAND_W = `KMR_CLUSTER_W + `KMR_CORE_W + WAY_W + 2;
   localparam LINE_W = `KMR_LINE_W;
   localparam C_CLUSTER = LINE_W;
+  localparam C_CORE = C_CLUSTER + `KMR_CLUSTER_W;
 
   localparam [2:0] PHASE_PARKED = 3'd5;
 
@@ -91,24 +107,24 @@ module kmr_ltt_end #(
 
   // whether the ending operation parked, has a request behind it, and keeps its line or brought
   // dirty data
-  wire [ENTRIES*3-1:0] end_flags_vector;
+  wire [ENTRIES*4-1:0] end_flags_vector;
 
   genvar entry;
   generate
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_end_flags
-      assign end_flags_vector[entry*3+:3] = {
-        s_phase[entry*3+:3] == PHASE_PARKED, s_successor[entry], s_renew[entry]
+      assign end_flags_vector[entry*4+:4] = {
+        s_phase[entry*3+:3] == PHASE_PARKED, s_successor[entry], s_renew[entry], s_keep[entry]
       };
     end
   endgenerate
 
   kmr_ltt_select #(
       .ENTRIES(ENTRIES),
-      .WIDTH  (3)
+      .WIDTH  (4)
   ) u_end_flags (
       .s_one_hot(end_grant),
       .s_vector (end_flags_vector),
-      .m_value  ({m_end_parked, m_end_successor, m_end_renew})
+      .m_value  ({m_end_parked, m_end_successor, m_end_renew, m_end_keep})
   );
 
   assign m_end_valid = end_any;
@@ -118,6 +134,63 @@ module kmr_ltt_end #(
   assign m_snoop_end = end_any & (end_index >= REQUESTS) & (end_index < REQUESTS + SNOOPS);
   assign m_set_free  = end_any & |end_hold;
   assign m_evict_end = end_any & (end_index >= FIRST_EVICT);
+
+  // A read that owes only its CompAck asks the cam for its successor, one read per cycle. The
+  // write that the CompAck will make is registered beside the cam's answer.
+  wire peek_any;
+  wire [REQUESTS-1:0] peek_grant;
+  wire [REQUEST_W-1:0] peek_index;
+  wire [REQUESTS*HAND_W-1:0] peek_vector;
+  wire [HAND_W-1:0] peek_fields;
+  reg [INDEX_W-1:0] hand_pred_reg;
+  reg [HAND_W-1:0] hand_fields_reg;
+
+  generate
+    for (entry = 0; entry < REQUESTS; entry = entry + 1) begin : g_peek
+      wire [`KMR_CLUSTER_W-1:0] own_cluster;
+
+      assign own_cluster = s_common[entry*COMMON_W+C_CLUSTER+:`KMR_CLUSTER_W];
+      assign peek_vector[entry*HAND_W+:HAND_W] = {
+        s_grant_state[entry*2+:2] == `KMR_LST_O,
+        s_escalated[entry],
+        s_way[entry*CLUSTERS*WAY_W+own_cluster*WAY_W+:WAY_W],
+        s_common[entry*COMMON_W+C_CORE+:`KMR_CORE_W],
+        own_cluster
+      };
+    end
+  endgenerate
+
+  kmr_rr_arb #(
+      .N(REQUESTS)
+  ) u_peek_arb (
+      .clk(clk),
+      .rst(rst),
+      .s_request(s_handable[REQUESTS-1:0]),
+      .s_accept(peek_any),
+      .m_valid(peek_any),
+      .m_grant(peek_grant),
+      .m_index(peek_index)
+  );
+
+  kmr_ltt_select #(
+      .ENTRIES(REQUESTS),
+      .WIDTH  (HAND_W)
+  ) u_peek_select (
+      .s_one_hot(peek_grant),
+      .s_vector (peek_vector),
+      .m_value  (peek_fields)
+  );
+
+  always @(posedge clk) begin
+    hand_pred_reg   <= {{(INDEX_W - REQUEST_W) {1'b0}}, peek_index};
+    hand_fields_reg <= peek_fields;
+  end
+
+  assign m_peek_valid  = peek_any;
+  assign m_peek_index  = {{(INDEX_W - REQUEST_W) {1'b0}}, peek_index};
+  assign m_peek_taken  = {{(ENTRIES - REQUESTS) {1'b0}}, peek_grant & {REQUESTS{peek_any}}};
+  assign m_hand_pred   = hand_pred_reg;
+  assign m_hand_fields = hand_fields_reg;
 
   // busy ways
   wire [CLUSTERS*WAYS-1:0] busy_ways;
@@ -148,6 +221,7 @@ module kmr_ltt_end #(
   assign m_busy_decide = busy_decide_reg;
 
   wire unused_common;
-  assign unused_common = ^end_common[COMMON_W-1:C_CLUSTER];
+  assign unused_common = ^{end_common[COMMON_W-1:C_CLUSTER], s_handable[ENTRIES-1:REQUESTS],
+      s_escalated[ENTRIES-1:REQUESTS], s_grant_state[ENTRIES*2-1:REQUESTS*2]};
 
 endmodule

@@ -40,6 +40,21 @@ module kmr_ltt_entry #(
     input [`KMR_SF_SET_W-1:0] s_set_write_set,
     input s_evict_end_valid,
 
+    // early wake by the operation ahead, which owes only its CompAck, and the ending operation
+    input s_hand,
+    input [$clog2(ENTRIES)-1:0] s_hand_pred,
+    input [`KMR_CLUSTER_W-1:0] s_hand_cluster,
+    input [`KMR_CORE_W-1:0] s_hand_core,
+    input [`KMR_SF_WAY_W-1:0] s_hand_way,
+    input s_hand_escalated,
+    input s_hand_owned,
+    input s_peek_taken,
+    input s_end_valid,
+    input [$clog2(ENTRIES)-1:0] s_end_index,
+    input s_end_keep,
+    input s_acked_valid,
+    input [$clog2(ENTRIES)-1:0] s_acked_index,
+
     // the ending operation of a line, and a home snoop that takes a kept line
     input s_line_end_parked,
     input s_line_end_successor,
@@ -61,6 +76,7 @@ module kmr_ltt_entry #(
     input [$clog2(`KMR_LTT_SNP_ENTRIES)-1:0] d_waitsnp_index,
     input [ENTRIES-1:0] d_ahead,
     input [`KMR_CLUSTERS-1:0] d_hold,
+    input [`KMR_CLUSTERS-1:0] d_hit,
     input [`KMR_CLUSTERS*`KMR_SF_WAY_W-1:0] d_way,
     input [`KMR_CLUSTERS*`KMR_CORES-1:0] d_presence,
     input [`KMR_CLUSTERS-1:0] d_busy,
@@ -228,13 +244,18 @@ module kmr_ltt_entry #(
     output m_kept,
     output m_successor,
     output m_borrow,
-    output [$clog2(ENTRIES)-1:0] m_source
+    output [$clog2(ENTRIES)-1:0] m_source,
+    output m_keep,
+    output m_handable,
+    output m_hand,
+    output [`KMR_CLUSTER_W+`KMR_CORE_W+`KMR_SF_WAY_W+1:0] m_hand_fields
 );
 
   localparam CLUSTERS = `KMR_CLUSTERS;
   localparam CORES = `KMR_CORES;
   localparam HOLDERS = CLUSTERS * CORES;
   localparam HOLDER_W = `KMR_CLUSTER_W + `KMR_CORE_W;
+  localparam WAY_W = `KMR_SF_WAY_W;
   localparam SNOOP_W = $clog2(`KMR_LTT_SNP_ENTRIES);
 
   localparam [2:0] PHASE_FREE = 3'd0;
@@ -289,6 +310,18 @@ module kmr_ltt_entry #(
   reg in_cam_next;
   reg waiting_reg;
   reg [`KMR_LTT_REQ_ENTRIES-1:0] older_reg;
+  reg hand_reg;
+  reg hand_next;
+  reg hand_look_reg;
+  reg hand_acked_reg;
+  reg handed_reg;
+  reg [$clog2(ENTRIES)-1:0] hand_pred_reg;
+  reg [`KMR_CLUSTER_W-1:0] hand_cluster_reg;
+  reg [`KMR_CORE_W-1:0] hand_core_reg;
+  reg [WAY_W-1:0] hand_way_reg;
+  reg hand_escalated_reg;
+  reg hand_owned_reg;
+  reg [CLUSTERS-1:0] hand_shared_reg;
 
   wire evict_alloc;
   wire core_wb;
@@ -302,6 +335,7 @@ module kmr_ltt_entry #(
   assign start = s_decide & (EVICT == 0) & (d_phase == PHASE_ACTIVE);
 
   // snoop round
+  wire [HOLDERS-1:0] snoop;
   wire quiet;
   wire snoops_done;
   wire [HOLDERS-1:0] wait_vector;
@@ -367,7 +401,7 @@ module kmr_ltt_entry #(
       .m_presence(m_presence),
       .m_round_presence(round_presence),
       .m_busy(m_busy),
-      .m_snoop(m_snoop),
+      .m_snoop(snoop),
       .m_wait(wait_vector),
       .m_spec_cluster(m_spec_cluster),
       .m_spec_core(m_spec_core),
@@ -407,6 +441,10 @@ module kmr_ltt_entry #(
   wire wb_header;
   wire beats_forge;
   wire wb_forge;
+  wire esc_pend;
+  wire fill_ready;
+  wire rsp_pend;
+  wire forge;
 
   kmr_ltt_entry_finish #(
       .SNOOP(SNOOP),
@@ -488,13 +526,13 @@ module kmr_ltt_entry #(
       .m_keep(keep),
       .m_local_only(local_only),
       .m_bcast_over(bcast_over),
-      .m_esc_pend(m_esc_pend),
+      .m_esc_pend(esc_pend),
       .m_fill_need(fill_need),
-      .m_fill_ready(m_fill_ready),
+      .m_fill_ready(fill_ready),
       .m_fill_beat(m_fill_beat),
       .m_fill_err(m_fill_err),
       .m_fill_contained(m_fill_contained),
-      .m_rsp_pend(m_rsp_pend),
+      .m_rsp_pend(rsp_pend),
       .m_rsp_after_wait(rsp_after_wait),
       .m_ack_wait(ack_wait),
       .m_ack_pend(m_ack_pend),
@@ -526,7 +564,7 @@ module kmr_ltt_entry #(
       .clk(clk),
       .rst(rst),
       .s_requester({cluster_reg, core_reg}),
-      .s_snoop(m_snoop),
+      .s_snoop(snoop),
       .s_wait(wait_vector),
       .s_data_expected(data_expected),
       .s_data_beats(data_beats),
@@ -534,7 +572,7 @@ module kmr_ltt_entry #(
       .s_fwd_after(fwd_after),
       .s_missed(missed),
       .s_fill_need(fill_need),
-      .s_rsp_pend(m_rsp_pend),
+      .s_rsp_pend(rsp_pend),
       .s_rsp_after_wait(rsp_after_wait),
       .s_ack_wait(ack_wait),
       .s_wb_wait(wb_wait),
@@ -556,12 +594,63 @@ module kmr_ltt_entry #(
       .m_timeout_holder(m_timeout_holder),
       .m_beats_forge(beats_forge),
       .m_wb_forge(wb_forge),
-      .m_forge(m_forge),
+      .m_forge(forge),
       .m_forge_kind(m_forge_kind),
       .m_forge_holder(m_forge_holder),
       .m_forge_data(m_forge_data),
       .m_beat_drop(m_beat_drop)
   );
+
+  // early wake of a chained read, and the end of the operation that woke it
+  wire read_op;
+  wire hand_accept;
+  wire hand_release;
+  wire hand_active;
+  wire hand_escalating;
+  wire gated;
+  wire held;
+
+  assign read_op = (op_reg == `KMR_OP_READ_SHARED) | (op_reg == `KMR_OP_READ_UNIQUE);
+  assign hand_accept = s_hand & (SNOOP == 0) & (EVICT == 0) & read_op
+      & (phase_reg == PHASE_CHAINED) & ~woken_reg & ~s_wake & ~requester_contained
+      & ~(s_end_valid & (s_end_index == s_hand_pred));
+  assign hand_release = hand_reg & s_end_valid & (s_end_index == hand_pred_reg);
+  assign hand_active = s_decide ? d_phase == PHASE_ACTIVE : active;
+  assign hand_escalating = s_decide ? d_escalated : m_escalated;
+  assign gated = hand_reg & active;
+  // Messages to the cores wait only for the CompAck that the operation ahead owes, because its
+  // snoop filter write is queued ahead of every answer that they bring.
+  assign held = gated & ~hand_acked_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      hand_reg <= 1'b0;
+      hand_look_reg <= 1'b0;
+      hand_acked_reg <= 1'b0;
+      handed_reg <= 1'b0;
+    end else begin
+      hand_reg <= hand_next;
+      if (s_alloc) begin
+        hand_look_reg <= 1'b0;
+      end else if (s_issue) begin
+        hand_look_reg <= hand_reg & ~hand_release;
+      end
+      hand_acked_reg <= ~hand_accept & ~s_alloc & (hand_acked_reg | hand_reg
+          & s_acked_valid & (s_acked_index == hand_pred_reg));
+      handed_reg <= (handed_reg | s_peek_taken) & ~s_alloc;
+    end
+    if (hand_accept) begin
+      hand_pred_reg <= s_hand_pred;
+      hand_cluster_reg <= s_hand_cluster;
+      hand_core_reg <= s_hand_core;
+      hand_way_reg <= s_hand_way;
+      hand_escalated_reg <= s_hand_escalated;
+      hand_owned_reg <= s_hand_owned;
+    end
+    if (s_decide & (EVICT == 0)) begin
+      hand_shared_reg <= d_hit & {CLUSTERS{hand_look_reg}};
+    end
+  end
 
   // A request is waiting from its first park until it decides anything else, and it keeps the
   // requests that were waiting before it as older, so its age survives a repeated park.
@@ -598,6 +687,15 @@ module kmr_ltt_entry #(
     if (s_wake) begin
       woken_next = 1'b1;
     end
+    // A read chained behind an operation that owes only its CompAck looks up at once. It decides
+    // with that CompAck's write applied and holds its messages until the CompAck has arrived.
+    hand_next = hand_reg;
+    if (hand_accept) begin
+      hand_next = 1'b1;
+    end
+    if (hand_release) begin
+      hand_next = 1'b0;
+    end
     if (s_successor) begin
       successor_next = 1'b1;
     end
@@ -625,7 +723,7 @@ module kmr_ltt_entry #(
         end
       end
       PHASE_CHAINED: begin
-        if (s_wake | woken_reg | requester_contained) begin
+        if (s_wake | woken_reg | requester_contained | hand_accept) begin
           phase_next = PHASE_RETRY;
         end
       end
@@ -700,6 +798,15 @@ module kmr_ltt_entry #(
       end
     end
 
+    // The kept line that a read decided early may use is the one that the operation ahead leaves.
+    if (hand_release & hand_active) begin
+      if (s_end_keep) begin
+        source_valid_next = ~hand_escalating;
+      end else if (s_line_end_renew) begin
+        source_valid_next = 1'b0;
+      end
+    end
+
     // lookup issue and allocation
     if (s_alloc) begin
       phase_next = PHASE_LOOKUP;
@@ -710,6 +817,7 @@ module kmr_ltt_entry #(
       kept_line_next = 1'b0;
       source_valid_next = 1'b0;
       borrow_next = 1'b0;
+      hand_next = 1'b0;
       hold_next = {CLUSTERS{1'b0}};
       in_cam_next = 1'b1;
     end
@@ -797,6 +905,9 @@ module kmr_ltt_entry #(
     if (s_decide & (EVICT == 0)) begin
       source_reg <= d_keeper_index;
     end
+    if (hand_release & s_end_keep) begin
+      source_reg <= s_end_index;
+    end
   end
 
   assign m_valid = phase_reg != PHASE_FREE;
@@ -815,13 +926,18 @@ module kmr_ltt_entry #(
   assign m_lop = lop_reg;
   assign m_wbq_hit = wbq_hit_reg;
   assign m_wbq_index = wbq_index_reg;
-  assign m_hold = hold_reg;
+  assign m_hold = gated ? hold_reg & ~hand_shared_reg : hold_reg;
+  assign m_snoop = snoop & {HOLDERS{~held}};
+  assign m_rsp_pend = rsp_pend & ~held;
+  assign m_fill_ready = fill_ready & ~held;
+  assign m_esc_pend = esc_pend & ~gated;
+  assign m_forge = forge & ~held;
   assign m_retry = phase_reg == PHASE_RETRY;
   assign m_blocking = (phase_reg == PHASE_LOOKUP) | (phase_reg == PHASE_RETRY)
       | (phase_reg == PHASE_CHAINED) & (s_wake | woken_reg)
       | active & local_only & ~kept_line_reg;
   assign m_end_ready = (SNOOP == 0) & (EVICT == 0) & (phase_reg == PHASE_PARKED) & in_cam_reg
-      | active & ~kept_line_reg & quiet & ~fwd_after & ~(m_escalated & ~grant_in) & ~check_pend_reg
+      | active & ~gated & ~kept_line_reg & quiet & ~fwd_after & ~(m_escalated & ~grant_in) & ~check_pend_reg
       & ~missed & ~s_stream_held & ~m_timeout & finish_idle;
   assign m_fill_state = m_escalated ? (m_grant_state == `KMR_LST_O ? `KMR_CORE_E : `KMR_CORE_S)
       : dirty ? `KMR_CORE_M : fill_state;
@@ -837,5 +953,18 @@ module kmr_ltt_entry #(
   assign m_successor = successor_reg;
   assign m_borrow = borrow_reg;
   assign m_source = source_reg;
+  assign m_keep = keep;
+
+  // A read that has all it needs for its completion, and then owes only its requester's CompAck,
+  // lets its successor look up early.
+  assign m_handable = (SNOOP == 0) & (EVICT == 0) & read_op & active & ~kept_line_reg
+      & successor_reg & ~handed_reg & ~hand_reg & quiet & ack_wait & ~fwd_after & ~esc_pend
+      & (m_escalated ? grant_in : ~data_need | &data_beats | borrow_reg) & ~m_fill_err
+      & ~m_fill_contained & ~requester_contained & ~rsp_pend & ~rsp_after_wait & ~missed
+      & ~m_bcast & ~m_lost & ~m_timeout & ~m_mwb_ready & ~m_evict_pend;
+  assign m_hand = hand_look_reg;
+  assign m_hand_fields = {
+    hand_owned_reg, hand_escalated_reg, hand_way_reg, hand_core_reg, hand_cluster_reg
+  };
 
 endmodule

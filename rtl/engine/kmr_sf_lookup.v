@@ -31,6 +31,10 @@ module kmr_sf_lookup #(
     input [$clog2(`KMR_LTT_ENTRIES)-1:0] s_remove_index,
     output m_wake_valid,
     output [$clog2(`KMR_LTT_ENTRIES)-1:0] m_wake_index,
+    input s_peek_valid,
+    input [$clog2(`KMR_LTT_ENTRIES)-1:0] s_peek_index,
+    output m_peek_valid,
+    output [$clog2(`KMR_LTT_ENTRIES)-1:0] m_peek_index,
 
     output m_busy_query_valid,
     output [`KMR_SF_SET_W-1:0] m_busy_query_set,
@@ -276,6 +280,10 @@ module kmr_sf_lookup #(
       .s_remove_index(s_remove_index),
       .m_wake_valid(m_wake_valid),
       .m_wake_index(m_wake_index),
+      .s_peek_valid(s_peek_valid),
+      .s_peek_index(s_peek_index),
+      .m_peek_valid(m_peek_valid),
+      .m_peek_index(m_peek_index),
       .s_probe_line(victim_line),
       .m_probe_hit(victim_locked)
   );

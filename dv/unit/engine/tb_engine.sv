@@ -2137,6 +2137,19 @@ module tb_engine;
   endtask
 
 
+  // early wakes, for tracing only
+  always @(posedge clk) begin
+    if (trace >= 3 && dut.u_ltt.m_peek_valid)
+      $display("%0d PEEK entry %0d", cycle, dut.u_ltt.m_peek_index);
+    if (trace >= 3 && dut.u_ltt.s_hand_valid)
+      $display("%0d HAND entry %0d from %0d phase %0d woken %0d", cycle, dut.u_ltt.s_hand_index,
+               dut.u_ltt.hand_pred, dut.u_ltt.phase[dut.u_ltt.s_hand_index*3+:3],
+               dut.u_ltt.woken[dut.u_ltt.s_hand_index]);
+    if (trace >= 3 && dut.u_ltt.decide && dut.u_ltt.u_decision.rec_hand)
+      $display("%0d EARLY DECIDE entry %0d phase %0d miss %0d", cycle, dut.u_ltt.s_rec_index,
+               dut.u_ltt.d_phase, dut.u_ltt.u_decision.u_decide.hand_miss);
+  end
+
   // steps of one chained request, by LTT entry, for the hand-off tests
   always @(posedge clk) begin
     if (mode.substr(0, 6) == "handoff" && !rst) begin
