@@ -1112,12 +1112,12 @@ Performance.
    * - local hand-off step
      - intra-cluster
      - cross-cluster
-   * - CompAck ingress, routing, LTT end and wake
+   * - CompAck ingress and routing to the slice
+     - 2
+     - 2
+   * - CompAck taken, release of the successor decided early, snoop pick and port egress
      - 3
      - 3
-   * - arbitration to port egress of the next snoop
-     - 8
-     - 8
    * - core answers, data to the requester (inside the cluster or up to the bridge)
      - 6
      - 5
@@ -1131,11 +1131,26 @@ Performance.
      - 2
      - 2
    * - total, at most
-     - 21
-     - 25
+     - 15
+     - 19
+
+The table holds when the successor has been decided early, before the CompAck reaches the slice (see
+Hazard CAM and transaction table). Its lookup starts when the read ahead has the data or grant for
+its completion and takes about 10 cycles (CAM read and early wake 2, retry and issue 2, pipeline 6).
+The CompAck arrives about 8 cycles after that point (fill of two beats 3, port egress 1, the core's
+CompAck 2, ingress and routing 2), so the decision may come up to 2 cycles after the CompAck, which
+the last row covers. The engine's own testbench measures 18 cycles a cross-cluster hand-off at the
+slice's ports, where the port's cycles are left out. A successor that was chained only after the
+CompAck of the read ahead is woken when that read ends and takes the old path of about 31 cycles:
+CompAck to the read's end 3, wake and retry 2, the wait for the CompAck's snoop filter write 3,
+pipeline 6 and snoop 3, and the 14 cycles from the core's answer to the CompAck. So does, within a
+cycle or two, a successor whose early lookup waits at issue behind the lookup of a new request of the
+same line. That lookup only chains the new request, but it holds the set for its 7 cycles like any
+other, and new requests keep arriving while a burst fills the chain.
 
 A ReadUnique that must also invalidate other holders sends its invalidations together with the snoop
-that fetches the data, so it needs no extra round trip. A hand-off is therefore taken as 25 cycles.
+that fetches the data, so it needs no extra round trip. A hand-off is taken as 25 cycles, the mean of
+an early and a late hand-off, which covers a chain in which at most half of the hand-offs are late.
 When the holder has sent Evict after its CompAck, its answer without the line comes back within the
 same 4 cycles as a forward, and the request is then filled from the line that the read before it
 kept (see Hazard CAM and transaction table). The fill from the bridge takes the place of the forward,

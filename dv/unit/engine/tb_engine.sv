@@ -2206,6 +2206,29 @@ module tb_engine;
     end
   endtask
 
+  // Every core of the socket stores to line 0 at once. The requests reach the slice from the four
+  // clusters in turn, so the chain grows while the line is handed along it, and every hand-off
+  // from one CompAck to the next is held to the 25 cycles of the completion bound.
+  task automatic handoff_burst_test();
+    longint acks[$];
+    int slow;
+    issue(0, 0, RU, 0);
+    wait_quiet();
+    for (int k = 0; k < CORES; k++)
+      for (int c = 0; c < CLUSTERS; c++) if (!(c == 0 && k == 0)) issue(c, k, RU, 0);
+    wait_quiet();
+    foreach (ack_at[c, k]) if (!(c == 0 && k == 0)) acks.push_back(ack_at[c][k]);
+    acks.sort();
+    slow = 0;
+    for (int i = 1; i < acks.size(); i++) begin
+      $display("hand-off %0d: %0d cycles", i, acks[i] - acks[i-1]);
+      if (acks[i] - acks[i-1] > 25) slow++;
+    end
+    if (slow > 0)
+      fail($sformatf("%0d of %0d hand-offs over the 25 cycles of the completion bound", slow,
+                     acks.size() - 1));
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("ops=%d", ops_total)) ops_total = 2000;
@@ -2345,6 +2368,8 @@ module tb_engine;
       handoff_test(RU);
     end else if (mode == "handoff_cross_shared") begin
       handoff_test(RS);
+    end else if (mode == "handoff_burst") begin
+      handoff_burst_test();
     end else begin
       fork
         begin
