@@ -231,6 +231,9 @@ Cover points
      - ``port/interleave``
    * - a snoop to a core held behind an older RSP down message to the same core
      - ``port/rsp_order``
+   * - a snoop and a fill beat 0 waiting in the cluster port for a credit when their core is
+       contained, and cores contained under random traffic
+     - ``port/contain_snoop``, ``port/contain_fill``, ``port/contain_random``
    * - core timeout for a missing snoop answer, CompAck or WbData, the answers made up for a
        contained core, and a read of a line whose only holder in an O socket is contained
      - ``engine/contain_snoop``, ``engine/contain_ack``, ``engine/contain_wb``,
@@ -248,6 +251,12 @@ Cover points
        limits a stalled core contained by its own socket alone, its reader filled no earlier than
        TO_CORE and no later than TO_CORE plus 512 cycles and 400 cycles for the answer after the snoop
      - ``four_socket/timeout_order``
+   * - socket and request timeouts toward a partner whose answers never arrive, the link contained
+       no earlier than the limit after the request and no later than the limit plus 512 cycles after
+       the message that the answer belongs to, with its TIMEOUT and CONTAIN logs, the partner gone
+       down by silence and the clean-ups of both homes
+     - ``four_socket/timeout_snoop_bounds``, ``four_socket/timeout_read_bounds``,
+       ``four_socket/timeout_writeback_bounds``
    * - a link or the loopback that takes no request for thousands of cycles while the other homes'
        requests complete
      - ``remote/req_hold``, ``link_switch/req_hold``, ``link_switch/stall``
