@@ -392,10 +392,11 @@ that CompAck's write must reach the update path ahead of every answer write of t
 its escalation and its end until the read ahead has ended, so the socket still escalates one request
 of a line at a time. Until then the ways that it shares with the read ahead count as held by that
 read alone. The busy flags of its decision, which keep an answer from freeing a way that another
-operation holds, are clear, because the read ahead writes nothing after its CompAck. A home snoop waits for the successor as for any request that is local-only or
-undecided. When the read ahead ends, the successor takes that read's buffer as its kept line if the
-read keeps it, and drops a kept line that the read's end gives up. Other requests, and a successor
-whose own decision comes after the read has ended, are decided as before.
+operation holds, are clear, because the read ahead writes nothing after its CompAck. A home snoop
+waits for the successor as for any request that is local-only or undecided. When the read ahead
+ends, the successor takes that read's buffer as its kept line if the read keeps it, and drops a kept
+line that the read's end gives up. Other requests, and a successor whose own decision comes after
+the read has ended, are decided as before.
 
 Every LTT entry that waits directly on a core has a core timeout (TO_CORE). It waits on a core for the
 answer of a snoop already sent, for the beats that a SnpRespData announced, for the requester's
@@ -1155,8 +1156,8 @@ The table holds when the successor has been decided early, before the CompAck re
 Hazard CAM and transaction table). Its lookup starts when the read ahead has the data or grant for
 its completion and takes about 10 cycles (CAM read and early wake 2, retry and issue 2, pipeline 6).
 The CompAck arrives about 8 cycles after that point (fill of two beats 3, port egress 1, the core's
-CompAck 2, ingress and routing 2), so the decision may come up to 2 cycles after the CompAck, which
-the last row covers. The engine's own testbench measures 18 cycles a cross-cluster hand-off at the
+CompAck 2, ingress and routing 2), so the decision is ready at the CompAck or up to 2 cycles after
+it, which then adds to the second row. The engine's own testbench measures 18 cycles a cross-cluster hand-off at the
 slice's ports, where the port's cycles are left out. A successor that was chained only after the
 CompAck of the read ahead is woken when that read ends and takes the old path of about 31 cycles:
 CompAck to the read's end 3, wake and retry 2, the wait for the CompAck's snoop filter write 3,
