@@ -204,9 +204,12 @@ Cover points
    * - completion bound under one-line contention
      - ``four_socket/all_cores_one_line``, ``four_socket/one_line_mixed``
    * - cross-cluster hand-offs of ReadUnique and ReadShared along a chain formed behind a held snoop,
-       each within the 25 cycles of the local hand-off, with the core answering in 4 cycles and
-       sending CompAck 2 cycles after its fill
-     - ``engine/handoff_cross``, ``engine/handoff_cross_shared``
+       and of a burst in which all 32 cores store to one line, each within the 25 cycles of the local
+       hand-off, with the core answering in 4 cycles and sending CompAck 2 cycles after its fill
+     - ``engine/handoff_cross``, ``engine/handoff_cross_shared``, ``engine/handoff_burst``
+   * - an early lookup that does not find the way of the read ahead, lost to a double-bit error
+       while that read waits for its CompAck, goes back to the chain and then snoops the cluster whole
+     - ``engine/handoff_lost_way``
    * - link errors and the throughput figure, every message delivered once and in order (the message
        ledger of the four-socket testbench), throughput per link against the same operations run clean
      - ``four_socket/link_errors``, ``four_socket/link_error_links``

@@ -2229,6 +2229,44 @@ module tb_engine;
                      acks.size() - 1));
   endtask
 
+  // early decisions that did not find the way of the read ahead
+  int hand_misses;
+
+  always @(posedge clk) begin
+    if (!rst && dut.u_ltt.decide && dut.u_ltt.u_decision.u_decide.hand_miss) hand_misses++;
+  end
+
+  // Core 0.0 reads line 0 from core 1.0, which holds it in M, and core 2.0 asks for it behind that
+  // read. The new entry of cluster 0 takes a double-bit error after its write, and core 0.0 holds
+  // its CompAck, so the early lookup of core 2.0 does not find the way of the read ahead. It must
+  // wait for that read to end and then snoop cluster 0 whole, as a lost way demands.
+  task automatic handoff_lost_way_test();
+    issue(1, 0, RU, 0);
+    wait_quiet();
+    if (state[1][0][0] != CM) fail("line 0 not held in M");
+    answer_delay = 20;
+    stall_ack[0][0] = 1;
+    snoops_to[0][0] = 0;
+    issue(0, 0, RU, 0);
+    repeat (4) @(posedge clk);
+    issue(2, 0, RU, 0);
+    wait (snoop_out[1][0][0]);
+    repeat (12) @(posedge clk);
+    flip_way(0);
+    answer_delay = 3;
+    wait (fill_done_at[0][0] > 0);
+    repeat (40) @(posedge clk);
+    if (fill_done_at[2][0] != 0) fail("core 2.0 was filled before the CompAck ahead of it");
+    stall_ack[0][0] = 0;
+    send_rsp(0, `KMR_OP_COMP_ACK, request[0][0].reqid, 0, 0, 0, 0, 0, 1);
+    wait_quiet();
+    $display("%0d early decisions missed the way ahead, %0d snoops to cluster 0", hand_misses,
+             snoops_to[0][0]);
+    if (hand_misses == 0) fail("the early lookup found the lost way");
+    if (fill_done_at[2][0] == 0) fail("core 2.0 not filled");
+    if (snoops_to[0][0] < CORES) fail("cluster 0 was not snooped whole");
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("ops=%d", ops_total)) ops_total = 2000;
@@ -2370,6 +2408,8 @@ module tb_engine;
       handoff_test(RS);
     end else if (mode == "handoff_burst") begin
       handoff_burst_test();
+    end else if (mode == "handoff_lost_way") begin
+      handoff_lost_way_test();
     end else begin
       fork
         begin
