@@ -297,10 +297,11 @@ effect.
 
 The LTT has 64 request entries, 16 snoop entries (the snoop handler) and 16 eviction entries per
 slice, and a snoop id is ``{slice, LTT index}`` with request entries at 0 to 63, snoop entries at 64
-to 79 and eviction entries at 80 to 95. Each entry holds the line, its kind and requester, its phase,
-the way it uses in each cluster, the cores it waits for, its successor in the chain, its data buffer
-state and its timeout counter. A table per port maps the request id to the request entry, so CompAck,
-WbData and their beats find their entry without a search.
+to 79 and eviction entries at 80 to 95. Each entry holds the line, its kind and requester, its
+phase, the way it uses in each cluster, the cores it waits for, its successor in the chain, the
+nearest request ahead of it in the chain, its data buffer state and its timeout counter. A table per
+port maps the request id to the request entry, so CompAck, WbData and their beats find their entry
+without a search.
 
 .. list-table::
    :header-rows: 1
@@ -531,11 +532,18 @@ changes its way, as the merge stage sees it. The set array inverts the chosen bi
 it has generated the check bits, so the error is stored as an array fault would be, and the next
 read of the set finds it. The directory puts the error into the first marked update port write that
 drains from its staging in the same way, and its repairs never take the error. A directory access
-that forwarded the marked write from staging would see the entry without the error, and the way's
-next write would erase it unread. While an error is armed, the directory therefore takes a port
-write only when no access of the three cycles before can forward it, and issues no lookup or walk
-while a write is offered or staged. Only a write taken in this way is marked, so the next read of its
-way finds the error.
+that forwarded the marked write from staging would see the entry without the error. While an error
+is armed, the directory therefore takes a port write only after it has been offered for one cycle,
+during which no lookup or walk is issued, and only when no access of the three cycles before can
+forward it. No lookup or walk is issued while a marked write is staged, so the next read of its way
+finds the error.
+
+The directory keeps the set and way of up to four injected errors that no access has reported yet,
+and drops each once an access reports its way. A port write of such a way, or of a marked write
+still staged, is held, and the directory reads the set ahead of lookups and walks until the error is
+reported, so no write erases an injected error unread. Each port write is compared with the kept
+errors in the cycle before it is taken, so while any is kept a write takes two cycles. When four are
+kept and another error is armed, the armed write waits and the set of the first kept error is read.
 
 The scrubber is a lookup source that reads set ``i`` of all four clusters and the directory set ``i``
 of its slice, for i stepping through every set, one read every SCRUB cycles. Its timer
@@ -611,38 +619,47 @@ holds the line of every entry. A request whose line is present is linked behind 
 the line and waits, so each line has one chain in arrival order and only its head is active. Sixty
 entries serve requests, and four are kept for the back-invalidation of directory victims. A RdShared
 is served as RdUnique when a read of another link was linked behind it before it became the head.
-The request and answer registers and the opening after reset are in ``kmr_home_ingress``. The table
-(``kmr_home_table``) allocates entries, links chains and collects the per-entry reports, and each
-entry's transaction is one ``kmr_home_entry``.
+The request and answer registers and the opening after reset are in ``kmr_home_ingress``. Requests
+wait in two registers there, so that the ready toward the links is a register and depends on neither
+the table nor the link state. The table (``kmr_home_table``) allocates entries, links chains and
+collects the per-entry reports, and each entry's transaction is one ``kmr_home_entry``. The entries
+learn of a data beat from a link in the cycle after the line buffer has taken it, and the timeout and
+lost-line reports leave the tracker through registers.
 
 The directory is read by a pipeline of its own, one access per cycle and slice, with a fixed latency
-of seven cycles. An access sees every update accepted up to three cycles after its own, and the
-repairs of every older access. It needs no same-set hold, because a way handed out as a victim by one
-of the three results before it is masked from its own victim choice. An access writes back the
-lowest corrected way of its set and turns the lowest uncorrectable way into a lost line, and it
-reports exactly these two, so the errors of a set are reported one access at a time and each once. A
-way that the home tracker holds is corrected in the same way, but an uncorrectable one is freed and
-not counted, because its holder writes the whole entry when it ends. An error in a way that the port
-has written since the access forwarded it is reported and left to that write, and the next access of
-the set does not report it again. Each way is two 2,048 x 37
-single-port arrays split on the top set bit, so a write changes one way without a read-modify-write
-and a staged write can drain into the half that the lookup is not reading. A transaction that must grant a line to another socket
-and finds no entry allocates one, choosing an invalid way or a non-busy valid way that is not the
+of seven cycles from issue. Lookups are issued in the cycle the directory takes them. The clean-up
+walk and the scrub reads have ports of their own. Either is issued at once when no lookup is
+offered, and otherwise waits in a register of its port until it is due and one lookup has gone ahead
+of it. A clean-up walk is due at once and goes ahead of a scrub read, and a scrub read is due once
+it has waited 14 cycles. Every ready of the directory is a register or a function of registers, so
+no ready depends on another port's valid in the same cycle. A read of a set with an unread injected
+error (section Snoop filter update path) goes ahead of all of them. Walks and scrub reads return
+with their own operation codes, so the home tracker finds the result of its clean-up walk by its
+code. An access sees every update accepted up to three cycles after its own, and the repairs of
+every older access. It needs no same-set hold, because a way handed out as a victim by one of the
+three results before it is masked from its own victim choice. An access writes back the lowest
+corrected way of its set and turns the lowest uncorrectable way into a lost line, and it reports
+exactly these two, so the errors of a set are reported one access at a time and each once. A way
+that the home tracker holds is corrected in the same way, but an uncorrectable one is freed and not
+counted, because its holder writes the whole entry when it ends. An error in a way that the port has
+written since the access forwarded it is reported and left to that write, and the next access of the
+set does not report it again. Each way is two 2,048 x 37 single-port arrays split on the top set
+bit, so a write changes one way without a read-modify-write and a staged write can drain into the
+half that the lookup is not reading. A transaction that must grant a line to another socket and
+finds no entry allocates one, choosing an invalid way or a non-busy valid way that is not the
 broadcast way. A valid victim is back-invalidated in a reserved entry, which sends SnpInv to its
 sharers, writes any dirty data to memory and frees the way, and the transaction waits for that way.
 
 The head issues its directory lookup through a round-robin arbiter that also carries the release
-lookups, which lower a broadcast count. A scrub walk set waits in a register. It is offered to the
-directory only in a cycle in which the directory is ready for a walk without an offer, which means
-that no lookup wants it, until it has waited 14 cycles, and from then on it stays offered and is taken
-after at most one more lookup. Sets that the scrubber offers while one waits are counted,
-and the sets above the one taken are read in turn until the count is zero, so a pass reads every set.
-The result is decided in the cycle it returns. From then on the entry holds the hit way, or the victim way
-of a remote read that misses, and reports it to the directory as busy until its own directory write
-is accepted. A valid victim is taken only when a reserved entry is free and no entry of the victim
-line is in the CAM. The reserved entry then heads the victim line's chain, so later requests for that
-line wait behind it. A victim that cannot be taken, or a set without a usable way, sends the
-transaction back to look up again.
+lookups, which lower a broadcast count. A scrub set waits in a register and is offered to the scrub
+port of the directory, which gives it a slot as described above. Sets that the scrubber offers while
+one waits are counted, and the sets above the one taken are read in turn until the count is zero, so
+a pass reads every set. The result is decided in the cycle it returns. From then on the entry holds
+the hit way, or the victim way of a remote read that misses, and reports it to the directory as busy
+until its own directory write is accepted. A valid victim is taken only when a reserved entry is
+free and no entry of the victim line is in the CAM. The reserved entry then heads the victim line's
+chain, so later requests for that line wait behind it. A victim that cannot be taken, or a set
+without a usable way, sends the transaction back to look up again.
 
 The active transaction decides as Kenmare-SCB Interface, section Home and requester protocol, gives.
 The requester's own bit is masked from the snoop targets and from the sharers that set the granted
@@ -735,11 +752,15 @@ Remote tracker, writeback buffer and snoop handler
 
 Every escalated request takes a remote tracker entry in its slice, for a line of another home and
 for a line of this socket alike. A slice has 48 entries, each bound to the LTT request entry that it
-serves. The entry sends RdShared, or RdUnique for a ReadUnique or a ReadShared with requests chained
-behind it, with SRC_TAG ``{slice, entry}``. The engine reads that flag from the LTT entry when the
-remote side takes the escalation, and afterwards names every LTT entry behind which it chains a
-request. The remote side marks the tracker entry of such an LTT entry, and a RdShared of an entry
-marked before the message is first offered toward the link or the loopback is offered as RdUnique. A
+serves. The entry sends RdShared, or RdUnique for a ReadUnique or a ReadShared with requests queued
+behind it, with SRC_TAG ``{slice, entry}``. Every LTT request entry counts the requests queued behind
+it. A request that is chained counts toward its predecessor, or, when the predecessor is a home
+snoop, toward the request that the snoop found nearest ahead of itself in the chain, which the snoop
+keeps for that purpose. It counts until it ends, or until that request ends. The engine reads the
+op from the count when the remote side takes the escalation, tells the remote side at once of a
+request chained behind it afterwards, and tells it of any other change of the op one entry per
+cycle. The remote side keeps the op in the tracker entry, and a RdShared whose entry holds RdUnique
+when the message is first offered toward the link or the loopback is offered as RdUnique. A
 line of home socket h goes to link k with ``(socket + k + 1) mod 4 = h``, and a line of this socket
 goes to link 3, the slice's loopback to its own home tracker, so the home tracker sees its own
 socket's requests as ordinary link messages. The two Data beats are passed on to the LTT as a grant
@@ -749,28 +770,44 @@ the entry sends CompAck to the home, with TAG set to the SRC_TAG of the Data, an
 
 The remote side keeps a queue of unsent entries for each of links 0 to 2 and the loopback, deep
 enough for every tracker and writeback buffer entry, so an escalation is taken as soon as a tracker
-entry is free and a WriteBack line as soon as a writeback buffer entry is free. Posted Evicts wait in
-an eight-message queue of their home. Each home has its own REQ stream out of the slice, through a
+entry is free and a WriteBack line as soon as a writeback buffer entry is free. From there the
+WriteBacks and reads of a home move into an eight-message queue of that home. Posted Evicts are
+taken in every cycle into a second eight-message queue of their home, and an Evict that finds its
+home's Evict queue full is dropped, which the home tolerates as a last copy that left without an
+Evict. The Evicts of a home without REQ credit, such as one whose link retrains, therefore never
+hold back those of another home. Each home has its own REQ stream out of the slice, through a
 two-entry buffer, and the link switch carries the stream of slice s and link k on its input 3s + k,
-so a link without REQ credit holds back only its own requests. Requests for one line keep their
-order, and a read never passes an earlier WriteBack or Evict of its line. An Evict may pass a
-WriteBack or read of another line to the same home. The queues of a home are cleared while its link
-is down.
+so a link without REQ credit holds back only its own requests. The head of a home's Evict queue
+leaves ahead of the head of its other queue, unless that head is already offered, and an offered
+message stays offered until it is taken. Requests for one line keep their order, and a read never
+passes an earlier WriteBack or Evict of its line. An Evict may pass a WriteBack or read of another
+line to the same home. The queues of unsent entries of a home are cleared while its link is down.
 
 The writeback buffer takes dirty lines from core WriteBacks and from evictions when the line leaves
 the socket. It has 32 entries and a line buffer of its own with one line per entry. Beat 0 of a line
 allocates an entry and queues WriteBack with SRC_TAG ``{slice, entry}``, and beat 1 follows into the
 same entry. The entry holds the data until WbGo, whose TAG names it, and then sends WbData with TAG set
 to the SRC_TAG of the WbGo. The CAM stage of the lookup searches the buffer by line, and an entry hits
-while its data has neither gone to a snoop nor started toward the home. A home snoop that hits is
-answered from the entry. The engine names the entry, the link and both tags, and the remote side sends
-SnpRespData with STATE I and marks the entry cancelled. Its WbData is then a single beat with CANCEL
+while its data has neither gone to a snoop nor started toward the home. The buffer registers the
+hits and answers in the next cycle, as of the cycle of the search, and the engine takes the answer
+into the LTT entry then. A home snoop that hits is answered from the entry. The engine names the
+entry, the link and both tags, and the remote side sends SnpRespData with STATE I and marks the
+entry cancelled. Its WbData is then a single beat with CANCEL
 set and zero data. An entry is freed when the last beat of its WbData leaves the remote side.
 
 WbData and SnpRespData are read from the line buffer one message at a time, so the two beats of a
 message leave the remote side back to back. A Data beat or WbGo that names no waiting entry, and a
 CompAck from the engine for an entry without a grant, are taken, dropped and reported as a protocol
 error.
+
+No input of the remote side reaches one of its outputs in the same cycle, because each side of a
+unit boundary has half of the cycle. Data beats enter through a two-entry queue and buffer snoops
+through a skid, and both readies are registers. A CompAck is registered and applied in the next cycle, and it is taken only while the
+CompAck queue toward the homes has a slot for it then. The writeback buffer is ready for a beat 0
+while it has a free entry and no lost-line report waits, and that is also its room signal to the
+engine, so a line offered with room is taken. TIMEOUT reports leave from a register, and
+``link_down`` is registered, so the remote side acts on a change of a link's state one cycle after
+the other units of the slice.
 
 When the link to a home is down, a new escalation for it takes an entry but sends no request, and
 every entry still waiting for Data from that home receives the missing beats as an error grant (STATE
@@ -1026,9 +1063,16 @@ fills in their LOG_INFO fields. The classes with sources of several kinds take t
    * - TIMEOUT
      - slices 0 to 3, each with its level and the core or link waited for
    * - POISON
-     - the memory adapter, cluster ports 0 to 3, links 0 to 2, then data lost in slices 0 to 3
+     - the memory adapter, beats from the clusters taken by slices 0 to 3, beats from the links taken
+       by slices 0 to 3, then data lost in slices 0 to 3
    * - CONTAIN
      - links 0 to 2, then core k of cluster c as source ``3 + 8c + k``
+
+A poisoned beat from a link is reported by the unit of the slice that takes it. The remote side
+reports poisoned Data and the home tracker poisoned SnpRespData and WbData, each with the link and the
+line of the transaction that receives the beat. Beats of the home's own clusters, which come over the loopback link, were reported where they
+entered the socket and are not reported again. The slice passes both units' beats of a cycle as one
+source with a count of up to two.
 
 A slice asks for a core to be contained with a one-cycle request, and the RAS unit sets and holds the
 core's CONTAIN_CORE bit from the next cycle until ``rst``. The register leaves the unit as
@@ -1111,7 +1155,7 @@ Kenmare-SCB Interface.
   sockets have invalidated their copies. The lost dirty lines cannot be found, so the home memory of
   that socket is undefined until software rewrites it.
 * The home answers RdShared with O, invalidating the other sockets, when another request for the line
-  waits at the home, and a socket sends RdUnique for a ReadShared that has requests chained behind it.
+  waits at the home, and a socket sends RdUnique for a ReadShared that has requests queued behind it.
   A burst of requests on one line then visits each socket once.
 
 Completion bound
