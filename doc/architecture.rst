@@ -268,7 +268,8 @@ Hazard CAM and transaction table
 The CAM holds the line address of every active LTT entry. A lookup that hits takes its place in the
 chain of the line, behind the youngest operation on it, and an LTT entry records its successor. A
 request that finds its line active is chained and does nothing until the operation ahead of it ends,
-when it is woken and repeats its lookup.
+when it is woken and repeats its lookup. A chained read may instead repeat its lookup while the read
+ahead of it waits for its CompAck (early wake, below).
 
 An operation is local-only while it is in one of these phases, which finish with resources of the
 socket alone:
@@ -374,6 +375,29 @@ Answers, CompAck, WbData headers and grants change the entry directly. Each such
 most one snoop filter entry, through a four-entry queue in front of the update path. One operation ends
 per cycle, and only while that queue is empty, so the lookup of a woken successor always sees the
 writes of the operation that woke it.
+
+A read wakes its successor early once it has every answer, data beat or grant that its completion
+needs and owes nothing but the requester's CompAck. Its other snoop filter writes are then queued,
+and the write of the CompAck is known in advance: the requester's presence bit in the read's own way,
+or for an escalated read the whole entry with the requester alone in the granted state. The read asks
+the CAM for its successor, one read per cycle, and a successor that is a chained ReadShared or
+ReadUnique moves to the retry phase with that write and the read's index. Its lookup goes through the
+pipeline as usual, and its decision applies the write to the record of the read's way, which gives the
+same result whether or not the array already holds it. When the record does not show that way, for
+instance after an uncorrectable error, the request goes back to the chain and waits for the read to
+end.
+
+A successor decided in this way holds its snoops, completions, fill and made-up messages until the
+CompAck of the read ahead has arrived, because no snoop may reach the requester before it and because
+that CompAck's write must reach the update path ahead of every answer write of the successor. It holds
+its escalation and its end until the read ahead has ended, so the socket still escalates one request
+of a line at a time. Until then the ways that it shares with the read ahead count as held by that
+read alone. The busy flags of its decision, which keep an answer from freeing a way that another
+operation holds, are clear, because the read ahead writes nothing after its CompAck. A home snoop
+waits for the successor as for any request that is local-only or undecided. When the read ahead
+ends, the successor takes that read's buffer as its kept line if the read keeps it, and drops a kept
+line that the read's end gives up. Other requests, and a successor whose own decision comes after
+the read has ended, are decided as before.
 
 Every LTT entry that waits directly on a core has a core timeout (TO_CORE). It waits on a core for the
 answer of a snoop already sent, for the beats that a SnpRespData announced, for the requester's
@@ -1175,12 +1199,12 @@ Performance.
    * - local hand-off step
      - intra-cluster
      - cross-cluster
-   * - CompAck ingress, routing, LTT end and wake
+   * - CompAck ingress and routing to the slice
+     - 2
+     - 2
+   * - CompAck taken, release of the successor decided early, snoop pick and port egress
      - 3
      - 3
-   * - arbitration to port egress of the next snoop
-     - 8
-     - 8
    * - core answers, data to the requester (inside the cluster or up to the bridge)
      - 6
      - 5
@@ -1194,11 +1218,26 @@ Performance.
      - 2
      - 2
    * - total, at most
-     - 21
-     - 25
+     - 15
+     - 19
+
+The table holds when the successor has been decided early, before the CompAck reaches the slice (see
+Hazard CAM and transaction table). Its lookup starts when the read ahead has the data or grant for
+its completion and takes about 10 cycles (CAM read and early wake 2, retry and issue 2, pipeline 6).
+The CompAck arrives about 8 cycles after that point (fill of two beats 3, port egress 1, the core's
+CompAck 2, ingress and routing 2), so the decision is ready at the CompAck or up to 2 cycles after
+it, which then adds to the second row. The engine's own testbench measures 18 cycles a cross-cluster hand-off at the
+slice's ports, where the port's cycles are left out. A successor that was chained only after the
+CompAck of the read ahead is woken when that read ends and takes the old path of about 31 cycles:
+CompAck to the read's end 3, wake and retry 2, the wait for the CompAck's snoop filter write 3,
+pipeline 6 and snoop 3, and the 14 cycles from the core's answer to the CompAck. So does, within a
+cycle or two, a successor whose early lookup waits at issue behind the lookup of a new request of the
+same line. That lookup only chains the new request, but it holds the set for its 7 cycles like any
+other, and new requests keep arriving while a burst fills the chain.
 
 A ReadUnique that must also invalidate other holders sends its invalidations together with the snoop
-that fetches the data, so it needs no extra round trip. A hand-off is therefore taken as 25 cycles.
+that fetches the data, so it needs no extra round trip. A hand-off is taken as 25 cycles, the mean of
+an early and a late hand-off, which covers a chain in which at most half of the hand-offs are late.
 When the holder has sent Evict after its CompAck, its answer without the line comes back within the
 same 4 cycles as a forward, and the request is then filled from the line that the read before it
 kept (see Hazard CAM and transaction table). The fill from the bridge takes the place of the forward,
