@@ -63,20 +63,20 @@ fails, are listed under Known issues.
 | --- | --- | --- |
 | configuration | `rtl/include/kmr_defs.vh` | every size of the bridge in one place, with widths, entry fields and set hashes derived from the counts; the shipped configuration by default and a reduced one for testbenches under the define `KMR_SMALL` (sizes in Kenmare-SCB Architecture, section Configurations) |
 | common library | `kmr_fifo`, `kmr_credit_tx`, `kmr_credit_rx`, `kmr_rr_arb`, `kmr_secded_enc`, `kmr_secded_dec`, `kmr_crc32`, `kmr_crc32_pipe`, `kmr_ram_sp`, `kmr_ram_1r1w` | FIFOs, credit counters, round-robin arbiter, SECDED, zlib-compatible CRC-32, RAM wrappers that map arrays over 4,096 bits to ASAP7 macros |
-| cluster port (x4) | `kmr_port` | six credited channels, 64-entry request table, routing to slices without head-of-line blocking, per-channel arbitration of the slices, snoops held behind older RSP down messages to the same core, protocol error detection that counts every error |
+| cluster port (x4) | `kmr_port` | six credited channels, 64-entry request table, routing to slices without head-of-line blocking, a one-entry skid on each slice channel, per-channel arbitration of the slices, snoops held behind older RSP down messages to the same core, snoops to a contained core dropped and its waiting fills sent as error fills from the first cycle of its CONTAIN_CORE bit, protocol error detection that counts every error |
 | lookup path (x4) | `kmr_sf_lookup` | hazard CAM, one lookup per cycle over the four clusters' snoop filter sets, SECDED correction, tag compare, victim choice that refuses lines with active operations, update path with a 12-write queue per cluster that holds lookups of sets with pending writes, broadcast way with a count of lost lines, scrubber, the link-down walk that offers the ways of a lost home's lines, error injection through INJECT |
 | snoop filter and directory storage | `kmr_set_array` | banked set-associative array with per-entry SECDED, staged whole-set writes, initialization sweep |
 | engine (x4) | `kmr_engine` | transaction table of 64 request, 16 snoop and 16 eviction entries, the decision for ReadShared, ReadUnique, WriteBack and Evict (intra-cluster forward, cross-cluster read, invalidations before any forward or E/M grant, dataless grant, escalation), snoop filter evictions with back-invalidation, clean-victim Evict (none while another cluster may hold the line uncovered) and dirty-victim writeback, broadcast snooping of sets with a broadcast or uncorrectable way, parking oldest first per set that gives up the hazard CAM entry, home snoops with chaining and answers, the core timeout TO_CORE and contained cores, whose made-up answers carry data only when the snoop round began with them as the line's last holder, invalidation of a lost home's lines after link down and error fills for every new request to a lost home, a read's line kept for the request chained behind it when the hand-off target has evicted, port egress, 96 line buffers |
-| home tracker (x4) | `kmr_home` | 64 entries with 4 kept for directory back-invalidations, home CAM with one chain per line, directory lookup and update, snoops to remote sockets and own clusters, memory reads and writes, line blocked until CompAck and write responses, opening after reset, TO_SNOOP timeout, error completions for a lost socket that leave the directory entry as read, and the directory clean-up walk after HOLD with at most 12 cycles per set besides clean-ups, 64 line buffers |
-| directory (x4) | `kmr_dir` | per-way directory slice with lookup, victim choice, correction, broadcast-way recovery and walk |
-| remote side (x4) | `kmr_remote` | 48 remote tracker entries, 32-line writeback buffer answering home snoops, posted Evicts, one request queue per home, TO_REQ timeout, lost-line reports for a lost home |
+| home tracker (x4) | `kmr_home` | 64 entries with 4 kept for directory back-invalidations, home CAM with one chain per line, directory lookup and update, snoops to remote sockets and own clusters, memory reads and writes, line blocked until CompAck and write responses, opening after reset, TO_SNOOP timeout, error completions for a lost socket that leave the directory entry as read, the directory clean-up walk after HOLD with at most 12 cycles per set besides clean-ups, POISON of another socket's SnpRespData or WbData reported with the line of the home entry, 64 line buffers |
+| directory (x4) | `kmr_dir` | per-way directory slice with lookup, victim choice, correction, broadcast-way recovery, walk and scrub ports of their own, and up to four injected errors kept until an access reports them, whose ways are read before they are written again |
+| remote side (x4) | `kmr_remote` | 48 remote tracker entries, 32-line writeback buffer answering home snoops, posted Evicts in a queue of eight per home (an Evict for a full queue is dropped, which the home treats as a copy that left without Evict), one request queue per home, TO_REQ timeout, lost-line reports for a lost home |
 | slice (x4) | `kmr_slice` | engine, remote side and home tracker, with the routing of their link streams and the loopback that serves this socket's own lines |
 | data buffer | `kmr_dbuf` | line buffers with per-beat poison, two writes and two reads per cycle, size set per instance |
 | link layer (x3) | `kmr_link` | four credited virtual channels, five-slot control flits and data flits with two slots, CRC-32, 8-bit sequence numbers, 256-flit go-back-N replay buffer, NAK and replay timeout (a NAK withdrawn when its episode ends before it leaves, a NAK outside the replay window ignored), cumulative acknowledgement and credits in every flit, initialization handshake, retrain after eight replays without progress, link down and containment |
-| link switch | `kmr_link_switch` | a skid per slice stream, per-link and per-VC arbitration of the four slices, a request queue per link and slice |
+| link switch | `kmr_link_switch` | a skid per slice stream (`kmr_skid` in its registered form), per-link and per-VC arbitration of the four slices, a request queue per link and slice |
 | memory adapter | `kmr_mem` | two AXI4 256-bit master ports, two-beat bursts, poison on RUSER and WUSER, error events |
 | RAS unit | `kmr_ras` | APB4 register port with its response gated by a registered access flag, per-class error logs, interrupt, timeout configuration with the nesting check, CONTAIN_CORE mask, INJECT per slice; `sw/kmr_regs.h` is checked by the test `ras/header` |
-| top level | `kmr_top` | the units above, the error event merge that counts every event of a class (TIMEOUT and POISON from the slices, ports and links included, POISON from a cluster or a link with the line of the receiving transaction, DIR_CE and DIR_UE each with its own line), link containment after the initialization limit or a slice's timeout, core containment from the slices' TO_CORE, ports idle in reset |
+| top level | `kmr_top` | the units above, the error event merge that counts every event of a class (TIMEOUT and POISON from the slices, ports and links included, every way in error of one set read and every protocol check of a slice, POISON from a cluster or a link with the line of the receiving transaction, DIR_CE and DIR_UE each with its own line), link containment after the initialization limit or a slice's timeout, core containment from the slices' TO_CORE, ports idle in reset |
 
 ## Measured results
 
@@ -160,21 +160,18 @@ weakness found while the units were built.
 | some four-socket tests fail | on the `.ci/run` of this landing (before the cluster port's skids were taken out again), 59 of the 63 reduced-size tests passed, among them every race, case, lone-reset, link, timeout and array error test and the new tests of contained snoops, lost homes, broadcast counts, error logs, kept lines, RdUnique escalation and a full writeback buffer; random_alias, all_cores_one_line and one_line_mixed miss the 4,000-cycle bound and dir_errors_logged_once loses one injected error. At the shipped size intra_cluster_forward, random_hot64 and race_forward_m_vs_home pass and lookup_rate misses its target. Each failure is listed in `dv/known_failures` |
 | four-socket random_alias misses the completion bound | not a hang: at the reduced configuration (seed 302) every line of the aliasing set is homed at one home slice, whose 4-way directory set refuses a way to 1,236 of 1,334 lookups, because every way is busy or its line has a home entry, so requests queue at the port, in the home tracker and behind the retrying transaction until one waits over 4,000 cycles. Directory ways are not given in age order, so a line without a way waits until some resident line's queue empties. With 8 directory ways or one request per core the bound is still missed, so the test's load (16 requests per port) is also beyond what the bound allows |
 | the 4,000-cycle bound is missed when every core stores to one line | all_cores_one_line (4,661 cycles) and one_line_mixed (4,562). A socket serves every request chained before a home snoop, but a slice of the reduced configuration holds 16 requests, so a burst visits each socket twice. Requests reach a slice from the four ports in turn, so every hand-off inside a socket is between clusters, and such a hand-off takes about 33 cycles against the plan's 27, because the woken request repeats its whole lookup. The 119 such hand-offs of a burst take about 3,950 cycles. Meeting the bound needs a woken request that does not repeat its lookup, which is not built. The shipped size was not run |
-| an armed directory error can be overwritten unread | each directory error is now reported once, but an armed error whose way the home tracker writes again before any lookup, walk or scrub reads the set is never reported (dir test inject_rewrite, listed), and the four-socket test dir_errors_logged_once logs five of six single-bit errors, probably for this reason. A forced read of the set after each injection mended inject_rewrite in a trial, but it found every error before the request lookups that the tests scrub_pass and ue_own_line expect, so it was not kept |
 | the slice testbench draws its stimulus from `+verilator+seed`, not from `+seed` | its main initial block uses fork and disable fork, so Verilator gives it its own random generator, which `$urandom(seed)` does not reseed; `dv/bin/run` passes the same value to both, so runs repeat. A snoop filter eviction now sends no Evict while its line misses a broadcast or lost way in any cluster, after seeds 39 and 48 of random_bcast (now test lines, with seed 4) showed an Evict reaching its home while a core of a cluster with a lost entry held the line; random_bcast passes on seeds 1 to 60 |
 | the slice testbench sets a core to I on every error fill | Kenmare-SCB Interface lets a core that held the line in S keep it after an error completion of its upgrade, as the cluster model of the system testbench does; the slice test upgrade_error corrects the state itself |
-| a contained core's late DAT up beats are dropped only while their operation is open | DAT up beats carry no core, so a beat that comes after its operation has ended can land in a reused entry; the engine tests contain_late_data and contain_late_wb see the drop only as beats taken without error after the line buffer was read, and containment has not run at the slice or system level |
+| a contained core's late DAT up beats are dropped only while their operation is open | DAT up beats carry no core, so a beat that comes after its operation has ended can land in a reused entry. The engine tests contain_late_data and contain_late_wb and the four-socket test contained_late_beats see only that such beats are taken and their credits returned, because Kenmare-SCB Interface leaves a beat after the end of its operation undefined |
 | the link-down walk leaves the lines that only a broadcast way's count covers | their addresses are not known, so no snoop can reach them, and a core may keep such a line of the lost home until it evicts it, as Kenmare-SCB Interface (section Link down) states |
-| the walk bound is measured only against the engine stand-in of the lookup testbench | the bound assumes that a walk entry of the engine lasts no more than about 32 cycles, so that the 16 eviction entries take an offer with each record; in the tests walk_full and walk_bcast the stand-in takes only the lowest cluster's offer, as the engine does, but the engine's own test walk has eight lines and the walk has not run at the slice or system level |
-| a ReadUnique that escalated although the socket held the line in O is fixed only from the case's walk-through | no engine test reproduces it, and the slice test random_snoop that showed it has not run on the landed engine |
-| the stale read seen once under another random order of grants was not reproduced | the engine testbench can no longer reach that order; grant rates 30, 49, 51 and 70 pass |
+| the walk bound with many lost ways is measured only against the engine stand-in of the lookup testbench | the bound assumes that a walk entry of the engine lasts no more than about 32 cycles, so that the 16 eviction entries take an offer with each record; in the tests walk_full and walk_bcast the stand-in takes only the lowest cluster's offer, as the engine does. At the system level the four-socket test lost_home_walk (sets with every way held and a broadcast way) ends its walk 354 cycles after the link goes down, against its bound of 4,652 |
+| the stale read seen once under another random order of grants was not reproduced | the engine testbench can no longer reach that order; grant rates 30, 49, 51 and 70 pass, and so do about 300 runs of the slice tests random_snoop and random_snoop_hot at grant rates 30 to 70 at both sizes |
 | a broadcast snoop could overtake an Evict's Comp and free the count of a lost dirty line | fixed in the cluster port, which holds a snoop behind an older RSP down message to the same core (port test rsp_order), and modelled in the slice testbench |
 | a snoop answer from I counts as an Evict miss when the port holds an Evict of that core for any line | the port keeps one flag per core, not per line, because a line compare against every request table entry would be needed, so a core that answers from I while it has an Evict of another line outstanding is not reported as a protocol error (Kenmare-SCB Interface, section Snoops and answers). After such a miss the read repeats its lookup under the usual rules, so in a set with a broadcast way it may snoop all eight cores of a cluster again |
 | a read was once filled from memory while another cluster's core held the line in M after an error lost a way between its broadcast snoop and its repeated lookup | the repeated lookup suppressed any second broadcast; each request now records the clusters it has snooped whole, and a cluster that shows only a broadcast way in a repeated lookup is snooped whole again (engine tests and reduced slice tests pass, random_bcast across seeds 1 to 12 except 4) |
 | a request whose lookup straddles the end of a home snoop on its line may decide on a presence read taken before the snoop's writes | seen only while a cancelled WriteBack briefly stopped being local-only (engine tests hot_stall and two_lines); keeping it local-only avoids the case, but the race itself is not closed |
 | the slice testbench reaches the snoop filter macros by hierarchical name to count lost lines, and runs each test on one seed | its link side now sends requests, WriteBacks, Evicts and snoop answers of the other three sockets, but random WriteBacks from them are covered only by the 40 directed rounds of peer_wb_snoop |
 | the inclusion check fires only in the two-socket test bug run | test bug t002 (`dv/testbugs`, one presence-bit update dropped, applied to a copy) fails two_socket/case_pair_second_core_shared on the inclusion check at cycle 4,343, with nothing before it; its compile was finished by hand after `dv/testbugs/run` reached the 3,600 s compile limit on a loaded machine. Test bug t001 on four_socket_full/race_forward_m_vs_home is caught by the reference model first |
-| POISON of poisoned SnpRespData or WbData that a remote socket sends to this socket's home logs line 0 | poisoned data from a cluster and poisoned Data from a link are logged with the line of the receiving transaction, but only the home tracker knows the line of a remote socket's answer or writeback, and it does not yet report it with the beat |
 | the slice mutant rows run at the reduced size only | m031 to m033 name the reduced slice test random (`slice_small`), which kills all three: m031 fails at cycle 0 on a lost-line report, m032 on `a_home_dat` of `kmr_slice_chk` and m033 on `kmr_slice_out_chk`. The shipped-size slice build was not used for them, because each row rebuilds a whole slice |
 | mutants m024 and m034 are waived as equivalent, and row m027 has left the table | m024 is proved by a SymbiYosys induction at depth 3 on a copy of `kmr_remote_wb` to which `dv/bin/mutant apply` has applied the row, against a model of the unmutated register, assuming the engine's stream rule (formal/mutants/m024.sby), which the engine checker asserts in simulation; m034 is proved by Yosys equivalence of every register and output (formal/mutants/m034.ys). Both proofs stop with an error when their row no longer matches its line. `make formal` runs them in `make ci`. The line of m027 in `kmr_remote_tracker.v` is gone, because its width is now derived from the entry count (INDEX_W), so the row, its waiver and its proof were removed; the same fault on the new line was proved equivalent by hand (7,608 of 7,608 equivalence cells) |
 | `kmr_sf_lookup` misses 533 MHz by 4.5 ps at the slow corner | with the CAM compares split into `kmr_hazard_cam_match` and hierarchical synthesis, the flow's synthesis steps (run outside `make synth`, which was not rerun) gave 423,124 cells, 128 macros and -4.5 ps setup slack; every failing endpoint lies on one path from `c_set_reg` through the update queue's pending check and the issue hold to the bank select and SRAM address |
@@ -183,14 +180,12 @@ weakness found while the units were built.
 | some files are longer than the 600-line split guideline | `kmr_ltt.v` (1,561 lines), `kmr_ltt_entry.v` (1,310), `kmr_home.v` (672, of which the logic is the timeout tick and the error register) and `kmr_home_entry.v` (651, mostly ports). `kmr_engine.v`, `kmr_slice.v` and `kmr_sf_lookup.v` were split along their functions (ingress, upstream and update queue; events and streams; issue stage), each proved equivalent to the file before it with Yosys at the reduced configuration, and are now 739, 690 and 545 lines with this landing's later changes, mostly ports and instances. The transaction table files were not split, because this landing's engine changes touch the same lines |
 | a duplicate search before landing (`duplicates --change`) found repeated code | folded so far: the at-most-two-bits function (`kmr_at_most_two`), the credit accounting of two port checkers (`kmr_port_up_chk`), the register port driver of the top_ras testbench (`kmr_apb_driver`), the timeout block of the remote tracker and writeback buffer (`kmr_remote_timeout`), the line of a directory entry from its tag and set (`rtl/include/kmr_dir_line.vh`, shared by `kmr_home_walk.v` and `kmr_dir_result.v`), the race counter's snoop answers, set-up sequences of `tb_home.sv` and `tb_slice.sv`, and the four-socket file lists (`tb_four_socket.f`). The RAS testbench keeps an APB driver of its own, because it holds PSEL between back-to-back transfers and resets the block in mid-transfer. Still repeated are the per-entry containment OR of `kmr_ltt_contain.v` and `kmr_home_table.v`, blocks of the same shape in the transaction table and home tracker files, the port list of kmr_top in `kmr_sys_bridge` and in the AXI and APB models, and the race sweeps of `tb_four_socket.sv`. The search of this landing (`duplicates --change --base 048f136`, 208 pairs, 188 by shape alone) finds mostly the port lists that the split files share with their parents and neighbours, the new directory count tasks of `tb_home.sv` and tests of `tb_engine_lookup.sv` and `tb_dir.sv` that repeat set-up steps, and `kmr_skid.v`, whose hold register is close to `kmr_link_switch_buffer.v` |
 | a set whose free way or near-empty entry takes a double error can broadcast until reset | such a way is within two bits of the broadcast pattern and is taken as a lost broadcast way with the count 255 |
-| an Evict for a home whose link has no REQ credit can hold the Evicts of a slice for the other homes | the engine hands Evicts to the remote side on one stream, and an Evict waits for room in its home's queue of eight messages. Reads and WriteBacks wait in queues per home that hold every remote tracker and writeback buffer entry, so no home holds them for another, but a home that takes no request for long gathers those shared entries, which the remote test req_hold avoids by limiting its traffic to the held home |
-| two protocol errors of one slice unit in one cycle are counted once | the slice counts the errors of its engine, remote side and home tracker, but each reports one bit per cycle: the engine ORs a bad RSP up and a bad snoop answer, the remote side its tracker and writeback buffer, and the home its request, table and data checks |
-| two corrected or uncorrectable ways found in one set read are counted once | the engine reports one SF_CE or SF_UE event per cluster and lookup, and the home one DIR_CE or DIR_UE event per lookup, whatever the number of ways in error |
+| a home that takes no request for long gathers the remote side's shared entries | each home has its own queue of eight Evicts, and an Evict for a full queue is dropped (remote tests evict_hold and evict_hold_2, four-socket test evict_retrain), but reads and WriteBacks wait in queues per home that share the remote tracker and writeback buffer entries, so a home that takes no request for long gathers them, which the remote test req_hold avoids by limiting its traffic to the held home |
 | a link that holds 32 requests of one slice still stops that link | the link returns its credit when the link switch takes a message |
 | the same-set hold spaces lookups of one set at least 7 cycles apart | lookups of a set with a pending write wait for it, which the rate test shows costs 0.026 of the cycles at random addresses |
-| `kmr_home` has 254,091 cells after synthesis | far above the 40,000 cells at which `make pnr` must use reduced sizes, which are not yet chosen |
+| `kmr_home` has 260,336 cells after synthesis | far above the 40,000 cells at which `make pnr` must use reduced sizes, which are not yet chosen |
 | the message model is checked with at most two operations in flight for two cores per cluster | races of three requests, such as two clusters and a remote socket on one line, are reached only with one core per cluster |
-| `make model` can exceed its five-minute limit on a loaded machine | the message model with the Evict miss and the read from a listed owner took 420 s wall (267 s CPU) at a load of 14 to 26 at the size that doc/model_checking.rst gives, run outside `make model` |
+| `make model` fails on a loaded machine | with the kept line the message model has 2,826,591 states and needs 574 s at a load of 20 to 28 (385 s of processor time on four threads, about 100 s on an idle machine), so its verifier passes the 300 s limit of `make model` under load; two runs of `make model` at a load of 10 to 27 stopped it after about 2,460,000 states. The pipeline model passes |
 | the link proof `make formal` (kmr_link_deliver) is bounded at depth 34 | it leaves out initialization, retrain, the SNP, RSP and DAT channels, backpressure and the real CRC, which the link testbench covers in simulation |
 | the link test replay_limit reaches 255 unacknowledged flits only by rewriting ACK on the wire | the link credits let a real partner leave at most 192 flits unacknowledged |
 | LINK_REPLAY counts every dropped flit, so its count depends on load | the receiver raises one event for each flit dropped for a bad CRC or an unexpected sequence number, and a corrupted flit at full load costs about 30 drops in the link test drop_count and about 5 in the four-socket test ras_logs_traffic, so at one corrupted flit in 1,000 on three links the 16-bit COUNT saturates after about 0.7 million cycles unless software clears the log. |
@@ -200,11 +195,11 @@ weakness found while the units were built.
 | no unit has completed `make pnr` | kmr_mem reached global routing with positive setup and hold slack at both corners on estimated wires, and detailed routing ran out of memory at 11.8 GB; the larger units need reduced sizes, not yet chosen |
 | the REQ and SNP receive buffers of each link are kept in flops | the RAM wrappers keep arrays of 4,096 bits or fewer in flops, unless a caller of `kmr_ram_1r1w` lowers FLOP_BITS. Each of these buffers holds 32 messages of 64 bits in eight banks of four rows, so that one flit can write five messages to one channel, and no macro is that small. The writeback buffer data (four fakeregfile_64x64 per slice) and the RSP receive buffer (five fakeregfile_64x64 per link) are on register-file macros. |
 | testbench files of the link layer are not formatted by Verible | the formatter stops on a macro token in `tb_link.sv` |
-| the two-socket system testbench is not run by `make test` or CI | it runs only when named, to keep CI short. On the RTL of an earlier landing 34 of its 37 tests passed and link_init_limit passed alone in 1,352 s, within the system test limit of `dv/bin/run` (2,400 s); lone_reset_mid_traffic and retrain_fail_shared_owned wait too briefly or too long for CLEANUP_DONE and are listed in `dv/known_failures`. On this landing's RTL only read_remote, intra_cluster_forward and cross_cluster_read were run (all pass, on the RTL with the port and link switch skids) |
+| the two-socket system testbench is not run by `make test` or CI | it runs only when named, to keep CI short. Its 37 tests were run on a build of this landing's first hours (before the engine, home and remote changes of the day): 36 pass, among them lone_reset_mid_traffic and retrain_fail_shared_owned, whose waits for CLEANUP_DONE now follow the latest cycle that Kenmare-SCB Architecture allows (91,535 and 86,688 cycles after containment against limits of 148,736 and 145,344), and link_init_limit passes in 2,484 s but not within the 2,400 s limit of `dv/bin/run` on a loaded machine (listed in `dv/known_failures`) |
 | coverage is not measured in CI | there is no `make coverage`; `dv/bin/run` builds without coverage, and a whole-suite coverage run takes as long as `make test`. Measured by hand with `--coverage-line` on four unit testbenches, RTL files only and no exclusions: ras 99.6% of lines and 100% of branches, port 84.8% and 95.2%, link 82.4% and 59.3%, mem 62.8% and 91.2%, much of the miss being the unchosen macro branches of the RAM wrapper. The 90% target, its exclusions and the test plan's cover points are not done |
 | the netlist test of `make pnr` is missing | no netlist of `kmr_top` exists (see above), so neither the top-level test on the netlist nor the start from X in Icarus has run on it. Run by hand on the synthesized netlists of 11 units with the ASAP7 cell models and the inputs held at zero, every valid and ready output was known after reset, and only payload fields stayed X |
-| a read's line kept for the request chained behind it is not in the Murphi models or the design review table | the engine keeps the clean line of a finished read when a request is chained behind it and fills that request from it when its hand-off target has evicted (four-socket test home_line_evict_chain). The argument that the copy is current (a core evicts only a clean line, and written data stays in M until it leaves the socket) is written in Kenmare-SCB Architecture, section Completion bound, but no model explores it |
-| no test measures when a request counts as queued behind an escalated ReadShared | Kenmare-SCB Interface, section Home and requester protocol, gives 10 cycles from REQ on an idle slice; the test escalation_upgrade checks RdUnique at gaps of 0, 16 and 64 cycles only |
-| an escalated ReadShared is marked for RdUnique only by a request chained directly behind it | a request chained behind a home snoop that passed the read is missed, and a marked read whose successor is contained still goes as RdUnique (Kenmare-SCB Design Review, row D3); the miss costs at most one more home visit |
+| a read's line kept for the request chained behind it is not in the pipeline model or the design review table | the message model now explores the fill from the kept line after a forward and after a read through the bridge and finds no error (doc/model_checking.rst); the argument that the copy is current is written in Kenmare-SCB Architecture, section Completion bound |
+| no test reaches the exact cycle at which a request counts as queued behind an escalated ReadShared | Kenmare-SCB Interface, section Home and requester protocol, gives 10 cycles from REQ on an idle slice. The moment the message is offered is inside the slice, so the four-socket test escalation_queue_edge checks the two sides that the ports show: a second read 10 cycles before the first Data gives RdUnique, and one fewer than 10 cycles before the flit gives RdShared; the closest RdUnique came 25 to 26 cycles before the flit |
+| an escalated ReadShared follows its queue with a delay | each request keeps the nearest request ahead of it in its chain, through home snoops too, and the escalation is sent as RdUnique while any request is queued behind it (engine tests unique_snoop and contain_successor, Kenmare-SCB Design Review row D3). The remote side learns one change of the queue per cycle, so under heavy contention the return from RdUnique to RdShared can come a few cycles late, and a chained request whose lead request ends and is reallocated to the same line between its lookup and its decision would count toward the new entry, which no test reaches |
 | a NAK naming a flit beyond ACK+1 inside the window replays from the oldest unacknowledged flit | Kenmare-SCB Interface, section Errors and replay, asks for a replay from the named flit, but a partner that follows the specification always names ACK+1, which the link checker and testbench now assert, so the case cannot come from a conforming partner |
 | CI time | the `.ci/run` of this landing on a clean clone with an empty HOME took 1,536 s on the 8-core development machine with little other load, within the aim of half an hour; the previous landing's took about 2,760 s |
