@@ -108,7 +108,12 @@ A port checks the credit of every incoming transfer, writes each request into a 
 until the transaction ends at the port, and freeing it returns the REQ credit. A request waits in the
 table until its slice takes it into the lookup pipeline, so a slow slice never holds the pipeline of
 another. RSP up and DAT up transfers are routed by the slice field of their snoop id, or through the
-request table for CompAck and WbData, to the entry that waits for them.
+request table for CompAck and WbData, to the entry that waits for them. RSP up transfers wait in a
+queue per slice, each deep enough for all the channel's credits, so a message for a slice that is
+slow to take it never holds back those for the other slices. A slice takes one RSP up message per
+cycle from the four ports, and a forwarded read brings two (the holder's answer and the requester's
+CompAck), so a single queue, whose head waits for its slice, would hold each port well below the
+lookup rate.
 
 The request table also keeps, per id, whether the request is an Evict and its core, from the cycle in
 which the port accepts the request until the slice signals its end. As a snoop answer enters the port,

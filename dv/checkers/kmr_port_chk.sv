@@ -117,8 +117,6 @@ module kmr_port_chk (
     ));
   end
 
-  a_rsp_one_slice :
-  assert property (@(posedge clk) disable iff (rst) $onehot0(p2s_rsp_valid));
   a_dat_one_slice :
   assert property (@(posedge clk) disable iff (rst) $onehot0(p2s_dat_valid));
 

@@ -15,7 +15,8 @@ module kmr_port_rspu_chk (
     input logic [`KMR_CRSPU_W-1:0] in_msg_reg,
     input logic push,
     input logic push_ready,
-    input logic [$clog2(`KMR_CL_RSP_CREDITS+1)-1:0] buffered,
+    input logic [`KMR_SLICES*$clog2(`KMR_CL_RSP_CREDITS+1)-1:0] queue_count,
+    input logic [$clog2(`KMR_CL_RSP_CREDITS+1)-1:0] freed_reg,
     input logic [$clog2(`KMR_CL_RSP_CREDITS+1)-1:0] pending,
     input logic credit_out_reg,
     input logic credit_seen_reg,
@@ -27,6 +28,15 @@ module kmr_port_rspu_chk (
   localparam int CREDITS = `KMR_CL_RSP_CREDITS;
   localparam int ID_W = `KMR_REQID_W;
   localparam int SLICE_W = `KMR_SLICE_W;
+  localparam int COUNT_W = $clog2(CREDITS + 1);
+
+  // credits held in the port: messages in the slice queues and freed credits not yet returned
+  logic [COUNT_W-1:0] buffered;
+
+  always_comb begin
+    buffered = freed_reg;
+    for (int slice = 0; slice < `KMR_SLICES; slice++) buffered += queue_count[slice*COUNT_W+:COUNT_W];
+  end
 
   // CompAck and WbData go where the request table sends their request, snoop answers by snoop id
   function automatic int slice_of(input logic [MSG_W-1:0] message,
@@ -49,8 +59,9 @@ module kmr_port_rspu_chk (
 
   // credits and routing
   kmr_port_up_chk #(
-      .MSG_W  (MSG_W),
-      .CREDITS(CREDITS)
+      .MSG_W    (MSG_W),
+      .CREDITS  (CREDITS),
+      .PER_SLICE(1)
   ) u_channel (
       .clk(clk),
       .rst(rst),
@@ -96,8 +107,9 @@ bind kmr_port_rspu kmr_port_rspu_chk u_kmr_port_rspu_chk (
     .m_err_no_credit(m_err_no_credit),
     .in_msg_reg(in_msg_reg),
     .push(push),
-    .push_ready(unused_ready),
-    .buffered(unused_count),
+    .push_ready(unused_ready[in_slice]),
+    .queue_count(unused_count),
+    .freed_reg(freed_reg),
     .pending(u_credit.pending_reg),
     .credit_out_reg(credit_out_reg),
     .credit_seen_reg(credit_seen_reg),

@@ -1,8 +1,9 @@
 `include "kmr_defs.vh"
 
 module kmr_port_up_chk #(
-    parameter int MSG_W   = 8,
-    parameter int CREDITS = 8
+    parameter int MSG_W     = 8,
+    parameter int CREDITS   = 8,
+    parameter bit PER_SLICE = 0
 ) (
     input logic clk,
     input logic rst,
@@ -37,32 +38,48 @@ module kmr_port_up_chk #(
   int cluster_held;
   int expected_slice[$];
   logic [MSG_W-1:0] expected_msg[$];
+  logic [MSG_W-1:0] expected_per_slice[SLICES][$];
   logic order_error;
 
+  // Messages leave in the order they came, or with PER_SLICE in that order for each slice.
   always_ff @(posedge clk) begin
     int slice;
     if (rst) begin
       cluster_held <= 0;
       expected_slice.delete();
       expected_msg.delete();
+      for (int index = 0; index < SLICES; index++) expected_per_slice[index].delete();
       order_error <= 1'b0;
     end else begin
       cluster_held <= cluster_held + int'(s_credit) - int'(s_valid && cluster_held != 0);
       order_error  <= 1'b0;
-      slice = taken_slice(p2s_valid, p2s_ready);
-      if (slice >= 0) begin
-        if (expected_msg.size() == 0 || expected_slice[0] != slice
-            || expected_msg[0] != p2s_msg[slice*MSG_W+:MSG_W]) begin
-          order_error <= 1'b1;
+      if (PER_SLICE) begin
+        for (int index = 0; index < SLICES; index++) begin
+          if (p2s_valid[index] && p2s_ready[index]) begin
+            if (expected_per_slice[index].size() == 0
+                || expected_per_slice[index][0] != p2s_msg[index*MSG_W+:MSG_W])
+              order_error <= 1'b1;
+            if (expected_per_slice[index].size() != 0)
+              void'(expected_per_slice[index].pop_front());
+          end
         end
-        if (expected_msg.size() != 0) begin
-          void'(expected_slice.pop_front());
-          void'(expected_msg.pop_front());
+        if (push) expected_per_slice[push_slice].push_back(push_msg);
+      end else begin
+        slice = taken_slice(p2s_valid, p2s_ready);
+        if (slice >= 0) begin
+          if (expected_msg.size() == 0 || expected_slice[0] != slice
+              || expected_msg[0] != p2s_msg[slice*MSG_W+:MSG_W]) begin
+            order_error <= 1'b1;
+          end
+          if (expected_msg.size() != 0) begin
+            void'(expected_slice.pop_front());
+            void'(expected_msg.pop_front());
+          end
         end
-      end
-      if (push) begin
-        expected_slice.push_back(int'(push_slice));
-        expected_msg.push_back(push_msg);
+        if (push) begin
+          expected_slice.push_back(int'(push_slice));
+          expected_msg.push_back(push_msg);
+        end
       end
     end
   end
@@ -92,8 +109,10 @@ module kmr_port_up_chk #(
   assert property (@(posedge clk) disable iff (rst) push |-> push_ready);
 
   // toward the slices
-  a_one_slice :
-  assert property (@(posedge clk) disable iff (rst) $onehot0(p2s_valid));
+  if (!PER_SLICE) begin : g_one_queue
+    a_one_slice :
+    assert property (@(posedge clk) disable iff (rst) $onehot0(p2s_valid));
+  end
   a_routed_in_order :
   assert property (@(posedge clk) disable iff (rst) !order_error);
 

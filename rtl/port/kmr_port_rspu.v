@@ -23,7 +23,6 @@ module kmr_port_rspu (
   localparam ID_W = `KMR_REQID_W;
   localparam SNPID_W = `KMR_SNPID_W;
   localparam MSG_W = `KMR_CRSPU_W;
-  localparam ENTRY_W = MSG_W + SLICE_W;
   localparam CREDITS = `KMR_CL_RSP_CREDITS;
   localparam CREDIT_W = $clog2(CREDITS + 1);
 
@@ -43,16 +42,11 @@ module kmr_port_rspu (
   wire [MSG_W-1:0] stamped_msg;
   wire [SLICE_W-1:0] in_slice;
   wire push;
-  wire pop;
+  wire [SLICES-1:0] pop;
   wire credit_now;
-  wire queue_valid;
-  wire head_valid;
-  wire [ENTRY_W-1:0] head;
-  wire [SLICE_W-1:0] head_slice;
-  wire unused_ready;
-  wire [CREDIT_W-1:0] unused_count;
-  wire unused_full;
-  wire unused_empty;
+  wire [SLICES-1:0] queue_valid;
+  wire [SLICES-1:0] unused_ready;
+  wire [SLICES*CREDIT_W-1:0] unused_count;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -82,29 +76,60 @@ module kmr_port_rspu (
   assign push = in_valid_reg & cluster_has_reg;
   assign m_err_no_credit = in_valid_reg & ~cluster_has_reg;
 
-  kmr_fifo #(
-      .WIDTH(ENTRY_W),
-      .DEPTH(CREDITS),
-      .OUTPUT_REG(1)
-  ) u_buffer (
-      .clk(clk),
-      .rst(rst),
-      .s_valid(push),
-      .s_ready(unused_ready),
-      .s_data({in_slice, stamped_msg}),
-      .m_valid(queue_valid),
-      .m_ready(pop),
-      .m_data(head),
-      .count(unused_count),
-      .full(unused_full),
-      .empty(unused_empty)
-  );
+  // a queue per slice, each as deep as the credits, so that a busy slice holds up no other
+  genvar slice;
+  generate
+    for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_slice
+      wire unused_full;
+      wire unused_empty;
 
-  assign head_slice = head[MSG_W+:SLICE_W];
-  assign head_valid = queue_valid & ~rst;
-  assign p2s_rsp_valid = {{(SLICES - 1) {1'b0}}, head_valid} << head_slice;
-  assign p2s_rsp_msg = {SLICES{head[MSG_W-1:0]}};
-  assign pop = head_valid & p2s_rsp_ready[head_slice];
+      kmr_fifo #(
+          .WIDTH(MSG_W),
+          .DEPTH(CREDITS),
+          .OUTPUT_REG(1)
+      ) u_queue (
+          .clk(clk),
+          .rst(rst),
+          .s_valid(push & (in_slice == slice)),
+          .s_ready(unused_ready[slice]),
+          .s_data(stamped_msg),
+          .m_valid(queue_valid[slice]),
+          .m_ready(pop[slice]),
+          .m_data(p2s_rsp_msg[slice*MSG_W+:MSG_W]),
+          .count(unused_count[slice*CREDIT_W+:CREDIT_W]),
+          .full(unused_full),
+          .empty(unused_empty)
+      );
+
+      assign p2s_rsp_valid[slice] = queue_valid[slice] & ~rst;
+      assign pop[slice] = p2s_rsp_valid[slice] & p2s_rsp_ready[slice];
+    end
+  endgenerate
+
+  // Up to one message per slice leaves in a cycle and a credit returns in each cycle, so the freed
+  // credits that have not gone back yet are counted here.
+  reg [CREDIT_W-1:0] freed_reg;
+  reg [CREDIT_W-1:0] freed_total;
+  wire credit_free;
+
+  always @* begin : b_freed
+    integer index;
+
+    freed_total = freed_reg;
+    for (index = 0; index < SLICES; index = index + 1) begin
+      freed_total = freed_total + {{(CREDIT_W - 1) {1'b0}}, pop[index]};
+    end
+  end
+
+  assign credit_free = freed_total != {CREDIT_W{1'b0}};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      freed_reg <= {CREDIT_W{1'b0}};
+    end else begin
+      freed_reg <= freed_total - {{(CREDIT_W - 1) {1'b0}}, credit_free};
+    end
+  end
 
   // credits
   kmr_credit_rx #(
@@ -113,7 +138,7 @@ module kmr_port_rspu (
       .clk(clk),
       .rst(rst),
       .s_enable(init_done),
-      .s_free(pop),
+      .s_free(credit_free),
       .m_credit_return(credit_now)
   );
 
