@@ -438,11 +438,15 @@ snoop answers and grants queue theirs directly and never take a lookup slot.
 Each cluster has a queue of 12 writes. A write stays in its slot until its set has been written back,
 and a write waits for the older write of the same set, so the writes of one set reach the array in
 queue order. Every cycle a write whose set has nothing older in flight is picked by a round-robin
-arbiter, and its set is read through the update port one cycle later, in a bank other than the one
-the lookup uses in that cycle. Three cycles after the read, the write is applied to the corrected set,
-check bits are generated and the whole set is written back. A set array whose write staging is full
-does not take the set, and the write is then read and merged again. The update path reads one set per
-cycle and cluster, and one set is written at most once every five cycles.
+arbiter, and a new write with nothing older of its set is picked in the cycle it arrives when no
+queued write is eligible. The set of the picked write is read through the update port one cycle
+later, in a bank other than the one the lookup uses in that cycle. Three cycles after the read, the
+corrected set is registered together with the terms of the merge that depend on it (lost and
+broadcast ways, the old count and the written entry). In the next cycle the write is applied and the
+whole set goes to the set array, which generates the check bits and writes it back. A set array
+whose write staging is full does not take the set, and the write is then read and merged again. The
+update path reads one set per cycle and cluster, and one set is written at most once every six
+cycles.
 
 A lookup does not issue while a write of its set is queued or in flight in any cluster, is offered
 on the direct port, or while another lookup of its set is between SRAM read and snoop build. A direct

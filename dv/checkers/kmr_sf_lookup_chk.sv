@@ -35,7 +35,6 @@ module kmr_sf_lookup_chk #(
     input logic b_valid_reg,
     input logic [SET_W-1:0] b_set_reg,
     input logic update_hold,
-    input logic [2:0] inflight_reg,
 
     input logic [CLUSTERS-1:0] array_valid,
     input logic [CLUSTERS-1:0] update_read_valid,
@@ -145,14 +144,12 @@ module kmr_sf_lookup_chk #(
       // room for the write of every lookup between issue and build
       a_room :
       assert property (@(posedge clk) disable iff (rst)
-          int'(free_count[cluster*COUNT_W+:COUNT_W]) >= int'(inflight_reg));
+          int'(free_count[cluster*COUNT_W+:COUNT_W]) >= $countones(
+          {r_valid_reg, e_valid_reg, f_valid_reg, t_valid_reg, d_valid_reg, b_valid_reg}
+      ));
     end
   endgenerate
 
-  a_inflight :
-  assert property (@(posedge clk) disable iff (rst) int'(inflight_reg) == $countones(
-      {r_valid_reg, e_valid_reg, f_valid_reg, t_valid_reg, d_valid_reg, b_valid_reg}
-  ));
 
   // a request offered after three walk lookups in a row goes first
   a_walk_yields :
@@ -233,7 +230,6 @@ bind kmr_sf_lookup kmr_sf_lookup_chk #(
     .b_valid_reg(u_record.b_valid_reg),
     .b_set_reg(u_record.b_set_reg),
     .update_hold(update_hold),
-    .inflight_reg(inflight_reg),
     .array_valid(array_valid),
     .update_read_valid(update_read_valid),
     .update_read_set(update_read_set),

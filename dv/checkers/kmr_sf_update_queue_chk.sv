@@ -17,7 +17,7 @@ module kmr_sf_update_queue_chk #(
     input logic [$clog2(DEPTH+1)-1:0] m_free_count,
     input logic s_lookup_valid,
     input logic [$clog2(BANKS)-1:0] s_lookup_bank,
-    input logic m_read_valid,
+    input logic read_go,
     input logic [$clog2(SETS)-1:0] m_read_set,
     input logic m_write_valid,
     input logic s_write_ready,
@@ -99,12 +99,14 @@ module kmr_sf_update_queue_chk #(
 
   // the bank rule and the array latency
   a_read_other_bank :
-  assert property (@(posedge clk) disable iff (rst) m_read_valid && s_lookup_valid |->
+  assert property (@(posedge clk) disable iff (rst) read_go && s_lookup_valid |->
       m_read_set[BANK_W-1:0] != s_lookup_bank);
   a_read_latency :
-  assert property (@(posedge clk) disable iff (rst) m_read_valid |-> ##3 merge_valid_reg);
+  assert property (@(posedge clk) disable iff (rst) read_go |-> ##3 merge_valid_reg);
+  a_write_after_merge :
+  assert property (@(posedge clk) disable iff (rst) merge_valid_reg |=> m_write_valid);
   a_write_from_merge :
-  assert property (@(posedge clk) disable iff (rst) m_write_valid == merge_valid_reg);
+  assert property (@(posedge clk) disable iff (rst) m_write_valid |-> $past(merge_valid_reg));
 
   // a written set has at most one broadcast way
   logic [WAYS-1:0] written_bcast;
@@ -136,14 +138,14 @@ module kmr_sf_update_queue_chk #(
 
   a_lost_count_saturates :
   assert property (@(posedge clk) disable iff (rst)
-      merge_valid_reg && bcast == 0 && count_maybe_lost |-> written_saturated);
+      merge_valid_reg && bcast == 0 && count_maybe_lost |=> written_saturated);
 
   c_wait :
   cover property (@(posedge clk) disable iff (rst) slot_wait_reg != 0);
   c_two_pushes :
   cover property (@(posedge clk) disable iff (rst) s_build_valid && s_direct_valid);
   c_replay :
-  cover property (@(posedge clk) disable iff (rst) merge_valid_reg && !s_write_ready);
+  cover property (@(posedge clk) disable iff (rst) m_write_valid && !s_write_ready);
   c_count_write :
   cover property (@(posedge clk) disable iff (rst) merge_valid_reg && count_write && bcast != 0);
   c_two_lost :
@@ -175,7 +177,7 @@ bind kmr_sf_update_queue kmr_sf_update_queue_chk #(
     .m_free_count(m_free_count),
     .s_lookup_valid(s_lookup_valid),
     .s_lookup_bank(s_lookup_bank),
-    .m_read_valid(m_read_valid),
+    .read_go(read_go),
     .m_read_set(m_read_set),
     .m_write_valid(m_write_valid),
     .s_write_ready(s_write_ready),

@@ -97,6 +97,7 @@ module kmr_sf_lookup #(
   localparam SETS = `KMR_SF_SLICE_SETS;
   localparam SET_W = `KMR_SF_SET_W;
   localparam BANKS = `KMR_SF_BANKS;
+  localparam BANK_W = `KMR_SF_BANK_W;
   localparam ENTRIES = `KMR_LTT_ENTRIES;
   localparam INDEX_W = $clog2(ENTRIES);
   localparam LINE_W = `KMR_LINE_W;
@@ -130,6 +131,7 @@ module kmr_sf_lookup #(
   wire [INDEX_W-1:0] c_index;
   wire [LINE_W-1:0] c_line;
   wire [SET_W-1:0] c_set;
+  wire [SET_W-1:0] c_set_next;
   wire c_insert;
 
   reg r_valid_reg;
@@ -168,7 +170,7 @@ module kmr_sf_lookup #(
   reg [CLUSTERS*WAYS-1:0] t_corrected_reg;
   reg [CLUSTERS*WAYS-1:0] t_uncorrectable_reg;
 
-  reg [INFLIGHT_W-1:0] inflight_reg;
+  wire [INFLIGHT_W-1:0] inflight_next;
 
   // record and build stages
   wire d_valid;
@@ -227,7 +229,7 @@ module kmr_sf_lookup #(
       .s_req_insert(s_req_insert),
       .s_stage_valid({r_valid_reg, e_valid_reg, f_valid_reg, t_valid_reg, d_valid, b_valid}),
       .s_stage_set({r_set_reg, e_set_reg, f_set_reg, t_set_reg, d_set, b_set}),
-      .s_update_hold(update_hold),
+      .s_update_hold(update_hold | c_valid & s_upd_valid & (s_upd_set == c_set)),
       .s_issue_room(issue_room),
       .m_issue(issue),
       .m_search(search),
@@ -236,6 +238,7 @@ module kmr_sf_lookup #(
       .m_index(c_index),
       .m_line(c_line),
       .m_set(c_set),
+      .m_set_next(c_set_next),
       .m_insert(c_insert),
       .m_dir_scrub_valid(m_dir_scrub_valid),
       .m_dir_scrub_set(m_dir_scrub_set),
@@ -287,20 +290,20 @@ module kmr_sf_lookup #(
   assign r_behind_evict = head_insert & r_insert_reg & ~r_cam_hit_reg
       & (r_line_reg == b_evict_line);
 
+  assign inflight_next = ones({issue, r_valid_reg, e_valid_reg, f_valid_reg, t_valid_reg, d_valid});
+
   // lookup stage moves
   always @(posedge clk) begin
     if (rst) begin
-      r_valid_reg  <= 1'b0;
-      e_valid_reg  <= 1'b0;
-      f_valid_reg  <= 1'b0;
-      t_valid_reg  <= 1'b0;
-      inflight_reg <= {INFLIGHT_W{1'b0}};
+      r_valid_reg <= 1'b0;
+      e_valid_reg <= 1'b0;
+      f_valid_reg <= 1'b0;
+      t_valid_reg <= 1'b0;
     end else begin
-      r_valid_reg  <= issue;
-      e_valid_reg  <= r_valid_reg;
-      f_valid_reg  <= e_valid_reg;
-      t_valid_reg  <= f_valid_reg;
-      inflight_reg <= ones({issue, r_valid_reg, e_valid_reg, f_valid_reg, t_valid_reg, d_valid});
+      r_valid_reg <= issue;
+      e_valid_reg <= r_valid_reg;
+      f_valid_reg <= e_valid_reg;
+      t_valid_reg <= f_valid_reg;
     end
 
     r_kind_reg <= c_kind;
@@ -351,6 +354,9 @@ module kmr_sf_lookup #(
   end
 
   // update path
+  wire [CLUSTERS-1:0] direct_room;
+  wire direct_blocked;
+  wire [CLUSTERS-1:0] update_read_request;
   wire [CLUSTERS-1:0] update_read_valid;
   wire [CLUSTERS*SET_W-1:0] update_read_set;
   wire [CLUSTERS-1:0] update_result_valid;
@@ -376,29 +382,25 @@ module kmr_sf_lookup #(
       .clk(clk),
       .rst(rst),
       .s_init_done(init_done),
-      .s_inflight(inflight_reg),
+      .s_inflight_next(inflight_next),
       .m_issue_room(issue_room),
       .s_build_valid(b_write_valid & {CLUSTERS{b_valid}}),
       .s_build_set(b_set),
       .s_build_way(b_write_way),
       .s_build_mask(b_write_mask),
       .s_build_value(b_write_value),
-      .s_direct_valid(s_upd_valid),
-      .s_direct_ready(s_upd_ready),
+      .s_direct_valid(s_upd_valid & s_upd_ready),
+      .m_direct_room(direct_room),
       .s_direct_cluster(s_upd_cluster),
       .s_direct_set(s_upd_set),
       .s_direct_way(s_upd_way),
       .s_direct_mask(s_upd_mask),
       .s_direct_value(s_upd_value),
       .s_lookup_issue(issue),
-      .s_issue_valid(c_valid),
-      .s_issue_set(c_set),
+      .s_issue_bank(c_set[BANK_W-1:0]),
+      .s_issue_set_next(c_set_next),
       .m_issue_pending(update_hold),
-      .s_read_stage_valid(r_valid_reg),
-      .s_read_stage_set(r_set_reg),
-      .s_ecc_stage_valid(e_valid_reg),
-      .s_ecc_stage_set(e_set_reg),
-      .m_read_valid(update_read_valid),
+      .m_read_valid(update_read_request),
       .m_read_set(update_read_set),
       .s_read_data(update_result_data),
       .s_read_corrected(update_result_corrected),
@@ -411,7 +413,9 @@ module kmr_sf_lookup #(
       .m_write_inject_way(write_inject_way),
       .s_inject_arm(inject_arm_reg),
       .s_inject_cluster(inject_cluster_reg),
-      .s_inject_bit(inject_bit_reg),
+      .s_inject_arm_next(s_inject_arm),
+      .s_inject_cluster_next(s_inject_cluster),
+      .s_inject_bit_next(s_inject_bit),
       .m_inject_done(m_inject_done),
       .m_error_valid(m_err_valid),
       .m_error_set(m_err_set),
@@ -419,11 +423,20 @@ module kmr_sf_lookup #(
       .m_error_uncorrectable(m_err_uncorrectable)
   );
 
-  // set array of each cluster
+  // An offered direct write holds a new lookup of its set, and it waits only while a lookup of
+  // its set is in the read or ECC stage. Lookups that keep issuing on one set would otherwise
+  // starve the write, and the engine takes the event only together with its write.
+  assign direct_blocked = r_valid_reg & (r_set_reg == s_upd_set) | e_valid_reg & (e_set_reg == s_upd_set);
+  assign s_upd_ready = init_done & direct_room[s_upd_cluster] & ~direct_blocked;
+
+  // set array of each cluster, the update read giving way to a lookup of its bank
   genvar cluster;
   generate
     for (cluster = 0; cluster < CLUSTERS; cluster = cluster + 1) begin : g_cluster
       wire [BANKS-1:0] bank_pending;
+
+      assign update_read_valid[cluster] = update_read_request[cluster]
+          & ~(issue & (update_read_set[cluster*SET_W+:BANK_W] == c_set[BANK_W-1:0]));
 
       kmr_set_array #(
           .WAYS  (WAYS),

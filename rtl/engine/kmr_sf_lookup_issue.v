@@ -36,6 +36,7 @@ module kmr_sf_lookup_issue #(
     output [$clog2(`KMR_LTT_ENTRIES)-1:0] m_index,
     output [`KMR_LINE_W-1:0] m_line,
     output [`KMR_SF_SET_W-1:0] m_set,
+    output [`KMR_SF_SET_W-1:0] m_set_next,
     output m_insert,
 
     output m_dir_scrub_valid,
@@ -166,6 +167,23 @@ module kmr_sf_lookup_issue #(
       .m_active(walk_active)
   );
 
+  // set of the lookup held in the next cycle, for the update path's registered checks
+  reg [SET_W-1:0] source_set;
+
+  always @* begin
+    if (s_snp_valid & ~walk_first) begin
+      source_set = `KMR_SF_SET_OF(s_snp_line);
+    end else if (scrub_take) begin
+      source_set = scrub_index[SET_W-1:0];
+    end else if (walk_offer) begin
+      source_set = walk_set;
+    end else begin
+      source_set = `KMR_SF_SET_OF(s_req_line);
+    end
+  end
+
+  assign m_set_next = c_ready ? source_set : c_set_reg;
+
   always @(posedge clk) begin
     if (rst) begin
       c_valid_reg <= 1'b0;
@@ -177,27 +195,24 @@ module kmr_sf_lookup_issue #(
         c_kind_reg   <= KIND_SNOOP;
         c_index_reg  <= s_snp_index;
         c_line_reg   <= s_snp_line;
-        c_set_reg    <= `KMR_SF_SET_OF(s_snp_line);
         c_insert_reg <= 1'b1;
       end else if (scrub_take) begin
         c_kind_reg   <= KIND_SCRUB;
         c_index_reg  <= {INDEX_W{1'b0}};
         c_line_reg   <= {LINE_W{1'b0}};
-        c_set_reg    <= scrub_index[SET_W-1:0];
         c_insert_reg <= 1'b0;
       end else if (walk_offer) begin
         c_kind_reg   <= KIND_WALK;
         c_index_reg  <= {INDEX_W{1'b0}};
         c_line_reg   <= {LINE_W{1'b0}};
-        c_set_reg    <= walk_set;
         c_insert_reg <= 1'b0;
       end else begin
         c_kind_reg   <= KIND_REQUEST;
         c_index_reg  <= s_req_index;
         c_line_reg   <= s_req_line;
-        c_set_reg    <= `KMR_SF_SET_OF(s_req_line);
         c_insert_reg <= s_req_insert;
       end
+      c_set_reg   <= source_set;
       c_scrub_reg <= scrub_index;
     end
   end

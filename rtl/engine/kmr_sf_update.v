@@ -13,7 +13,7 @@ module kmr_sf_update #(
     input rst,
     input s_init_done,
 
-    input [$clog2(STAGES+1)-1:0] s_inflight,
+    input [$clog2(STAGES+1)-1:0] s_inflight_next,
     output m_issue_room,
 
     input [CLUSTERS-1:0] s_build_valid,
@@ -23,7 +23,7 @@ module kmr_sf_update #(
     input [CLUSTERS*DATA_W-1:0] s_build_value,
 
     input s_direct_valid,
-    output s_direct_ready,
+    output [CLUSTERS-1:0] m_direct_room,
     input [$clog2(CLUSTERS)-1:0] s_direct_cluster,
     input [$clog2(SETS)-1:0] s_direct_set,
     input [$clog2(WAYS)-1:0] s_direct_way,
@@ -31,13 +31,9 @@ module kmr_sf_update #(
     input [DATA_W-1:0] s_direct_value,
 
     input s_lookup_issue,
-    input s_issue_valid,
-    input [$clog2(SETS)-1:0] s_issue_set,
+    input [$clog2(BANKS)-1:0] s_issue_bank,
+    input [$clog2(SETS)-1:0] s_issue_set_next,
     output m_issue_pending,
-    input s_read_stage_valid,
-    input [$clog2(SETS)-1:0] s_read_stage_set,
-    input s_ecc_stage_valid,
-    input [$clog2(SETS)-1:0] s_ecc_stage_set,
 
     output [CLUSTERS-1:0] m_read_valid,
     output [CLUSTERS*$clog2(SETS)-1:0] m_read_set,
@@ -54,7 +50,9 @@ module kmr_sf_update #(
 
     input s_inject_arm,
     input [$clog2(CLUSTERS)-1:0] s_inject_cluster,
-    input [$clog2(DATA_W+7)-1:0] s_inject_bit,
+    input s_inject_arm_next,
+    input [$clog2(CLUSTERS)-1:0] s_inject_cluster_next,
+    input [$clog2(DATA_W+7)-1:0] s_inject_bit_next,
     output m_inject_done,
 
     output [CLUSTERS-1:0] m_error_valid,
@@ -65,53 +63,39 @@ module kmr_sf_update #(
 
   localparam SET_W = $clog2(SETS);
   localparam WAY_W = $clog2(WAYS);
-  localparam BANK_W = $clog2(BANKS);
   localparam COUNT_W = $clog2(DEPTH + 1);
-  localparam INFLIGHT_W = $clog2(STAGES + 1);
   localparam LINE_DATA_W = WAYS * DATA_W;
-  localparam [COUNT_W:0] TWO = 2;
 
-  // every lookup between issue and build may push one write per cluster, and the issue and the
-  // direct port may each add one more in a cycle
+  // Every lookup between issue and build may push one write per cluster, and the issue and the
+  // direct port may each add one more in a cycle. Room and pending writes are registered for the
+  // lookup that holds the issue stage in the next cycle, so no path runs from an input to them.
   wire [CLUSTERS*COUNT_W-1:0] free_count;
   wire [CLUSTERS-1:0] room;
   wire [CLUSTERS-1:0] pending;
   wire [CLUSTERS-1:0] direct_push;
-  wire [COUNT_W:0] needed;
-  wire direct_blocked;
   wire [CLUSTERS-1:0] inject_done;
 
   assign m_inject_done = |inject_done;
+  assign m_issue_room = &room;
+  assign m_direct_room = room;
+  assign m_issue_pending = |pending;
 
-  assign needed = {{(COUNT_W + 1 - INFLIGHT_W) {1'b0}}, s_inflight} + TWO;
+  // the free counts are read by the lookup checker only
+  wire unused_count;
+  assign unused_count = ^free_count;
 
   genvar cluster;
   generate
-    for (cluster = 0; cluster < CLUSTERS; cluster = cluster + 1) begin : g_room
-      assign room[cluster] = {1'b0, free_count[cluster*COUNT_W+:COUNT_W]} >= needed;
-    end
-  endgenerate
-
-  // An offered direct write holds a new lookup of its set, and it waits only while a lookup of
-  // its set is in the read or ECC stage. Lookups that keep issuing on one set would otherwise
-  // starve the write, and the engine takes the event only together with its write.
-  assign m_issue_room = &room;
-  assign m_issue_pending = |pending | s_issue_valid & s_direct_valid & (s_direct_set == s_issue_set);
-
-  assign direct_blocked = s_read_stage_valid & (s_read_stage_set == s_direct_set)
-      | s_ecc_stage_valid & (s_ecc_stage_set == s_direct_set);
-  assign s_direct_ready = s_init_done & room[s_direct_cluster] & ~direct_blocked;
-
-  generate
     for (cluster = 0; cluster < CLUSTERS; cluster = cluster + 1) begin : g_cluster
-      assign direct_push[cluster] = s_direct_valid & s_direct_ready & (s_direct_cluster == cluster);
+      assign direct_push[cluster] = s_direct_valid & (s_direct_cluster == cluster);
 
       kmr_sf_update_queue #(
           .WAYS  (WAYS),
           .DATA_W(DATA_W),
           .SETS  (SETS),
           .BANKS (BANKS),
-          .DEPTH (DEPTH)
+          .DEPTH (DEPTH),
+          .STAGES(STAGES)
       ) u_queue (
           .clk(clk),
           .rst(rst),
@@ -127,10 +111,12 @@ module kmr_sf_update #(
           .s_direct_mask(s_direct_mask),
           .s_direct_value(s_direct_value),
           .m_free_count(free_count[cluster*COUNT_W+:COUNT_W]),
-          .s_probe_set(s_issue_set),
+          .s_inflight_next(s_inflight_next),
+          .m_room(room[cluster]),
+          .s_probe_set(s_issue_set_next),
           .m_probe_pending(pending[cluster]),
           .s_lookup_valid(s_lookup_issue),
-          .s_lookup_bank(s_issue_set[BANK_W-1:0]),
+          .s_lookup_bank(s_issue_bank),
           .m_read_valid(m_read_valid[cluster]),
           .m_read_set(m_read_set[cluster*SET_W+:SET_W]),
           .s_read_data(s_read_data[cluster*LINE_DATA_W+:LINE_DATA_W]),
@@ -143,7 +129,8 @@ module kmr_sf_update #(
           .m_write_inject(m_write_inject[cluster]),
           .m_write_inject_way(m_write_inject_way[cluster*WAY_W+:WAY_W]),
           .s_inject_arm(s_inject_arm & (s_inject_cluster == cluster)),
-          .s_inject_bit(s_inject_bit),
+          .s_inject_arm_next(s_inject_arm_next & (s_inject_cluster_next == cluster)),
+          .s_inject_bit_next(s_inject_bit_next),
           .m_inject_done(inject_done[cluster]),
           .m_error_valid(m_error_valid[cluster]),
           .m_error_set(m_error_set[cluster*SET_W+:SET_W]),

@@ -5,7 +5,8 @@ module kmr_sf_update_queue #(
     parameter DATA_W = `KMR_SF_DATA_W,
     parameter SETS   = `KMR_SF_SLICE_SETS,
     parameter BANKS  = `KMR_SF_BANKS,
-    parameter DEPTH  = 12
+    parameter DEPTH  = 12,
+    parameter STAGES = 6
 ) (
     input clk,
     input rst,
@@ -25,6 +26,9 @@ module kmr_sf_update_queue #(
 
     output [$clog2(DEPTH+1)-1:0] m_free_count,
 
+    // room and pending writes for the lookup that holds the issue stage in the next cycle
+    input [$clog2(STAGES+1)-1:0] s_inflight_next,
+    output m_room,
     input [$clog2(SETS)-1:0] s_probe_set,
     output m_probe_pending,
 
@@ -45,7 +49,8 @@ module kmr_sf_update_queue #(
     output [$clog2(WAYS)-1:0] m_write_inject_way,
 
     input s_inject_arm,
-    input [$clog2(DATA_W+7)-1:0] s_inject_bit,
+    input s_inject_arm_next,
+    input [$clog2(DATA_W+7)-1:0] s_inject_bit_next,
     output m_inject_done,
 
     output m_error_valid,
@@ -190,7 +195,7 @@ module kmr_sf_update_queue #(
   reg [DATA_W-1:0] slot_value_reg[0:DEPTH-1];
   reg [COUNT_W-1:0] free_count_reg;
 
-  // read-modify-write: picked, read issued, two array cycles, merge
+  // read-modify-write: picked, read issued, two array cycles, merge, write
   reg pick_valid_reg;
   reg [SLOT_W-1:0] pick_slot_reg;
   reg [SET_W-1:0] pick_set_reg;
@@ -204,31 +209,53 @@ module kmr_sf_update_queue #(
   reg [WAY_W-1:0] merge_way_reg;
   reg [FIELDS_W-1:0] merge_fields_reg;
   reg [DATA_W-1:0] merge_value_reg;
+  reg apply_valid_reg;
+  reg [SLOT_W-1:0] apply_slot_reg;
+  reg [SET_W-1:0] apply_set_reg;
+  reg [WAY_W-1:0] apply_way_reg;
 
-  // sets with a write still queued or in flight
-  reg [DEPTH-1:0] probe_match;
+  // pushes and the write-back, used by the pick
+  wire [DEPTH-1:0] free_slots;
+  wire [DEPTH-1:0] build_alloc;
+  wire [DEPTH-1:0] direct_alloc;
+  wire [SLOT_W-1:0] build_slot;
+  reg [DEPTH-1:0] build_tail;
+  reg [DEPTH-1:0] direct_tail;
+  wire same_push_set;
+  wire written_back;
+  wire [DEPTH-1:0] apply_slot_hot;
 
-  always @* begin : b_probe
-    integer slot;
-
-    for (slot = 0; slot < DEPTH; slot = slot + 1) begin
-      probe_match[slot] = slot_valid_reg[slot] & (slot_set_reg[slot] == s_probe_set);
-    end
-  end
-
-  assign m_probe_pending = |probe_match;
-
-  // pick among slots whose older writes of the same set are done
+  // Pick among slots whose older writes of the same set are done. When none is, a push with no
+  // older write of its set is picked in the cycle it arrives, so an idle queue adds no cycle for
+  // the registered merge.
   wire [DEPTH-1:0] eligible;
+  wire queued_any;
+  wire [DEPTH-1:0] queued_grant;
+  wire [SLOT_W-1:0] queued_index;
+  wire build_fresh;
+  wire direct_fresh;
+  wire [SLOT_W-1:0] direct_slot;
   wire read_go;
   wire pick_room;
   wire pick_any;
   wire [DEPTH-1:0] pick_grant;
   wire [SLOT_W-1:0] pick_index;
+  wire pick_build;
+  wire pick_direct;
 
   assign eligible = slot_valid_reg & ~slot_wait_reg & ~slot_flight_reg;
+  assign build_fresh = s_build_valid & ~(|build_tail);
+  assign direct_fresh = s_direct_valid & ~same_push_set & ~(|direct_tail);
+  assign pick_build = ~queued_any & build_fresh;
+  assign pick_direct = ~queued_any & ~build_fresh & direct_fresh;
+  assign pick_any = queued_any | build_fresh | direct_fresh;
+  assign pick_grant = queued_any ? queued_grant
+      : build_alloc & {DEPTH{build_fresh}} | direct_alloc & {DEPTH{pick_direct}};
+  assign direct_slot = encode_slot(direct_alloc);
+  assign pick_index = queued_any ? queued_index : pick_build ? build_slot : direct_slot;
 
-  // the read takes a bank other than the one the lookup may issue to
+  // The read is offered from the register, and it goes only in a cycle in which the lookup does not
+  // issue to the same bank. The array port is gated the same way outside.
   assign read_go = pick_valid_reg & ~(s_lookup_valid & (pick_set_reg[BANK_W-1:0] == s_lookup_bank));
   assign pick_room = s_init_done & (~pick_valid_reg | read_go);
 
@@ -239,12 +266,12 @@ module kmr_sf_update_queue #(
       .rst(rst),
       .s_request(eligible),
       .s_accept(pick_room),
-      .m_valid(pick_any),
-      .m_grant(pick_grant),
-      .m_index(pick_index)
+      .m_valid(queued_any),
+      .m_grant(queued_grant),
+      .m_index(queued_index)
   );
 
-  assign m_read_valid = read_go;
+  assign m_read_valid = pick_valid_reg;
   assign m_read_set   = pick_set_reg;
 
   always @(posedge clk) begin
@@ -253,6 +280,7 @@ module kmr_sf_update_queue #(
       first_valid_reg  <= 1'b0;
       second_valid_reg <= 1'b0;
       merge_valid_reg  <= 1'b0;
+      apply_valid_reg  <= 1'b0;
     end else begin
       if (pick_room) begin
         pick_valid_reg <= pick_any;
@@ -260,10 +288,11 @@ module kmr_sf_update_queue #(
       first_valid_reg  <= read_go;
       second_valid_reg <= first_valid_reg;
       merge_valid_reg  <= second_valid_reg;
+      apply_valid_reg  <= merge_valid_reg;
     end
     if (pick_room) begin
       pick_slot_reg <= pick_index;
-      pick_set_reg  <= slot_set_reg[pick_index];
+      pick_set_reg  <= pick_build ? s_build_set : pick_direct ? s_direct_set : slot_set_reg[pick_index];
     end
     first_slot_reg <= pick_slot_reg;
     second_slot_reg <= first_slot_reg;
@@ -272,10 +301,14 @@ module kmr_sf_update_queue #(
     merge_way_reg <= slot_way_reg[second_slot_reg];
     merge_fields_reg <= slot_fields_reg[second_slot_reg];
     merge_value_reg <= slot_value_reg[second_slot_reg];
+    apply_slot_reg <= merge_slot_reg;
+    apply_set_reg <= merge_set_reg;
+    apply_way_reg <= merge_way_reg;
   end
 
-  // merge of one write into the read set
-  wire [SET_W-1:0] merge_set;
+  // The set read from the array is registered together with what the merge needs from it, and
+  // the write is applied in the next cycle. Merged in the cycle of the read data, the path ran from
+  // the array's output to its write input.
   wire [WAY_W-1:0] merge_way;
   wire [DATA_W-1:0] merge_mask;
   wire [DATA_W-1:0] merge_value;
@@ -283,7 +316,6 @@ module kmr_sf_update_queue #(
   wire full_write;
   wire count_write;
 
-  assign merge_set = merge_set_reg;
   assign merge_way = merge_way_reg;
   assign merge_mask = mask_of(merge_fields_reg);
   assign merge_value = merge_value_reg;
@@ -348,41 +380,78 @@ module kmr_sf_update_queue #(
   wire target_valid;
   wire write_lands;
   wire [DATA_W-1:0] written;
+  wire inject_changes;
 
   assign target_valid = ~s_read_uncorrectable[merge_way]
       & ((target[STATE_HI:STATE_LO] == STATE_SHARED) | (target[STATE_HI:STATE_LO] == STATE_OWNED));
   assign write_lands = (|merge_fields_reg) & (full_write | target_valid);
   assign written = target & ~merge_mask | merge_value & merge_mask;
+  assign inject_changes = write_lands & (full_write | (|((merge_value ^ target) & merge_mask)));
 
   // Lost entries are counted by the broadcast way. Without one, the lowest lost way becomes it.
+  wire [WAYS-1:0] new_bcast;
+
+  assign new_bcast = lowest_way(lost) & {WAYS{~(|bcast)}};
+
+  // registered set and merge terms
+  reg [LINE_DATA_W-1:0] apply_data_reg;
+  reg [WAYS-1:0] apply_lost_reg;
+  reg [WAYS-1:0] apply_bcast_way_reg;
+  reg apply_had_bcast_reg;
+  reg apply_new_bcast_reg;
+  reg apply_lost_near_reg;
+  reg [1:0] apply_lost_few_reg;
+  reg [7:0] apply_old_count_reg;
+  reg apply_count_write_reg;
+  reg apply_lands_reg;
+  reg [DATA_W-1:0] apply_written_reg;
+  reg apply_changes_reg;
+  reg [WAYS-1:0] apply_corrected_reg;
+  reg [WAYS-1:0] apply_uncorrectable_reg;
+
+  always @(posedge clk) begin
+    apply_data_reg <= s_read_data;
+    apply_lost_reg <= lost;
+    apply_bcast_way_reg <= bcast | new_bcast;
+    apply_had_bcast_reg <= |bcast;
+    apply_new_bcast_reg <= |new_bcast;
+    apply_lost_near_reg <= |lost_bcast;
+    apply_lost_few_reg <= lost_class(lost);
+    apply_old_count_reg <= old_count;
+    apply_count_write_reg <= count_write;
+    apply_lands_reg <= write_lands;
+    apply_written_reg <= written;
+    apply_changes_reg <= inject_changes;
+    apply_corrected_reg <= s_read_corrected;
+    apply_uncorrectable_reg <= s_read_uncorrectable;
+  end
+
   // Three or more lost ways in one rewrite take the count to 255, which keeps the count a bound
   // and the adder short. A set that may have lost its broadcast way saturates too, because the
   // count it held is unknown.
-  wire [WAYS-1:0] new_bcast;
-  wire [WAYS-1:0] bcast_way;
-  wire [1:0] lost_few;
+  wire [WAYS-1:0] apply_way_hot;
   wire lost_many;
   wire lowered;
   wire saturated;
   wire [7:0] final_count;
   wire bcast_kept;
 
-  assign new_bcast = lowest_way(lost) & {WAYS{~(|bcast)}};
-  assign bcast_way = bcast | new_bcast;
-  assign lost_few = lost_class(lost);
-  assign lost_many = lost_few == 2'd3;
-  assign lowered = count_write & (|bcast) & (old_count != 8'd0);
-  assign saturated = (old_count == COUNT_MAX) | lost_many | ~(|bcast) & (|lost_bcast)
-      | (old_count == COUNT_MAX - 8'd1) & (lost_few != 2'd0)
-      | (old_count == COUNT_MAX - 8'd2) & (lost_few == 2'd2);
+  assign apply_way_hot = {{(WAYS - 1) {1'b0}}, 1'b1} << apply_way_reg;
+  assign lost_many = apply_lost_few_reg == 2'd3;
+  assign lowered = apply_count_write_reg & apply_had_bcast_reg & (apply_old_count_reg != 8'd0);
+  assign saturated = (apply_old_count_reg == COUNT_MAX) | lost_many
+      | ~apply_had_bcast_reg & apply_lost_near_reg
+      | (apply_old_count_reg == COUNT_MAX - 8'd1) & (apply_lost_few_reg != 2'd0)
+      | (apply_old_count_reg == COUNT_MAX - 8'd2) & (apply_lost_few_reg == 2'd2);
 
   // the count moves by the lost ways less one for a count write, from -1 to +2
   assign final_count = saturated ? COUNT_MAX
-      : (lost_few == 2'd2) & ~lowered ? old_count + 8'd2
-      : (lost_few == 2'd2) | (lost_few == 2'd1) & ~lowered ? old_count + 8'd1
-      : (lost_few == 2'd1) | ~lowered ? old_count
-      : old_count - 8'd1;
-  assign bcast_kept = ~(lowered & (lost_few == 2'd0) & (old_count == 8'd1));
+      : (apply_lost_few_reg == 2'd2) & ~lowered ? apply_old_count_reg + 8'd2
+      : (apply_lost_few_reg == 2'd2) | (apply_lost_few_reg == 2'd1) & ~lowered
+        ? apply_old_count_reg + 8'd1
+      : (apply_lost_few_reg == 2'd1) | ~lowered ? apply_old_count_reg
+      : apply_old_count_reg - 8'd1;
+  assign bcast_kept = ~(lowered & (apply_lost_few_reg == 2'd0) & (apply_old_count_reg == 8'd1));
 
   reg [LINE_DATA_W-1:0] merged_data;
 
@@ -394,65 +463,84 @@ module kmr_sf_update_queue #(
     bcast_entry[STATE_HI:STATE_LO] = bcast_kept ? STATE_BCAST : STATE_INVALID;
     bcast_entry[7:0] = final_count;
     for (way = 0; way < WAYS; way = way + 1) begin
-      if (merge_way_hot[way] & write_lands) begin
-        merged_data[way*DATA_W+:DATA_W] = written;
-      end else if (bcast_way[way]) begin
+      if (apply_way_hot[way] & apply_lands_reg) begin
+        merged_data[way*DATA_W+:DATA_W] = apply_written_reg;
+      end else if (apply_bcast_way_reg[way]) begin
         merged_data[way*DATA_W+:DATA_W] = bcast_entry;
-      end else if (lost[way]) begin
+      end else if (apply_lost_reg[way]) begin
         merged_data[way*DATA_W+:DATA_W] = {DATA_W{1'b0}};
       end else begin
-        merged_data[way*DATA_W+:DATA_W] = s_read_data[way*DATA_W+:DATA_W];
+        merged_data[way*DATA_W+:DATA_W] = apply_data_reg[way*DATA_W+:DATA_W];
       end
     end
   end
 
   // A write the set array does not take is read and merged again.
-  wire written_back;
-  wire [DEPTH-1:0] merge_slot_hot;
 
-  assign m_write_valid = merge_valid_reg;
-  assign m_write_set = merge_set;
+  assign m_write_valid = apply_valid_reg;
+  assign m_write_set = apply_set_reg;
   assign m_write_data = merged_data;
-  assign written_back = merge_valid_reg & s_write_ready;
-  assign merge_slot_hot = {{(DEPTH - 1) {1'b0}}, 1'b1} << merge_slot_reg;
+  assign written_back = apply_valid_reg & s_write_ready;
+  assign apply_slot_hot = {{(DEPTH - 1) {1'b0}}, 1'b1} << apply_slot_reg;
+
+  // writes of the set that the issue stage holds next, the pushes of this cycle included
+  reg [DEPTH-1:0] probe_match;
+  reg probe_pending_reg;
+
+  always @* begin : b_probe
+    integer slot;
+
+    for (slot = 0; slot < DEPTH; slot = slot + 1) begin
+      probe_match[slot] = slot_valid_reg[slot] & (slot_set_reg[slot] == s_probe_set)
+          & ~(written_back & apply_slot_hot[slot]);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      probe_pending_reg <= 1'b0;
+    end else begin
+      probe_pending_reg <= |probe_match | s_build_valid & (s_build_set == s_probe_set)
+          | s_direct_valid & (s_direct_set == s_probe_set);
+    end
+  end
+
+  assign m_probe_pending = probe_pending_reg;
 
   // An armed error goes into the way named by the next write that changes it, or else into the
   // broadcast way when the write makes it or moves its count. The arm is held until the done pulse
-  // has come back, so the used flag keeps a second write from taking it.
+  // has come back, so the used flag keeps a second write from taking it. The arm of the write
+  // cycle is registered a cycle ahead, from the settings before their register.
   reg  inject_used_reg;
   reg  inject_done_reg;
+  reg  apply_armed_reg;
 
-  wire inject_changes;
   wire bcast_changes;
   wire inject_write;
+  wire inject_used_next;
 
-  assign inject_changes = write_lands & (full_write | (|((merge_value ^ target) & merge_mask)));
-  assign bcast_changes = (|new_bcast) | (|bcast) & ((final_count != old_count) | ~bcast_kept);
-  assign inject_write = s_inject_arm & ~inject_used_reg
-      & (s_inject_bit <= LAST_BIT) & merge_valid_reg & (inject_changes | bcast_changes);
+  assign bcast_changes = apply_new_bcast_reg
+      | apply_had_bcast_reg & ((final_count != apply_old_count_reg) | ~bcast_kept);
+  assign inject_write = apply_armed_reg & apply_valid_reg & (apply_changes_reg | bcast_changes);
+  assign inject_used_next = s_inject_arm & (inject_used_reg | inject_write & s_write_ready);
 
   always @(posedge clk) begin
     if (rst) begin
       inject_used_reg <= 1'b0;
       inject_done_reg <= 1'b0;
+      apply_armed_reg <= 1'b0;
     end else begin
-      inject_used_reg <= s_inject_arm & (inject_used_reg | inject_write & s_write_ready);
+      inject_used_reg <= inject_used_next;
       inject_done_reg <= inject_write & s_write_ready;
+      apply_armed_reg <= s_inject_arm_next & ~inject_used_next & (s_inject_bit_next <= LAST_BIT);
     end
   end
 
   assign m_write_inject = inject_write;
-  assign m_write_inject_way = inject_changes ? merge_way : encode_way(bcast_way);
+  assign m_write_inject_way = apply_changes_reg ? apply_way_reg : encode_way(apply_bcast_way_reg);
   assign m_inject_done = inject_done_reg;
 
   // pushes take the lowest and highest free slots and chain behind the tail of their set
-  wire [DEPTH-1:0] free_slots;
-  wire [DEPTH-1:0] build_alloc;
-  wire [DEPTH-1:0] direct_alloc;
-  wire [SLOT_W-1:0] build_slot;
-  reg [DEPTH-1:0] build_tail;
-  reg [DEPTH-1:0] direct_tail;
-  wire same_push_set;
 
   assign free_slots = ~slot_valid_reg;
   assign build_alloc = lowest_slot(free_slots) & {DEPTH{s_build_valid}};
@@ -465,9 +553,9 @@ module kmr_sf_update_queue #(
 
     for (slot = 0; slot < DEPTH; slot = slot + 1) begin
       build_tail[slot] = s_build_valid & slot_valid_reg[slot] & slot_tail_reg[slot]
-          & (slot_set_reg[slot] == s_build_set) & ~(written_back & merge_slot_hot[slot]);
+          & (slot_set_reg[slot] == s_build_set) & ~(written_back & apply_slot_hot[slot]);
       direct_tail[slot] = s_direct_valid & slot_valid_reg[slot] & slot_tail_reg[slot]
-          & (slot_set_reg[slot] == s_direct_set) & ~(written_back & merge_slot_hot[slot]);
+          & (slot_set_reg[slot] == s_direct_set) & ~(written_back & apply_slot_hot[slot]);
     end
   end
 
@@ -493,13 +581,13 @@ module kmr_sf_update_queue #(
       end
 
       // the written slot leaves and releases the next write of its set
-      if (merge_valid_reg & merge_slot_hot[slot]) begin
+      if (apply_valid_reg & apply_slot_hot[slot]) begin
         slot_flight_next[slot] = 1'b0;
         if (s_write_ready) begin
           slot_valid_next[slot] = 1'b0;
         end
       end
-      if (written_back & slot_wait_reg[slot] & (slot_pred_reg[slot] == merge_slot_reg)) begin
+      if (written_back & slot_wait_reg[slot] & (slot_pred_reg[slot] == apply_slot_reg)) begin
         slot_wait_next[slot] = 1'b0;
       end
 
@@ -511,14 +599,14 @@ module kmr_sf_update_queue #(
         slot_valid_next[slot]  = 1'b1;
         slot_wait_next[slot]   = |build_tail;
         slot_tail_next[slot]   = ~(s_direct_valid & same_push_set);
-        slot_flight_next[slot] = 1'b0;
+        slot_flight_next[slot] = pick_room & pick_grant[slot];
         slot_pred_next[slot]   = build_pred;
       end
       if (direct_alloc[slot]) begin
         slot_valid_next[slot]  = 1'b1;
         slot_wait_next[slot]   = same_push_set | (|direct_tail);
         slot_tail_next[slot]   = 1'b1;
-        slot_flight_next[slot] = 1'b0;
+        slot_flight_next[slot] = pick_room & pick_grant[slot];
         slot_pred_next[slot]   = same_push_set ? build_slot : direct_pred;
       end
     end
@@ -559,6 +647,29 @@ module kmr_sf_update_queue #(
 
   assign m_free_count = free_count_reg;
 
+  // Room in the next cycle for a write of every lookup then between issue and build, and for one
+  // direct write, from this cycle's count and its pushes and write.
+  localparam INFLIGHT_W = $clog2(STAGES + 1);
+  localparam [COUNT_W:0] TWO = 2;
+
+  reg room_reg;
+  wire [COUNT_W:0] free_after;
+  wire [COUNT_W:0] needed;
+
+  assign free_after = {1'b0, free_count_reg} + {{COUNT_W{1'b0}}, written_back}
+      - {{COUNT_W{1'b0}}, s_build_valid} - {{COUNT_W{1'b0}}, s_direct_valid};
+  assign needed = {{(COUNT_W + 1 - INFLIGHT_W) {1'b0}}, s_inflight_next} + TWO;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      room_reg <= 1'b0;
+    end else begin
+      room_reg <= free_after >= needed;
+    end
+  end
+
+  assign m_room = room_reg;
+
   // errors are reported once, by the merge whose write is taken
   reg error_valid_reg;
   reg [SET_W-1:0] error_set_reg;
@@ -569,11 +680,11 @@ module kmr_sf_update_queue #(
     if (rst) begin
       error_valid_reg <= 1'b0;
     end else begin
-      error_valid_reg <= written_back & (|s_read_corrected | (|s_read_uncorrectable));
+      error_valid_reg <= written_back & (|apply_corrected_reg | (|apply_uncorrectable_reg));
     end
-    error_set_reg <= merge_set;
-    error_corrected_reg <= s_read_corrected;
-    error_uncorrectable_reg <= s_read_uncorrectable;
+    error_set_reg <= apply_set_reg;
+    error_corrected_reg <= apply_corrected_reg;
+    error_uncorrectable_reg <= apply_uncorrectable_reg;
   end
 
   assign m_error_valid = error_valid_reg;

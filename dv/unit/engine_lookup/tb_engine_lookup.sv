@@ -566,9 +566,9 @@ module tb_engine_lookup;
     assign write_back[cluster] = dut.u_update.g_cluster[cluster].u_queue.written_back;
     assign write_inject[cluster] = dut.u_update.g_cluster[cluster].u_queue.m_write_inject;
     assign write_back_set[cluster*SET_W+:SET_W] =
-        dut.u_update.g_cluster[cluster].u_queue.merge_set_reg;
+        dut.u_update.g_cluster[cluster].u_queue.apply_set_reg;
     assign write_back_way[cluster*WAY_W+:WAY_W] =
-        dut.u_update.g_cluster[cluster].u_queue.merge_way_reg;
+        dut.u_update.g_cluster[cluster].u_queue.apply_way_reg;
     assign write_inject_way[cluster*WAY_W+:WAY_W] =
         dut.u_update.g_cluster[cluster].u_queue.m_write_inject_way;
   end
@@ -1434,13 +1434,6 @@ module tb_engine_lookup;
       else if (phase[index] == IN_FLIGHT) woken_early[index] = 1;
     end
 
-    // the directory set of each scrub step, in walk order
-    if (dir_scrub_valid) begin
-      if (directory_scrubs.size() == 0) fail("directory scrub without a scrub step");
-      if (int'(dir_scrub_set) != directory_scrubs.pop_front())
-        fail($sformatf("directory scrub of set %0h out of walk order", dir_scrub_set));
-    end
-
     // error reports of the update path
     /*verilator unroll_disable*/ for (int cluster = 0; cluster < CLUSTERS; cluster++) begin
       if (err_valid[cluster]) begin
@@ -1723,6 +1716,13 @@ module tb_engine_lookup;
   // handshakes of this cycle, once the inputs have settled
   task automatic settle();
     #1;
+    // The directory set of each scrub step, in walk order. The valid is sampled here, once this
+    // cycle's inputs are driven, because a direct write offered now for the set holds the issue.
+    if (dir_scrub_valid) begin
+      if (directory_scrubs.size() == 0) fail("directory scrub without a scrub step");
+      if (int'(dir_scrub_set) != directory_scrubs.pop_front())
+        fail($sformatf("directory scrub of set %0h out of walk order", dir_scrub_set));
+    end
     // a new lost home starts a new pass of the sweep
     if (dut.u_issue.u_walk.rise) sweep_reads.delete();
     if (snp_valid && snp_ready || dut.u_issue.scrub_valid && dut.u_issue.scrub_accept || dut.u_issue.walk_accept
