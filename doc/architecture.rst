@@ -360,8 +360,10 @@ therefore never uses a copy from before the snoop.
 
 Answers, CompAck, WbData headers and grants change the entry directly. Each such event writes at
 most one snoop filter entry, through a four-entry queue in front of the update path. One operation ends
-per cycle, and only while that queue is empty, so the lookup of a woken successor always sees the
-writes of the operation that woke it.
+per cycle, whatever that queue holds. A lookup is not issued while a write of its set waits in the
+queue, so the lookup of a woken successor always sees the writes of the operation that woke it. Ends
+are not held for an empty queue, because under full load the queue is seldom empty, and the held ends
+would keep the request entries busy until new requests wait for a free one.
 
 Every LTT entry that waits directly on a core has a core timeout (TO_CORE). It waits on a core for the
 answer of a snoop already sent, for the beats that a SnpRespData announced, for the requester's
@@ -448,8 +450,9 @@ whose write staging is full does not take the set, and the write is then read an
 update path reads one set per cycle and cluster, and one set is written at most once every six
 cycles.
 
-A lookup does not issue while a write of its set is queued or in flight in any cluster, is offered
-on the direct port, or while another lookup of its set is between SRAM read and snoop build. A direct
+A lookup does not issue while a write of its set waits in the engine's four-entry event queue, is
+queued or in flight in any cluster, is offered on the direct port, or while another lookup of its set
+is between SRAM read and snoop build. A direct
 write to a set waits only while a lookup of that set is in its SRAM read or ECC stage, so lookups that
 keep coming on one set cannot hold it off. The array read therefore gives every
 lookup the current entries: every write queued before its CAM search, and every direct write taken

@@ -213,8 +213,9 @@ Cover points
      - ``four_socket/retrain_fail_errors``
    * - array errors at one per 10,000 lookups
      - ``four_socket/array_errors``
-   * - lookup rate
-     - ``four_socket_full/lookup_rate``
+   * - lookup rate, at the top level and for one slice under the four ports' share of the same
+       traffic (0.9 lookups per cycle for the slice)
+     - ``four_socket_full/lookup_rate``, ``engine/rate``
    * - remote line rate, reported beside the sizing figure of the remote trackers
      - ``four_socket/remote_line_rate``
    * - timeouts and containment of a stalled core

@@ -180,6 +180,8 @@ module kmr_engine (
   wire [CLUSTERS-1:0] dec_walk_taken;
   wire upd_valid;
   wire upd_ready;
+  wire [`KMR_SF_SET_W-1:0] issue_set;
+  wire issue_set_busy;
   wire [`KMR_CLUSTER_W-1:0] upd_cluster;
   wire [`KMR_SF_SET_W-1:0] upd_set;
   wire [WAY_W-1:0] upd_way;
@@ -262,6 +264,8 @@ module kmr_engine (
       .s_upd_way(upd_way),
       .s_upd_mask(upd_mask),
       .s_upd_value(upd_value),
+      .m_issue_set(issue_set),
+      .s_issue_set_busy(issue_set_busy),
       .m_err_valid(err_valid),
       .m_err_set(err_set),
       .m_err_corrected(err_corrected),
@@ -437,14 +441,12 @@ module kmr_engine (
   wire [DATA_W-1:0] ltt_upd_mask;
   wire [DATA_W-1:0] ltt_upd_value;
   wire upd_space;
-  wire upd_empty;
 
   kmr_engine_update_queue u_update_queue (
       .clk(clk),
       .rst(rst),
       .s_valid(ltt_upd_valid),
       .m_space(upd_space),
-      .m_empty(upd_empty),
       .s_cluster(ltt_upd_cluster),
       .s_set(ltt_upd_set),
       .s_way(ltt_upd_way),
@@ -460,7 +462,9 @@ module kmr_engine (
       .s_snoop_line(s_ln_snp_msg[`KMR_LMSG_LINE]),
       .s_request_line(req_lookup_line),
       .m_snoop_set_busy(snoop_set_busy),
-      .m_request_set_busy(request_set_busy)
+      .m_request_set_busy(request_set_busy),
+      .s_issue_set(issue_set),
+      .m_issue_set_busy(issue_set_busy)
   );
 
 
@@ -572,7 +576,6 @@ module kmr_engine (
       .s_grant_beat(s_grant_beat),
       .m_upd_valid(ltt_upd_valid),
       .s_upd_space(upd_space),
-      .s_upd_idle(upd_empty),
       .m_upd_cluster(ltt_upd_cluster),
       .m_upd_set(ltt_upd_set),
       .m_upd_way(ltt_upd_way),

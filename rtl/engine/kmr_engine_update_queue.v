@@ -7,7 +7,6 @@ module kmr_engine_update_queue (
     // snoop filter writes of the transaction table
     input s_valid,
     output m_space,
-    output m_empty,
     input [`KMR_CLUSTER_W-1:0] s_cluster,
     input [`KMR_SF_SET_W-1:0] s_set,
     input [`KMR_SF_WAY_W-1:0] s_way,
@@ -26,7 +25,11 @@ module kmr_engine_update_queue (
     input [`KMR_LINE_W-1:0] s_snoop_line,
     input [`KMR_LINE_W-1:0] s_request_line,
     output m_snoop_set_busy,
-    output m_request_set_busy
+    output m_request_set_busy,
+
+    // the set in the lookup issue stage
+    input [`KMR_SF_SET_W-1:0] s_issue_set,
+    output m_issue_set_busy
 );
 
   localparam WAY_W = `KMR_SF_WAY_W;
@@ -48,6 +51,7 @@ module kmr_engine_update_queue (
   reg [UPD_W-1:0] upd_head_data;
   wire [UPD_DEPTH-1:0] snoop_set_match;
   wire [UPD_DEPTH-1:0] request_set_match;
+  wire [UPD_DEPTH-1:0] issue_set_match;
   wire [`KMR_SF_SET_W-1:0] snoop_set;
   wire [`KMR_SF_SET_W-1:0] request_set;
 
@@ -56,7 +60,6 @@ module kmr_engine_update_queue (
   assign m_valid = |(upd_slot_valid_reg & upd_head_hot);
   assign upd_pop = m_valid & m_ready;
   assign m_space = upd_space;
-  assign m_empty = ~|upd_slot_valid_reg;
   assign snoop_set = `KMR_SF_SET_OF(s_snoop_line);
   assign request_set = `KMR_SF_SET_OF(s_request_line);
 
@@ -69,6 +72,8 @@ module kmr_engine_update_queue (
           & (upd_slot_reg[slot*UPD_W+2*DATA_W+WAY_W+:`KMR_SF_SET_W] == snoop_set);
       assign request_set_match[slot] = upd_slot_valid_reg[slot]
           & (upd_slot_reg[slot*UPD_W+2*DATA_W+WAY_W+:`KMR_SF_SET_W] == request_set);
+      assign issue_set_match[slot] = upd_slot_valid_reg[slot]
+          & (upd_slot_reg[slot*UPD_W+2*DATA_W+WAY_W+:`KMR_SF_SET_W] == s_issue_set);
 
       always @(posedge clk) begin
         if (rst) begin
@@ -113,6 +118,10 @@ module kmr_engine_update_queue (
   // direct write of a set whose lookup sits in its issue stage, so the lookup would miss it.
   assign m_snoop_set_busy   = |snoop_set_match | upd_push & (s_set == snoop_set);
   assign m_request_set_busy = |request_set_match | upd_push & (s_set == request_set);
+
+  // Operations end while their last writes still wait here, so a lookup that passed the check
+  // above is held at issue as well, until the write has moved on to the update path.
+  assign m_issue_set_busy   = |issue_set_match | upd_push & (s_set == s_issue_set);
 
   wire unused_queue;
   assign unused_queue = ^{

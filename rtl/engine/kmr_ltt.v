@@ -98,7 +98,6 @@ module kmr_ltt (
     // snoop filter writes of completions and answers
     output m_upd_valid,
     input s_upd_space,
-    input s_upd_idle,
     output [`KMR_CLUSTER_W-1:0] m_upd_cluster,
     output [`KMR_SF_SET_W-1:0] m_upd_set,
     output [`KMR_SF_WAY_W-1:0] m_upd_way,
@@ -620,8 +619,6 @@ module kmr_ltt (
       .s_set(set),
       .s_hold(hold),
       .s_way(way),
-      .s_upd_idle(s_upd_idle),
-      .s_upd_valid(upd_valid),
       .m_end_valid(end_any),
       .m_end_grant(end_grant),
       .m_end_index(end_index),

@@ -78,6 +78,10 @@ module kmr_sf_lookup #(
     input [`KMR_SF_DATA_W-1:0] s_upd_mask,
     input [`KMR_SF_DATA_W-1:0] s_upd_value,
 
+    // writes of the issue stage's set that wait ahead of the direct port
+    output [`KMR_SF_SET_W-1:0] m_issue_set,
+    input s_issue_set_busy,
+
     output [`KMR_CLUSTERS-1:0] m_err_valid,
     output [`KMR_CLUSTERS*`KMR_SF_SET_W-1:0] m_err_set,
     output [`KMR_CLUSTERS*`KMR_SF_WAYS-1:0] m_err_corrected,
@@ -207,6 +211,7 @@ module kmr_sf_lookup #(
   wire [`KMR_SOCKETS-1:0] lost_homes;
 
   assign m_lost_homes = lost_homes;
+  assign m_issue_set  = c_set;
 
   kmr_sf_lookup_issue #(
       .STAGES(STAGES)
@@ -229,7 +234,7 @@ module kmr_sf_lookup #(
       .s_req_insert(s_req_insert),
       .s_stage_valid({r_valid_reg, e_valid_reg, f_valid_reg, t_valid_reg, d_valid, b_valid}),
       .s_stage_set({r_set_reg, e_set_reg, f_set_reg, t_set_reg, d_set, b_set}),
-      .s_update_hold(update_hold | c_valid & s_upd_valid & (s_upd_set == c_set)),
+      .s_update_hold(update_hold | s_issue_set_busy | c_valid & s_upd_valid & (s_upd_set == c_set)),
       .s_issue_room(issue_room),
       .m_issue(issue),
       .m_search(search),

@@ -874,6 +874,11 @@ module tb_engine;
   bit hsnp_pending;
 
   task automatic cycle_step();
+    if (mode == "rate") begin
+      rate_step();
+      return;
+    end
+
     // containment, timeout and lost-line reports of the cycle that ended
     for (int c = 0; c < CLUSTERS; c++) begin
       for (int k = 0; k < CORES; k++) begin
@@ -2131,6 +2136,314 @@ module tb_engine;
     if (state[1][0][target] == CI) fail("the later read of the snooped line was not filled");
   endtask
 
+  // conflict-free traffic as the four cluster ports offer it to one slice
+  // Each port keeps a quarter of its 64 requests at the slice, ReadShared forwarded inside the
+  // cluster and Evicts of lines read earlier. Four slices make 0.9 lookups per cycle for each port
+  // only if each slice makes 0.9 for the four ports together.
+  localparam int RATE_LINES = 384;
+  localparam int RATE_WINDOW = 16;
+  localparam int RATE_DISTANCE = 32;
+  localparam int RATE_IDS = 64;
+  localparam real RATE_LIMIT = 0.9;
+
+  typedef struct {
+    bit active;
+    int op;
+    int core;
+    int line;
+    bit answered;
+    bit finished;
+    longint sent;
+    longint snooped;
+  } rate_request_t;
+
+  typedef struct {
+    int op;
+    int core;
+    int line;
+  } rate_op_t;
+
+  logic [LINE_W-1:0] rate_line[CLUSTERS][RATE_LINES];
+  int rate_index[logic [LINE_W-1:0]];
+  int rate_state[CLUSTERS][RATE_LINES][CORES];
+  bit rate_read_done[CLUSTERS][RATE_LINES];
+  rate_request_t rate_request[CLUSTERS][RATE_IDS];
+  rate_op_t rate_ops[CLUSTERS][$];
+  rsp_item_t rate_later[CLUSTERS][$];
+  int rate_open[CLUSTERS];
+  int rate_next_id[CLUSTERS];
+  int rate_issued[CLUSTERS];
+  int rate_finished;
+  int rate_forwards;
+  int rate_comps;
+  longint rate_to_snoop;
+  int rate_grant_index_q[$];
+
+  task automatic rate_answer(int c, int op, int id, int k, int st, bit hit, int delay);
+    logic [`KMR_CRSPU_W-1:0] msg;
+    msg = '0;
+    msg[`KMR_CRSPU_ID] = 9'(id);
+    msg[`KMR_CRSPU_CORE] = 3'(k);
+    msg[`KMR_CRSPU_STATE] = 2'(st);
+    msg[`KMR_CRSPU_OP] = 3'(op);
+    msg[`KMR_CRSPU_HIT] = hit;
+    rate_later[c].push_back('{msg, cycle + delay, k, 0});
+  endtask
+
+  task automatic rate_snoop(int c, logic [`KMR_CSNP_W-1:0] msg);
+    int k;
+    int rk;
+    int id;
+    int j;
+    int delay;
+    k = msg[`KMR_CSNP_CORE];
+    rk = msg[`KMR_CSNP_REQ_CORE];
+    id = msg[`KMR_CSNP_REQID];
+    if (!rate_index.exists(msg[`KMR_CSNP_LINE]) || rate_index[msg[`KMR_CSNP_LINE]] / RATE_LINES != c) begin
+      fail($sformatf("snoop of port %0d for a line it does not use", c));
+      return;
+    end
+    j = rate_index[msg[`KMR_CSNP_LINE]] % RATE_LINES;
+    if (msg[`KMR_CSNP_OP] != `KMR_OP_SNP_FWD_SHARED) begin
+      fail($sformatf("snoop %0d of line %0d.%0d, only SnpFwdShared is expected", msg[`KMR_CSNP_OP], c, j));
+      return;
+    end
+    if (rate_state[c][j][k] == CI) fail($sformatf("forward from core %0d.%0d without line %0d", c, k, j));
+    if (!rate_request[c][id].active || rate_request[c][id].op != RS || rate_request[c][id].core != rk
+        || rate_request[c][id].line != j)
+      fail($sformatf("forward of line %0d.%0d to no read of core %0d.%0d", c, j, c, rk));
+    rate_request[c][id].snooped = cycle;
+    rate_to_snoop += cycle - rate_request[c][id].sent;
+    rate_forwards++;
+    // the holder answers, and the requester acknowledges the forwarded line later
+    rate_state[c][j][k] = CS;
+    rate_state[c][j][rk] = CS;
+    delay = $urandom_range(5, 2);
+    rate_answer(c, `KMR_OP_SNP_RESP_FWDED, msg[`KMR_CSNP_SNPID], k, CS, 1, delay);
+    rate_answer(c, `KMR_OP_COMP_ACK, id, rk, 0, 0, delay + $urandom_range(10, 7));
+    rate_request[c][id].answered = 1;
+  endtask
+
+  task automatic rate_fill(int c, logic [`KMR_CDATD_W-1:0] msg);
+    int id;
+    id = msg[`KMR_CDATD_REQID];
+    if (!rate_request[c][id].active || rate_request[c][id].op != RS || rate_request[c][id].answered
+        || msg[`KMR_CDATD_ERR]) begin
+      fail($sformatf("fill of port %0d id %0d without a read that misses", c, id));
+      return;
+    end
+    if (msg[`KMR_CDATD_BEAT] == 1) begin
+      rate_state[c][rate_request[c][id].line][rate_request[c][id].core] = msg[`KMR_CDATD_STATE];
+      rate_answer(c, `KMR_OP_COMP_ACK, id, rate_request[c][id].core, 0, 0, $urandom_range(2, 1));
+      rate_request[c][id].answered = 1;
+    end
+  endtask
+
+  task automatic rate_completion(int c, logic [`KMR_CRSPD_W-1:0] msg);
+    int id;
+    id = msg[`KMR_CRSPD_REQID];
+    if (!rate_request[c][id].active || rate_request[c][id].op != EV
+        || msg[`KMR_CRSPD_OP] != `KMR_OP_COMP || msg[`KMR_CRSPD_ERR] || msg[`KMR_CRSPD_STATE] != CI) begin
+      fail($sformatf("completion of port %0d id %0d is not the Comp of an Evict", c, id));
+      return;
+    end
+    rate_state[c][rate_request[c][id].line][rate_request[c][id].core] = CI;
+    rate_request[c][id].answered = 1;
+    rate_comps++;
+  endtask
+
+  task automatic rate_done(int c, int id);
+    if (!rate_request[c][id].active || !rate_request[c][id].answered) begin
+      fail($sformatf("done of port %0d id %0d before its last message", c, id));
+      return;
+    end
+    if (rate_request[c][id].op == RS) rate_read_done[c][rate_request[c][id].line] = 1;
+    rate_request[c][id].active = 0;
+    rate_open[c]--;
+    rate_finished++;
+  endtask
+
+  task automatic rate_step();
+    for (int c = 0; c < CLUSTERS; c++) begin
+      if (req_valid[c] && req_ready[c]) begin
+        rate_request[c][req_q[c][0].msg[`KMR_CREQ_REQID]].sent = cycle - 1;
+        void'(req_q[c].pop_front());
+      end
+      if (rspu_valid[c] && rspu_ready[c]) void'(rsp_q[c].pop_front());
+      if (datu_valid[c] && datu_ready[c]) void'(dat_q[c].pop_front());
+      if (snp_valid[c] && snp_ready[c]) rate_snoop(c, snp_msg[c*`KMR_CSNP_W+:`KMR_CSNP_W]);
+      if (rspd_valid[c] && rspd_ready[c]) rate_completion(c, rspd_msg[c*`KMR_CRSPD_W+:`KMR_CRSPD_W]);
+      if (datd_valid[c] && datd_ready[c]) rate_fill(c, datd_msg[c*`KMR_CDATD_W+:`KMR_CDATD_W]);
+      if (done_valid[c]) rate_done(c, done_reqid[c*6+:6]);
+    end
+
+    // answers that have fallen due, in the order they fall due
+    for (int c = 0; c < CLUSTERS; c++) begin
+      for (int i = 0; i < rate_later[c].size(); i++) begin
+        if (rate_later[c][i].due <= cycle) begin
+          rsp_q[c].push_back(rate_later[c][i]);
+          rate_later[c].delete(i);
+          i--;
+        end
+      end
+    end
+
+    // the home grants every escalated read, a line that no other socket holds
+    if (esc_valid && esc_ready) begin
+      for (int beat = 0; beat < 2; beat++) begin
+        grant_beat_q.push_back(beat);
+        grant_index_q.push_back(esc_index);
+        grant_line_q.push_back(0);
+        grant_state_q.push_back(LST_O);
+      end
+    end
+    if (grant_valid && grant_ready) begin
+      void'(grant_beat_q.pop_front());
+      void'(grant_index_q.pop_front());
+      void'(grant_line_q.pop_front());
+      void'(grant_state_q.pop_front());
+    end
+    if (wb_valid && wb_ready || evict_valid && evict_ready || wbsnp_valid && wbsnp_ready
+        || lrsp_valid && lrsp_ready || ldat_valid && ldat_ready)
+      fail("message toward a home in conflict-free traffic");
+    if (timeout_valid && timeout_ready || lost_valid && lost_ready) fail("timeout or lost line");
+
+    // each port offers its next operation while it has room in its window
+    for (int c = 0; c < CLUSTERS; c++) begin
+      while (rate_ops[c].size() > 0 && rate_open[c] < RATE_WINDOW) begin
+        rate_op_t op;
+        int id;
+        logic [`KMR_CREQ_W-1:0] msg;
+        op = rate_ops[c][0];
+        if (op.op == EV && !rate_read_done[c][op.line]) break;
+        id = rate_next_id[c];
+        while (rate_request[c][id].active) id = (id + 1) % RATE_IDS;
+        rate_next_id[c] = (id + 1) % RATE_IDS;
+        void'(rate_ops[c].pop_front());
+        rate_request[c][id] = '{1, op.op, op.core, op.line, 0, 0, 0, 0};
+        rate_open[c]++;
+        rate_issued[c]++;
+        msg = '0;
+        msg[`KMR_CREQ_LINE] = rate_line[c][op.line];
+        msg[`KMR_CREQ_REQID] = 6'(id);
+        msg[`KMR_CREQ_CORE] = 3'(op.core);
+        msg[`KMR_CREQ_OP] = 2'(op.op);
+        req_q[c].push_back('{msg, cycle});
+      end
+    end
+  endtask
+
+  task automatic rate_wait_idle();
+    bit busy;
+    do begin
+      @(posedge clk);
+      busy = 0;
+      for (int c = 0; c < CLUSTERS; c++)
+        if (rate_ops[c].size() > 0 || rate_open[c] > 0) busy = 1;
+    end while (busy);
+    repeat (50) @(posedge clk);
+  endtask
+
+  task automatic rate_test();
+    int targets[CLUSTERS];
+    longint lookups[CLUSTERS];
+    longint start;
+    longint window;
+    longint offered;
+    longint stall_free;
+    longint stall_retry;
+    longint stall_set;
+    longint stall_room;
+    longint stall_same;
+    longint stall_pending;
+    longint stall_other;
+    longint occupancy;
+    real rate;
+    bit issued;
+
+    for (int c = 0; c < CLUSTERS; c++) begin
+      for (int j = 0; j < RATE_LINES; j++) begin
+        do rate_line[c][j] = make_line(0);
+        while (rate_index.exists(rate_line[c][j]) || line_of.exists(rate_line[c][j]));
+        rate_index[rate_line[c][j]] = c * RATE_LINES + j;
+        for (int k = 0; k < CORES; k++) rate_state[c][j][k] = CI;
+        rate_ops[c].push_back('{RS, j % CORES, j});
+      end
+    end
+    rate_wait_idle();
+    for (int c = 0; c < CLUSTERS; c++)
+      for (int j = 0; j < RATE_LINES; j++)
+        if (rate_state[c][j][j%CORES] == CI) fail($sformatf("line %0d.%0d not filled", c, j));
+    if (rate_forwards != 0) fail("a first read was forwarded");
+
+    for (int c = 0; c < CLUSTERS; c++) begin
+      for (int j = 0; j < RATE_LINES; j++) begin
+        rate_read_done[c][j] = 0;
+        rate_ops[c].push_back('{RS, (j + 1) % CORES, j});
+        if (j >= RATE_DISTANCE)
+          rate_ops[c].push_back('{EV, (j - RATE_DISTANCE) % CORES, j - RATE_DISTANCE});
+      end
+      targets[c] = rate_issued[c] + rate_ops[c].size();
+    end
+
+    // the window opens once every port has a full window and closes when the last one is offered
+    repeat (200) @(posedge clk);
+    for (int c = 0; c < CLUSTERS; c++) lookups[c] = 0;
+    start = cycle;
+    window = 0;
+    offered = 0;
+    stall_free = 0;
+    stall_retry = 0;
+    stall_set = 0;
+    stall_room = 0;
+    stall_same = 0;
+    stall_pending = 0;
+    stall_other = 0;
+    occupancy = 0;
+    do begin
+      @(posedge clk);
+      window++;
+      for (int c = 0; c < CLUSTERS; c++) begin
+        if (perf_lookup[c]) lookups[c]++;
+        occupancy += rate_open[c];
+      end
+      if (|req_valid && !(|(req_valid & req_ready))) begin
+        offered++;
+        if (!dut.u_ingress.s_free_request_valid) stall_free++;
+        else if (dut.u_ingress.s_retry_valid) stall_retry++;
+        else if (dut.u_ingress.s_request_set_busy) stall_set++;
+        else if (dut.u_lookup.u_issue.c_valid_reg && !dut.u_lookup.u_issue.issue) begin
+          if (!dut.u_lookup.u_issue.s_issue_room) stall_room++;
+          else if (dut.u_lookup.u_issue.same_set) stall_same++;
+          else stall_pending++;
+        end else stall_other++;
+      end
+      issued = 1;
+      for (int c = 0; c < CLUSTERS; c++) if (rate_issued[c] < targets[c]) issued = 0;
+    end while (!issued);
+    rate_wait_idle();
+
+    rate = 0.0;
+    for (int c = 0; c < CLUSTERS; c++) begin
+      $display("port %0d: %0d lookups in %0d cycles (%0.3f)", c, lookups[c], window,
+               real'(lookups[c]) / real'(window));
+      rate += real'(lookups[c]) / real'(window);
+    end
+    $display("requests open per port %0.1f, ReadShared to SnpFwdShared %0.1f cycles",
+             real'(occupancy) / real'(window * CLUSTERS), real'(rate_to_snoop) / real'(rate_forwards));
+    $display("cycles with requests offered and none taken per cycle: %0.4f, for want of a free entry %0.4f, behind a repeated lookup %0.4f, behind a write of the set %0.4f, issue held for queue room %0.4f, for the same set %0.4f, for a pending write %0.4f, other sources %0.4f",
+             real'(offered) / real'(window), real'(stall_free) / real'(window),
+             real'(stall_retry) / real'(window), real'(stall_set) / real'(window),
+             real'(stall_room) / real'(window), real'(stall_same) / real'(window),
+             real'(stall_pending) / real'(window), real'(stall_other) / real'(window));
+    $display("MEASURED engine_port_rate %0.3f", rate);
+    if (rate_forwards != RATE_LINES * CLUSTERS) fail($sformatf("%0d forwards", rate_forwards));
+    if (rate_comps != (RATE_LINES - RATE_DISTANCE) * CLUSTERS) fail($sformatf("%0d Comps", rate_comps));
+    if (rate < RATE_LIMIT)
+      fail($sformatf("the slice made %0.3f lookups per cycle, the specification's minimum is %0.1f",
+                     rate, RATE_LIMIT));
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("ops=%d", ops_total)) ops_total = 2000;
@@ -2190,7 +2503,7 @@ module tb_engine;
     link_down = 3'b000;
     rspd_hold = 0;
     poison_beat = 0;
-    if (mode == "latency" || mode.substr(0, 4) == "evict" || mode.substr(0, 4) == "bcast"
+    if (mode == "latency" || mode == "rate" || mode.substr(0, 4) == "evict" || mode.substr(0, 4) == "bcast"
         || mode == "park_cycle" || mode == "park_order" || mode.substr(0, 10) == "snoop_order"
         || mode == "lost_home" || mode == "poison_line" || expect_contain) begin
       ready_rate = 100;
@@ -2206,6 +2519,9 @@ module tb_engine;
     wait (init_done);
     if (mode == "latency") begin
       latency_test();
+    end else if (mode == "rate") begin
+      ops_total = 0;
+      rate_test();
     end else if (mode == "evict_clean") begin
       evict_test(0, "none");
     end else if (mode == "evict_dirty") begin

@@ -179,6 +179,8 @@ module tb_engine_lookup;
       .s_upd_way(upd_way),
       .s_upd_mask(upd_mask),
       .s_upd_value(upd_value),
+      .m_issue_set(),
+      .s_issue_set_busy(1'b0),
       .m_err_valid(err_valid),
       .m_err_set(err_set),
       .m_err_corrected(err_corrected),
