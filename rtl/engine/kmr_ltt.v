@@ -564,6 +564,23 @@ module kmr_ltt (
 
   assign m_upd_valid = upd_valid;
 
+  // An operation ends no sooner than two cycles after its own last snoop filter write, so that a
+  // lookup of its set issued just before the write still finds the operation's ways busy.
+  reg [ENTRIES-1:0] wrote_reg;
+  wire [ENTRIES-1:0] wrote;
+  wire event_write;
+
+  assign event_write = upd_valid & s_upd_space & ~(|free_sent);
+  assign wrote = free_sent | ({{(ENTRIES - 1) {1'b0}}, event_write} << rsp_index);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      wrote_reg <= {ENTRIES{1'b0}};
+    end else begin
+      wrote_reg <= wrote;
+    end
+  end
+
   // free entries and repeated lookups
   wire [INDEX_W-1:0] retry_index;
 
@@ -611,7 +628,7 @@ module kmr_ltt (
   ) u_end (
       .clk(clk),
       .rst(rst),
-      .s_end_ready(end_ready),
+      .s_end_ready(end_ready & ~wrote & ~wrote_reg),
       .s_phase(phase),
       .s_successor(successor),
       .s_renew(renew),
