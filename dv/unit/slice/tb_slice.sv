@@ -296,6 +296,9 @@ module tb_slice;
   logic [LINE_W-1:0] lines[MAX_LINES];
   int home_of[MAX_LINES];
   longint latest[MAX_LINES];
+  // the line given out with ownership by the home, which the home may still be writing to memory
+  longint handed[MAX_LINES];
+  bit handed_valid[MAX_LINES];
   int line_of[logic [LINE_W-1:0]];
   longint version;
 
@@ -789,6 +792,10 @@ module tb_slice;
       if (st == CI) fail($sformatf("core %0d.%0d filled in I without an error", c, k));
       state[c][k][li] = st;
       value[c][k][li] = data[63:0];
+      if (!forwarded && (st == CE || st == CM)) begin
+        handed[li] = latest[li];
+        handed_valid[li] = 1;
+      end
     end
     send_rsp(c, `KMR_OP_COMP_ACK, request[c][k].reqid, k, 0, 0, 0, 0, $urandom_range(2, 1));
     request[c][k].phase = 2;
@@ -1130,8 +1137,11 @@ module tb_slice;
     if (trace) $display("%0d MEM WRITE line %0d tag %0h value %0h", cycle, li, tag, data[63:0]);
     if (write_tag_open[tag]) fail($sformatf("second memory write on tag %0h", tag));
     if (poison != 0) fail($sformatf("poisoned memory write of line %0d", li));
-    if (data !== line_data(latest[li]))
+    // The home writes snooped dirty data to memory and gives the line to its requester in either
+    // order, so the new owner may already have stored to it.
+    if (data !== line_data(latest[li]) && !(handed_valid[li] && data === line_data(handed[li])))
       fail($sformatf("memory write of line %0d with %0h, latest %0h", li, data[63:0], latest[li]));
+    handed_valid[li] = 0;
     write_tag_open[tag] = 1;
     write_open[li]++;
     memory[li] = data;
@@ -1503,6 +1513,10 @@ module tb_slice;
     peer_state[link][li] = grant;
     peer_value[link][li] = latest[li];
     peer_dirty[link][li] = 0;
+    if (grant == LST_O) begin
+      handed[li] = latest[li];
+      handed_valid[li] = 1;
+    end
     ack = '0;
     ack[`KMR_LMSG_LINE] = lines[li];
     ack[`KMR_LMSG_TAG] = hdr[`KMR_LDAT_SRC_TAG];
@@ -3074,6 +3088,7 @@ module tb_slice;
     version = 0;
     worst_latency = 0;
     for (int li = 0; li < MAX_LINES; li++) begin
+      handed_valid[li] = 0;
       if (li == 0) home_of[li] = SOCKET;
       else if (li < 3) home_of[li] = (SOCKET + li) % 4;
       else if ($urandom_range(99) < remote_rate) home_of[li] = (SOCKET + $urandom_range(3, 1)) % 4;
