@@ -228,6 +228,9 @@ Cover points
      - ``port/interleave``
    * - a snoop to a core held behind an older RSP down message to the same core
      - ``port/rsp_order``
+   * - a snoop and a fill beat 0 waiting in the cluster port for a credit when their core is
+       contained, and cores contained under random traffic
+     - ``port/contain_snoop``, ``port/contain_fill``, ``port/contain_random``
    * - core timeout for a missing snoop answer, CompAck or WbData, the answers made up for a
        contained core, and a read of a line whose only holder in an O socket is contained
      - ``engine/contain_snoop``, ``engine/contain_ack``, ``engine/contain_wb``,
@@ -245,9 +248,19 @@ Cover points
        limits a stalled core contained by its own socket alone, its reader filled no earlier than
        TO_CORE and no later than TO_CORE plus 512 cycles and 400 cycles for the answer after the snoop
      - ``four_socket/timeout_order``
+   * - socket and request timeouts toward a partner whose answers never arrive, the link contained
+       no earlier than the limit after the request and no later than the limit plus 512 cycles after
+       the message that the answer belongs to, with its TIMEOUT and CONTAIN logs, the partner gone
+       down by silence and the clean-ups of both homes
+     - ``four_socket/timeout_snoop_bounds``, ``four_socket/timeout_read_bounds``,
+       ``four_socket/timeout_writeback_bounds``
    * - a link or the loopback that takes no request for thousands of cycles while the other homes'
        requests complete
      - ``remote/req_hold``, ``link_switch/req_hold``, ``link_switch/stall``
+   * - Evicts for every home while one home takes no request, those of the other homes leaving and
+       those beyond the held home's eight dropped, in the remote side and while a link of four
+       bridges retrains
+     - ``remote/evict_hold``, ``remote/evict_hold_2``, ``four_socket/evict_retrain``
    * - a home snoop answered from the LTT entry's buffer or the outgoing WriteBack queue while the
        writeback buffer is full
      - ``engine/wb_full_snoop``, ``engine/wb_full_transit``
@@ -292,9 +305,10 @@ Cover points
      - ``engine_lookup/inject_bcast``
    * - each directory error logged once with its line and set, an armed error next to a lookup of
        its set, and POISON from a cluster or a link with the line of the receiving transaction
-     - ``dir/busy_once``, ``dir/inject_same_cycle``, ``dir/inject_rewrite``, ``home/ue_own_line``,
-       ``engine/poison_line``, ``top_ras/poison``, ``four_socket/dir_ue_log_line``,
-       ``four_socket/poison_log_line``, ``four_socket/dir_errors_logged_once``
+     - ``dir/busy_once``, ``dir/inject_same_cycle``, ``dir/inject_rewrite``, ``dir/inject_unread``,
+       ``home/ue_own_line``, ``engine/poison_line``, ``home/poison_line``, ``top_ras/poison``,
+       ``four_socket/dir_ue_log_line``, ``four_socket/poison_log_line``,
+       ``four_socket/dir_errors_logged_once``
    * - every protocol error of a cluster port counted, twelve in one cycle included
      - ``port/protocol_burst``, ``top_ras/protocol``
    * - the REQ credit of an Evict returned only once its Comp has left
