@@ -377,12 +377,9 @@ therefore never uses a copy from before the snoop.
 
 Answers, CompAck, WbData headers and grants change the entry directly. Each such event writes at
 most one snoop filter entry, through a four-entry queue in front of the update path. One operation ends
-per cycle, whatever that queue holds, but no sooner than two cycles after its own last snoop filter
-write, so that a lookup of its set that issued just before that write still finds the operation's
-ways busy. A lookup is not issued while a write of its set waits in the queue, so the lookup of a
-woken successor always sees the writes of the operation that woke it. Ends are not held for an empty
-queue, because under full load the queue is seldom empty, and the held ends would keep the request
-entries busy until new requests wait for a free one.
+per cycle, and only while that queue is empty and no event write is being made, so the lookup of a
+woken successor always sees the writes of the operation that woke it. A lookup is also not issued
+while a write of its set waits in the queue.
 
 Every LTT entry that waits directly on a core has a core timeout (TO_CORE). It waits on a core for the
 answer of a snoop already sent, for the beats that a SnpRespData announced, for the requester's

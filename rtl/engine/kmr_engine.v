@@ -442,12 +442,14 @@ module kmr_engine (
   wire [DATA_W-1:0] ltt_upd_mask;
   wire [DATA_W-1:0] ltt_upd_value;
   wire upd_space;
+  wire upd_empty;
 
   kmr_engine_update_queue u_update_queue (
       .clk(clk),
       .rst(rst),
       .s_valid(ltt_upd_valid),
       .m_space(upd_space),
+      .m_empty(upd_empty),
       .s_cluster(ltt_upd_cluster),
       .s_set(ltt_upd_set),
       .s_way(ltt_upd_way),
@@ -577,6 +579,7 @@ module kmr_engine (
       .s_grant_beat(s_grant_beat),
       .m_upd_valid(ltt_upd_valid),
       .s_upd_space(upd_space),
+      .s_upd_idle(upd_empty),
       .m_upd_cluster(ltt_upd_cluster),
       .m_upd_set(ltt_upd_set),
       .m_upd_way(ltt_upd_way),

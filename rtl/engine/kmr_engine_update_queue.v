@@ -7,6 +7,7 @@ module kmr_engine_update_queue (
     // snoop filter writes of the transaction table
     input s_valid,
     output m_space,
+    output m_empty,
     input [`KMR_CLUSTER_W-1:0] s_cluster,
     input [`KMR_SF_SET_W-1:0] s_set,
     input [`KMR_SF_WAY_W-1:0] s_way,
@@ -60,6 +61,7 @@ module kmr_engine_update_queue (
   assign m_valid = |(upd_slot_valid_reg & upd_head_hot);
   assign upd_pop = m_valid & m_ready;
   assign m_space = upd_space;
+  assign m_empty = ~|upd_slot_valid_reg;
   assign snoop_set = `KMR_SF_SET_OF(s_snoop_line);
   assign request_set = `KMR_SF_SET_OF(s_request_line);
 
@@ -119,8 +121,8 @@ module kmr_engine_update_queue (
   assign m_snoop_set_busy   = |snoop_set_match | upd_push & (s_set == snoop_set);
   assign m_request_set_busy = |request_set_match | upd_push & (s_set == request_set);
 
-  // Operations end while their last writes still wait here, so a lookup that passed the check
-  // above is held at issue as well, until the write has moved on to the update path.
+  // A write pushed after a lookup passed the check above holds the lookup at issue, until the write
+  // has moved on to the update path.
   assign m_issue_set_busy   = |issue_set_match | upd_push & (s_set == s_issue_set);
 
   wire unused_queue;

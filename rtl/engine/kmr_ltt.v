@@ -98,6 +98,7 @@ module kmr_ltt (
     // snoop filter writes of completions and answers
     output m_upd_valid,
     input s_upd_space,
+    input s_upd_idle,
     output [`KMR_CLUSTER_W-1:0] m_upd_cluster,
     output [`KMR_SF_SET_W-1:0] m_upd_set,
     output [`KMR_SF_WAY_W-1:0] m_upd_way,
@@ -570,23 +571,6 @@ module kmr_ltt (
 
   assign m_upd_valid = upd_valid;
 
-  // An operation ends no sooner than two cycles after its own last snoop filter write, so that a
-  // lookup of its set issued just before the write still finds the operation's ways busy.
-  reg [ENTRIES-1:0] wrote_reg;
-  wire [ENTRIES-1:0] wrote;
-  wire event_write;
-
-  assign event_write = upd_valid & s_upd_space & ~(|free_sent);
-  assign wrote = free_sent | ({{(ENTRIES - 1) {1'b0}}, event_write} << rsp_index);
-
-  always @(posedge clk) begin
-    if (rst) begin
-      wrote_reg <= {ENTRIES{1'b0}};
-    end else begin
-      wrote_reg <= wrote;
-    end
-  end
-
   // free entries and repeated lookups
   wire [INDEX_W-1:0] retry_index;
 
@@ -634,7 +618,7 @@ module kmr_ltt (
   ) u_end (
       .clk(clk),
       .rst(rst),
-      .s_end_ready(end_ready & ~wrote & ~wrote_reg),
+      .s_end_ready(end_ready),
       .s_phase(phase),
       .s_successor(successor),
       .s_renew(renew),
@@ -642,6 +626,8 @@ module kmr_ltt (
       .s_set(set),
       .s_hold(hold),
       .s_way(way),
+      .s_upd_idle(s_upd_idle),
+      .s_upd_valid(upd_valid),
       .m_end_valid(end_any),
       .m_end_grant(end_grant),
       .m_end_index(end_index),

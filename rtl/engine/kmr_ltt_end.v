@@ -17,6 +17,10 @@ module kmr_ltt_end #(
     input [ENTRIES*`KMR_CLUSTERS-1:0] s_hold,
     input [ENTRIES*`KMR_CLUSTERS*`KMR_SF_WAY_W-1:0] s_way,
 
+    // snoop filter writes in flight
+    input s_upd_idle,
+    input s_upd_valid,
+
     // the operation that ends
     output m_end_valid,
     output [ENTRIES-1:0] m_end_grant,
@@ -47,9 +51,8 @@ module kmr_ltt_end #(
 
   localparam [2:0] PHASE_PARKED = 3'd5;
 
-  // End of operations, one per cycle through the cam. An operation may end while its last snoop
-  // filter writes still wait in the engine's queue, because the issue stage holds every lookup of a
-  // set with a write there, the lookup of a woken successor included.
+  // End of operations, one per cycle through the cam. An operation ends only when its snoop filter
+  // writes have reached the update path, where the lookup of a woken successor can see them.
   wire end_any;
   wire [ENTRIES-1:0] end_grant;
   wire [INDEX_W-1:0] end_index;
@@ -61,7 +64,7 @@ module kmr_ltt_end #(
   ) u_end_arb (
       .clk(clk),
       .rst(rst),
-      .s_request(s_end_ready),
+      .s_request(s_end_ready & {ENTRIES{s_upd_idle & ~s_upd_valid}}),
       .s_accept(end_any),
       .m_valid(end_any),
       .m_grant(end_grant),
