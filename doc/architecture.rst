@@ -108,7 +108,12 @@ A port checks the credit of every incoming transfer, writes each request into a 
 until the transaction ends at the port, and freeing it returns the REQ credit. A request waits in the
 table until its slice takes it into the lookup pipeline, so a slow slice never holds the pipeline of
 another. RSP up and DAT up transfers are routed by the slice field of their snoop id, or through the
-request table for CompAck and WbData, to the entry that waits for them.
+request table for CompAck and WbData, to the entry that waits for them. RSP up transfers wait in a
+queue per slice, each deep enough for all the channel's credits, so a message for a slice that is
+slow to take it never holds back those for the other slices. A slice takes one RSP up message per
+cycle from the four ports, and a forwarded read brings two (the holder's answer and the requester's
+CompAck), so a single queue, whose head waits for its slice, would hold each port well below the
+lookup rate.
 
 The request table also keeps, per id, whether the request is an Evict and its core, from the cycle in
 which the port accepts the request until the slice signals its end. As a snoop answer enters the port,
@@ -373,8 +378,9 @@ therefore never uses a copy from before the snoop.
 
 Answers, CompAck, WbData headers and grants change the entry directly. Each such event writes at
 most one snoop filter entry, through a four-entry queue in front of the update path. One operation ends
-per cycle, and only while that queue is empty, so the lookup of a woken successor always sees the
-writes of the operation that woke it.
+per cycle, and only while that queue is empty and no event write is being made, so the lookup of a
+woken successor always sees the writes of the operation that woke it. A lookup is also not issued
+while a write of its set waits in the queue.
 
 A read wakes its successor early once it has every answer, data beat or grant that its completion
 needs and owes nothing but the requester's CompAck. Its other snoop filter writes are then queued,
@@ -474,14 +480,19 @@ snoop answers and grants queue theirs directly and never take a lookup slot.
 Each cluster has a queue of 12 writes. A write stays in its slot until its set has been written back,
 and a write waits for the older write of the same set, so the writes of one set reach the array in
 queue order. Every cycle a write whose set has nothing older in flight is picked by a round-robin
-arbiter, and its set is read through the update port one cycle later, in a bank other than the one
-the lookup uses in that cycle. Three cycles after the read, the write is applied to the corrected set,
-check bits are generated and the whole set is written back. A set array whose write staging is full
-does not take the set, and the write is then read and merged again. The update path reads one set per
-cycle and cluster, and one set is written at most once every five cycles.
+arbiter, and a new write with nothing older of its set is picked in the cycle it arrives when no
+queued write is eligible. The set of the picked write is read through the update port one cycle
+later, in a bank other than the one the lookup uses in that cycle. Three cycles after the read, the
+corrected set is registered together with the terms of the merge that depend on it (lost and
+broadcast ways, the old count and the written entry). In the next cycle the write is applied and the
+whole set goes to the set array, which generates the check bits and writes it back. A set array
+whose write staging is full does not take the set, and the write is then read and merged again. The
+update path reads one set per cycle and cluster, and one set is written at most once every six
+cycles.
 
-A lookup does not issue while a write of its set is queued or in flight in any cluster, is offered
-on the direct port, or while another lookup of its set is between SRAM read and snoop build. A direct
+A lookup does not issue while a write of its set waits in the engine's four-entry event queue, is
+queued or in flight in any cluster, is offered on the direct port, or while another lookup of its set
+is between SRAM read and snoop build. A direct
 write to a set waits only while a lookup of that set is in its SRAM read or ECC stage, so lookups that
 keep coming on one set cannot hold it off. The array read therefore gives every
 lookup the current entries: every write queued before its CAM search, and every direct write taken

@@ -26,7 +26,11 @@ module kmr_engine_update_queue (
     input [`KMR_LINE_W-1:0] s_snoop_line,
     input [`KMR_LINE_W-1:0] s_request_line,
     output m_snoop_set_busy,
-    output m_request_set_busy
+    output m_request_set_busy,
+
+    // the set in the lookup issue stage
+    input [`KMR_SF_SET_W-1:0] s_issue_set,
+    output m_issue_set_busy
 );
 
   localparam WAY_W = `KMR_SF_WAY_W;
@@ -48,6 +52,7 @@ module kmr_engine_update_queue (
   reg [UPD_W-1:0] upd_head_data;
   wire [UPD_DEPTH-1:0] snoop_set_match;
   wire [UPD_DEPTH-1:0] request_set_match;
+  wire [UPD_DEPTH-1:0] issue_set_match;
   wire [`KMR_SF_SET_W-1:0] snoop_set;
   wire [`KMR_SF_SET_W-1:0] request_set;
 
@@ -69,6 +74,8 @@ module kmr_engine_update_queue (
           & (upd_slot_reg[slot*UPD_W+2*DATA_W+WAY_W+:`KMR_SF_SET_W] == snoop_set);
       assign request_set_match[slot] = upd_slot_valid_reg[slot]
           & (upd_slot_reg[slot*UPD_W+2*DATA_W+WAY_W+:`KMR_SF_SET_W] == request_set);
+      assign issue_set_match[slot] = upd_slot_valid_reg[slot]
+          & (upd_slot_reg[slot*UPD_W+2*DATA_W+WAY_W+:`KMR_SF_SET_W] == s_issue_set);
 
       always @(posedge clk) begin
         if (rst) begin
@@ -113,6 +120,10 @@ module kmr_engine_update_queue (
   // direct write of a set whose lookup sits in its issue stage, so the lookup would miss it.
   assign m_snoop_set_busy   = |snoop_set_match | upd_push & (s_set == snoop_set);
   assign m_request_set_busy = |request_set_match | upd_push & (s_set == request_set);
+
+  // A write pushed after a lookup passed the check above holds the lookup at issue, until the write
+  // has moved on to the update path.
+  assign m_issue_set_busy   = |issue_set_match | upd_push & (s_set == s_issue_set);
 
   wire unused_queue;
   assign unused_queue = ^{
