@@ -91,17 +91,18 @@ Every figure comes from the make target named beside it, at the seed in the test
 | data buffer beats per cycle, 96, 64 and 32 lines | 2 writes and 2 reads | 1.9991, 1.9996 and 2.0000 writes, 2.000 reads | `make test UNITS=dbuf` (test rate) |
 | snoop filter array lookups per cycle | 1 | 1.000 | `make test UNITS=set_array` (test rate) |
 | lookups per cycle of one slice, conflict-free random requests with updates | 0.9 | 0.942 | `make test UNITS=engine_lookup` (test rate) |
+| lookups per cycle of one slice, conflict-free forwarded reads and Evicts offered as the four cluster ports offer them | 0.9 | about 0.55 (0.554), missed, see Known issues | `make test UNITS=engine` (test rate) |
 | request on the slice's port to forwarded snoop, idle intra-cluster forward | 14 cycles from the cluster port, of which the port takes about 3 | 8 cycles at the slice | `make test UNITS=engine` (test latency) |
 | request accepted at the cluster port to forwarded snoop issued, idle intra-cluster forward through `kmr_top` | at most 14 cycles | 12 cycles | `make test UNITS=two_socket` (test intra_cluster_forward) |
 | request accepted at the cluster port to forwarded snoop issued, idle intra-cluster forward on each of four sockets, reduced configuration | at most 14 cycles | 11, 12, 11 and 12 cycles | `make test UNITS=four_socket` (test intra_cluster_forward) |
-| snoop filter lookups per cycle at each cluster port of `kmr_top`, shipped configuration, conflict-free forwarded reads and Evicts on every port | at least 0.9 | 0.534 to 0.569 on the 16 ports (worst socket 2 port 2), missed, see Known issues | `make test UNITS=four_socket_full` (test lookup_rate) |
+| snoop filter lookups per cycle at each cluster port of `kmr_top`, shipped configuration, conflict-free forwarded reads and Evicts on every port | at least 0.9 | 0.534 to 0.569 on the 16 ports (worst socket 2 port 2) on the RTL before this landing, not measured on this landing's RTL; missed, see Known issues | `make test UNITS=four_socket_full` (test lookup_rate) |
 | idle cross-cluster read and idle remote miss on every socket, reduced configuration, memory reads of 20 cycles and an 8-cycle PHY | for reference | snoop 11 cycles after the request and first fill beat after 22 to 23 (cross-cluster); first fill beat after 127 cycles on all 12 socket-to-home pairs (remote miss) | `make test UNITS=four_socket` (test idle_latency) |
-| remote line rate with every remote tracker in use, reduced configuration (48 trackers per socket) | 1.3 lines per cycle for 192 trackers | 0.335 lines per cycle (1,341 fills in 4,000 cycles); the shipped size was not measured | `make test UNITS=four_socket` (test remote_line_rate) |
+| remote line rate with every remote tracker in use, reduced configuration (48 trackers per socket) | 1.3 lines per cycle for 192 trackers | 0.338 lines per cycle on the remote side's final RTL of this landing; the shipped size was not measured | `make test UNITS=four_socket` (test remote_line_rate) |
 | requests looked up per cycle at SCRUB 1 with a request offered every cycle, one slice | scrub reads take at most one slot in 16 | 0.890, against 0.944 with scrubbing off; one directory pass in 8,241 cycles | `make test UNITS="engine_lookup home"` (tests scrub_starve) |
 | link switch transfers per cycle | 1 | 1.000 | `make test UNITS=link_switch` (test rate) |
 | link-down walk of one slice's snoop filters, quiet, under traffic, with a second link lost during the pass, with every way of 120 sets and of one to three clusters of 40 more lost under traffic, and the same quiet with a broadcast way kept in one cluster of each such set | within 4,096 + 2M + 32K cycles (13,256, 13,284, 14,728, 31,114 and 29,988 for the ways and copies held) | 3,832, 5,831, 8,640, 26,069 and 20,161 cycles | `make test UNITS=engine_lookup` (tests walk, walk_traffic, walk_two, walk_full, walk_bcast) |
-| worst setup slack after synthesis at 1,876 ps, slow corner, with half the cycle on each side of a unit boundary and 75 ps of setup uncertainty | 0 or more | kmr_mem +513.4 ps, kmr_link +394.1 ps, kmr_link_switch +365.4 ps, kmr_ras +135.0 ps, kmr_set_array +41.3 ps; missed by kmr_port -591.3 ps, kmr_dbuf -90.3 ps, kmr_dir -337.3 ps, kmr_home -671.7 ps, kmr_remote -727.0 ps and kmr_sf_update -973.7 ps (see Known issues). kmr_link_switch, kmr_ras, kmr_port and kmr_dir were run on this landing's RTL, the others on the RTL before this landing's changes to them | `make synth UNIT=<unit>` |
-| cells after synthesis, same runs | the update path of one slice at most 40,000 | kmr_sf_update 44,922 (missed; 38,298 under the earlier port budgets of 0.2 of the cycle), kmr_dbuf 91,422 (80 macros), kmr_link_switch 59,425 (3 macros), kmr_home 254,091 (112 macros), kmr_remote 99,731 (4 macros), kmr_link 56,396 (24 macros), kmr_set_array 69,941 (32 macros), kmr_mem 18,674 (4 macros), kmr_ras 11,195, kmr_port 72,446 | `make synth UNIT=<unit>` |
+| worst setup slack after synthesis at 1,876 ps, slow corner, with half the cycle on each side of a unit boundary and 75 ps of setup uncertainty | 0 or more | kmr_mem +513.4 ps, kmr_link +394.1 ps, kmr_link_switch +350.7 ps, kmr_ras +135.0 ps, kmr_dir +130.3 ps, kmr_remote +106.5 ps, kmr_sf_update +76.9 ps, kmr_set_array +41.3 ps, kmr_dbuf +31.4 ps, kmr_port +23.7 ps, kmr_home +17.0 ps; missed by kmr_engine -7,985.5 ps and kmr_slice -8,210.1 ps (see Known issues). Each unit was run on its own branch's RTL during this landing, before the merges of the later changes listed under Known issues; kmr_mem, kmr_link, kmr_ras and kmr_set_array on earlier landings' RTL | `make synth UNIT=<unit>` |
+| cells after synthesis, same runs | the update path of one slice at most 40,000 | kmr_sf_update 48,695 (missed; 44,659 before its merge was registered for timing, and 38,298 under the earlier port budgets of 0.2 of the cycle), kmr_dbuf 90,768 (80 macros), kmr_link_switch 63,384 (3 macros), kmr_home 260,336 (112 macros), kmr_remote 112,574 (4 macros), kmr_dir 30,571 (32 macros), kmr_link 56,396 (24 macros), kmr_set_array 69,941 (32 macros), kmr_mem 18,674 (4 macros), kmr_ras 11,195, kmr_port 79,971, kmr_engine 1,095,548 (208 macros), kmr_slice 1,525,553 (324 macros) | `make synth UNIT=<unit>` |
 
 Hold slack after synthesis is with ideal clocks and no wires, so it is not reported here.
 
@@ -159,7 +160,7 @@ weakness found while the units were built.
 | a four-socket system build takes about 20 minutes | conversion takes 2 to 6 minutes and the C++ compile 13 to 24 minutes on a loaded machine, and at about 140 (reduced) or 56 (shipped) simulated cycles per CPU-second a race sweep takes several minutes and the shipped-size ones up to 16; `--threads 2` was slower and not reproducible (see Measured results) |
 | some four-socket tests fail | on the `.ci/run` of this landing (before the cluster port's skids were taken out again), 59 of the 63 reduced-size tests passed, among them every race, case, lone-reset, link, timeout and array error test and the new tests of contained snoops, lost homes, broadcast counts, error logs, kept lines, RdUnique escalation and a full writeback buffer; random_alias, all_cores_one_line and one_line_mixed miss the 4,000-cycle bound and dir_errors_logged_once loses one injected error. At the shipped size intra_cluster_forward, random_hot64 and race_forward_m_vs_home pass and lookup_rate misses its target. Each failure is listed in `dv/known_failures` |
 | four-socket random_alias misses the completion bound | not a hang: at the reduced configuration (seed 302) every line of the aliasing set is homed at one home slice, whose 4-way directory set refuses a way to 1,236 of 1,334 lookups, because every way is busy or its line has a home entry, so requests queue at the port, in the home tracker and behind the retrying transaction until one waits over 4,000 cycles. Directory ways are not given in age order, so a line without a way waits until some resident line's queue empties. With 8 directory ways or one request per core the bound is still missed, so the test's load (16 requests per port) is also beyond what the bound allows |
-| the 4,000-cycle bound is missed when every core stores to one line | all_cores_one_line (4,661 cycles) and one_line_mixed (4,562). A socket serves every request chained before a home snoop, but a slice of the reduced configuration holds 16 requests, so a burst visits each socket twice. Requests reach a slice from the four ports in turn, so every hand-off inside a socket is between clusters, and such a hand-off takes about 33 cycles against the plan's 27, because the woken request repeats its whole lookup. The 119 such hand-offs of a burst take about 3,950 cycles. Meeting the bound needs a woken request that does not repeat its lookup, which is not built. The shipped size was not run |
+| some hand-offs on one line still take about 30 cycles | a read that owes only its requester's CompAck wakes the request chained behind it, which looks up at once and decides with the CompAck's pending write applied (Kenmare-SCB Architecture, section Completion bound), so all_cores_one_line and one_line_mixed now take 3,398 and 3,435 cycles against the bound of 4,000 (4,661 and 4,562 before) and a cross-cluster hand-off 18 cycles at the engine's ports. A woken request's lookup still waits about 9 cycles behind a new request's lookup of the same set that only chains it, so 29 of the 30 hand-offs of the engine test handoff_burst take 27 cycles (listed in `dv/known_failures`) and about a fifth of the hand-offs in the four-socket bursts take 28 to 37 |
 | the slice testbench draws its stimulus from `+verilator+seed`, not from `+seed` | its main initial block uses fork and disable fork, so Verilator gives it its own random generator, which `$urandom(seed)` does not reseed; `dv/bin/run` passes the same value to both, so runs repeat. A snoop filter eviction now sends no Evict while its line misses a broadcast or lost way in any cluster, after seeds 39 and 48 of random_bcast (now test lines, with seed 4) showed an Evict reaching its home while a core of a cluster with a lost entry held the line; random_bcast passes on seeds 1 to 60 |
 | the slice testbench sets a core to I on every error fill | Kenmare-SCB Interface lets a core that held the line in S keep it after an error completion of its upgrade, as the cluster model of the system testbench does; the slice test upgrade_error corrects the state itself |
 | a contained core's late DAT up beats are dropped only while their operation is open | DAT up beats carry no core, so a beat that comes after its operation has ended can land in a reused entry. The engine tests contain_late_data and contain_late_wb and the four-socket test contained_late_beats see only that such beats are taken and their credits returned, because Kenmare-SCB Interface leaves a beat after the end of its operation undefined |
@@ -175,10 +176,10 @@ weakness found while the units were built.
 | the slice mutant rows run at the reduced size only | m031 to m033 name the reduced slice test random (`slice_small`), which kills all three: m031 fails at cycle 0 on a lost-line report, m032 on `a_home_dat` of `kmr_slice_chk` and m033 on `kmr_slice_out_chk`. The shipped-size slice build was not used for them, because each row rebuilds a whole slice |
 | mutants m024 and m034 are waived as equivalent, and row m027 has left the table | m024 is proved by a SymbiYosys induction at depth 3 on a copy of `kmr_remote_wb` to which `dv/bin/mutant apply` has applied the row, against a model of the unmutated register, assuming the engine's stream rule (formal/mutants/m024.sby), which the engine checker asserts in simulation; m034 is proved by Yosys equivalence of every register and output (formal/mutants/m034.ys). Both proofs stop with an error when their row no longer matches its line. `make formal` runs them in `make ci`. The line of m027 in `kmr_remote_tracker.v` is gone, because its width is now derived from the entry count (INDEX_W), so the row, its waiver and its proof were removed; the same fault on the new line was proved equivalent by hand (7,608 of 7,608 equivalence cells) |
 | `kmr_sf_lookup` misses 533 MHz by 4.5 ps at the slow corner | with the CAM compares split into `kmr_hazard_cam_match` and hierarchical synthesis, the flow's synthesis steps (run outside `make synth`, which was not rerun) gave 423,124 cells, 128 macros and -4.5 ps setup slack; every failing endpoint lies on one path from `c_set_reg` through the update queue's pending check and the issue hold to the bank select and SRAM address |
-| `kmr_engine`, `kmr_slice` and `kmr_top` have not been through `make synth`, so the assembled `kmr_top` has never been timed and 533 MHz is not shown for it | `kmr_home` alone is 254,091 cells and took 25 minutes, `kmr_sf_lookup` needs hierarchical synthesis at 423,124 cells, and the Yosys elaboration of `kmr_top` alone takes about 11.5 GB |
-| six units miss 533 MHz after synthesis under the port budgets | `syn/constraint.sdc` gives each side of a unit boundary half the cycle, with a hold guarantee on outputs and clock uncertainty, so that the budgets of neighbours add up to one cycle. Under it kmr_port (-591.3 ps, from a slice's snoop through the arbitration and the snoop order check to the slice's ready), kmr_dbuf (-90.3 ps, input to register), kmr_dir (-337.3 ps, from INJECT and the update valid through the armed-error hold of `kmr_dir_write` to the lookup, walk and update readies, and from the lookup valid to the walk ready), kmr_home (-671.7 ps, input to output and the timeout line select), kmr_remote (-727.0 ps, input to output from the writeback queue line) and kmr_sf_update (-973.7 ps, input to output from the read data) fail. kmr_ras and kmr_link_switch passed after their input-to-output paths were cut with a register and skids. Skids on the slice channels of kmr_port passed too (+102.9 ps) but were taken out, because a snoop parked in one reached a core after its containment (Kenmare-SCB Design Review, row D2); they can return once the port withdraws the skid entries of contained cores. The walk ready of kmr_dir is specified as a same-cycle condition and the home walk counts a fixed delay after it, so cutting it needs both changed. Hold after synthesis is about -17 ps on registered outputs against the output hold guarantee, with ideal clocks, and is left to layout |
-| some files are longer than the 600-line split guideline | `kmr_ltt.v` (1,561 lines), `kmr_ltt_entry.v` (1,310), `kmr_home.v` (672, of which the logic is the timeout tick and the error register) and `kmr_home_entry.v` (651, mostly ports). `kmr_engine.v`, `kmr_slice.v` and `kmr_sf_lookup.v` were split along their functions (ingress, upstream and update queue; events and streams; issue stage), each proved equivalent to the file before it with Yosys at the reduced configuration, and are now 739, 690 and 545 lines with this landing's later changes, mostly ports and instances. The transaction table files were not split, because this landing's engine changes touch the same lines |
-| a duplicate search before landing (`duplicates --change`) found repeated code | folded so far: the at-most-two-bits function (`kmr_at_most_two`), the credit accounting of two port checkers (`kmr_port_up_chk`), the register port driver of the top_ras testbench (`kmr_apb_driver`), the timeout block of the remote tracker and writeback buffer (`kmr_remote_timeout`), the line of a directory entry from its tag and set (`rtl/include/kmr_dir_line.vh`, shared by `kmr_home_walk.v` and `kmr_dir_result.v`), the race counter's snoop answers, set-up sequences of `tb_home.sv` and `tb_slice.sv`, and the four-socket file lists (`tb_four_socket.f`). The RAS testbench keeps an APB driver of its own, because it holds PSEL between back-to-back transfers and resets the block in mid-transfer. Still repeated are the per-entry containment OR of `kmr_ltt_contain.v` and `kmr_home_table.v`, blocks of the same shape in the transaction table and home tracker files, the port list of kmr_top in `kmr_sys_bridge` and in the AXI and APB models, and the race sweeps of `tb_four_socket.sv`. The search of this landing (`duplicates --change --base 048f136`, 208 pairs, 188 by shape alone) finds mostly the port lists that the split files share with their parents and neighbours, the new directory count tasks of `tb_home.sv` and tests of `tb_engine_lookup.sv` and `tb_dir.sv` that repeat set-up steps, and `kmr_skid.v`, whose hold register is close to `kmr_link_switch_buffer.v` |
+| `kmr_engine` and `kmr_slice` miss 533 MHz by about 8 ns, and `kmr_top` has not been through `make synth` | synthesized module by module (`syn/config.mk`), kmr_engine (on the engine RTL of the start of this landing) gives -7,985.5 ps in 73 minutes at 6.4 GB and kmr_slice -8,210.1 ps in 119 minutes at 8.75 GB. The worst path runs about 94 logic levels from a CONTAIN_CORE bit through the transaction table's made-up answer arbiter (`kmr_ltt_contain`), `kmr_ltt_event` and the end arbiter and select back into an entry's phase, with nets of fanout 81 to 419 left unbuffered, and the worst register-to-register path is -5,828.9 ps from an entry's data holder. Inside kmr_slice the home's worst endpoint is -1,539.8 ps and the remote side's -761.0 ps, from the engine's WriteBack output. The transaction table is therefore not pipelined for 533 MHz. The Yosys elaboration of kmr_top alone takes about 11.5 GB, so it was not run on the shared machine |
+| kmr_sf_update is over its cell limit | it meets 533 MHz (+76.9 ps) since its merge is registered (read set and merge terms, then apply) and its pending-write and room checks are registered a cycle ahead, but the register stage adds about 3,000 flops (48,695 cells against 40,000). A queue of 10 writes instead of 12 gives 44,696 cells but lowers the engine_lookup rate to 0.828. This is the second attempt at the limit; the best figure under `syn/constraint.sdc` that also meets timing is 48,695 |
+| some files are longer than the 600-line split guideline | `kmr_ltt.v` (1,259 lines, of which about 110 are logic and the rest its ports, the wires between its parts and the connections of its 96 entries), `kmr_ltt_entry.v` (1,002, mostly ports), `kmr_engine.v` (792), `kmr_home.v` (741), `kmr_slice.v` (711), `kmr_engine_decide.v` (704), `kmr_sf_update_queue.v` (695), `kmr_home_entry.v` (654) and `kmr_remote_wb.v` (626). The transaction table and its entry were split along their functions into `kmr_ltt_decision`, `kmr_ltt_rsp`, `kmr_ltt_issue`, `kmr_ltt_end`, `kmr_ltt_streams`, `kmr_ltt_entry_round`, `kmr_ltt_entry_finish` and `kmr_ltt_entry_timeout`, each proved equivalent to the file before it with Yosys at the reduced configuration, and grew again with this landing's later changes |
+| a duplicate search before landing (`duplicates --change`) found repeated code | folded so far: the at-most-two-bits function (`kmr_at_most_two`), the credit accounting of two port checkers (`kmr_port_up_chk`), the register port driver of the top_ras testbench (`kmr_apb_driver`), the timeout block of the remote tracker and writeback buffer (`kmr_remote_timeout`), the line of a directory entry from its tag and set (`rtl/include/kmr_dir_line.vh`), the per-entry containment OR of the transaction table and the home table (`kmr_or_merge`), the skid of the cluster port and the link switch buffer (`kmr_skid`, proved equal to the old buffer with SymbiYosys), the race sweeps of `tb_four_socket.sv` (one table, `race_plan`), the race counter's snoop answers, set-up sequences of `tb_home.sv` and `tb_slice.sv`, and the four-socket file lists (`tb_four_socket.f`). The RAS testbench keeps an APB driver of its own, because it holds PSEL between back-to-back transfers and resets the block in mid-transfer. Still repeated are blocks of the same shape in the transaction table and home tracker files and the port list of kmr_top in `kmr_sys_bridge` and in the AXI and APB models. The search of this landing (`duplicates --change --base b310dfb`, 303 pairs, 280 by shape alone, 100 of those marked boilerplate) finds mostly the port lists that the split transaction table files share with their parent and with `kmr_engine_decide.v`, blocks of one shape inside the new four-socket tests of `tb_four_socket.sv`, and directory tests of `tb_dir.sv` that repeat set-up steps |
 | a set whose free way or near-empty entry takes a double error can broadcast until reset | such a way is within two bits of the broadcast pattern and is taken as a lost broadcast way with the count 255 |
 | a home that takes no request for long gathers the remote side's shared entries | each home has its own queue of eight Evicts, and an Evict for a full queue is dropped (remote tests evict_hold and evict_hold_2, four-socket test evict_retrain), but reads and WriteBacks wait in queues per home that share the remote tracker and writeback buffer entries, so a home that takes no request for long gathers them, which the remote test req_hold avoids by limiting its traffic to the held home |
 | a link that holds 32 requests of one slice still stops that link | the link returns its credit when the link switch takes a message |
