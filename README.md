@@ -63,10 +63,10 @@ fails, are listed under Known issues.
 | --- | --- | --- |
 | configuration | `rtl/include/kmr_defs.vh` | every size of the bridge in one place, with widths, entry fields and set hashes derived from the counts; the shipped configuration by default and a reduced one for testbenches under the define `KMR_SMALL` (sizes in Kenmare-SCB Architecture, section Configurations) |
 | common library | `kmr_fifo`, `kmr_credit_tx`, `kmr_credit_rx`, `kmr_rr_arb`, `kmr_secded_enc`, `kmr_secded_dec`, `kmr_crc32`, `kmr_crc32_pipe`, `kmr_ram_sp`, `kmr_ram_1r1w` | FIFOs, credit counters, round-robin arbiter, SECDED, zlib-compatible CRC-32, RAM wrappers that map arrays over 4,096 bits to ASAP7 macros |
-| cluster port (x4) | `kmr_port` | six credited channels, 64-entry request table, routing to slices without head-of-line blocking, a one-entry skid on each slice channel, per-channel arbitration of the slices, snoops held behind older RSP down messages to the same core, snoops to a contained core dropped and its waiting fills sent as error fills from the first cycle of its CONTAIN_CORE bit, protocol error detection that counts every error |
+| cluster port (x4) | `kmr_port` | six credited channels, 64-entry request table, routing to slices without head-of-line blocking, a one-entry skid on each slice channel, an RSP up queue per slice, per-channel arbitration of the slices, snoops held behind older RSP down messages to the same core, snoops to a contained core dropped and its waiting fills sent as error fills from the first cycle of its CONTAIN_CORE bit, protocol error detection that counts every error |
 | lookup path (x4) | `kmr_sf_lookup` | hazard CAM, one lookup per cycle over the four clusters' snoop filter sets, SECDED correction, tag compare, victim choice that refuses lines with active operations, update path with a 12-write queue per cluster that holds lookups of sets with pending writes, broadcast way with a count of lost lines, scrubber, the link-down walk that offers the ways of a lost home's lines, error injection through INJECT |
 | snoop filter and directory storage | `kmr_set_array` | banked set-associative array with per-entry SECDED, staged whole-set writes, initialization sweep |
-| engine (x4) | `kmr_engine` | transaction table of 64 request, 16 snoop and 16 eviction entries, the decision for ReadShared, ReadUnique, WriteBack and Evict (intra-cluster forward, cross-cluster read, invalidations before any forward or E/M grant, dataless grant, escalation), snoop filter evictions with back-invalidation, clean-victim Evict (none while another cluster may hold the line uncovered) and dirty-victim writeback, broadcast snooping of sets with a broadcast or uncorrectable way, parking oldest first per set that gives up the hazard CAM entry, home snoops with chaining and answers, the core timeout TO_CORE and contained cores, whose made-up answers carry data only when the snoop round began with them as the line's last holder, invalidation of a lost home's lines after link down and error fills for every new request to a lost home, a read's line kept for the request chained behind it when the hand-off target has evicted, port egress, 96 line buffers |
+| engine (x4) | `kmr_engine` | transaction table of 64 request, 16 snoop and 16 eviction entries, the decision for ReadShared, ReadUnique, WriteBack and Evict (intra-cluster forward, cross-cluster read, invalidations before any forward or E/M grant, dataless grant, escalation), snoop filter evictions with back-invalidation, clean-victim Evict (none while another cluster may hold the line uncovered) and dirty-victim writeback, broadcast snooping of sets with a broadcast or uncorrectable way, parking oldest first per set that gives up the hazard CAM entry, home snoops with chaining and answers, the core timeout TO_CORE and contained cores, whose made-up answers carry data only when the snoop round began with them as the line's last holder, invalidation of a lost home's lines after link down and error fills for every new request to a lost home, a read's line kept for the request chained behind it when the hand-off target has evicted, the early wake of a read chained behind one that owes only its CompAck, port egress, 96 line buffers |
 | home tracker (x4) | `kmr_home` | 64 entries with 4 kept for directory back-invalidations, home CAM with one chain per line, directory lookup and update, snoops to remote sockets and own clusters, memory reads and writes, line blocked until CompAck and write responses, opening after reset, TO_SNOOP timeout, error completions for a lost socket that leave the directory entry as read, the directory clean-up walk after HOLD with at most 12 cycles per set besides clean-ups, POISON of another socket's SnpRespData or WbData reported with the line of the home entry, 64 line buffers |
 | directory (x4) | `kmr_dir` | per-way directory slice with lookup, victim choice, correction, broadcast-way recovery, walk and scrub ports of their own, and up to four injected errors kept until an access reports them, whose ways are read before they are written again |
 | remote side (x4) | `kmr_remote` | 48 remote tracker entries, 32-line writeback buffer answering home snoops, posted Evicts in a queue of eight per home (an Evict for a full queue is dropped, which the home treats as a copy that left without Evict), one request queue per home, TO_REQ timeout, lost-line reports for a lost home |
@@ -177,6 +177,10 @@ weakness found while the units were built.
 | mutants m024 and m034 are waived as equivalent, and row m027 has left the table | m024 is proved by a SymbiYosys induction at depth 3 on a copy of `kmr_remote_wb` to which `dv/bin/mutant apply` has applied the row, against a model of the unmutated register, assuming the engine's stream rule (formal/mutants/m024.sby), which the engine checker asserts in simulation; m034 is proved by Yosys equivalence of every register and output (formal/mutants/m034.ys). Both proofs stop with an error when their row no longer matches its line. `make formal` runs them in `make ci`. The line of m027 in `kmr_remote_tracker.v` is gone, because its width is now derived from the entry count (INDEX_W), so the row, its waiver and its proof were removed; the same fault on the new line was proved equivalent by hand (7,608 of 7,608 equivalence cells) |
 | `kmr_sf_lookup` misses 533 MHz by 4.5 ps at the slow corner | with the CAM compares split into `kmr_hazard_cam_match` and hierarchical synthesis, the flow's synthesis steps (run outside `make synth`, which was not rerun) gave 423,124 cells, 128 macros and -4.5 ps setup slack; every failing endpoint lies on one path from `c_set_reg` through the update queue's pending check and the issue hold to the bank select and SRAM address |
 | `kmr_engine` and `kmr_slice` miss 533 MHz by about 8 ns, and `kmr_top` has not been through `make synth` | synthesized module by module (`syn/config.mk`), kmr_engine (on the engine RTL of the start of this landing) gives -7,985.5 ps in 73 minutes at 6.4 GB and kmr_slice -8,210.1 ps in 119 minutes at 8.75 GB. The worst path runs about 94 logic levels from a CONTAIN_CORE bit through the transaction table's made-up answer arbiter (`kmr_ltt_contain`), `kmr_ltt_event` and the end arbiter and select back into an entry's phase, with nets of fanout 81 to 419 left unbuffered, and the worst register-to-register path is -5,828.9 ps from an entry's data holder. Inside kmr_slice the home's worst endpoint is -1,539.8 ps and the remote side's -761.0 ps, from the engine's WriteBack output. The transaction table is therefore not pipelined for 533 MHz. The Yosys elaboration of kmr_top alone takes about 11.5 GB, so it was not run on the shared machine |
+| the top-level lookup rate misses 0.9 | a slice makes about 0.55 lookups per cycle for its four ports (engine test rate, listed) because an operation ends only in a cycle in which the four-entry event write queue of the transaction table is empty and no event write is made, and every CompAck writes, so the 64 request entries stay busy about 115 cycles each and new requests wait for a free one. Letting operations end while the queue held writes gave 0.971 for one slice and 0.693 to 0.731 per port at the top level, where the RSP up path (one message per slice and cycle for four ports) then limited it, but that rule broke the reduced slice test random_bcast_4 (one exclusive and one shared holder of a line) and was taken back. The cluster port's RSP up queues per slice are kept. This is the second attempt at the target; the best figure on landed RTL is 0.534 to 0.569, and the figure on this landing's RTL was not measured |
+| later changes of this landing have no full regression at the shipped size | the shipped-size slice suite passed 39 of 39 after the merge of the morning's changes, and four_socket_full runs in `make test`, but the two-socket suite, the mutants of the new code and `make synth` were not run on the final RTL |
+| while an injected directory error is unread, each directory write takes two cycles | every write is compared with the kept errors first; at most four unread errors are kept |
+| the home table drops an answer or data beat for an idle entry without counting a protocol error | its answer and data inputs are gated by the entry's valid bit |
 | kmr_sf_update is over its cell limit | it meets 533 MHz (+76.9 ps) since its merge is registered (read set and merge terms, then apply) and its pending-write and room checks are registered a cycle ahead, but the register stage adds about 3,000 flops (48,695 cells against 40,000). A queue of 10 writes instead of 12 gives 44,696 cells but lowers the engine_lookup rate to 0.828. This is the second attempt at the limit; the best figure under `syn/constraint.sdc` that also meets timing is 48,695 |
 | some files are longer than the 600-line split guideline | `kmr_ltt.v` (1,259 lines, of which about 110 are logic and the rest its ports, the wires between its parts and the connections of its 96 entries), `kmr_ltt_entry.v` (1,002, mostly ports), `kmr_engine.v` (792), `kmr_home.v` (741), `kmr_slice.v` (711), `kmr_engine_decide.v` (704), `kmr_sf_update_queue.v` (695), `kmr_home_entry.v` (654) and `kmr_remote_wb.v` (626). The transaction table and its entry were split along their functions into `kmr_ltt_decision`, `kmr_ltt_rsp`, `kmr_ltt_issue`, `kmr_ltt_end`, `kmr_ltt_streams`, `kmr_ltt_entry_round`, `kmr_ltt_entry_finish` and `kmr_ltt_entry_timeout`, each proved equivalent to the file before it with Yosys at the reduced configuration, and grew again with this landing's later changes |
 | a duplicate search before landing (`duplicates --change`) found repeated code | folded so far: the at-most-two-bits function (`kmr_at_most_two`), the credit accounting of two port checkers (`kmr_port_up_chk`), the register port driver of the top_ras testbench (`kmr_apb_driver`), the timeout block of the remote tracker and writeback buffer (`kmr_remote_timeout`), the line of a directory entry from its tag and set (`rtl/include/kmr_dir_line.vh`), the per-entry containment OR of the transaction table and the home table (`kmr_or_merge`), the skid of the cluster port and the link switch buffer (`kmr_skid`, proved equal to the old buffer with SymbiYosys), the race sweeps of `tb_four_socket.sv` (one table, `race_plan`), the race counter's snoop answers, set-up sequences of `tb_home.sv` and `tb_slice.sv`, and the four-socket file lists (`tb_four_socket.f`). The RAS testbench keeps an APB driver of its own, because it holds PSEL between back-to-back transfers and resets the block in mid-transfer. Still repeated are blocks of the same shape in the transaction table and home tracker files and the port list of kmr_top in `kmr_sys_bridge` and in the AXI and APB models. The search of this landing (`duplicates --change --base b310dfb`, 303 pairs, 280 by shape alone, 100 of those marked boilerplate) finds mostly the port lists that the split transaction table files share with their parent and with `kmr_engine_decide.v`, blocks of one shape inside the new four-socket tests of `tb_four_socket.sv`, and directory tests of `tb_dir.sv` that repeat set-up steps |
