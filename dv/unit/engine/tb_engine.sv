@@ -423,6 +423,8 @@ module tb_engine;
   int count_wbsnp;
   longint evict_answered_at;
   int inject_snoop;
+  int inject_op;
+  int answer_delay;
   longint snoop_ended_at[MAX_LINES];
 
   // remote side
@@ -686,6 +688,7 @@ module tb_engine;
     delay = $urandom_range(4, 1);
     if (evict_delay > 0 && snpid[6:0] >= `KMR_LTT_REQ_ENTRIES + `KMR_LTT_SNP_ENTRIES)
       delay = evict_delay;
+    if (answer_delay > 0) delay = answer_delay;
     if (st == CI && op != `KMR_OP_SNP_INV)
       fail($sformatf("snoop %0d to core %0d.%0d that does not hold line %0d", op, c, k, li));
     case (op)
@@ -1152,7 +1155,7 @@ module tb_engine;
 
     // home snoops, a scripted SnpUnique first
     if (!hsnp_valid && inject_snoop >= 0) begin
-      home_snoop_issue(inject_snoop, 1);
+      home_snoop_issue(inject_snoop, inject_op);
       inject_snoop = -1;
     end else if (!hsnp_valid && snoop_rate > 0 && $urandom_range(999) < snoop_rate) home_snoop_start();
 
@@ -1231,7 +1234,7 @@ module tb_engine;
       if (err_protocol) fail("protocol error reported by the engine");
       if ((mode.substr(0, 4) == "evict" || mode.substr(0, 4) == "bcast" || mode == "park_cycle"
           || mode == "park_order" || mode.substr(0, 10) == "snoop_order" || mode == "lost_home"
-          || mode == "poison_line" || mode == "unique_snoop"
+          || mode == "poison_line" || mode == "unique_snoop" || mode.substr(0, 7) == "straddle"
           || expect_contain)
           && cycle > 200000) begin
         fail("directed test still running after 200000 cycles");
@@ -2200,6 +2203,112 @@ module tb_engine;
     if (state[1][0][target] == CI) fail("the later read of the snooped line was not filled");
   endtask
 
+  // lookups of the line under test and the end of its home snoop, for the straddle tests
+  int straddle_line;
+  longint straddle_removed_at;
+  longint straddle_search_at;
+  bit straddle_cam_hit;
+  int straddle_phase;
+  bit straddle_snoop_open;
+  logic [CORES-1:0] straddle_presence;
+  logic [`KMR_SF_ST_W-1:0] straddle_state;
+
+  always @(posedge clk) begin
+    if (!rst && straddle_line >= 0) begin
+      if (dut.remove_valid && int'(dut.remove_index) >= `KMR_LTT_REQ_ENTRIES
+          && int'(dut.remove_index) < `KMR_LTT_REQ_ENTRIES + `KMR_LTT_SNP_ENTRIES
+          && straddle_removed_at == 0)
+        straddle_removed_at = cycle;
+      if (dut.u_lookup.search && int'(dut.u_lookup.c_index) < `KMR_LTT_REQ_ENTRIES
+          && dut.u_lookup.c_line == lines[straddle_line] && straddle_search_at == 0) begin
+        straddle_search_at = cycle;
+        straddle_cam_hit = dut.u_lookup.cam_hit;
+      end
+      if (dut.u_ltt.decide && int'(dut.u_ltt.s_rec_index) < `KMR_LTT_REQ_ENTRIES
+          && dut.u_ltt.s_rec_line == lines[straddle_line] && dut.u_ltt.u_decision.u_decide.s_first
+          && straddle_phase < 0) begin
+        straddle_phase = dut.u_ltt.d_phase;
+        straddle_snoop_open = home_snoop[straddle_line].active;
+        straddle_presence = dut.u_ltt.s_rec_presence[0+:CORES];
+        straddle_state = dut.u_ltt.s_rec_state[0+:`KMR_SF_ST_W];
+      end
+    end
+  end
+
+  // Core 0.0 holds a line in E with the socket in O. A home SnpUnique takes the line away, or a
+  // SnpShared leaves it shared, while core 1.0 sends a ReadShared (after SnpUnique) or a
+  // ReadUnique (after SnpShared) for it. One line is used per offset, and the request is sent at
+  // every cycle from the snoop's injection to a few cycles after the snoop has left the CAM, so
+  // that its lookup is taken before, across and after the snoop's last snoop filter writes. A
+  // request that decides after the snoop has been answered must see the snoop's effect in its
+  // record, and the model checks the outcome at every offset.
+  task automatic straddle_test(int snoop_op);
+    int request_op;
+    int span;
+    int li;
+    int chained;
+    int missed;
+    int nearest;
+    longint injected;
+    request_op = snoop_op == 1 ? RS : RU;
+    inject_op = snoop_op;
+    answer_delay = 2;
+    span = -1;
+    chained = 0;
+    missed = 0;
+    nearest = 1000;
+    li = 0;
+    for (int offset = -1000; offset <= 6 && li < pool; offset++) begin
+      issue(0, 0, RS, li);
+      wait_quiet();
+      if (state[0][0][li] != CE) fail($sformatf("core 0.0 holds line %0d in %0d, not E", li,
+                                                state[0][0][li]));
+      straddle_line = li;
+      straddle_removed_at = 0;
+      straddle_search_at = 0;
+      straddle_phase = -1;
+      inject_snoop = li;
+      wait (inject_snoop < 0);
+      injected = cycle;
+      if (span < 0) begin
+        // the first line measures the snoop alone, from injection to its removal from the CAM
+        wait (straddle_removed_at != 0);
+        span = int'(straddle_removed_at - injected);
+        offset = -span - 1;
+        $display("straddle: snoop leaves the CAM %0d cycles after injection", span);
+      end else begin
+        while (cycle < injected + span + offset) @(posedge clk);
+        issue(1, 0, request_op, li);
+      end
+      wait_quiet();
+      if (straddle_search_at != 0) begin
+        int relative;
+        relative = int'(straddle_search_at - straddle_removed_at);
+        $display("straddle: offset %0d, request searched %0d cycles after the snoop left the CAM, cam hit %0d, first decision phase %0d",
+                 offset, relative, straddle_cam_hit, straddle_phase);
+        if (straddle_cam_hit) chained++;
+        else begin
+          missed++;
+          if (relative < nearest) nearest = relative;
+        end
+        if (straddle_phase == 7 && !straddle_snoop_open) begin
+          if (snoop_op == 1 && straddle_presence[0])
+            fail($sformatf("offset %0d: the request decided on core 0.0 present after SnpUnique",
+                           offset));
+          if (snoop_op == 0 && straddle_state == `KMR_SF_ST_O)
+            fail($sformatf("offset %0d: the request decided on the socket in O after SnpShared",
+                           offset));
+        end
+        if (state[1][0][li] == CI) fail($sformatf("offset %0d: the request was not served", offset));
+      end
+      straddle_line = -1;
+      li++;
+    end
+    $display("straddle: %0d requests chained behind the snoop, %0d searched after it left, the nearest %0d cycles after",
+             chained, missed, nearest);
+    if (chained == 0 || missed == 0) fail("the offsets did not reach both sides of the snoop's end");
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("ops=%d", ops_total)) ops_total = 2000;
@@ -2214,6 +2323,9 @@ module tb_engine;
     if (!$value$plusargs("to_core=%d", to_core)) to_core = 0;
     evict_delay = 0;
     inject_snoop = -1;
+    inject_op = 1;
+    answer_delay = 0;
+    straddle_line = -1;
     void'($urandom(seed));
     errors = 0;
     cycle = 0;
@@ -2261,14 +2373,15 @@ module tb_engine;
     poison_beat = 0;
     if (mode == "latency" || mode.substr(0, 4) == "evict" || mode.substr(0, 4) == "bcast"
         || mode == "park_cycle" || mode == "park_order" || mode.substr(0, 10) == "snoop_order"
-        || mode == "lost_home" || mode == "poison_line" || mode == "unique_snoop" || expect_contain)
+        || mode == "lost_home" || mode == "poison_line" || mode == "unique_snoop"
+        || mode.substr(0, 7) == "straddle" || expect_contain)
     begin
       ready_rate = 100;
       snoop_rate = 0;
     end
     if (mode.substr(0, 4) == "evict" || mode.substr(0, 4) == "bcast" || mode == "park_cycle"
         || mode == "park_order" || mode.substr(0, 10) == "snoop_order" || mode == "lost_home"
-        || mode == "poison_line" || mode == "unique_snoop"
+        || mode == "poison_line" || mode == "unique_snoop" || mode.substr(0, 7) == "straddle"
         || expect_contain)
       ops_total = 0;
     repeat (5) @(posedge clk);
@@ -2338,6 +2451,10 @@ module tb_engine;
       unique_snoop_test();
     end else if (mode == "contain_successor") begin
       contain_successor_test();
+    end else if (mode == "straddle_unique") begin
+      straddle_test(1);
+    end else if (mode == "straddle_shared") begin
+      straddle_test(0);
     end else begin
       fork
         begin
