@@ -339,6 +339,15 @@ ended repeats its lookup too, because the tag compare may have missed that opera
 filter writes, unless an operation ahead of it is still local-only or undecided, in which case it
 waits for that operation first.
 
+A request that is not on its first lookup also repeats its lookup when a home snoop of its line ends
+while the lookup is in flight, from its arbitration to its decision. Such a request was chained ahead
+of the snoop and passed by it, so the CAM does not order the two. Its lookup could otherwise read the
+set before the snoop's last snoop filter writes and be decided after the snoop has ended, on holders
+that the snoop has already removed. A first lookup needs no such rule. A new request that is
+searched while the snoop is still in the CAM, including the cycle of its removal, is chained behind
+it, and a snoop leaves the CAM only after its last write has reached the update path, where the
+write holds every later lookup of its set at issue.
+
 A request whose lookup finds broadcast ways snoops every core of those clusters and repeats its
 lookup once the answers are in. It records the clusters that it has snooped whole, so that a cluster
 that loses the line's entry to an uncorrectable error before the repeated lookup, and now shows only

@@ -374,6 +374,12 @@ module kmr_engine_decide #(
         phase = PHASE_CHAINED;
         successor = 1'b1;
         hold = {CLUSTERS{1'b0}};
+      end else if (s_stale & ~s_first) begin
+        // A home snoop that passed the request may have ended during its lookup, after the read
+        // of the set and before the snoop's last writes reached it. A first lookup is ordered
+        // against the snoop by the CAM instead.
+        phase = PHASE_RETRY;
+        hold  = {CLUSTERS{1'b0}};
       end else if (snoop_on_line & ~snoop_yields) begin
         phase = PHASE_WAIT_SNOOP;
         hold  = {CLUSTERS{1'b0}};

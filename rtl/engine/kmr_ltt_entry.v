@@ -616,9 +616,11 @@ module kmr_ltt_entry #(
     if (s_successor) begin
       successor_next = 1'b1;
     end
-    // An operation of the line that ends, or an answer that writes the set, under a home snoop's
-    // lookup may have changed entries that the lookup read before the write.
-    if ((phase_reg == PHASE_LOOKUP) & s_line_end_valid & (s_line_end_line == line_reg)) begin
+    // An operation of the line that ends under a home snoop's lookup, a home snoop of the line that
+    // ends under a request's lookup, or an answer that writes the set under a home snoop's lookup
+    // may have changed entries that the lookup read before the write.
+    if ((phase_reg == PHASE_LOOKUP) & s_line_end_valid & (s_line_end_line == line_reg)
+        & ((SNOOP != 0) | s_snoop_end_valid)) begin
       stale_next = 1'b1;
     end
     if ((SNOOP != 0) & (phase_reg == PHASE_LOOKUP) & s_set_write_valid
@@ -831,7 +833,7 @@ module kmr_ltt_entry #(
   assign m_valid = phase_reg != PHASE_FREE;
   assign m_phase = phase_reg;
   assign m_first = first_reg;
-  assign m_stale = (SNOOP != 0) & stale_reg;
+  assign m_stale = (EVICT == 0) & stale_reg;
   assign m_woken = woken_reg;
   assign m_line = line_reg;
   assign m_set = `KMR_SF_SET_OF(line_reg);

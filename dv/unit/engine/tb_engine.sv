@@ -1174,8 +1174,14 @@ module tb_engine;
     check_lines();
   endtask
 
-  // decisions, for tracing only
+  // decisions, traced, and the requests that repeat a lookup that an ending operation of their
+  // line made stale
+  int count_stale;
+
   always @(posedge clk) begin
+    if (!rst && dut.u_ltt.decide && int'(dut.u_ltt.s_rec_index) < `KMR_LTT_REQ_ENTRIES
+        && dut.u_ltt.u_decision.u_decide.s_stale && dut.u_ltt.d_phase == 3'd2)
+      count_stale++;
     if (trace && dut.u_ltt.decide)
       $display("%0d DECIDE entry %0d line %0d phase %0d cluster %0d core %0d op %0d snoop %h spec %0d.%0d op %0d esc %0d presence %h state %h hit %b cam %0d first %0d",
                cycle, dut.u_ltt.s_rec_index,
@@ -1188,6 +1194,12 @@ module tb_engine;
   end
 
   always @(posedge clk) begin
+    if (trace >= 2 && dut.u_lookup.search)
+      $display("%0d SEARCH entry %0d line %0d hit %0d", cycle, dut.u_lookup.c_index,
+               line_of.exists(dut.u_lookup.c_line) ? line_of[dut.u_lookup.c_line] : -1,
+               dut.u_lookup.cam_hit);
+    if (trace >= 2 && dut.remove_valid)
+      $display("%0d REMOVE entry %0d", cycle, dut.remove_index);
     if (trace >= 2 && dut.u_ltt.m_upd_valid && dut.u_ltt.s_upd_space)
       $display("%0d UPD cluster %0d set %0h way %0d mask %h value %h", cycle,
                dut.u_ltt.m_upd_cluster, dut.u_ltt.m_upd_set, dut.u_ltt.m_upd_way,
@@ -2487,9 +2499,9 @@ module tb_engine;
                        cycle - request[c][k].issued));
     for (int li = 0; li < pool; li++)
       if (home_snoop[li].active) fail($sformatf("home snoop of line %0d unanswered", li));
-    $display("ops %0d forwards %0d escalations %0d acks %0d home snoops %0d writebacks %0d evicts %0d dataless %0d cycles %0d",
+    $display("ops %0d forwards %0d escalations %0d acks %0d home snoops %0d writebacks %0d evicts %0d dataless %0d stale lookups %0d cycles %0d",
              ops_done, count_forward, count_escalate, acks, count_home_snoop, count_wb,
-             count_evict, count_dataless, cycle);
+             count_evict, count_dataless, count_stale, cycle);
     if (errors == 0) $display("TEST PASSED");
     $finish;
   end
