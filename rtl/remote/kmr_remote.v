@@ -83,7 +83,7 @@ module kmr_remote (
     input m_lost_ready,
     output [`KMR_LINE_W-1:0] m_lost_line,
 
-    output m_err_protocol
+    output [`KMR_REMOTE_ERR_SOURCES-1:0] m_err_protocol
 );
 
   localparam LINK_W = `KMR_LINK_W;
@@ -124,12 +124,15 @@ module kmr_remote (
     end
   end
 
-  // Link state is taken through a register, so that no input reaches an output in the same cycle.
-  // It is loaded in reset too, and is known from the first cycle after reset.
+  // Link state and the slice number are taken through registers, so that no input reaches an
+  // output in the same cycle and the tag compares start from a register. They are loaded in reset
+  // too, and are known from the first cycle after reset.
   reg [LINKS-1:0] link_down_reg;
+  reg [`KMR_SLICE_W-1:0] slice_reg;
 
   always @(posedge clk) begin
     link_down_reg <= link_down;
+    slice_reg <= slice_id;
   end
 
   wire [LINK_W-1:0] esc_link;
@@ -145,7 +148,7 @@ module kmr_remote (
   wire [LINKS:0] esc_req_ready;
   wire [(LINKS+1)*MSG_W-1:0] esc_req_msg;
   wire [`KMR_RT_ENTRIES-1:0] tracker_unique;
-  wire tracker_error;
+  wire [2:0] tracker_error;
   wire [LINKS-1:0] tracker_contain;
   wire tracker_timeout_valid;
   wire [LINK_W-1:0] tracker_timeout_link;
@@ -187,7 +190,7 @@ module kmr_remote (
   kmr_remote_tracker u_tracker (
       .clk(clk),
       .rst(rst),
-      .slice_id(slice_id),
+      .slice_id(slice_reg),
       .link_down(link_down_reg),
       .s_esc_valid(s_esc_valid),
       .s_esc_ready(s_esc_ready),
@@ -236,7 +239,7 @@ module kmr_remote (
   wire [LINKS:0] wb_req_valid;
   wire [LINKS:0] wb_req_ready;
   wire [(LINKS+1)*MSG_W-1:0] wb_req_msg;
-  wire wb_error;
+  wire [1:0] wb_error;
   wire [LINKS-1:0] wb_contain;
   wire wb_timeout_valid;
   wire [LINK_W-1:0] wb_timeout_link;
@@ -266,7 +269,7 @@ module kmr_remote (
   kmr_remote_wb u_wb (
       .clk(clk),
       .rst(rst),
-      .slice_id(slice_id),
+      .slice_id(slice_reg),
       .link_down(link_down_reg),
       .s_wb_valid(s_wb_valid),
       .s_wb_ready(s_wb_ready),
@@ -386,7 +389,7 @@ module kmr_remote (
     end
   endgenerate
 
-  assign m_err_protocol = tracker_error | wb_error;
+  assign m_err_protocol = {wb_error, tracker_error};
 
   // timeout reports, the tracker's first
   reg [LINKS-1:0] contain_link_reg;

@@ -63,7 +63,8 @@ module kmr_remote_wb #(
     input m_lost_ready,
     output [`KMR_LINE_W-1:0] m_lost_line,
 
-    output m_err_protocol
+    // bad WbGo and a snoop of a writeback that is not waiting
+    output [1:0] m_err_protocol
 );
 
   localparam ENTRIES = `KMR_WB_ENTRIES;
@@ -99,6 +100,7 @@ module kmr_remote_wb #(
   // entry state
   reg [ENTRIES-1:0] valid_reg;
   reg [ENTRIES-1:0] valid_next;
+  reg [ENTRIES-1:0] valid_kept;
   reg [ENTRIES-1:0] full_reg;
   reg [ENTRIES-1:0] full_next;
   reg [ENTRIES-1:0] go_reg;
@@ -115,7 +117,7 @@ module kmr_remote_wb #(
   reg [INDEX_W-1:0] open_entry_reg;
   reg drop_reg;
   reg drop_next;
-  reg error_reg;
+  reg [1:0] error_reg;
 
   // Line intake, beat 0 allocates and beat 1 follows into the same entry. Ready is made of
   // registers alone, a free entry and a free lost-line report for beat 0, so it is the same for
@@ -447,6 +449,9 @@ module kmr_remote_wb #(
 
   assign wait_open = valid_reg & ~go_reg;
 
+  // reports are kept for the entries that stay, since a new entry has none, which keeps the
+  // allocation off the report path
+
   kmr_remote_timeout #(
       .ENTRIES(ENTRIES),
       .WAIT_W (WAIT_W)
@@ -457,7 +462,7 @@ module kmr_remote_wb #(
       .s_open(wait_open),
       .s_link(wait_link),
       .s_restart(restart),
-      .s_valid_next(valid_next),
+      .s_valid_next(valid_kept),
       .s_tick(s_tick),
       .s_wait_limit(s_wait_limit),
       .m_report(reporting),
@@ -553,6 +558,7 @@ module kmr_remote_wb #(
     end else if (retire) begin
       valid_next[out_entry] = 1'b0;
     end
+    valid_kept = valid_next;
 
     if (allocate) begin
       valid_next[free_entry] = 1'b1;
@@ -574,7 +580,7 @@ module kmr_remote_wb #(
       launched_reg <= {ENTRIES{1'b0}};
       drop_reg <= 1'b0;
       second_reg <= 1'b0;
-      error_reg <= 1'b0;
+      error_reg <= 2'b00;
     end else begin
       valid_reg <= valid_next;
       full_reg <= full_next;
@@ -584,15 +590,18 @@ module kmr_remote_wb #(
       launched_reg <= launched_next;
       drop_reg <= drop_next;
       second_reg <= intake ? ~s_wb_beat : second_reg;
-      error_reg <= (go_take & ~go_good & ~go_dropped)
-          | (snoop_load & (~valid_reg[s_wbsnp_index] | cancelled_reg[s_wbsnp_index]
-          | launched_reg[s_wbsnp_index]));
+      error_reg <= {
+        snoop_load & (~valid_reg[s_wbsnp_index] | cancelled_reg[s_wbsnp_index]
+            | launched_reg[s_wbsnp_index]),
+        go_take & ~go_good & ~go_dropped
+      };
     end
   end
 
-  // entry fields
+  // Entry fields, written by every beat 0 taken, so that the link state stays off their enables.
+  // A line dropped for a lost home leaves them in an entry that is still free.
   always @(posedge clk) begin
-    if (allocate) begin
+    if (intake & ~s_wb_beat) begin
       line_reg[free_entry] <= s_wb_line;
       link_reg[free_entry] <= s_wb_link;
       open_entry_reg <= free_entry;

@@ -161,7 +161,7 @@ module tb_remote;
   logic [1:0] s_ln_dat_link;
   logic [HDR_W-1:0] s_ln_dat_hdr;
   beat_t s_ln_dat_beat;
-  logic m_err_protocol;
+  logic [`KMR_REMOTE_ERR_SOURCES-1:0] m_err_protocol;
   logic [19:0] cfg_timeout_req;
   logic [2:0] m_contain_link;
   logic m_timeout_valid;
@@ -333,19 +333,14 @@ module tb_remote;
   longint go_due[int];
   int wb_of_tag[int];
 
-  // Protocol injections, one error pulse for each bogus transfer. The remote side reports a bad
-  // CompAck a cycle later than a bad WbGo or Data beat, so a bogus transfer is driven only when the
-  // last one was taken a few cycles before, and no two pulses merge.
+  // Protocol injections, each bogus transfer one error however many meet in a cycle. The remote side
+  // reports a bad CompAck a cycle later than a bad WbGo or Data beat, and the counts allow for it.
   int errors_expected;
   int errors_seen;
+  int n_errors_together;
   bit ack_bogus;
   bit go_bogus;
   bit dat_bogus;
-  longint bogus_taken_at;
-
-  function automatic bit bogus_allowed();
-    return !ack_bogus && !go_bogus && !dat_bogus && cycle > bogus_taken_at + 4;
-  endfunction
 
   // counters
   longint n_esc;
@@ -853,7 +848,7 @@ module tb_remote;
         s_ack_valid <= 1'b1;
         s_ack_index <= 6'(ack_queue.pop_front());
         void'(ack_due.pop_front());
-      end else if (protocol_rate != 0 && bogus_allowed() && $urandom_range(999) < protocol_rate) begin
+      end else if (protocol_rate != 0 && $urandom_range(999) < protocol_rate) begin
         int ltt = $urandom_range(LTTS - 1);
         if (ltt_state[ltt] == LTT_IDLE) begin
           ltt_state[ltt] = LTT_PROBED;
@@ -958,7 +953,7 @@ module tb_remote;
         s_ln_rsp_valid <= 1'b1;
         s_ln_rsp_msg <= go_queue.pop_front();
         s_ln_rsp_link <= 2'(go_link_queue.pop_front());
-      end else if (protocol_rate != 0 && bogus_allowed() && $urandom_range(999) < protocol_rate) begin
+      end else if (protocol_rate != 0 && $urandom_range(999) < protocol_rate) begin
         logic [MSG_W-1:0] msg = '0;
         msg[`KMR_LMSG_TAG] = 8'(((SLICE + 1) % 4) << 6);
         msg[`KMR_LMSG_OP] = `KMR_LOP_WB_GO;
@@ -998,7 +993,7 @@ module tb_remote;
           dat_pending.delete(pick);
           dat_due.delete(pick);
         end
-      end else if (protocol_rate != 0 && bogus_allowed() && $urandom_range(999) < protocol_rate) begin
+      end else if (protocol_rate != 0 && $urandom_range(999) < protocol_rate) begin
         logic [HDR_W-1:0] hdr = '0;
         hdr[`KMR_LDAT_TAG] = 8'((SLICE << 6) | (RTS + $urandom_range(63 - RTS)));
         hdr[`KMR_LDAT_OP] = `KMR_LOP_DATA;
@@ -1229,11 +1224,14 @@ module tb_remote;
         n_first_cycle++;
         first_after_reset = 0;
       end
-      if (m_err_protocol) errors_seen++;
-      if ((s_ack_valid && s_ack_ready && ack_bogus) || (s_ln_rsp_valid && s_ln_rsp_ready && go_bogus)
-          || (s_ln_dat_valid && s_ln_dat_ready && dat_bogus)) begin
-        errors_expected++;
-        bogus_taken_at = cycle;
+      errors_seen += $countones(m_err_protocol);
+      begin
+        int bogus;
+        bogus = int'(s_ack_valid && s_ack_ready && ack_bogus)
+            + int'(s_ln_rsp_valid && s_ln_rsp_ready && go_bogus)
+            + int'(s_ln_dat_valid && s_ln_dat_ready && dat_bogus);
+        errors_expected += bogus;
+        if (bogus > 1) n_errors_together++;
       end
       if (s_ack_valid && s_ack_ready) ack_bogus = 0;
       if (s_ln_rsp_valid && s_ln_rsp_ready) go_bogus = 0;
@@ -1264,6 +1262,9 @@ module tb_remote;
                  n_wbq_checks, n_wbq_hits, n_resets, n_first_cycle, errors_seen, n_same_line);
         $display("RdUnique requests %0d, reads sent as RdUnique after one %0d", n_upgrade,
                  n_upgraded_sent);
+        if (protocol_rate != 0)
+          $display("cycles with more than one bogus transfer %0d", n_errors_together);
+        if (protocol_rate >= 100 && n_errors_together == 0) fail("no two bogus transfers in one cycle");
         if (down_at != 0) begin
           $display("reads waiting at the loss %0d writebacks waiting %0d longest wait for an error fill %0d",
                    n_lost_waiting, n_lost_wbs, max_fail_wait);
@@ -1411,6 +1412,7 @@ module tb_remote;
       "protocol": protocol_rate = 20;
       default: fail({"unknown mode ", mode});
     endcase
+    void'($value$plusargs("protocol_rate=%d", protocol_rate));
     void'($value$plusargs("snoop_rate=%d", snoop_rate));
     link_down = 3'b000;
     link_down_seen = 3'b000;
@@ -1429,7 +1431,6 @@ module tb_remote;
     wb_count = 0;
     ht_next = 0;
     n_snoops_driven = 0;
-    bogus_taken_at = 0;
   end
 
 endmodule

@@ -120,14 +120,14 @@ module tb_slice;
 
   logic init_done;
   logic home_open;
-  logic [CLUSTERS-1:0] err_sf_ce;
-  logic [CLUSTERS-1:0] err_sf_ue;
+  logic [CLUSTERS*`KMR_SF_ERR_W-1:0] err_sf_ce;
+  logic [CLUSTERS*`KMR_SF_ERR_W-1:0] err_sf_ue;
   logic [CLUSTERS*SF_SET_W-1:0] err_sf_set;
-  logic err_dir_ce;
-  logic err_dir_ue;
+  logic [`KMR_DIR_ERR_W-1:0] err_dir_ce;
+  logic [`KMR_DIR_ERR_W-1:0] err_dir_ue;
   logic [LINE_W-1:0] err_dir_ce_line;
   logic [LINE_W-1:0] err_dir_ue_line;
-  logic [1:0] err_protocol;
+  logic [`KMR_SLICE_ERR_W-1:0] err_protocol;
   logic [CLUSTERS-1:0] perf_lookup;
   logic [2:0] contain_link;
   logic err_timeout;
@@ -392,6 +392,12 @@ module tb_slice;
   int race_core;
   int race_cluster;
   bit race_seen[3];
+
+  // the home snoop of the race line as the slice takes it, and reads that left ahead of it
+  int race_line;
+  longint race_snoop_cycle;
+  bit race_open_at_snoop;
+  int race_early;
   bit wb_crossed[MAX_LINES];
   int reqid_next[CLUSTERS];
   int ops_issued;
@@ -1536,6 +1542,9 @@ module tb_slice;
                            link_arrival(link) + (op == `KMR_LOP_WRITE_BACK ? home_wb_delay : 0)});
     if (op == `KMR_LOP_WRITE_BACK && home_txn[li].active && home_txn[li].kind == HT_SNOOP)
       wb_crossed[li] = 1;
+    if (mode == "ru_owned_snoop" && li == race_line && race_snoop_cycle < 0
+        && (op == `KMR_LOP_RD_SHARED || op == `KMR_LOP_RD_UNIQUE))
+      race_early++;
   endtask
 
   task automatic link_response(logic [1:0] link, logic [63:0] msg);
@@ -2093,7 +2102,10 @@ module tb_slice;
     end
   end
 
-  always @(posedge clk) if (!rst) count_sf_ue += $countones(err_sf_ue);
+  always @(posedge clk)
+    if (!rst)
+      for (int c = 0; c < CLUSTERS; c++)
+        count_sf_ue += int'(err_sf_ue[c*`KMR_SF_ERR_W+:`KMR_SF_ERR_W]);
 
   // INJECT as the register drives it: ARM rises once and falls with the report
 
@@ -2236,6 +2248,10 @@ module tb_slice;
       race_seen[2] = 1;
       return;
     end
+    if (mode == "ru_owned_snoop" && li == race_line && race_snoop_cycle < 0) begin
+      race_snoop_cycle = cycle;
+      race_open_at_snoop = r.active && r.line == li && r.op == RU && !r.filled;
+    end
     if (!r.active || r.line != li) return;
     if (mode == "wb_snoop" && r.op == WB) begin
       if (r.phase == 0) race_seen[0] = 1;
@@ -2326,6 +2342,112 @@ module tb_slice;
     end
     $display("home snoops that met an open ReadUnique %0d of %0d", count_window[0], rounds);
     if (count_window[0] == 0) fail("no home snoop met an open ReadUnique");
+  endtask
+
+  // A ReadUnique from I or S, while the socket holds the line in O through cores of other clusters,
+  // meets a home snoop sent from well before the request to after its fill, in half the rounds
+  // behind a ReadShared of its own cluster. No core gives the line up in a round, so in either order
+  // the snoop finds a holder and answers with HIT. A read served before the snoop needs no home, and
+  // a read that the snoop passes may escalate only once the slice has taken the snoop.
+  task automatic directed_ru_owned_snoop(int rounds);
+    int li;
+    int c;
+    int k;
+    int holder;
+    int third;
+    int j;
+    int kind;
+    int op;
+    int offset;
+    bit chained;
+    int escalations;
+    int served_first[2];
+    int passed[2];
+    grant_s_rate = 0;
+    served_first = '{default: 0};
+    passed = '{default: 0};
+    for (int round = 0; round < rounds; round++) begin
+      li = 1 + round % 2;
+      c = round % CLUSTERS;
+      k = (round / CLUSTERS) % CORES;
+      holder = (c + 1 + round % 3) % CLUSTERS;
+      third = (holder + 1) % CLUSTERS;
+      if (third == c) third = (third + 1) % CLUSTERS;
+      j = (k + 3) % CORES;
+      kind = $urandom_range(3);
+      op = `KMR_LOP_SNP_SHARED + $urandom_range(2);
+      chained = $urandom_range(1);
+      offset = round % 48 - 24;
+
+      // the socket holds the line in O, in E or M of one core, or in S of two clusters, one of them
+      // the requester
+      foreach (state[cl, core]) if (state[cl][core][li] != CI) make_state(cl, core, li, CI);
+      make_state(holder, j, li, kind == 1 ? CM : CE);
+      if (kind >= 2) begin
+        run(kind == 2 ? third : c, kind == 2 ? j : k, RS, li);
+        expect_state("second sharer", holder, j, li, CS);
+      end
+      if (socket_state[li] != LST_O) begin
+        fail($sformatf("round %0d: the home lists the socket as %0d, not O", round,
+                       socket_state[li]));
+        return;
+      end
+
+      mark();
+      race_cluster = c;
+      race_core = k;
+      race_line = li;
+      race_snoop_cycle = -1;
+      race_open_at_snoop = 0;
+      race_early = 0;
+      last_snoop_hit[li] = 0;
+      if (offset < 0) begin
+        start_home_snoop(li, op);
+        repeat (-offset) @(posedge clk);
+      end
+      if (chained) begin
+        issue(c, (k + 1) % CORES, RS, li);
+        repeat (1 + round % 3) @(posedge clk);
+      end
+      issue(c, k, RU, li);
+      if (offset >= 0) begin
+        repeat (offset) @(posedge clk);
+        if (home_txn[li].active || home_q[li].size() > 0)
+          fail($sformatf("round %0d: line %0d reached its home before any home snoop", round, li));
+        else start_home_snoop(li, op);
+      end
+      settle(BOUND);
+      race_core = -1;
+      race_line = -1;
+
+      escalations = count_link_req[`KMR_LOP_RD_SHARED] + count_link_req[`KMR_LOP_RD_UNIQUE]
+          - base_link_req[`KMR_LOP_RD_SHARED] - base_link_req[`KMR_LOP_RD_UNIQUE];
+      if (trace)
+        $display("%0d ROUND %0d kind %0d snoop %0d offset %0d chained %0d escalations %0d open %0d",
+                 cycle, round, kind, op, offset, chained, escalations, race_open_at_snoop);
+      if (request[c][k].active || request[c][(k + 1) % CORES].active)
+        fail($sformatf("round %0d: a read of cluster %0d did not end", round, c));
+      if (race_snoop_cycle < 0)
+        fail($sformatf("round %0d: the slice never took the home snoop", round));
+      if (race_early != 0)
+        fail($sformatf("round %0d: %0d reads of line %0d escalated before the slice took the home snoop, while the socket held it in O",
+                       round, race_early, li));
+      expect_equal($sformatf("round %0d: HIT of the home snoop", round), last_snoop_hit[li], 1);
+
+      // a read served before the snoop is filled as the socket's holders give it
+      if (!chained && escalations > 1)
+        fail($sformatf("round %0d: %0d escalations of one ReadUnique", round, escalations));
+      if (escalations == 0)
+        expect_fill($sformatf("round %0d", round), c, k, kind == 1 ? CM : CE, chained && kind != 3);
+      else if (!chained) expect_fill($sformatf("round %0d", round), c, k, CE, 0);
+      if (escalations == 0 && race_open_at_snoop) served_first[chained]++;
+      if (escalations != 0) passed[chained]++;
+    end
+    $display("ReadUniques served before a home snoop that came while they were open %0d alone and %0d chained, passed by the snoop %0d alone and %0d chained",
+             served_first[0], served_first[1], passed[0], passed[1]);
+    if (served_first[0] == 0 || served_first[1] == 0)
+      fail("no ReadUnique was served in the socket while a home snoop of its line waited");
+    if (passed[0] == 0) fail("no home snoop passed a ReadUnique");
   endtask
 
   // an operation on a set with a lost entry must snoop the whole cluster
@@ -2706,6 +2828,33 @@ module tb_slice;
     expect_held("read after the rogue answer", 0, 2, li);
   endtask
 
+  // An answer and a Data beat with undefined opcodes reach the home in one cycle in even rounds, and
+  // a WbGo that no writeback waits for and a Data beat for no remote tracker entry reach the remote
+  // side in one cycle in odd rounds. Each is one protocol error, two of one unit in every round.
+  task automatic directed_count_protocol();
+    for (int round = 0; round < 4; round++) begin
+      logic [63:0] msg;
+      logic [HDR_W-1:0] hdr;
+      longint due;
+      logic [1:0] link;
+      due  = cycle + 4;
+      link = 2'(round % LINKS);
+      msg  = '0;
+      hdr  = '0;
+      msg[`KMR_LMSG_LINE] = lines[0];
+      msg[`KMR_LMSG_TAG] = 8'(SLICE << 6);
+      msg[`KMR_LMSG_OP] = round % 2 == 0 ? 4'd14 : `KMR_LOP_WB_GO;
+      hdr[`KMR_LDAT_TAG] = 8'((SLICE << 6) | 63);
+      hdr[`KMR_LDAT_OP] = round % 2 == 0 ? 4'd14 : `KMR_LOP_DATA;
+      in_rsp_q.push_back('{due, link, msg});
+      in_dat_q.push_back('{due, link, hdr, '0});
+      protocol_expected += 2;
+      repeat (60) @(posedge clk);
+    end
+    expect_equal("protocol errors counted", protocol_seen, 8);
+    expect_equal("protocol errors not counted", protocol_expected, 0);
+  endtask
+
   // An upgrade from S escalates and its home answers with an error. The core keeps its S copy, so
   // its cluster's snoop filter must still cover it and a later home snoop must reach it.
   task automatic directed_upgrade_error();
@@ -3062,6 +3211,7 @@ module tb_slice;
     if (!$value$plusargs("peer=%d", peer_rate)) peer_rate = 0;
     if (!$value$plusargs("evicts=%d", local_evicts)) local_evicts = 1;
     race_core = -1;
+    race_line = -1;
     inject_fill_core = -1;
     last_end = 0;
     hang_seen = 0;
@@ -3139,6 +3289,7 @@ module tb_slice;
       "remote": directed_remote();
       "wb_snoop": directed_wb_snoop(ops_total);
       "ru_snoop": directed_ru_snoop(ops_total);
+      "ru_owned_snoop": directed_ru_owned_snoop(ops_total);
       "bcast": directed_bcast();
       "ue_alias_set": directed_ue_alias_set();
       "bcast_stale_evict": directed_bcast_stale_evict(ops_total);
@@ -3150,6 +3301,7 @@ module tb_slice;
       "evict_forward_last": directed_evict_target(1);
       "evict_snp_unique": directed_evict_target(2);
       "rogue_forward": directed_rogue_forward();
+      "count_protocol": directed_count_protocol();
       "upgrade_error": directed_upgrade_error();
       "link_drop": directed_link_drop();
       "random": begin
@@ -3214,14 +3366,16 @@ module tb_slice;
     $finish;
   end
 
-  // protocol errors are pulses, so they are caught as they happen
+  // protocol errors are counted per cycle, so they are caught as they happen
   always @(posedge clk) begin
     if (!rst && err_protocol != 0) begin
-      if (protocol_expected > 0) begin
-        protocol_expected--;
-        protocol_seen++;
+      if (protocol_expected >= int'(err_protocol)) begin
+        protocol_expected -= int'(err_protocol);
+        protocol_seen += int'(err_protocol);
       end else begin
-        fail("the slice reported a protocol error");
+        fail($sformatf("the slice reported %0d protocol errors, %0d expected", err_protocol,
+                       protocol_expected));
+        protocol_expected = 0;
       end
     end
   end
