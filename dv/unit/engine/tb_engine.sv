@@ -271,6 +271,8 @@ module tb_engine;
   int alias_set;
   int grant_o_rate;
   int evict_delay;
+  int answer_delay;
+  int ack_delay;
   string mode;
   longint cycle;
   int errors;
@@ -386,6 +388,7 @@ module tb_engine;
   bit snp_was_valid[CLUSTERS];
   bit snp_was_taken[CLUSTERS];
   longint fill_done_at[CLUSTERS][CORES];
+  longint ack_at[CLUSTERS][CORES];
   longint wbgo_at[CLUSTERS][CORES];
   typedef struct {
     int cluster;
@@ -448,7 +451,6 @@ module tb_engine;
   longint evict_answered_at;
   int inject_snoop;
   int inject_op;
-  int answer_delay;
   longint snoop_ended_at[MAX_LINES];
 
   // remote side
@@ -660,7 +662,8 @@ module tb_engine;
     if (error) error_fills++;
     fill_done_at[c][k] = cycle;
     if (!stall_ack[c][k] && !contained[c][k])
-      send_rsp(c, `KMR_OP_COMP_ACK, request[c][k].reqid, k, 0, 0, 0, 0, $urandom_range(2, 1));
+      send_rsp(c, `KMR_OP_COMP_ACK, request[c][k].reqid, k, 0, 0, 0, 0,
+               ack_delay > 0 ? ack_delay : $urandom_range(2, 1));
     request[c][k].phase = 2;
   endtask
 
@@ -709,10 +712,9 @@ module tb_engine;
       fail($sformatf("snoop overtook the CompAck of core %0d.%0d", c, k));
     st = state[c][k][li];
     data = line_data(value[c][k][li]);
-    delay = $urandom_range(4, 1);
+    delay = answer_delay > 0 ? answer_delay : $urandom_range(4, 1);
     if (evict_delay > 0 && snpid[6:0] >= `KMR_LTT_REQ_ENTRIES + `KMR_LTT_SNP_ENTRIES)
       delay = evict_delay;
-    if (answer_delay > 0) delay = answer_delay;
     if (st == CI && op != `KMR_OP_SNP_INV)
       fail($sformatf("snoop %0d to core %0d.%0d that does not hold line %0d", op, c, k, li));
     case (op)
@@ -742,7 +744,7 @@ module tb_engine;
         end else begin
           send_rsp(c, `KMR_OP_SNP_RESP_DATA, snpid, k, state[c][k][li], st == CM, 0, 1, delay);
           send_data(c, snpid, 0, data, late_beats[c][k] > 0 ? late_beats[c][k]
-                                                         : delay + $urandom_range(2));
+                    : answer_delay > 0 ? delay : delay + $urandom_range(2));
         end
       end
       default: begin
@@ -974,6 +976,7 @@ module tb_engine;
             && item.msg[6:0] >= `KMR_LTT_REQ_ENTRIES + `KMR_LTT_SNP_ENTRIES)
           evict_answered_at = cycle;
         if (item.msg[`KMR_CRSPU_OP] == `KMR_OP_COMP_ACK) begin
+          ack_at[c][k] = cycle;
           if (!(request[c][k].active && request[c][k].reqid == item.msg[5:0])
               && extra[c][item.msg[5:0]].active)
             extra[c][item.msg[5:0]].phase = 3;
@@ -1271,6 +1274,7 @@ module tb_engine;
       if ((mode.substr(0, 4) == "evict" || mode.substr(0, 4) == "bcast" || mode == "park_cycle"
           || mode == "park_order" || mode.substr(0, 10) == "snoop_order" || mode == "lost_home"
           || mode == "poison_line" || mode == "unique_snoop" || mode.substr(0, 5) == "count_"
+          || mode.substr(0, 6) == "handoff"
           || mode.substr(0, 7) == "straddle"
           || expect_contain)
           && cycle > 200000) begin
@@ -2419,6 +2423,136 @@ module tb_engine;
     if (chained == 0 || missed == 0) fail("the offsets did not reach both sides of the snoop's end");
   endtask
 
+  // early wakes, for tracing only
+  always @(posedge clk) begin
+    if (trace >= 3 && dut.u_ltt.m_peek_valid)
+      $display("%0d PEEK entry %0d", cycle, dut.u_ltt.m_peek_index);
+    if (trace >= 3 && dut.u_ltt.s_hand_valid)
+      $display("%0d HAND entry %0d from %0d phase %0d woken %0d", cycle, dut.u_ltt.s_hand_index,
+               dut.u_ltt.hand_pred, dut.u_ltt.phase[dut.u_ltt.s_hand_index*3+:3],
+               dut.u_ltt.woken[dut.u_ltt.s_hand_index]);
+    if (trace >= 3 && dut.u_ltt.decide && dut.u_ltt.u_decision.rec_hand)
+      $display("%0d EARLY DECIDE entry %0d phase %0d miss %0d", cycle, dut.u_ltt.s_rec_index,
+               dut.u_ltt.d_phase, dut.u_ltt.u_decision.u_decide.hand_miss);
+  end
+
+  // steps of one chained request, by LTT entry, for the hand-off tests
+  always @(posedge clk) begin
+    if (mode.substr(0, 6) == "handoff" && !rst) begin
+      if (dut.u_ltt.m_remove_valid)
+        $display("%0d step: entry %0d ends", cycle, dut.u_ltt.m_remove_index);
+      if (dut.u_lookup.m_wake_valid)
+        $display("%0d step: entry %0d woken", cycle, dut.u_lookup.m_wake_index);
+      if (dut.u_ingress.retry_taken)
+        $display("%0d step: entry %0d lookup taken", cycle, dut.u_ingress.s_retry_index);
+      if (dut.u_lookup.issue)
+        $display("%0d step: lookup issued for entry %0d", cycle, dut.u_lookup.c_index);
+      if (dut.u_ltt.decide)
+        $display("%0d step: entry %0d decided, phase %0d", cycle, dut.u_ltt.s_rec_index,
+                 dut.u_ltt.d_phase);
+    end
+  end
+
+  // Core 0.0 takes line 0 in M. One core of each cluster in turn then asks for the line while the
+  // snoop of the first request waits at core 0.0, so that every later request is chained behind the
+  // one before and every hand-off crosses clusters. A hand-off runs from the CompAck of one request
+  // to the CompAck of the next.
+  task automatic handoff_test(int op);
+    localparam int CHAIN = 5;
+    int chain_cluster[CHAIN];
+    int chain_core[CHAIN];
+    longint handoff;
+    issue(0, 0, RU, 0);
+    wait_quiet();
+    if (state[0][0][0] != CM) fail("line 0 not held in M");
+    stall_snoop[0][0] = 1;
+    for (int step = 0; step < CHAIN; step++) begin
+      chain_cluster[step] = (step + 1) % CLUSTERS;
+      chain_core[step] = 1 + step / CLUSTERS;
+      issue(chain_cluster[step], chain_core[step], op, 0);
+      repeat (2) @(posedge clk);
+    end
+    wait (held_q.size() == 1);
+    repeat (100) @(posedge clk);
+    release_snoop(0);
+    wait_quiet();
+    for (int step = 1; step < CHAIN; step++) begin
+      int c = chain_cluster[step];
+      int k = chain_core[step];
+      int before_c = chain_cluster[step-1];
+      int before_k = chain_core[step-1];
+      handoff = ack_at[c][k] - ack_at[before_c][before_k];
+      $display("hand-off from core %0d.%0d to core %0d.%0d: %0d cycles", before_c, before_k, c, k,
+               handoff);
+      if (fill_done_at[c][k] <= ack_at[before_c][before_k])
+        fail($sformatf("core %0d.%0d not filled after the hand-off", c, k));
+      if (handoff > 25)
+        fail($sformatf("cross-cluster hand-off of %0d cycles, over the 25 of the completion bound",
+                       handoff));
+    end
+  endtask
+
+  // Every core of the socket stores to line 0 at once. The requests reach the slice from the four
+  // clusters in turn, so the chain grows while the line is handed along it, and every hand-off
+  // from one CompAck to the next is held to the 25 cycles of the completion bound.
+  task automatic handoff_burst_test();
+    longint acks[$];
+    int slow;
+    issue(0, 0, RU, 0);
+    wait_quiet();
+    for (int k = 0; k < CORES; k++)
+      for (int c = 0; c < CLUSTERS; c++) if (!(c == 0 && k == 0)) issue(c, k, RU, 0);
+    wait_quiet();
+    foreach (ack_at[c, k]) if (!(c == 0 && k == 0)) acks.push_back(ack_at[c][k]);
+    acks.sort();
+    slow = 0;
+    for (int i = 1; i < acks.size(); i++) begin
+      $display("hand-off %0d: %0d cycles", i, acks[i] - acks[i-1]);
+      if (acks[i] - acks[i-1] > 25) slow++;
+    end
+    if (slow > 0)
+      fail($sformatf("%0d of %0d hand-offs over the 25 cycles of the completion bound", slow,
+                     acks.size() - 1));
+  endtask
+
+  // early decisions that did not find the way of the read ahead
+  int hand_misses;
+
+  always @(posedge clk) begin
+    if (!rst && dut.u_ltt.decide && dut.u_ltt.u_decision.u_decide.hand_miss) hand_misses++;
+  end
+
+  // Core 0.0 reads line 0 from core 1.0, which holds it in M, and core 2.0 asks for it behind that
+  // read. The new entry of cluster 0 takes a double-bit error after its write, and core 0.0 holds
+  // its CompAck, so the early lookup of core 2.0 does not find the way of the read ahead. It must
+  // wait for that read to end and then snoop cluster 0 whole, as a lost way demands.
+  task automatic handoff_lost_way_test();
+    issue(1, 0, RU, 0);
+    wait_quiet();
+    if (state[1][0][0] != CM) fail("line 0 not held in M");
+    answer_delay = 20;
+    stall_ack[0][0] = 1;
+    snoops_to[0][0] = 0;
+    issue(0, 0, RU, 0);
+    repeat (4) @(posedge clk);
+    issue(2, 0, RU, 0);
+    wait (snoop_out[1][0][0]);
+    repeat (12) @(posedge clk);
+    flip_way(0);
+    answer_delay = 3;
+    wait (fill_done_at[0][0] > 0);
+    repeat (40) @(posedge clk);
+    if (fill_done_at[2][0] != 0) fail("core 2.0 was filled before the CompAck ahead of it");
+    stall_ack[0][0] = 0;
+    send_rsp(0, `KMR_OP_COMP_ACK, request[0][0].reqid, 0, 0, 0, 0, 0, 1);
+    wait_quiet();
+    $display("%0d early decisions missed the way ahead, %0d snoops to cluster 0", hand_misses,
+             snoops_to[0][0]);
+    if (hand_misses == 0) fail("the early lookup found the lost way");
+    if (fill_done_at[2][0] == 0) fail("core 2.0 not filled");
+    if (snoops_to[0][0] < CORES) fail("cluster 0 was not snooped whole");
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("ops=%d", ops_total)) ops_total = 2000;
@@ -2431,10 +2565,11 @@ module tb_engine;
     if (!$value$plusargs("alias=%d", alias_set)) alias_set = -1;
     if (!$value$plusargs("grant_o=%d", grant_o_rate)) grant_o_rate = 50;
     if (!$value$plusargs("to_core=%d", to_core)) to_core = 0;
+    if (!$value$plusargs("answer_delay=%d", answer_delay)) answer_delay = 0;
+    if (!$value$plusargs("ack_delay=%d", ack_delay)) ack_delay = 0;
     evict_delay = 0;
     inject_snoop = -1;
     inject_op = 1;
-    answer_delay = 0;
     straddle_line = -1;
     void'($urandom(seed));
     errors = 0;
@@ -2481,10 +2616,11 @@ module tb_engine;
     link_down = 3'b000;
     rspd_hold = 0;
     poison_beat = 0;
-    if (mode == "latency" || mode.substr(0, 4) == "evict" || mode.substr(0, 4) == "bcast"
-        || mode == "park_cycle" || mode == "park_order" || mode.substr(0, 10) == "snoop_order"
-        || mode == "lost_home" || mode == "poison_line" || mode == "unique_snoop"
-        || mode.substr(0, 5) == "count_" || mode.substr(0, 7) == "straddle" || expect_contain)
+    if (mode == "latency" || mode.substr(0, 6) == "handoff" || mode.substr(0, 4) == "evict"
+        || mode.substr(0, 4) == "bcast" || mode == "park_cycle" || mode == "park_order"
+        || mode.substr(0, 10) == "snoop_order" || mode == "lost_home" || mode == "poison_line"
+        || mode == "unique_snoop" || mode.substr(0, 5) == "count_" || mode.substr(0, 7) == "straddle"
+        || expect_contain)
     begin
       ready_rate = 100;
       snoop_rate = 0;
@@ -2492,6 +2628,7 @@ module tb_engine;
     if (mode.substr(0, 4) == "evict" || mode.substr(0, 4) == "bcast" || mode == "park_cycle"
         || mode == "park_order" || mode.substr(0, 10) == "snoop_order" || mode == "lost_home"
         || mode == "poison_line" || mode == "unique_snoop" || mode.substr(0, 5) == "count_"
+        || mode.substr(0, 6) == "handoff"
         || mode.substr(0, 7) == "straddle"
         || expect_contain)
       ops_total = 0;
@@ -2566,6 +2703,14 @@ module tb_engine;
       unique_snoop_test();
     end else if (mode == "contain_successor") begin
       contain_successor_test();
+    end else if (mode == "handoff_cross") begin
+      handoff_test(RU);
+    end else if (mode == "handoff_cross_shared") begin
+      handoff_test(RS);
+    end else if (mode == "handoff_burst") begin
+      handoff_burst_test();
+    end else if (mode == "handoff_lost_way") begin
+      handoff_lost_way_test();
     end else if (mode == "straddle_unique") begin
       straddle_test(1);
     end else if (mode == "straddle_shared") begin
