@@ -2556,6 +2556,8 @@ module tb_engine;
     if (hand_misses == 0) fail("the early lookup found the lost way");
     if (fill_done_at[2][0] == 0) fail("core 2.0 not filled");
     if (snoops_to[0][0] < CORES) fail("cluster 0 was not snooped whole");
+  endtask
+
   // conflict-free traffic as the four cluster ports offer it to one slice
   // Each port keeps a quarter of its 64 requests at the slice, ReadShared forwarded inside the
   // cluster and Evicts of lines read earlier. Four slices make 0.9 lookups per cycle for each port
