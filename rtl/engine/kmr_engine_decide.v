@@ -430,6 +430,13 @@ module kmr_engine_decide #(
       end else if (hand_miss) begin
         phase = PHASE_CHAINED;
         hold  = {CLUSTERS{1'b0}};
+      end else if (s_stale & ~s_first) begin
+        // A home snoop that passed the request may have ended during its lookup, after the read
+        // of the set and before the snoop's last writes reached it. A first lookup is ordered
+        // against the snoop by the CAM instead, and an early lookup goes back to the chain,
+        // because the operation ahead of it may not have ended.
+        phase = s_hand ? PHASE_CHAINED : PHASE_RETRY;
+        hold  = {CLUSTERS{1'b0}};
       end else if (snoop_on_line & ~snoop_yields) begin
         phase = PHASE_WAIT_SNOOP;
         hold  = {CLUSTERS{1'b0}};
