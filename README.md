@@ -170,7 +170,7 @@ weakness found while the units were built.
 | a broadcast snoop could overtake an Evict's Comp and free the count of a lost dirty line | fixed in the cluster port, which holds a snoop behind an older RSP down message to the same core (port test rsp_order), and modelled in the slice testbench |
 | a snoop answer from I counts as an Evict miss when the port holds an Evict of that core for any line | the port keeps one flag per core, not per line, because a line compare against every request table entry would be needed, so a core that answers from I while it has an Evict of another line outstanding is not reported as a protocol error (Kenmare-SCB Interface, section Snoops and answers). After such a miss the read repeats its lookup under the usual rules, so in a set with a broadcast way it may snoop all eight cores of a cluster again |
 | a read was once filled from memory while another cluster's core held the line in M after an error lost a way between its broadcast snoop and its repeated lookup | the repeated lookup suppressed any second broadcast; each request now records the clusters it has snooped whole, and a cluster that shows only a broadcast way in a repeated lookup is snooped whole again (engine tests and reduced slice tests pass, random_bcast across seeds 1 to 12 except 4) |
-| a request whose lookup straddles the end of a home snoop on its line may decide on a presence read taken before the snoop's writes | seen only while a cancelled WriteBack briefly stopped being local-only (engine tests hot_stall and two_lines); keeping it local-only avoids the case, but the race itself is not closed |
+| a repeated lookup that straddles the end of a home snoop of its line is repeated again, but no test reaches that path | a new request whose search meets the snoop in the hazard CAM is chained behind it, and the snoop leaves the CAM only once its event writes are queued, held at issue or staged, so a later read sees them (engine tests straddle_unique and straddle_shared, a request at every cycle offset across the snoop's end). A request that is not on its first lookup has no such cover, so it is flagged when a home snoop of its line ends during its lookup and then repeats its lookup instead of deciding. Reaching that window needs a parked request to leave the CAM just after the snoop's decision while the end arbiter is stalled, which no test does |
 | the slice testbench reaches the snoop filter macros by hierarchical name to count lost lines, and runs each test on one seed | its link side now sends requests, WriteBacks, Evicts and snoop answers of the other three sockets, but random WriteBacks from them are covered only by the 40 directed rounds of peer_wb_snoop |
 | the inclusion check fires only in the two-socket test bug run | test bug t002 (`dv/testbugs`, one presence-bit update dropped, applied to a copy) fails two_socket/case_pair_second_core_shared on the inclusion check at cycle 4,343, with nothing before it; its compile was finished by hand after `dv/testbugs/run` reached the 3,600 s compile limit on a loaded machine. Test bug t001 on four_socket_full/race_forward_m_vs_home is caught by the reference model first |
 | the slice mutant rows run at the reduced size only | m031 to m033 name the reduced slice test random (`slice_small`), which kills all three: m031 fails at cycle 0 on a lost-line report, m032 on `a_home_dat` of `kmr_slice_chk` and m033 on `kmr_slice_out_chk`. The shipped-size slice build was not used for them, because each row rebuilds a whole slice |
