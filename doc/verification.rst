@@ -345,6 +345,12 @@ Cover points
        swept across the send
      - ``four_socket/home_line_evict_chain``, ``four_socket/escalation_upgrade``,
        ``four_socket/escalation_queue_edge``
+   * - an escalated ReadShared sent as RdUnique for a request queued behind it through a home
+       snoop, and sent as RdShared again when its only successor is contained
+     - ``engine/unique_snoop``, ``engine/contain_successor``
+   * - a new request at every cycle offset across the end of a home snoop of its line, whose
+       decision must show the snoop's effect
+     - ``engine/straddle_unique``, ``engine/straddle_shared``
    * - a slice's writeback buffer full of another home's lines while that home snoops lines being
        written back, against the completion bound
      - ``four_socket/wb_full_home_snoops``
