@@ -3,9 +3,9 @@ Kenmare-SCB Design Review
 =========================
 
 The architecture was reviewed twice before design work, by working concrete cases through it, and
-later changes to it were reviewed in the same way (rows D1 to D3). Each row below is a failing case
-that a review showed, with the fix now in Kenmare-SCB Interface and
-Kenmare-SCB Architecture, and the test or run that covers it. A test marked planned does not exist
+later changes to it were reviewed in the same way (rows D1 to D6). Each row below is a failing case
+that a review showed, with the fix now in Kenmare-SCB Interface and Kenmare-SCB Architecture or
+"none yet" where no fix has been made, and the test or run that covers it. A test marked planned does not exist
 yet, and one marked not yet passing exists but has not passed against the design. ``make model`` runs the Murphi models.
 
 .. list-table::
@@ -256,3 +256,43 @@ yet, and one marked not yet passing exists but has not passed against the design
        message is first offered (Kenmare-SCB Interface, section Home and requester protocol).
      - dv/unit/engine tests unique_snoop and contain_successor, and dv/sys/four_socket test
        escalation_upgrade for the direct case
+   * - D4
+     - Every core stores to one line in a loop and sends its next ReadUnique as soon as a snoop has
+       taken its copy. That request reaches its lookup at about the time the read it answered wakes
+       its own successor, so its chaining lookup holds the set for 7 cycles, the successor's early
+       lookup waits behind it, and the hand-off takes the late path of about 31 cycles. Each
+       hand-off therefore brings the request that makes the next one late, and the engine test
+       handoff_burst already finds 29 of 30 hand-offs late. Nothing keeps late hand-offs to half of a
+       chain as the bound assumes, and with all of them late the last request waits
+       ``8 x 115 + 120 x 31 = 4,640`` cycles, or 4,304 for the worst single-burst mix.
+     - high
+     - none yet
+     - dv/unit/engine test handoff_burst (not yet passing), and a four-socket test in which every
+       core stores to one line in a loop (planned)
+   * - D5
+     - Two entries of one directory set hold single-bit errors, for instance two injected errors in
+       ways 1 and 3 that no access has read yet. The first access counts both in DIR_CE but repairs
+       and reports only way 1, and the read of the set that follows for way 3 counts that way again,
+       so COUNT rises by three for two errors. Two uncorrectable entries of a set are counted three
+       times in DIR_UE in the same way. The directory counts every entry in error in a set read
+       (Kenmare-SCB Architecture, section RAS unit), although an access repairs and reports only the
+       lowest corrected and the lowest uncorrectable way (section Home tracker and directory).
+     - medium
+     - none yet
+     - a dv/unit/dir test with two errors in one set that checks the counts (planned). The directory
+       testbench checks each report but not the counts, and dv/sys/four_socket test
+       dir_errors_logged_once injects one error at a time.
+   * - D6
+     - An escalated ReadShared of core A is granted O, and the ReadShared of core B of the same
+       cluster, woken early, decides a forward from A, whose CompAck write shows A alone in O. A sends
+       Evict right after its CompAck and answers the forward as evicting. With no kept line yet, B's
+       request repeats its lookup while the read ahead has still not ended, because that read ends
+       only once the event queue is empty. The repeated decision applies the CompAck write again over
+       the answer that removed A, and forwards from A once more, round after round. When A is
+       contained in one of these rounds, its made-up answer carries poisoned data because the socket
+       holds O and A is the only holder on record, so B receives an error fill and a clean line goes
+       home poisoned.
+     - medium
+     - none yet
+     - a dv/unit/engine test in which the forwarding target of an early-decided read sends Evict
+       after its CompAck while the read ahead cannot end (planned)
