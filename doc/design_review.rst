@@ -3,7 +3,7 @@ Kenmare-SCB Design Review
 =========================
 
 The architecture was reviewed twice before design work, by working concrete cases through it, and
-later changes to it were reviewed in the same way (rows D1 to D6). Each row below is a failing case
+later changes to it were reviewed in the same way (rows D1 to D7). Each row below is a failing case
 that a review showed, with the fix now in Kenmare-SCB Interface and Kenmare-SCB Architecture or
 "none yet" where no fix has been made, and the test or run that covers it. A test marked planned does not exist
 yet, and one marked not yet passing exists but has not passed against the design. ``make model`` runs the Murphi models.
@@ -296,3 +296,13 @@ yet, and one marked not yet passing exists but has not passed against the design
      - none yet
      - a dv/unit/engine test in which the forwarding target of an early-decided read sends Evict
        after its CompAck while the read ahead cannot end (planned)
+   * - D7
+     - A read decides a forward from core A and records the kept line of its line. Before A answers
+       as evicting, a ReadShared of a contained core for the same line completes at its decision and
+       ends with no request chained behind it, which gives up the kept line. The kept entry and its
+       buffer are then free, a new request takes them and its data is written there, and the read
+       fills its requester from that buffer with the data of another line.
+     - high
+     - none yet
+     - a dv/unit/engine test in which a contained core reads the line while a read waits for the
+       answer of a forwarding target that has sent Evict (planned)
