@@ -261,10 +261,11 @@ yet, and one marked not yet passing exists but has not passed against the design
        taken its copy. That request reaches its lookup at about the time the read it answered wakes
        its own successor, so its chaining lookup holds the set for 7 cycles, the successor's early
        lookup waits behind it, and the hand-off takes the late path of about 31 cycles. Each
-       hand-off therefore brings the request that makes the next one late, and the engine test
-       handoff_burst already finds 29 of 30 hand-offs late. Nothing keeps late hand-offs to half of a
-       chain as the bound assumes, and with all of them late the last request waits
-       ``8 x 115 + 120 x 31 = 4,640`` cycles, or 4,304 for the worst single-burst mix.
+       hand-off therefore brings the request that makes the next one late. In the engine test
+       handoff_burst, 29 of 30 hand-offs already take 27 cycles at the engine's ports, which leave out
+       the port's cycles. Nothing keeps late hand-offs to half of a chain as the bound assumes, and
+       with all of them late the last request waits ``8 x 115 + 120 x 31 = 4,640`` cycles, or 4,304
+       for the worst single-burst mix.
      - high
      - none yet
      - dv/unit/engine test handoff_burst (not yet passing), and a four-socket test in which every
@@ -299,7 +300,8 @@ yet, and one marked not yet passing exists but has not passed against the design
    * - D7
      - A read decides a forward from core A and records the kept line of its line. Before A answers
        as evicting, a ReadShared of a contained core for the same line completes at its decision and
-       ends with no request chained behind it, which gives up the kept line. The kept entry and its
+       ends with no request chained behind it, which gives up the kept line (Kenmare-SCB
+       Architecture, section Hazard CAM and transaction table). The kept entry and its
        buffer are then free, a new request takes them and its data is written there, and the read
        fills its requester from that buffer with the data of another line.
      - high
