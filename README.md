@@ -95,7 +95,7 @@ Every figure comes from the make target named beside it, at the seed in the test
 | request on the slice's port to forwarded snoop, idle intra-cluster forward | 14 cycles from the cluster port, of which the port takes about 3 | 8 cycles at the slice | `make test UNITS=engine` (test latency) |
 | request accepted at the cluster port to forwarded snoop issued, idle intra-cluster forward through `kmr_top` | at most 14 cycles | 12 cycles | `make test UNITS=two_socket` (test intra_cluster_forward) |
 | request accepted at the cluster port to forwarded snoop issued, idle intra-cluster forward on each of four sockets, reduced configuration | at most 14 cycles | 11, 12, 11 and 12 cycles | `make test UNITS=four_socket` (test intra_cluster_forward) |
-| snoop filter lookups per cycle at each cluster port of `kmr_top`, shipped configuration, conflict-free forwarded reads and Evicts on every port | at least 0.9 | 0.534 to 0.569 on the 16 ports (worst socket 2 port 2) on the RTL before this landing, not measured on this landing's RTL; missed, see Known issues | `make test UNITS=four_socket_full` (test lookup_rate) |
+| snoop filter lookups per cycle at each cluster port of `kmr_top`, shipped configuration, conflict-free forwarded reads and Evicts on every port | at least 0.9 | 0.508 to 0.566 on the 16 ports, missed, see Known issues | `make test UNITS=four_socket_full` (test lookup_rate) |
 | idle cross-cluster read and idle remote miss on every socket, reduced configuration, memory reads of 20 cycles and an 8-cycle PHY | for reference | snoop 11 cycles after the request and first fill beat after 22 to 23 (cross-cluster); first fill beat after 127 cycles on all 12 socket-to-home pairs (remote miss) | `make test UNITS=four_socket` (test idle_latency) |
 | remote line rate with every remote tracker in use, reduced configuration (48 trackers per socket) | 1.3 lines per cycle for 192 trackers | 0.338 lines per cycle on the remote side's final RTL of this landing; the shipped size was not measured | `make test UNITS=four_socket` (test remote_line_rate) |
 | requests looked up per cycle at SCRUB 1 with a request offered every cycle, one slice | scrub reads take at most one slot in 16 | 0.890, against 0.944 with scrubbing off; one directory pass in 8,241 cycles | `make test UNITS="engine_lookup home"` (tests scrub_starve) |
@@ -106,12 +106,13 @@ Every figure comes from the make target named beside it, at the seed in the test
 
 Hold slack after synthesis is with ideal clocks and no wires, so it is not reported here.
 
-Not yet measured: the remote line rate at the shipped size. The 4,000-cycle completion bound is checked in every four-socket test and missed in three of
-them (see Known issues). In the four-socket test home_line_evict_chain (16 readers of a line homed at
-the socket, whose holders evict at once, with every other socket keeping a request for it) the
-slowest request took 1,831 cycles, and in wb_full_home_snoops (a slice's writeback buffer full of
-another home's lines while that home snoops lines being written back) 689 cycles, both measured with
-`make test UNITS=four_socket`.
+Not yet measured: the remote line rate at the shipped size. The 4,000-cycle completion bound is
+checked in every four-socket test and missed in one of them, random_alias (see Known issues). On the
+`.ci/run` of this landing the slowest request of all_cores_one_line took 3,535 cycles, of
+one_line_mixed 3,529 and of home_line_evict_chain (16 readers of a line homed at the socket, whose
+holders evict at once, with every other socket keeping a request for it) 1,683, all measured with
+`make test UNITS=four_socket`; wb_full_home_snoops (a slice's writeback buffer full of another
+home's lines while that home snoops lines being written back) took 689 cycles on an earlier landing.
 
 The reduced four-socket build was measured outside `make test` with the commands of `dv/bin/run`
 (one conversion job, one compile job) under `/usr/bin/time -v`, on the 8-core development machine at a
@@ -158,9 +159,9 @@ weakness found while the units were built.
 | issue | reason |
 | --- | --- |
 | a four-socket system build takes about 20 minutes | conversion takes 2 to 6 minutes and the C++ compile 13 to 24 minutes on a loaded machine, and at about 140 (reduced) or 56 (shipped) simulated cycles per CPU-second a race sweep takes several minutes and the shipped-size ones up to 16; `--threads 2` was slower and not reproducible (see Measured results) |
-| some four-socket tests fail | on the `.ci/run` of this landing (before the cluster port's skids were taken out again), 59 of the 63 reduced-size tests passed, among them every race, case, lone-reset, link, timeout and array error test and the new tests of contained snoops, lost homes, broadcast counts, error logs, kept lines, RdUnique escalation and a full writeback buffer; random_alias, all_cores_one_line and one_line_mixed miss the 4,000-cycle bound and dir_errors_logged_once loses one injected error. At the shipped size intra_cluster_forward, random_hot64 and race_forward_m_vs_home pass and lookup_rate misses its target. Each failure is listed in `dv/known_failures` |
+| one four-socket test of each size fails | on the `.ci/run` of commit 8bb134b, 75 of the 76 reduced-size tests passed, among them every race, case, lone-reset, link, timeout, containment, poison, error-count, walk and array error test and all_cores_one_line and one_line_mixed; random_alias misses the 4,000-cycle bound. At the shipped size intra_cluster_forward, random_hot64 and race_forward_m_vs_home pass and lookup_rate misses its target. Each failure is listed in `dv/known_failures` |
 | four-socket random_alias misses the completion bound | not a hang: at the reduced configuration (seed 302) every line of the aliasing set is homed at one home slice, whose 4-way directory set refuses a way to 1,236 of 1,334 lookups, because every way is busy or its line has a home entry, so requests queue at the port, in the home tracker and behind the retrying transaction until one waits over 4,000 cycles. Directory ways are not given in age order, so a line without a way waits until some resident line's queue empties. With 8 directory ways or one request per core the bound is still missed, so the test's load (16 requests per port) is also beyond what the bound allows |
-| some hand-offs on one line still take about 30 cycles | a read that owes only its requester's CompAck wakes the request chained behind it, which looks up at once and decides with the CompAck's pending write applied (Kenmare-SCB Architecture, section Completion bound), so all_cores_one_line and one_line_mixed now take 3,398 and 3,435 cycles against the bound of 4,000 (4,661 and 4,562 before) and a cross-cluster hand-off 18 cycles at the engine's ports. A woken request's lookup still waits about 9 cycles behind a new request's lookup of the same set that only chains it, so 29 of the 30 hand-offs of the engine test handoff_burst take 27 cycles (listed in `dv/known_failures`) and about a fifth of the hand-offs in the four-socket bursts take 28 to 37 |
+| some hand-offs on one line still take about 30 cycles | a read that owes only its requester's CompAck wakes the request chained behind it, which looks up at once and decides with the CompAck's pending write applied (Kenmare-SCB Architecture, section Completion bound), so all_cores_one_line and one_line_mixed now take 3,535 and 3,529 cycles on this landing's RTL against the bound of 4,000 (4,661 and 4,562 before) and a cross-cluster hand-off 18 cycles at the engine's ports. A woken request's lookup still waits about 9 cycles behind a new request's lookup of the same set that only chains it, so 29 of the 30 hand-offs of the engine test handoff_burst take 27 cycles (listed in `dv/known_failures`) and about a fifth of the hand-offs in the four-socket bursts take 28 to 37 |
 | the slice testbench draws its stimulus from `+verilator+seed`, not from `+seed` | its main initial block uses fork and disable fork, so Verilator gives it its own random generator, which `$urandom(seed)` does not reseed; `dv/bin/run` passes the same value to both, so runs repeat. A snoop filter eviction now sends no Evict while its line misses a broadcast or lost way in any cluster, after seeds 39 and 48 of random_bcast (now test lines, with seed 4) showed an Evict reaching its home while a core of a cluster with a lost entry held the line; random_bcast passes on seeds 1 to 60 |
 | the slice testbench sets a core to I on every error fill | Kenmare-SCB Interface lets a core that held the line in S keep it after an error completion of its upgrade, as the cluster model of the system testbench does; the slice test upgrade_error corrects the state itself |
 | a contained core's late DAT up beats are dropped only while their operation is open | DAT up beats carry no core, so a beat that comes after its operation has ended can land in a reused entry. The engine tests contain_late_data and contain_late_wb and the four-socket test contained_late_beats see only that such beats are taken and their credits returned, because Kenmare-SCB Interface leaves a beat after the end of its operation undefined |
@@ -181,8 +182,8 @@ weakness found while the units were built.
 | the completion bound is not shown when every hand-off takes the slow path | Kenmare-SCB Design Review row D4 (high): when each core sends its next request as soon as it has been snooped, a new request's lookup can delay every early lookup, and with all hand-offs at about 31 cycles the worst case is 8 x 115 + 120 x 31 = 4,640 cycles (4,304 for the worst single-burst mix), over 4,000. all_cores_one_line and one_line_mixed meet the bound with their stimulus |
 | a request woken early can apply the CompAck write of the read ahead twice | Kenmare-SCB Design Review row D6 (medium): when it repeats its lookup before the read ahead ends (its forwarding target had sent Evict), it keeps forwarding from a core that no longer holds the line, and if that core is then contained the made-up answer is poisoned, so the requester gets an error fill of a clean line. Found by reading, not tested |
 | two directory errors in one set are counted as three | Kenmare-SCB Design Review row D5 (medium): every way in error is counted on each read of a set, but each access repairs only the lowest corrected and the lowest uncorrectable way, so the way left is counted again on the next read. Found by reading, not tested |
-| the top-level lookup rate misses 0.9 | a slice makes about 0.55 lookups per cycle for its four ports (engine test rate, listed) because an operation ends only in a cycle in which the four-entry event write queue of the transaction table is empty and no event write is made, and every CompAck writes, so the 64 request entries stay busy about 115 cycles each and new requests wait for a free one. Letting operations end while the queue held writes gave 0.971 for one slice and 0.693 to 0.731 per port at the top level, where the RSP up path (one message per slice and cycle for four ports) then limited it, but that rule broke the reduced slice test random_bcast_4 (one exclusive and one shared holder of a line) and was taken back. The cluster port's RSP up queues per slice are kept. This is the second attempt at the target; the best figure on landed RTL is 0.534 to 0.569, and the figure on this landing's RTL was not measured |
-| later changes of this landing have no full regression at the shipped size | the shipped-size slice suite passed 39 of 39 after the merge of the morning's changes, and four_socket_full runs in `make test`, but the two-socket suite, the mutants of the new code and `make synth` were not run on the final RTL |
+| the top-level lookup rate misses 0.9 | a slice makes about 0.55 lookups per cycle for its four ports (engine test rate, listed) because an operation ends only in a cycle in which the four-entry event write queue of the transaction table is empty and no event write is made, and every CompAck writes, so the 64 request entries stay busy about 115 cycles each and new requests wait for a free one. Letting operations end while the queue held writes gave 0.971 for one slice and 0.693 to 0.731 per port at the top level, where the RSP up path (one message per slice and cycle for four ports) then limited it, but that rule broke the reduced slice test random_bcast_4 (one exclusive and one shared holder of a line) and was taken back. The cluster port's RSP up queues per slice are kept. This is the second attempt at the target; the best figure on landed RTL is 0.534 to 0.569, and this landing's RTL gives 0.508 to 0.566 |
+| some checks were not run on this landing's final RTL | `make ci` ran on it (see CI time), but the two-socket suite, `make model` and `make synth` ran only on earlier RTL of this landing, as given with each figure |
 | while an injected directory error is unread, each directory write takes two cycles | every write is compared with the kept errors first; at most four unread errors are kept |
 | the home table drops an answer or data beat for an idle entry without counting a protocol error | its answer and data inputs are gated by the entry's valid bit |
 | kmr_sf_update is over its cell limit | it meets 533 MHz (+76.9 ps) since its merge is registered (read set and merge terms, then apply) and its pending-write and room checks are registered a cycle ahead, but the register stage adds about 3,000 flops (48,695 cells against 40,000). A queue of 10 writes instead of 12 gives 44,696 cells but lowers the engine_lookup rate to 0.828. This is the second attempt at the limit; the best figure under `syn/constraint.sdc` that also meets timing is 48,695 |
@@ -211,4 +212,4 @@ weakness found while the units were built.
 | no test reaches the exact cycle at which a request counts as queued behind an escalated ReadShared | Kenmare-SCB Interface, section Home and requester protocol, gives 10 cycles from REQ on an idle slice. The moment the message is offered is inside the slice, so the four-socket test escalation_queue_edge checks the two sides that the ports show: a second read 10 cycles before the first Data gives RdUnique, and one fewer than 10 cycles before the flit gives RdShared; the closest RdUnique came 25 to 26 cycles before the flit |
 | an escalated ReadShared follows its queue with a delay | each request keeps the nearest request ahead of it in its chain, through home snoops too, and the escalation is sent as RdUnique while any request is queued behind it (engine tests unique_snoop and contain_successor, Kenmare-SCB Design Review row D3). The remote side learns one change of the queue per cycle, so under heavy contention the return from RdUnique to RdShared can come a few cycles late, and a chained request whose lead request ends and is reallocated to the same line between its lookup and its decision would count toward the new entry, which no test reaches |
 | a NAK naming a flit beyond ACK+1 inside the window replays from the oldest unacknowledged flit | Kenmare-SCB Interface, section Errors and replay, asks for a replay from the named flit, but a partner that follows the specification always names ACK+1, which the link checker and testbench now assert, so the case cannot come from a conforming partner |
-| CI time | the `.ci/run` of this landing on a clean clone with an empty HOME took 1,536 s on the 8-core development machine with little other load, within the aim of half an hour; the previous landing's took about 2,760 s |
+| CI time | the `.ci/run` of commit 8bb134b on a clean clone with an empty HOME ended "498 passed, 0 failed" in about 2,120 s (lint 234 s, elab 346 s, formal 145 s, tests and mutants about 2,115 s side by side) on the 8-core development machine with little other load, over the aim of half an hour; the previous landing's took 1,536 s |
