@@ -2111,6 +2111,51 @@ module tb_engine;
     if (error_fills != 1 || state[2][0][1] == CI) fail("wrong outcome of the reads");
   endtask
 
+  // Core 0.0 reads line 0 through the bridge while a read of core 0.1 is chained behind it, so
+  // the line is kept when the first read ends. Core 0.0 then evicts the line and holds the
+  // forward of the second read. Meanwhile contained core 2.0 reads line 0 and fails, and reads of
+  // lines 1 and 2 take the free entries and their grants. The answer of core 0.0 as evicting must
+  // still fill core 0.1 with line 0.
+  task automatic contain_kept_test();
+    contain_now(2, 0);
+    repeat (10) @(posedge clk);
+    esc_hold = 1;
+    issue(0, 0, RS, 0);
+    repeat (50) @(posedge clk);
+    issue(0, 1, RS, 0);
+    repeat (50) @(posedge clk);
+    stall_snoop[0][0] = 1;
+    esc_hold = 0;
+    wait (held_q.size() > 0 && !request[0][0].active);
+    if (request[0][0].fill_state != CE) fail("the read of core 0.0 was not filled in E");
+
+    // the evicting core's Evict waits behind the forward
+    issue(0, 0, EV, 0);
+    repeat (50) @(posedge clk);
+    issue(2, 0, RS, 0);
+    wait (!request[2][0].active);
+    if (error_fills != 1) fail("the read of the contained core did not fail");
+
+    // reads of other lines through the bridge
+    issue(3, 0, RS, 1);
+    issue(3, 1, RS, 2);
+    wait (!request[3][0].active && !request[3][1].active);
+    repeat (20) @(posedge clk);
+    if (request[0][1].filled) fail("core 0.1 was filled before the answer of core 0.0");
+
+    state[0][0][0] = CI;
+    stall_snoop[0][0] = 0;
+    send_rsp(0, `KMR_OP_SNP_RESP, held_q[0].snpid, 0, CI, 0, 1, 0, 1);
+    wait_quiet();
+    if (!request[0][1].filled) fail("the read of core 0.1 was not served");
+    else if (request[0][1].fill_state != CS)
+      fail($sformatf("core 0.1 was filled in %0d, expected S", request[0][1].fill_state));
+    if (state[3][0][1] == CI || state[3][1][2] == CI) fail("a read of lines 1 and 2 was not served");
+    if (error_fills != 1) fail($sformatf("%0d error fills instead of one", error_fills));
+    if (held_q.size() != 1) fail($sformatf("%0d snoops held at core 0.0", held_q.size()));
+    if (timeout_q.size() != 0) fail("core timeout reported");
+  endtask
+
   // Lines 0, 2, 4 and 6 are homed at socket 1 (link 0), lines 1 and 3 at socket 2. Link 0 goes
   // down while the cores hold them, and the walk of the snoop filters takes lines 0 to 6 of
   // socket 1 from every core, reports the dirty ones lost and frees their ways, without any
@@ -3002,6 +3047,8 @@ module tb_engine;
       contain_wb_cancel_test();
     end else if (mode == "contain_report_held") begin
       contain_report_held_test();
+    end else if (mode == "contain_kept") begin
+      contain_kept_test();
     end else if (mode == "walk") begin
       walk_test();
     end else if (mode == "lost_home") begin
