@@ -383,7 +383,10 @@ through a WriteBack or a home snoop. A line has at most one kept line. It is giv
 operation of its line other than a parked request ends with no request chained behind it, when
 another read of the line keeps its own buffer, when a WriteBack or a read that received dirty data
 ends, and when a home snoop of the line is decided active. A request chained behind a home snoop
-therefore never uses a copy from before the snoop.
+therefore never uses a copy from before the snoop. A kept line that has been given up takes part in no
+later decision, but its entry and buffer are freed only once no request that recorded it is still
+allocated. A read whose target has yet to answer as evicting can outlast the end that gave up the
+line, for instance the end of a contained core's read that completed at its decision.
 
 Answers, CompAck, WbData headers and grants change the entry directly. Each such event writes at
 most one snoop filter entry, through a four-entry queue in front of the update path. One operation ends

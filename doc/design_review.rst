@@ -305,6 +305,9 @@ yet, and one marked not yet passing exists but has not passed against the design
        buffer are then free, a new request takes them and its data is written there, and the read
        fills its requester from that buffer with the data of another line.
      - high
-     - none yet
-     - a dv/unit/engine test in which a contained core reads the line while a read waits for the
-       answer of a forwarding target that has sent Evict (planned)
+     - A kept line that is given up leaves the decision at once, and its entry and buffer are freed
+       only once no allocated request records it (Kenmare-SCB Architecture, section Hazard CAM and
+       transaction table).
+     - dv/unit/engine test contain_kept, in which a contained core reads the line while a read
+       waits for the answer of a forwarding target that has sent Evict, and reads of other lines
+       take the free entries

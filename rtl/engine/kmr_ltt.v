@@ -287,6 +287,8 @@ module kmr_ltt (
   wire [ENTRIES*REQUEST_W-1:0] lead;
   wire [ENTRIES-1:0] borrow;
   wire [ENTRIES*INDEX_W-1:0] source;
+  wire [ENTRIES-1:0] source_valid;
+  reg [ENTRIES-1:0] kept_used;
   wire [ENTRIES-1:0] keep;
   wire [ENTRIES-1:0] handable;
   wire [ENTRIES-1:0] hand;
@@ -622,6 +624,17 @@ module kmr_ltt (
   wire end_parked;
   wire end_successor;
   wire end_renew;
+  // kept lines that a request may still fill from
+  always @* begin : b_kept_used
+    integer scan_user;
+    kept_used = {ENTRIES{1'b0}};
+    for (scan_user = 0; scan_user < ENTRIES; scan_user = scan_user + 1) begin
+      if (source_valid[scan_user]) begin
+        kept_used[source[scan_user*INDEX_W+:INDEX_W]] = 1'b1;
+      end
+    end
+  end
+
   wire end_keep;
   wire [ENTRIES-1:0] peek_taken;
   wire [INDEX_W-1:0] hand_pred;
@@ -1055,6 +1068,7 @@ module kmr_ltt (
           .s_line_end_successor(end_successor),
           .s_line_end_renew(end_renew),
           .s_keeper_release(snoop_decide & (d_phase == PHASE_ACTIVE) & keeper_match[entry]),
+          .s_kept_used(kept_used[entry]),
           .s_lend(decide & d_lend_valid & (d_lend_index == entry)),
           .s_snoop_waits(snoop_decide & d_ahead[entry] & ~d_lend_valid),
           .s_lend_snoop(snoop_slot),
@@ -1235,6 +1249,7 @@ module kmr_ltt (
           .m_successor(successor[entry]),
           .m_borrow(borrow[entry]),
           .m_source(source[entry*INDEX_W+:INDEX_W]),
+          .m_source_valid(source_valid[entry]),
           .m_keep(keep[entry]),
           .m_handable(handable[entry]),
           .m_hand(hand[entry]),

@@ -63,6 +63,7 @@ module kmr_ltt_entry #(
     input s_line_end_successor,
     input s_line_end_renew,
     input s_keeper_release,
+    input s_kept_used,
 
     // a home snoop takes the entry's dirty line, and the entry's writeback, Evict and CompAck
     // have left
@@ -248,6 +249,7 @@ module kmr_ltt_entry #(
     output m_successor,
     output m_borrow,
     output [$clog2(ENTRIES)-1:0] m_source,
+    output m_source_valid,
     output m_keep,
     output m_handable,
     output m_hand,
@@ -303,6 +305,8 @@ module kmr_ltt_entry #(
   reg [CLUSTERS-1:0] hold_next;
   reg kept_line_reg;
   reg kept_line_next;
+  reg release_pend_reg;
+  reg release_pend_next;
   reg source_valid_reg;
   reg source_valid_next;
   reg [$clog2(ENTRIES)-1:0] source_reg;
@@ -690,6 +694,7 @@ module kmr_ltt_entry #(
     ahead_next = ahead_reg & ~s_ended;
     hold_next = hold_reg;
     kept_line_next = kept_line_reg;
+    release_pend_next = release_pend_reg;
     source_valid_next = source_valid_reg;
     borrow_next = borrow_reg;
     park_evict_next = park_evict_reg;
@@ -843,6 +848,7 @@ module kmr_ltt_entry #(
       woken_next = 1'b0;
       successor_next = 1'b0;
       kept_line_next = 1'b0;
+      release_pend_next = 1'b0;
       source_valid_next = 1'b0;
       borrow_next = 1'b0;
       hand_next = 1'b0;
@@ -872,10 +878,16 @@ module kmr_ltt_entry #(
     end
 
     // A kept line is given up when its line's chain runs dry, when a newer line is kept, when
-    // dirty data of the line has passed or when a home snoop may take the line.
+    // dirty data of the line has passed or when a home snoop may take the line. The entry is
+    // freed a cycle later and only once no request records a fill from it, because a read whose
+    // target answers as evicting still reads its buffer.
     if (kept_line_reg & (s_keeper_release | s_line_end_valid & (s_line_end_line == line_reg)
         & ~s_line_end_parked & (~s_line_end_successor | s_line_end_renew))) begin
+      release_pend_next = 1'b1;
+    end
+    if (kept_line_reg & release_pend_reg & ~s_kept_used) begin
       kept_line_next = 1'b0;
+      release_pend_next = 1'b0;
       phase_next = PHASE_FREE;
     end
   end
@@ -889,6 +901,7 @@ module kmr_ltt_entry #(
       stale_reg <= 1'b0;
       hold_reg <= {CLUSTERS{1'b0}};
       kept_line_reg <= 1'b0;
+      release_pend_reg <= 1'b0;
       source_valid_reg <= 1'b0;
       borrow_reg <= 1'b0;
       wbq_hit_reg <= 1'b0;
@@ -904,6 +917,7 @@ module kmr_ltt_entry #(
       stale_reg <= stale_next;
       hold_reg <= hold_next;
       kept_line_reg <= kept_line_next;
+      release_pend_reg <= release_pend_next;
       source_valid_reg <= source_valid_next;
       borrow_reg <= borrow_next;
       park_evict_reg <= park_evict_next;
@@ -980,10 +994,12 @@ module kmr_ltt_entry #(
   assign m_older = older_reg;
   // a kept line of the same line is stale once dirty data has passed through the socket
   assign m_renew = keep | (SNOOP == 0) & (EVICT == 0) & (dirty | core_wb);
-  assign m_kept = kept_line_reg;
+  assign m_kept = kept_line_reg & ~release_pend_reg;
   assign m_successor = successor_reg;
   assign m_borrow = borrow_reg;
   assign m_source = source_reg;
+  assign m_source_valid = (SNOOP == 0) & (EVICT == 0) & source_valid_reg & ~kept_line_reg
+      & (phase_reg != PHASE_FREE);
   assign m_keep = keep;
 
   // A read that has all it needs for its completion, and then owes only its requester's CompAck,
