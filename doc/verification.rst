@@ -310,6 +310,9 @@ Cover points
      - ``slice/ru_owned_snoop``, ``slice_small/ru_owned_snoop``
    * - a contained core's made-up answer when another holder of the snoop round supplies the line
      - ``engine/contain_other_holder``, ``four_socket/contained_snoop_other_holder``
+   * - a contained core's read ending while another read waits to fill from the kept line, with
+       new requests taking the free entries
+     - ``engine/contain_kept``
    * - new requests for lines of a lost home that the socket still caches, each an error fill
      - ``engine/lost_home``, ``four_socket/lost_home_cached_reads``
    * - a broadcast count lowered once for each broadcast snoop that finds its line, with two holders
