@@ -315,6 +315,9 @@ Cover points
      - ``engine/contain_kept``
    * - new requests for lines of a lost home that the socket still caches, each an error fill
      - ``engine/lost_home``, ``four_socket/lost_home_cached_reads``
+   * - a ReadUnique from S that fails, at its decision for a lost home or by an error grant from a
+       lost link or a live home, after which the core keeps S until the walk or a home snoop takes it
+     - ``engine/lost_home_unique``, ``engine/lost_home_grant``, ``engine/error_grant``
    * - a broadcast count lowered once for each broadcast snoop that finds its line, with two holders
        of one lost line, and a directory count left alone by the answers of the home's own clusters
      - ``engine/bcast_two``, ``home/bcast_two_holders``, ``home/bcast_local_answer``,

@@ -442,21 +442,13 @@ module kmr_engine_decide #(
         hold  = {CLUSTERS{1'b0}};
       end else if (lost_home & ((s_op == `KMR_OP_READ_SHARED) | (s_op == `KMR_OP_READ_UNIQUE)))
       begin
-        // A read of a lost home's line fails even when the socket holds the line. A ReadUnique
-        // from S leaves the requester in I, so its presence is dropped as for an Evict.
+        // A read of a lost home's line fails even when the socket holds the line. The error fill
+        // takes no copy from the requester, so a ReadUnique from S leaves its presence for the
+        // link-down walk, and its ways stay held so that no eviction snoops it before its CompAck.
         ack_wait  = 1'b1;
         fill_need = 1'b1;
         fill_err  = 1'b1;
-        if (requester_holds) begin
-          own_write = 1'b1;
-          if (own_presence == requester_bit[s_cluster*CORES+:CORES]) begin
-            own_mask = MASK_ALL;
-          end else begin
-            own_mask = {
-              {PRESENCE_PAD_W{1'b0}}, requester_bit[s_cluster*CORES+:CORES], {TAG_W{1'b0}}
-            };
-          end
-        end else begin
+        if (!requester_holds) begin
           hold = {CLUSTERS{1'b0}};
         end
       end else if (|bcast_new & (s_op != `KMR_OP_WRITE_BACK)) begin

@@ -340,6 +340,17 @@ module tb_engine;
     return l;
   endfunction
 
+  // a line of slice 0 in a given snoop filter set
+  function automatic logic [LINE_W-1:0] make_set_line(int home, int set);
+    logic [LINE_W-1:0] l;
+    l = {$urandom, $urandom};
+    l[39:38] = home[1:0];
+    l[12:2] = 11'(set) ^ l[23:13] ^ l[34:24];
+    l[1:0] = 2'b00;
+    l[1:0] = `KMR_SLICE_OF(l);
+    return l;
+  endfunction
+
   function automatic logic [511:0] line_data(longint value);
     return {8{value}};
   endfunction
@@ -488,6 +499,7 @@ module tb_engine;
   int acks;
   bit evict_pending[MAX_LINES];
   bit grant_hold[MAX_LINES];
+  bit grant_fail[MAX_LINES];
   bit esc_hold;
   bit lrsp_hold;
   bit esc_unique_of[MAX_LINES];
@@ -637,8 +649,8 @@ module tb_engine;
     if (request[c][k].filled) fail($sformatf("core %0d.%0d filled twice", c, k));
     request[c][k].filled = 1;
     request[c][k].fill_state = st;
+    // an error fill grants nothing, so a core that asked from S keeps its copy
     if (error) begin
-      state[c][k][li] = CI;
       if (!request[c][k].poisoned) fail($sformatf("error fill of core %0d.%0d not poisoned", c, k));
     end else begin
       if (line_poisoned[li]) begin
@@ -1167,9 +1179,11 @@ module tb_engine;
           if (grant_o_rate == 50) st = (esc_q[i].wants_unique || $urandom_range(1)) ? LST_O : LST_S;
           else st = (esc_q[i].wants_unique || $urandom_range(99) < grant_o_rate) ? LST_O : LST_S;
           line_busy[li] = 1;
-          socket_state[li] = st;
+          if (grant_fail[li]) st = LST_I;
+          else socket_state[li] = st;
           evict_pending[li] = 0;
-          if (trace) $display("%0d GRANT line %0d state %0d", cycle, li, st);
+          if (trace)
+            $display("%0d GRANT line %0d state %0d err %0d", cycle, li, st, grant_fail[li]);
           // the home has finished the socket's writeback of the line before it grants it again
           for (int slot = 0; slot < WB_SLOTS; slot++)
             if (wb_slot[slot].valid && wb_slot[slot].line == lines[li]) wb_slot[slot].valid = 0;
@@ -1264,6 +1278,12 @@ module tb_engine;
         grant_data <= line_data(memory[grant_line_q[0]])[grant_beat_q[0]*256+:256];
         grant_err <= 0;
         grant_poison <= mem_poison[grant_line_q[0]];
+        // error completion: no state, zero data, both beats poisoned
+        if (grant_fail[grant_line_q[0]]) begin
+          grant_data <= '0;
+          grant_err <= 1;
+          grant_poison <= 1;
+        end
       end
       esc_ready <= !esc_hold && $urandom_range(99) < ready_rate;
       ack_ready <= $urandom_range(99) < ready_rate;
@@ -1277,7 +1297,8 @@ module tb_engine;
       cycle++;
       count_events();
       if ((mode.substr(0, 4) == "evict" || mode.substr(0, 4) == "bcast" || mode == "park_cycle"
-          || mode == "park_order" || mode.substr(0, 10) == "snoop_order" || mode == "lost_home"
+          || mode == "park_order" || mode.substr(0, 10) == "snoop_order"
+          || mode.substr(0, 8) == "lost_home" || mode == "error_grant"
           || mode == "poison_line" || mode == "unique_snoop" || mode.substr(0, 5) == "count_"
           || mode.substr(0, 6) == "handoff"
           || mode.substr(0, 7) == "straddle"
@@ -2216,7 +2237,8 @@ module tb_engine;
 
   // Lines 0, 2, 4 and 6, homed behind link 0, are held in S by cores of clusters 0 and 1 when the
   // link goes down. Sixteen cycles later cores of clusters 2 and 3 read them, and core 0.0 asks for
-  // line 0 unique. Every read fails, though the socket still holds the lines.
+  // line 0 unique. Every read fails, though the socket still holds the lines, and the walk then
+  // takes every copy, also the one that core 0.0 keeps if its error fill comes first.
   task automatic lost_home_test();
     longint start;
     int total;
@@ -2243,7 +2265,8 @@ module tb_engine;
       if (state[2][li/2][li] != CI || state[3][li/2][li] != CI)
         fail($sformatf("a read of line %0d of the lost home was filled", li));
     end
-    if (state[0][0][0] != CI) fail("the ReadUnique of line 0 of the lost home was granted");
+    if (state[0][0][0] == CE || state[0][0][0] == CM)
+      fail("the ReadUnique of line 0 of the lost home was granted");
     if (error_fills != 9) fail($sformatf("%0d error fills for 9 reads of the lost home", error_fills));
     start = cycle;
     do begin
@@ -2253,6 +2276,134 @@ module tb_engine;
     end while (total != 0 && cycle - start < 20000);
     if (total != 0) fail("lines of the lost home still cached after the walk");
     $display("lost_home: %0d error fills, %0d walk snoops", error_fills, count_evict_snoop);
+  endtask
+
+  // holders of the lines of link 0's home among lines 0 to 7
+  function automatic int lost_home_copies();
+    int exclusive;
+    int shared;
+    int total;
+    total = 0;
+    for (int li = 0; li < 8; li += 2) total += holders_of(li, exclusive, shared);
+    return total;
+  endfunction
+
+  // waits for the walk to take every copy of the lines of link 0's home, and checks its bound
+  task automatic wait_walk(longint down_at, int ways, int copies, int set_ways, string what);
+    longint bound;
+    int most;
+    most = ways > copies ? ways : copies;
+    bound = 4096 + 2 * most + 32 * set_ways;
+    while (lost_home_copies() != 0 && cycle - down_at <= bound) @(posedge clk);
+    if (lost_home_copies() != 0) begin
+      for (int li = 0; li < 8; li += 2)
+        foreach (state[c, k])
+          if (state[c][k][li] != CI)
+            fail($sformatf("%s: core %0d.%0d holds line %0d %0d cycles after the link went down, bound %0d",
+                           what, c, k, li, cycle - down_at, bound));
+    end else begin
+      $display("%s: every copy of the lost home taken %0d cycles after the link went down, bound %0d",
+               what, cycle - down_at, bound);
+    end
+  endtask
+
+  // Lines 0, 2, 4 and 6, homed behind link 0 and in snoop filter sets that the walk reaches late,
+  // are held in S by core i of cluster 0 and core i of cluster 1, and lines 4 and 6 also by core
+  // i+4 of cluster 0. In the cycle after the link goes down, core i of cluster 0 asks for its line
+  // unique. Each ReadUnique fails before the walk reaches its set, and the core keeps S, so its
+  // snoop filter entry must still list it and the walk must take its copy.
+  task automatic lost_home_unique_test();
+    longint down_at;
+    int fills_before;
+    int escalations_before;
+    grant_o_rate = 0;
+    for (int li = 0; li < 8; li += 2) begin
+      issue(0, li / 2, RS, li);
+      wait_quiet();
+      issue(1, li / 2, RS, li);
+      wait_quiet();
+      if (li >= 4) begin
+        issue(0, li / 2 + 4, RS, li);
+        wait_quiet();
+      end
+    end
+    for (int li = 0; li < 8; li += 2)
+      if (state[0][li/2][li] != CS || state[1][li/2][li] != CS
+          || li >= 4 && state[0][li/2+4][li] != CS)
+        fail($sformatf("line %0d not held in S as set up", li));
+    fills_before = error_fills;
+    escalations_before = count_escalate;
+    count_evict_snoop = 0;
+    link_down <= 3'b001;
+    @(posedge clk);
+    down_at = cycle;
+    for (int li = 0; li < 8; li += 2) issue(0, li / 2, RU, li);
+    while ((request[0][0].active || request[0][1].active || request[0][2].active
+            || request[0][3].active) && cycle - down_at < 1000)
+      @(posedge clk);
+    if (error_fills != fills_before + 4)
+      fail($sformatf("%0d error fills for 4 ReadUniques of the lost home", error_fills - fills_before));
+    if (count_evict_snoop != 0)
+      fail("the walk reached a line before its ReadUnique failed, so the test missed its case");
+    for (int li = 0; li < 8; li += 2)
+      if (state[0][li/2][li] != CS)
+        fail($sformatf("core 0.%0d does not keep line %0d in S after its failed ReadUnique", li / 2,
+                       li));
+    wait_walk(down_at, 8, 6, 2, "lost_home_unique");
+    if (count_escalate != escalations_before) fail("a request escalated toward the lost home");
+  endtask
+
+  // Lines 0 and 2 are held in S by cores 0.0 and 1.0, and 0.1 and 0.5. Cores 0.0 and 0.1 ask for
+  // them unique, which escalates, and the link goes down before the grants. The remote side ends
+  // each escalation with an error grant, the cores keep S, and the walk must still take their
+  // copies. With grants from a live home (variant live), a home SnpInv must reach each core.
+  task automatic error_grant_test(bit live);
+    longint down_at;
+    grant_o_rate = 0;
+    issue(0, 0, RS, 0);
+    wait_quiet();
+    issue(1, 0, RS, 0);
+    wait_quiet();
+    issue(0, 1, RS, 2);
+    wait_quiet();
+    issue(0, 5, RS, 2);
+    wait_quiet();
+    if (state[0][0][0] != CS || state[1][0][0] != CS || state[0][1][2] != CS
+        || state[0][5][2] != CS)
+      fail("lines 0 and 2 not held in S as set up");
+    grant_hold[0] = 1;
+    grant_hold[2] = 1;
+    grant_fail[0] = 1;
+    grant_fail[2] = 1;
+    issue(0, 0, RU, 0);
+    issue(0, 1, RU, 2);
+    wait (esc_out[0] && esc_out[2]);
+    repeat (50) @(posedge clk);
+    if (state[1][0][0] != CI || state[0][5][2] != CI)
+      fail("the other holders were not invalidated by the ReadUniques");
+    count_evict_snoop = 0;
+    if (!live) link_down <= 3'b001;
+    @(posedge clk);
+    down_at = cycle;
+    repeat (20) @(posedge clk);
+    grant_hold[0] = 0;
+    grant_hold[2] = 0;
+    wait_quiet();
+    if (error_fills != 2) fail($sformatf("%0d error fills for 2 failed ReadUniques", error_fills));
+    if (acks != 4) fail($sformatf("%0d CompAcks toward the homes, expected 4", acks));
+    if (live) begin
+      if (state[0][0][0] != CS || state[0][1][2] != CS)
+        fail("a core does not keep its line in S after its failed ReadUnique");
+      inject_op = 2;
+      inject_snoop = 0;
+      wait_quiet();
+      inject_snoop = 2;
+      wait_quiet();
+      if (state[0][0][0] != CI || state[0][1][2] != CI)
+        fail("a home SnpInv did not reach a core that kept its line after an error grant");
+    end else begin
+      wait_walk(down_at, 2, 2, 1, "lost_home_grant");
+    end
   endtask
 
   // POISON reports of the engine, with the line of the transaction that takes the beat
@@ -2937,6 +3088,9 @@ module tb_engine;
       if (mode == "walk" || mode == "lost_home") begin
         lines[li] = make_line(1 + li % 2);
         while (line_of.exists(lines[li])) lines[li] = make_line(1 + li % 2);
+      end else if (mode.substr(0, 8) == "lost_home" || mode == "error_grant") begin
+        // sets that a quiet walk reaches about 1,500 cycles after a link goes down
+        lines[li] = make_set_line(1 + li % 2, 1500 + li);
       end else if (alias_set >= 0) begin
         lines[li] = make_alias_line($urandom_range(99) < own_home_rate ? 0 : $urandom_range(3, 1));
         while (line_of.exists(lines[li])) lines[li] = make_alias_line($urandom_range(3, 1));
@@ -2976,7 +3130,8 @@ module tb_engine;
     poison_beat = 0;
     if (mode == "latency" || mode == "rate" || mode.substr(0, 6) == "handoff"
         || mode.substr(0, 4) == "evict" || mode.substr(0, 4) == "bcast" || mode == "park_cycle"
-        || mode == "park_order" || mode.substr(0, 10) == "snoop_order" || mode == "lost_home"
+        || mode == "park_order" || mode.substr(0, 10) == "snoop_order"
+        || mode.substr(0, 8) == "lost_home" || mode == "error_grant"
         || mode == "poison_line" || mode == "unique_snoop" || mode.substr(0, 5) == "count_"
         || mode.substr(0, 7) == "straddle"
         || expect_contain)
@@ -2985,7 +3140,8 @@ module tb_engine;
       snoop_rate = 0;
     end
     if (mode.substr(0, 4) == "evict" || mode.substr(0, 4) == "bcast" || mode == "park_cycle"
-        || mode == "park_order" || mode.substr(0, 10) == "snoop_order" || mode == "lost_home"
+        || mode == "park_order" || mode.substr(0, 10) == "snoop_order"
+        || mode.substr(0, 8) == "lost_home" || mode == "error_grant"
         || mode == "poison_line" || mode == "unique_snoop" || mode.substr(0, 5) == "count_"
         || mode.substr(0, 6) == "handoff"
         || mode.substr(0, 7) == "straddle"
@@ -3053,6 +3209,12 @@ module tb_engine;
       walk_test();
     end else if (mode == "lost_home") begin
       lost_home_test();
+    end else if (mode == "lost_home_unique") begin
+      lost_home_unique_test();
+    end else if (mode == "lost_home_grant") begin
+      error_grant_test(0);
+    end else if (mode == "error_grant") begin
+      error_grant_test(1);
     end else if (mode == "evict_done") begin
       evict_done_test();
     end else if (mode == "poison_line") begin
