@@ -660,11 +660,12 @@ error (section Snoop filter update path) goes ahead of all of them. Walks and sc
 with their own operation codes, so the home tracker finds the result of its clean-up walk by its
 code. An access sees every update accepted up to three cycles after its own, and the repairs of
 every older access. It needs no same-set hold, because a way handed out as a victim by one of the
-three results before it is masked from its own victim choice. An access writes back the lowest
-corrected way of its set and turns the lowest uncorrectable way into a lost line, and it reports
-exactly these two, so the errors of a set are reported one access at a time and each once. A way
-that the home tracker holds is corrected in the same way, but an uncorrectable one is freed and not
-counted, because its holder writes the whole entry when it ends. An error in a way that the port has
+three results before it is masked from its own victim choice. An access writes back every
+corrected way of its set and turns every uncorrectable way into a lost line in one repair write,
+with the broadcast way rules of the snoop filter (section Snoop filter update path), and it reports
+every way in error. Each error of a set is therefore reported by the access that repairs it and by
+no later one. A way that the home tracker holds is corrected in the same way, but an uncorrectable
+one is freed and not counted, because its holder writes the whole entry when it ends. An error in a way that the port has
 written since the access forwarded it is reported and left to that write, and the next access of the
 set does not report it again. Each way is two 2,048 x 37 single-port arrays split on the top set
 bit, so a write changes one way without a read-modify-write and a staged write can drain into the

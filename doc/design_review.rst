@@ -275,14 +275,17 @@ yet, and one marked not yet passing exists but has not passed against the design
        ways 1 and 3 that no access has read yet. The first access counts both in DIR_CE but repairs
        and reports only way 1, and the read of the set that follows for way 3 counts that way again,
        so COUNT rises by three for two errors. Two uncorrectable entries of a set are counted three
-       times in DIR_UE in the same way. The directory counts every entry in error in a set read
-       (Kenmare-SCB Architecture, section RAS unit), although an access repairs and reports only the
-       lowest corrected and the lowest uncorrectable way (section Home tracker and directory).
+       times in DIR_UE in the same way. The directory counted every entry in error in a set read,
+       but an access repaired and reported only the lowest corrected and the lowest uncorrectable
+       way.
      - medium
-     - none yet
-     - a dv/unit/dir test with two errors in one set that checks the counts (planned). The directory
-       testbench checks each report but not the counts, and dv/sys/four_socket test
-       dir_errors_logged_once injects one error at a time.
+     - An access repairs every way in error that it counts, in one repair write. Every corrected way
+       is written back, and every uncorrectable way is freed or joins the broadcast way by the rules
+       of Kenmare-SCB Interface, section Array errors (Kenmare-SCB Architecture, section Home
+       tracker and directory).
+     - dv/unit/dir tests ce_pair, ue_pair and ce_ue, which add up the counts of three reads of the
+       set, and dv/unit/home tests count_ways and count_lost, in which a second read of the set
+       counts nothing. A dv/sys/four_socket test of the case is planned.
    * - D6
      - An escalated ReadShared of core A is granted O, and the ReadShared of core B of the same
        cluster, woken early, decides a forward from A, whose CompAck write shows A alone in O. A sends

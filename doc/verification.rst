@@ -330,6 +330,10 @@ Cover points
        ``four_socket/dir_errors_logged_once``, ``four_socket/poison_remote_home``
    * - every protocol error of a cluster port counted, twelve in one cycle included
      - ``port/protocol_burst``, ``top_ras/protocol``
+   * - two directory entries of one set in error before any read of it (two single-bit errors, two
+       uncorrectable ones with one sometimes held by the home tracker, or one of each), counted
+       once each over three reads of the set
+     - ``dir/ce_pair``, ``dir/ue_pair``, ``dir/ce_ue``, ``home/count_ways``, ``home/count_lost``
    * - every entry in error counted when one set read finds two, and every protocol error of a slice
        counted when checks of one unit find several in one cycle, up to 320 events of a class in one
        cycle at the RAS unit

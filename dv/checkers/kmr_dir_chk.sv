@@ -43,7 +43,6 @@ module kmr_dir_chk (
     input logic m_result_victim_free,
     input logic [`KMR_DIR_WAY_W-1:0] m_result_victim_way,
     input logic [`KMR_DIR_WAYS*`KMR_DIR_DATA_W-1:0] m_result_entries,
-    input logic [`KMR_DIR_WAYS-1:0] m_result_lost,
     input logic [`KMR_DIR_WAYS-1:0] m_result_busy,
     input logic m_err_ce_valid,
     input logic m_err_ue_valid,
@@ -64,7 +63,6 @@ module kmr_dir_chk (
   logic [1:0] victim_state;
   logic [1:0] hit_state;
   logic [WAYS-1:0] bcast_ways;
-  logic [WAYS-1:0] blank_ways;
 
   assign lookup_accept = s_lookup_valid && s_lookup_ready;
   assign walk_accept = s_walk_valid && s_walk_ready;
@@ -74,7 +72,6 @@ module kmr_dir_chk (
   always_comb begin
     for (int way = 0; way < WAYS; way++) begin
       bcast_ways[way] = m_result_entries[way*DATA_W+STATE_LSB+:2] == `KMR_DIR_ST_BCAST;
-      blank_ways[way] = m_result_entries[way*DATA_W+:DATA_W] == '0;
     end
   end
 
@@ -176,9 +173,6 @@ module kmr_dir_chk (
   assert property (@(posedge clk) disable iff (rst)
       m_result_valid && m_result_victim_valid |->
       victim_state == (m_result_victim_free ? `KMR_DIR_ST_INV : `KMR_DIR_ST_VALID));
-  a_lost_blank :
-  assert property (@(posedge clk) disable iff (rst)
-      m_result_valid |-> (m_result_lost & ~blank_ways) == '0);
   a_one_bcast :
   assert property (@(posedge clk) disable iff (rst) m_result_valid |-> $onehot0(bcast_ways));
   a_errors_with_result :
@@ -249,7 +243,6 @@ bind kmr_dir kmr_dir_chk u_kmr_dir_chk (
     .m_result_victim_free(m_result_victim_free),
     .m_result_victim_way(m_result_victim_way),
     .m_result_entries(m_result_entries),
-    .m_result_lost(m_result_lost),
     .m_result_busy(m_result_busy),
     .m_err_ce_valid(m_err_ce_valid),
     .m_err_ue_valid(m_err_ue_valid),

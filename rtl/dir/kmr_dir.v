@@ -41,7 +41,6 @@ module kmr_dir (
     output [`KMR_LINKS-1:0] m_result_victim_sharers,
     output m_result_victim_owned,
     output [`KMR_DIR_WAYS*`KMR_DIR_DATA_W-1:0] m_result_entries,
-    output [`KMR_DIR_WAYS-1:0] m_result_lost,
     output [`KMR_DIR_WAYS-1:0] m_result_busy,
 
     input s_update_valid,
@@ -442,7 +441,6 @@ module kmr_dir (
       .m_result_victim_sharers(m_result_victim_sharers),
       .m_result_victim_owned(m_result_victim_owned),
       .m_result_entries(m_result_entries),
-      .m_result_lost(m_result_lost),
       .m_result_busy(m_result_busy),
       .m_err_ce_valid(m_err_ce_valid),
       .m_err_ce_count(m_err_ce_count),

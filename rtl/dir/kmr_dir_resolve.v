@@ -58,7 +58,6 @@ module kmr_dir_resolve #(
     output [`KMR_LINKS-1:0] m_result_victim_sharers,
     output m_result_victim_owned,
     output [`KMR_DIR_WAYS*`KMR_DIR_DATA_W-1:0] m_result_entries,
-    output [`KMR_DIR_WAYS-1:0] m_result_lost,
     output [`KMR_DIR_WAYS-1:0] m_result_busy,
 
     output m_err_ce_valid,
@@ -85,6 +84,7 @@ module kmr_dir_resolve #(
 
   localparam [COUNT_W-1:0] COUNT_FULL = {COUNT_W{1'b1}};
   localparam [COUNT_W-1:0] COUNT_ONE = 1;
+  localparam [COUNT_W-1:0] COUNT_TWO = 2;
   localparam PATTERN_W = DATA_W - COUNT_W;
 
   `include "kmr_dir_ways.vh"
@@ -294,9 +294,10 @@ module kmr_dir_resolve #(
     b_patch_same_reg <= b_valid_reg & (b_set_reg == a_set_reg);
   end
 
-  // repair after the repair of the access one ahead, at most one corrected way, one lost way and
-  // the broadcast count. Ways that are not rewritten keep their image, so the repair data is also
-  // the image after the repair.
+  // repair after the repair of the access one ahead. Every corrected way is written back and
+  // every lost way is freed or joins the broadcast way, so the next read of the set finds none of
+  // the errors this access counts. Ways that are not rewritten keep their image, so the repair
+  // data is also the image after the repair.
   reg [IMAGE_W-1:0] b_image;
   reg [WAYS-1:0] b_corrected;
   reg [WAYS-1:0] b_uncorrectable;
@@ -306,6 +307,7 @@ module kmr_dir_resolve #(
   reg [COUNT_W-1:0] b_count;
   reg [WAYS-1:0] b_fix;
   reg [WAYS-1:0] b_convert;
+  reg [WAYS-1:0] b_convert_first;
   reg [WAYS-1:0] b_clear;
   reg [WAYS-1:0] b_reported;
   reg [WAYS-1:0] b_mask;
@@ -313,35 +315,28 @@ module kmr_dir_resolve #(
   reg [WAYS-1:0] b_post_free;
   reg [WAYS-1:0] b_post_bcast;
   reg [COUNT_W-1:0] b_post_count;
-  reg [WAYS-1:0] b_lost;
   reg [DATA_W-1:0] b_corrected_entry;
   reg [DATA_W-1:0] b_uncorrectable_entry;
   reg [WAYS-1:0] b_port_hit;
+  wire b_convert_few;
   wire unused_fields;
 
   assign unused_fields = ^{a_bcast_entry[DATA_W-1:COUNT_W], b_corrected_entry[DATA_W-1:TAG_W],
                            b_uncorrectable_entry[DATA_W-1:TAG_W]};
 
-  always @* begin : b_repair
+  kmr_at_most_two #(
+      .WIDTH(WAYS)
+  ) u_convert_few (
+      .s_vector(b_convert),
+      .m_at_most_two(b_convert_few)
+  );
+
+  always @* begin : b_patch
     integer way_index;
     reg patch_all;
     reg patch;
     reg resolved;
     reg [DATA_W-1:0] entry;
-    reg [WAYS-1:0] corrected_first;
-    reg [WAYS-1:0] uncorrectable_first;
-    reg has_bcast;
-    reg convert;
-    reg release_now;
-    reg saturated;
-    reg count_up;
-    reg count_down;
-    reg bcast_write;
-    reg bcast_free;
-    reg [COUNT_W-1:0] new_count;
-    reg [COUNT_W-1:0] first_count;
-    reg [DATA_W-1:0] new_entry;
-    reg [DATA_W-1:0] first_entry;
 
     patch_all = b_patch_same_reg & (repair_valid_reg | |dropped_reg);
     for (way_index = 0; way_index < WAYS; way_index = way_index + 1) begin
@@ -362,27 +357,50 @@ module kmr_dir_resolve #(
     end
     b_bcast = patch_all ? (repair_has_bcast_reg ? repair_bcast_reg : {WAYS{1'b0}}) : b_bcast_reg;
     b_count = patch_all ? repair_count_reg : b_count_reg;
-    has_bcast = |b_bcast;
 
     // Ways written by the port since the forward are left to that write. An uncorrectable way that
     // the home tracker holds is freed and not counted, because its holder writes it whole at its
     // end, and its line cannot be the line of this access.
-    corrected_first = lowest_way(b_corrected);
-    uncorrectable_first = lowest_way(b_uncorrectable);
-    b_fix = corrected_first & ~b_held_reg;
-    b_clear = uncorrectable_first & (b_busy_reg | b_held_reg);
-    b_convert = uncorrectable_first & ~b_busy_reg & ~b_held_reg;
-    b_reported = corrected_first | uncorrectable_first;
-    convert = |b_convert;
+    b_fix = b_corrected & ~b_held_reg;
+    b_clear = b_uncorrectable & (b_busy_reg | b_held_reg);
+    b_convert = b_uncorrectable & ~b_busy_reg & ~b_held_reg;
+    b_convert_first = lowest_way(b_convert);
+    b_reported = b_corrected | b_uncorrectable;
+  end
 
+  always @* begin : b_repair
+    integer way_index;
+    reg has_bcast;
+    reg convert_one;
+    reg convert_two;
+    reg release_now;
+    reg saturated;
+    reg bcast_write;
+    reg bcast_free;
+    reg [COUNT_W:0] count_sum;
+    reg [COUNT_W-1:0] new_count;
+    reg [COUNT_W-1:0] first_count;
+    reg [DATA_W-1:0] new_entry;
+    reg [DATA_W-1:0] first_entry;
+
+    has_bcast = |b_bcast;
+    convert_one = |b_convert;
+    convert_two = |(b_convert & ~b_convert_first);
+
+    // lost ways counted, three or more saturate
     release_now = (b_op_reg == OP_RELEASE) & has_bcast;
     saturated = b_count == COUNT_FULL;
-    count_up = has_bcast & convert & ~release_now & ~saturated;
-    count_down = release_now & ~convert & ~saturated;
-    bcast_write = count_up | count_down;
-    bcast_free = count_down & (b_count == COUNT_ONE);
-    new_count = count_up ? b_count + 1'b1 : b_count - 1'b1;
-    first_count = (|(b_uncorrectable & b_near_bcast_reg)) ? COUNT_FULL : COUNT_ONE;
+    count_sum = {1'b0, b_count} + {{(COUNT_W - 1) {1'b0}}, convert_two, convert_one & ~convert_two}
+        - {{COUNT_W{1'b0}}, release_now};
+    new_count = (~b_convert_few | count_sum[COUNT_W]) ? COUNT_FULL : count_sum[COUNT_W-1:0];
+    bcast_write = has_bcast & ~saturated & (convert_one | release_now)
+        & ~(convert_one & ~convert_two & release_now);
+    bcast_free = bcast_write & (new_count == {COUNT_W{1'b0}});
+    if (|(b_uncorrectable & b_near_bcast_reg) | ~b_convert_few) begin
+      first_count = COUNT_FULL;
+    end else begin
+      first_count = convert_two ? COUNT_TWO : COUNT_ONE;
+    end
     new_entry = broadcast_entry(new_count);
     first_entry = broadcast_entry(first_count);
 
@@ -390,22 +408,20 @@ module kmr_dir_resolve #(
     for (way_index = 0; way_index < WAYS; way_index = way_index + 1) begin
       if (b_bcast[way_index] & bcast_write) begin
         b_repair_data[way_index*DATA_W+:DATA_W] = bcast_free ? {DATA_W{1'b0}} : new_entry;
-      end else if (b_convert[way_index]) begin
-        b_repair_data[way_index*DATA_W+:DATA_W] = has_bcast ? {DATA_W{1'b0}} : first_entry;
-      end else if (b_clear[way_index]) begin
+      end else if (b_convert_first[way_index] & ~has_bcast) begin
+        b_repair_data[way_index*DATA_W+:DATA_W] = first_entry;
+      end else if (b_convert[way_index] | b_clear[way_index]) begin
         b_repair_data[way_index*DATA_W+:DATA_W] = {DATA_W{1'b0}};
       end else begin
         b_repair_data[way_index*DATA_W+:DATA_W] = b_image[way_index*DATA_W+:DATA_W];
       end
     end
 
-    b_post_free = b_free | b_clear | (b_convert & {WAYS{has_bcast}})
-        | (b_bcast & {WAYS{bcast_free}});
-    b_post_bcast = has_bcast ? (b_bcast & {WAYS{~bcast_free}}) : b_convert;
+    b_post_bcast = has_bcast ? (b_bcast & {WAYS{~bcast_free}}) : b_convert_first;
+    b_post_free = b_free | b_clear | (b_convert & ~b_post_bcast) | (b_bcast & {WAYS{bcast_free}});
     b_post_count = has_bcast ? (bcast_write ? new_count : b_count) : first_count;
-    b_lost = b_uncorrectable & ~b_convert & ~b_clear;
-    b_corrected_entry = select_entry(corrected_first, b_image);
-    b_uncorrectable_entry = select_entry(uncorrectable_first, b_image);
+    b_corrected_entry = select_entry(lowest_way(b_corrected), b_image);
+    b_uncorrectable_entry = select_entry(lowest_way(b_uncorrectable), b_image);
   end
 
   assign m_report_valid = b_valid_reg;
@@ -441,7 +457,6 @@ module kmr_dir_resolve #(
   reg [WAYS-1:0] r_free_reg;
   reg [WAYS-1:0] r_hit_reg;
   reg r_bcast_reg;
-  reg [WAYS-1:0] r_lost_reg;
   reg [WAYS-1:0] r_busy_reg;
   reg [WAYS-1:0] r_corrected_reg;
   reg [WAYS-1:0] r_uncorrectable_reg;
@@ -461,8 +476,7 @@ module kmr_dir_resolve #(
     r_live_reg <= b_live;
     r_free_reg <= b_post_free;
     r_hit_reg <= b_hit_reg;
-    r_bcast_reg <= (|b_post_bcast) | (|(b_lost & ~b_busy_reg & ~b_held_reg));
-    r_lost_reg <= b_lost;
+    r_bcast_reg <= |b_post_bcast;
     r_busy_reg <= b_busy_reg;
     r_corrected_reg <= b_corrected;
     r_uncorrectable_reg <= b_uncorrectable;
@@ -485,7 +499,6 @@ module kmr_dir_resolve #(
       .s_free(r_free_reg),
       .s_hit(r_hit_reg),
       .s_bcast(r_bcast_reg),
-      .s_lost(r_lost_reg),
       .s_busy(r_busy_reg),
       .s_corrected(r_corrected_reg),
       .s_uncorrectable(r_uncorrectable_reg),
@@ -508,7 +521,6 @@ module kmr_dir_resolve #(
       .m_result_victim_sharers(m_result_victim_sharers),
       .m_result_victim_owned(m_result_victim_owned),
       .m_result_entries(m_result_entries),
-      .m_result_lost(m_result_lost),
       .m_result_busy(m_result_busy),
       .m_err_ce_valid(m_err_ce_valid),
       .m_err_ce_count(m_err_ce_count),

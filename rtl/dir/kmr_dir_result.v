@@ -17,7 +17,6 @@ module kmr_dir_result (
     input [`KMR_DIR_WAYS-1:0] s_free,
     input [`KMR_DIR_WAYS-1:0] s_hit,
     input s_bcast,
-    input [`KMR_DIR_WAYS-1:0] s_lost,
     input [`KMR_DIR_WAYS-1:0] s_busy,
     input [`KMR_DIR_WAYS-1:0] s_corrected,
     input [`KMR_DIR_WAYS-1:0] s_uncorrectable,
@@ -43,7 +42,6 @@ module kmr_dir_result (
     output [`KMR_LINKS-1:0] m_result_victim_sharers,
     output m_result_victim_owned,
     output [`KMR_DIR_WAYS*`KMR_DIR_DATA_W-1:0] m_result_entries,
-    output [`KMR_DIR_WAYS-1:0] m_result_lost,
     output [`KMR_DIR_WAYS-1:0] m_result_busy,
 
     output m_err_ce_valid,
@@ -102,7 +100,6 @@ module kmr_dir_result (
   reg [DATA_W-1:0] r_hit_entry;
   reg [DATA_W-1:0] r_victim_entry;
   reg [WAYS-1:0] r_corrected_first;
-  reg [IMAGE_W-1:0] r_entries;
   reg [WAY_W-1:0] r_hit_way;
   reg [WAY_W-1:0] r_victim_way;
   reg [WAY_W-1:0] r_corrected_way;
@@ -195,10 +192,6 @@ module kmr_dir_result (
     r_corrected_line = entry_line(s_corrected_tag, s_set, socket_id, slice_id);
     r_uncorrectable_line = (lookup & ue_near_line) ? s_line :
         entry_line(s_uncorrectable_tag, s_set, socket_id, slice_id);
-    for (way_index = 0; way_index < WAYS; way_index = way_index + 1) begin
-      r_entries[way_index*DATA_W+:DATA_W] = s_image[way_index*DATA_W+:DATA_W]
-          & {DATA_W{~s_lost[way_index]}};
-    end
   end
 
   // outputs
@@ -216,7 +209,6 @@ module kmr_dir_result (
   reg [LINKS-1:0] out_victim_sharers_reg;
   reg out_victim_owned_reg;
   reg [IMAGE_W-1:0] out_entries_reg;
-  reg [WAYS-1:0] out_lost_reg;
   reg [WAYS-1:0] out_busy_reg;
   reg out_ce_valid_reg;
   reg [ERR_W-1:0] out_ce_count_reg;
@@ -266,8 +258,7 @@ module kmr_dir_result (
     out_victim_line_reg <= r_victim_line;
     out_victim_sharers_reg <= r_victim_entry[`KMR_DIR_E_SHARERS];
     out_victim_owned_reg <= r_victim_entry[`KMR_DIR_E_OWNED];
-    out_entries_reg <= r_entries;
-    out_lost_reg <= s_lost;
+    out_entries_reg <= s_image;
     out_busy_reg <= s_busy;
     out_ce_way_reg <= r_corrected_way;
     out_ce_line_reg <= r_corrected_line;
@@ -291,7 +282,6 @@ module kmr_dir_result (
   assign m_result_victim_sharers = out_victim_sharers_reg;
   assign m_result_victim_owned = out_victim_owned_reg;
   assign m_result_entries = out_entries_reg;
-  assign m_result_lost = out_lost_reg;
   assign m_result_busy = out_busy_reg;
   assign m_err_ce_valid = out_ce_valid_reg;
   assign m_err_ce_count = out_ce_count_reg;

@@ -161,7 +161,6 @@ module kmr_home (
   wire [`KMR_DIR_ERR_W-1:0] dir_ue_count;
   wire [LINE_W-1:0] dir_ue_line;
   wire [WAYS*DATA_W-1:0] dir_result_entries;
-  wire [WAYS-1:0] dir_result_lost;
   wire [WAYS-1:0] dir_result_busy;
   wire [WAY_W-1:0] dir_err_ce_way;
   wire [WAY_W-1:0] dir_err_ue_way;
@@ -206,7 +205,6 @@ module kmr_home (
       .m_result_victim_sharers(result_victim_sharers),
       .m_result_victim_owned(result_victim_owned),
       .m_result_entries(dir_result_entries),
-      .m_result_lost(dir_result_lost),
       .m_result_busy(dir_result_busy),
       .s_update_valid(update_valid),
       .s_update_ready(update_ready),
@@ -255,7 +253,6 @@ module kmr_home (
       .s_result_valid(result_valid),
       .s_result_op(result_op),
       .s_result_entries(dir_result_entries),
-      .s_result_lost(dir_result_lost),
       .m_clean_line(clean_line),
       .s_reserved_free(reserved_free),
       .s_victim_alloc(victim_alloc),
@@ -735,7 +732,7 @@ module kmr_home (
 
   wire unused = ^{busy_valid, result_line, result_set, result_victim_owned, entry_valid, entry_active,
                   entry_open_write, entry_open_ack,
-                  s_mem_wresp_err, dir_result_entries, dir_result_lost, dir_result_busy,
+                  s_mem_wresp_err, dir_result_entries, dir_result_busy,
                   dir_err_ce_way, dir_err_ue_way};
 
 endmodule

@@ -22,7 +22,6 @@ module kmr_home_walk (
     input s_result_valid,
     input [1:0] s_result_op,
     input [`KMR_DIR_WAYS*`KMR_DIR_DATA_W-1:0] s_result_entries,
-    input [`KMR_DIR_WAYS-1:0] s_result_lost,
 
     // clean-up of one line in a reserved entry of the table, which victims wait for
     output [`KMR_LINE_W-1:0] m_clean_line,
@@ -104,7 +103,7 @@ module kmr_home_walk (
     integer way;
 
     for (way = 0; way < WAYS; way = way + 1) begin
-      need[way] = (s_result_entries[way*DATA_W+STATE_LSB+:2] == `KMR_DIR_ST_VALID) & ~s_result_lost[way]
+      need[way] = (s_result_entries[way*DATA_W+STATE_LSB+:2] == `KMR_DIR_ST_VALID)
           & |(s_result_entries[way*DATA_W+SHARERS_LSB+:LINKS] & pass_reg);
     end
     first = need & ~(need - 1'b1);

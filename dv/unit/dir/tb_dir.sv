@@ -53,12 +53,13 @@ module tb_dir;
     logic [LINKS-1:0] victim_sharers;
     bit victim_owned;
     logic [WAYS*DATA_W-1:0] entries;
-    logic [WAYS-1:0] lost;
     logic [WAYS-1:0] busy;
     bit ce;
+    int ce_count;
     int ce_way;
     logic [LINE_W-1:0] ce_line;
     bit ue;
+    int ue_count;
     int ue_way;
     logic [LINE_W-1:0] ue_line;
   } expect_t;
@@ -128,7 +129,6 @@ module tb_dir;
   logic [LINKS-1:0] result_victim_sharers;
   logic result_victim_owned;
   logic [WAYS*DATA_W-1:0] result_entries;
-  logic [WAYS-1:0] result_lost;
   logic [WAYS-1:0] result_busy;
   logic update_valid;
   logic update_ready;
@@ -136,9 +136,11 @@ module tb_dir;
   logic [3:0] update_way;
   entry_t update_entry;
   logic err_ce_valid;
+  logic [`KMR_DIR_ERR_W-1:0] err_ce_count;
   logic [3:0] err_ce_way;
   logic [LINE_W-1:0] err_ce_line;
   logic err_ue_valid;
+  logic [`KMR_DIR_ERR_W-1:0] err_ue_count;
   logic [3:0] err_ue_way;
   logic [LINE_W-1:0] err_ue_line;
   logic inject_arm;
@@ -181,7 +183,6 @@ module tb_dir;
       .m_result_victim_sharers(result_victim_sharers),
       .m_result_victim_owned(result_victim_owned),
       .m_result_entries(result_entries),
-      .m_result_lost(result_lost),
       .m_result_busy(result_busy),
       .s_update_valid(update_valid),
       .s_update_ready(update_ready),
@@ -189,9 +190,11 @@ module tb_dir;
       .s_update_way(update_way),
       .s_update_entry(update_entry),
       .m_err_ce_valid(err_ce_valid),
+      .m_err_ce_count(err_ce_count),
       .m_err_ce_way(err_ce_way),
       .m_err_ce_line(err_ce_line),
       .m_err_ue_valid(err_ue_valid),
+      .m_err_ue_count(err_ue_count),
       .m_err_ue_way(err_ue_way),
       .m_err_ue_line(err_ue_line),
       .s_inject_arm(inject_arm),
@@ -394,7 +397,10 @@ module tb_dir;
     int count;
     int corrected_way;
     int lost_way;
-    bit convert;
+    logic [WAYS-1:0] convert;
+    int converted;
+    int first_lost;
+    bit saturate;
     bit release_now;
 
     result = '{default: 0};
@@ -417,9 +423,11 @@ module tb_dir;
     bcast_way = index_of(lowest(bcast));
     count = bcast_way >= 0 ? int'(image[bcast_way][7:0]) : 0;
 
-    // error reports name the lowest way of each kind
+    // every way in error is one event, and each report names the lowest way of its kind
     corrected_way = index_of(lowest(corrected));
     lost_way = index_of(lowest(lost_now));
+    result.ce_count = $countones(corrected);
+    result.ue_count = $countones(lost_now);
     if (corrected_way >= 0) begin
       result.ce = 1;
       result.ce_way = corrected_way;
@@ -443,43 +451,43 @@ module tb_dir;
           access.line : make_line(access.set, raw[TAG_W-1:0]);
     end
 
-    // A corrected way is written back. A lost way that the home tracker holds is freed, because
-    // its holder writes it whole, and the others join the broadcast way.
-    if (corrected_way >= 0) begin
-      flips.delete(key_of(access.set, corrected_way));
+    // Every corrected way is written back. A lost way that the home tracker holds is freed,
+    // because its holder writes it whole, and the other lost ways join the broadcast way.
+    for (int way = 0; way < WAYS; way++) begin
+      if (corrected[way]) flips.delete(key_of(access.set, way));
     end
-    if (lost_way >= 0 && busy[lost_way]) begin
-      flips.delete(key_of(access.set, lost_way));
-      image[lost_way] = '0;
-      free[lost_way] = 1;
-      model[key_of(access.set, lost_way)] = '0;
-      lost_now[lost_way] = 0;
+    convert = lost_now & ~busy;
+    converted = $countones(convert);
+    first_lost = index_of(lowest(convert));
+    saturate = converted >= 3 || (bcast_way < 0 && (lost_now & near_bcast) != 0);
+    for (int way = 0; way < WAYS; way++) begin
+      if (!lost_now[way]) continue;
+      flips.delete(key_of(access.set, way));
+      if (bcast_way < 0 && way == first_lost) begin
+        image[way] = bcast_entry(saturate ? 255 : converted);
+        bcast[way] = 1;
+      end else begin
+        image[way] = '0;
+        free[way]  = 1;
+      end
+      model[key_of(access.set, way)] = image[way];
     end
-    convert = lost_way >= 0 && !busy[lost_way];
+    lost_now = '0;
+    conversions += converted;
     release_now = access.op == OP_RELEASE && bcast_way >= 0;
-    if (convert) begin
-      conversions++;
-      flips.delete(key_of(access.set, lost_way));
-      if (bcast_way >= 0) begin
-        image[lost_way] = '0;
-        free[lost_way]  = 1;
-      end else begin
-        image[lost_way] = bcast_entry((lost_now & near_bcast) != 0 ? 255 : 1);
-        bcast[lost_way] = 1;
+    if (bcast_way >= 0 && count != 255 && (converted != 0 || release_now)) begin
+      int updated = saturate ? 255 : count + converted - int'(release_now);
+      if (updated > 255) updated = 255;
+      if (updated != count) begin
+        if (updated == 0) begin
+          image[bcast_way] = '0;
+          bcast[bcast_way] = 0;
+          free[bcast_way]  = 1;
+        end else begin
+          image[bcast_way] = bcast_entry(updated);
+        end
+        model[key_of(access.set, bcast_way)] = image[bcast_way];
       end
-      model[key_of(access.set, lost_way)] = image[lost_way];
-      lost_now[lost_way] = 0;
-    end
-    if (bcast_way >= 0 && count != 255 && (convert != release_now)) begin
-      count = convert ? count + 1 : count - 1;
-      if (count == 0) begin
-        image[bcast_way] = '0;
-        bcast[bcast_way] = 0;
-        free[bcast_way]  = 1;
-      end else begin
-        image[bcast_way] = bcast_entry(count);
-      end
-      model[key_of(access.set, bcast_way)] = image[bcast_way];
     end
 
     // victim among ways not busy, not handed out in the last three results and not the hit
@@ -531,11 +539,8 @@ module tb_dir;
     end
     while (claims.size() != 0 && claims[0].at < cycle - CLAIM_WINDOW) void'(claims.pop_front());
 
-    result.lost  = lost_now;
-    result.bcast = (bcast != 0) || ((lost_now & ~busy) != 0);
-    for (int way = 0; way < WAYS; way++) begin
-      result.entries[way*DATA_W+:DATA_W] = lost_now[way] ? '0 : image[way];
-    end
+    result.bcast = bcast != 0;
+    for (int way = 0; way < WAYS; way++) result.entries[way*DATA_W+:DATA_W] = image[way];
     return result;
   endfunction
 
@@ -552,6 +557,36 @@ module tb_dir;
       fail($sformatf("%s: op %0d set %0d", where, result_op, result_set));
     end
     if (want.op < OP_WALK && result_line != want.line) fail({where, ": line"});
+    if (err_ce_valid != want.ce || (want.ce && (int'(err_ce_count) != want.ce_count
+        || int'(err_ce_way) != want.ce_way || err_ce_line != want.ce_line))) begin
+      fail($sformatf(
+           "%s: ce %0d count %0d way %0d line %h, expected %0d count %0d way %0d line %h",
+           where,
+           err_ce_valid,
+           err_ce_count,
+           err_ce_way,
+           err_ce_line,
+           want.ce,
+           want.ce_count,
+           want.ce_way,
+           want.ce_line
+           ));
+    end
+    if (err_ue_valid != want.ue || (want.ue && (int'(err_ue_count) != want.ue_count
+        || int'(err_ue_way) != want.ue_way || err_ue_line != want.ue_line))) begin
+      fail($sformatf(
+           "%s: ue %0d count %0d way %0d line %h, expected %0d count %0d way %0d line %h",
+           where,
+           err_ue_valid,
+           err_ue_count,
+           err_ue_way,
+           err_ue_line,
+           want.ue,
+           want.ue_count,
+           want.ue_way,
+           want.ue_line
+           ));
+    end
     if (result_hit != want.hit || (want.hit && int'(result_hit_way) != want.hit_way)) begin
       fail($sformatf(
            "%s: hit %0d way %0d, expected %0d way %0d",
@@ -600,35 +635,7 @@ module tb_dir;
         end
       end
     end
-    if (result_lost != want.lost)
-      fail($sformatf("%s: lost %h, expected %h", where, result_lost, want.lost));
     if (result_busy != want.busy) fail({where, ": busy"});
-    if (err_ce_valid != want.ce || (want.ce && (int'(err_ce_way) != want.ce_way
-        || err_ce_line != want.ce_line))) begin
-      fail($sformatf(
-           "%s: ce %0d way %0d line %h, expected %0d way %0d line %h",
-           where,
-           err_ce_valid,
-           err_ce_way,
-           err_ce_line,
-           want.ce,
-           want.ce_way,
-           want.ce_line
-           ));
-    end
-    if (err_ue_valid != want.ue || (want.ue && (int'(err_ue_way) != want.ue_way
-        || err_ue_line != want.ue_line))) begin
-      fail($sformatf(
-           "%s: ue %0d way %0d line %h, expected %0d way %0d line %h",
-           where,
-           err_ue_valid,
-           err_ue_way,
-           err_ue_line,
-           want.ue,
-           want.ue_way,
-           want.ue_line
-           ));
-    end
   endtask
 
   // home tracker behaviour on a lookup result: take the hit or the victim, write later
@@ -925,8 +932,8 @@ module tb_dir;
       if (want.victim_valid && want.victim_free) free_victims++;
       if (want.victim_valid && !want.victim_free) live_victims++;
       if (want.op == OP_LOOKUP && !want.hit && !want.victim_valid) no_victims++;
-      if (want.ce) ce_reports++;
-      if (want.ue) ue_reports++;
+      ce_reports += want.ce_count;
+      ue_reports += want.ue_count;
       take_result(want);
     end else if (result_valid) begin
       fail("result without an access");
@@ -1048,7 +1055,7 @@ module tb_dir;
       walk_pass();
       quiet = 0;
     end
-    if (mode == "busy_once") begin
+    if (mode == "busy_once" || mode == "ce_pair" || mode == "ue_pair" || mode == "ce_ue") begin
       wait (!rst && init_done);
       while (!finishing) begin
         repeat (300 + $urandom_range(300)) @(posedge clk);
@@ -1056,7 +1063,8 @@ module tb_dir;
         quiet = 1;
         do @(posedge clk); while (!dut_quiet() || lookup_valid || walk_valid || scrub_valid);
         port_inject_phase = 1;
-        busy_error_round();
+        if (mode == "busy_once") busy_error_round();
+        else error_pair_round();
         port_inject_phase = 0;
         quiet = 0;
       end
@@ -1158,11 +1166,8 @@ module tb_dir;
       #1;
       flips[key_of(set, repaired)] = flip_mask;
       injections++;
-      // a walk repairs one corrected way, and earlier errors may sit in lower ways of the set
-      for (int walk = 0; walk < WAYS && model_flips(set, repaired) != '0; walk++) begin
-        walk_set_now(set);
-      end
-      if (model_flips(set, repaired) != '0) fail("the armed walks did not repair the set");
+      walk_set_now(set);
+      if (model_flips(set, repaired) != '0) fail("the armed walk did not repair the set");
       if (inject_done_count != done_before) fail("a repair write took the armed error");
       repairs_armed++;
     end
@@ -1417,6 +1422,53 @@ module tb_dir;
     busy_rounds++;
   endtask
 
+  // Two ways of one set take errors before any read of it: two single-bit errors, two double
+  // errors, or one of each. The first of three reads of the set counts both and repairs both, so
+  // the reads together count each error once. One lost way is sometimes held by the home tracker.
+  longint pair_rounds;
+  longint pair_held;
+
+  task automatic error_pair_round();
+    int set = hot_sets[$urandom_range(HOT_SETS-1)];
+    int ways[$];
+    int picked[2];
+    int held = -1;
+    int ce_want = mode == "ce_pair" ? 2 : (mode == "ce_ue" ? 1 : 0);
+    int ue_want = 2 - ce_want;
+    longint ce_before = ce_reports;
+    longint ue_before = ue_reports;
+    @(negedge clk);
+    for (int candidate = 0; candidate < WAYS; candidate++) begin
+      if (model_flips(set, candidate) != '0) return;
+      if (!busy_map[set][candidate] && state_of(model_entry(set, candidate)) != `KMR_DIR_ST_BCAST)
+        ways.push_back(candidate);
+    end
+    if (ways.size() < 2) return;
+    picked[0] = ways[$urandom_range(ways.size() - 1)];
+    do picked[1] = ways[$urandom_range(ways.size() - 1)]; while (picked[1] == picked[0]);
+
+    for (int index = 0; index < 2; index++) begin
+      int first = $urandom_range(ENTRY_W - 1);
+      flip_t mask = flip_t'(1) << first;
+      if (index >= ce_want) mask |= flip_t'(1) << ((first + 1) % ENTRY_W);
+      backdoor(set, picked[index], mask);
+    end
+    if (ue_want != 0 && $urandom_range(99) < 30) begin
+      held = picked[ce_want];
+      busy_map[set][held] = 1'b1;
+      pair_held++;
+    end
+
+    repeat (3) walk_set_now(set);
+    if (held >= 0) busy_map[set][held] <= 1'b0;
+    if (ce_reports - ce_before != ce_want || ue_reports - ue_before != ue_want)
+      fail($sformatf(
+           "ways %0d and %0d of set %0d: %0d corrected and %0d uncorrectable errors counted, expected %0d and %0d",
+           picked[0], picked[1], set, ce_reports - ce_before, ue_reports - ue_before, ce_want,
+           ue_want));
+    pair_rounds++;
+  endtask
+
   // Single-bit errors in sets that no lookup reads are found and written back corrected by one
   // walk over every set, and a second walk finds nothing.
   longint walk_pass_errors;
@@ -1527,6 +1579,8 @@ module tb_dir;
              resets);
     $display("tb_dir: %0d ram and %0d port injections, %0d ce and %0d ue reports, %0d conversions",
              injections, port_injections, ce_reports, ue_reports, conversions);
+    $display("tb_dir: %0d sets with two errors, %0d of them with a held lost way", pair_rounds,
+             pair_held);
     $display("tb_dir: %0d repairs while armed, %0d arms beyond the entry, %0d broadcast ways lost",
              repairs_armed, refused_arms, bcast_flips);
     $display(
@@ -1553,6 +1607,9 @@ module tb_dir;
       fail("too few armed writes were read");
     if (mode == "walk_pass" && walk_pass_errors != 30) fail("the walk pass did not run");
     if (mode == "inject_unread" && unread_rounds < 5) fail($sformatf("only %0d rounds armed more than four errors", unread_rounds));
+    if ((mode == "ce_pair" || mode == "ue_pair" || mode == "ce_ue") && pair_rounds < 20)
+      fail($sformatf("only %0d sets took two errors", pair_rounds));
+    if ((mode == "ue_pair" || mode == "ce_ue") && pair_held == 0) fail("no lost way was held");
     if (mode == "busy_once" && busy_rounds < 10) fail($sformatf("only %0d held ways took errors", busy_rounds));
     if (mode == "bcast_flip" && bcast_flips < 5) fail($sformatf("only %0d broadcast ways lost",
                                                                bcast_flips));

@@ -1634,7 +1634,8 @@ module tb_home;
 
   // Reads of lines 0 and 1 of one set look the set up before either ends, and each leaves an
   // armed error in its entry as it ends, so no lookup has seen the first error when the second is
-  // placed. The read of line 2 then finds both in one set read, and each is counted.
+  // placed. The read of line 2 then finds both in one set read, and each is counted. The read of
+  // line 3 that follows finds neither again.
   task automatic count_ways(bit double);
     inject_bit = 6'(double ? 4 : 12);
     inject_double = double;
@@ -1664,6 +1665,14 @@ module tb_home;
       fail("two entries in error found by one lookup were not counted as two events of one cycle");
     if (!double && ce_lines[0] != lines[0] && ce_lines[0] != lines[1])
       fail($sformatf("DIR_CE logged line %h, which is neither entry's", ce_lines[0]));
+
+    // the read of line 2 repaired both entries, so a read of line 3 in the same set counts none
+    issue_read(3, 3, `KMR_LOP_RD_SHARED);
+    finish_read(3, 3);
+    settle();
+    if (count_ce + count_ue != 2)
+      fail($sformatf("%0d DIR_CE and %0d DIR_UE events after a second read of the set, expected %0d and %0d",
+                     count_ce, count_ue, double ? 0 : 2, double ? 2 : 0));
     drain();
   endtask
 
