@@ -400,8 +400,12 @@ and the write of the CompAck is known in advance: the requester's presence bit i
 or for an escalated read the whole entry with the requester alone in the granted state. The read asks
 the CAM for its successor, one read per cycle, and a successor that is a chained ReadShared or
 ReadUnique moves to the retry phase with that write and the read's index. Its lookup goes through the
-pipeline as usual, and its decision applies the write to the record of the read's way, which gives the
-same result whether or not the array already holds it. When the record does not show that way, for
+pipeline as usual. A lookup that leaves the retry phase before the CompAck has arrived may read the
+read's way without that write, so its decision applies the write to the record of the way, which gives
+the same result whether or not the array already holds it. A lookup that leaves the retry phase later
+reads the write from the array and does not apply it again, because the answers to the request's own
+snoops may have changed the way since. An example is the answer of a forwarding target that has sent
+Evict, which removes that core from the way. When the record does not show the read's way, for
 instance after an uncorrectable error, the request goes back to the chain and waits for the read to
 end.
 
@@ -416,6 +420,10 @@ waits for the successor as for any request that is local-only or undecided. When
 ends, the successor takes that read's buffer as its kept line if the read keeps it, and drops a kept
 line that the read's end gives up. Other requests, and a successor whose own decision comes after
 the read has ended, are decided as before.
+
+A successor whose forwarding target answers as evicting before the read ahead has ended has no kept
+line to fill from. It repeats its lookup, finds the target gone, and escalates when no other core of
+the socket holds the line. Its escalation is held until the read ahead has ended.
 
 Every LTT entry that waits directly on a core has a core timeout (TO_CORE). It waits on a core for the
 answer of a snoop already sent, for the beats that a SnpRespData announced, for the requester's
@@ -1264,7 +1272,10 @@ an early and a late hand-off, which covers a chain in which at most half of the 
 When the holder has sent Evict after its CompAck, its answer without the line comes back within the
 same 4 cycles as a forward, and the request is then filled from the line that the read before it
 kept (see Hazard CAM and transaction table). The fill from the bridge takes the place of the forward,
-so such a hand-off takes about as long as a forward and never needs the home.
+so such a hand-off takes about as long as a forward and never needs the home. This needs the read
+before it to have ended when the answer arrives, which it has 3 cycles after its CompAck unless event
+writes in every cycle keep it open. A request decided early whose target answers before that end
+escalates instead, and its hand-off then takes a socket visit.
 
 .. list-table::
    :header-rows: 1

@@ -294,9 +294,14 @@ yet, and one marked not yet passing exists but has not passed against the design
        holds O and A is the only holder on record, so B receives an error fill and a clean line goes
        home poisoned.
      - medium
-     - none yet
-     - a dv/unit/engine test in which the forwarding target of an early-decided read sends Evict
-       after its CompAck while the read ahead cannot end (planned)
+     - An early lookup applies the CompAck write of the read ahead only when it left the retry phase
+       before that CompAck arrived. A later lookup takes the write from the array, where the evicting
+       answer has removed A, so B escalates instead of forwarding from A again (Kenmare-SCB
+       Architecture, section Hazard CAM and transaction table).
+     - dv/unit/engine test contain_early_evict, in which the CompAcks of 24 reads of other lines
+       keep the read ahead open while A answers as evicting, and A is contained afterwards. It
+       failed on the design without the fix with an error fill of B and the line sent home
+       poisoned.
    * - D7
      - A read decides a forward from core A and records the kept line of its line. Before A answers
        as evicting, a ReadShared of a contained core for the same line completes at its decision and

@@ -212,6 +212,10 @@ Cover points
    * - an early lookup that does not find the way of the read ahead, lost to a double-bit error
        while that read waits for its CompAck, goes back to the chain and then snoops the cluster whole
      - ``engine/handoff_lost_way``
+   * - an early-decided read whose forwarding target answers as evicting while the read ahead is
+       held open by event writes, repeated without that read's CompAck write, with the target
+       contained afterwards
+     - ``engine/contain_early_evict``
    * - link errors and the throughput figure, every message delivered once and in order (the message
        ledger of the four-socket testbench), throughput per link against the same operations run clean
      - ``four_socket/link_errors``, ``four_socket/link_error_links``

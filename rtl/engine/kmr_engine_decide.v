@@ -48,6 +48,7 @@ module kmr_engine_decide #(
 
     // the CompAck write still owed by the operation ahead, for a request looked up early
     input s_hand,
+    input s_hand_write,
     input [`KMR_CLUSTER_W-1:0] s_hand_cluster,
     input [`KMR_CORE_W-1:0] s_hand_core,
     input [`KMR_SF_WAY_W-1:0] s_hand_way,
@@ -150,9 +151,10 @@ module kmr_engine_decide #(
     end
   endfunction
 
-  // An early lookup may have read the way of the operation ahead before its CompAck write, so the
-  // write is applied here. It is the same whether or not the array already has it. When that way
-  // is not found as written, the request goes back to the chain to wait for the operation's end.
+  // An early lookup taken before the CompAck ahead arrived may have read the way of the operation
+  // ahead without that CompAck's write, so the write is applied here, which gives the same result
+  // whether or not the array already has it. When that way is not found, the request goes back to
+  // the chain to wait for the operation's end.
   wire [CLUSTERS-1:0] hand_cluster;
   wire [CLUSTERS-1:0] hand_found;
   wire hand_miss;
@@ -183,7 +185,7 @@ module kmr_engine_decide #(
     rec_presence = s_rec_presence;
     rec_state = s_rec_state;
     for (patch_cluster = 0; patch_cluster < CLUSTERS; patch_cluster = patch_cluster + 1) begin
-      if (hand_found[patch_cluster]) begin
+      if (hand_found[patch_cluster] & s_hand_write) begin
         if (s_hand_escalated) begin
           rec_presence[patch_cluster*CORES+:CORES] = {CORES{1'b0}};
           rec_state[patch_cluster*`KMR_SF_ST_W+:`KMR_SF_ST_W] =

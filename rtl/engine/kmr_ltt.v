@@ -292,6 +292,7 @@ module kmr_ltt (
   wire [ENTRIES-1:0] keep;
   wire [ENTRIES-1:0] handable;
   wire [ENTRIES-1:0] hand;
+  wire [ENTRIES-1:0] hand_write;
   wire [ENTRIES*HAND_W-1:0] hand_fields;
   wire tick;
   wire [WAIT_W-1:0] wait_limit;
@@ -436,6 +437,7 @@ module kmr_ltt (
       .s_older(older),
       .s_kept(kept),
       .s_hand(hand),
+      .s_hand_write(hand_write),
       .s_hand_fields(hand_fields),
       .s_busy_ways(busy_decide),
       .s_evict_free(free_evict_valid),
@@ -1253,6 +1255,7 @@ module kmr_ltt (
           .m_keep(keep[entry]),
           .m_handable(handable[entry]),
           .m_hand(hand[entry]),
+          .m_hand_write(hand_write[entry]),
           .m_hand_fields(hand_fields[entry*HAND_W+:HAND_W]),
           .m_lead_valid(lead_valid[entry]),
           .m_lead(lead[entry*REQUEST_W+:REQUEST_W])

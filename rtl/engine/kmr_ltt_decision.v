@@ -45,6 +45,7 @@ module kmr_ltt_decision #(
     input [ENTRIES*`KMR_LTT_REQ_ENTRIES-1:0] s_older,
     input [ENTRIES-1:0] s_kept,
     input [ENTRIES-1:0] s_hand,
+    input [ENTRIES-1:0] s_hand_write,
     input [ENTRIES*(`KMR_CLUSTER_W+`KMR_CORE_W+`KMR_SF_WAY_W+2)-1:0] s_hand_fields,
     input [`KMR_CLUSTERS*`KMR_SF_WAYS-1:0] s_busy_ways,
     input s_evict_free,
@@ -214,25 +215,26 @@ module kmr_ltt_decision #(
   );
 
   // the CompAck write owed ahead of a request that looked up early
-  wire [ENTRIES*(HAND_W+1)-1:0] hand_vector;
+  wire [ENTRIES*(HAND_W+2)-1:0] hand_vector;
   wire rec_hand;
+  wire rec_hand_write;
   wire [HAND_W-1:0] rec_hand_fields;
 
   generate
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_hand
-      assign hand_vector[entry*(HAND_W+1)+:HAND_W+1] = {
-        s_hand[entry], s_hand_fields[entry*HAND_W+:HAND_W]
+      assign hand_vector[entry*(HAND_W+2)+:HAND_W+2] = {
+        s_hand_write[entry], s_hand[entry], s_hand_fields[entry*HAND_W+:HAND_W]
       };
     end
   endgenerate
 
   kmr_ltt_select #(
       .ENTRIES(ENTRIES),
-      .WIDTH  (HAND_W + 1)
+      .WIDTH  (HAND_W + 2)
   ) u_hand_select (
       .s_one_hot(rec_hot),
       .s_vector (hand_vector),
-      .m_value  ({rec_hand, rec_hand_fields})
+      .m_value  ({rec_hand_write, rec_hand, rec_hand_fields})
   );
 
   // requests waiting for a way of the record's set in the record's cluster, and the record's age
@@ -312,6 +314,7 @@ module kmr_ltt_decision #(
       .s_older(rec_older),
       .s_snoop_running(snoop_running),
       .s_hand(rec_hand),
+      .s_hand_write(rec_hand_write),
       .s_hand_cluster(rec_hand_fields[0+:`KMR_CLUSTER_W]),
       .s_hand_core(rec_hand_fields[`KMR_CLUSTER_W+:`KMR_CORE_W]),
       .s_hand_way(rec_hand_fields[`KMR_CLUSTER_W+`KMR_CORE_W+:WAY_W]),

@@ -253,6 +253,7 @@ module kmr_ltt_entry #(
     output m_keep,
     output m_handable,
     output m_hand,
+    output m_hand_write,
     output [`KMR_CLUSTER_W+`KMR_CORE_W+`KMR_SF_WAY_W+1:0] m_hand_fields,
     output m_lead_valid,
     output [$clog2(`KMR_LTT_REQ_ENTRIES)-1:0] m_lead
@@ -330,6 +331,7 @@ module kmr_ltt_entry #(
   reg hand_reg;
   reg hand_next;
   reg hand_look_reg;
+  reg hand_write_reg;
   reg hand_acked_reg;
   reg handed_reg;
   reg [$clog2(ENTRIES)-1:0] hand_pred_reg;
@@ -622,6 +624,7 @@ module kmr_ltt_entry #(
   wire read_op;
   wire hand_accept;
   wire hand_release;
+  wire hand_acked;
   wire hand_active;
   wire hand_escalating;
   wire gated;
@@ -632,6 +635,7 @@ module kmr_ltt_entry #(
       & (phase_reg == PHASE_CHAINED) & ~woken_reg & ~s_wake & ~requester_contained
       & ~(s_end_valid & (s_end_index == s_hand_pred));
   assign hand_release = hand_reg & s_end_valid & (s_end_index == hand_pred_reg);
+  assign hand_acked = hand_acked_reg | hand_reg & s_acked_valid & (s_acked_index == hand_pred_reg);
   assign hand_active = s_decide ? d_phase == PHASE_ACTIVE : active;
   assign hand_escalating = s_decide ? d_escalated : m_escalated;
   assign gated = hand_reg & active;
@@ -643,17 +647,22 @@ module kmr_ltt_entry #(
     if (rst) begin
       hand_reg <= 1'b0;
       hand_look_reg <= 1'b0;
+      hand_write_reg <= 1'b0;
       hand_acked_reg <= 1'b0;
       handed_reg <= 1'b0;
     end else begin
       hand_reg <= hand_next;
+      // A lookup taken once the CompAck ahead has arrived reads its write from the array, and the
+      // answers to this request's own snoops may have changed that way since, so only a lookup
+      // taken before the CompAck applies the write.
       if (s_alloc) begin
-        hand_look_reg <= 1'b0;
+        hand_look_reg  <= 1'b0;
+        hand_write_reg <= 1'b0;
       end else if (s_issue) begin
-        hand_look_reg <= hand_reg & ~hand_release;
+        hand_look_reg  <= hand_reg & ~hand_release;
+        hand_write_reg <= hand_reg & ~hand_release & ~hand_acked;
       end
-      hand_acked_reg <= ~hand_accept & ~s_alloc & (hand_acked_reg | hand_reg
-          & s_acked_valid & (s_acked_index == hand_pred_reg));
+      hand_acked_reg <= ~hand_accept & ~s_alloc & hand_acked;
       handed_reg <= (handed_reg | s_peek_taken) & ~s_alloc;
     end
     if (hand_accept) begin
@@ -1010,6 +1019,7 @@ module kmr_ltt_entry #(
       & ~m_fill_contained & ~requester_contained & ~rsp_pend & ~rsp_after_wait & ~missed
       & ~m_bcast & ~m_lost & ~m_timeout & ~m_mwb_ready & ~m_evict_pend;
   assign m_hand = hand_look_reg;
+  assign m_hand_write = hand_write_reg;
   assign m_hand_fields = {
     hand_owned_reg, hand_escalated_reg, hand_way_reg, hand_core_reg, hand_cluster_reg
   };

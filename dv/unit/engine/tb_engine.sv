@@ -2156,6 +2156,64 @@ module tb_engine;
     if (timeout_q.size() != 0) fail("core timeout reported");
   endtask
 
+  // decisions of requests that looked up while the read ahead of them owed its CompAck
+  int early_decisions;
+
+  always @(posedge clk) begin
+    if (!rst && dut.u_ltt.decide && dut.u_ltt.u_decision.u_decide.s_hand) early_decisions++;
+  end
+
+  // Core 0.0 reads line 0 through the home and is granted O, and the read of core 0.1 is decided
+  // early as a forward from core 0.0. Core 0.0 answers that forward as evicting, while the
+  // CompAcks of 24 reads of other lines keep an event write in every cycle, so the read ahead
+  // cannot end before core 0.1 repeats its lookup. Core 0.0 holds no copy from then on, and its
+  // containment must not turn the clean line into an error fill or a lost line.
+  task automatic contain_early_evict_test();
+    for (int c = 1; c < CLUSTERS; c++) begin
+      for (int k = 0; k < CORES; k++) begin
+        stall_ack[c][k] = 1;
+        issue(c, k, RS, 2 + (c - 1) * CORES + k);
+      end
+    end
+    for (int c = 1; c < CLUSTERS; c++)
+      for (int k = 0; k < CORES; k++) wait (request[c][k].filled);
+
+    stall_ack[0][0] = 1;
+    issue(0, 0, RS, 0);
+    wait (request[0][0].filled);
+    if (request[0][0].fill_state != CE) fail("the read of core 0.0 was not filled in E");
+    issue(0, 1, RS, 0);
+    repeat (60) @(posedge clk);
+    if (early_decisions == 0) fail("the read of core 0.1 was not decided early");
+
+    // the CompAck of core 0.0 among a burst of CompAcks on the other ports
+    stall_snoop[0][0] = 1;
+    send_rsp(0, `KMR_OP_COMP_ACK, request[0][0].reqid, 0, 0, 0, 0, 0, 1);
+    for (int c = 1; c < CLUSTERS; c++) begin
+      for (int k = 0; k < CORES; k++) begin
+        stall_ack[c][k] = 0;
+        send_rsp(c, `KMR_OP_COMP_ACK, request[c][k].reqid, k, 0, 0, 0, 0, 1);
+      end
+    end
+    wait (held_q.size() == 1);
+    state[0][0][0] = CI;
+    send_rsp(0, `KMR_OP_SNP_RESP, held_q[0].snpid, 0, CI, 0, 1, 0, 1);
+
+    // the Evict of core 0.0 once its read is done at the port, and its containment later
+    wait (!request[0][0].active);
+    issue(0, 0, EV, 0);
+    repeat (40) @(posedge clk);
+    contain_now(0, 0);
+    wait_quiet();
+    $display("%0d early decisions, %0d snoops held at core 0.0", early_decisions, held_q.size());
+    if (early_decisions < 2) fail("core 0.1 did not repeat its lookup before the read ahead ended");
+    if (!request[0][1].filled) fail("the read of core 0.1 was not served");
+    else if (request[0][1].poisoned) fail("core 0.1 received an error fill of a clean line");
+    if (error_fills != 0) fail($sformatf("%0d error fills", error_fills));
+    if (lost_q.size() != 0) fail($sformatf("%0d lines reported lost", lost_q.size()));
+    if (timeout_q.size() != 0) fail("core timeout reported");
+  endtask
+
   // Lines 0, 2, 4 and 6 are homed at socket 1 (link 0), lines 1 and 3 at socket 2. Link 0 goes
   // down while the cores hold them, and the walk of the snoop filters takes lines 0 to 6 of
   // socket 1 from every core, reports the dirty ones lost and frees their ways, without any
@@ -3049,6 +3107,8 @@ module tb_engine;
       contain_report_held_test();
     end else if (mode == "contain_kept") begin
       contain_kept_test();
+    end else if (mode == "contain_early_evict") begin
+      contain_early_evict_test();
     end else if (mode == "walk") begin
       walk_test();
     end else if (mode == "lost_home") begin
