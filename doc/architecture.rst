@@ -434,10 +434,11 @@ The pending snoops of every entry lose the core, and the engine makes up each me
 still needs from it, whether the snoop was sent or not. A snoop that is still held in the engine's
 snoop register toward the port when the bit rises is withdrawn, and the register then stays empty for
 one cycle so that the port's ordering state starts clean. Its answer is made up like any other. The
-made-up messages
-enter the RSP up and DAT up paths of the slice ahead of the cluster's own, one per cycle, and the
-entries take them as the core's. RSP up and DAT up transfers that a contained core still sends are
-taken and dropped.
+made-up messages are chosen round-robin among the entries and registered, and enter the RSP up and DAT
+up paths of the slice in the next cycle, ahead of the cluster's own, one per cycle. The entries take
+them as the core's. An entry whose message waits in that register is not chosen again until the
+message has been taken. RSP up and DAT up transfers that a contained core still sends are taken and
+dropped.
 
 .. list-table::
    :header-rows: 1

@@ -170,21 +170,31 @@ module kmr_ltt_contain #(
   assign m_lost_line  = lost_common[0+:LINE_W];
   assign m_lost_taken = lost_grant & {ENTRIES{m_lost_ready}};
 
-  // one made-up message per cycle
+  // One made-up message per cycle, registered ahead of the event path. The entry whose message
+  // waits in the register takes no part in the arbitration, because its owed state changes only
+  // when that message is taken.
   wire forge_any;
   wire [ENTRIES-1:0] forge_grant;
   wire [INDEX_W-1:0] forge_index;
   wire [FORGE_W-1:0] forge_fields;
   wire [COMMON_W-1:0] forge_common;
   wire forge_taken;
+  wire forge_load;
+  reg forge_valid_reg;
+  reg [ENTRIES-1:0] forge_hot_reg;
+  reg forge_dat_reg;
+  reg [INDEX_W-1:0] forge_index_reg;
+  reg forge_beat_reg;
+  reg [`KMR_CLUSTER_W-1:0] forge_cluster_reg;
+  reg [`KMR_CRSPU_W-1:0] forge_msg_reg;
 
   kmr_rr_arb #(
       .N(ENTRIES)
   ) u_forge_arb (
       .clk(clk),
       .rst(rst),
-      .s_request(s_forge),
-      .s_accept(forge_taken),
+      .s_request(s_forge & ~(forge_hot_reg &{ENTRIES{forge_valid_reg}})),
+      .s_accept(forge_load),
       .m_valid(forge_any),
       .m_grant(forge_grant),
       .m_index(forge_index)
@@ -218,7 +228,8 @@ module kmr_ltt_contain #(
 
   assign {forge_hit, forge_beat, forge_data, forge_holder, forge_kind} = forge_fields;
   assign forge_answer = forge_kind == FORGE_ANSWER;
-  assign forge_taken = forge_any & ((forge_kind == FORGE_BEAT) ? m_dat_ready : m_rsp_ready);
+  assign forge_taken = forge_valid_reg & (forge_dat_reg ? m_dat_ready : m_rsp_ready);
+  assign forge_load = forge_any & (~forge_valid_reg | forge_taken);
 
   // a contained holder of an owned line is taken to have held it dirty
   always @* begin
@@ -239,12 +250,28 @@ module kmr_ltt_contain #(
     end
   end
 
-  assign m_rsp_valid = forge_any & (forge_kind != FORGE_BEAT);
-  assign m_rsp_cluster = forge_holder[`KMR_CORE_W+:`KMR_CLUSTER_W];
-  assign m_rsp_msg = rsp_msg;
-  assign m_dat_valid = forge_any & (forge_kind == FORGE_BEAT);
-  assign m_dat_index = forge_index;
-  assign m_dat_beat = forge_beat;
+  always @(posedge clk) begin
+    if (rst) begin
+      forge_valid_reg <= 1'b0;
+    end else begin
+      forge_valid_reg <= forge_load | forge_valid_reg & ~forge_taken;
+    end
+    if (forge_load) begin
+      forge_hot_reg <= forge_grant;
+      forge_dat_reg <= forge_kind == FORGE_BEAT;
+      forge_index_reg <= forge_index;
+      forge_beat_reg <= forge_beat;
+      forge_cluster_reg <= forge_holder[`KMR_CORE_W+:`KMR_CLUSTER_W];
+      forge_msg_reg <= rsp_msg;
+    end
+  end
+
+  assign m_rsp_valid = forge_valid_reg & ~forge_dat_reg;
+  assign m_rsp_cluster = forge_cluster_reg;
+  assign m_rsp_msg = forge_msg_reg;
+  assign m_dat_valid = forge_valid_reg & forge_dat_reg;
+  assign m_dat_index = forge_index_reg;
+  assign m_dat_beat = forge_beat_reg;
 
   wire unused_contain;
   assign unused_contain = ^{
