@@ -1171,7 +1171,7 @@ module kmr_ltt (
             done_index[1*INDEX_W+:INDEX_W] == entry,
             done_index[0*INDEX_W+:INDEX_W] == entry
           })),
-          .s_end(end_any & (end_index == entry)),
+          .s_end(end_any & end_grant[entry]),
           .m_valid(valid[entry]),
           .m_phase(phase[entry*3+:3]),
           .m_first(first[entry]),

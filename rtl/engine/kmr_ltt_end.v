@@ -68,21 +68,26 @@ module kmr_ltt_end #(
   localparam [2:0] PHASE_PARKED = 3'd5;
 
   // End of operations, one per cycle through the cam. An operation ends only when its snoop filter
-  // writes have reached the update path, where the lookup of a woken successor can see them.
+  // writes have reached the update path, where the lookup of a woken successor can see them. That
+  // condition gates the arbiter's result rather than its requests, because the event write arrives
+  // late in the cycle. The selected fields are used only with end_any.
   wire end_any;
+  wire end_found;
   wire [ENTRIES-1:0] end_grant;
   wire [INDEX_W-1:0] end_index;
   wire [COMMON_W-1:0] end_common;
   wire [CLUSTERS-1:0] end_hold;
+
+  assign end_any = end_found & s_upd_idle & ~s_upd_valid;
 
   kmr_rr_arb #(
       .N(ENTRIES)
   ) u_end_arb (
       .clk(clk),
       .rst(rst),
-      .s_request(s_end_ready & {ENTRIES{s_upd_idle & ~s_upd_valid}}),
+      .s_request(s_end_ready),
       .s_accept(end_any),
-      .m_valid(end_any),
+      .m_valid(end_found),
       .m_grant(end_grant),
       .m_index(end_index)
   );
