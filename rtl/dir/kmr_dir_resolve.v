@@ -395,7 +395,7 @@ module kmr_dir_resolve #(
     new_count = (~b_convert_few | count_sum[COUNT_W]) ? COUNT_FULL : count_sum[COUNT_W-1:0];
     bcast_write = has_bcast & ~saturated & (convert_one | release_now)
         & ~(convert_one & ~convert_two & release_now);
-    bcast_free = bcast_write & (new_count == {COUNT_W{1'b0}});
+    bcast_free = bcast_write & release_now & ~convert_one & (b_count == COUNT_ONE);
     if (|(b_uncorrectable & b_near_bcast_reg) | ~b_convert_few) begin
       first_count = COUNT_FULL;
     end else begin
