@@ -213,7 +213,8 @@ Cover points
        while that read waits for its CompAck, goes back to the chain and then snoops the cluster whole
      - ``engine/handoff_lost_way``
    * - link errors and the throughput figure, every message delivered once and in order (the message
-       ledger of the four-socket testbench), throughput per link against the same operations run clean
+       ledger of the four-socket testbench), requests per cycle against the same operations run
+       clean, and for every link direction the share of its sent flits that are lost and replayed
      - ``four_socket/link_errors``, ``four_socket/link_error_links``
    * - eight failed replays in a row, then a retrain that resumes from the oldest unacknowledged flit
      - ``four_socket/link_retrain_resume``

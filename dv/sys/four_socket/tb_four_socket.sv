@@ -932,8 +932,10 @@ module tb_four_socket
     u_env.finish_test();
   endtask
 
-  // Link throughput per link direction, against clean phases that run exactly the same operations
-  // on pools of the same shape.
+  // Clean and corrupted phases run exactly the same operations on pools of the same shape. The
+  // flits that one link direction carries in a phase follow the protocol's timing and differ by a
+  // few percent between clean phases, so the clean comparison is made on requests per cycle, and
+  // each link direction is judged by the share of its sent flits that replays take.
   int unsigned draw_state;
 
   function automatic int draw(int range);
@@ -942,13 +944,18 @@ module tb_four_socket
   endfunction
 
   task automatic same_traffic(int pool_offset, int count, output longint requests,
-                              output longint cycles, output longint flits[PAIRS][2]);
+                              output longint cycles, output longint flits[PAIRS][2],
+                              output longint sent[PAIRS][2]);
     line_t lines[$];
     longint start;
     longint first_flits[PAIRS][2];
+    longint first_sent[PAIRS][2];
     u_env.hot_pool(lines, 64, pool_offset);
     draw_state = 32'h4b4d_0001;
-    foreach (first_flits[p, d]) first_flits[p][d] = link_stats[p][d].accepted;
+    foreach (first_flits[p, d]) begin
+      first_flits[p][d] = link_stats[p][d].accepted;
+      first_sent[p][d]  = link_stats[p][d].new_flits + link_stats[p][d].replayed;
+    end
     requests = -requests_sent();
     start = u_env.cycle_now();
     for (int s = 0; s < SOCKETS; s++)
@@ -964,21 +971,27 @@ module tb_four_socket
     u_env.wait_idle();
     cycles = u_env.cycle_now() - start;
     requests += requests_sent();
-    foreach (flits[p, d]) flits[p][d] = link_stats[p][d].accepted - first_flits[p][d];
+    foreach (flits[p, d]) begin
+      flits[p][d] = link_stats[p][d].accepted - first_flits[p][d];
+      sent[p][d]  = link_stats[p][d].new_flits + link_stats[p][d].replayed - first_sent[p][d];
+    end
   endtask
 
   task automatic link_error_links(int count);
     longint requests;
     longint cycles;
     longint flits[PAIRS][2];
+    longint sent[PAIRS][2];
     longint clean_flits[PAIRS][2];
     longint noisy_flits[PAIRS][2];
+    longint clean_sent[PAIRS][2];
+    longint noisy_sent[PAIRS][2];
     longint clean_cycles = 0;
     longint noisy_cycles = 0;
     longint clean_requests = 0;
     longint noisy_requests = 0;
-    real clean_rate;
-    real noisy_rate;
+    real clean_share;
+    real noisy_share;
     real loss;
     real worst = 0.0;
 
@@ -989,15 +1002,22 @@ module tb_four_socket
     foreach (clean_flits[p, d]) begin
       clean_flits[p][d] = 0;
       noisy_flits[p][d] = 0;
+      clean_sent[p][d]  = 0;
+      noisy_sent[p][d]  = 0;
     end
 
     for (int phase = 0; phase < 4; phase++) begin
       set_corruption(phase % 2 == 1 ? CORRUPT_ONE_IN : 0);
-      same_traffic(64 * (phase + 8), count, requests, cycles, flits);
+      same_traffic(64 * (phase + 8), count, requests, cycles, flits, sent);
       note_phase(phase, requests, cycles);
       foreach (flits[p, d]) begin
-        if (phase % 2 == 1) noisy_flits[p][d] += flits[p][d];
-        else clean_flits[p][d] += flits[p][d];
+        if (phase % 2 == 1) begin
+          noisy_flits[p][d] += flits[p][d];
+          noisy_sent[p][d] += sent[p][d];
+        end else begin
+          clean_flits[p][d] += flits[p][d];
+          clean_sent[p][d] += sent[p][d];
+        end
       end
       if (phase % 2 == 1) begin
         noisy_cycles += cycles;
@@ -1009,23 +1029,32 @@ module tb_four_socket
     end
     set_corruption(0);
 
+    // per link direction
     for (int p = 0; p < PAIRS; p++)
       for (int d = 0; d < 2; d++) begin
-        clean_rate = real'(clean_flits[p][d]) / real'(clean_cycles);
-        noisy_rate = real'(noisy_flits[p][d]) / real'(noisy_cycles);
-        loss = clean_rate == 0.0 ? 1.0 : 1.0 - noisy_rate / clean_rate;
+        if (clean_sent[p][d] == 0 || noisy_sent[p][d] == 0)
+          fail($sformatf(
+               "link pair %0d direction %0d sent no flit in the clean or the corrupted phases", p, d
+               ));
+        clean_share = real'(clean_flits[p][d]) / real'(clean_sent[p][d]);
+        noisy_share = real'(noisy_flits[p][d]) / real'(noisy_sent[p][d]);
+        loss = 1.0 - noisy_share / clean_share;
         $display(
-            "link pair %0d direction %0d: clean %0.4f, corrupted %0.4f flits delivered per cycle, loss %0.2f%%",
-            p, d, clean_rate, noisy_rate, 100.0 * loss);
+            "link pair %0d direction %0d: clean %0.4f, corrupted %0.4f flits delivered per cycle, %0d of %0d sent flits lost and replayed, loss %0.2f%%",
+            p, d, real'(clean_flits[p][d]) / real'(clean_cycles),
+            real'(noisy_flits[p][d]) / real'(noisy_cycles), noisy_sent[p][d] - noisy_flits[p][d],
+            noisy_sent[p][d], 100.0 * loss);
         if (loss > worst) worst = loss;
         if (loss > LINK_LOSS_LIMIT)
           fail($sformatf(
-               "link pair %0d direction %0d lost %0.2f%% of its clean throughput, the specification's limit is 5%%",
+               "link pair %0d direction %0d lost %0.2f%% of its clean throughput to replays, the specification's limit is 5%%",
                p,
                d,
                100.0 * loss
                ));
       end
+
+    // all cores, against the same operations run clean
     loss = 1.0 - (real'(noisy_requests) / real'(noisy_cycles)) /
         (real'(clean_requests) / real'(clean_cycles));
     $display("MEASURED link_error_worst_link_loss %0.2f%% (requests per cycle loss %0.2f%%)",
@@ -1034,6 +1063,11 @@ module tb_four_socket
       $display(
           "clean phases sent %0d requests and corrupted phases %0d", clean_requests, noisy_requests
       );
+    if (loss > LINK_LOSS_LIMIT)
+      fail($sformatf(
+           "the corrupted phases made %0.2f%% fewer requests per cycle than the clean ones, the specification's limit is 5%%",
+           100.0 * loss
+           ));
     check_ledger("after the corrupted phases");
     u_env.finish_test();
   endtask
