@@ -85,7 +85,8 @@ Every figure comes from the make target named beside it, at the seed in the test
 | figure | target | result | make target |
 | --- | --- | --- | --- |
 | link throughput loss with one flit in 1,000 corrupted | at most 5% | 3.14% and 3.40% (two directions) | `make test UNITS=link` (test corrupt) |
-| request throughput loss on four bridges with corrupted flits on every link, reduced configuration | at most 5% | 0.34% (0.8112 against 0.8140 requests per cycle, 462 of 922,716 flits corrupted, 35 of them second data beats), worst single link 4.59% of its flits and 1.05% of requests | `make test UNITS=four_socket` (test link_errors) |
+| request throughput loss on four bridges with corrupted flits on every link, reduced configuration | at most 5% | 0.63% (0.8371 against 0.8424 requests per cycle, 476 of 894,216 flits corrupted, 36 of them second data beats) | `make test UNITS=four_socket` (test link_errors) |
+| share of each link direction's sent flits lost and replayed, and request throughput loss against the same operations run clean, on four bridges with corrupted flits on every link, reduced configuration | at most 5% each | worst direction 3.94% (62 of 1,572 flits, pair 5 direction 0), requests 1.71% | `make test UNITS=four_socket` (test link_error_links) |
 | link data rate, both directions, with messages in the free slots | 0.5 lines per cycle | 0.500 lines per cycle | `make test UNITS=link` (test dat_rate) |
 | memory adapter line rate per port | 0.5 read and 0.5 write lines per cycle | 0.500 and 0.500 | `make test UNITS=mem` (test rate) |
 | data buffer beats per cycle, 96, 64 and 32 lines | 2 writes and 2 reads | 1.9991, 1.9996 and 2.0000 writes, 2.000 reads | `make test UNITS=dbuf` (test rate) |
@@ -178,7 +179,7 @@ weakness found while the units were built.
 | mutants m024 and m034 are waived as equivalent, and row m027 has left the table | m024 is proved by a SymbiYosys induction at depth 3 on a copy of `kmr_remote_wb` to which `dv/bin/mutant apply` has applied the row, against a model of the unmutated register, assuming the engine's stream rule (formal/mutants/m024.sby), which the engine checker asserts in simulation; m034 is proved by Yosys equivalence of every register and output (formal/mutants/m034.ys). Both proofs stop with an error when their row no longer matches its line. `make formal` runs them in `make ci`. The line of m027 in `kmr_remote_tracker.v` is gone, because its width is now derived from the entry count (INDEX_W), so the row, its waiver and its proof were removed; the same fault on the new line was proved equivalent by hand (7,608 of 7,608 equivalence cells) |
 | `kmr_sf_lookup` misses 533 MHz by 4.5 ps at the slow corner | with the CAM compares split into `kmr_hazard_cam_match` and hierarchical synthesis, the flow's synthesis steps (run outside `make synth`, which was not rerun) gave 423,124 cells, 128 macros and -4.5 ps setup slack; every failing endpoint lies on one path from `c_set_reg` through the update queue's pending check and the issue hold to the bank select and SRAM address |
 | `kmr_engine` and `kmr_slice` miss 533 MHz by about 8 ns, and `kmr_top` has not been through `make synth` | synthesized module by module (`syn/config.mk`), kmr_engine (on the engine RTL of the start of this landing) gives -7,985.5 ps in 73 minutes at 6.4 GB and kmr_slice -8,210.1 ps in 119 minutes at 8.75 GB. The worst path runs about 94 logic levels from a CONTAIN_CORE bit through the transaction table's made-up answer arbiter (`kmr_ltt_contain`), `kmr_ltt_event` and the end arbiter and select back into an entry's phase, with nets of fanout 81 to 419 left unbuffered, and the worst register-to-register path is -5,828.9 ps from an entry's data holder. Inside kmr_slice the home's worst endpoint is -1,539.8 ps and the remote side's -761.0 ps, from the engine's WriteBack output. The transaction table is therefore not pipelined for 533 MHz. The Yosys elaboration of kmr_top alone takes about 11.5 GB, so it was not run on the shared machine |
-| the kept line's later release is not timed and is tested only by one case | Kenmare-SCB Design Review row D7: a kept line was given up while a read still expected to fill from it, so a new request could reuse its buffer and the read fill its requester with another line's data (engine test contain_kept failed with line 1's data). A kept line that is given up is now freed a cycle later and only when no request entry records it as the source of its fill, which applies also when a home snoop takes the line or dirty data passes. The fix came after the `.ci/run` of this landing and was checked with the engine (all pass), reduced slice (41 of 41) and reduced four-socket suites (74 of 76: random_alias as before, and link_error_links, which passed on the CI run before the fix, lost 5.62% of one direction's throughput against 5%, listed and not analysed); its in-use logic feeds the free decision combinationally and was not synthesized, and the test relies on the entry allocation reusing the freed entry |
+| the kept line's later release is not timed and is tested only by one case | Kenmare-SCB Design Review row D7: a kept line was given up while a read still expected to fill from it, so a new request could reuse its buffer and the read fill its requester with another line's data (engine test contain_kept failed with line 1's data). A kept line that is given up is now freed a cycle later and only when no request entry records it as the source of its fill, which applies also when a home snoop takes the line or dirty data passes. The fix came after the `.ci/run` of this landing and was checked with the engine (all pass), reduced slice (41 of 41) and reduced four-socket suites (75 of 76 with link_error_links run on its present measure, random_alias as before); its in-use logic feeds the free decision combinationally and was not synthesized, and the test relies on the entry allocation reusing the freed entry |
 | the completion bound is not shown when every hand-off takes the slow path | Kenmare-SCB Design Review row D4 (high): when each core sends its next request as soon as it has been snooped, a new request's lookup can delay every early lookup, and with all hand-offs at about 31 cycles the worst case is 8 x 115 + 120 x 31 = 4,640 cycles (4,304 for the worst single-burst mix), over 4,000. all_cores_one_line and one_line_mixed meet the bound with their stimulus |
 | a request woken early can apply the CompAck write of the read ahead twice | Kenmare-SCB Design Review row D6 (medium): when it repeats its lookup before the read ahead ends (its forwarding target had sent Evict), it keeps forwarding from a core that no longer holds the line, and if that core is then contained the made-up answer is poisoned, so the requester gets an error fill of a clean line. Found by reading, not tested |
 | two directory errors in one set are counted as three | Kenmare-SCB Design Review row D5 (medium): every way in error is counted on each read of a set, but each access repairs only the lowest corrected and the lowest uncorrectable way, so the way left is counted again on the next read. Found by reading, not tested |
@@ -198,6 +199,7 @@ weakness found while the units were built.
 | `make model` fails on a loaded machine | with the kept line the message model has 2,826,591 states and needs 574 s at a load of 20 to 28 (385 s of processor time on four threads, about 100 s on an idle machine), so its verifier passes the 300 s limit of `make model` under load; two runs of `make model` at a load of 10 to 27 stopped it after about 2,460,000 states. The pipeline model passes |
 | the link proof `make formal` (kmr_link_deliver) is bounded at depth 34 | it leaves out initialization, retrain, the SNP, RSP and DAT channels, backpressure and the real CRC, which the link testbench covers in simulation |
 | the link test replay_limit reaches 255 unacknowledged flits only by rewriting ACK on the wire | the link credits let a real partner leave at most 192 flits unacknowledged |
+| a link direction that stalls after an error shows only in the requests per cycle of all cores | link_error_links judges each direction by the share of its sent flits that are lost and replayed, and a stall in which the link sends nothing costs that share nothing. Each direction's flits delivered per cycle are reported against the clean phases but not checked, because they follow the traffic that the protocol puts on the link. With corruption switched off in a copy of the test, the phases that are normally corrupted still delivered up to 5.24% fewer flits per cycle on some direction than the clean ones (18 seeds). The replayed share varies with the number of flits corrupted in a run, and its worst direction was 2.77% to 4.64% on seven seeds |
 | LINK_REPLAY counts every dropped flit, so its count depends on load | the receiver raises one event for each flit dropped for a bad CRC or an unexpected sequence number, and a corrupted flit at full load costs about 30 drops in the link test drop_count and about 5 in the four-socket test ras_logs_traffic, so at one corrupted flit in 1,000 on three links the 16-bit COUNT saturates after about 0.7 million cycles unless software clears the log. |
 | a request id that the cluster reuses before the slice ends its transaction is held, as the specification allows | a real duplicate of a request already at its slice cannot be detected, and the protocol error carries no address |
 | the set array error-injection test reaches the macro models by instance name | it stops compiling if the RAM wrapper picks another macro |
