@@ -180,7 +180,7 @@ weakness found while the units were built.
 | `kmr_engine` and `kmr_slice` miss 533 MHz by about 8 ns, and `kmr_top` has not been through `make synth` | synthesized module by module (`syn/config.mk`), kmr_engine (on the engine RTL of the start of this landing) gives -7,985.5 ps in 73 minutes at 6.4 GB and kmr_slice -8,210.1 ps in 119 minutes at 8.75 GB. The worst path runs about 94 logic levels from a CONTAIN_CORE bit through the transaction table's made-up answer arbiter (`kmr_ltt_contain`), `kmr_ltt_event` and the end arbiter and select back into an entry's phase, with nets of fanout 81 to 419 left unbuffered, and the worst register-to-register path is -5,828.9 ps from an entry's data holder. Inside kmr_slice the home's worst endpoint is -1,539.8 ps and the remote side's -761.0 ps, from the engine's WriteBack output. The transaction table is therefore not pipelined for 533 MHz. The Yosys elaboration of kmr_top alone takes about 11.5 GB, so it was not run on the shared machine |
 | the kept line's later release is not timed and is tested only by one case | Kenmare-SCB Design Review row D7: a kept line was given up while a read still expected to fill from it, so a new request could reuse its buffer and the read fill its requester with another line's data (engine test contain_kept failed with line 1's data). A kept line that is given up is now freed a cycle later and only when no request entry records it as the source of its fill, which applies also when a home snoop takes the line or dirty data passes. The fix came after the `.ci/run` of this landing and was checked with the engine (all pass), reduced slice (41 of 41) and reduced four-socket suites (74 of 76: random_alias as before, and link_error_links, which passed on the CI run before the fix, lost 5.62% of one direction's throughput against 5%, listed and not analysed); its in-use logic feeds the free decision combinationally and was not synthesized, and the test relies on the entry allocation reusing the freed entry |
 | the completion bound is not shown when every hand-off takes the slow path | Kenmare-SCB Design Review row D4 (high): when each core sends its next request as soon as it has been snooped, a new request's lookup can delay every early lookup, and with all hand-offs at about 31 cycles the worst case is 8 x 115 + 120 x 31 = 4,640 cycles (4,304 for the worst single-burst mix), over 4,000. all_cores_one_line and one_line_mixed meet the bound with their stimulus |
-| a request decided early whose forwarding target has sent Evict escalates while the read ahead is open | Kenmare-SCB Design Review row D6 is fixed: a repeated lookup taken after the CompAck of the read ahead reads that CompAck's write from the array instead of applying it again, so it does not forward from a core that has evicted, and the engine test contain_early_evict, which failed with an error fill of a clean line before the fix, passes. When event writes keep the read ahead open past the target's evicting answer, the request has no kept line yet, so it escalates and its hand-off takes a socket visit, which the completion bound does not count (Kenmare-SCB Architecture, section Completion bound). The fix was checked with the engine suite (all pass except the listed handoff_burst and rate, with unchanged figures), slice_small (41 of 41), Verilator and slang lint and the Yosys elaboration of kmr_engine; the four-socket suites and synthesis were not run on it |
+| a request decided early whose forwarding target has sent Evict escalates while the read ahead is open | Kenmare-SCB Design Review row D6 is fixed: a repeated lookup taken after the CompAck of the read ahead reads that CompAck's write from the array instead of applying it again, so it does not forward from a core that has evicted, and the engine test contain_early_evict, which failed with an error fill of a clean line before the fix, passes. When event writes keep the read ahead open past the target's evicting answer, the request has no kept line yet, so it escalates and its hand-off takes a socket visit, which the completion bound does not count (Kenmare-SCB Architecture, section Completion bound). The fix was checked with the engine suite (all pass except the listed handoff_burst and rate, with unchanged figures), slice_small (41 of 41), Verilator and slang lint and the Yosys elaboration of kmr_engine; of the reduced four-socket suite, random_hot64, all_cores_one_line (worst completion 3,535 cycles, as before), one_line_mixed (3,529, as before) and race_forward_vs_evict were run on it and pass, the rest of that suite and synthesis were not |
 | two directory errors in one set are counted as three | Kenmare-SCB Design Review row D5 (medium): every way in error is counted on each read of a set, but each access repairs only the lowest corrected and the lowest uncorrectable way, so the way left is counted again on the next read. Found by reading, not tested |
 | the top-level lookup rate misses 0.9 | a slice makes about 0.55 lookups per cycle for its four ports (engine test rate, listed) because an operation ends only in a cycle in which the four-entry event write queue of the transaction table is empty and no event write is made, and every CompAck writes, so the 64 request entries stay busy about 115 cycles each and new requests wait for a free one. Letting operations end while the queue held writes gave 0.971 for one slice and 0.693 to 0.731 per port at the top level, where the RSP up path (one message per slice and cycle for four ports) then limited it, but that rule broke the reduced slice test random_bcast_4 (one exclusive and one shared holder of a line) and was taken back. The cluster port's RSP up queues per slice are kept. This is the second attempt at the target; the best figure on landed RTL is 0.534 to 0.569, and this landing's RTL gives 0.508 to 0.566 |
 | some checks were not run on this landing's final RTL | `make ci` ran on it (see CI time), but the two-socket suite, `make model` and `make synth` ran only on earlier RTL of this landing, as given with each figure |
