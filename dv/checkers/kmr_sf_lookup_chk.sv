@@ -22,6 +22,13 @@ module kmr_sf_lookup_chk #(
     input logic c_valid_reg,
     input logic [SET_W-1:0] c_set_reg,
     input logic issue,
+    input logic chain,
+    input logic same_set,
+    input logic cam_hit,
+    input logic [5:0] stage_chain,
+    input logic [CLUSTERS-1:0] dec_write_valid,
+    input logic [CLUSTERS-1:0] dec_hold_valid,
+    input logic dec_evict_valid,
     input logic r_valid_reg,
     input logic [SET_W-1:0] r_set_reg,
     input logic e_valid_reg,
@@ -72,31 +79,45 @@ module kmr_sf_lookup_chk #(
   assert property (@(posedge clk) s_upd_ready |-> init_done && !rst);
 
   // a lookup never issues while one of its set is between read and build, or while its set has
-  // a write in the update path
+  // a write in the update path, unless it or the lookup ahead is only chained
   a_hold_read :
-  assert property (@(posedge clk) disable iff (rst) issue && r_valid_reg |-> c_set_reg != r_set_reg);
+  assert property (@(posedge clk) disable iff (rst)
+      issue && !chain && r_valid_reg && !stage_chain[5] |-> c_set_reg != r_set_reg);
   a_hold_ecc :
-  assert property (@(posedge clk) disable iff (rst) issue && e_valid_reg |-> c_set_reg != e_set_reg);
+  assert property (@(posedge clk) disable iff (rst)
+      issue && !chain && e_valid_reg && !stage_chain[4] |-> c_set_reg != e_set_reg);
   a_hold_forward :
-  assert property (@(posedge clk) disable iff (rst) issue && f_valid_reg |-> c_set_reg != f_set_reg);
+  assert property (@(posedge clk) disable iff (rst)
+      issue && !chain && f_valid_reg && !stage_chain[3] |-> c_set_reg != f_set_reg);
   a_hold_compare :
-  assert property (@(posedge clk) disable iff (rst) issue && t_valid_reg |-> c_set_reg != t_set_reg);
+  assert property (@(posedge clk) disable iff (rst)
+      issue && !chain && t_valid_reg && !stage_chain[2] |-> c_set_reg != t_set_reg);
   a_hold_decision :
-  assert property (@(posedge clk) disable iff (rst) issue && d_valid_reg |-> c_set_reg != d_set_reg);
+  assert property (@(posedge clk) disable iff (rst)
+      issue && !chain && d_valid_reg && !stage_chain[1] |-> c_set_reg != d_set_reg);
   a_hold_build :
-  assert property (@(posedge clk) disable iff (rst) issue && b_valid_reg |-> c_set_reg != b_set_reg);
+  assert property (@(posedge clk) disable iff (rst)
+      issue && !chain && b_valid_reg && !stage_chain[0] |-> c_set_reg != b_set_reg);
   a_hold_update :
-  assert property (@(posedge clk) disable iff (rst) issue |-> !update_hold);
+  assert property (@(posedge clk) disable iff (rst) issue && !chain |-> !update_hold);
   a_records_apart :
   assert property (@(posedge clk) disable iff (rst)
-      d_valid_reg ##1 d_valid_reg |-> d_set_reg != $past(
+      d_valid_reg && !stage_chain[1] ##1 d_valid_reg && !stage_chain[1] |-> d_set_reg != $past(
       d_set_reg
   ));
   a_records_six_apart :
   assert property (@(posedge clk) disable iff (rst)
-      d_valid_reg ##6 d_valid_reg |-> d_set_reg != $past(
+      d_valid_reg && !stage_chain[1] ##6 d_valid_reg && !stage_chain[1] |-> d_set_reg != $past(
       d_set_reg, 6
   ));
+
+  // a lookup that skips the holds is chained by its search, and its decision writes nothing
+  a_chain_hit :
+  assert property (@(posedge clk) disable iff (rst) issue && chain |-> cam_hit);
+  a_chain_no_write :
+  assert property (@(posedge clk) disable iff (rst)
+      d_valid_reg && stage_chain[1] |-> dec_write_valid == 0 && dec_hold_valid == 0
+      && !dec_evict_valid);
 
   // fixed latency of the arrays
   a_array_in_forward :
@@ -191,6 +212,20 @@ module kmr_sf_lookup_chk #(
   ));
   c_update_hold :
   cover property (@(posedge clk) disable iff (rst) c_valid_reg && update_hold);
+  c_chain_past_set :
+  cover property (@(posedge clk) disable iff (rst) issue && chain && same_set);
+  c_chain_past_update :
+  cover property (@(posedge clk) disable iff (rst) issue && chain && update_hold);
+  c_behind_chain :
+  cover property (@(posedge clk) disable iff (rst)
+      issue && !chain && (stage_chain & {
+    r_valid_reg && r_set_reg == c_set_reg,
+    e_valid_reg && e_set_reg == c_set_reg,
+    f_valid_reg && f_set_reg == c_set_reg,
+    t_valid_reg && t_set_reg == c_set_reg,
+    d_valid_reg && d_set_reg == c_set_reg,
+    b_valid_reg && b_set_reg == c_set_reg
+  }) != 0);
   c_victim_locked :
   cover property (@(posedge clk) disable iff (rst)
       m_rec_valid && (victim_locked & ~m_rec_victim_free) != 0);
@@ -217,6 +252,13 @@ bind kmr_sf_lookup kmr_sf_lookup_chk #(
     .c_valid_reg(u_issue.c_valid_reg),
     .c_set_reg(u_issue.c_set_reg),
     .issue(issue),
+    .chain(chain),
+    .same_set(u_issue.same_set),
+    .cam_hit(cam_hit),
+    .stage_chain({r_chain_reg, e_chain_reg, f_chain_reg, t_chain_reg, d_chain_reg, b_chain_reg}),
+    .dec_write_valid(s_dec_write_valid),
+    .dec_hold_valid(s_dec_hold_valid),
+    .dec_evict_valid(s_dec_evict_valid),
     .r_valid_reg(r_valid_reg),
     .r_set_reg(r_set_reg),
     .e_valid_reg(e_valid_reg),

@@ -11,6 +11,7 @@ module kmr_hazard_cam_props #(
     input logic s_search_insert,
     input logic [$clog2(ENTRIES)-1:0] s_search_index,
     input logic m_search_hit,
+    input logic m_line_hit,
     input logic [$clog2(ENTRIES)-1:0] m_search_pred,
     input logic s_head_valid,
     input logic [LINE_W-1:0] s_head_line,
@@ -122,6 +123,7 @@ module kmr_hazard_cam_props #(
   always @(posedge clk) begin
     if (!init && !rst) begin
       // search result
+      assert (m_line_hit == (line_active || (s_head_valid && s_head_line == s_search_line)));
       if (s_search_valid) begin
         assert (m_search_hit == (line_active || (s_head_valid && s_head_line == s_search_line)));
         if (line_active) assert (m_search_pred == line_tail);
@@ -232,6 +234,7 @@ bind kmr_hazard_cam kmr_hazard_cam_props #(
     .s_search_insert(s_search_insert),
     .s_search_index(s_search_index),
     .m_search_hit(m_search_hit),
+    .m_line_hit(m_line_hit),
     .m_search_pred(m_search_pred),
     .s_head_valid(s_head_valid),
     .s_head_line(s_head_line),

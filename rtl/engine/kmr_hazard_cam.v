@@ -14,6 +14,7 @@ module kmr_hazard_cam #(
     input [$clog2(ENTRIES)-1:0] s_search_index,
     output m_search_hit,
     output [$clog2(ENTRIES)-1:0] m_search_pred,
+    output m_line_hit,
 
     input s_head_valid,
     input [LINE_W-1:0] s_head_line,
@@ -168,7 +169,8 @@ module kmr_hazard_cam #(
   assign behind_removed = insert & search_hit & remove & (tail_index == s_remove_index);
   assign insert_is_head = ~search_hit & ~behind_head_insert | behind_removed & ~removed_has_prev;
 
-  assign m_search_hit = s_search_valid & (search_hit | head_insert & same_line);
+  assign m_line_hit = search_hit | head_insert & same_line;
+  assign m_search_hit = s_search_valid & m_line_hit;
   assign m_search_pred = search_hit ? tail_index : s_head_index;
 
   // one-hot entries named by the ports and the removed entry's links

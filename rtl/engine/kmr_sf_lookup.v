@@ -143,6 +143,7 @@ module kmr_sf_lookup #(
   wire c_insert;
 
   reg r_valid_reg;
+  reg r_chain_reg;
   reg [1:0] r_kind_reg;
   reg [INDEX_W-1:0] r_index_reg;
   reg [LINE_W-1:0] r_line_reg;
@@ -152,6 +153,7 @@ module kmr_sf_lookup #(
   reg [INDEX_W-1:0] r_cam_pred_reg;
 
   reg e_valid_reg;
+  reg e_chain_reg;
   reg [1:0] e_kind_reg;
   reg [INDEX_W-1:0] e_index_reg;
   reg [LINE_W-1:0] e_line_reg;
@@ -160,6 +162,7 @@ module kmr_sf_lookup #(
   reg [INDEX_W-1:0] e_cam_pred_reg;
 
   reg f_valid_reg;
+  reg f_chain_reg;
   reg [1:0] f_kind_reg;
   reg [INDEX_W-1:0] f_index_reg;
   reg [LINE_W-1:0] f_line_reg;
@@ -168,6 +171,7 @@ module kmr_sf_lookup #(
   reg [INDEX_W-1:0] f_cam_pred_reg;
 
   reg t_valid_reg;
+  reg t_chain_reg;
   reg [1:0] t_kind_reg;
   reg [INDEX_W-1:0] t_index_reg;
   reg [LINE_W-1:0] t_line_reg;
@@ -182,8 +186,10 @@ module kmr_sf_lookup #(
 
   // record and build stages
   wire d_valid;
+  reg d_chain_reg;
   wire [SET_W-1:0] d_set;
   wire b_valid;
+  reg b_chain_reg;
   wire [SET_W-1:0] b_set;
   wire [CLUSTERS-1:0] b_write_valid;
   wire [CLUSTERS*WAY_W-1:0] b_write_way;
@@ -208,6 +214,8 @@ module kmr_sf_lookup #(
   wire update_hold;
   wire issue_room;
   wire issue;
+  wire chain;
+  wire line_hit;
   wire search;
   wire walk_record;
   wire walk_again;
@@ -237,10 +245,15 @@ module kmr_sf_lookup #(
       .s_req_index(s_req_index),
       .s_req_insert(s_req_insert),
       .s_stage_valid({r_valid_reg, e_valid_reg, f_valid_reg, t_valid_reg, d_valid, b_valid}),
+      .s_stage_chain({
+        r_chain_reg, e_chain_reg, f_chain_reg, t_chain_reg, d_chain_reg, b_chain_reg
+      }),
       .s_stage_set({r_set_reg, e_set_reg, f_set_reg, t_set_reg, d_set, b_set}),
       .s_update_hold(update_hold | s_issue_set_busy | c_valid & s_upd_valid & (s_upd_set == c_set)),
       .s_issue_room(issue_room),
+      .s_line_hit(line_hit),
       .m_issue(issue),
+      .m_chain(chain),
       .m_search(search),
       .m_valid(c_valid),
       .m_kind(c_kind),
@@ -281,6 +294,7 @@ module kmr_sf_lookup #(
       .s_search_index(c_index),
       .m_search_hit(cam_hit),
       .m_search_pred(cam_pred),
+      .m_line_hit(line_hit),
       .s_head_valid(head_insert),
       .s_head_line(b_evict_line),
       .s_head_index(b_evict_index),
@@ -312,11 +326,23 @@ module kmr_sf_lookup #(
       e_valid_reg <= 1'b0;
       f_valid_reg <= 1'b0;
       t_valid_reg <= 1'b0;
+      r_chain_reg <= 1'b0;
+      e_chain_reg <= 1'b0;
+      f_chain_reg <= 1'b0;
+      t_chain_reg <= 1'b0;
+      d_chain_reg <= 1'b0;
+      b_chain_reg <= 1'b0;
     end else begin
       r_valid_reg <= issue;
       e_valid_reg <= r_valid_reg;
       f_valid_reg <= e_valid_reg;
       t_valid_reg <= f_valid_reg;
+      r_chain_reg <= issue & chain;
+      e_chain_reg <= r_chain_reg;
+      f_chain_reg <= e_chain_reg;
+      t_chain_reg <= f_chain_reg;
+      d_chain_reg <= t_chain_reg;
+      b_chain_reg <= d_chain_reg;
     end
 
     r_kind_reg <= c_kind;
@@ -397,7 +423,7 @@ module kmr_sf_lookup #(
       .s_init_done(init_done),
       .s_inflight_next(inflight_next),
       .m_issue_room(issue_room),
-      .s_build_valid(b_write_valid & {CLUSTERS{b_valid}}),
+      .s_build_valid(b_write_valid & {CLUSTERS{b_valid & ~b_chain_reg}}),
       .s_build_set(b_set),
       .s_build_way(b_write_way),
       .s_build_mask(b_write_mask),
@@ -438,8 +464,10 @@ module kmr_sf_lookup #(
 
   // An offered direct write holds a new lookup of its set, and it waits only while a lookup of
   // its set is in the read or ECC stage. Lookups that keep issuing on one set would otherwise
-  // starve the write, and the engine takes the event only together with its write.
-  assign direct_blocked = r_valid_reg & (r_set_reg == s_upd_set) | e_valid_reg & (e_set_reg == s_upd_set);
+  // starve the write, and the engine takes the event only together with its write. A lookup that
+  // is only chained does not hold the write.
+  assign direct_blocked = r_valid_reg & ~r_chain_reg & (r_set_reg == s_upd_set)
+      | e_valid_reg & ~e_chain_reg & (e_set_reg == s_upd_set);
   assign s_upd_ready = init_done & direct_room[s_upd_cluster] & ~direct_blocked;
 
   // set array of each cluster, the update read giving way to a lookup of its bank

@@ -24,12 +24,17 @@ module kmr_sf_lookup_issue #(
 
     // lookups from read to build, and the update path's hold and room
     input [STAGES-1:0] s_stage_valid,
+    input [STAGES-1:0] s_stage_chain,
     input [STAGES*`KMR_SF_SET_W-1:0] s_stage_set,
     input s_update_hold,
     input s_issue_room,
 
+    // the line of the issue stage is in the hazard cam
+    input s_line_hit,
+
     // the issue stage
     output m_issue,
+    output m_chain,
     output m_search,
     output m_valid,
     output [1:0] m_kind,
@@ -53,6 +58,7 @@ module kmr_sf_lookup_issue #(
   localparam SET_W = `KMR_SF_SET_W;
   localparam ENTRIES = `KMR_LTT_ENTRIES;
   localparam INDEX_W = $clog2(ENTRIES);
+  localparam [INDEX_W-1:0] REQUESTS = `KMR_LTT_REQ_ENTRIES;
   localparam LINE_W = `KMR_LINE_W;
   localparam SCRUB_W = `KMR_DIR_SET_W;
 
@@ -74,6 +80,7 @@ module kmr_sf_lookup_issue #(
   wire [STAGES-1:0] stage_match;
   wire same_set;
   wire hold;
+  wire chain;
   wire issue;
   wire c_ready;
   wire scrub_valid;
@@ -84,14 +91,19 @@ module kmr_sf_lookup_issue #(
   genvar stage;
   generate
     for (stage = 0; stage < STAGES; stage = stage + 1) begin : g_stage
-      assign stage_match[stage] = s_stage_valid[stage]
+      assign stage_match[stage] = s_stage_valid[stage] & ~s_stage_chain[stage]
           & (s_stage_set[stage*SET_W+:SET_W] == c_set_reg);
     end
   endgenerate
 
   assign same_set = |stage_match;
   assign hold = same_set | s_update_hold;
-  assign issue = c_valid_reg & s_init_done & s_issue_room & ~hold;
+
+  // A first lookup of a request whose line is in the CAM is only chained. Its record is not used
+  // and it writes nothing, so it skips the holds, and the lookups behind it do not wait for it.
+  assign chain = (c_kind_reg == KIND_REQUEST) & c_insert_reg & (c_index_reg < REQUESTS)
+      & s_line_hit;
+  assign issue = c_valid_reg & s_init_done & s_issue_room & (~hold | chain);
   assign c_ready = s_init_done & (~c_valid_reg | issue);
 
   // sources, snoops first, then the link-down walk, requests and the scrubber
@@ -220,6 +232,7 @@ module kmr_sf_lookup_issue #(
   assign m_dir_scrub_valid = issue & (c_kind_reg == KIND_SCRUB);
   assign m_dir_scrub_set = c_scrub_reg;
   assign m_issue = issue;
+  assign m_chain = chain;
   assign m_search = issue & (c_kind_reg != KIND_SCRUB) & (c_kind_reg != KIND_WALK);
   assign m_valid = c_valid_reg;
   assign m_kind = c_kind_reg;

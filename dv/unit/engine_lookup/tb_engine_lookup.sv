@@ -210,6 +210,7 @@ module tb_engine_lookup;
   int inject_period;
   int hot_percent;
   longint records_seen;
+  longint chain_only_records;
   longint rr_count;
 
   task automatic fail(input string reason);
@@ -788,6 +789,15 @@ module tb_engine_lookup;
   } lookup_t;
 
   lookup_t accepted_lookups[$];
+
+  // Lookups in flight in issue order, each marked when it was issued past a hold of its set or a
+  // direct write of its set was taken while it read the array
+  typedef struct {
+    longint at;
+    bit held;
+  } issued_t;
+
+  issued_t issue_held[$];
 
   // first record cycle whose victim check sees the entry in the cam
   longint cam_from[ENTRIES];
@@ -1403,6 +1413,7 @@ module tb_engine_lookup;
     head_log_line.delete();
     wake_seen.delete();
     accepted_lookups.delete();
+    issue_held.delete();
     busy_expected.delete();
     /*verilator unroll_disable*/ for (int index = 0; index < ENTRIES; index++) begin
       phase[index] = FREE;
@@ -1429,6 +1440,8 @@ module tb_engine_lookup;
     bit searched;
     bit hit;
     int pred;
+    bit chain_only;
+    bit held;
 
     if (dut.search && dut.u_issue.c_insert_reg) cam_from[dut.u_issue.c_index_reg] = cycle + 1;
 
@@ -1496,25 +1509,40 @@ module tb_engine_lookup;
     dec_walk_taken = '0;
     searched = 0;
     check_lost = lost_at(cycle - 2);
+    chain_only = 0;
+    held = 0;
     if (rec_valid) begin
-      int pointer;
       if (accepted_lookups.size() == 0) fail("record without a lookup");
+      if (issue_held.size() == 0) fail("record without an issue");
+      else held = issue_held.pop_front().held;
       lookup = accepted_lookups.pop_front();
-      if (!busy_expected.exists(cycle)) fail("no busy vector was driven for this record");
-      pointer = int'(rr_count % WAYS);
-      rr_count++;
-      records_seen++;
-      check_record(lookup, busy_expected[cycle], pointer);
-      busy_expected.delete(cycle);
       searched = lookup.kind < KIND_SCRUB;
-      /*verilator unroll_disable*/ for (int cluster = 0; cluster < CLUSTERS; cluster++) begin
-        if ((rec_corrected[cluster*WAYS+:WAYS] | rec_uncorrectable[cluster*WAYS+:WAYS]) != 0)
-          last_touch[cluster*SETS+lookup.set] = cycle;
-      end
     end
 
     // cam model up to the search of this record
     cam_step(cycle - 5, searched, lookup, hit, pred);
+
+    // A new request that found its line in the cam is only chained and must write nothing. When
+    // it was issued past a hold, it may have read the set before older writes, so its record is
+    // not compared.
+    chain_only = searched && lookup.kind == KIND_REQUEST && lookup.insert && hit
+        && lookup.index < SNP_FIRST;
+    if (rec_valid && held && !chain_only) fail("a lookup that decides was issued past a hold");
+    if (rec_valid) begin
+      int pointer;
+      if (!busy_expected.exists(cycle)) fail("no busy vector was driven for this record");
+      pointer = int'(rr_count % WAYS);
+      rr_count++;
+      records_seen++;
+      if (chain_only && held) chain_only_records++;
+      else check_record(lookup, busy_expected[cycle], pointer);
+      busy_expected.delete(cycle);
+      /*verilator unroll_disable*/ for (int cluster = 0; cluster < CLUSTERS; cluster++) begin
+        if (!chain_only
+            && (rec_corrected[cluster*WAYS+:WAYS] | rec_uncorrectable[cluster*WAYS+:WAYS]) != 0)
+          last_touch[cluster*SETS+lookup.set] = cycle;
+      end
+    end
     if (searched) begin
       // an eviction entry written while the lookup was between search and forward goes ahead of it
       for (longint at = cycle - 4; at <= cycle - 2; at++) begin
@@ -1540,7 +1568,7 @@ module tb_engine_lookup;
       decide(lookup, hit);
       // a cluster whose entries showed an error gets a write of nothing, so its set is rewritten
       /*verilator unroll_disable*/ for (int cluster = 0; cluster < CLUSTERS; cluster++) begin
-        if (!dec_write_valid[cluster]
+        if (!chain_only && !dec_write_valid[cluster]
             && (rec_corrected[cluster*WAYS+:WAYS] | rec_uncorrectable[cluster*WAYS+:WAYS]) != 0)
           add_write(cycle + 1, ORDER_BUILD, cluster, lookup.set, 0, '0, '0);
       end
@@ -1722,6 +1750,14 @@ module tb_engine_lookup;
   // handshakes of this cycle, once the inputs have settled
   task automatic settle();
     #1;
+    if (dut.issue) issue_held.push_back('{cycle, dut.u_issue.hold});
+    if (upd_valid && upd_ready) begin
+      foreach (issue_held[position]) begin
+        if (issue_held[position].at == cycle - 1 && dut.r_chain_reg && dut.r_set_reg == upd_set
+            || issue_held[position].at == cycle - 2 && dut.e_chain_reg && dut.e_set_reg == upd_set)
+          issue_held[position].held = 1;
+      end
+    end
     // The directory set of each scrub step, in walk order. The valid is sampled here, once this
     // cycle's inputs are driven, because a direct write offered now for the set holds the issue.
     if (dir_scrub_valid) begin
@@ -2886,6 +2922,7 @@ module tb_engine_lookup;
     end
 
     records_seen = 0;
+    chain_only_records = 0;
     snp_valid = 0;
     req_valid = 0;
     upd_valid = 0;
@@ -3209,8 +3246,8 @@ module tb_engine_lookup;
 
     $display("records %0d allocations %0d evictions %0d (%0d ahead of lookups in flight)",
              records_seen, allocations, evictions, evict_fixups);
-    $display("chained %0d wakes %0d lost entries %0d broadcast ways released %0d", chained_seen,
-             wakes_checked, lost_converted, count_releases);
+    $display("chained %0d (%0d records not compared) wakes %0d lost entries %0d broadcast ways released %0d",
+             chained_seen, chain_only_records, wakes_checked, lost_converted, count_releases);
     $display("victims refused for a line in the cam %0d", victims_locked);
     $display("errors injected %0d (%0d single) reported %0d", injections_placed, single_flips,
              injections_reported);
