@@ -389,6 +389,20 @@ module tb_engine;
   bit snp_was_taken[CLUSTERS];
   longint fill_done_at[CLUSTERS][CORES];
   longint ack_at[CLUSTERS][CORES];
+
+  // store loop of the hand-off tests
+  localparam int LOOP_ROUNDS = 8;
+  localparam int COMPLETION_LIMIT = 4000;
+  localparam int HANDOFF_LIMIT = 25;
+  bit loop_on;
+  bit loop_due[CLUSTERS][CORES];
+  int loop_sent[CLUSTERS][CORES];
+  longint loop_snooped_at[CLUSTERS][CORES];
+  longint loop_completion[$];
+  longint loop_acks[$];
+  longint loop_worst;
+  string loop_worst_core;
+  longint loop_gap;
   longint wbgo_at[CLUSTERS][CORES];
   typedef struct {
     int cluster;
@@ -661,6 +675,13 @@ module tb_engine;
     end
     if (error) error_fills++;
     fill_done_at[c][k] = cycle;
+    if (mode == "handoff_loop" && loop_on) begin
+      loop_completion.push_back(cycle - request[c][k].issued);
+      if (cycle - request[c][k].issued > loop_worst) begin
+        loop_worst = cycle - request[c][k].issued;
+        loop_worst_core = $sformatf("%0d.%0d", c, k);
+      end
+    end
     if (!stall_ack[c][k] && !contained[c][k])
       send_rsp(c, `KMR_OP_COMP_ACK, request[c][k].reqid, k, 0, 0, 0, 0,
                ack_delay > 0 ? ack_delay : $urandom_range(2, 1));
@@ -762,6 +783,11 @@ module tb_engine;
         && state[c][k][li] == CI)
       request[c][k].cancel = 1;
     snoop_out[c][k][li] = 1;
+    if (mode == "handoff_loop" && loop_on && st != CI && state[c][k][li] == CI
+        && loop_sent[c][k] < LOOP_ROUNDS) begin
+      loop_due[c][k] = 1;
+      loop_snooped_at[c][k] = cycle;
+    end
   endtask
 
   // completions and fills from the bridge
@@ -982,6 +1008,7 @@ module tb_engine;
           evict_answered_at = cycle;
         if (item.msg[`KMR_CRSPU_OP] == `KMR_OP_COMP_ACK) begin
           ack_at[c][k] = cycle;
+          if (mode == "handoff_loop" && loop_on) loop_acks.push_back(cycle);
           if (!(request[c][k].active && request[c][k].reqid == item.msg[5:0])
               && extra[c][item.msg[5:0]].active)
             extra[c][item.msg[5:0]].phase = 3;
@@ -1190,6 +1217,20 @@ module tb_engine;
       home_snoop_issue(inject_snoop, inject_op);
       inject_snoop = -1;
     end else if (!hsnp_valid && snoop_rate > 0 && $urandom_range(999) < snoop_rate) home_snoop_start();
+
+    // a looping core stores again once its copy is gone and its last request has ended
+    if (mode == "handoff_loop" && loop_on) begin
+      for (int c = 0; c < CLUSTERS; c++) begin
+        for (int k = 0; k < CORES; k++) begin
+          if (loop_due[c][k] && !request[c][k].active) begin
+            loop_due[c][k] = 0;
+            if (cycle - loop_snooped_at[c][k] > loop_gap) loop_gap = cycle - loop_snooped_at[c][k];
+            loop_sent[c][k]++;
+            issue(c, k, RU, 0);
+          end
+        end
+      end
+    end
 
     // new operations
     if (ops_issued < ops_total) begin
@@ -2565,6 +2606,54 @@ module tb_engine;
                      acks.size() - 1));
   endtask
 
+  // Every core stores to line 0 in a loop of LOOP_ROUNDS stores. A core asks for the line again
+  // once a snoop has taken its copy and the port has ended its last request, so the new request
+  // reaches its lookup while the line is being handed on. Every request must complete within the
+  // bound of Kenmare-SCB Interface, section Performance, and every hand-off within the
+  // HANDOFF_LIMIT cycles taken for it in Kenmare-SCB Architecture, section Completion bound.
+  task automatic handoff_loop_test();
+    int slow;
+    int requests;
+    longint worst_handoff;
+    issue(0, 0, RU, 0);
+    wait_quiet();
+    if (state[0][0][0] != CM) fail("line 0 not held in M");
+    loop_on = 1;
+    for (int k = 0; k < CORES; k++)
+      for (int c = 0; c < CLUSTERS; c++)
+        if (!(c == 0 && k == 0)) begin
+          loop_sent[c][k] = 1;
+          issue(c, k, RU, 0);
+        end
+    requests = 0;
+    while (requests < CLUSTERS * CORES * LOOP_ROUNDS) begin
+      @(posedge clk);
+      requests = 0;
+      foreach (loop_sent[c, k]) requests += loop_sent[c][k];
+    end
+    wait_quiet();
+    loop_on = 0;
+    loop_acks.sort();
+    slow = 0;
+    worst_handoff = 0;
+    for (int i = 1; i < loop_acks.size(); i++) begin
+      if (loop_acks[i] - loop_acks[i-1] > HANDOFF_LIMIT) slow++;
+      if (loop_acks[i] - loop_acks[i-1] > worst_handoff) worst_handoff = loop_acks[i] - loop_acks[i-1];
+    end
+    $display("store loop: %0d requests, worst completion %0d cycles (core %s), worst hand-off %0d cycles, %0d of %0d hand-offs over %0d, next request at most %0d cycles after the snoop",
+             loop_completion.size(), loop_worst, loop_worst_core, worst_handoff, slow,
+             loop_acks.size() - 1, HANDOFF_LIMIT, loop_gap);
+    if (loop_completion.size() != CLUSTERS * CORES * LOOP_ROUNDS)
+      fail($sformatf("%0d of %0d stores completed", loop_completion.size(),
+                     CLUSTERS * CORES * LOOP_ROUNDS));
+    if (loop_worst > COMPLETION_LIMIT)
+      fail($sformatf("a store took %0d cycles, over the bound of %0d", loop_worst,
+                     COMPLETION_LIMIT));
+    if (slow > 0)
+      fail($sformatf("%0d of %0d hand-offs over the %0d cycles of the completion bound", slow,
+                     loop_acks.size() - 1, HANDOFF_LIMIT));
+  endtask
+
   // early decisions that did not find the way of the read ahead
   int hand_misses;
 
@@ -3073,6 +3162,8 @@ module tb_engine;
       handoff_test(RS);
     end else if (mode == "handoff_burst") begin
       handoff_burst_test();
+    end else if (mode == "handoff_loop") begin
+      handoff_loop_test();
     end else if (mode == "handoff_lost_way") begin
       handoff_lost_way_test();
     end else if (mode == "straddle_unique") begin
