@@ -512,6 +512,18 @@ before its tag compare stage, has reached the array. Neither a queue nor a build
 the compare stage, and a lookup needs no busy-way bits beyond those the transaction table shows.
 Lookups of one set are therefore at least seven cycles apart, and more when the earlier one writes.
 
+The first lookup of a request whose line is already in the hazard CAM is the exception. Its search
+chains it behind the youngest operation of the line, and its decision uses none of its record and
+writes no entry, so it is issued past every hold of its set. It is also left out of the holds that it
+would place on later lookups and on a direct write of its set. Its record can therefore be older than
+writes that were pending, and its build stage drops the write of no bits that a lookup queues after
+seeing an error. The issue stage takes the CAM result of the same cycle as the search, so a lookup
+issued past a hold is always one that the search chains. When the requester has been contained
+meanwhile, the decision completes the request at once, which writes no entry either. A new request
+that reaches the slice while its line is being handed on thus no longer delays the lookup of the
+request woken for the hand-off. The rule that every lookup that decides sees every older write is
+unchanged.
+
 A lookup is issued only when every queue has room for one write of each lookup between issue and
 snoop build and for one direct write. The slot of a write holds a compressed mask of ten bits (the
 tag, the eight presence bits and the state).
@@ -1249,22 +1261,28 @@ Hazard CAM and transaction table). Its lookup starts when the read ahead has the
 its completion and takes about 10 cycles (CAM read and early wake 2, retry and issue 2, pipeline 6).
 The CompAck arrives about 8 cycles after that point (fill of two beats 3, port egress 1, the core's
 CompAck 2, ingress and routing 2), so the decision is ready at the CompAck or up to 2 cycles after
-it, which then adds to the second row. The engine's own testbench measures 18 cycles a cross-cluster hand-off at the
-slice's ports, where the port's cycles are left out. A successor that was chained only after the
-CompAck of the read ahead is woken when that read ends and takes the old path of about 31 cycles:
-CompAck to the read's end 3, wake and retry 2, the wait for the CompAck's snoop filter write 3,
-pipeline 6 and snoop 3, and the 14 cycles from the core's answer to the CompAck. So does, within a
-cycle or two, a successor whose early lookup waits at issue behind the lookup of a new request of the
-same line. That lookup only chains the new request, but it holds the set for its 7 cycles like any
-other, and new requests keep arriving while a burst fills the chain.
+it, which then adds to the second row. The engine's own testbench measures 18 cycles for a
+cross-cluster hand-off at the slice's ports, where the port's cycles are left out. A successor that
+was chained only after the CompAck of the read ahead is woken when that read ends and takes the old
+path of about 31 cycles: CompAck to the read's end 3, wake and retry 2, the wait for the CompAck's
+snoop filter write 3, pipeline 6 and snoop 3, and the 14 cycles from the core's answer to the
+CompAck. A new request of the line that arrives during a hand-off is chained by a lookup that skips
+the same-set hold (see Snoop filter update path), so it does not delay the early lookup of the
+successor.
 
 A ReadUnique that must also invalidate other holders sends its invalidations together with the snoop
-that fetches the data, so it needs no extra round trip. A hand-off is taken as 25 cycles, the mean of
-an early and a late hand-off, which covers a chain in which at most half of the hand-offs are late.
-When the holder has sent Evict after its CompAck, its answer without the line comes back within the
-same 4 cycles as a forward, and the request is then filled from the line that the read before it
-kept (see Hazard CAM and transaction table). The fill from the bridge takes the place of the forward,
-so such a hand-off takes about as long as a forward and never needs the home.
+that fetches the data, so it needs no extra round trip. When the holder has sent Evict after its
+CompAck, its answer without the line comes back within the same 4 cycles as a forward, and the request
+is then filled from the line that the read before it kept (see Hazard CAM and transaction table). The
+fill from the bridge takes the place of the forward, so such a hand-off takes about as long as a
+forward and never needs the home.
+
+In the four-socket test all_cores_one_line, 457 of the 480 local hand-offs took 16 to 22 cycles from
+CompAck to CompAck at the cluster ports, up to 3 cycles more than the table, and 23 took 28 to 31. No
+socket visit had more than one of the slower hand-offs, which came third to fifth after the grant. A
+hand-off is therefore taken as 22 cycles, and one hand-off in each visit as 31. In the engine test
+handoff_loop, where every core asks for the line again as soon as it is snooped, all 255 hand-offs
+take 18 cycles at the slice's ports.
 
 .. list-table::
    :header-rows: 1
@@ -1305,23 +1323,24 @@ per line at a time, so at most three other sockets' requests are ahead of it at 
 that escalates itself therefore waits for at most four visits. A request chained behind its socket's
 RdShared that was granted S must escalate again, and waits for at most three visits before that
 RdShared, the RdShared itself, three more visits and its own, which is eight. With 128 requests in
-all, the last request waits for at most ``8 x 115 + 120 x 25 = 920 + 3,000 = 3,920`` cycles, against
-the limit of 4,000.
+all, the last request waits for at most ``8 x 115 + 112 x 22 + 8 x 31 = 920 + 2,464 + 248 = 3,632``
+cycles, against the limit of 4,000.
 
 The worst mix found for a single burst is this. All 128 cores request one line that no core holds. In
 socket A, 32 cores send ReadShared, and in each of sockets B, C and D one core sends ReadShared and 31
 send ReadUnique. If every RdShared were simply answered with S or O, A would be granted O and serve
 its 31 other reads, B, C and D would each be granted S because A's copies are clean, and each would
 need a second visit for its ReadUniques. That is 7 visits and 121 hand-offs,
-``7 x 115 + 121 x 25 = 805 + 3,025 = 3,830`` cycles. At 150 cycles a visit and 27 a hand-off it is
-``7 x 150 + 121 x 27 = 4,317`` cycles, over the limit.
+``7 x 115 + 114 x 22 + 7 x 31 = 805 + 2,508 + 217 = 3,530`` cycles, and 3,775 cycles at 150 cycles a
+visit.
 
 With the two rules of the last design decision, the home grants O to B, C and D because other requests
 wait, and each socket's chain is served in one visit. The mix then takes 4 visits and 124 hand-offs,
-``4 x 115 + 124 x 25 = 460 + 3,100 = 3,560`` cycles, and ``4 x 150 + 124 x 27 = 3,948`` cycles even at
-the higher figures. The rules do not remove the eight-visit case, which needs the requests of a socket
-to arrive just after its RdShared has left while no other request waits at the home. Its margin of 80
-cycles rests on the visit and hand-off figures above, so the system test that puts all 128 cores on
+``4 x 115 + 120 x 22 + 4 x 31 = 460 + 2,640 + 124 = 3,224`` cycles, and 3,364 cycles at 150 cycles a
+visit. The rules do not remove the eight-visit case, which needs the requests of a socket to arrive
+just after its RdShared has left while no other request waits at the home. Its margin of 368 cycles
+rests on the visit and hand-off figures above, and the rule of one slower hand-off per visit is
+measured, not derived. The system test that puts all 128 cores on
 one line measures and reports the worst completion time, and so does the test in which the readers of
 a line of the home socket send Evict after every CompAck while the other sockets keep requests for the
 line at the home.

@@ -165,7 +165,8 @@ yet, and one marked not yet passing exists but has not passed against the design
      - high
      - The home grants O to a RdShared when other requests wait, and a socket sends RdUnique for a
        ReadShared with requests queued behind it. The mix then takes 4 visits. Recomputed at 115
-       cycles per visit and 25 per hand-off, any burst completes within 3,920 cycles.
+       cycles per visit, 22 per hand-off and one hand-off of 31 per visit, any burst completes
+       within 3,632 cycles (row D4).
      - dv/sys/four_socket test one_line_mixed (not yet passing)
    * - C1
      - A victim way is chosen while its line has a parked or woken request or an eviction in its
@@ -267,9 +268,16 @@ yet, and one marked not yet passing exists but has not passed against the design
        with all of them late the last request waits ``8 x 115 + 120 x 31 = 4,640`` cycles, or 4,304
        for the worst single-burst mix.
      - high
-     - none yet
-     - dv/unit/engine test handoff_burst (not yet passing), and a four-socket test in which every
-       core stores to one line in a loop (planned)
+     - The first lookup of a request whose line is in the hazard CAM is issued past the holds of
+       its set and holds no later lookup or direct write, because it only chains and writes
+       nothing. Every hand-off of the loop then takes the early path. With 22 cycles a hand-off
+       and one hand-off of 31 cycles in each visit, as measured in the four-socket test
+       all_cores_one_line, the last request waits at most 3,632 cycles (Kenmare-SCB Architecture,
+       section Completion bound).
+     - dv/unit/engine tests handoff_loop (every core stores to one line in a loop and sends its
+       next ReadUnique as soon as it is snooped, 256 stores, each within 4,000 cycles and each
+       hand-off within 25) and handoff_burst, dv/sys/four_socket tests all_cores_one_line and
+       one_line_mixed, and a four-socket test of the loop (planned)
    * - D5
      - Two entries of one directory set hold single-bit errors, for instance two injected errors in
        ways 1 and 3 that no access has read yet. The first access counts both in DIR_CE but repairs

@@ -245,7 +245,10 @@ two cores with one request each, and one home snoop at a time. One rule firing i
 The six stages are those of the architecture's budget: CAM search, SRAM read, ECC correction, tag
 compare, decision and write back. A lookup enters the CAM search stage only when no other lookup of
 the set is past its CAM search and the update path holds no write of the set, which is the same-set
-hold of the slice. With one set, at most one lookup is therefore in flight.
+hold of the slice. With one set, at most one lookup is therefore in flight. The slice issues the
+first lookup of a request whose line is in the CAM past this hold (Kenmare-SCB Architecture, section
+Snoop filter update path), which the model leaves out. A chained request leaves the model's pipeline
+at its CAM search, so the model differs from the slice only in when such a lookup enters.
 
 .. list-table::
    :header-rows: 1

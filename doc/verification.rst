@@ -206,9 +206,12 @@ Cover points
    * - completion bound under one-line contention
      - ``four_socket/all_cores_one_line``, ``four_socket/one_line_mixed``
    * - cross-cluster hand-offs of ReadUnique and ReadShared along a chain formed behind a held snoop,
-       and of a burst in which all 32 cores store to one line, each within the 25 cycles of the local
-       hand-off, with the core answering in 4 cycles and sending CompAck 2 cycles after its fill
-     - ``engine/handoff_cross``, ``engine/handoff_cross_shared``, ``engine/handoff_burst``
+       of a burst in which all 32 cores store to one line, and of a loop of eight stores per core in
+       which each core asks again as soon as it is snooped, each hand-off within 25 cycles at the
+       slice's ports and each store of the loop within 4,000 cycles, with the core answering in 4
+       cycles and sending CompAck 2 cycles after its fill
+     - ``engine/handoff_cross``, ``engine/handoff_cross_shared``, ``engine/handoff_burst``,
+       ``engine/handoff_loop``
    * - an early lookup that does not find the way of the read ahead, lost to a double-bit error
        while that read waits for its CompAck, goes back to the chain and then snoops the cluster whole
      - ``engine/handoff_lost_way``
