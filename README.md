@@ -101,8 +101,8 @@ Every figure comes from the make target named beside it, at the seed in the test
 | requests looked up per cycle at SCRUB 1 with a request offered every cycle, one slice | scrub reads take at most one slot in 16 | 0.890, against 0.944 with scrubbing off; one directory pass in 8,241 cycles | `make test UNITS="engine_lookup home"` (tests scrub_starve) |
 | link switch transfers per cycle | 1 | 1.000 | `make test UNITS=link_switch` (test rate) |
 | link-down walk of one slice's snoop filters, quiet, under traffic, with a second link lost during the pass, with every way of 120 sets and of one to three clusters of 40 more lost under traffic, and the same quiet with a broadcast way kept in one cluster of each such set | within 4,096 + 2M + 32K cycles (13,256, 13,284, 14,728, 31,114 and 29,988 for the ways and copies held) | 3,832, 5,831, 8,640, 26,069 and 20,161 cycles | `make test UNITS=engine_lookup` (tests walk, walk_traffic, walk_two, walk_full, walk_bcast) |
-| worst setup slack after synthesis at 1,876 ps, slow corner, with half the cycle on each side of a unit boundary and 75 ps of setup uncertainty | 0 or more | kmr_mem +513.4 ps, kmr_link +394.1 ps, kmr_link_switch +350.7 ps, kmr_ras +135.0 ps, kmr_dir +130.3 ps, kmr_remote +106.5 ps, kmr_sf_update +76.9 ps, kmr_set_array +41.3 ps, kmr_dbuf +31.4 ps, kmr_port +23.7 ps, kmr_home +17.0 ps; missed by kmr_engine -7,985.5 ps and kmr_slice -8,210.1 ps (see Known issues). Each unit was run on its own branch's RTL during this landing, before the merges of the later changes listed under Known issues; kmr_mem, kmr_link, kmr_ras and kmr_set_array on earlier landings' RTL | `make synth UNIT=<unit>` |
-| cells after synthesis, same runs | the update path of one slice at most 40,000 | kmr_sf_update 48,695 (missed; 44,659 before its merge was registered for timing, and 38,298 under the earlier port budgets of 0.2 of the cycle), kmr_dbuf 90,768 (80 macros), kmr_link_switch 63,384 (3 macros), kmr_home 260,336 (112 macros), kmr_remote 112,574 (4 macros), kmr_dir 30,571 (32 macros), kmr_link 56,396 (24 macros), kmr_set_array 69,941 (32 macros), kmr_mem 18,674 (4 macros), kmr_ras 11,195, kmr_port 79,971, kmr_engine 1,095,548 (208 macros), kmr_slice 1,525,553 (324 macros) | `make synth UNIT=<unit>` |
+| worst setup slack after synthesis at 1,876 ps, slow corner, with half the cycle on each side of a unit boundary and 75 ps of setup uncertainty | 0 or more | kmr_mem +513.4 ps, kmr_link +394.1 ps, kmr_link_switch +350.7 ps, kmr_ras +135.0 ps, kmr_dir +130.3 ps, kmr_remote +106.5 ps, kmr_sf_update +76.9 ps, kmr_set_array +41.3 ps, kmr_dbuf +31.4 ps, kmr_port +23.7 ps, kmr_home +17.0 ps; missed by kmr_engine -5,964.9 ps and kmr_slice -8,210.1 ps (see Known issues). Each unit was run on its own branch's RTL during this landing, before the merges of the later changes listed under Known issues, kmr_engine on the RTL with the made-up message register and the end arbiter change; kmr_mem, kmr_link, kmr_ras and kmr_set_array on earlier landings' RTL | `make synth UNIT=<unit>` |
+| cells after synthesis, same runs | the update path of one slice at most 40,000 | kmr_sf_update 48,695 (missed; 44,659 before its merge was registered for timing, and 38,298 under the earlier port budgets of 0.2 of the cycle), kmr_dbuf 90,768 (80 macros), kmr_link_switch 63,384 (3 macros), kmr_home 260,336 (112 macros), kmr_remote 112,574 (4 macros), kmr_dir 30,571 (32 macros), kmr_link 56,396 (24 macros), kmr_set_array 69,941 (32 macros), kmr_mem 18,674 (4 macros), kmr_ras 11,195, kmr_port 79,971, kmr_engine 1,198,069 (208 macros), kmr_slice 1,525,553 (324 macros) | `make synth UNIT=<unit>` |
 
 Hold slack after synthesis is with ideal clocks and no wires, so it is not reported here.
 
@@ -177,7 +177,7 @@ weakness found while the units were built.
 | the slice mutant rows run at the reduced size only | m031 to m033 name the reduced slice test random (`slice_small`), which kills all three: m031 fails at cycle 0 on a lost-line report, m032 on `a_home_dat` of `kmr_slice_chk` and m033 on `kmr_slice_out_chk`. The shipped-size slice build was not used for them, because each row rebuilds a whole slice |
 | mutants m024 and m034 are waived as equivalent, and row m027 has left the table | m024 is proved by a SymbiYosys induction at depth 3 on a copy of `kmr_remote_wb` to which `dv/bin/mutant apply` has applied the row, against a model of the unmutated register, assuming the engine's stream rule (formal/mutants/m024.sby), which the engine checker asserts in simulation; m034 is proved by Yosys equivalence of every register and output (formal/mutants/m034.ys). Both proofs stop with an error when their row no longer matches its line. `make formal` runs them in `make ci`. The line of m027 in `kmr_remote_tracker.v` is gone, because its width is now derived from the entry count (INDEX_W), so the row, its waiver and its proof were removed; the same fault on the new line was proved equivalent by hand (7,608 of 7,608 equivalence cells) |
 | `kmr_sf_lookup` misses 533 MHz by 4.5 ps at the slow corner | with the CAM compares split into `kmr_hazard_cam_match` and hierarchical synthesis, the flow's synthesis steps (run outside `make synth`, which was not rerun) gave 423,124 cells, 128 macros and -4.5 ps setup slack; every failing endpoint lies on one path from `c_set_reg` through the update queue's pending check and the issue hold to the bank select and SRAM address |
-| `kmr_engine` and `kmr_slice` miss 533 MHz by about 8 ns, and `kmr_top` has not been through `make synth` | synthesized module by module (`syn/config.mk`), kmr_engine (on the engine RTL of the start of this landing) gives -7,985.5 ps in 73 minutes at 6.4 GB and kmr_slice -8,210.1 ps in 119 minutes at 8.75 GB. The worst path runs about 94 logic levels from a CONTAIN_CORE bit through the transaction table's made-up answer arbiter (`kmr_ltt_contain`), `kmr_ltt_event` and the end arbiter and select back into an entry's phase, with nets of fanout 81 to 419 left unbuffered, and the worst register-to-register path is -5,828.9 ps from an entry's data holder. Inside kmr_slice the home's worst endpoint is -1,539.8 ps and the remote side's -761.0 ps, from the engine's WriteBack output. The transaction table is therefore not pipelined for 533 MHz. The Yosys elaboration of kmr_top alone takes about 11.5 GB, so it was not run on the shared machine |
+| `kmr_engine` and `kmr_slice` miss 533 MHz by about 6 and 8 ns, and `kmr_top` has not been through `make synth` | synthesized module by module (`syn/config.mk`), kmr_engine gives -5,964.9 ps in 57 minutes. That run was made on the RTL in which the made-up messages of contained cores are registered ahead of the RSP event path and the end condition gates the end arbiter's result instead of its requests. The same target on the RTL just before those two changes gave -11,367.9 ps and 1,194,994 cells, with its worst path 94 logic levels long from a CONTAIN_CORE bit through the made-up message arbiter (`kmr_ltt_contain`), the event path (`kmr_ltt_event`) and the end arbiter into the hazard CAM. The worst path is now 65 levels long. It starts at the register of the made-up message and runs through the event path and the same-cycle set check of the event write in `kmr_engine_update_queue` to the lookup issue, which holds the REQ ready output (`s_cl_req_ready`) and, as the worst register to register path (-5,602.1 ps), the address of a snoop filter macro. Two nets of that path, with fanouts of 359 and 513, are left unbuffered by synthesis and take 2.9 ns of it. The REQ ready outputs also depend combinationally on the RSP up and CONTAIN_CORE inputs, which the constraints give no time (input to output -5,940.3 ps). The cuts left on these paths would each add a cycle to a latency in Kenmare-SCB Architecture, section Completion bound (the CompAck's snoop filter write and the end of the read ahead in a late hand-off, and the 6 cycles of the pipeline), so none was made. kmr_slice gave -8,210.1 ps in 119 minutes at 8.75 GB on older engine RTL and was not run again. The transaction table is therefore not pipelined for 533 MHz. The Yosys elaboration of kmr_top alone takes about 11.5 GB, so it was not run on the shared machine |
 | the kept line's later release is not timed and is tested only by one case | Kenmare-SCB Design Review row D7: a kept line was given up while a read still expected to fill from it, so a new request could reuse its buffer and the read fill its requester with another line's data (engine test contain_kept failed with line 1's data). A kept line that is given up is now freed a cycle later and only when no request entry records it as the source of its fill, which applies also when a home snoop takes the line or dirty data passes. The fix came after the `.ci/run` of this landing and was checked with the engine (all pass), reduced slice (41 of 41) and reduced four-socket suites (74 of 76: random_alias as before, and link_error_links, which passed on the CI run before the fix, lost 5.62% of one direction's throughput against 5%, listed and not analysed); its in-use logic feeds the free decision combinationally and was not synthesized, and the test relies on the entry allocation reusing the freed entry |
 | the completion bound is not shown when every hand-off takes the slow path | Kenmare-SCB Design Review row D4 (high): when each core sends its next request as soon as it has been snooped, a new request's lookup can delay every early lookup, and with all hand-offs at about 31 cycles the worst case is 8 x 115 + 120 x 31 = 4,640 cycles (4,304 for the worst single-burst mix), over 4,000. all_cores_one_line and one_line_mixed meet the bound with their stimulus |
 | a request woken early can apply the CompAck write of the read ahead twice | Kenmare-SCB Design Review row D6 (medium): when it repeats its lookup before the read ahead ends (its forwarding target had sent Evict), it keeps forwarding from a core that no longer holds the line, and if that core is then contained the made-up answer is poisoned, so the requester gets an error fill of a clean line. Found by reading, not tested |
