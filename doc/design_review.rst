@@ -280,9 +280,8 @@ yet, and one marked not yet passing exists but has not passed against the design
        lowest corrected and the lowest uncorrectable way (section Home tracker and directory).
      - medium
      - none yet
-     - a dv/unit/dir test with two errors in one set that checks the counts (planned). The directory
-       testbench checks each report but not the counts, and dv/sys/four_socket test
-       dir_errors_logged_once injects one error at a time.
+     - dv/sys/four_socket tests dir_ce_two_in_set and dir_ue_two_in_set (not yet passing), which
+       place two errors in one set and read the set three times
    * - D6
      - An escalated ReadShared of core A is granted O, and the ReadShared of core B of the same
        cluster, woken early, decides a forward from A, whose CompAck write shows A alone in O. A sends

@@ -315,6 +315,16 @@ Cover points
      - ``engine/contain_kept``
    * - new requests for lines of a lost home that the socket still caches, each an error fill
      - ``engine/lost_home``, ``four_socket/lost_home_cached_reads``
+   * - an upgrade from S that fails because its home is lost, sent after the loss, escalated before
+       it, failed by TO_REQ and under random traffic, with every holder still snooped by the
+       link-down walk within 4,096 + 2M + 32K cycles
+     - ``four_socket/lost_home_upgrade_walk``, ``four_socket/lost_home_upgrade_walk_2``,
+       ``four_socket/lost_home_upgrade_walk_3``, ``four_socket/escalated_upgrade_walk``,
+       ``four_socket/upgrade_timeout_walk``, ``four_socket/lost_home_upgrade_random``,
+       ``four_socket/lost_home_upgrade_random_3``
+   * - an upgrade from S failed by a home that has lost the other sharer, and an upgrade filled with
+       poisoned data, each leaving the copy covered by its snoop filter and the directory
+     - ``four_socket/upgrade_error_lost_sharer``, ``four_socket/poison_upgrade_cover``
    * - a broadcast count lowered once for each broadcast snoop that finds its line, with two holders
        of one lost line, and a directory count left alone by the answers of the home's own clusters
      - ``engine/bcast_two``, ``home/bcast_two_holders``, ``home/bcast_local_answer``,
@@ -336,6 +346,10 @@ Cover points
      - ``engine/count_ways``, ``home/count_ways``, ``home/count_lost``, ``engine/count_protocol``,
        ``home/count_protocol``, ``remote/protocol``, ``remote/protocol_together``,
        ``slice_small/count_protocol``, ``top_ras/ways``
+   * - two errors placed in one directory set, or in one set index of two clusters, with no read
+       between them, counted exactly twice over later reads of the set
+     - ``four_socket/dir_ce_two_in_set``, ``four_socket/dir_ue_two_in_set``,
+       ``four_socket/sf_ce_two_clusters``, ``four_socket/sf_ue_two_clusters``
    * - the REQ credit of an Evict returned only once its Comp has left
      - ``engine/evict_done``, ``port/evict_credit``
    * - a NAK whose error episode ends before it leaves, and NAKs outside the replay window

@@ -2797,6 +2797,8 @@ module tb_four_socket
   `include "dv/sys/four_socket/kmr_sys4_evict_tests.svh"
   `include "dv/sys/four_socket/kmr_sys4_poison_tests.svh"
   `include "dv/sys/four_socket/kmr_sys4_contain_tests.svh"
+  `include "dv/sys/four_socket/kmr_sys4_upgrade_tests.svh"
+  `include "dv/sys/four_socket/kmr_sys4_set_error_tests.svh"
 
   initial begin
     line_t lines[$];
@@ -2862,6 +2864,11 @@ module tb_four_socket
       "contained_late_beats": contained_late_beats();
       "lost_home_walk": lost_home_walk();
       "mem_error_count": mem_error_count();
+      "lost_home_upgrade_walk", "escalated_upgrade_walk", "upgrade_timeout_walk",
+          "lost_home_upgrade_random", "upgrade_error_lost_sharer", "poison_upgrade_cover":
+      upgrade_test(u_env.test_name, count);
+      "dir_ce_two_in_set", "dir_ue_two_in_set", "sf_ce_two_clusters", "sf_ue_two_clusters":
+      set_error_test(u_env.test_name);
       "case": begin
         if (!$value$plusargs("case=%s", path)) fail("+test=case without +case=<file>");
         u_env.test_case(path);

@@ -181,7 +181,8 @@ weakness found while the units were built.
 | the kept line's later release is not timed and is tested only by one case | Kenmare-SCB Design Review row D7: a kept line was given up while a read still expected to fill from it, so a new request could reuse its buffer and the read fill its requester with another line's data (engine test contain_kept failed with line 1's data). A kept line that is given up is now freed a cycle later and only when no request entry records it as the source of its fill, which applies also when a home snoop takes the line or dirty data passes. The fix came after the `.ci/run` of this landing and was checked with the engine (all pass), reduced slice (41 of 41) and reduced four-socket suites (74 of 76: random_alias as before, and link_error_links, which passed on the CI run before the fix, lost 5.62% of one direction's throughput against 5%, listed and not analysed); its in-use logic feeds the free decision combinationally and was not synthesized, and the test relies on the entry allocation reusing the freed entry |
 | the completion bound is not shown when every hand-off takes the slow path | Kenmare-SCB Design Review row D4 (high): when each core sends its next request as soon as it has been snooped, a new request's lookup can delay every early lookup, and with all hand-offs at about 31 cycles the worst case is 8 x 115 + 120 x 31 = 4,640 cycles (4,304 for the worst single-burst mix), over 4,000. all_cores_one_line and one_line_mixed meet the bound with their stimulus |
 | a request woken early can apply the CompAck write of the read ahead twice | Kenmare-SCB Design Review row D6 (medium): when it repeats its lookup before the read ahead ends (its forwarding target had sent Evict), it keeps forwarding from a core that no longer holds the line, and if that core is then contained the made-up answer is poisoned, so the requester gets an error fill of a clean line. Found by reading, not tested |
-| two directory errors in one set are counted as three | Kenmare-SCB Design Review row D5 (medium): every way in error is counted on each read of a set, but each access repairs only the lowest corrected and the lowest uncorrectable way, so the way left is counted again on the next read. Found by reading, not tested |
+| two directory errors in one set are counted as three | Kenmare-SCB Design Review row D5 (medium): every way in error is counted on each read of a set, but each access repairs only the lowest corrected and the lowest uncorrectable way, so the way left is counted again on the next read. The four-socket tests dir_ce_two_in_set and dir_ue_two_in_set place two errors in one set with no read between them and see COUNT 3 after the second read of the set (listed in `dv/known_failures`). Snoop filter errors in one set index of two clusters are counted twice, as they should be (sf_ce_two_clusters, sf_ue_two_clusters) |
+| an upgrade of a lost home's line can leave its core uncovered | a core that holds a line of a lost home in S and sends ReadUnique keeps S after its error fill, as Kenmare-SCB Interface allows, but when the fill comes before the link-down walk reaches the core, the core leaves the snoop filter and the walk never snoops it. The four-socket tests lost_home_upgrade_walk, lost_home_upgrade_walk_2 and lost_home_upgrade_walk_3 find 7 to 9 of 64 holders still in S at the walk bound (listed in `dv/known_failures`). Upgrades escalated before the loss (escalated_upgrade_walk), failed by TO_REQ (upgrade_timeout_walk), failed by a home that lost the other sharer (upgrade_error_lost_sharer) and sent under random traffic (lost_home_upgrade_random, two seeds) pass |
 | the top-level lookup rate misses 0.9 | a slice makes about 0.55 lookups per cycle for its four ports (engine test rate, listed) because an operation ends only in a cycle in which the four-entry event write queue of the transaction table is empty and no event write is made, and every CompAck writes, so the 64 request entries stay busy about 115 cycles each and new requests wait for a free one. Letting operations end while the queue held writes gave 0.971 for one slice and 0.693 to 0.731 per port at the top level, where the RSP up path (one message per slice and cycle for four ports) then limited it, but that rule broke the reduced slice test random_bcast_4 (one exclusive and one shared holder of a line) and was taken back. The cluster port's RSP up queues per slice are kept. This is the second attempt at the target; the best figure on landed RTL is 0.534 to 0.569, and this landing's RTL gives 0.508 to 0.566 |
 | some checks were not run on this landing's final RTL | `make ci` ran on it (see CI time), but the two-socket suite, `make model` and `make synth` ran only on earlier RTL of this landing, as given with each figure |
 | while an injected directory error is unread, each directory write takes two cycles | every write is compared with the kept errors first; at most four unread errors are kept |
