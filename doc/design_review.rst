@@ -275,13 +275,18 @@ yet, and one marked not yet passing exists but has not passed against the design
        ways 1 and 3 that no access has read yet. The first access counts both in DIR_CE but repairs
        and reports only way 1, and the read of the set that follows for way 3 counts that way again,
        so COUNT rises by three for two errors. Two uncorrectable entries of a set are counted three
-       times in DIR_UE in the same way. The directory counts every entry in error in a set read
-       (Kenmare-SCB Architecture, section RAS unit), although an access repairs and reports only the
-       lowest corrected and the lowest uncorrectable way (section Home tracker and directory).
+       times in DIR_UE in the same way. The directory counted every entry in error in a set read,
+       but an access repaired and reported only the lowest corrected and the lowest uncorrectable
+       way.
      - medium
-     - none yet
-     - dv/sys/four_socket tests dir_ce_two_in_set and dir_ue_two_in_set (not yet passing), which
-       place two errors in one set and read the set three times
+     - An access repairs every way in error that it counts, in one repair write. Every corrected way
+       is written back, and every uncorrectable way is freed or joins the broadcast way by the rules
+       of Kenmare-SCB Interface, section Array errors (Kenmare-SCB Architecture, section Home
+       tracker and directory).
+     - dv/unit/dir tests ce_pair, ue_pair and ce_ue, which add up the counts of three reads of the
+       set, and dv/unit/home tests count_ways and count_lost, in which a second read of the set
+       counts nothing, and dv/sys/four_socket tests dir_ce_two_in_set and dir_ue_two_in_set, which
+       place two errors in one set with no read between them and read the set three times
    * - D6
      - An escalated ReadShared of core A is granted O, and the ReadShared of core B of the same
        cluster, woken early, decides a forward from A, whose CompAck write shows A alone in O. A sends
@@ -293,9 +298,14 @@ yet, and one marked not yet passing exists but has not passed against the design
        holds O and A is the only holder on record, so B receives an error fill and a clean line goes
        home poisoned.
      - medium
-     - none yet
-     - a dv/unit/engine test in which the forwarding target of an early-decided read sends Evict
-       after its CompAck while the read ahead cannot end (planned)
+     - An early lookup applies the CompAck write of the read ahead only when it left the retry phase
+       before that CompAck arrived. A later lookup takes the write from the array, where the evicting
+       answer has removed A, so B escalates instead of forwarding from A again (Kenmare-SCB
+       Architecture, section Hazard CAM and transaction table).
+     - dv/unit/engine test contain_early_evict, in which the CompAcks of 24 reads of other lines
+       keep the read ahead open while A answers as evicting, and A is contained afterwards. It
+       failed on the design without the fix with an error fill of B and the line sent home
+       poisoned.
    * - D7
      - A read decides a forward from core A and records the kept line of its line. Before A answers
        as evicting, a ReadShared of a contained core for the same line completes at its decision and

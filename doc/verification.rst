@@ -212,8 +212,13 @@ Cover points
    * - an early lookup that does not find the way of the read ahead, lost to a double-bit error
        while that read waits for its CompAck, goes back to the chain and then snoops the cluster whole
      - ``engine/handoff_lost_way``
+   * - an early-decided read whose forwarding target answers as evicting while the read ahead is
+       held open by event writes, repeated without that read's CompAck write, with the target
+       contained afterwards
+     - ``engine/contain_early_evict``
    * - link errors and the throughput figure, every message delivered once and in order (the message
-       ledger of the four-socket testbench), throughput per link against the same operations run clean
+       ledger of the four-socket testbench), requests per cycle against the same operations run
+       clean, and for every link direction the share of its sent flits that are lost and replayed
      - ``four_socket/link_errors``, ``four_socket/link_error_links``
    * - eight failed replays in a row, then a retrain that resumes from the oldest unacknowledged flit
      - ``four_socket/link_retrain_resume``
@@ -315,6 +320,9 @@ Cover points
      - ``engine/contain_kept``
    * - new requests for lines of a lost home that the socket still caches, each an error fill
      - ``engine/lost_home``, ``four_socket/lost_home_cached_reads``
+   * - a ReadUnique from S that fails, at its decision for a lost home or by an error grant from a
+       lost link or a live home, after which the core keeps S until the walk or a home snoop takes it
+     - ``engine/lost_home_unique``, ``engine/lost_home_grant``, ``engine/error_grant``
    * - an upgrade from S that fails because its home is lost, sent after the loss, escalated before
        it, failed by TO_REQ and under random traffic, with every holder still snooped by the
        link-down walk within 4,096 + 2M + 32K cycles
@@ -340,6 +348,10 @@ Cover points
        ``four_socket/dir_errors_logged_once``, ``four_socket/poison_remote_home``
    * - every protocol error of a cluster port counted, twelve in one cycle included
      - ``port/protocol_burst``, ``top_ras/protocol``
+   * - two directory entries of one set in error before any read of it (two single-bit errors, two
+       uncorrectable ones with one sometimes held by the home tracker, or one of each), counted
+       once each over three reads of the set
+     - ``dir/ce_pair``, ``dir/ue_pair``, ``dir/ce_ue``, ``home/count_ways``, ``home/count_lost``
    * - every entry in error counted when one set read finds two, and every protocol error of a slice
        counted when checks of one unit find several in one cycle, up to 320 events of a class in one
        cycle at the RAS unit

@@ -48,6 +48,7 @@ module kmr_engine_decide #(
 
     // the CompAck write still owed by the operation ahead, for a request looked up early
     input s_hand,
+    input s_hand_write,
     input [`KMR_CLUSTER_W-1:0] s_hand_cluster,
     input [`KMR_CORE_W-1:0] s_hand_core,
     input [`KMR_SF_WAY_W-1:0] s_hand_way,
@@ -150,9 +151,10 @@ module kmr_engine_decide #(
     end
   endfunction
 
-  // An early lookup may have read the way of the operation ahead before its CompAck write, so the
-  // write is applied here. It is the same whether or not the array already has it. When that way
-  // is not found as written, the request goes back to the chain to wait for the operation's end.
+  // An early lookup taken before the CompAck ahead arrived may have read the way of the operation
+  // ahead without that CompAck's write, so the write is applied here, which gives the same result
+  // whether or not the array already has it. When that way is not found, the request goes back to
+  // the chain to wait for the operation's end.
   wire [CLUSTERS-1:0] hand_cluster;
   wire [CLUSTERS-1:0] hand_found;
   wire hand_miss;
@@ -183,7 +185,7 @@ module kmr_engine_decide #(
     rec_presence = s_rec_presence;
     rec_state = s_rec_state;
     for (patch_cluster = 0; patch_cluster < CLUSTERS; patch_cluster = patch_cluster + 1) begin
-      if (hand_found[patch_cluster]) begin
+      if (hand_found[patch_cluster] & s_hand_write) begin
         if (s_hand_escalated) begin
           rec_presence[patch_cluster*CORES+:CORES] = {CORES{1'b0}};
           rec_state[patch_cluster*`KMR_SF_ST_W+:`KMR_SF_ST_W] =
@@ -442,21 +444,13 @@ module kmr_engine_decide #(
         hold  = {CLUSTERS{1'b0}};
       end else if (lost_home & ((s_op == `KMR_OP_READ_SHARED) | (s_op == `KMR_OP_READ_UNIQUE)))
       begin
-        // A read of a lost home's line fails even when the socket holds the line. A ReadUnique
-        // from S leaves the requester in I, so its presence is dropped as for an Evict.
+        // A read of a lost home's line fails even when the socket holds the line. The error fill
+        // takes no copy from the requester, so a ReadUnique from S leaves its presence for the
+        // link-down walk, and its ways stay held so that no eviction snoops it before its CompAck.
         ack_wait  = 1'b1;
         fill_need = 1'b1;
         fill_err  = 1'b1;
-        if (requester_holds) begin
-          own_write = 1'b1;
-          if (own_presence == requester_bit[s_cluster*CORES+:CORES]) begin
-            own_mask = MASK_ALL;
-          end else begin
-            own_mask = {
-              {PRESENCE_PAD_W{1'b0}}, requester_bit[s_cluster*CORES+:CORES], {TAG_W{1'b0}}
-            };
-          end
-        end else begin
+        if (!requester_holds) begin
           hold = {CLUSTERS{1'b0}};
         end
       end else if (|bcast_new & (s_op != `KMR_OP_WRITE_BACK)) begin
