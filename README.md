@@ -182,7 +182,7 @@ weakness found while the units were built.
 | the kept line's later release is not timed and is tested only by one case | Kenmare-SCB Design Review row D7: a kept line was given up while a read still expected to fill from it, so a new request could reuse its buffer and the read fill its requester with another line's data (engine test contain_kept failed with line 1's data). A kept line that is given up is now freed a cycle later and only when no request entry records it as the source of its fill, which applies also when a home snoop takes the line or dirty data passes. The fix came after the `.ci/run` of this landing and was checked with the engine (all pass), reduced slice (41 of 41) and reduced four-socket suites (75 of 76 with link_error_links run on its present measure, random_alias as before); its in-use logic feeds the free decision combinationally and was not synthesized, and the test relies on the entry allocation reusing the freed entry |
 | the completion bound is not shown when every hand-off takes the slow path | Kenmare-SCB Design Review row D4 (high): when each core sends its next request as soon as it has been snooped, a new request's lookup can delay every early lookup, and with all hand-offs at about 31 cycles the worst case is 8 x 115 + 120 x 31 = 4,640 cycles (4,304 for the worst single-burst mix), over 4,000. all_cores_one_line and one_line_mixed meet the bound with their stimulus |
 | a request decided early whose forwarding target has sent Evict escalates while the read ahead is open | Kenmare-SCB Design Review row D6 is fixed: a repeated lookup taken after the CompAck of the read ahead reads that CompAck's write from the array instead of applying it again, so it does not forward from a core that has evicted, and the engine test contain_early_evict, which failed with an error fill of a clean line before the fix, passes. When event writes keep the read ahead open past the target's evicting answer, the request has no kept line yet, so it escalates and its hand-off takes a socket visit, which the completion bound does not count (Kenmare-SCB Architecture, section Completion bound). The fix was checked with the engine suite (all pass except the listed handoff_burst and rate, with unchanged figures), slice_small (41 of 41), Verilator and slang lint and the Yosys elaboration of kmr_engine; of the reduced four-socket suite, random_hot64, all_cores_one_line (worst completion 3,535 cycles, as before), one_line_mixed (3,529, as before) and race_forward_vs_evict were run on it and pass, the rest of that suite and synthesis were not |
-| two directory errors in one set were counted as three | fixed for Kenmare-SCB Design Review row D5 (medium): an access now repairs every way in error that it counts, so the next read of the set counts none of them again (dir tests ce_pair, ue_pair and ce_ue, home tests count_ways and count_lost). The four-socket system test of the case is not yet written |
+| two directory errors in one set were counted as three | fixed for Kenmare-SCB Design Review row D5 (medium): an access now repairs every way in error that it counts, so the next read of the set counts none of them again (dir tests ce_pair, ue_pair and ce_ue, home tests count_ways and count_lost). The four-socket tests dir_ce_two_in_set and dir_ue_two_in_set, which place two errors in one set with no read between them, now count 2 after the first read of the set and 2 after the second and third |
 | the top-level lookup rate misses 0.9 | a slice makes about 0.55 lookups per cycle for its four ports (engine test rate, listed) because an operation ends only in a cycle in which the four-entry event write queue of the transaction table is empty and no event write is made, and every CompAck writes, so the 64 request entries stay busy about 115 cycles each and new requests wait for a free one. Letting operations end while the queue held writes gave 0.971 for one slice and 0.693 to 0.731 per port at the top level, where the RSP up path (one message per slice and cycle for four ports) then limited it, but that rule broke the reduced slice test random_bcast_4 (one exclusive and one shared holder of a line) and was taken back. The cluster port's RSP up queues per slice are kept. This is the second attempt at the target; the best figure on landed RTL is 0.534 to 0.569, and this landing's RTL gives 0.508 to 0.566 |
 | some checks were not run on this landing's final RTL | `make ci` ran on it (see CI time), but the two-socket suite, `make model` and `make synth` ran only on earlier RTL of this landing, as given with each figure |
 | while an injected directory error is unread, each directory write takes two cycles | every write is compared with the kept errors first; at most four unread errors are kept |
