@@ -293,7 +293,8 @@ yet, and one marked not yet passing exists but has not passed against the design
        tracker and directory).
      - dv/unit/dir tests ce_pair, ue_pair and ce_ue, which add up the counts of three reads of the
        set, and dv/unit/home tests count_ways and count_lost, in which a second read of the set
-       counts nothing. A dv/sys/four_socket test of the case is planned.
+       counts nothing, and dv/sys/four_socket tests dir_ce_two_in_set and dir_ue_two_in_set, which
+       place two errors in one set with no read between them and read the set three times
    * - D6
      - An escalated ReadShared of core A is granted O, and the ReadShared of core B of the same
        cluster, woken early, decides a forward from A, whose CompAck write shows A alone in O. A sends
