@@ -681,8 +681,21 @@ a pass reads every set. The result is decided in the cycle it returns. From then
 the hit way, or the victim way of a remote read that misses, and reports it to the directory as busy
 until its own directory write is accepted. A valid victim is taken only when a reserved entry is
 free and no entry of the victim line is in the CAM. The reserved entry then heads the victim line's
-chain, so later requests for that line wait behind it. A victim that cannot be taken, or a set
-without a usable way, sends the transaction back to look up again.
+chain, so later requests for that line wait behind it.
+
+A remote read whose result finds every way of its set busy parks in the way queue of the set. The
+queue is a list through the waiting entries in the order in which they joined it, with a head and a
+tail flag in each entry, so a set has a queue only while a read waits for one of its ways. Only the
+head looks the directory up. It does so again when a directory write of the end stream falls in its
+set (registered, one cycle after the write is accepted), and a head that takes a way hands the head
+to the next entry of the queue, which looks up at once. While the queue holds an entry, no other read
+takes a way of the set, and a read that needs one joins the tail even when its result offers a way,
+so the ways of a set are given in arrival order. A head whose own lookup was in flight when a write
+of its set was accepted looks up again instead of parking, because its result may not include that
+write. Any other refusal sends the transaction back to look up at once: a victim whose line has an
+entry in the CAM, no free reserved entry, a victim that names a lost socket, and a set whose only
+ways left are claimed by the lookups ahead. None of these is sure to be followed by a write of the
+set, and each lasts only until a lookup, a back-invalidation or a containment ends.
 
 The active transaction decides as Kenmare-SCB Interface, section Home and requester protocol, gives.
 The requester's own bit is masked from the snoop targets and from the sharers that set the granted
@@ -1159,8 +1172,9 @@ follows.
    * - link REQ
      - A home transaction needs a home tracker entry, a directory way, a reserved entry when a victim
        must be back-invalidated, snoops (which drain), memory and the CompAck (which drains). Every
-       one of these is released without any further request making progress. An Evict only updates
-       the directory.
+       one of these is released without any further request making progress. A read parked for a way
+       waits for the reads ahead of it in its set's queue and for the transactions that hold ways of
+       the set, each of which writes the directory when it ends. An Evict only updates the directory.
    * - cluster REQ
      - Requests wait in the request table for an LTT entry, a way, an eviction entry, a remote tracker
        entry or a writeback buffer entry. Each is released by operations that complete through the

@@ -1668,6 +1668,12 @@ outcome wherever two operations can meet on one line or one resource.
      - The entry joins the broadcast way at once, and the operation's later updates to it are dropped.
        The line is then covered by the count until a broadcast snoop finds it. This does not apply when
        the operation's own update writes the whole entry, which then replaces it and is not counted.
+   * - remote reads of different lines need a way of one directory set while every way of the set
+       belongs to a line with a home transaction in progress
+     - The reads are given ways in the order in which they first found the set full, and a read
+       that needs a way of the set while earlier ones wait is given one after them. When a freed
+       way still holds a line, that line is back-invalidated first. Requests that hit in the
+       directory, reads of the home's own clusters, WriteBacks and Evicts never wait for a way.
    * - an uncorrectable error in the directory entry of a line with a home transaction in progress
      - The way is freed and not counted, and the transaction writes the line's whole entry when it
        ends.

@@ -34,7 +34,9 @@ module kmr_home_table_chk #(
     input logic [`KMR_LINKS-1:0] m_contain_link,
     input logic m_timeout_valid,
     input logic [ENTRIES-1:0] grant_err,
-    input logic [ENTRIES-1:0] want_end
+    input logic [ENTRIES-1:0] want_end,
+    input logic [ENTRIES-1:0] queued,
+    input logic [ENTRIES-1:0] queue_head
 );
 
   localparam int NORMAL = ENTRIES - RESERVED;
@@ -42,6 +44,7 @@ module kmr_home_table_chk #(
 
   logic [ENTRIES-1:0] clash;
   logic [ENTRIES-1:0] waiting_work;
+  logic [ENTRIES-1:0] head_clash;
 
   // another active entry on the same line
   always_comb begin
@@ -52,8 +55,25 @@ module kmr_home_table_chk #(
           clash[i] = 1'b1;
       end
       waiting_work[i] = valid[i] && !active[i] && (want_grant[i] || want_snoop[i] || want_read[i]);
+      head_clash[i] = 1'b0;
+      for (int j = i + 1; j < ENTRIES; j++) begin
+        if (queue_head[i] && queue_head[j] &&
+            `KMR_DIR_SET_OF(line[i*LINE_W+:LINE_W]) == `KMR_DIR_SET_OF(line[j*LINE_W+:LINE_W]))
+          head_clash[i] = 1'b1;
+      end
     end
   end
+
+  // one head per way queue, and only requests wait in one
+  a_one_queue_head :
+  assert property (@(posedge clk) disable iff (rst) head_clash == '0);
+  a_queued_normal :
+  assert property (@(posedge clk) disable iff (rst)
+      (queued & ~{{RESERVED{1'b0}}, {NORMAL{1'b1}}}) == '0);
+  a_queued_valid :
+  assert property (@(posedge clk) disable iff (rst) (queued & ~valid) == '0);
+  c_queue :
+  cover property (@(posedge clk) disable iff (rst) |(queued & ~queue_head));
 
   // one active transaction per line, and only the active one snoops, reads or grants
   a_one_active_per_line :
@@ -147,5 +167,7 @@ bind kmr_home_table kmr_home_table_chk #(
     .m_contain_link(m_contain_link),
     .m_timeout_valid(m_timeout_valid),
     .grant_err(m_grant_err),
-    .want_end(m_want_end)
+    .want_end(m_want_end),
+    .queued(queued),
+    .queue_head(queue_head)
 );

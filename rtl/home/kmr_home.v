@@ -387,6 +387,10 @@ module kmr_home (
 
   // result decision
   wire decide_retry;
+  wire decide_park;
+  wire result_queued;
+  wire result_queue_head;
+  wire queue_waiting;
   wire decide_held;
   wire [WAY_W-1:0] decide_way;
   wire [LINKS-1:0] decide_sharers;
@@ -414,7 +418,12 @@ module kmr_home (
       .s_victim_sharers(result_victim_sharers),
       .s_victim_present(victim_present),
       .s_reserved_free(reserved_free & ~clean_wait),
+      .s_set_full(&dir_result_busy),
+      .s_queued(result_queued),
+      .s_queue_head(result_queue_head),
+      .s_queue_waiting(queue_waiting),
       .m_retry(decide_retry),
+      .m_park(decide_park),
       .m_held(decide_held),
       .m_way(decide_way),
       .m_sharers(decide_sharers),
@@ -427,6 +436,19 @@ module kmr_home (
   );
 
   assign victim_alloc = result_mine & decide_victim;
+
+  // directory writes of the end stream, which wake the head of their set's way queue
+  reg way_written_reg;
+  reg [SET_W-1:0] way_written_set_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      way_written_reg <= 1'b0;
+    end else begin
+      way_written_reg <= update_valid & update_ready;
+    end
+    way_written_set_reg <= update_set;
+  end
 
   // stream picks
   wire snoop_take;
@@ -487,6 +509,8 @@ module kmr_home (
       .s_result_valid(result_mine),
       .s_result_index(result_index),
       .s_result_retry(decide_retry),
+      .s_result_park(decide_park),
+      .s_result_set(result_set),
       .s_result_held(decide_held),
       .s_result_way(decide_way),
       .s_result_sharers(decide_sharers),
@@ -496,6 +520,11 @@ module kmr_home (
       .s_result_bcast(decide_bcast),
       .s_result_wb_owner(decide_wb_owner),
       .s_result_victim_wait(decide_victim),
+      .s_way_written(way_written_reg),
+      .s_way_written_set(way_written_set_reg),
+      .m_result_queued(result_queued),
+      .m_result_queue_head(result_queue_head),
+      .m_queue_waiting(queue_waiting),
       .s_snoop_take(snoop_take),
       .s_snoop_index(snoop_index),
       .s_snoop_link(snoop_link),
@@ -733,9 +762,9 @@ module kmr_home (
   assign m_err_dir_ue_line = dir_ue_valid ? dir_ue_line : {LINE_W{1'b0}};
   assign m_err_protocol = protocol_reg;
 
-  wire unused = ^{busy_valid, result_line, result_set, result_victim_owned, entry_valid, entry_active,
+  wire unused = ^{busy_valid, result_line, result_victim_owned, entry_valid, entry_active,
                   entry_open_write, entry_open_ack,
-                  s_mem_wresp_err, dir_result_entries, dir_result_lost, dir_result_busy,
+                  s_mem_wresp_err, dir_result_entries, dir_result_lost,
                   dir_err_ce_way, dir_err_ue_way};
 
 endmodule

@@ -18,8 +18,15 @@ module kmr_home_decide (
     input [`KMR_LINKS-1:0] s_victim_sharers,
     input s_victim_present,
     input s_reserved_free,
+    input s_set_full,
+
+    // way queue of the set
+    input s_queued,
+    input s_queue_head,
+    input s_queue_waiting,
 
     output m_retry,
+    output m_park,
     output m_held,
     output [`KMR_DIR_WAY_W-1:0] m_way,
     output [`KMR_LINKS-1:0] m_sharers,
@@ -52,13 +59,19 @@ module kmr_home_decide (
   wire [LINKS-1:0] owner = sharers & {LINKS{owned}};
   wire bcast_miss = ~s_hit & s_bcast;
 
-  // a remote read that misses needs a way, and a live victim needs a reserved entry
+  // A remote read that misses needs a way, and a live victim needs a reserved entry. Only the head
+  // of the set's way queue may take a way while the queue holds anyone, so ways go oldest first.
   wire need_way = read & remote & ~s_hit;
-  wire victim_free = s_victim_valid & s_victim_free;
-  wire victim_live = s_victim_valid & ~s_victim_free & s_reserved_free & ~s_victim_present
-      & ~|(s_victim_sharers & s_lost);
+  wire may_take = s_queued ? s_queue_head : ~s_queue_waiting;
+  wire victim_free = may_take & s_victim_valid & s_victim_free;
+  wire victim_live = may_take & s_victim_valid & ~s_victim_free & s_reserved_free
+      & ~s_victim_present & ~|(s_victim_sharers & s_lost);
 
+  // A full set parks the transaction until a way of the set is written. Any other refusal, such as
+  // a victim whose line is still in the table or no free reserved entry, looks up again at once,
+  // because no write of the set need follow it.
   assign m_retry = need_way & ~victim_free & ~victim_live;
+  assign m_park = m_retry & (~may_take | s_set_full);
   assign m_victim_alloc = need_way & ~victim_free & victim_live;
   assign m_held = s_hit | (need_way & ~m_retry);
   assign m_way = s_hit ? s_hit_way : s_victim_way;

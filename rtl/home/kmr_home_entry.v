@@ -39,6 +39,7 @@ module kmr_home_entry #(
     input s_lookup_release,
     input s_result,
     input s_result_retry,
+    input s_result_park,
     input s_result_held,
     input [`KMR_DIR_WAY_W-1:0] s_result_way,
     input [`KMR_LINKS-1:0] s_result_sharers,
@@ -73,6 +74,15 @@ module kmr_home_entry #(
     input s_rdata_beat,
     input s_wresp,
 
+    // way queue of the set: a way write, the queue's tail search, and links from the table
+    input s_way_written,
+    input [`KMR_DIR_SET_W-1:0] s_way_written_set,
+    input [`KMR_DIR_SET_W-1:0] s_result_set,
+    input s_queue_empty,
+    input s_queue_link,
+    input [`KMR_ENTRY_W-1:0] s_queue_link_index,
+    input s_queue_promote,
+
     input [`KMR_DIR_SET_W-1:0] s_busy_set,
     input s_tick,
     input [WAIT_W-1:0] s_wait_limit,
@@ -92,6 +102,11 @@ module kmr_home_entry #(
     output m_failed,
     output m_cleaning,
     output [`KMR_DIR_WAYS-1:0] m_busy_ways,
+    output m_queued,
+    output m_queue_head,
+    output m_queue_tail_match,
+    output m_queue_next_valid,
+    output [`KMR_ENTRY_W-1:0] m_queue_next,
 
     // state toward the arbiters
     output m_active,
@@ -142,6 +157,7 @@ module kmr_home_entry #(
   localparam [2:0] PHASE_PENDING = 3'd2;
   localparam [2:0] PHASE_RUN = 3'd3;
   localparam [2:0] PHASE_END = 3'd4;
+  localparam [2:0] PHASE_PARK = 3'd5;
 
   function automatic is_read;
     input [`KMR_LOP_W-1:0] op;
@@ -201,6 +217,12 @@ module kmr_home_entry #(
   reg timeout_report_reg;
   reg lost_report_reg;
   reg [`KMR_LINK_W-1:0] timeout_link_reg;
+  reg queued_reg;
+  reg queue_head_reg;
+  reg queue_tail_reg;
+  reg queue_next_valid_reg;
+  reg [INDEX_W-1:0] queue_next_reg;
+  reg missed_reg;
 
   // this entry's share of the table's strobes
   wire same_line = valid_reg & (line_reg == s_insert_line);
@@ -282,6 +304,17 @@ module kmr_home_entry #(
       | (wb_data & data_expected & data_last);
   wire release_up = bcast_reg & ~found_reg & found;
 
+  // A parked head looks up again when a way of its set is written or the head before it takes a
+  // way. A write that lands while its own lookup is in flight may be missing from the result, so a
+  // head that would park then looks up again instead.
+  wire way_written = s_way_written & (s_way_written_set == set_reg);
+  wire queue_join = s_result & s_result_park & ~queued_reg;
+  wire queue_leave = s_result & ~s_result_retry & queued_reg;
+  wire queue_head = queue_join ? s_queue_empty : queue_head_reg;
+  wire missed = missed_reg | way_written;
+  wire park_wake = (phase_reg == PHASE_PARK) & ((queue_head_reg & way_written) | s_queue_promote);
+  wire park = s_result_park & ~(queue_head & missed);
+
   // phase and chain
   always @(posedge clk) begin
     if (rst) begin
@@ -314,12 +347,12 @@ module kmr_home_entry #(
           tail_reg <= 1'b0;
           next_valid_reg <= 1'b1;
         end
-        if (s_wake | way_retry) begin
+        if (s_wake | way_retry | park_wake) begin
           phase_reg <= PHASE_LOOKUP;
         end else if (s_lookup & ~s_lookup_release) begin
           phase_reg <= PHASE_PENDING;
         end else if (s_result) begin
-          phase_reg <= s_result_retry ? PHASE_LOOKUP : PHASE_RUN;
+          phase_reg <= ~s_result_retry ? PHASE_RUN : (park ? PHASE_PARK : PHASE_LOOKUP);
         end else if ((phase_reg == PHASE_RUN) & run_done) begin
           phase_reg <= PHASE_END;
         end
@@ -329,6 +362,39 @@ module kmr_home_entry #(
       next_reg <= s_insert_index;
     end else if (s_chain_clean) begin
       next_reg <= s_reserved_index;
+    end
+  end
+
+  // way queue
+  always @(posedge clk) begin
+    if (rst | s_insert | s_victim | s_clean) begin
+      queued_reg <= 1'b0;
+      queue_head_reg <= 1'b0;
+      queue_tail_reg <= 1'b0;
+      queue_next_valid_reg <= 1'b0;
+      missed_reg <= 1'b0;
+    end else begin
+      if (queue_join) begin
+        queued_reg <= 1'b1;
+        queue_head_reg <= s_queue_empty;
+        queue_tail_reg <= 1'b1;
+        queue_next_valid_reg <= 1'b0;
+      end else if (queue_leave) begin
+        queued_reg <= 1'b0;
+        queue_head_reg <= 1'b0;
+        queue_tail_reg <= 1'b0;
+        queue_next_valid_reg <= 1'b0;
+      end else if (s_queue_promote) begin
+        queue_head_reg <= 1'b1;
+      end
+      if (s_queue_link) begin
+        queue_tail_reg <= 1'b0;
+        queue_next_valid_reg <= 1'b1;
+      end
+      missed_reg <= ~s_result & (missed_reg | (way_written & (phase_reg == PHASE_PENDING)));
+    end
+    if (s_queue_link) begin
+      queue_next_reg <= s_queue_link_index;
     end
   end
 
@@ -619,6 +685,11 @@ module kmr_home_entry #(
   assign m_err_protocol = error_reg;
   assign m_busy_ways = {{(WAYS - 1) {1'b0}}, held_reg & valid_reg
       & (set_reg == s_busy_set)} << way_reg;
+  assign m_queued = queued_reg;
+  assign m_queue_head = queued_reg & queue_head_reg;
+  assign m_queue_tail_match = queued_reg & queue_tail_reg & (set_reg == s_result_set);
+  assign m_queue_next_valid = queue_next_valid_reg;
+  assign m_queue_next = queue_next_reg;
 
   assign m_valid = valid_reg;
   assign m_active = valid_reg & (phase_reg != PHASE_WAIT);

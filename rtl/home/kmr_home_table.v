@@ -41,6 +41,8 @@ module kmr_home_table #(
     input s_result_valid,
     input [`KMR_ENTRY_W-1:0] s_result_index,
     input s_result_retry,
+    input s_result_park,
+    input [`KMR_DIR_SET_W-1:0] s_result_set,
     input s_result_held,
     input [`KMR_DIR_WAY_W-1:0] s_result_way,
     input [`KMR_LINKS-1:0] s_result_sharers,
@@ -50,6 +52,13 @@ module kmr_home_table #(
     input s_result_bcast,
     input s_result_wb_owner,
     input s_result_victim_wait,
+
+    // way queues, one per set in arrival order, and the directory writes that wake their heads
+    input s_way_written,
+    input [`KMR_DIR_SET_W-1:0] s_way_written_set,
+    output m_result_queued,
+    output m_result_queue_head,
+    output m_queue_waiting,
 
     // picks of the output streams
     input s_snoop_take,
@@ -246,6 +255,23 @@ module kmr_home_table #(
   wire [ENTRIES-1:0] lost_taken = lost_first & {ENTRIES{m_lost_ready}};
   wire [INDEX_W-1:0] lost_index = encode(lost_first);
 
+  // A parking transaction joins behind the tail of its set's queue, and a head that takes a way
+  // hands the head to the next one.
+  wire [ENTRIES-1:0] queued;
+  wire [ENTRIES-1:0] queue_head;
+  wire [ENTRIES-1:0] queue_tail_match;
+  wire [ENTRIES-1:0] queue_next_valid;
+  wire [ENTRIES*INDEX_W-1:0] queue_next;
+  wire result_queued = queued[s_result_index[ENTRY_INDEX_W-1:0]];
+  wire queue_join = s_result_valid & s_result_park & ~result_queued;
+  wire promote_valid = s_result_valid & ~s_result_retry & result_queued
+      & queue_next_valid[s_result_index[ENTRY_INDEX_W-1:0]];
+  wire [INDEX_W-1:0] promote_index = queue_next[s_result_index*INDEX_W+:INDEX_W];
+
+  assign m_result_queued = result_queued;
+  assign m_result_queue_head = queue_head[s_result_index[ENTRY_INDEX_W-1:0]];
+  assign m_queue_waiting = |queue_tail_match;
+
   wire [ENTRIES-1:0] rsp_error;
   wire [ENTRIES-1:0] data_error;
   wire [ENTRIES*WAYS-1:0] busy_vector;
@@ -289,6 +315,7 @@ module kmr_home_table #(
           .s_lookup_release(s_lookup_release),
           .s_result(s_result_valid & (s_result_index == entry)),
           .s_result_retry(s_result_retry),
+          .s_result_park(s_result_park),
           .s_result_held(s_result_held),
           .s_result_way(s_result_way),
           .s_result_sharers(s_result_sharers),
@@ -318,6 +345,13 @@ module kmr_home_table #(
           .s_rdata(s_rdata_valid & (s_rdata_index == entry)),
           .s_rdata_beat(s_rdata_beat),
           .s_wresp(s_wresp_valid & (s_wresp_index == entry)),
+          .s_way_written(s_way_written),
+          .s_way_written_set(s_way_written_set),
+          .s_result_set(s_result_set),
+          .s_queue_empty(~|queue_tail_match),
+          .s_queue_link(queue_join & queue_tail_match[entry]),
+          .s_queue_link_index(s_result_index),
+          .s_queue_promote(promote_valid & (promote_index == entry)),
           .s_busy_set(s_busy_set),
           .s_tick(s_tick),
           .s_wait_limit(s_wait_limit),
@@ -335,6 +369,11 @@ module kmr_home_table #(
           .m_failed(is_failed[entry]),
           .m_cleaning(cleaning_entry[entry]),
           .m_busy_ways(busy_vector[entry*WAYS+:WAYS]),
+          .m_queued(queued[entry]),
+          .m_queue_head(queue_head[entry]),
+          .m_queue_tail_match(queue_tail_match[entry]),
+          .m_queue_next_valid(queue_next_valid[entry]),
+          .m_queue_next(queue_next[entry*INDEX_W+:INDEX_W]),
           .m_active(m_active[entry]),
           .m_open_write(m_open_write[entry]),
           .m_open_ack(m_open_ack[entry]),

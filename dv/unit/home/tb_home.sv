@@ -743,6 +743,7 @@ module tb_home;
   longint count_scrub_reads;
   longint count_lookup_offers;
   longint count_lookups;
+  longint count_lookups_all = 0;
   longint pass_end;
 
   always @(posedge clk) begin
@@ -761,6 +762,7 @@ module tb_home;
         if (u_dut.u_dir.s_lookup_valid) count_lookup_offers++;
         if (u_dut.u_dir.lookup_accept) count_lookups++;
       end
+      if (u_dut.u_dir.lookup_accept && !u_dut.lookup_release) count_lookups_all++;
     end
   end
 
@@ -1685,6 +1687,62 @@ module tb_home;
     drain();
   endtask
 
+  // Every way of one set is held by a read of socket 0 that waits for its CompAck. Reads of four
+  // more lines of the set, sent one after another, must park without looking the directory up
+  // again and must be granted in arrival order as the ways are released one at a time, even when a
+  // later read arrives while the earlier ones wait.
+  task automatic way_queue();
+    int waiter_line[4];
+    int waiter_agent[4];
+    longint lookups;
+    longint lookups_parked;
+    for (int w = 0; w < 4; w++) begin
+      waiter_line[w]  = WAYS + w;
+      waiter_agent[w] = 1 + w % 2;
+    end
+    hold_ack[0] = 1'b1;
+    for (int l = 0; l < WAYS; l++) issue_read(0, l, `KMR_LOP_RD_UNIQUE);
+    for (int l = 0; l < WAYS; l++) finish_read(0, l);
+
+    // three waiters park
+    for (int w = 0; w < 3; w++) begin
+      issue_read(waiter_agent[w], waiter_line[w], `KMR_LOP_RD_SHARED);
+      repeat (60) @(negedge clk);
+    end
+    lookups = count_lookups_all;
+    repeat (400) @(negedge clk);
+    lookups_parked = count_lookups_all - lookups;
+    if (lookups_parked != 0)
+      fail($sformatf("%0d directory lookups in 400 cycles with every way held", lookups_parked));
+
+    // each released way goes to the oldest waiter, the fourth arriving after the first release
+    for (int w = 0; w < 4; w++) begin
+      rsp_q[0].push_back(ack_q[0][0].msg);
+      void'(ack_q[0].pop_front());
+      for (int waited = 0; waited < 2000 && pending[waiter_agent[w]][waiter_line[w]] != PEND_NONE;
+           waited++)
+        @(negedge clk);
+      for (int v = 0; v < 4; v++) begin
+        if (v == 3 && w == 0) continue;
+        if ((v <= w) != (pending[waiter_agent[v]][waiter_line[v]] == PEND_NONE))
+          fail($sformatf("after %0d released ways the read of line %0d is %s", w + 1,
+                         waiter_line[v], v <= w ? "still waiting" : "already granted"));
+      end
+      if (w == 0) begin
+        issue_read(waiter_agent[3], waiter_line[3], `KMR_LOP_RD_SHARED);
+        repeat (100) @(negedge clk);
+      end
+    end
+    $display("four waiters granted at cycles %0d, %0d, %0d and %0d, %0d lookups while parked",
+             done_at[waiter_agent[0]][waiter_line[0]], done_at[waiter_agent[1]][waiter_line[1]],
+             done_at[waiter_agent[2]][waiter_line[2]], done_at[waiter_agent[3]][waiter_line[3]],
+             lookups_parked);
+    hold_ack[0] = 1'b0;
+    settle();
+    check_directory();
+    drain();
+  endtask
+
   // a line held by no agent and an agent with nothing outstanding
   function automatic void idle_line(int l);
     writes_out[l] = 0;
@@ -1753,7 +1811,7 @@ module tb_home;
         || mode == "sharer_read_shared" || mode == "sharer_read_unique" || mode == "scrub_pass"
         || mode == "bcast_two_holders" || mode == "bcast_local_answer" || mode == "ue_own_line"
         || mode == "poison_line" || mode == "count_ways" || mode == "count_lost"
-        || mode == "count_protocol";
+        || mode == "count_protocol" || mode == "way_queue";
     silent_on = mode == "silent";
     if (directed) phases = 0;
     hot_walk = mode == "lost_hot";
@@ -1768,6 +1826,7 @@ module tb_home;
     for (int l = 0; l < line_count; l++) begin
       dir_set = mode == "victim" || race_victim ? 12'h5A0 + (l % 2) : $urandom_range(4095);
       if (mode == "scrub_pass" && l < 2) dir_set = 12'h2A4 + l;
+      if (mode == "way_queue" && l < WAYS + 4) dir_set = 12'h2B7;
       if ((mode == "bcast_two_holders" || mode == "bcast_local_answer" || mode == "ue_own_line"
            || mode == "count_ways" || mode == "count_lost") && l < 4)
         dir_set = 12'h3C1;
@@ -1849,6 +1908,7 @@ module tb_home;
           count_ways(1);
         end
         "count_protocol": count_protocol();
+        "way_queue": way_queue();
         default: lost_error_at_once();
       endcase
       // the shadow still holds the entries that the errors destroyed
