@@ -693,9 +693,11 @@ takes a way of the set, and a read that needs one joins the tail even when its r
 so the ways of a set are given in arrival order. A head whose own lookup was in flight when a write
 of its set was accepted looks up again instead of parking, because its result may not include that
 write. Any other refusal sends the transaction back to look up at once: a victim whose line has an
-entry in the CAM, no free reserved entry, a victim that names a lost socket, and a set whose only
-ways left are claimed by the lookups ahead. None of these is sure to be followed by a write of the
-set, and each lasts only until a lookup, a back-invalidation or a containment ends.
+entry in the CAM, no free reserved entry, a victim that names a lost socket, and a set with no
+candidate whose ways are not all busy, because the others are claimed by the lookups ahead or are
+the broadcast way. None of these is sure to be followed by a write of the set. Most last only until
+a lookup, a back-invalidation or a containment ends, but a set whose only way that is not busy is
+its broadcast way is looked up again after every refusal until a transaction of the set ends.
 
 The active transaction decides as Kenmare-SCB Interface, section Home and requester protocol, gives.
 The requester's own bit is masked from the snoop targets and from the sharers that set the granted
