@@ -103,8 +103,8 @@ Every figure comes from the make target named beside it, at the seed in the test
 | requests looked up per cycle at SCRUB 1 with a request offered every cycle, one slice | scrub reads take at most one slot in 16 | 0.890, against 0.944 with scrubbing off; one directory pass in 8,241 cycles | `make test UNITS="engine_lookup home"` (tests scrub_starve) |
 | link switch transfers per cycle | 1 | 1.000 | `make test UNITS=link_switch` (test rate) |
 | link-down walk of one slice's snoop filters, quiet, under traffic, with a second link lost during the pass, with every way of 120 sets and of one to three clusters of 40 more lost under traffic, and the same quiet with a broadcast way kept in one cluster of each such set | within 4,096 + 2M + 32K cycles (13,256, 13,284, 14,728, 31,114 and 29,988 for the ways and copies held) | 3,832, 5,831, 8,640, 26,069 and 20,161 cycles | `make test UNITS=engine_lookup` (tests walk, walk_traffic, walk_two, walk_full, walk_bcast) |
-| worst setup slack after synthesis at 1,876 ps, slow corner, with half the cycle on each side of a unit boundary and 75 ps of setup uncertainty | 0 or more | kmr_mem +513.4 ps, kmr_link +394.1 ps, kmr_link_switch +350.7 ps, kmr_ras +135.0 ps, kmr_dir +120.3 ps, kmr_remote +106.5 ps, kmr_sf_update +76.9 ps, kmr_set_array +41.3 ps, kmr_dbuf +31.4 ps, kmr_port +23.7 ps, kmr_home +17.0 ps; missed by kmr_engine -5,964.9 ps and kmr_slice -8,210.1 ps (see Known issues). Each unit was run on its own branch's RTL during this landing, before the merges of the later changes listed under Known issues, kmr_engine on the RTL with the made-up message register and the end arbiter change; kmr_mem, kmr_link, kmr_ras and kmr_set_array on earlier landings' RTL, and kmr_dir on its RTL with the fix of review row D5 | `make synth UNIT=<unit>` |
-| cells after synthesis, same runs | the update path of one slice at most 40,000 | kmr_sf_update 48,695 (missed; 44,659 before its merge was registered for timing, and 38,298 under the earlier port budgets of 0.2 of the cycle), kmr_dbuf 90,768 (80 macros), kmr_link_switch 63,384 (3 macros), kmr_home 260,336 (112 macros), kmr_remote 112,574 (4 macros), kmr_dir 30,398 (32 macros), kmr_link 56,396 (24 macros), kmr_set_array 69,941 (32 macros), kmr_mem 18,674 (4 macros), kmr_ras 11,195, kmr_port 79,971, kmr_engine 1,198,069 (208 macros), kmr_slice 1,525,553 (324 macros) | `make synth UNIT=<unit>` |
+| worst setup slack after synthesis at 1,876 ps, slow corner, with half the cycle on each side of a unit boundary and 75 ps of setup uncertainty | 0 or more | kmr_mem +513.4 ps, kmr_link +394.1 ps, kmr_link_switch +350.7 ps, kmr_ras +135.0 ps, kmr_dir +120.3 ps, kmr_remote +106.5 ps, kmr_sf_update +76.9 ps, kmr_set_array +41.3 ps, kmr_dbuf +31.4 ps, kmr_port +23.7 ps, kmr_home +26.6 ps; missed by kmr_engine -5,964.9 ps and kmr_slice -8,210.1 ps (see Known issues). Each unit was run on its own branch's RTL during this landing, before the merges of the later changes listed under Known issues, kmr_engine on the RTL with the made-up message register and the end arbiter change; kmr_mem, kmr_link, kmr_ras and kmr_set_array on earlier landings' RTL, and kmr_dir on its RTL with the fix of review row D5 | `make synth UNIT=<unit>` |
+| cells after synthesis, same runs | the update path of one slice at most 40,000 | kmr_sf_update 48,695 (missed; 44,659 before its merge was registered for timing, and 38,298 under the earlier port budgets of 0.2 of the cycle), kmr_dbuf 90,768 (80 macros), kmr_link_switch 63,384 (3 macros), kmr_home 266,749 (112 macros, with the directory way queue), kmr_remote 112,574 (4 macros), kmr_dir 30,398 (32 macros), kmr_link 56,396 (24 macros), kmr_set_array 69,941 (32 macros), kmr_mem 18,674 (4 macros), kmr_ras 11,195, kmr_port 79,971, kmr_engine 1,198,069 (208 macros), kmr_slice 1,525,553 (324 macros) | `make synth UNIT=<unit>` |
 
 Hold slack after synthesis is with ideal clocks and no wires, so it is not reported here.
 
@@ -164,7 +164,7 @@ weakness found while the units were built.
 | --- | --- |
 | a four-socket system build takes about 20 minutes | conversion takes 2 to 6 minutes and the C++ compile 13 to 24 minutes on a loaded machine, and at about 140 (reduced) or 56 (shipped) simulated cycles per CPU-second a race sweep takes several minutes and the shipped-size ones up to 16; `--threads 2` was slower and not reproducible (see Measured results) |
 | one four-socket test of each size fails | on the `.ci/run` of commit 8bb134b, 75 of the 76 reduced-size tests passed, among them every race, case, lone-reset, link, timeout, containment, poison, error-count, walk and array error test and all_cores_one_line and one_line_mixed; random_alias misses the 4,000-cycle bound. At the shipped size intra_cluster_forward, random_hot64 and race_forward_m_vs_home pass and lookup_rate misses its target. Each failure is listed in `dv/known_failures` |
-| four-socket random_alias misses the completion bound | not a hang: at the reduced configuration (seed 302) every line of the aliasing set is homed at one home slice, whose 4-way directory set refuses a way to 1,236 of 1,334 lookups, because every way is busy or its line has a home entry, so requests queue at the port, in the home tracker and behind the retrying transaction until one waits over 4,000 cycles. Directory ways are not given in age order, so a line without a way waits until some resident line's queue empties. With 8 directory ways or one request per core the bound is still missed, so the test's load (16 requests per port) is also beyond what the bound allows |
+| four-socket random_alias misses the completion bound | not a hang: at the reduced configuration (seed 302) every line of the aliasing set is homed at socket 2 slice 1 and falls in one 4-way directory set. Remote reads that find the set full park in its way queue and are given ways in arrival order, and the slice makes 208 directory lookups in the first 4,103 cycles, 79 of which park. The bound is missed (socket 3 cluster 3 core 4, line 80b5660016, cycle 4,103) because the home ends only about one transaction of the set per 50 cycles. Its 12 request entries are all in use 94% of the time, each for about 530 cycles, of which about 350 are spent behind transactions of the same line and 140 waiting for a way, so requests wait about 2,200 cycles on average for a transaction table entry at their port (2,580 for the read that misses). With the check of the bound switched off in a copy of the testbench, the 16,462 requests of the run took 2,847 cycles on average and at most 6,266, and 1,510 took over 4,000, so the test's load (16 requests per port on 8 lines of one directory set) is beyond what the bound allows |
 | a few hand-offs on one line still take about 30 cycles | a read that owes only its requester's CompAck wakes the request chained behind it, which looks up at once and decides with the CompAck's pending write applied, and a new request that only chains no longer delays that lookup (Kenmare-SCB Architecture, section Completion bound). In all_cores_one_line 457 of the 480 local hand-offs take 16 to 22 cycles at the cluster ports and 23 take 28 to 31, never more than one in a socket visit, third to fifth after the grant; why those are slower was not analysed. The completion bound counts one such hand-off per visit from this measurement, not from a derivation, and the four-socket store loop of Design Review row D4 is not yet written |
 | the slice testbench draws its stimulus from `+verilator+seed`, not from `+seed` | its main initial block uses fork and disable fork, so Verilator gives it its own random generator, which `$urandom(seed)` does not reseed; `dv/bin/run` passes the same value to both, so runs repeat. A snoop filter eviction now sends no Evict while its line misses a broadcast or lost way in any cluster, after seeds 39 and 48 of random_bcast (now test lines, with seed 4) showed an Evict reaching its home while a core of a cluster with a lost entry held the line; random_bcast passes on seeds 1 to 60 |
 | the slice testbench sets a core to I on every error fill | Kenmare-SCB Interface lets a core that held the line in S keep it after an error completion of its upgrade, as the cluster model of the system testbench does; the slice test upgrade_error corrects the state itself |
@@ -197,7 +197,8 @@ weakness found while the units were built.
 | a home that takes no request for long gathers the remote side's shared entries | each home has its own queue of eight Evicts, and an Evict for a full queue is dropped (remote tests evict_hold and evict_hold_2, four-socket test evict_retrain), but reads and WriteBacks wait in queues per home that share the remote tracker and writeback buffer entries, so a home that takes no request for long gathers them, which the remote test req_hold avoids by limiting its traffic to the held home |
 | a link that holds 32 requests of one slice still stops that link | the link returns its credit when the link switch takes a message |
 | the same-set hold spaces lookups of one set that decide at least 7 cycles apart | lookups of a set with a pending write wait for it, which the rate test shows costs 0.026 of the cycles at random addresses; a request's first lookup that only chains is issued past the hold |
-| `kmr_home` has 260,336 cells after synthesis | far above the 40,000 cells at which `make pnr` must use reduced sizes, which are not yet chosen |
+| a full directory set with a broadcast way does not park its reads | the set is taken as full only when the directory reports every way busy, and the broadcast way is never busy, so a remote read that finds every other way busy looks the directory up again after every refusal until a transaction of the set ends. Such a read is not given its way in arrival order. Found by reading, not tested |
+| `kmr_home` has 266,749 cells after synthesis | far above the 40,000 cells at which `make pnr` must use reduced sizes, which are not yet chosen |
 | the message model is checked with at most two operations in flight for two cores per cluster | races of three requests, such as two clusters and a remote socket on one line, are reached only with one core per cluster |
 | `make model` fails on a loaded machine | with the kept line the message model has 2,826,591 states and needs 574 s at a load of 20 to 28 (385 s of processor time on four threads, about 100 s on an idle machine), so its verifier passes the 300 s limit of `make model` under load; two runs of `make model` at a load of 10 to 27 stopped it after about 2,460,000 states. The pipeline model passes |
 | the link proof `make formal` (kmr_link_deliver) is bounded at depth 34 | it leaves out initialization, retrain, the SNP, RSP and DAT channels, backpressure and the real CRC, which the link testbench covers in simulation |
