@@ -3,9 +3,9 @@ Kenmare-SCB Design Review
 =========================
 
 The architecture was reviewed twice before design work, by working concrete cases through it, and
-later changes to it were reviewed in the same way (rows D1 to D7). Each row below is a failing case
+later changes to it were reviewed in the same way (rows D1 to D8). Each row below is a failing case
 that a review showed, with the fix now in Kenmare-SCB Interface and Kenmare-SCB Architecture or
-"none yet" where no fix has been made, and the test or run that covers it. A test marked planned does not exist
+"open" where no fix has been made, and the test or run that covers it. A test marked planned does not exist
 yet, and one marked not yet passing exists but has not passed against the design. ``make model`` runs the Murphi models.
 
 .. list-table::
@@ -319,3 +319,21 @@ yet, and one marked not yet passing exists but has not passed against the design
      - dv/unit/engine test contain_kept, in which a contained core reads the line while a read
        waits for the answer of a forwarding target that has sent Evict, and reads of other lines
        take the free entries
+   * - D8
+     - Every reader of a hot line evicts it as soon as it has sent its CompAck, so each read of the
+       chain finds its forwarding target as the only holder. Core A's read is filled and wakes the
+       ReadShared of core B early, and B decides a forward from A. A sends CompAck and then Evict.
+       The read ahead can end 3 cycles after that CompAck, but it ends only in a cycle with an
+       empty event write queue and no event write, so event writes of other operations of the
+       slice keep it open. A answers the forward as evicting about 8 cycles after its CompAck reached the slice,
+       B finds no kept line, repeats its lookup and escalates. The hand-off then costs a socket
+       visit of 115 cycles instead of 22, and up to four visits when the three other sockets have
+       requests waiting at the home. Kenmare-SCB Architecture, section Completion bound, counts
+       every such request as a hand-off. Four of them in the path of the last request give
+       ``3,632 + 4 x 93 = 4,004`` cycles, and one with three other sockets waiting gives
+       ``3,632 - 22 + 4 x 115 = 4,070`` cycles, over the limit of 4,000.
+     - medium
+     - open
+     - dv/unit/engine test contain_early_evict shows the escalation of B while the read ahead is
+       open. A four-socket test in which readers of one line evict after every CompAck under
+       traffic on other lines of the slice, checked against the 4,000-cycle bound, is planned
