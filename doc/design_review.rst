@@ -320,20 +320,22 @@ yet, and one marked not yet passing exists but has not passed against the design
        waits for the answer of a forwarding target that has sent Evict, and reads of other lines
        take the free entries
    * - D8
-     - Every reader of a hot line evicts it as soon as it has sent its CompAck, so each read of the
-       chain finds its forwarding target as the only holder. Core A's read is filled and wakes the
-       ReadShared of core B early, and B decides a forward from A. A sends CompAck and then Evict.
-       The read ahead can end 3 cycles after that CompAck, but it ends only in a cycle with an
-       empty event write queue and no event write, so event writes of other operations of the
-       slice keep it open. A answers the forward as evicting about 8 cycles after its CompAck reached the slice,
-       B finds no kept line, repeats its lookup and escalates. The hand-off then costs a socket
-       visit of 115 cycles instead of 22, and up to four visits when the three other sockets have
-       requests waiting at the home. Kenmare-SCB Architecture, section Completion bound, counts
-       every such request as a hand-off. Four of them in the path of the last request give
-       ``3,632 + 4 x 93 = 4,004`` cycles, and one with three other sockets waiting gives
-       ``3,632 - 22 + 4 x 115 = 4,070`` cycles, over the limit of 4,000.
+     - A socket visit of a hot line ends with a RdUnique of another socket, which leaves no copy
+       and no kept line in this socket. The ReadShared of core A escalates and is granted, and its
+       read, which then owes only A's CompAck, wakes the ReadShared of core B early. B finds no
+       kept line to record and decides a forward from A. A sends CompAck and at once Evict. The read
+       ahead can end 3 cycles after that CompAck reaches the slice, but it ends only in a cycle with
+       an empty event write queue and no event write, so event writes of other operations of the
+       slice keep it open. A answers the forward as evicting about 8 cycles after its CompAck, B
+       still has no kept line, repeats its lookup and escalates. The hand-off then costs a socket
+       visit of 115 cycles instead of 22, or up to four visits when the three other sockets have
+       requests waiting at the home. Kenmare-SCB Architecture, section Completion bound, counts it
+       as a hand-off. This can happen once in each visit, so four of the 8 visits on the path of the
+       last request give ``3,632 + 4 x 93 = 4,004`` cycles, and one with three other sockets
+       waiting gives ``3,632 - 22 + 4 x 115 = 4,070`` cycles, over the limit of 4,000.
      - medium
      - open
-     - dv/unit/engine test contain_early_evict shows the escalation of B while the read ahead is
-       open. A four-socket test in which readers of one line evict after every CompAck under
-       traffic on other lines of the slice, checked against the 4,000-cycle bound, is planned
+     - dv/unit/engine test contain_early_evict reaches the escalation of B while the read ahead is
+       open. A four-socket test in which the first reader of each visit evicts after its CompAck,
+       with stores from other sockets and traffic on other lines of the slice, checked against
+       the 4,000-cycle bound, is planned
