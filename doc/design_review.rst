@@ -339,3 +339,16 @@ yet, and one marked not yet passing exists but has not passed against the design
        open. A four-socket test in which the first reader of each visit evicts after its CompAck,
        with stores from other sockets and traffic on other lines of the slice, checked against
        the 4,000-cycle bound, is planned
+   * - D9
+     - The read of core A owes only A's CompAck, asks the CAM for its successor in cycle p, and the
+       ReadShared of core B, chained just before, takes the early wake in cycle p + 1. A's CompAck
+       is taken in cycle p or p + 1. B records CompAcks of the read ahead only from cycle p + 2,
+       once it holds the read's index, and the accept clears what it had recorded, so this CompAck
+       is lost. B decides early but holds its forward until the read ahead has ended instead of
+       until the CompAck, which adds at least the 3 cycles to that end and every cycle that event
+       writes of the slice keep the read open.
+     - low
+     - open
+     - a dv/unit/engine test in which a request is chained so that its early wake meets the CompAck
+       of the read ahead, at both cycles, checking that its snoop leaves before the read ahead
+       ends (planned)
