@@ -346,9 +346,10 @@ yet, and one marked not yet passing exists but has not passed against the design
        once it holds the read's index, and the accept clears what it had recorded, so this CompAck
        is lost. B decides early but holds its forward until the read ahead has ended instead of
        until the CompAck, which adds at least the 3 cycles to that end and every cycle that event
-       writes of the slice keep the read open.
+       writes of the slice keep the read open. In the engine test the forward left 54 cycles after
+       the CompAck, against 4 when the CompAck comes after the wake.
      - low
      - open
-     - a dv/unit/engine test in which a request is chained so that its early wake meets the CompAck
-       of the read ahead, at both cycles, checking that its snoop leaves before the read ahead
-       ends (planned)
+     - dv/unit/engine tests handoff_early_ack and handoff_early_ack_wake (not yet passing), in
+       which the CompAck is taken at the early wake and the forward must reach core A before the
+       read ahead ends, and handoff_early_ack_late, the same with the CompAck after the wake

@@ -216,6 +216,11 @@ Cover points
        held open by event writes, repeated without that read's CompAck write, with the target
        contained afterwards
      - ``engine/contain_early_evict``
+   * - an early-decided read whose read ahead takes its CompAck in the cycle of the early wake or
+       the cycle before, or after the wake, with event writes holding the read ahead open, whose
+       forward must reach its target before the read ahead ends
+     - ``engine/handoff_early_ack``, ``engine/handoff_early_ack_wake``,
+       ``engine/handoff_early_ack_late``
    * - link errors and the throughput figure, every message delivered once and in order (the message
        ledger of the four-socket testbench), requests per cycle against the same operations run
        clean, and for every link direction the share of its sent flits that are lost and replayed

@@ -2235,6 +2235,68 @@ module tb_engine;
     if (timeout_q.size() != 0) fail("core timeout reported");
   endtask
 
+  // Core 0.0 reads line 0 through the home and holds its CompAck, and core 0.1 reads line 0
+  // early_ack_at cycles later, so that the CompAck is taken close to the early wake of the read of
+  // core 0.1. The CompAcks of 24 reads of other lines follow at once and keep the read ahead open.
+  // The forward to core 0.0 waits only for that CompAck, so it must reach the core before the read
+  // ahead ends.
+  int early_ack_at;
+  int ahead_index;
+  longint ahead_end;
+
+  always @(posedge clk) begin
+    if (!rst && dut.u_ltt.decide && dut.u_ltt.s_rec_line == lines[0]
+        && dut.u_ltt.u_decision.u_decide.s_cluster == 0 && dut.u_ltt.u_decision.u_decide.s_core == 0)
+      ahead_index <= int'(dut.u_ltt.s_rec_index);
+    if (!rst && dut.u_ltt.m_remove_valid && int'(dut.u_ltt.m_remove_index) == ahead_index
+        && ahead_end == 0)
+      ahead_end <= cycle;
+  end
+
+  task automatic early_ack_test();
+    longint sent;
+    longint arrived;
+    ahead_index = -1;
+    for (int c = 1; c < CLUSTERS; c++) begin
+      for (int k = 0; k < CORES; k++) begin
+        stall_ack[c][k] = 1;
+        issue(c, k, RS, 2 + (c - 1) * CORES + k);
+      end
+    end
+    for (int c = 1; c < CLUSTERS; c++)
+      for (int k = 0; k < CORES; k++) wait (request[c][k].filled);
+
+    stall_ack[0][0] = 1;
+    issue(0, 0, RS, 0);
+    wait (request[0][0].filled);
+    repeat (20) @(posedge clk);
+    issue(0, 1, RS, 0);
+    repeat (early_ack_at) @(posedge clk);
+
+    // the CompAck of core 0.0, then the burst
+    sent = cycle;
+    ahead_end = 0;
+    send_rsp(0, `KMR_OP_COMP_ACK, request[0][0].reqid, 0, 0, 0, 0, 0, 0);
+    for (int c = 1; c < CLUSTERS; c++) begin
+      for (int k = 0; k < CORES; k++) begin
+        stall_ack[c][k] = 0;
+        send_rsp(c, `KMR_OP_COMP_ACK, request[c][k].reqid, k, 0, 0, 0, 0, 1);
+      end
+    end
+    while (snoops_to[0][0] == 0 && cycle - sent < 1000) @(posedge clk);
+    arrived = cycle;
+    wait_quiet();
+    $display("early_ack: %0d early decisions, forward %0d and end of the read ahead %0d cycles after the CompAck",
+             early_decisions, arrived - sent, ahead_end - sent);
+    if (early_decisions == 0) fail("the read of core 0.1 was not decided early");
+    if (snoops_to[0][0] == 0) fail("core 0.0 was not snooped");
+    else if (ahead_end == 0) fail("the end of the read ahead was not seen");
+    else if (arrived > ahead_end)
+      fail($sformatf("the forward reached core 0.0 %0d cycles after the read ahead ended",
+                     arrived - ahead_end));
+    if (!request[0][1].filled) fail("the read of core 0.1 was not served");
+  endtask
+
   // Lines 0, 2, 4 and 6 are homed at socket 1 (link 0), lines 1 and 3 at socket 2. Link 0 goes
   // down while the cores hold them, and the walk of the snoop filters takes lines 0 to 6 of
   // socket 1 from every core, reports the dirty ones lost and frees their ways, without any
@@ -3134,6 +3196,7 @@ module tb_engine;
     if (!$value$plusargs("to_core=%d", to_core)) to_core = 0;
     if (!$value$plusargs("answer_delay=%d", answer_delay)) answer_delay = 0;
     if (!$value$plusargs("ack_delay=%d", ack_delay)) ack_delay = 0;
+    if (!$value$plusargs("early_ack_at=%d", early_ack_at)) early_ack_at = 0;
     evict_delay = 0;
     inject_snoop = -1;
     inject_op = 1;
@@ -3265,6 +3328,8 @@ module tb_engine;
       contain_kept_test();
     end else if (mode == "contain_early_evict") begin
       contain_early_evict_test();
+    end else if (mode == "handoff_early_ack") begin
+      early_ack_test();
     end else if (mode == "walk") begin
       walk_test();
     end else if (mode == "lost_home") begin

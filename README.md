@@ -163,6 +163,7 @@ weakness found while the units were built.
 | one four-socket test of each size fails | on the `.ci/run` of commit 8bb134b, 75 of the 76 reduced-size tests passed, among them every race, case, lone-reset, link, timeout, containment, poison, error-count, walk and array error test and all_cores_one_line and one_line_mixed; random_alias misses the 4,000-cycle bound. At the shipped size intra_cluster_forward, random_hot64 and race_forward_m_vs_home pass and lookup_rate misses its target. Each failure is listed in `dv/known_failures` |
 | four-socket random_alias misses the completion bound | not a hang: at the reduced configuration (seed 302) every line of the aliasing set is homed at one home slice, whose 4-way directory set refuses a way to 1,236 of 1,334 lookups, because every way is busy or its line has a home entry, so requests queue at the port, in the home tracker and behind the retrying transaction until one waits over 4,000 cycles. Directory ways are not given in age order, so a line without a way waits until some resident line's queue empties. With 8 directory ways or one request per core the bound is still missed, so the test's load (16 requests per port) is also beyond what the bound allows |
 | some hand-offs on one line still take about 30 cycles | a read that owes only its requester's CompAck wakes the request chained behind it, which looks up at once and decides with the CompAck's pending write applied (Kenmare-SCB Architecture, section Completion bound), so all_cores_one_line and one_line_mixed now take 3,535 and 3,529 cycles on this landing's RTL against the bound of 4,000 (4,661 and 4,562 before) and a cross-cluster hand-off 18 cycles at the engine's ports. A woken request's lookup still waits about 9 cycles behind a new request's lookup of the same set that only chains it, so 29 of the 30 hand-offs of the engine test handoff_burst take 27 cycles (listed in `dv/known_failures`) and about a fifth of the hand-offs in the four-socket bursts take 28 to 37 |
+| a CompAck taken with the early wake of its successor is lost | the successor records the CompAck of the read ahead only from the cycle after it has taken the early wake, and taking the wake clears what it had recorded, so a CompAck taken in the cycle of the CAM read of the successor or of the wake is dropped, and the successor holds its snoops until the read ahead ends instead of until that CompAck (Kenmare-SCB Design Review row D9). The engine tests handoff_early_ack and handoff_early_ack_wake show it and are listed in `dv/known_failures`; handoff_early_ack_late, with the CompAck after the wake, passes |
 | the slice testbench draws its stimulus from `+verilator+seed`, not from `+seed` | its main initial block uses fork and disable fork, so Verilator gives it its own random generator, which `$urandom(seed)` does not reseed; `dv/bin/run` passes the same value to both, so runs repeat. A snoop filter eviction now sends no Evict while its line misses a broadcast or lost way in any cluster, after seeds 39 and 48 of random_bcast (now test lines, with seed 4) showed an Evict reaching its home while a core of a cluster with a lost entry held the line; random_bcast passes on seeds 1 to 60 |
 | the slice testbench sets a core to I on every error fill | Kenmare-SCB Interface lets a core that held the line in S keep it after an error completion of its upgrade, as the cluster model of the system testbench does; the slice test upgrade_error corrects the state itself |
 | a contained core's late DAT up beats are dropped only while their operation is open | DAT up beats carry no core, so a beat that comes after its operation has ended can land in a reused entry. The engine tests contain_late_data and contain_late_wb and the four-socket test contained_late_beats see only that such beats are taken and their credits returned, because Kenmare-SCB Interface leaves a beat after the end of its operation undefined |
