@@ -3,9 +3,9 @@ Kenmare-SCB Design Review
 =========================
 
 The architecture was reviewed twice before design work, by working concrete cases through it, and
-later changes to it were reviewed in the same way (rows D1 to D7). Each row below is a failing case
+later changes to it were reviewed in the same way (rows D1 to D8). Each row below is a failing case
 that a review showed, with the fix now in Kenmare-SCB Interface and Kenmare-SCB Architecture or
-"none yet" where no fix has been made, and the test or run that covers it. A test marked planned does not exist
+"open" where no fix has been made, and the test or run that covers it. A test marked planned does not exist
 yet, and one marked not yet passing exists but has not passed against the design. ``make model`` runs the Murphi models.
 
 .. list-table::
@@ -328,3 +328,37 @@ yet, and one marked not yet passing exists but has not passed against the design
      - dv/unit/engine test contain_kept, in which a contained core reads the line while a read
        waits for the answer of a forwarding target that has sent Evict, and reads of other lines
        take the free entries
+   * - D8
+     - A socket visit of a hot line ends with a RdUnique of another socket, which leaves no copy
+       and no kept line in this socket. The ReadShared of core A escalates and is granted, and its
+       read, which then owes only A's CompAck, wakes the ReadShared of core B early. B finds no
+       kept line to record and decides a forward from A. A sends CompAck and at once Evict. The read
+       ahead can end 3 cycles after that CompAck reaches the slice, but it ends only in a cycle with
+       an empty event write queue and no event write, so event writes of other operations of the
+       slice keep it open. A answers the forward as evicting about 8 cycles after its CompAck, B
+       still has no kept line, repeats its lookup and escalates. The hand-off then costs a socket
+       visit of 115 cycles instead of 22, or up to four visits when the three other sockets have
+       requests waiting at the home. Kenmare-SCB Architecture, section Completion bound, counts it
+       as a hand-off. This can happen once in each visit, so four of the 8 visits on the path of the
+       last request give ``3,632 + 4 x 93 = 4,004`` cycles, and one with three other sockets
+       waiting gives ``3,632 - 22 + 4 x 115 = 4,070`` cycles, over the limit of 4,000.
+     - medium
+     - open
+     - dv/unit/engine test contain_early_evict reaches the escalation of B while the read ahead is
+       open. A four-socket test in which the first reader of each visit evicts after its CompAck,
+       with stores from other sockets and traffic on other lines of the slice, checked against
+       the 4,000-cycle bound, is planned
+   * - D9
+     - The read of core A owes only A's CompAck, asks the CAM for its successor in cycle p, and the
+       ReadShared of core B, chained just before, takes the early wake in cycle p + 1. A's CompAck
+       is taken in cycle p or p + 1. B records CompAcks of the read ahead only from cycle p + 2,
+       once it holds the read's index, and the accept clears what it had recorded, so this CompAck
+       is lost. B decides early but holds its forward until the read ahead has ended instead of
+       until the CompAck, which adds at least the 3 cycles to that end and every cycle that event
+       writes of the slice keep the read open. In the engine test the forward left 54 cycles after
+       the CompAck, against 4 when the CompAck comes after the wake.
+     - low
+     - open
+     - dv/unit/engine tests handoff_early_ack and handoff_early_ack_wake (not yet passing), in
+       which the CompAck is taken at the early wake and the forward must reach core A before the
+       read ahead ends, and handoff_early_ack_late, the same with the CompAck after the wake
