@@ -517,8 +517,11 @@ chains it behind the youngest operation of the line, and its decision uses none 
 writes no entry, so it is issued past every hold of its set. It is also left out of the holds that it
 would place on later lookups and on a direct write of its set. Its record can therefore be older than
 writes that were pending, and its build stage drops the write of no bits that a lookup queues after
-seeing an error. The issue stage takes the CAM result of the same cycle as the search, so a lookup
-issued past a hold is always one that the search chains. When the requester has been contained
+seeing an error. To keep the line compare off the issue path, the CAM registers which of its entries
+matched the line of a lookup that waits at issue, and in the next cycle the lookup may pass the holds
+when one of those entries is still valid. A CAM entry is written only while it is free, so such an
+entry still holds the line, and the search then chains the lookup. A lookup therefore passes the holds
+at the earliest in its second cycle at issue. When the requester has been contained
 meanwhile, the decision completes the request at once, which writes no entry either. A new request
 that reaches the slice while its line is being handed on thus no longer delays the lookup of the
 request woken for the hand-off. The rule that every lookup that decides sees every older write is

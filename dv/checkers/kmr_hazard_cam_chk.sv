@@ -11,7 +11,8 @@ module kmr_hazard_cam_chk #(
     input logic s_search_insert,
     input logic [$clog2(ENTRIES)-1:0] s_search_index,
     input logic m_search_hit,
-    input logic m_line_hit,
+    input logic s_search_keep,
+    input logic m_line_kept,
     input logic [$clog2(ENTRIES)-1:0] m_search_pred,
     input logic s_head_valid,
     input logic [LINE_W-1:0] s_head_line,
@@ -158,9 +159,11 @@ module kmr_hazard_cam_chk #(
   a_search_hit :
   assert property (@(posedge clk) disable iff (rst) s_search_valid |->
       m_search_hit == (line_active || s_head_valid && s_head_line == s_search_line));
-  a_line_hit :
+  a_line_kept :
   assert property (@(posedge clk) disable iff (rst)
-      m_line_hit == (line_active || s_head_valid && s_head_line == s_search_line));
+      m_line_kept && $past(s_search_keep) && s_search_line == $past(s_search_line) |-> line_active);
+  a_line_kept_only :
+  assert property (@(posedge clk) disable iff (rst) !$past(s_search_keep) |-> !m_line_kept);
   a_search_pred :
   assert property (@(posedge clk) disable iff (rst)
       s_search_valid && line_active |-> m_search_pred == line_tail);
@@ -269,7 +272,8 @@ bind kmr_hazard_cam kmr_hazard_cam_chk #(
     .s_search_insert(s_search_insert),
     .s_search_index(s_search_index),
     .m_search_hit(m_search_hit),
-    .m_line_hit(m_line_hit),
+    .s_search_keep(s_search_keep),
+    .m_line_kept(m_line_kept),
     .m_search_pred(m_search_pred),
     .s_head_valid(s_head_valid),
     .s_head_line(s_head_line),

@@ -11,7 +11,8 @@ module kmr_hazard_cam_props #(
     input logic s_search_insert,
     input logic [$clog2(ENTRIES)-1:0] s_search_index,
     input logic m_search_hit,
-    input logic m_line_hit,
+    input logic s_search_keep,
+    input logic m_line_kept,
     input logic [$clog2(ENTRIES)-1:0] m_search_pred,
     input logic s_head_valid,
     input logic [LINE_W-1:0] s_head_line,
@@ -52,6 +53,15 @@ module kmr_hazard_cam_props #(
   assign insert = s_search_valid && s_search_insert;
 
   always @(posedge clk) init <= 1'b0;
+
+  // search line kept from the last cycle
+  logic kept;
+  logic [LINE_W-1:0] kept_line;
+
+  always @(posedge clk) begin
+    kept <= !rst && s_search_keep;
+    kept_line <= s_search_line;
+  end
 
   // environment: free indices for inserts, active ones for removal, and no removal on a line
   // whose eviction entry is written in the same cycle
@@ -123,7 +133,9 @@ module kmr_hazard_cam_props #(
   always @(posedge clk) begin
     if (!init && !rst) begin
       // search result
-      assert (m_line_hit == (line_active || (s_head_valid && s_head_line == s_search_line)));
+      // a kept line reported in the cam is in it, and only a line kept from the last cycle is
+      if (m_line_kept && kept_line == s_search_line) assert (line_active);
+      if (!kept) assert (!m_line_kept);
       if (s_search_valid) begin
         assert (m_search_hit == (line_active || (s_head_valid && s_head_line == s_search_line)));
         if (line_active) assert (m_search_pred == line_tail);
@@ -234,7 +246,8 @@ bind kmr_hazard_cam kmr_hazard_cam_props #(
     .s_search_insert(s_search_insert),
     .s_search_index(s_search_index),
     .m_search_hit(m_search_hit),
-    .m_line_hit(m_line_hit),
+    .s_search_keep(s_search_keep),
+    .m_line_kept(m_line_kept),
     .m_search_pred(m_search_pred),
     .s_head_valid(s_head_valid),
     .s_head_line(s_head_line),

@@ -14,7 +14,11 @@ module kmr_hazard_cam #(
     input [$clog2(ENTRIES)-1:0] s_search_index,
     output m_search_hit,
     output [$clog2(ENTRIES)-1:0] m_search_pred,
-    output m_line_hit,
+
+    // the search line is kept for the next cycle, which then reports whether it is still in the
+    // cam from an entry that matched it already
+    input  s_search_keep,
+    output m_line_kept,
 
     input s_head_valid,
     input [LINE_W-1:0] s_head_line,
@@ -169,8 +173,7 @@ module kmr_hazard_cam #(
   assign behind_removed = insert & search_hit & remove & (tail_index == s_remove_index);
   assign insert_is_head = ~search_hit & ~behind_head_insert | behind_removed & ~removed_has_prev;
 
-  assign m_line_hit = search_hit | head_insert & same_line;
-  assign m_search_hit = s_search_valid & m_line_hit;
+  assign m_search_hit = s_search_valid & (search_hit | head_insert & same_line);
   assign m_search_pred = search_hit ? tail_index : s_head_index;
 
   // one-hot entries named by the ports and the removed entry's links
@@ -287,6 +290,21 @@ module kmr_hazard_cam #(
 
   assign m_wake_valid = wake_valid_reg;
   assign m_wake_index = wake_index_reg;
+
+  // An entry that stays valid keeps its line, because an entry is written only while it is free,
+  // so the matches of the last cycle that are still valid are a subset of this cycle's matches.
+  // This keeps the line compare off the path of the caller's issue decision.
+  reg [ENTRIES-1:0] kept_match_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      kept_match_reg <= {ENTRIES{1'b0}};
+    end else begin
+      kept_match_reg <= search_match & {ENTRIES{s_search_keep}};
+    end
+  end
+
+  assign m_line_kept = |(kept_match_reg & valid_reg);
 
   // successor of a peeked entry, when the entry is still in the cam and not its line's tail
   wire peek_found;

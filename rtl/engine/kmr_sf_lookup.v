@@ -215,7 +215,8 @@ module kmr_sf_lookup #(
   wire issue_room;
   wire issue;
   wire chain;
-  wire line_hit;
+  wire keep;
+  wire line_kept;
   wire search;
   wire walk_record;
   wire walk_again;
@@ -251,9 +252,10 @@ module kmr_sf_lookup #(
       .s_stage_set({r_set_reg, e_set_reg, f_set_reg, t_set_reg, d_set, b_set}),
       .s_update_hold(update_hold | s_issue_set_busy | c_valid & s_upd_valid & (s_upd_set == c_set)),
       .s_issue_room(issue_room),
-      .s_line_hit(line_hit),
+      .s_line_kept(line_kept),
       .m_issue(issue),
       .m_chain(chain),
+      .m_keep(keep),
       .m_search(search),
       .m_valid(c_valid),
       .m_kind(c_kind),
@@ -294,7 +296,8 @@ module kmr_sf_lookup #(
       .s_search_index(c_index),
       .m_search_hit(cam_hit),
       .m_search_pred(cam_pred),
-      .m_line_hit(line_hit),
+      .s_search_keep(keep),
+      .m_line_kept(line_kept),
       .s_head_valid(head_insert),
       .s_head_line(b_evict_line),
       .s_head_index(b_evict_index),

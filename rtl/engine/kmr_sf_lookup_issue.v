@@ -29,12 +29,13 @@ module kmr_sf_lookup_issue #(
     input s_update_hold,
     input s_issue_room,
 
-    // the line of the issue stage is in the hazard cam
-    input s_line_hit,
+    // the line of the issue stage has been in the hazard cam since the last cycle
+    input s_line_kept,
 
-    // the issue stage
+    // the issue stage, and whether it keeps its lookup for the next cycle
     output m_issue,
     output m_chain,
+    output m_keep,
     output m_search,
     output m_valid,
     output [1:0] m_kind,
@@ -101,8 +102,9 @@ module kmr_sf_lookup_issue #(
 
   // A first lookup of a request whose line is in the CAM is only chained. Its record is not used
   // and it writes nothing, so it skips the holds, and the lookups behind it do not wait for it.
+  // The CAM result comes from the cycle before, so such a lookup waits at least one cycle.
   assign chain = (c_kind_reg == KIND_REQUEST) & c_insert_reg & (c_index_reg < REQUESTS)
-      & s_line_hit;
+      & s_line_kept;
   assign issue = c_valid_reg & s_init_done & s_issue_room & (~hold | chain);
   assign c_ready = s_init_done & (~c_valid_reg | issue);
 
@@ -233,6 +235,7 @@ module kmr_sf_lookup_issue #(
   assign m_dir_scrub_set = c_scrub_reg;
   assign m_issue = issue;
   assign m_chain = chain;
+  assign m_keep = ~c_ready;
   assign m_search = issue & (c_kind_reg != KIND_SCRUB) & (c_kind_reg != KIND_WALK);
   assign m_valid = c_valid_reg;
   assign m_kind = c_kind_reg;
