@@ -521,11 +521,10 @@ seeing an error. To keep the line compare off the issue path, the CAM registers 
 matched the line of a lookup that waits at issue, and in the next cycle the lookup may pass the holds
 when one of those entries is still valid. A CAM entry is written only while it is free, so such an
 entry still holds the line, and the search then chains the lookup. A lookup therefore passes the holds
-at the earliest in its second cycle at issue. When the requester has been contained
-meanwhile, the decision completes the request at once, which writes no entry either. A new request
-that reaches the slice while its line is being handed on thus no longer delays the lookup of the
-request woken for the hand-off. The rule that every lookup that decides sees every older write is
-unchanged.
+at the earliest in its second cycle at issue. When the requester has been contained meanwhile, the
+decision completes the request at once, which writes no entry either. A new request that reaches the
+slice while its line is being handed on therefore does not delay the lookup of the request woken for
+the hand-off, and every lookup that decides still sees every older write.
 
 A lookup is issued only when every queue has room for one write of each lookup between issue and
 snoop build and for one direct write. The slot of a write holds a compressed mask of ten bits (the
