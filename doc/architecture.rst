@@ -1279,8 +1279,8 @@ is then filled from the line that the read before it kept (see Hazard CAM and tr
 fill from the bridge takes the place of the forward, so such a hand-off takes about as long as a
 forward and never needs the home.
 
-In the four-socket test all_cores_one_line, 457 of the 480 local hand-offs took 16 to 22 cycles from
-CompAck to CompAck at the cluster ports, up to 3 cycles more than the table, and 23 took 28 to 31. No
+In the four-socket test all_cores_one_line, 467 of the 480 local hand-offs took 16 to 22 cycles from
+CompAck to CompAck at the cluster ports, up to 3 cycles more than the table, and 13 took 28 to 31. No
 socket visit had more than one of the slower hand-offs, which came third to fifth after the grant. A
 hand-off is therefore taken as 22 cycles, and one hand-off in each visit as 31. In the engine test
 handoff_loop, where every core asks for the line again as soon as it is snooped, all 255 hand-offs
