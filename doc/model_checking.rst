@@ -245,10 +245,10 @@ two cores with one request each, and one home snoop at a time. One rule firing i
 The six stages are those of the architecture's budget: CAM search, SRAM read, ECC correction, tag
 compare, decision and write back. A lookup enters the CAM search stage only when no other lookup of
 the set is past its CAM search and the update path holds no write of the set, which is the same-set
-hold of the slice. With one set, at most one lookup is therefore in flight. The slice issues the
-first lookup of a request whose line is in the CAM past this hold (Kenmare-SCB Architecture, section
-Snoop filter update path), which the model leaves out. A chained request leaves the model's pipeline
-at its CAM search, so the model differs from the slice only in when such a lookup enters.
+hold of the slice. The exception is a request whose line already has a chain. Its lookup enters past
+the hold, as in the slice (Kenmare-SCB Architecture, section Snoop filter update path), and its
+search chains it, so it leaves the pipeline at once. At most one lookup that decides is therefore in
+flight.
 
 .. list-table::
    :header-rows: 1
@@ -562,12 +562,12 @@ Results
 
 Both models find no error in the checked configuration. The message model's figures are from its
 current version, with the kept line, built with the commands of ``make model`` and run alone with a
-limit of 900 s instead of 300 s, and the pipeline model's from its final version, run with the
-commands of ``make model``. The pipeline model was not changed, and the table keeps the figures of
-its earlier run. Times are those the verifiers report, on an eight-core machine shared with other
+limit of 900 s instead of 300 s, and the pipeline model's from its version in which a chaining lookup
+enters past the same-set hold, run with the commands of ``make model`` (the version before had
+825,732 states). Times are those the verifiers report, on an eight-core machine shared with other
 jobs, at a load average between 20 and 28 for the message model, when its four threads got 67% of
-one processor's time on average, and between 20 and 30 for the pipeline model, so they are longer
-than on an idle machine. The processor time of each verifier is given as well. Divided by the number
+one processor's time on average, and about 10 for the pipeline model, so they are longer than on an
+idle machine. The processor time of each verifier is given as well. Divided by the number
 of threads, it gives the time on an idle machine, about 100 s on four cores for the message model.
 The version before the kept line had 1,345,667 states.
 
@@ -586,13 +586,13 @@ The version before the kept line had 1,345,667 states.
      - 574 s
      - 385 s
    * - ``kmr_slice_pipeline``
-     - 825,732
-     - 7,972,373
-     - 216 s
-     - 201 s
+     - 700,425
+     - 6,700,459
+     - 40 s
+     - 108 s
 
 A state of the message model takes 84 bytes and one of the pipeline model 21 bytes. Translating and
 compiling the message model took a further 70 s at that load, and the pipeline model one minute.
-``make model`` was run twice on the current files at a load between 10 and 27. Both times the
-pipeline model passed, in 100 s and 117 s, and the message model's verifier reached about 2,460,000
+``make model`` was run twice, before the pipeline model's last change, at a load between 10 and 27.
+Both times the pipeline model passed, in 100 s and 117 s, and the message model's verifier reached about 2,460,000
 states before the limit of 300 s that ``make model`` sets stopped it, so ``make model`` failed.

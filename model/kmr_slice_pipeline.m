@@ -495,6 +495,12 @@ begin
          & (request[k].state = Queued | request[k].state = Ready);
 end;
 
+function chaining(k: Core): boolean;
+begin
+  return !isundefined(request[k].kind) & request[k].state = Queued
+         & chainLength(request[k].line) > 0;
+end;
+
 procedure advance(pick: Core);
 var chosen: boolean;
 begin
@@ -534,6 +540,16 @@ begin
       pipe[1].core := k;
       pipe[1].writes := false;
       chosen := true;
+    endif;
+  endfor;
+
+  -- a new request whose line is in the CAM is only chained by its search, so it enters past the
+  -- hold
+  for k: Core do
+    if isundefined(pipe[1].snoop) & chaining(k) & (k = pick | !chaining(pick)) then
+      pipe[1].snoop := false;
+      pipe[1].core := k;
+      pipe[1].writes := false;
     endif;
   endfor;
 end;
