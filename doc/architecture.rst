@@ -514,10 +514,10 @@ Lookups of one set are therefore at least seven cycles apart, and more when the 
 
 The first lookup of a request whose line is already in the hazard CAM is the exception. Its search
 chains it behind the youngest operation of the line, and its decision uses none of its record and
-writes no entry, so it is issued past every hold of its set. It is also left out of the holds that it
-would place on later lookups and on a direct write of its set. Its record can therefore be older than
-writes that were pending, and its build stage drops the write of no bits that a lookup queues after
-seeing an error. To keep the line compare off the issue path, the CAM registers which of its entries
+writes no entry, so it is issued past every hold of its set. Every first lookup that its search
+chains, whether or not it waited, is also left out of the holds that it would place on later lookups
+and on a direct write of its set. Its record can therefore be older than writes that were pending,
+and its build stage drops the write of no bits that a lookup queues after seeing an error. To keep the line compare off the issue path, the CAM registers which of its entries
 matched the line of a lookup that waits at issue, and in the next cycle the lookup may pass the holds
 when one of those entries is still valid. A CAM entry is written only while it is free, so such an
 entry still holds the line, and the search then chains the lookup. A lookup therefore passes the holds

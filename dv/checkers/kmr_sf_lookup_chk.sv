@@ -252,7 +252,7 @@ bind kmr_sf_lookup kmr_sf_lookup_chk #(
     .c_valid_reg(u_issue.c_valid_reg),
     .c_set_reg(u_issue.c_set_reg),
     .issue(issue),
-    .chain(chain),
+    .chain(u_issue.chain),
     .same_set(u_issue.same_set),
     .cam_hit(cam_hit),
     .stage_chain({r_chain_reg, e_chain_reg, f_chain_reg, t_chain_reg, d_chain_reg, b_chain_reg}),

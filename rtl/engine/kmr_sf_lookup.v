@@ -214,7 +214,7 @@ module kmr_sf_lookup #(
   wire update_hold;
   wire issue_room;
   wire issue;
-  wire chain;
+  wire first;
   wire keep;
   wire line_kept;
   wire search;
@@ -254,7 +254,7 @@ module kmr_sf_lookup #(
       .s_issue_room(issue_room),
       .s_line_kept(line_kept),
       .m_issue(issue),
-      .m_chain(chain),
+      .m_first(first),
       .m_keep(keep),
       .m_search(search),
       .m_valid(c_valid),
@@ -340,7 +340,7 @@ module kmr_sf_lookup #(
       e_valid_reg <= r_valid_reg;
       f_valid_reg <= e_valid_reg;
       t_valid_reg <= f_valid_reg;
-      r_chain_reg <= issue & chain;
+      r_chain_reg <= issue & first & cam_hit;
       e_chain_reg <= r_chain_reg;
       f_chain_reg <= e_chain_reg;
       t_chain_reg <= f_chain_reg;

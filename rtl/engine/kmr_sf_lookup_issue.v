@@ -34,7 +34,7 @@ module kmr_sf_lookup_issue #(
 
     // the issue stage, and whether it keeps its lookup for the next cycle
     output m_issue,
-    output m_chain,
+    output m_first,
     output m_keep,
     output m_search,
     output m_valid,
@@ -81,6 +81,7 @@ module kmr_sf_lookup_issue #(
   wire [STAGES-1:0] stage_match;
   wire same_set;
   wire hold;
+  wire first;
   wire chain;
   wire issue;
   wire c_ready;
@@ -103,8 +104,8 @@ module kmr_sf_lookup_issue #(
   // A first lookup of a request whose line is in the CAM is only chained. Its record is not used
   // and it writes nothing, so it skips the holds, and the lookups behind it do not wait for it.
   // The CAM result comes from the cycle before, so such a lookup waits at least one cycle.
-  assign chain = (c_kind_reg == KIND_REQUEST) & c_insert_reg & (c_index_reg < REQUESTS)
-      & s_line_kept;
+  assign first = (c_kind_reg == KIND_REQUEST) & c_insert_reg & (c_index_reg < REQUESTS);
+  assign chain = first & s_line_kept;
   assign issue = c_valid_reg & s_init_done & s_issue_room & (~hold | chain);
   assign c_ready = s_init_done & (~c_valid_reg | issue);
 
@@ -234,7 +235,7 @@ module kmr_sf_lookup_issue #(
   assign m_dir_scrub_valid = issue & (c_kind_reg == KIND_SCRUB);
   assign m_dir_scrub_set = c_scrub_reg;
   assign m_issue = issue;
-  assign m_chain = chain;
+  assign m_first = first;
   assign m_keep = ~c_ready;
   assign m_search = issue & (c_kind_reg != KIND_SCRUB) & (c_kind_reg != KIND_WALK);
   assign m_valid = c_valid_reg;
