@@ -523,15 +523,17 @@ Lookups of one set are therefore at least seven cycles apart, and more when the 
 
 The first lookup of a request whose line is already in the hazard CAM is the exception. Its search
 chains it behind the youngest operation of the line, and its decision uses none of its record and
-writes no entry, so it is issued past every hold of its set. It is also left out of the holds that it
-would place on later lookups and on a direct write of its set. Its record can therefore be older than
-writes that were pending, and its build stage drops the write of no bits that a lookup queues after
-seeing an error. The issue stage takes the CAM result of the same cycle as the search, so a lookup
-issued past a hold is always one that the search chains. When the requester has been contained
-meanwhile, the decision completes the request at once, which writes no entry either. A new request
-that reaches the slice while its line is being handed on thus no longer delays the lookup of the
-request woken for the hand-off. The rule that every lookup that decides sees every older write is
-unchanged.
+writes no entry, so it is issued past every hold of its set. Every first lookup that its search
+chains, whether or not it waited, is also left out of the holds that it would place on later lookups
+and on a direct write of its set. Its record can therefore be older than writes that were pending,
+and its build stage drops the write of no bits that a lookup queues after seeing an error. To keep the line compare off the issue path, the CAM registers which of its entries
+matched the line of a lookup that waits at issue, and in the next cycle the lookup may pass the holds
+when one of those entries is still valid. A CAM entry is written only while it is free, so such an
+entry still holds the line, and the search then chains the lookup. A lookup therefore passes the holds
+at the earliest in its second cycle at issue. When the requester has been contained meanwhile, the
+decision completes the request at once, which writes no entry either. A new request that reaches the
+slice while its line is being handed on therefore does not delay the lookup of the request woken for
+the hand-off, and every lookup that decides still sees every older write.
 
 A lookup is issued only when every queue has room for one write of each lookup between issue and
 snoop build and for one direct write. The slot of a write holds a compressed mask of ten bits (the
@@ -1306,8 +1308,8 @@ arrives, which it has 3 cycles after its CompAck unless event writes in every cy
 request decided early whose target answers before that end escalates instead, and its hand-off then
 takes a socket visit.
 
-In the four-socket test all_cores_one_line, 457 of the 480 local hand-offs took 16 to 22 cycles from
-CompAck to CompAck at the cluster ports, up to 3 cycles more than the table, and 23 took 28 to 31. No
+In the four-socket test all_cores_one_line, 467 of the 480 local hand-offs took 16 to 22 cycles from
+CompAck to CompAck at the cluster ports, up to 3 cycles more than the table, and 13 took 28 to 31. No
 socket visit had more than one of the slower hand-offs, which came third to fifth after the grant. A
 hand-off is therefore taken as 22 cycles, and one hand-off in each visit as 31. In the engine test
 handoff_loop, where every core asks for the line again as soon as it is snooped, all 255 hand-offs

@@ -111,7 +111,7 @@ Hold slack after synthesis is with ideal clocks and no wires, so it is not repor
 Not yet measured: the remote line rate at the shipped size. The 4,000-cycle completion bound is
 checked in every four-socket test and missed in one of them, random_alias (see Known issues). With a
 request's chaining lookup issued past the same-set hold, the slowest request of all_cores_one_line
-took 3,032 cycles and of one_line_mixed 3,102 (3,535 and 3,529 before, on the `.ci/run` of this
+took 3,032 cycles and of one_line_mixed 3,099 (3,535 and 3,529 before, on the `.ci/run` of this
 landing). On that run the slowest request of home_line_evict_chain (16 readers of a line homed at
 the socket, whose holders evict at once, with every other socket keeping a request for it) took
 1,683 cycles, all measured with `make test UNITS=four_socket`; wb_full_home_snoops (a slice's
@@ -165,7 +165,7 @@ weakness found while the units were built.
 | a four-socket system build takes about 20 minutes | conversion takes 2 to 6 minutes and the C++ compile 13 to 24 minutes on a loaded machine, and at about 140 (reduced) or 56 (shipped) simulated cycles per CPU-second a race sweep takes several minutes and the shipped-size ones up to 16; `--threads 2` was slower and not reproducible (see Measured results) |
 | one four-socket test of each size fails | on the `.ci/run` of commit 8bb134b, 75 of the 76 reduced-size tests passed, among them every race, case, lone-reset, link, timeout, containment, poison, error-count, walk and array error test and all_cores_one_line and one_line_mixed; random_alias misses the 4,000-cycle bound. At the shipped size intra_cluster_forward, random_hot64 and race_forward_m_vs_home pass and lookup_rate misses its target. Each failure is listed in `dv/known_failures` |
 | four-socket random_alias misses the completion bound | not a hang: at the reduced configuration (seed 302) every line of the aliasing set is homed at socket 2 slice 1 and falls in one 4-way directory set. Remote reads that find the set full park in its way queue and are given ways in arrival order, and the slice makes 208 directory lookups in the first 4,103 cycles, 79 of which park. The bound is missed (socket 3 cluster 3 core 4, line 80b5660016, cycle 4,103) because the home ends only about one transaction of the set per 50 cycles. Its 12 request entries are all in use 94% of the time, each for about 530 cycles, of which about 350 are spent behind transactions of the same line and 140 waiting for a way, so requests wait about 2,200 cycles on average for a transaction table entry at their port (2,580 for the read that misses). With the check of the bound switched off in a copy of the testbench, the 16,462 requests of the run took 2,847 cycles on average and at most 6,266, and 1,510 took over 4,000, so the test's load (16 requests per port on 8 lines of one directory set) is beyond what the bound allows |
-| a few hand-offs on one line still take about 30 cycles | a read that owes only its requester's CompAck wakes the request chained behind it, which looks up at once and decides with the CompAck's pending write applied, and a new request that only chains no longer delays that lookup (Kenmare-SCB Architecture, section Completion bound). In all_cores_one_line 457 of the 480 local hand-offs take 16 to 22 cycles at the cluster ports and 23 take 28 to 31, never more than one in a socket visit, third to fifth after the grant; why those are slower was not analysed. The completion bound counts one such hand-off per visit from this measurement, not from a derivation, and the four-socket store loop of Design Review row D4 is not yet written |
+| a few hand-offs on one line still take about 30 cycles | a read that owes only its requester's CompAck wakes the request chained behind it, which looks up at once and decides with the CompAck's pending write applied, and a new request that only chains no longer delays that lookup (Kenmare-SCB Architecture, section Completion bound). In all_cores_one_line 467 of the 480 local hand-offs take 16 to 22 cycles at the cluster ports and 13 take 28 to 31, never more than one in a socket visit, third to fifth after the grant; why those are slower was not analysed. The completion bound counts one such hand-off per visit from this measurement, not from a derivation, and the four-socket store loop of Design Review row D4 is not yet written |
 | a CompAck taken with the early wake of its successor is lost | the successor records the CompAck of the read ahead only from the cycle after it has taken the early wake, and taking the wake clears what it had recorded, so a CompAck taken in the cycle of the CAM read of the successor or of the wake is dropped, and the successor holds its snoops until the read ahead ends instead of until that CompAck (Kenmare-SCB Design Review row D9). The engine tests handoff_early_ack and handoff_early_ack_wake show it and are listed in `dv/known_failures`; handoff_early_ack_late, with the CompAck after the wake, passes |
 | the slice testbench draws its stimulus from `+verilator+seed`, not from `+seed` | its main initial block uses fork and disable fork, so Verilator gives it its own random generator, which `$urandom(seed)` does not reseed; `dv/bin/run` passes the same value to both, so runs repeat. A snoop filter eviction now sends no Evict while its line misses a broadcast or lost way in any cluster, after seeds 39 and 48 of random_bcast (now test lines, with seed 4) showed an Evict reaching its home while a core of a cluster with a lost entry held the line; random_bcast passes on seeds 1 to 60 |
 | the slice testbench sets a core to I on every error fill | Kenmare-SCB Interface lets a core that held the line in S keep it after an error completion of its upgrade, as the cluster model of the system testbench does; the slice test upgrade_error corrects the state itself |
@@ -182,7 +182,7 @@ weakness found while the units were built.
 | the slice mutant rows run at the reduced size only | m031 to m033 name the reduced slice test random (`slice_small`), which kills all three: m031 fails at cycle 0 on a lost-line report, m032 on `a_home_dat` of `kmr_slice_chk` and m033 on `kmr_slice_out_chk`. The shipped-size slice build was not used for them, because each row rebuilds a whole slice |
 | mutants m024 and m034 are waived as equivalent, and row m027 has left the table | m024 is proved by a SymbiYosys induction at depth 3 on a copy of `kmr_remote_wb` to which `dv/bin/mutant apply` has applied the row, against a model of the unmutated register, assuming the engine's stream rule (formal/mutants/m024.sby), which the engine checker asserts in simulation; m034 is proved by Yosys equivalence of every register and output (formal/mutants/m034.ys). Both proofs stop with an error when their row no longer matches its line. `make formal` runs them in `make ci`. The line of m027 in `kmr_remote_tracker.v` is gone, because its width is now derived from the entry count (INDEX_W), so the row, its waiver and its proof were removed; the same fault on the new line was proved equivalent by hand (7,608 of 7,608 equivalence cells) |
 | `kmr_sf_lookup` misses 533 MHz by 4.5 ps at the slow corner | with the CAM compares split into `kmr_hazard_cam_match` and hierarchical synthesis, the flow's synthesis steps (run outside `make synth`, which was not rerun) gave 423,124 cells, 128 macros and -4.5 ps setup slack; every failing endpoint lies on one path from `c_set_reg` through the update queue's pending check and the issue hold to the bank select and SRAM address |
-| the chaining lookup's exemption puts the CAM compare on the issue path, which has not been synthesized | the issue stage lets a request's first lookup past the holds of its set when the hazard CAM holds its line, so the compare of the line against all 96 entries now feeds `issue`, the issue stage's ready toward the sources and the array read. `kmr_sf_lookup` already missed 533 MHz by 4.5 ps on the issue hold path before this change, so the miss is likely larger now. Comparing the line a cycle earlier, as it enters the issue stage, would take the compare off that path |
+| the issue path of the chaining lookup has not been synthesized | a request's first lookup passes the holds of its set when an entry of the hazard CAM that matched its line in the cycle before is still valid, so `issue` now also depends on a 96-input AND-OR of registered matches and valid bits. `kmr_sf_lookup` missed 533 MHz by 4.5 ps on the issue hold path before this change, and it has not been synthesized since |
 | `kmr_engine` and `kmr_slice` miss 533 MHz by about 6 and 8 ns, and `kmr_top` has not been through `make synth` | synthesized module by module (`syn/config.mk`), kmr_engine gives -5,964.9 ps in 57 minutes. That run was made on the RTL in which the made-up messages of contained cores are registered ahead of the RSP event path and the end condition gates the end arbiter's result instead of its requests. The same target on the RTL just before those two changes gave -11,367.9 ps and 1,194,994 cells, with its worst path 94 logic levels long from a CONTAIN_CORE bit through the made-up message arbiter (`kmr_ltt_contain`), the event path (`kmr_ltt_event`) and the end arbiter into the hazard CAM. The worst path is now 65 levels long. It starts at the register of the made-up message and runs through the event path and the same-cycle set check of the event write in `kmr_engine_update_queue` to the lookup issue, which holds the REQ ready output (`s_cl_req_ready`) and, as the worst register to register path (-5,602.1 ps), the address of a snoop filter macro. Two nets of that path, with fanouts of 359 and 513, are left unbuffered by synthesis and take 2.9 ns of it. The REQ ready outputs also depend combinationally on the RSP up and CONTAIN_CORE inputs, which the constraints give no time (input to output -5,940.3 ps). The cuts left on these paths would each add a cycle to a latency in Kenmare-SCB Architecture, section Completion bound (the CompAck's snoop filter write and the end of the read ahead in a late hand-off, and the 6 cycles of the pipeline), so none was made. kmr_slice gave -8,210.1 ps in 119 minutes at 8.75 GB on older engine RTL and was not run again. The transaction table is therefore not pipelined for 533 MHz. The Yosys elaboration of kmr_top alone takes about 11.5 GB, so it was not run on the shared machine |
 | the kept line's later release is not timed and is tested only by one case | Kenmare-SCB Design Review row D7: a kept line was given up while a read still expected to fill from it, so a new request could reuse its buffer and the read fill its requester with another line's data (engine test contain_kept failed with line 1's data). A kept line that is given up is now freed a cycle later and only when no request entry records it as the source of its fill, which applies also when a home snoop takes the line or dirty data passes. The fix came after the `.ci/run` of this landing and was checked with the engine (all pass), reduced slice (41 of 41) and reduced four-socket suites (75 of 76 with link_error_links run on its present measure, random_alias as before); its in-use logic feeds the free decision combinationally and was not synthesized, and the test relies on the entry allocation reusing the freed entry |
 | a request decided early whose forwarding target has sent Evict escalates while the read ahead is open | Kenmare-SCB Design Review row D6 is fixed: a repeated lookup taken after the CompAck of the read ahead reads that CompAck's write from the array instead of applying it again, so it does not forward from a core that has evicted, and the engine test contain_early_evict, which failed with an error fill of a clean line before the fix, passes. When event writes keep the read ahead open past the target's evicting answer, the request has no kept line yet, so it escalates and its hand-off takes a socket visit, which the completion bound does not count (Kenmare-SCB Architecture, section Completion bound). The fix was checked with the engine suite (all pass except the listed handoff_burst and rate, with unchanged figures), slice_small (41 of 41), Verilator and slang lint and the Yosys elaboration of kmr_engine; of the reduced four-socket suite, random_hot64, all_cores_one_line (worst completion 3,535 cycles, as before), one_line_mixed (3,529, as before) and race_forward_vs_evict were run on it and pass, the rest of that suite and synthesis were not |
