@@ -22,8 +22,10 @@ the modelled home lists the socket as owner, completion within 4,000 cycles and 
 It is the first place where the units meet. Its link side models the other three sockets as
 requesters of this socket's lines: they send RdShared, RdUnique, WriteBack and Evict, check every Data
 they receive, answer the home's snoops from their own state and send CompAck and WbData, and single
-writer and multiple readers are checked over the local cores and these sockets together. The folder
-``dv/unit/slice_small`` runs the same tests at the reduced configuration.
+writer and multiple readers are checked over the local cores and these sockets together. A core
+keeps the state it held when it receives an error fill, so a core whose upgrade from S fails still
+holds S, and every later check of holders counts it until a snoop or the link-down walk takes it. The
+folder ``dv/unit/slice_small`` runs the same tests at the reduced configuration.
 
 System testbench
 ================
@@ -328,7 +330,8 @@ Cover points
      - ``engine/lost_home``, ``four_socket/lost_home_cached_reads``
    * - a ReadUnique from S that fails, at its decision for a lost home or by an error grant from a
        lost link or a live home, after which the core keeps S until the walk or a home snoop takes it
-     - ``engine/lost_home_unique``, ``engine/lost_home_grant``, ``engine/error_grant``
+     - ``engine/lost_home_unique``, ``engine/lost_home_grant``, ``engine/error_grant``,
+       ``slice/upgrade_error``, ``slice_small/upgrade_error``, ``slice_small/upgrade_link_lost``
    * - an upgrade from S that fails because its home is lost, sent after the loss, escalated before
        it, failed by TO_REQ and under random traffic, with every holder still snooped by the
        link-down walk within 4,096 + 2M + 32K cycles

@@ -18,6 +18,8 @@ module tb_slice;
   localparam longint BOUND = 4000;
   localparam longint HANG_CYCLES = 5 * BOUND;
   localparam longint PROGRESS_CYCLES = 50000;
+  // link-down walk bound with one lost way (M = K = 1)
+  localparam longint WALK_BOUND = 4096 + 2 + 32;
 
   localparam int CI = 0;
   localparam int CS = 1;
@@ -388,6 +390,7 @@ module tb_slice;
   int protocol_expected;
   int protocol_seen;
   bit error_fill_expected[CLUSTERS][CORES];
+  int error_fill_kept[CLUSTERS][CORES];
   bit evicted[CLUSTERS][CORES][MAX_LINES];
   bit injected_set[CLUSTERS][int];
 
@@ -784,11 +787,13 @@ module tb_slice;
     end
     request[c][k].fill_state = st;
     completed(c, k);
+    // An error fill grants no state and takes none, so a core that held the line in S keeps it.
     if (error) begin
       if (!error_fill_expected[c][k])
         fail($sformatf("error fill to core %0d.%0d line %0d", c, k, li));
+      if (st != CI) fail($sformatf("error fill to core %0d.%0d in state %0d", c, k, st));
       error_fill_expected[c][k] = 0;
-      state[c][k][li] = CI;
+      error_fill_kept[c][k] = state[c][k][li];
     end else begin
       if (data !== line_data(latest[li]))
         fail($sformatf("core %0d.%0d line %0d read %0h, latest %0h", c, k, li, data[63:0],
@@ -2873,8 +2878,6 @@ module tb_slice;
   // its cluster's snoop filter must still cover it and a later home snoop must reach it.
   task automatic directed_upgrade_error();
     int li;
-    int way;
-    logic [`KMR_SF_DATA_W-1:0] entry;
     li = 1;
     grant_s_rate = 100;
     make_state(0, 0, li, CS);
@@ -2891,22 +2894,10 @@ module tb_slice;
     expect_equal("failed upgrade: error fill", error_fill_expected[0][0], 0);
     expect_equal("failed upgrade: fill state", request[0][0].fill_state, CI);
     expect_equal("failed upgrade: socket state", socket_state[li], LST_S);
+    expect_state("failed upgrade", 0, 0, li, CS);
     expect_state("failed upgrade", 0, 1, li, CI);
     expect_state("failed upgrade", 1, 0, li, CI);
-
-    // The testbench drops a core's copy at every error fill, but a core that fails an upgrade
-    // keeps its S copy.
-    state[0][0][li] = CS;
-
-    // snoop filter entry of the requester
-    find_way(0, li, way);
-    if (way < 0) begin
-      fail("failed upgrade: no snoop filter way holds the line");
-    end else begin
-      entry = peek_row[way*SF_ENTRY_W+:`KMR_SF_DATA_W];
-      expect_equal("failed upgrade: way state", entry[`KMR_SF_E_STATE], `KMR_SF_ST_S);
-      expect_equal("failed upgrade: presence", entry[`KMR_SF_E_PRESENCE], 1);
-    end
+    expect_covered("failed upgrade", 0, li, 8'h01);
 
     // a home invalidation still reaches the core
     mark();
@@ -2918,6 +2909,111 @@ module tb_slice;
     // the line is read again afterwards
     run(0, 0, RU, li);
     expect_fill("upgrade after the error", 0, 0, CE, 0);
+  endtask
+
+  // the snoop filter of one cluster holds the line in S for exactly the given cores
+  task automatic expect_covered(string step, int c, int li, logic [CORES-1:0] presence);
+    int way;
+    logic [`KMR_SF_DATA_W-1:0] entry;
+    find_way(c, li, way);
+    if (way < 0) begin
+      fail($sformatf("%s: no snoop filter way of cluster %0d holds line %0d", step, c, li));
+      return;
+    end
+    entry = peek_row[way*SF_ENTRY_W+:`KMR_SF_DATA_W];
+    expect_equal({step, ": way state"}, entry[`KMR_SF_E_STATE], `KMR_SF_ST_S);
+    expect_equal({step, ": presence"}, entry[`KMR_SF_E_PRESENCE], presence);
+  endtask
+
+  task automatic expect_uncovered(string step, int c, int li);
+    int way;
+    find_way(c, li, way);
+    if (way >= 0)
+      fail($sformatf("%s: way %0d of cluster %0d still holds line %0d", step, way, c, li));
+  endtask
+
+  // the remote home behind a lost link drops its transactions with this socket
+  task automatic drop_home(int link);
+    for (int li = 0; li < pool; li++) begin
+      if (is_own(li) || link_of_home(home_of[li]) != link) continue;
+      home_q[li].delete();
+      home_txn[li].active = 0;
+    end
+  endtask
+
+  task automatic lose_link(int link);
+    link_down[link] <= 1'b1;
+    drop_peer(link);
+    drop_home(link);
+  endtask
+
+  // An upgrade from S fails, in the first step because the home's link is lost while the RdUnique
+  // waits for its grant, in the second because the home answers with an error before its link is
+  // lost. The requester keeps its S copy, so the link-down walk must snoop it.
+  task automatic directed_upgrade_link_lost();
+    int li;
+    int link;
+    int waited;
+    longint lost_at;
+    grant_s_rate = 100;
+    for (int step = 0; step < 2; step++) begin
+      li = 1 + step;
+      link = link_of_home(home_of[li]);
+      make_state(0, 0, li, CS);
+      make_state(1, 0, li, CS);
+
+      // failed upgrade
+      mark();
+      error_fill_expected[0][0] = 1;
+      error_fill_kept[0][0] = -1;
+      if (step == 0) begin
+        issue(0, 0, RU, li);
+        waited = 0;
+        while (count_link_req[1] == base_link_req[1] && waited < BOUND) begin
+          @(posedge clk);
+          waited++;
+        end
+        if (count_link_req[1] == base_link_req[1]) fail("lost link: no RdUnique left");
+        lose_link(link);
+        lost_at = cycle;
+        waited = 0;
+        while (request[0][0].active && waited < 2 * BOUND) begin
+          @(posedge clk);
+          waited++;
+        end
+        if (request[0][0].active) fail("lost link: the upgrade did not end");
+      end else begin
+        home_fail[li] = 1;
+        run(0, 0, RU, li);
+        expect_covered("error grant", 0, li, 8'h01);
+        lose_link(link);
+        lost_at = cycle;
+      end
+      expect_equal($sformatf("step %0d: RdUnique", step), count_link_req[1] - base_link_req[1], 1);
+      expect_equal($sformatf("step %0d: error fill", step), error_fill_expected[0][0], 0);
+      expect_equal($sformatf("step %0d: fill state", step), request[0][0].fill_state, CI);
+      expect_equal($sformatf("step %0d: state kept at the error fill", step),
+                   error_fill_kept[0][0], CS);
+      expect_state($sformatf("step %0d", step), 1, 0, li, CI);
+
+      // the walk takes the kept copy
+      while (state[0][0][li] != CI && cycle - lost_at < WALK_BOUND) @(posedge clk);
+      settle(BOUND);
+      expect_state($sformatf("step %0d: after the walk", step), 0, 0, li, CI);
+      expect_snoops($sformatf("step %0d: upgrade and walk", step), 0, 0, 0, 0, 2);
+      expect_uncovered($sformatf("step %0d: after the walk", step), 0, li);
+      expect_uncovered($sformatf("step %0d: after the walk", step), 1, li);
+
+      // a new request for a line of the lost home fails at once
+      mark();
+      error_fill_expected[0][0] = 1;
+      run(0, 0, RS, li);
+      expect_equal($sformatf("step %0d: read of a lost line: error fill", step),
+                   error_fill_expected[0][0], 0);
+      expect_equal($sformatf("step %0d: read of a lost line: fill state", step),
+                   request[0][0].fill_state, CI);
+      expect_state($sformatf("step %0d: read of a lost line", step), 0, 0, li, CI);
+    end
   endtask
 
   function automatic int peer_snoop_total();
@@ -3318,6 +3414,7 @@ module tb_slice;
       "rogue_forward": directed_rogue_forward();
       "count_protocol": directed_count_protocol();
       "upgrade_error": directed_upgrade_error();
+      "upgrade_link_lost": directed_upgrade_link_lost();
       "link_drop": directed_link_drop();
       "random": begin
         fork

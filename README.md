@@ -167,7 +167,6 @@ weakness found while the units were built.
 | four-socket random_alias misses the completion bound | not a hang: at the reduced configuration (seed 302) every line of the aliasing set is homed at socket 2 slice 1 and falls in one 4-way directory set. Remote reads that find the set full park in its way queue and are given ways in arrival order, and the slice makes 208 directory lookups in the first 4,103 cycles, 79 of which park. The bound is missed (socket 3 cluster 3 core 4, line 80b5660016, cycle 4,103) because the home ends only about one transaction of the set per 50 cycles. Its 12 request entries are all in use 94% of the time, each for about 530 cycles, of which about 350 are spent behind transactions of the same line and 140 waiting for a way, so requests wait about 2,200 cycles on average for a transaction table entry at their port (2,580 for the read that misses). With the check of the bound switched off in a copy of the testbench, the 16,462 requests of the run took 2,847 cycles on average and at most 6,266, and 1,510 took over 4,000, so the test's load (16 requests per port on 8 lines of one directory set) is beyond what the bound allows |
 | a few hand-offs on one line still take about 30 cycles | a read that owes only its requester's CompAck wakes the request chained behind it, which looks up at once and decides with the CompAck's pending write applied, and a new request that only chains no longer delays that lookup (Kenmare-SCB Architecture, section Completion bound). In all_cores_one_line 457 of the 480 local hand-offs take 16 to 22 cycles at the cluster ports and 23 take 28 to 31, never more than one in a socket visit, third to fifth after the grant; why those are slower was not analysed. The completion bound counts one such hand-off per visit from this measurement, not from a derivation, and the four-socket store loop of Design Review row D4 is not yet written |
 | the slice testbench draws its stimulus from `+verilator+seed`, not from `+seed` | its main initial block uses fork and disable fork, so Verilator gives it its own random generator, which `$urandom(seed)` does not reseed; `dv/bin/run` passes the same value to both, so runs repeat. A snoop filter eviction now sends no Evict while its line misses a broadcast or lost way in any cluster, after seeds 39 and 48 of random_bcast (now test lines, with seed 4) showed an Evict reaching its home while a core of a cluster with a lost entry held the line; random_bcast passes on seeds 1 to 60 |
-| the slice testbench sets a core to I on every error fill | Kenmare-SCB Interface lets a core that held the line in S keep it after an error completion of its upgrade, as the cluster model of the system testbench does; the slice test upgrade_error corrects the state itself |
 | a contained core's late DAT up beats are dropped only while their operation is open | DAT up beats carry no core, so a beat that comes after its operation has ended can land in a reused entry. The engine tests contain_late_data and contain_late_wb and the four-socket test contained_late_beats see only that such beats are taken and their credits returned, because Kenmare-SCB Interface leaves a beat after the end of its operation undefined |
 | the link-down walk leaves the lines that only a broadcast way's count covers | their addresses are not known, so no snoop can reach them, and a core may keep such a line of the lost home until it evicts it, as Kenmare-SCB Interface (section Link down) states |
 | the walk bound with many lost ways is measured only against the engine stand-in of the lookup testbench | the bound assumes that a walk entry of the engine lasts no more than about 32 cycles, so that the 16 eviction entries take an offer with each record; in the tests walk_full and walk_bcast the stand-in takes only the lowest cluster's offer, as the engine does. At the system level the four-socket test lost_home_walk (sets with every way held and a broadcast way) ends its walk 354 cycles after the link goes down, against its bound of 4,652 |
