@@ -24,8 +24,10 @@ requesters of this socket's lines: they send RdShared, RdUnique, WriteBack and E
 they receive, answer the home's snoops from their own state and send CompAck and WbData, and single
 writer and multiple readers are checked over the local cores and these sockets together. A core
 keeps the state it held when it receives an error fill, so a core whose upgrade from S fails still
-holds S, and every later check of holders counts it until a snoop or the link-down walk takes it. The
-folder ``dv/unit/slice_small`` runs the same tests at the reduced configuration.
+holds S, and every later check of holders counts it until a snoop or the link-down walk takes it. At
+the end of every test, each copy held by a core must be named in the presence vector of a way of its
+cluster's snoop filter, except in sets where the test has placed an array error. The folder
+``dv/unit/slice_small`` runs the same tests at the reduced configuration.
 
 System testbench
 ================

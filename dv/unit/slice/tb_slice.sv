@@ -2925,6 +2925,30 @@ module tb_slice;
     expect_equal({step, ": presence"}, entry[`KMR_SF_E_PRESENCE], presence);
   endtask
 
+  // Every copy held in a cluster is named in the presence vector of its snoop filter way. Sets with
+  // a placed error are left out, because a broadcast way may cover their lines instead.
+  task automatic check_inclusion();
+    int way;
+    logic [CORES-1:0] held;
+    logic [`KMR_SF_DATA_W-1:0] entry;
+    for (int li = 0; li < pool; li++) begin
+      for (int c = 0; c < CLUSTERS; c++) begin
+        for (int k = 0; k < CORES; k++) held[k] = state[c][k][li] != CI;
+        if (held == 0 || injected_set[c].exists(`KMR_SF_SET_OF(lines[li]))) continue;
+        find_way(c, li, way);
+        if (way < 0) begin
+          fail($sformatf("line %0d held by cores %0h of cluster %0d without a snoop filter way", li,
+                         held, c));
+          continue;
+        end
+        entry = peek_row[way*SF_ENTRY_W+:`KMR_SF_DATA_W];
+        if ((held & ~entry[`KMR_SF_E_PRESENCE]) != 0)
+          fail($sformatf("line %0d held by cores %0h of cluster %0d, presence %0h", li, held, c,
+                         entry[`KMR_SF_E_PRESENCE]));
+      end
+    end
+  endtask
+
   task automatic expect_uncovered(string step, int c, int li);
     int way;
     find_way(c, li, way);
@@ -3440,6 +3464,8 @@ module tb_slice;
       if (peer_request[link][li].active)
         fail($sformatf("request op %0d of the socket on link %0d for line %0d still open",
                        peer_request[link][li].op, link, li));
+
+    check_inclusion();
 
     // memory holds the latest value of every own line that nobody holds dirty
     for (int li = 0; li < pool; li++) begin
