@@ -168,7 +168,6 @@ weakness found while the units were built.
 | a few hand-offs on one line still take about 30 cycles | a read that owes only its requester's CompAck wakes the request chained behind it, which looks up at once and decides with the CompAck's pending write applied, and a new request that only chains no longer delays that lookup (Kenmare-SCB Architecture, section Completion bound). In all_cores_one_line 467 of the 480 local hand-offs take 16 to 22 cycles at the cluster ports and 13 take 28 to 31, never more than one in a socket visit, third to fifth after the grant; why those are slower was not analysed. The completion bound counts one such hand-off per visit from this measurement, not from a derivation, and the four-socket store loop of Design Review row D4 is not yet written |
 | a CompAck taken with the early wake of its successor is lost | the successor records the CompAck of the read ahead only from the cycle after it has taken the early wake, and taking the wake clears what it had recorded, so a CompAck taken in the cycle of the CAM read of the successor or of the wake is dropped, and the successor holds its snoops until the read ahead ends instead of until that CompAck (Kenmare-SCB Design Review row D9). The engine tests handoff_early_ack and handoff_early_ack_wake show it and are listed in `dv/known_failures`; handoff_early_ack_late, with the CompAck after the wake, passes |
 | the slice testbench draws its stimulus from `+verilator+seed`, not from `+seed` | its main initial block uses fork and disable fork, so Verilator gives it its own random generator, which `$urandom(seed)` does not reseed; `dv/bin/run` passes the same value to both, so runs repeat. A snoop filter eviction now sends no Evict while its line misses a broadcast or lost way in any cluster, after seeds 39 and 48 of random_bcast (now test lines, with seed 4) showed an Evict reaching its home while a core of a cluster with a lost entry held the line; random_bcast passes on seeds 1 to 60 |
-| the slice testbench sets a core to I on every error fill | Kenmare-SCB Interface lets a core that held the line in S keep it after an error completion of its upgrade, as the cluster model of the system testbench does; the slice test upgrade_error corrects the state itself |
 | a contained core's late DAT up beats are dropped only while their operation is open | DAT up beats carry no core, so a beat that comes after its operation has ended can land in a reused entry. The engine tests contain_late_data and contain_late_wb and the four-socket test contained_late_beats see only that such beats are taken and their credits returned, because Kenmare-SCB Interface leaves a beat after the end of its operation undefined |
 | the link-down walk leaves the lines that only a broadcast way's count covers | their addresses are not known, so no snoop can reach them, and a core may keep such a line of the lost home until it evicts it, as Kenmare-SCB Interface (section Link down) states |
 | the walk bound with many lost ways is measured only against the engine stand-in of the lookup testbench | the bound assumes that a walk entry of the engine lasts no more than about 32 cycles, so that the 16 eviction entries take an offer with each record; in the tests walk_full and walk_bcast the stand-in takes only the lowest cluster's offer, as the engine does. At the system level the four-socket test lost_home_walk (sets with every way held and a broadcast way) ends its walk 354 cycles after the link goes down, against its bound of 4,652 |
