@@ -276,8 +276,8 @@ yet, and one marked not yet passing exists but has not passed against the design
        section Completion bound).
      - dv/unit/engine tests handoff_loop (every core stores to one line in a loop and sends its
        next ReadUnique as soon as it is snooped, 256 stores, each within 4,000 cycles and each
-       hand-off within 25) and handoff_burst, dv/sys/four_socket tests all_cores_one_line and
-       one_line_mixed, and a four-socket test of the loop (planned)
+       hand-off within 25) and handoff_burst, and dv/sys/four_socket tests all_cores_one_line,
+       one_line_mixed and store_loop_one_line (the loop on four sockets)
    * - D5
      - Two entries of one directory set hold single-bit errors, for instance two injected errors in
        ways 1 and 3 that no access has read yet. The first access counts both in DIR_CE but repairs

@@ -57,7 +57,9 @@ a check of the testbench fires. They are never part of the shipped RTL.
        sends CompAck and keeps the credits of every channel. A core can be stalled (no snoop answer,
        no CompAck or no WbData), which takes it out of the reference model. A core can also lose
        chosen beats of a dirty line, which it then sends poisoned, or send the header of a WbData and
-       hold its beats, and a cluster can return credits beyond the window of a down channel.
+       hold its beats, and a cluster can return credits beyond the window of a down channel. A core
+       can store to one line in a loop, asking for it again as soon as it has answered the snoop that
+       took its copy.
    * - memory model
      - one AXI4 port with programmable latency, jitter, ready rate, read interleaving, read and
        write errors and poison. It fails a read of a line issued before the write response of an earlier write of
@@ -205,6 +207,11 @@ Cover points
        ``four_socket/parked_alias_crossed``
    * - completion bound under one-line contention
      - ``four_socket/all_cores_one_line``, ``four_socket/one_line_mixed``
+   * - a store loop on one line, run once for a line of each home socket, in which every one of the
+       128 cores stores four times and asks for the line again as soon as it has answered the snoop
+       that took its copy, with every store held to the completion bound and the local hand-offs
+       (CompAck to CompAck at the ports of one socket) reported
+     - ``four_socket/store_loop_one_line``
    * - cross-cluster hand-offs of ReadUnique and ReadShared along a chain formed behind a held snoop,
        of a burst in which all 32 cores store to one line, and of a loop of eight stores per core in
        which each core asks again as soon as it is snooped, each hand-off within 25 cycles at the

@@ -123,6 +123,7 @@ module kmr_cluster_model
     bit poison;
     bit [1:0] poisoned_beats;
     bit forward;
+    bit again;
     forward_t item;
     longint due;
   } answer_t;
@@ -190,6 +191,8 @@ module kmr_cluster_model
   bit excluded[CORES];
   operation_t operations[CORES][$];
   int random_left[CORES];
+  int loop_left[CORES];
+  bit [LINE_W-1:0] loop_line[CORES];
   bit [LINE_W-1:0] pool[$];
   request_t requests[IDS];
   int free_ids[$];
@@ -243,6 +246,23 @@ module kmr_cluster_model
     push_operation(core, OP_EVICT, line);
   endfunction
 
+  // The core stores count times to one line and asks for it again as soon as it has answered the
+  // snoop that took its copy.
+  function automatic void loop_store(int core, bit [LINE_W-1:0] line, int count);
+    loop_line[core] = line;
+    loop_left[core] = count - 1;
+    store(core, line);
+  endfunction
+
+  // stores left to a core that still holds the line, which hit
+  function automatic void end_loops();
+    for (int core = 0; core < CORES; core++)
+    while (loop_left[core] > 0) begin
+      store(core, loop_line[core]);
+      loop_left[core]--;
+    end
+  endfunction
+
   // A stalled core is taken out of the reference model, because the bridge must contain it and poison
   // what it may have held dirty.
   function automatic void stall(int core, bit snoops_too, bit compack_too, bit wbdata_too);
@@ -252,6 +272,7 @@ module kmr_cluster_model
     if (!excluded[core]) begin
       excluded[core] = 1'b1;
       random_left[core] = 0;
+      loop_left[core] = 0;
       operations[core].delete();
       check(kmr_ref_exclude(SOCKET, CLUSTER, core));
     end
@@ -835,6 +856,8 @@ module kmr_cluster_model
     answer.poison = copy.poison;
     answer.poisoned_beats = poison_mask(copy);
     answer.forward = forward;
+    answer.again = loop_left[core] > 0 && line == loop_line[core] && old_state != CORE_I &&
+        new_state == CORE_I;
     answer.due = cycle + longint'(snoop_delay_min);
     if (snoop_delay_max > snoop_delay_min)
       answer.due += longint'($urandom_range(snoop_delay_max - snoop_delay_min));
@@ -864,6 +887,10 @@ module kmr_cluster_model
     if (answer.forward) begin
       forwards.push_back(answer.item);
       forwards_sent++;
+    end
+    if (answer.again) begin
+      loop_left[answer.core]--;
+      store(answer.core, answer.line);
     end
   endfunction
 
@@ -992,6 +1019,7 @@ module kmr_cluster_model
       operations[core].delete();
       outstanding[core] = 0;
       random_left[core] = 0;
+      loop_left[core]   = 0;
     end
     free_ids.delete();
     for (int id = 0; id < IDS; id++) begin

@@ -223,3 +223,110 @@
     if (problem != "") fail(problem);
     u_env.finish_test();
   endtask
+
+  // store loop on one line
+  localparam int LOOP_STORES = 4;
+  localparam int LOOP_LINE_INDEX = 840;
+  localparam longint FAST_HANDOFF = 22;
+  localparam longint SLOW_HANDOFF = 31;
+
+  function automatic longint stores_made();
+    longint total = 0;
+    for (int s = 0; s < SOCKETS; s++)
+    for (int c = 0; c < CLUSTERS; c++) total += cluster_status[s][c].stores;
+    return total;
+  endfunction
+
+  // A local hand-off runs from one CompAck to the next at the ports of one socket, with no CompAck
+  // of another socket between them. Only the loop's line is in flight, so every CompAck is its own.
+  function automatic void handoff_figures(int home);
+    longint acks[$];
+    int owners[$];
+    int histogram[longint];
+    int visits = 1;
+    int handoffs = 0;
+    int fast = 0;
+    int slow = 0;
+    int late = 0;
+    int late_in_visit = 0;
+    int worst_visit = 0;
+    longint shortest = -1;
+    longint longest = 0;
+    longint total = 0;
+    string spread = "";
+
+    foreach (port_log[index])
+      if (port_log[index].channel == CH_RSPU && port_log[index].op == OP_COMP_ACK) begin
+        acks.push_back(port_log[index].cycle);
+        owners.push_back(port_log[index].socket);
+      end
+    for (int i = 1; i < acks.size(); i++) begin
+      longint gap = acks[i] - acks[i-1];
+      if (owners[i] != owners[i-1]) begin
+        visits++;
+        late_in_visit = 0;
+        continue;
+      end
+      handoffs++;
+      total += gap;
+      if (shortest < 0 || gap < shortest) shortest = gap;
+      if (gap > longest) longest = gap;
+      if (gap <= FAST_HANDOFF) fast++;
+      else if (gap <= SLOW_HANDOFF) slow++;
+      else late++;
+      if (gap > FAST_HANDOFF) late_in_visit++;
+      if (late_in_visit > worst_visit) worst_visit = late_in_visit;
+      if (histogram.exists(gap)) histogram[gap]++;
+      else histogram[gap] = 1;
+    end
+    foreach (histogram[gap]) spread = {spread, $sformatf(" %0d:%0d", gap, histogram[gap])};
+
+    $display(
+        "MEASURED store_loop home %0d: %0d CompAcks, %0d socket visits, %0d local hand-offs of %0d to %0d cycles (mean %0.1f), %0d within %0d, %0d within %0d, %0d longer, at most %0d over %0d in one visit",
+        home, acks.size(), visits, handoffs, shortest, longest,
+        handoffs > 0 ? real'(total) / real'(handoffs) : 0.0, fast, FAST_HANDOFF, slow, SLOW_HANDOFF,
+        late, worst_visit, FAST_HANDOFF);
+    $display("MEASURED store_loop home %0d hand-offs (cycles:count):%s", home, spread);
+  endfunction
+
+  // Every core stores LOOP_STORES times to one line of the home and asks for it again as soon as
+  // it has answered the snoop that took its copy. The stores left to the last holder hit.
+  task automatic store_loop_phase(int home);
+    line_t line = home_line(home, LOOP_LINE_INDEX);
+    longint stores_before = stores_made();
+    longint start;
+    port_event_t slowest;
+    longint worst;
+    longint finished;
+    int requests = 0;
+
+    u_env.start_log();
+    start = u_env.cycle_now();
+    for (int s = 0; s < SOCKETS; s++)
+    for (int c = 0; c < CLUSTERS; c++)
+    for (int k = 0; k < CORES; k++) model_call(s, c, CALL_LOOP, k, line, LOOP_STORES);
+    u_env.wait_idle();
+    foreach (port_log[index]) requests += int'(port_log[index].channel == CH_REQ);
+    handoff_figures(home);
+    find_slowest(slowest, worst, finished);
+    $display("MEASURED store_loop home %0d: line %h, %0d ReadUnique in %0d cycles, worst completion %0d (core %0d.%0d.%0d)",
+             home, line, requests, u_env.cycle_now() - start, worst, slowest.socket,
+             slowest.cluster, slowest.core);
+    check_completion_bound();
+
+    for (int s = 0; s < SOCKETS; s++)
+    for (int c = 0; c < CLUSTERS; c++) model_call(s, c, CALL_END_LOOPS, 0, line, 0);
+    u_env.wait_idle();
+    if (stores_made() - stores_before != longint'(SOCKETS * CLUSTERS * CORES * LOOP_STORES))
+      fail($sformatf("home %0d: %0d stores made, expected %0d", home, stores_made() - stores_before,
+                     SOCKETS * CLUSTERS * CORES * LOOP_STORES));
+  endtask
+
+  task automatic store_loop_one_line();
+    int home;
+    u_env.all_clusters_knob(KNOB_LATENCY_LIMIT, 0);
+    u_env.start_system();
+    if ($value$plusargs("home=%d", home)) store_loop_phase(home);
+    else for (home = 0; home < SOCKETS; home++) store_loop_phase(home);
+    u_env.finish_test();
+  endtask

@@ -122,7 +122,9 @@ module tb_four_socket
   typedef enum int {
     CALL_POISON,
     CALL_HOLD_DATA,
-    CALL_SURPLUS
+    CALL_SURPLUS,
+    CALL_LOOP,
+    CALL_END_LOOPS
   } model_call_e;
 
   typedef struct {
@@ -152,6 +154,10 @@ module tb_four_socket
             CALL_HOLD_DATA:
             u_env.g_socket[s].u_socket.g_cluster[c].u_cluster.hold_data(call.index,
                                                                         call.value != 0);
+            CALL_LOOP:
+            u_env.g_socket[s].u_socket.g_cluster[c].u_cluster.loop_store(call.index, call.line,
+                                                                         call.value);
+            CALL_END_LOOPS: u_env.g_socket[s].u_socket.g_cluster[c].u_cluster.end_loops();
             default:
             u_env.g_socket[s].u_socket.g_cluster[c].u_cluster.surplus_credits(call.index,
                                                                               call.value);
@@ -228,10 +234,10 @@ module tb_four_socket
 
   // The request that waited longest at the ports for its completion, which is its fill, Comp or
   // WbGo, or for a forward the requester's CompAck, sent within 2 cycles of the forwarded data.
-  function automatic string slowest_request();
-    port_event_t slowest;
-    longint worst = -1;
-    longint finished = -1;
+  function automatic void find_slowest(output port_event_t slowest, output longint worst,
+                                      output longint finished);
+    worst = -1;
+    finished = -1;
     foreach (port_log[index]) begin
       port_event_t request = port_log[index];
       longint done = -1;
@@ -251,6 +257,13 @@ module tb_four_socket
         slowest = request;
       end
     end
+  endfunction
+
+  function automatic string slowest_request();
+    port_event_t slowest;
+    longint worst;
+    longint finished;
+    find_slowest(slowest, worst, finished);
     if (worst < 0) return "no request completed";
     return $sformatf(
         "core %0d.%0d.%0d, request %0d of op %0d for line %h, sent at cycle %0d and completed at %0d",
@@ -2853,6 +2866,7 @@ module tb_four_socket
       "idle_latency": idle_latency();
       "all_cores_one_line": all_cores_one_line();
       "one_line_mixed": one_line_mixed();
+      "store_loop_one_line": store_loop_one_line();
       "link_errors": link_errors(count);
       "array_errors": array_errors(count);
       "lookup_rate": lookup_rate(count);

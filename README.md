@@ -94,6 +94,7 @@ Every figure comes from the make target named beside it, at the seed in the test
 | lookups per cycle of one slice, conflict-free random requests with updates | 0.9 | 0.942 | `make test UNITS=engine_lookup` (test rate) |
 | lookups per cycle of one slice, conflict-free forwarded reads and Evicts offered as the four cluster ports offer them | 0.9 | about 0.55 (0.554), missed, see Known issues | `make test UNITS=engine` (test rate) |
 | cross-cluster hand-off, CompAck to CompAck at the slice's ports, every core storing to one line in a loop of eight stores | at most 25 cycles, and every store within 4,000 | 18 cycles for all 255 hand-offs, slowest store 568 cycles | `make test UNITS=engine` (test handoff_loop) |
+| slowest store and local hand-offs (CompAck to CompAck at the ports of one socket) when all 128 cores store four times each to one line in a loop, once for a line of each home, reduced configuration | every store within 4,000 cycles | slowest store 3,538 cycles of 2,048; 1,838 of the 1,932 local hand-offs took 16 to 21 cycles and 94 took 28 to 31, in 29 socket visits per home | `make test UNITS=four_socket` (test store_loop_one_line) |
 | request on the slice's port to forwarded snoop, idle intra-cluster forward | 14 cycles from the cluster port, of which the port takes about 3 | 8 cycles at the slice | `make test UNITS=engine` (test latency) |
 | request accepted at the cluster port to forwarded snoop issued, idle intra-cluster forward through `kmr_top` | at most 14 cycles | 12 cycles | `make test UNITS=two_socket` (test intra_cluster_forward) |
 | request accepted at the cluster port to forwarded snoop issued, idle intra-cluster forward on each of four sockets, reduced configuration | at most 14 cycles | 11, 12, 11 and 12 cycles | `make test UNITS=four_socket` (test intra_cluster_forward) |
@@ -165,7 +166,7 @@ weakness found while the units were built.
 | a four-socket system build takes about 20 minutes | conversion takes 2 to 6 minutes and the C++ compile 13 to 24 minutes on a loaded machine, and at about 140 (reduced) or 56 (shipped) simulated cycles per CPU-second a race sweep takes several minutes and the shipped-size ones up to 16; `--threads 2` was slower and not reproducible (see Measured results) |
 | one four-socket test of each size fails | on the `.ci/run` of commit 8bb134b, 75 of the 76 reduced-size tests passed, among them every race, case, lone-reset, link, timeout, containment, poison, error-count, walk and array error test and all_cores_one_line and one_line_mixed; random_alias misses the 4,000-cycle bound. At the shipped size intra_cluster_forward, random_hot64 and race_forward_m_vs_home pass and lookup_rate misses its target. Each failure is listed in `dv/known_failures` |
 | four-socket random_alias misses the completion bound | not a hang: at the reduced configuration (seed 302) every line of the aliasing set is homed at socket 2 slice 1 and falls in one 4-way directory set. Remote reads that find the set full park in its way queue and are given ways in arrival order, and the slice makes 208 directory lookups in the first 4,103 cycles, 79 of which park. The bound is missed (socket 3 cluster 3 core 4, line 80b5660016, cycle 4,103) because the home ends only about one transaction of the set per 50 cycles. Its 12 request entries are all in use 94% of the time, each for about 530 cycles, of which about 350 are spent behind transactions of the same line and 140 waiting for a way, so requests wait about 2,200 cycles on average for a transaction table entry at their port (2,580 for the read that misses). With the check of the bound switched off in a copy of the testbench, the 16,462 requests of the run took 2,847 cycles on average and at most 6,266, and 1,510 took over 4,000, so the test's load (16 requests per port on 8 lines of one directory set) is beyond what the bound allows |
-| a few hand-offs on one line still take about 30 cycles | a read that owes only its requester's CompAck wakes the request chained behind it, which looks up at once and decides with the CompAck's pending write applied, and a new request that only chains no longer delays that lookup (Kenmare-SCB Architecture, section Completion bound). In all_cores_one_line 457 of the 480 local hand-offs take 16 to 22 cycles at the cluster ports and 23 take 28 to 31, never more than one in a socket visit, third to fifth after the grant; why those are slower was not analysed. The completion bound counts one such hand-off per visit from this measurement, not from a derivation, and the four-socket store loop of Design Review row D4 is not yet written |
+| a few hand-offs on one line still take about 30 cycles | a read that owes only its requester's CompAck wakes the request chained behind it, which looks up at once and decides with the CompAck's pending write applied, and a new request that only chains no longer delays that lookup (Kenmare-SCB Architecture, section Completion bound). In all_cores_one_line 457 of the 480 local hand-offs take 16 to 22 cycles at the cluster ports and 23 take 28 to 31, never more than one in a socket visit, third to fifth after the grant; why those are slower was not analysed. The completion bound counts one such hand-off per visit from this measurement, not from a derivation. In the four-socket store loop store_loop_one_line, one visit with the line homed at socket 3 had two of them, so that count does not hold for every visit, although the slowest store of the loop took 3,538 cycles |
 | the slice testbench draws its stimulus from `+verilator+seed`, not from `+seed` | its main initial block uses fork and disable fork, so Verilator gives it its own random generator, which `$urandom(seed)` does not reseed; `dv/bin/run` passes the same value to both, so runs repeat. A snoop filter eviction now sends no Evict while its line misses a broadcast or lost way in any cluster, after seeds 39 and 48 of random_bcast (now test lines, with seed 4) showed an Evict reaching its home while a core of a cluster with a lost entry held the line; random_bcast passes on seeds 1 to 60 |
 | the slice testbench sets a core to I on every error fill | Kenmare-SCB Interface lets a core that held the line in S keep it after an error completion of its upgrade, as the cluster model of the system testbench does; the slice test upgrade_error corrects the state itself |
 | a contained core's late DAT up beats are dropped only while their operation is open | DAT up beats carry no core, so a beat that comes after its operation has ended can land in a reused entry. The engine tests contain_late_data and contain_late_wb and the four-socket test contained_late_beats see only that such beats are taken and their credits returned, because Kenmare-SCB Interface leaves a beat after the end of its operation undefined |
