@@ -404,8 +404,7 @@ pipeline as usual. A lookup that leaves the retry phase before the CompAck has a
 read's way without that write, so its decision applies the write to the record of the way, which gives
 the same result whether or not the array already holds it. A lookup that leaves the retry phase later
 reads the write from the array and does not apply it again, because the answers to the request's own
-snoops may have changed the way since. An example is the answer of a forwarding target that has sent
-Evict, which removes that core from the way. When the record does not show the read's way, for
+snoops may have changed the way since. When the record does not show the read's way, for
 instance after an uncorrectable error, the request goes back to the chain and waits for the read to
 end.
 
@@ -422,8 +421,11 @@ line that the read's end gives up. Other requests, and a successor whose own dec
 the read has ended, are decided as before.
 
 A successor whose forwarding target answers as evicting before the read ahead has ended has no kept
-line to fill from. It repeats its lookup, finds the target gone, and escalates when no other core of
-the socket holds the line. Its escalation is held until the read ahead has ended.
+line to fill from yet. When it has recorded no kept line and no dirty data came with another answer,
+it waits with every answer in until the read ahead ends. It then fills from the line that the read
+keeps, in the state that the forward would have given, or repeats its lookup when the read keeps no
+line or its end gives the kept line up. The repeated lookup therefore never runs while the read
+ahead is open, and it finds the target gone from the array.
 
 Every LTT entry that waits directly on a core has a core timeout (TO_CORE). It waits on a core for the
 answer of a snoop already sent, for the beats that a SnpRespData announced, for the requester's
@@ -1300,11 +1302,13 @@ A ReadUnique that must also invalidate other holders sends its invalidations tog
 that fetches the data, so it needs no extra round trip. When the holder has sent Evict after its
 CompAck, its answer without the line comes back within the same 4 cycles as a forward, and the request
 is then filled from the line that the read before it kept (see Hazard CAM and transaction table). The
-fill from the bridge takes the place of the forward, so such a hand-off takes about as long as a
-forward and never needs the home. This needs the read before it to have ended when the answer
-arrives, which it has 3 cycles after its CompAck unless event writes in every cycle keep it open. A
-request decided early whose target answers before that end escalates instead, and its hand-off then
-takes a socket visit.
+fill from the bridge takes the place of the forward and never needs the home. The read before it
+has usually ended when the answer arrives, 3 cycles after its CompAck. When event writes keep that
+read open longer, the request waits for its end and then fills from the kept line, so the hand-off
+grows by the cycles that the read is held open past the answer. The case can occur once in each of
+the 8 socket visits on the path of the last request, and the bound of 3,632 cycles below leaves 368
+cycles to the limit, so it holds while each such hand-off takes no more than 46 cycles longer than a
+local hand-off. Event writes in every cycle of the slice can hold the read open longer than that.
 
 In the four-socket test all_cores_one_line, 457 of the 480 local hand-offs took 16 to 22 cycles from
 CompAck to CompAck at the cluster ports, up to 3 cycles more than the table, and 23 took 28 to 31. No

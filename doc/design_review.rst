@@ -3,7 +3,7 @@ Kenmare-SCB Design Review
 =========================
 
 The architecture was reviewed twice before design work, by working concrete cases through it, and
-later changes to it were reviewed in the same way (rows D1 to D7). Each row below is a failing case
+later changes to it were reviewed in the same way (rows D1 to D8). Each row below is a failing case
 that a review showed, with the fix now in Kenmare-SCB Interface and Kenmare-SCB Architecture or
 "none yet" where no fix has been made, and the test or run that covers it. A test marked planned does not exist
 yet, and one marked not yet passing exists but has not passed against the design. ``make model`` runs the Murphi models.
@@ -328,3 +328,31 @@ yet, and one marked not yet passing exists but has not passed against the design
      - dv/unit/engine test contain_kept, in which a contained core reads the line while a read
        waits for the answer of a forwarding target that has sent Evict, and reads of other lines
        take the free entries
+   * - D8
+     - A socket visit of a hot line ends with a RdUnique of another socket, which leaves no copy
+       and no kept line in this socket. The ReadShared of core A escalates and is granted, and its
+       read, which then owes only A's CompAck, wakes the ReadShared of core B early. B finds no
+       kept line to record and decides a forward from A. A sends CompAck and at once Evict. The read
+       ahead can end 3 cycles after that CompAck reaches the slice, but it ends only in a cycle with
+       an empty event write queue and no event write, so event writes of other operations of the
+       slice keep it open. A answers the forward as evicting about 8 cycles after its CompAck, B
+       still has no kept line, repeats its lookup and escalates. The hand-off then costs a socket
+       visit of 115 cycles instead of 22, or up to four visits when the three other sockets have
+       requests waiting at the home. Kenmare-SCB Architecture, section Completion bound, counts it
+       as a hand-off. This can happen once in each visit, so four of the 8 visits on the path of the
+       last request give ``3,632 + 4 x 93 = 4,004`` cycles, and one with three other sockets
+       waiting gives ``3,632 - 22 + 4 x 115 = 4,070`` cycles, over the limit of 4,000.
+     - medium
+     - A request decided early whose forwarding target answers as evicting while the read ahead is
+       open, with no kept line recorded and no dirty data, waits for that read to end. It then
+       fills from the line that the read keeps and records it as its source, so the kept line is
+       not freed under it, or repeats its lookup from the array when the read keeps no line
+       (Kenmare-SCB Architecture, sections Hazard CAM and transaction table and Completion bound).
+       Each such hand-off still grows by the cycles that event writes hold the read open, and the
+       bound holds while that is at most 46 cycles in each visit.
+     - dv/unit/engine test handoff_early_evict, in which the CompAcks of 24 reads of other lines
+       keep the read ahead open while A answers as evicting, and B must be filled without a second
+       escalation. It failed on the design without the fix with B escalating. A four-socket test
+       in which the first reader of each visit evicts after its CompAck, with stores from other
+       sockets and traffic on other lines of the slice, checked against the 4,000-cycle bound, is
+       planned

@@ -216,9 +216,9 @@ Cover points
        while that read waits for its CompAck, goes back to the chain and then snoops the cluster whole
      - ``engine/handoff_lost_way``
    * - an early-decided read whose forwarding target answers as evicting while the read ahead is
-       held open by event writes, repeated without that read's CompAck write, with the target
-       contained afterwards
-     - ``engine/contain_early_evict``
+       held open by event writes, which waits for that read to end and fills from the line it keeps
+       without escalating, also with the target contained afterwards
+     - ``engine/contain_early_evict``, ``engine/handoff_early_evict``
    * - link errors and the throughput figure, every message delivered once and in order (the message
        ledger of the four-socket testbench), requests per cycle against the same operations run
        clean, and for every link direction the share of its sent flits that are lost and replayed

@@ -371,6 +371,12 @@ module kmr_ltt_entry #(
   wire data_need;
   wire [`KMR_CORE_ST_W-1:0] fill_state;
   wire owned;
+  wire missed_hold;
+
+  // A read decided early whose target answers as evicting before the read ahead has ended waits
+  // for that end instead of looking up again, because the line that the read ahead keeps will
+  // fill it and a repeated lookup would find no holder and escalate.
+  assign missed_hold = hand_reg & ~source_valid_reg & ~data_expected;
 
   kmr_ltt_entry_round #(
       .SNOOP(SNOOP)
@@ -416,6 +422,7 @@ module kmr_ltt_entry #(
       .s_grant_beat(s_grant_beat),
       .s_grant_state(s_grant_state),
       .s_grant_err(s_grant_err),
+      .s_missed_hold(missed_hold),
       .m_way(m_way),
       .m_presence(m_presence),
       .m_round_presence(round_presence),
@@ -505,7 +512,7 @@ module kmr_ltt_entry #(
       .s_quiet(quiet),
       .s_snoops_done(snoops_done),
       .s_fwd_after(fwd_after),
-      .s_missed(missed),
+      .s_missed(missed & ~missed_hold),
       .s_target_failed(target_failed),
       .s_sole_evicted(sole_evicted),
       .s_data_expected(data_expected),
@@ -781,7 +788,7 @@ module kmr_ltt_entry #(
 
     // A read whose target missed repeats its lookup once every answer is in, unless dirty data
     // or a kept line can fill it.
-    if (missed & quiet & ~data_expected) begin
+    if (missed & quiet & ~data_expected & ~missed_hold) begin
       if (source_valid_reg) begin
         borrow_next = 1'b1;
       end else begin

@@ -48,6 +48,7 @@ module kmr_ltt_entry_round #(
     input s_grant_beat,
     input [1:0] s_grant_state,
     input s_grant_err,
+    input s_missed_hold,
 
     // round state
     output [`KMR_CLUSTERS*`KMR_SF_WAY_W-1:0] m_way,
@@ -218,7 +219,7 @@ module kmr_ltt_entry_round #(
     end
 
     // a read whose target missed repeats its lookup once every answer is in
-    if (missed_reg & quiet) begin
+    if (missed_reg & quiet & ~s_missed_hold) begin
       missed_next = 1'b0;
     end
 

@@ -2225,11 +2225,24 @@ module tb_engine;
     if (!rst && dut.u_ltt.decide && dut.u_ltt.u_decision.u_decide.s_hand) early_decisions++;
   end
 
+  // cycles in which a read decided early waits for the read ahead after an evicting answer
+  int missed_holds;
+  wire [`KMR_LTT_ENTRIES-1:0] missed_hold;
+
+  for (genvar e = 0; e < `KMR_LTT_ENTRIES; e++) begin : g_missed_hold
+    assign missed_hold[e] = dut.u_ltt.g_entry[e].u_entry.missed
+        && dut.u_ltt.g_entry[e].u_entry.missed_hold;
+  end
+
+  always @(posedge clk) begin
+    if (!rst && |missed_hold) missed_holds++;
+  end
+
   // Core 0.0 reads line 0 through the home and is granted O, and the read of core 0.1 is decided
   // early as a forward from core 0.0. Core 0.0 answers that forward as evicting, while the
-  // CompAcks of 24 reads of other lines keep an event write in every cycle, so the read ahead
-  // cannot end before core 0.1 repeats its lookup. Core 0.0 holds no copy from then on, and its
-  // containment must not turn the clean line into an error fill or a lost line.
+  // CompAcks of 24 reads of other lines keep an event write in every cycle, so the read ahead is
+  // still open when that answer arrives. Core 0.0 holds no copy from then on, and its containment
+  // must not turn the clean line into an error fill or a lost line.
   task automatic contain_early_evict_test();
     for (int c = 1; c < CLUSTERS; c++) begin
       for (int k = 0; k < CORES; k++) begin
@@ -2268,9 +2281,67 @@ module tb_engine;
     contain_now(0, 0);
     wait_quiet();
     $display("%0d early decisions, %0d snoops held at core 0.0", early_decisions, held_q.size());
-    if (early_decisions < 2) fail("core 0.1 did not repeat its lookup before the read ahead ended");
+    $display("%0d cycles with core 0.1 waiting for the read ahead", missed_holds);
+    if (early_decisions < 2 && missed_holds == 0)
+      fail("core 0.0 did not answer as evicting before the read ahead ended");
     if (!request[0][1].filled) fail("the read of core 0.1 was not served");
     else if (request[0][1].poisoned) fail("core 0.1 received an error fill of a clean line");
+    if (error_fills != 0) fail($sformatf("%0d error fills", error_fills));
+    if (lost_q.size() != 0) fail($sformatf("%0d lines reported lost", lost_q.size()));
+    if (timeout_q.size() != 0) fail("core timeout reported");
+  endtask
+
+  // Core 0.0 is granted line 0 in E, the read of core 0.1 is decided early as a forward from it, and
+  // core 0.0 answers that forward as evicting while the CompAcks of 24 reads of other lines keep
+  // the read ahead open. Core 0.1 must wait for that read to end and be filled from the line it
+  // keeps, because a second escalation turns the hand-off into a socket visit.
+  task automatic handoff_early_evict_test();
+    int escalations_before;
+    longint handoff;
+    for (int c = 1; c < CLUSTERS; c++) begin
+      for (int k = 0; k < CORES; k++) begin
+        stall_ack[c][k] = 1;
+        issue(c, k, RS, 2 + (c - 1) * CORES + k);
+      end
+    end
+    for (int c = 1; c < CLUSTERS; c++)
+      for (int k = 0; k < CORES; k++) wait (request[c][k].filled);
+
+    stall_ack[0][0] = 1;
+    issue(0, 0, RS, 0);
+    wait (request[0][0].filled);
+    if (request[0][0].fill_state != CE) fail("the read of core 0.0 was not filled in E");
+    escalations_before = count_escalate;
+    issue(0, 1, RS, 0);
+    repeat (60) @(posedge clk);
+    if (early_decisions == 0) fail("the read of core 0.1 was not decided early");
+
+    // the CompAck of core 0.0 among a burst of CompAcks on the other ports
+    stall_snoop[0][0] = 1;
+    send_rsp(0, `KMR_OP_COMP_ACK, request[0][0].reqid, 0, 0, 0, 0, 0, 1);
+    for (int c = 1; c < CLUSTERS; c++) begin
+      for (int k = 0; k < CORES; k++) begin
+        stall_ack[c][k] = 0;
+        send_rsp(c, `KMR_OP_COMP_ACK, request[c][k].reqid, k, 0, 0, 0, 0, 1);
+      end
+    end
+    wait (held_q.size() == 1);
+    state[0][0][0] = CI;
+    send_rsp(0, `KMR_OP_SNP_RESP, held_q[0].snpid, 0, CI, 0, 1, 0, 1);
+
+    wait (!request[0][0].active);
+    issue(0, 0, EV, 0);
+    wait_quiet();
+    handoff = ack_at[0][1] - ack_at[0][0];
+    $display("%0d early decisions, hand-off from core 0.0 to core 0.1: %0d cycles, %0d escalations",
+             early_decisions, handoff, count_escalate - escalations_before);
+    $display("%0d cycles with core 0.1 waiting for the read ahead", missed_holds);
+    if (!request[0][1].filled) fail("the read of core 0.1 was not served");
+    else if (request[0][1].poisoned) fail("core 0.1 received an error fill of a clean line");
+    if (count_escalate != escalations_before)
+      fail("the read of core 0.1 escalated instead of filling from the kept line");
+    if (handoff > 22 + 46)
+      fail($sformatf("hand-off of %0d cycles, over the 68 that the completion bound allows", handoff));
     if (error_fills != 0) fail($sformatf("%0d error fills", error_fills));
     if (lost_q.size() != 0) fail($sformatf("%0d lines reported lost", lost_q.size()));
     if (timeout_q.size() != 0) fail("core timeout reported");
@@ -3354,6 +3425,8 @@ module tb_engine;
       contain_kept_test();
     end else if (mode == "contain_early_evict") begin
       contain_early_evict_test();
+    end else if (mode == "handoff_early_evict") begin
+      handoff_early_evict_test();
     end else if (mode == "walk") begin
       walk_test();
     end else if (mode == "lost_home") begin
