@@ -343,11 +343,19 @@ yet, and one marked not yet passing exists but has not passed against the design
        last request give ``3,632 + 4 x 93 = 4,004`` cycles, and one with three other sockets
        waiting gives ``3,632 - 22 + 4 x 115 = 4,070`` cycles, over the limit of 4,000.
      - medium
-     - open
-     - dv/unit/engine test contain_early_evict reaches the escalation of B while the read ahead is
-       open. A four-socket test in which the first reader of each visit evicts after its CompAck,
-       with stores from other sockets and traffic on other lines of the slice, checked against
-       the 4,000-cycle bound, is planned
+     - A request decided early whose forwarding target answers as evicting while the read ahead is
+       open, with no kept line recorded and no dirty data, waits for that read to end. It then
+       fills from the line that the read keeps and records it as its source, so the kept line is
+       not freed under it, or repeats its lookup from the array when the read keeps no line
+       (Kenmare-SCB Architecture, sections Hazard CAM and transaction table and Completion bound).
+       Each such hand-off still grows by the cycles that event writes hold the read open, and the
+       bound holds while that is at most 46 cycles in each visit.
+     - dv/unit/engine test handoff_early_evict, in which the CompAcks of 24 reads of other lines
+       keep the read ahead open while A answers as evicting, and B must be filled without a second
+       escalation. It failed on the design without the fix with B escalating. A four-socket test
+       in which the first reader of each visit evicts after its CompAck, with stores from other
+       sockets and traffic on other lines of the slice, checked against the 4,000-cycle bound, is
+       planned
    * - D9
      - The read of core A owes only A's CompAck, asks the CAM for its successor in cycle p, and the
        ReadShared of core B, chained just before, takes the early wake in cycle p + 1. A's CompAck

@@ -227,9 +227,9 @@ Cover points
        while that read waits for its CompAck, goes back to the chain and then snoops the cluster whole
      - ``engine/handoff_lost_way``
    * - an early-decided read whose forwarding target answers as evicting while the read ahead is
-       held open by event writes, repeated without that read's CompAck write, with the target
-       contained afterwards
-     - ``engine/contain_early_evict``
+       held open by event writes, which waits for that read to end and fills from the line it keeps
+       without escalating, also with the target contained afterwards
+     - ``engine/contain_early_evict``, ``engine/handoff_early_evict``
    * - an early-decided read whose read ahead takes its CompAck in the cycle of the early wake or
        the cycle before, or after the wake, with event writes holding the read ahead open, whose
        forward must reach its target before the read ahead ends
