@@ -289,6 +289,29 @@
     $display("MEASURED store_loop home %0d hand-offs (cycles:count):%s", home, spread);
   endfunction
 
+  // Cycles from the snoop that takes a core's copy to the core's next request, as the ports see
+  // them. The request can leave before the answer, so it is timed from the snoop.
+  function automatic void snoop_to_request(output int count, output longint worst,
+                                           output real mean);
+    longint snooped_at[SOCKETS][CLUSTERS][CORES];
+    longint total = 0;
+    count = 0;
+    worst = 0;
+    foreach (snooped_at[s, c, k]) snooped_at[s][c][k] = -1;
+    foreach (port_log[index]) begin
+      port_event_t entry = port_log[index];
+      if (entry.channel == CH_SNP) snooped_at[entry.socket][entry.cluster][entry.core] = entry.cycle;
+      if (entry.channel == CH_REQ && snooped_at[entry.socket][entry.cluster][entry.core] >= 0) begin
+        longint gap = entry.cycle - snooped_at[entry.socket][entry.cluster][entry.core];
+        count++;
+        total += gap;
+        if (gap > worst) worst = gap;
+        snooped_at[entry.socket][entry.cluster][entry.core] = -1;
+      end
+    end
+    mean = count > 0 ? real'(total) / real'(count) : 0.0;
+  endfunction
+
   // Every core stores LOOP_STORES times to one line of the home and asks for it again as soon as
   // it has answered the snoop that took its copy. The stores left to the last holder hit.
   task automatic store_loop_phase(int home);
@@ -299,6 +322,9 @@
     longint worst;
     longint finished;
     int requests = 0;
+    int again;
+    longint gap_worst;
+    real gap_mean;
 
     u_env.start_log();
     start = u_env.cycle_now();
@@ -312,6 +338,9 @@
     $display("MEASURED store_loop home %0d: line %h, %0d ReadUnique in %0d cycles, worst completion %0d (core %0d.%0d.%0d)",
              home, line, requests, u_env.cycle_now() - start, worst, slowest.socket,
              slowest.cluster, slowest.core);
+    snoop_to_request(again, gap_worst, gap_mean);
+    $display("MEASURED store_loop home %0d: %0d requests after a snoop took the copy, %0.1f cycles after the snoop on average and at most %0d",
+             home, again, gap_mean, gap_worst);
     check_completion_bound();
 
     for (int s = 0; s < SOCKETS; s++)
