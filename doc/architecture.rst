@@ -1308,14 +1308,16 @@ fill from the bridge takes the place of the forward and never needs the home. Th
 has usually ended when the answer arrives, 3 cycles after its CompAck. When event writes keep that
 read open longer, the request waits for its end and then fills from the kept line, so the hand-off
 grows by the cycles that the read is held open past the answer. The case can occur once in each of
-the 8 socket visits on the path of the last request, and the bound of 3,632 cycles below leaves 368
-cycles to the limit, so it holds while each such hand-off takes no more than 46 cycles longer than a
+the 8 socket visits on the path of the last request, and the bound of 3,704 cycles below leaves 296
+cycles to the limit, so it holds while each such hand-off takes no more than 37 cycles longer than a
 local hand-off. Event writes in every cycle of the slice can hold the read open longer than that.
 
 In the four-socket test all_cores_one_line, 467 of the 480 local hand-offs took 16 to 22 cycles from
 CompAck to CompAck at the cluster ports, up to 3 cycles more than the table, and 13 took 28 to 31. No
-socket visit had more than one of the slower hand-offs, which came third to fifth after the grant. A
-hand-off is therefore taken as 22 cycles, and one hand-off in each visit as 31. In the engine test
+socket visit had more than one of the slower hand-offs, which came third to fifth after the grant. In
+the four-socket test store_loop_one_line, where every core stores again as soon as it has answered
+the snoop that took its copy, one visit of 116 had two of them. A hand-off is therefore taken as 22
+cycles, and two hand-offs in each visit as 31. In the engine test
 handoff_loop, where every core asks for the line again as soon as it is snooped, all 255 hand-offs
 take 18 cycles at the slice's ports.
 
@@ -1358,7 +1360,7 @@ per line at a time, so at most three other sockets' requests are ahead of it at 
 that escalates itself therefore waits for at most four visits. A request chained behind its socket's
 RdShared that was granted S must escalate again, and waits for at most three visits before that
 RdShared, the RdShared itself, three more visits and its own, which is eight. With 128 requests in
-all, the last request waits for at most ``8 x 115 + 112 x 22 + 8 x 31 = 920 + 2,464 + 248 = 3,632``
+all, the last request waits for at most ``8 x 115 + 104 x 22 + 16 x 31 = 920 + 2,288 + 496 = 3,704``
 cycles, against the limit of 4,000.
 
 The worst mix found for a single burst is this. All 128 cores request one line that no core holds. In
@@ -1366,16 +1368,16 @@ socket A, 32 cores send ReadShared, and in each of sockets B, C and D one core s
 send ReadUnique. If every RdShared were simply answered with S or O, A would be granted O and serve
 its 31 other reads, B, C and D would each be granted S because A's copies are clean, and each would
 need a second visit for its ReadUniques. That is 7 visits and 121 hand-offs,
-``7 x 115 + 114 x 22 + 7 x 31 = 805 + 2,508 + 217 = 3,530`` cycles, and 3,775 cycles at 150 cycles a
+``7 x 115 + 107 x 22 + 14 x 31 = 805 + 2,354 + 434 = 3,593`` cycles, and 3,838 cycles at 150 cycles a
 visit.
 
 With the two rules of the last design decision, the home grants O to B, C and D because other requests
 wait, and each socket's chain is served in one visit. The mix then takes 4 visits and 124 hand-offs,
-``4 x 115 + 120 x 22 + 4 x 31 = 460 + 2,640 + 124 = 3,224`` cycles, and 3,364 cycles at 150 cycles a
+``4 x 115 + 116 x 22 + 8 x 31 = 460 + 2,552 + 248 = 3,260`` cycles, and 3,400 cycles at 150 cycles a
 visit. The rules do not remove the eight-visit case, which needs the requests of a socket to arrive
-just after its RdShared has left while no other request waits at the home. Its margin of 368 cycles
-rests on the visit and hand-off figures above, and the rule of one slower hand-off per visit is
-measured, not derived. The system test that puts all 128 cores on
+just after its RdShared has left while no other request waits at the home. Its margin of 296 cycles
+rests on the visit and hand-off figures above, and the rule of at most two slower hand-offs per visit
+is measured, not derived. The system test that puts all 128 cores on
 one line measures and reports the worst completion time, and so does the test in which the readers of
 a line of the home socket send Evict after every CompAck while the other sockets keep requests for the
 line at the home.

@@ -165,8 +165,8 @@ yet, and one marked not yet passing exists but has not passed against the design
      - high
      - The home grants O to a RdShared when other requests wait, and a socket sends RdUnique for a
        ReadShared with requests queued behind it. The mix then takes 4 visits. Recomputed at 115
-       cycles per visit, 22 per hand-off and one hand-off of 31 per visit, any burst completes
-       within 3,632 cycles (row D4).
+       cycles per visit, 22 per hand-off and two hand-offs of 31 per visit, any burst completes
+       within 3,704 cycles (row D4).
      - dv/sys/four_socket test one_line_mixed (not yet passing)
    * - C1
      - A victim way is chosen while its line has a parked or woken request or an eviction in its
@@ -271,9 +271,9 @@ yet, and one marked not yet passing exists but has not passed against the design
      - The first lookup of a request whose line is in the hazard CAM is issued past the holds of
        its set and holds no later lookup or direct write, because it only chains and writes
        nothing. Every hand-off of the loop then takes the early path. With 22 cycles a hand-off
-       and one hand-off of 31 cycles in each visit, as measured in the four-socket test
-       all_cores_one_line, the last request waits at most 3,632 cycles (Kenmare-SCB Architecture,
-       section Completion bound).
+       and two hand-offs of 31 cycles in each visit, as measured in the four-socket tests
+       all_cores_one_line and store_loop_one_line, the last request waits at most 3,704 cycles
+       (Kenmare-SCB Architecture, section Completion bound).
      - dv/unit/engine tests handoff_loop (every core stores to one line in a loop and sends its
        next ReadUnique as soon as it is snooped, 256 stores, each within 4,000 cycles and each
        hand-off within 25) and handoff_burst, and dv/sys/four_socket tests all_cores_one_line,
@@ -349,7 +349,7 @@ yet, and one marked not yet passing exists but has not passed against the design
        not freed under it, or repeats its lookup from the array when the read keeps no line
        (Kenmare-SCB Architecture, sections Hazard CAM and transaction table and Completion bound).
        Each such hand-off still grows by the cycles that event writes hold the read open, and the
-       bound holds while that is at most 46 cycles in each visit.
+       bound holds while that is at most 37 cycles in each visit.
      - dv/unit/engine test handoff_early_evict, in which the CompAcks of 24 reads of other lines
        keep the read ahead open while A answers as evicting, and B must be filled without a second
        escalation. It failed on the design without the fix with B escalating. A four-socket test

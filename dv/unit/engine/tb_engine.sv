@@ -2340,8 +2340,8 @@ module tb_engine;
     else if (request[0][1].poisoned) fail("core 0.1 received an error fill of a clean line");
     if (count_escalate != escalations_before)
       fail("the read of core 0.1 escalated instead of filling from the kept line");
-    if (handoff > 22 + 46)
-      fail($sformatf("hand-off of %0d cycles, over the 68 that the completion bound allows", handoff));
+    if (handoff > 22 + 37)
+      fail($sformatf("hand-off of %0d cycles, over the 59 that the completion bound allows", handoff));
     if (error_fills != 0) fail($sformatf("%0d error fills", error_fills));
     if (lost_q.size() != 0) fail($sformatf("%0d lines reported lost", lost_q.size()));
     if (timeout_q.size() != 0) fail("core timeout reported");
