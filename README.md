@@ -184,7 +184,7 @@ weakness found while the units were built.
 | the chaining lookup's exemption puts the CAM compare on the issue path, which has not been synthesized | the issue stage lets a request's first lookup past the holds of its set when the hazard CAM holds its line, so the compare of the line against all 96 entries now feeds `issue`, the issue stage's ready toward the sources and the array read. `kmr_sf_lookup` already missed 533 MHz by 4.5 ps on the issue hold path before this change, so the miss is likely larger now. Comparing the line a cycle earlier, as it enters the issue stage, would take the compare off that path |
 | `kmr_engine` and `kmr_slice` miss 533 MHz by about 6 and 8 ns, and `kmr_top` has not been through `make synth` | synthesized module by module (`syn/config.mk`), kmr_engine gives -5,964.9 ps in 57 minutes. That run was made on the RTL in which the made-up messages of contained cores are registered ahead of the RSP event path and the end condition gates the end arbiter's result instead of its requests. The same target on the RTL just before those two changes gave -11,367.9 ps and 1,194,994 cells, with its worst path 94 logic levels long from a CONTAIN_CORE bit through the made-up message arbiter (`kmr_ltt_contain`), the event path (`kmr_ltt_event`) and the end arbiter into the hazard CAM. The worst path is now 65 levels long. It starts at the register of the made-up message and runs through the event path and the same-cycle set check of the event write in `kmr_engine_update_queue` to the lookup issue, which holds the REQ ready output (`s_cl_req_ready`) and, as the worst register to register path (-5,602.1 ps), the address of a snoop filter macro. Two nets of that path, with fanouts of 359 and 513, are left unbuffered by synthesis and take 2.9 ns of it. The REQ ready outputs also depend combinationally on the RSP up and CONTAIN_CORE inputs, which the constraints give no time (input to output -5,940.3 ps). The cuts left on these paths would each add a cycle to a latency in Kenmare-SCB Architecture, section Completion bound (the CompAck's snoop filter write and the end of the read ahead in a late hand-off, and the 6 cycles of the pipeline), so none was made. kmr_slice gave -8,210.1 ps in 119 minutes at 8.75 GB on older engine RTL and was not run again. The transaction table is therefore not pipelined for 533 MHz. The Yosys elaboration of kmr_top alone takes about 11.5 GB, so it was not run on the shared machine |
 | the kept line's later release is not timed and is tested only by one case | Kenmare-SCB Design Review row D7: a kept line was given up while a read still expected to fill from it, so a new request could reuse its buffer and the read fill its requester with another line's data (engine test contain_kept failed with line 1's data). A kept line that is given up is now freed a cycle later and only when no request entry records it as the source of its fill, which applies also when a home snoop takes the line or dirty data passes. The fix came after the `.ci/run` of this landing and was checked with the engine (all pass), reduced slice (41 of 41) and reduced four-socket suites (75 of 76 with link_error_links run on its present measure, random_alias as before); its in-use logic feeds the free decision combinationally and was not synthesized, and the test relies on the entry allocation reusing the freed entry |
-| a request decided early whose forwarding target has sent Evict waits for the read ahead to end | Kenmare-SCB Design Review rows D6 and D8 are fixed. A repeated lookup taken after the CompAck of the read ahead reads that CompAck's write from the array instead of applying it again, so it does not forward from a core that has evicted, and the engine test contain_early_evict, which failed with an error fill of a clean line before that fix, passes. A request whose target answers as evicting while the read ahead is still open waits for that read to end and fills from the line that it keeps instead of escalating. The engine test handoff_early_evict, which failed with a second escalation of the line before that fix, passes with a hand-off of 59 cycles from CompAck to CompAck at the slice's ports while the CompAcks of 24 other reads hold the read ahead open. Such a hand-off still grows by every cycle that event writes hold the read ahead open, and the completion bound allows it at most 46 cycles more than a local hand-off in each visit (Kenmare-SCB Architecture, section Completion bound), which the design does not enforce. The present RTL was checked with the engine suite (all pass except the listed rate, with its figure unchanged), engine_lookup, slice_small (41 of 41), Verilator and slang lint and the Yosys elaboration of kmr_engine. No four-socket test and no synthesis were run on it |
+| a request decided early whose forwarding target has sent Evict waits for the read ahead to end | Kenmare-SCB Design Review rows D6 and D8 are fixed. A repeated lookup taken after the CompAck of the read ahead reads that CompAck's write from the array instead of applying it again, so it does not forward from a core that has evicted, and the engine test contain_early_evict, which failed with an error fill of a clean line before that fix, passes. A request whose target answers as evicting while the read ahead is still open waits for that read to end and fills from the line that it keeps instead of escalating. The engine test handoff_early_evict, which failed with a second escalation of the line before that fix, passes with a hand-off of 59 cycles from CompAck to CompAck at the slice's ports while the CompAcks of 24 other reads hold the read ahead open. Such a hand-off still grows by every cycle that event writes hold the read ahead open, and the completion bound allows it at most 46 cycles more than a local hand-off in each visit (Kenmare-SCB Architecture, section Completion bound), which the design does not enforce. The present RTL was checked with the engine suite (all pass except the listed rate, with its figure unchanged), engine_lookup, slice_small (41 of 41), Verilator and slang lint and the Yosys elaboration of kmr_engine. Of the reduced four-socket suite, all_cores_one_line (worst completion 3,032 cycles), one_line_mixed (3,102) and race_forward_vs_evict were run on it and pass, and the rest of that suite and synthesis were not |
 | two directory errors in one set were counted as three | fixed for Kenmare-SCB Design Review row D5 (medium): an access now repairs every way in error that it counts, so the next read of the set counts none of them again (dir tests ce_pair, ue_pair and ce_ue, home tests count_ways and count_lost). The four-socket tests dir_ce_two_in_set and dir_ue_two_in_set, which place two errors in one set with no read between them, now count 2 after the first read of the set and 2 after the second and third |
 | the top-level lookup rate misses 0.9 | a slice makes about 0.55 lookups per cycle for its four ports (engine test rate, listed) because an operation ends only in a cycle in which the four-entry event write queue of the transaction table is empty and no event write is made, and every CompAck writes, so the 64 request entries stay busy about 115 cycles each and new requests wait for a free one. Letting operations end while the queue held writes gave 0.971 for one slice and 0.693 to 0.731 per port at the top level, where the RSP up path (one message per slice and cycle for four ports) then limited it, but that rule broke the reduced slice test random_bcast_4 (one exclusive and one shared holder of a line) and was taken back. The cluster port's RSP up queues per slice are kept. This is the second attempt at the target; the best figure on landed RTL is 0.534 to 0.569, and this landing's RTL gives 0.508 to 0.566 |
 | some checks were not run on this landing's final RTL | `make ci` ran on it (see CI time), but the two-socket suite, `make model` and `make synth` ran only on earlier RTL of this landing, as given with each figure |
