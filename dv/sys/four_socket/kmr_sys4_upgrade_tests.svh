@@ -430,11 +430,14 @@
     upgrade_lines(HOME, 3500, LINES, lines);
     foreach (lines[i]) u_env.ld(GONE, 0, i, lines[i]);
     u_env.wait_idle();
-    foreach (lines[i]) begin
-      u_env.ld(REQUESTER, 0, i, lines[i]);
-      u_env.ld(REQUESTER, 1, i, lines[i]);
-    end
+    // a second read queued behind the first would escalate as RdUnique and take socket 3's copy,
+    // so the two clusters read one after the other
+    foreach (lines[i]) u_env.ld(REQUESTER, 0, i, lines[i]);
     u_env.wait_idle();
+    foreach (lines[i]) u_env.ld(REQUESTER, 1, i, lines[i]);
+    u_env.wait_idle();
+    foreach (lines[i])
+      u_env.expect_state(GONE, 0, i, lines[i], CORE_S, "set-up of the shared lines");
     u_env.check_inclusion("with the lines shared by sockets 2 and 3");
     u_env.start_log();
 
