@@ -94,7 +94,7 @@ Every figure comes from the make target named beside it, at the seed in the test
 | lookups per cycle of one slice, conflict-free random requests with updates | 0.9 | 0.942 | `make test UNITS=engine_lookup` (test rate) |
 | lookups per cycle of one slice, conflict-free forwarded reads and Evicts offered as the four cluster ports offer them | 0.9 | about 0.55 (0.554), missed, see Known issues | `make test UNITS=engine` (test rate) |
 | cross-cluster hand-off, CompAck to CompAck at the slice's ports, every core storing to one line in a loop of eight stores | at most 25 cycles, and every store within 4,000 | 18 cycles for all 255 hand-offs, slowest store 568 cycles | `make test UNITS=engine` (test handoff_loop) |
-| slowest store and local hand-offs (CompAck to CompAck at the ports of one socket) when all 128 cores store four times each to one line in a loop, once for a line of each home, reduced configuration | every store within 4,000 cycles | slowest store 3,538 cycles of 2,048; 1,838 of the 1,932 local hand-offs took 16 to 21 cycles and 94 took 28 to 31, in 29 socket visits per home, and every next request left at most 4 cycles after the snoop that took the copy | `make test UNITS=four_socket` (test store_loop_one_line) |
+| slowest store and local hand-offs (CompAck to CompAck at the ports of one socket) when all 128 cores store four times each to one line in a loop, once for a line of each home, reduced configuration | every store within 4,000 cycles | slowest store 3,516 cycles of 2,048; 1,846 of the 1,932 local hand-offs took 16 to 22 cycles and 86 took 28 to 31, in 29 socket visits per home, with two of them in one visit of the line homed at socket 3, on the `.ci/run` of commit d699f9a | `make test UNITS=four_socket` (test store_loop_one_line) |
 | request on the slice's port to forwarded snoop, idle intra-cluster forward | 14 cycles from the cluster port, of which the port takes about 3 | 8 cycles at the slice | `make test UNITS=engine` (test latency) |
 | request accepted at the cluster port to forwarded snoop issued, idle intra-cluster forward through `kmr_top` | at most 14 cycles | 12 cycles | `make test UNITS=two_socket` (test intra_cluster_forward) |
 | request accepted at the cluster port to forwarded snoop issued, idle intra-cluster forward on each of four sockets, reduced configuration | at most 14 cycles | 11, 12, 11 and 12 cycles | `make test UNITS=four_socket` (test intra_cluster_forward) |
@@ -110,14 +110,12 @@ Every figure comes from the make target named beside it, at the seed in the test
 Hold slack after synthesis is with ideal clocks and no wires, so it is not reported here.
 
 Not yet measured: the remote line rate at the shipped size. The 4,000-cycle completion bound is
-checked in every four-socket test and missed in one of them, random_alias (see Known issues). With a
-request's chaining lookup issued past the same-set hold, the slowest request of all_cores_one_line
-took 3,032 cycles and of one_line_mixed 3,099 (3,535 and 3,529 before, on the `.ci/run` of this
-landing). On that run the slowest request of home_line_evict_chain (16 readers of a line homed at
-the socket, whose holders evict at once, with every other socket keeping a request for it) took
-1,683 cycles, all measured with `make test UNITS=four_socket`; wb_full_home_snoops (a slice's
-writeback buffer full of another home's lines while that home snoops lines being written back) took
-689 cycles on an earlier landing.
+checked in every four-socket test and missed in one of them, random_alias (see Known issues). On the
+`.ci/run` of commit d699f9a the slowest request of all_cores_one_line took 3,032 cycles, of
+one_line_mixed 3,099, of store_loop_one_line 3,516, of home_line_evict_chain (16 readers of a line
+homed at the socket, whose holders evict at once, with every other socket keeping a request for it)
+1,450 and of wb_full_home_snoops (a slice's writeback buffer full of another home's lines while that
+home snoops lines being written back) 690, all measured with `make test UNITS=four_socket`.
 
 The reduced four-socket build was measured outside `make test` with the commands of `dv/bin/run`
 (one conversion job, one compile job) under `/usr/bin/time -v`, on the 8-core development machine at a
@@ -164,7 +162,7 @@ weakness found while the units were built.
 | issue | reason |
 | --- | --- |
 | a four-socket system build takes about 20 minutes | conversion takes 2 to 6 minutes and the C++ compile 13 to 24 minutes on a loaded machine, and at about 140 (reduced) or 56 (shipped) simulated cycles per CPU-second a race sweep takes several minutes and the shipped-size ones up to 16; `--threads 2` was slower and not reproducible (see Measured results) |
-| one four-socket test of each size fails | on the `.ci/run` of commit 8bb134b, 75 of the 76 reduced-size tests passed, among them every race, case, lone-reset, link, timeout, containment, poison, error-count, walk and array error test and all_cores_one_line and one_line_mixed; random_alias misses the 4,000-cycle bound. At the shipped size intra_cluster_forward, random_hot64 and race_forward_m_vs_home pass and lookup_rate misses its target. Each failure is listed in `dv/known_failures` |
+| one four-socket test of each size fails | on the `.ci/run` of commit d699f9a, 88 of the 89 reduced-size tests passed, among them every race, case, lone-reset, link, timeout, containment, poison, error-count, walk and array error test, the failed upgrades of a lost home's lines, the two errors in one set, all_cores_one_line, one_line_mixed and store_loop_one_line; random_alias misses the 4,000-cycle bound. At the shipped size intra_cluster_forward, random_hot64 and race_forward_m_vs_home pass and lookup_rate misses its target. Each failure is listed in `dv/known_failures` |
 | four-socket random_alias misses the completion bound | not a hang: at the reduced configuration (seed 302) every line of the aliasing set is homed at socket 2 slice 1 and falls in one 4-way directory set. Remote reads that find the set full park in its way queue and are given ways in arrival order, and the slice makes 208 directory lookups in the first 4,103 cycles, 79 of which park. The bound is missed (socket 3 cluster 3 core 4, line 80b5660016, cycle 4,103) because the home ends only about one transaction of the set per 50 cycles. Its 12 request entries are all in use 94% of the time, each for about 530 cycles, of which about 350 are spent behind transactions of the same line and 140 waiting for a way, so requests wait about 2,200 cycles on average for a transaction table entry at their port (2,580 for the read that misses). With the check of the bound switched off in a copy of the testbench, the 16,462 requests of the run took 2,847 cycles on average and at most 6,266, and 1,510 took over 4,000, so the test's load (16 requests per port on 8 lines of one directory set) is beyond what the bound allows |
 | a few hand-offs on one line still take about 30 cycles | a read that owes only its requester's CompAck wakes the request chained behind it, which looks up at once and decides with the CompAck's pending write applied, and a new request that only chains no longer delays that lookup (Kenmare-SCB Architecture, section Completion bound). In all_cores_one_line 457 of the 480 local hand-offs take 16 to 22 cycles at the cluster ports and 23 take 28 to 31, never more than one in a socket visit, third to fifth after the grant; why those are slower was not analysed. In the four-socket store loop store_loop_one_line one visit with the line homed at socket 3 had two of them, and the slowest store of the loop took 3,538 cycles. The completion bound counts two such hand-offs per visit (3,704 cycles) from these measurements, not from a derivation |
 | a CompAck taken with the early wake of its successor is lost | the successor records the CompAck of the read ahead only from the cycle after it has taken the early wake, and taking the wake clears what it had recorded, so a CompAck taken in the cycle of the CAM read of the successor or of the wake is dropped, and the successor holds its snoops until the read ahead ends instead of until that CompAck (Kenmare-SCB Design Review row D9). The engine tests handoff_early_ack and handoff_early_ack_wake show it and are listed in `dv/known_failures`; handoff_early_ack_late, with the CompAck after the wake, passes |
@@ -186,14 +184,13 @@ weakness found while the units were built.
 | `kmr_engine` and `kmr_slice` miss 533 MHz by about 6 and 8 ns, and `kmr_top` has not been through `make synth` | synthesized module by module (`syn/config.mk`), kmr_engine gives -5,964.9 ps in 57 minutes. That run was made on the RTL in which the made-up messages of contained cores are registered ahead of the RSP event path and the end condition gates the end arbiter's result instead of its requests. The same target on the RTL just before those two changes gave -11,367.9 ps and 1,194,994 cells, with its worst path 94 logic levels long from a CONTAIN_CORE bit through the made-up message arbiter (`kmr_ltt_contain`), the event path (`kmr_ltt_event`) and the end arbiter into the hazard CAM. The worst path is now 65 levels long. It starts at the register of the made-up message and runs through the event path and the same-cycle set check of the event write in `kmr_engine_update_queue` to the lookup issue, which holds the REQ ready output (`s_cl_req_ready`) and, as the worst register to register path (-5,602.1 ps), the address of a snoop filter macro. Two nets of that path, with fanouts of 359 and 513, are left unbuffered by synthesis and take 2.9 ns of it. The REQ ready outputs also depend combinationally on the RSP up and CONTAIN_CORE inputs, which the constraints give no time (input to output -5,940.3 ps). The cuts left on these paths would each add a cycle to a latency in Kenmare-SCB Architecture, section Completion bound (the CompAck's snoop filter write and the end of the read ahead in a late hand-off, and the 6 cycles of the pipeline), so none was made. kmr_slice gave -8,210.1 ps in 119 minutes at 8.75 GB on older engine RTL and was not run again. The transaction table is therefore not pipelined for 533 MHz. The Yosys elaboration of kmr_top alone takes about 11.5 GB, so it was not run on the shared machine |
 | the kept line's later release is not timed and is tested only by one case | Kenmare-SCB Design Review row D7: a kept line was given up while a read still expected to fill from it, so a new request could reuse its buffer and the read fill its requester with another line's data (engine test contain_kept failed with line 1's data). A kept line that is given up is now freed a cycle later and only when no request entry records it as the source of its fill, which applies also when a home snoop takes the line or dirty data passes. The fix came after the `.ci/run` of this landing and was checked with the engine (all pass), reduced slice (41 of 41) and reduced four-socket suites (75 of 76 with link_error_links run on its present measure, random_alias as before); its in-use logic feeds the free decision combinationally and was not synthesized, and the test relies on the entry allocation reusing the freed entry |
 | a request decided early whose forwarding target has sent Evict waits for the read ahead to end | Kenmare-SCB Design Review rows D6 and D8 are fixed. A repeated lookup taken after the CompAck of the read ahead reads that CompAck's write from the array instead of applying it again, so it does not forward from a core that has evicted, and the engine test contain_early_evict, which failed with an error fill of a clean line before that fix, passes. A request whose target answers as evicting while the read ahead is still open waits for that read to end and fills from the line that it keeps instead of escalating. The engine test handoff_early_evict, which failed with a second escalation of the line before that fix, passes with a hand-off of 59 cycles from CompAck to CompAck at the slice's ports while the CompAcks of 24 other reads hold the read ahead open. Such a hand-off still grows by every cycle that event writes hold the read ahead open, and the completion bound allows it at most 37 cycles more than a local hand-off in each visit (Kenmare-SCB Architecture, section Completion bound), which the design does not enforce. The present RTL was checked with the engine suite (all pass except the listed rate, with its figure unchanged), engine_lookup, slice_small (41 of 41), Verilator and slang lint and the Yosys elaboration of kmr_engine. Of the reduced four-socket suite, all_cores_one_line (worst completion 3,032 cycles), one_line_mixed (3,102) and race_forward_vs_evict were run on it and pass, and the rest of that suite and synthesis were not |
-| two directory errors in one set were counted as three | fixed for Kenmare-SCB Design Review row D5 (medium): an access now repairs every way in error that it counts, so the next read of the set counts none of them again (dir tests ce_pair, ue_pair and ce_ue, home tests count_ways and count_lost). The four-socket tests dir_ce_two_in_set and dir_ue_two_in_set, which place two errors in one set with no read between them, now count 2 after the first read of the set and 2 after the second and third |
 | the top-level lookup rate misses 0.9 | a slice makes about 0.55 lookups per cycle for its four ports (engine test rate, listed) because an operation ends only in a cycle in which the four-entry event write queue of the transaction table is empty and no event write is made, and every CompAck writes, so the 64 request entries stay busy about 115 cycles each and new requests wait for a free one. Letting operations end while the queue held writes gave 0.971 for one slice and 0.693 to 0.731 per port at the top level, where the RSP up path (one message per slice and cycle for four ports) then limited it, but that rule broke the reduced slice test random_bcast_4 (one exclusive and one shared holder of a line) and was taken back. The cluster port's RSP up queues per slice are kept. This is the second attempt at the target; the best figure on landed RTL is 0.534 to 0.569, and this landing's RTL gives 0.508 to 0.566 |
-| some checks were not run on this landing's final RTL | `make ci` ran on it (see CI time), but the two-socket suite, `make model` and `make synth` ran only on earlier RTL of this landing, as given with each figure |
+| some checks were not run on this landing's final RTL | `make ci` ran on it (see CI time), but the two-socket suite and `make model` were not run on it, and `make synth` ran only on the branch RTL of kmr_dir, kmr_home and kmr_engine named with each figure. kmr_sf_lookup, whose issue stage changed, and kmr_slice were not synthesized again |
 | while an injected directory error is unread, each directory write takes two cycles | every write is compared with the kept errors first; at most four unread errors are kept |
 | the home table drops an answer or data beat for an idle entry without counting a protocol error | its answer and data inputs are gated by the entry's valid bit |
 | kmr_sf_update is over its cell limit | it meets 533 MHz (+76.9 ps) since its merge is registered (read set and merge terms, then apply) and its pending-write and room checks are registered a cycle ahead, but the register stage adds about 3,000 flops (48,695 cells against 40,000). A queue of 10 writes instead of 12 gives 44,696 cells but lowers the engine_lookup rate to 0.828. This is the second attempt at the limit; the best figure under `syn/constraint.sdc` that also meets timing is 48,695 |
 | some files are longer than the 600-line split guideline | `kmr_ltt.v` (1,259 lines, of which about 110 are logic and the rest its ports, the wires between its parts and the connections of its 96 entries), `kmr_ltt_entry.v` (1,002, mostly ports), `kmr_engine.v` (792), `kmr_home.v` (741), `kmr_slice.v` (711), `kmr_engine_decide.v` (704), `kmr_sf_update_queue.v` (695), `kmr_home_entry.v` (654) and `kmr_remote_wb.v` (626). The transaction table and its entry were split along their functions into `kmr_ltt_decision`, `kmr_ltt_rsp`, `kmr_ltt_issue`, `kmr_ltt_end`, `kmr_ltt_streams`, `kmr_ltt_entry_round`, `kmr_ltt_entry_finish` and `kmr_ltt_entry_timeout`, each proved equivalent to the file before it with Yosys at the reduced configuration, and grew again with this landing's later changes |
-| a duplicate search before landing (`duplicates --change`) found repeated code | folded so far: the at-most-two-bits function (`kmr_at_most_two`), the credit accounting of two port checkers (`kmr_port_up_chk`), the register port driver of the top_ras testbench (`kmr_apb_driver`), the timeout block of the remote tracker and writeback buffer (`kmr_remote_timeout`), the line of a directory entry from its tag and set (`rtl/include/kmr_dir_line.vh`), the per-entry containment OR of the transaction table and the home table (`kmr_or_merge`), the skid of the cluster port and the link switch buffer (`kmr_skid`, proved equal to the old buffer with SymbiYosys), the race sweeps of `tb_four_socket.sv` (one table, `race_plan`), the race counter's snoop answers, set-up sequences of `tb_home.sv` and `tb_slice.sv`, and the four-socket file lists (`tb_four_socket.f`). The RAS testbench keeps an APB driver of its own, because it holds PSEL between back-to-back transfers and resets the block in mid-transfer. Still repeated are blocks of the same shape in the transaction table and home tracker files and the port list of kmr_top in `kmr_sys_bridge` and in the AXI and APB models. The search of this landing (`duplicates --change --base b310dfb`, 303 pairs, 280 by shape alone, 100 of those marked boilerplate) finds mostly the port lists that the split transaction table files share with their parent and with `kmr_engine_decide.v`, blocks of one shape inside the new four-socket tests of `tb_four_socket.sv`, and directory tests of `tb_dir.sv` that repeat set-up steps |
+| a duplicate search before landing (`duplicates --change`) found repeated code | folded so far: the at-most-two-bits function (`kmr_at_most_two`), the credit accounting of two port checkers (`kmr_port_up_chk`), the register port driver of the top_ras testbench (`kmr_apb_driver`), the timeout block of the remote tracker and writeback buffer (`kmr_remote_timeout`), the line of a directory entry from its tag and set (`rtl/include/kmr_dir_line.vh`), the per-entry containment OR of the transaction table and the home table (`kmr_or_merge`), the skid of the cluster port and the link switch buffer (`kmr_skid`, proved equal to the old buffer with SymbiYosys), the race sweeps of `tb_four_socket.sv` (one table, `race_plan`), the race counter's snoop answers, set-up sequences of `tb_home.sv` and `tb_slice.sv`, and the four-socket file lists (`tb_four_socket.f`). The RAS testbench keeps an APB driver of its own, because it holds PSEL between back-to-back transfers and resets the block in mid-transfer. Still repeated are blocks of the same shape in the transaction table and home tracker files and the port list of kmr_top in `kmr_sys_bridge` and in the AXI and APB models. The search of this landing (`duplicates --change --base 4b8af84`, 14 pairs, 13 by shape alone, 6 of those marked boilerplate) finds the 20-line set-up that the engine tests contain_early_evict and handoff_early_evict share in `tb_engine.sv`, and short blocks of one shape (a registered select, a property of the CAM proof and its checker), which were left as they are |
 | a set whose free way or near-empty entry takes a double error can broadcast until reset | such a way is within two bits of the broadcast pattern and is taken as a lost broadcast way with the count 255 |
 | a home that takes no request for long gathers the remote side's shared entries | each home has its own queue of eight Evicts, and an Evict for a full queue is dropped (remote tests evict_hold and evict_hold_2, four-socket test evict_retrain), but reads and WriteBacks wait in queues per home that share the remote tracker and writeback buffer entries, so a home that takes no request for long gathers them, which the remote test req_hold avoids by limiting its traffic to the held home |
 | a link that holds 32 requests of one slice still stops that link | the link returns its credit when the link switch takes a message |
@@ -219,4 +216,4 @@ weakness found while the units were built.
 | no test reaches the exact cycle at which a request counts as queued behind an escalated ReadShared | Kenmare-SCB Interface, section Home and requester protocol, gives 10 cycles from REQ on an idle slice. The moment the message is offered is inside the slice, so the four-socket test escalation_queue_edge checks the two sides that the ports show: a second read 10 cycles before the first Data gives RdUnique, and one fewer than 10 cycles before the flit gives RdShared; the closest RdUnique came 25 to 26 cycles before the flit |
 | an escalated ReadShared follows its queue with a delay | each request keeps the nearest request ahead of it in its chain, through home snoops too, and the escalation is sent as RdUnique while any request is queued behind it (engine tests unique_snoop and contain_successor, Kenmare-SCB Design Review row D3). The remote side learns one change of the queue per cycle, so under heavy contention the return from RdUnique to RdShared can come a few cycles late, and a chained request whose lead request ends and is reallocated to the same line between its lookup and its decision would count toward the new entry, which no test reaches |
 | a NAK naming a flit beyond ACK+1 inside the window replays from the oldest unacknowledged flit | Kenmare-SCB Interface, section Errors and replay, asks for a replay from the named flit, but a partner that follows the specification always names ACK+1, which the link checker and testbench now assert, so the case cannot come from a conforming partner |
-| CI time | the `.ci/run` of commit 8bb134b on a clean clone with an empty HOME ended "498 passed, 0 failed" in about 2,120 s (lint 234 s, elab 346 s, formal 145 s, tests and mutants about 2,115 s side by side) on the 8-core development machine with little other load, over the aim of half an hour; the previous landing's took 1,536 s |
+| CI time | the `.ci/run` of commit d699f9a on a clean clone with an empty HOME ended "526 passed, 0 failed" in 2,894 s (lint 258 s, elab 409 s, formal 174 s, tests 2,885 s and mutants beside them, with 5 listed known failures) on the 8-core development machine with little other load, over the aim of half an hour; the previous landing's took about 2,120 s |
