@@ -185,7 +185,7 @@ weakness found while the units were built.
 | the kept line's later release is not timed and is tested only by one case | Kenmare-SCB Design Review row D7: a kept line was given up while a read still expected to fill from it, so a new request could reuse its buffer and the read fill its requester with another line's data (engine test contain_kept failed with line 1's data). A kept line that is given up is now freed a cycle later and only when no request entry records it as the source of its fill, which applies also when a home snoop takes the line or dirty data passes. The fix came after the `.ci/run` of this landing and was checked with the engine (all pass), reduced slice (41 of 41) and reduced four-socket suites (75 of 76 with link_error_links run on its present measure, random_alias as before); its in-use logic feeds the free decision combinationally and was not synthesized, and the test relies on the entry allocation reusing the freed entry |
 | a request decided early whose forwarding target has sent Evict waits for the read ahead to end | Kenmare-SCB Design Review rows D6 and D8 are fixed. A repeated lookup taken after the CompAck of the read ahead reads that CompAck's write from the array instead of applying it again, so it does not forward from a core that has evicted, and the engine test contain_early_evict, which failed with an error fill of a clean line before that fix, passes. A request whose target answers as evicting while the read ahead is still open waits for that read to end and fills from the line that it keeps instead of escalating. The engine test handoff_early_evict, which failed with a second escalation of the line before that fix, passes with a hand-off of 59 cycles from CompAck to CompAck at the slice's ports while the CompAcks of 24 other reads hold the read ahead open. Such a hand-off still grows by every cycle that event writes hold the read ahead open, and the completion bound allows it at most 37 cycles more than a local hand-off in each visit (Kenmare-SCB Architecture, section Completion bound), which the design does not enforce. The present RTL was checked with the engine suite (all pass except the listed rate, with its figure unchanged), engine_lookup, slice_small (41 of 41), Verilator and slang lint and the Yosys elaboration of kmr_engine. Of the reduced four-socket suite, all_cores_one_line (worst completion 3,032 cycles), one_line_mixed (3,102) and race_forward_vs_evict were run on it and pass, and the rest of that suite and synthesis were not |
 | the top-level lookup rate misses 0.9 | a slice makes about 0.55 lookups per cycle for its four ports (engine test rate, listed) because an operation ends only in a cycle in which the four-entry event write queue of the transaction table is empty and no event write is made, and every CompAck writes, so the 64 request entries stay busy about 115 cycles each and new requests wait for a free one. Letting operations end while the queue held writes gave 0.971 for one slice and 0.693 to 0.731 per port at the top level, where the RSP up path (one message per slice and cycle for four ports) then limited it, but that rule broke the reduced slice test random_bcast_4 (one exclusive and one shared holder of a line) and was taken back. The cluster port's RSP up queues per slice are kept. This is the second attempt at the target; the best figure on landed RTL is 0.534 to 0.569, and this landing's RTL gives 0.508 to 0.566 |
-| some checks were not run on this landing's final RTL | `make ci` ran on it (see CI time), but the two-socket suite and `make model` were not run on it, and `make synth` ran only on the branch RTL of kmr_dir, kmr_home and kmr_engine named with each figure. kmr_sf_lookup, whose issue stage changed, and kmr_slice were not synthesized again |
+| some checks were not run on this landing's final RTL | `make ci` ran on it (see CI time), and `make model` passed on it, but the two-socket suite was not run on it, and `make synth` ran only on the branch RTL of kmr_dir, kmr_home and kmr_engine named with each figure. kmr_sf_lookup, whose issue stage changed, and kmr_slice were not synthesized again |
 | while an injected directory error is unread, each directory write takes two cycles | every write is compared with the kept errors first; at most four unread errors are kept |
 | the home table drops an answer or data beat for an idle entry without counting a protocol error | its answer and data inputs are gated by the entry's valid bit |
 | kmr_sf_update is over its cell limit | it meets 533 MHz (+76.9 ps) since its merge is registered (read set and merge terms, then apply) and its pending-write and room checks are registered a cycle ahead, but the register stage adds about 3,000 flops (48,695 cells against 40,000). A queue of 10 writes instead of 12 gives 44,696 cells but lowers the engine_lookup rate to 0.828. This is the second attempt at the limit; the best figure under `syn/constraint.sdc` that also meets timing is 48,695 |
@@ -198,7 +198,7 @@ weakness found while the units were built.
 | a full directory set with a broadcast way does not park its reads | the set is taken as full only when the directory reports every way busy, and the broadcast way is never busy, so a remote read that finds every other way busy looks the directory up again after every refusal until a transaction of the set ends. Such a read is not given its way in arrival order. Found by reading, not tested |
 | `kmr_home` has 266,749 cells after synthesis | far above the 40,000 cells at which `make pnr` must use reduced sizes, which are not yet chosen |
 | the message model is checked with at most two operations in flight for two cores per cluster | races of three requests, such as two clusters and a remote socket on one line, are reached only with one core per cluster |
-| `make model` fails on a loaded machine | with the kept line the message model has 2,826,591 states and needs 574 s at a load of 20 to 28 (385 s of processor time on four threads, about 100 s on an idle machine), so its verifier passes the 300 s limit of `make model` under load; two runs of `make model` at a load of 10 to 27 stopped it after about 2,460,000 states. The pipeline model passes |
+| `make model` fails on a loaded machine | with the kept line the message model has 2,826,591 states and needs 574 s at a load of 20 to 28 (385 s of processor time on four threads, about 100 s on an idle machine), so its verifier passes the 300 s limit of `make model` under load; two runs of `make model` at a load of 10 to 27 stopped it after about 2,460,000 states. On this landing's final commit, on an idle machine, `make model` passed with the message model at 2,826,591 states in 98 s and the pipeline model, which now lets a chaining lookup pass the same-set hold, at 700,425 states in 26 s |
 | the link proof `make formal` (kmr_link_deliver) is bounded at depth 34 | it leaves out initialization, retrain, the SNP, RSP and DAT channels, backpressure and the real CRC, which the link testbench covers in simulation |
 | the link test replay_limit reaches 255 unacknowledged flits only by rewriting ACK on the wire | the link credits let a real partner leave at most 192 flits unacknowledged |
 | a link direction that stalls after an error shows only in the requests per cycle of all cores | link_error_links judges each direction by the share of its sent flits that are lost and replayed, and a stall in which the link sends nothing costs that share nothing. Each direction's flits delivered per cycle are reported against the clean phases but not checked, because they follow the traffic that the protocol puts on the link. With corruption switched off in a copy of the test, the phases that are normally corrupted still delivered up to 5.24% fewer flits per cycle on some direction than the clean ones (18 seeds). The replayed share varies with the number of flits corrupted in a run, and its worst direction was 2.77% to 4.64% on seven seeds |
