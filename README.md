@@ -185,7 +185,7 @@ weakness found while the units were built.
 | the kept line's later release is not timed and is tested only by one case | Kenmare-SCB Design Review row D7: a kept line was given up while a read still expected to fill from it, so a new request could reuse its buffer and the read fill its requester with another line's data (engine test contain_kept failed with line 1's data). A kept line that is given up is now freed a cycle later and only when no request entry records it as the source of its fill, which applies also when a home snoop takes the line or dirty data passes. The fix came after the `.ci/run` of this landing and was checked with the engine (all pass), reduced slice (41 of 41) and reduced four-socket suites (75 of 76 with link_error_links run on its present measure, random_alias as before); its in-use logic feeds the free decision combinationally and was not synthesized, and the test relies on the entry allocation reusing the freed entry |
 | a request decided early whose forwarding target has sent Evict waits for the read ahead to end | Kenmare-SCB Design Review rows D6 and D8 are fixed. A repeated lookup taken after the CompAck of the read ahead reads that CompAck's write from the array instead of applying it again, so it does not forward from a core that has evicted, and the engine test contain_early_evict, which failed with an error fill of a clean line before that fix, passes. A request whose target answers as evicting while the read ahead is still open waits for that read to end and fills from the line that it keeps instead of escalating. The engine test handoff_early_evict, which failed with a second escalation of the line before that fix, passes with a hand-off of 59 cycles from CompAck to CompAck at the slice's ports while the CompAcks of 24 other reads hold the read ahead open. Such a hand-off still grows by every cycle that event writes hold the read ahead open, and the completion bound allows it at most 37 cycles more than a local hand-off in each visit (Kenmare-SCB Architecture, section Completion bound), which the design does not enforce. The present RTL was checked with the engine suite (all pass except the listed rate, with its figure unchanged), engine_lookup, slice_small (41 of 41), Verilator and slang lint and the Yosys elaboration of kmr_engine. Of the reduced four-socket suite, all_cores_one_line (worst completion 3,032 cycles), one_line_mixed (3,102) and race_forward_vs_evict were run on it and pass, and the rest of that suite and synthesis were not |
 | the top-level lookup rate misses 0.9 | a slice makes about 0.55 lookups per cycle for its four ports (engine test rate, listed) because an operation ends only in a cycle in which the four-entry event write queue of the transaction table is empty and no event write is made, and every CompAck writes, so the 64 request entries stay busy about 115 cycles each and new requests wait for a free one. Letting operations end while the queue held writes gave 0.971 for one slice and 0.693 to 0.731 per port at the top level, where the RSP up path (one message per slice and cycle for four ports) then limited it, but that rule broke the reduced slice test random_bcast_4 (one exclusive and one shared holder of a line) and was taken back. The cluster port's RSP up queues per slice are kept. This is the second attempt at the target; the best figure on landed RTL is 0.534 to 0.569, and this landing's RTL gives 0.508 to 0.566 |
-| some checks were not run on this landing's final RTL | `make ci` ran on it (see CI time), and `make model` passed on it, but the two-socket suite was not run on it, and `make synth` ran only on the branch RTL of kmr_dir, kmr_home and kmr_engine named with each figure. kmr_sf_lookup, whose issue stage changed, and kmr_slice were not synthesized again |
+| some checks were not run on this landing's final RTL | `make ci` ran on it (see CI time), and `make model` and the two-socket suite passed on it, but `make synth` ran only on the branch RTL of kmr_dir, kmr_home and kmr_engine named with each figure. kmr_sf_lookup, whose issue stage changed, and kmr_slice were not synthesized again |
 | while an injected directory error is unread, each directory write takes two cycles | every write is compared with the kept errors first; at most four unread errors are kept |
 | the home table drops an answer or data beat for an idle entry without counting a protocol error | its answer and data inputs are gated by the entry's valid bit |
 | kmr_sf_update is over its cell limit | it meets 533 MHz (+76.9 ps) since its merge is registered (read set and merge terms, then apply) and its pending-write and room checks are registered a cycle ahead, but the register stage adds about 3,000 flops (48,695 cells against 40,000). A queue of 10 writes instead of 12 gives 44,696 cells but lowers the engine_lookup rate to 0.828. This is the second attempt at the limit; the best figure under `syn/constraint.sdc` that also meets timing is 48,695 |
@@ -209,7 +209,7 @@ weakness found while the units were built.
 | no unit has completed `make pnr` | kmr_mem reached global routing with positive setup and hold slack at both corners on estimated wires, and detailed routing ran out of memory at 11.8 GB; the larger units need reduced sizes, not yet chosen |
 | the REQ and SNP receive buffers of each link are kept in flops | the RAM wrappers keep arrays of 4,096 bits or fewer in flops, unless a caller of `kmr_ram_1r1w` lowers FLOP_BITS. Each of these buffers holds 32 messages of 64 bits in eight banks of four rows, so that one flit can write five messages to one channel, and no macro is that small. The writeback buffer data (four fakeregfile_64x64 per slice) and the RSP receive buffer (five fakeregfile_64x64 per link) are on register-file macros. |
 | testbench files of the link layer are not formatted by Verible | the formatter stops on a macro token in `tb_link.sv` |
-| the two-socket system testbench is not run by `make test` or CI | it runs only when named, to keep CI short. Its 37 tests were run on a build of this landing's first hours (before the engine, home and remote changes of the day): 36 pass, among them lone_reset_mid_traffic and retrain_fail_shared_owned, whose waits for CLEANUP_DONE now follow the latest cycle that Kenmare-SCB Architecture allows (91,535 and 86,688 cycles after containment against limits of 148,736 and 145,344), and link_init_limit passes in 2,484 s but not within the 2,400 s limit of `dv/bin/run` on a loaded machine (listed in `dv/known_failures`) |
+| the two-socket system testbench is not run by `make test` or CI | it runs only when named, to keep CI short. All 37 of its tests passed on this landing's final RTL (`make test UNITS=two_socket` on an idle machine, about 25 minutes with the build from the compiler cache), among them lone_reset_mid_traffic and retrain_fail_shared_owned, whose CLEANUP_DONE came 91,552 and 86,720 cycles after containment against limits of 148,736 and 145,344, and link_init_limit, which needs the 65,536-cycle initialization limit and a 4,096-set clean-up walk and took about 13 minutes here, against 2,484 s, over the 2,400 s limit of `dv/bin/run`, on a loaded machine before. On a loaded machine it can still reach that limit |
 | coverage is not measured in CI | there is no `make coverage`; `dv/bin/run` builds without coverage, and a whole-suite coverage run takes as long as `make test`. Measured by hand with `--coverage-line` on four unit testbenches, RTL files only and no exclusions: ras 99.6% of lines and 100% of branches, port 84.8% and 95.2%, link 82.4% and 59.3%, mem 62.8% and 91.2%, much of the miss being the unchosen macro branches of the RAM wrapper. The 90% target, its exclusions and the test plan's cover points are not done |
 | the netlist test of `make pnr` is missing | no netlist of `kmr_top` exists (see above), so neither the top-level test on the netlist nor the start from X in Icarus has run on it. Run by hand on the synthesized netlists of 11 units with the ASAP7 cell models and the inputs held at zero, every valid and ready output was known after reset, and only payload fields stayed X |
 | a read's line kept for the request chained behind it is not in the pipeline model or the design review table | the message model now explores the fill from the kept line after a forward and after a read through the bridge and finds no error (doc/model_checking.rst); the argument that the copy is current is written in Kenmare-SCB Architecture, section Completion bound |
