@@ -41,6 +41,10 @@ module kmr_engine_decide #(
     input [`KMR_CLUSTERS*`KMR_SF_WAYS-1:0] s_busy_ways,
     input s_evict_free,
     input [ENTRIES-1:0] s_lendable,
+    input s_keeper_valid,
+    input s_keeper_dirty,
+    input s_keeper_owned,
+    input [$clog2(ENTRIES)-1:0] s_keeper_index,
     input [REQUESTS-1:0] s_wait_same,
     input s_waiting,
     input [REQUESTS-1:0] s_older,
@@ -112,7 +116,10 @@ module kmr_engine_decide #(
     output m_fill_err,
     output m_rsp_err,
     output m_holders_any,
-    output m_park_room
+    output m_park_room,
+    output m_borrow,
+    output m_kept_take,
+    output m_pass
 );
 
   localparam CLUSTERS = `KMR_CLUSTERS;
@@ -300,17 +307,31 @@ module kmr_engine_decide #(
   assign lost_home   = s_lost_homes[s_rec_line[`KMR_LINE_HOME]];
   assign park_behind = |(s_wait_same & (s_waiting ? s_older : {REQUESTS{1'b1}}));
 
+  // A read of this home's line that finds no holder is filled from the line that the socket keeps,
+  // in the state that the kept line's right allows. A dirty kept line came from a core WriteBack
+  // and is the socket's only copy.
+  wire kept_fill;
+  wire kept_unique;
+  wire owned;
+
+  assign kept_unique = s_keeper_dirty | s_keeper_owned;
+  assign kept_fill = ~|holders & s_keeper_valid & ~remote_home
+      & ((s_op == `KMR_OP_READ_SHARED) | (s_op == `KMR_OP_READ_UNIQUE) & kept_unique);
+  assign owned = socket_owned | kept_fill & kept_unique;
+
   // A request chained ahead of a home snoop that has not yet started is served first when the
-  // socket can serve it alone. One that needs the home waits for the snoop instead, so that a
-  // request never holds a snoop on a grant.
+  // socket can serve it alone, and so are Evicts and WriteBacks, which need nothing of the home.
+  // A read that needs the home waits for the snoop instead, so that a request never holds a snoop
+  // on a grant.
   wire snoop_running;
-  wire local_read;
+  wire served_alone;
   wire snoop_yields;
 
   assign snoop_running = |(s_line_match[REQUESTS+:SNOOPS] & s_snoop_running);
-  assign local_read = (s_op == `KMR_OP_READ_SHARED) & |others
-      | (s_op == `KMR_OP_READ_UNIQUE) & socket_owned;
-  assign snoop_yields = ~s_first & ~snoop_running & local_read;
+  assign served_alone = (s_op == `KMR_OP_READ_SHARED) & |others
+      | (s_op == `KMR_OP_READ_UNIQUE) & socket_owned | kept_fill
+      | (s_op == `KMR_OP_WRITE_BACK) | (s_op == `KMR_OP_EVICT);
+  assign snoop_yields = ~s_first & ~snoop_running & served_alone;
 
   // kind of the record
   wire lookup_record;
@@ -356,6 +377,8 @@ module kmr_engine_decide #(
   reg park_evict;
   reg park_room;
   reg lend_valid;
+  reg borrow;
+  reg pass;
   reg bcast;
   reg own_write;
   reg [DATA_W-1:0] own_mask;
@@ -401,6 +424,8 @@ module kmr_engine_decide #(
     park_evict = 1'b0;
     park_room = 1'b0;
     lend_valid = 1'b0;
+    borrow = 1'b0;
+    pass = 1'b0;
     bcast = 1'b0;
     own_write = 1'b0;
     own_mask = {DATA_W{1'b0}};
@@ -475,6 +500,12 @@ module kmr_engine_decide #(
               fill_need = 1'b1;
               data_need = 1'b1;
               fill_state = `KMR_CORE_S;
+            end else if (kept_fill) begin
+              allocate = 1'b1;
+              borrow = 1'b1;
+              fill_need = 1'b1;
+              data_need = 1'b1;
+              fill_state = s_keeper_dirty ? `KMR_CORE_M : s_keeper_owned ? `KMR_CORE_E : `KMR_CORE_S;
             end else begin
               allocate  = 1'b1;
               escalated = 1'b1;
@@ -500,6 +531,12 @@ module kmr_engine_decide #(
               snoop_targets = others;
               fill_need = 1'b1;
               data_need = 1'b1;
+            end else if (kept_fill) begin
+              allocate = 1'b1;
+              borrow = 1'b1;
+              fill_need = 1'b1;
+              data_need = 1'b1;
+              fill_state = s_keeper_dirty ? `KMR_CORE_M : `KMR_CORE_E;
             end else begin
               allocate = 1'b1;
               escalated = 1'b1;
@@ -511,6 +548,7 @@ module kmr_engine_decide #(
             rsp_pend = 1'b1;
             rsp_op   = `KMR_OP_WB_GO;
             wb_wait  = 1'b1;
+            pass     = requester_holds & ~remote_home;
           end
           default: begin
             rsp_pend   = 1'b1;
@@ -539,6 +577,7 @@ module kmr_engine_decide #(
             escalated = 1'b0;
             fill_need = 1'b0;
             ack_wait = 1'b0;
+            borrow = 1'b0;
           end else begin
             hold  = hold | own_cluster;
             evict = evict_needed;
@@ -546,17 +585,16 @@ module kmr_engine_decide #(
               own_write = 1'b1;
               own_mask = MASK_ALL;
               own_value = {
-                socket_owned ? `KMR_SF_ST_O : `KMR_SF_ST_S,
+                owned ? `KMR_SF_ST_O : `KMR_SF_ST_S,
                 {CORES{1'b0}},
                 s_rec_line[`KMR_LINE_W-1:`KMR_LINE_W-`KMR_SF_TAG_W]
               };
-            end else if (~escalated & (own_state != (socket_owned ? `KMR_SF_ST_O : `KMR_SF_ST_S)))
-            begin
+            end else if (~escalated & (own_state != (owned ? `KMR_SF_ST_O : `KMR_SF_ST_S))) begin
               // An entry kept with no presence may hold the state of an older grant, and the
               // socket-level state of a local read must not fall to S while the socket owns the line.
               own_write = 1'b1;
               own_mask  = MASK_STATE;
-              own_value = {socket_owned ? `KMR_SF_ST_O : `KMR_SF_ST_S, {(DATA_W - 2) {1'b0}}};
+              own_value = {owned ? `KMR_SF_ST_O : `KMR_SF_ST_S, {(DATA_W - 2) {1'b0}}};
             end
           end
         end
@@ -570,7 +608,7 @@ module kmr_engine_decide #(
       end else if (s_stale) begin
         phase = PHASE_RETRY;
         hold  = {CLUSTERS{1'b0}};
-      end else if (|lend) begin
+      end else if (|lend | s_keeper_dirty) begin
         lend_valid = 1'b1;
       end else if (s_wbq_hit) begin
         wbsnp_pend = 1'b1;
@@ -602,7 +640,7 @@ module kmr_engine_decide #(
         snoop_targets = holders;
         answer_after = 1'b1;
       end
-      if (~s_stale & ~blocked & ~|lend & ~s_wbq_hit & |bcast_clusters) begin
+      if (~s_stale & ~blocked & ~|lend & ~s_keeper_dirty & ~s_wbq_hit & |bcast_clusters) begin
         bcast = 1'b1;
         snoop_targets = snoop_targets | bcast_targets;
         answer_after = 1'b1;
@@ -647,7 +685,7 @@ module kmr_engine_decide #(
   assign m_bcast = bcast;
   assign m_bcast_clusters = bcast_new;
   assign m_bcast_alone = ~|s_rec_hit & remote_home;
-  assign m_lend_index = lend_index;
+  assign m_lend_index = |lend ? lend_index : s_keeper_index;
 
   wire [4:0] spec_index;
 
@@ -692,12 +730,15 @@ module kmr_engine_decide #(
   assign m_answer_state = answer_state;
   assign m_answer_hit = answer_hit;
   assign m_wbsnp_pend = wbsnp_pend;
-  assign m_owned = socket_owned;
+  assign m_owned = owned;
   assign m_fill_err = fill_err;
   assign m_rsp_err = rsp_err;
   assign m_holders_any = |holders;
   assign m_park_room = is_request & park_room;
   assign m_evict_owned = victim_state == `KMR_SF_ST_O;
+  assign m_borrow = is_request & borrow;
+  assign m_kept_take = is_request & borrow & s_keeper_dirty;
+  assign m_pass = is_request & pass;
 
   wire unused_decide;
   assign unused_decide = ^s_rec_line[`KMR_LINE_W-`KMR_SF_TAG_W-1:0];

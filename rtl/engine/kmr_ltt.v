@@ -282,6 +282,8 @@ module kmr_ltt (
   wire [ENTRIES*FORGE_W-1:0] forge_fields;
   wire [ENTRIES-1:0] renew;
   wire [ENTRIES-1:0] kept;
+  wire [ENTRIES-1:0] kept_dirty;
+  wire [ENTRIES-1:0] kept_owned;
   wire [ENTRIES-1:0] successor;
   wire [ENTRIES-1:0] lead_valid;
   wire [ENTRIES*REQUEST_W-1:0] lead;
@@ -348,6 +350,9 @@ module kmr_ltt (
   wire d_fill_err;
   wire d_rsp_err;
   wire d_holders_any;
+  wire d_borrow;
+  wire d_kept_take;
+  wire d_pass;
   wire evict_alloc_valid;
   wire [`KMR_CLUSTER_W-1:0] evict_alloc_cluster;
   wire [LINE_W-1:0] evict_alloc_line;
@@ -436,6 +441,8 @@ module kmr_ltt (
       .s_waiting(waiting),
       .s_older(older),
       .s_kept(kept),
+      .s_kept_dirty(kept_dirty),
+      .s_kept_owned(kept_owned),
       .s_hand(hand),
       .s_hand_write(hand_write),
       .s_hand_fields(hand_fields),
@@ -504,7 +511,10 @@ module kmr_ltt (
       .m_owned(d_owned),
       .m_fill_err(d_fill_err),
       .m_rsp_err(d_rsp_err),
-      .m_holders_any(d_holders_any)
+      .m_holders_any(d_holders_any),
+      .m_borrow(d_borrow),
+      .m_kept_take(d_kept_take),
+      .m_pass(d_pass)
   );
 
   assign m_dec_hold_way = d_way;
@@ -1069,7 +1079,8 @@ module kmr_ltt (
           .s_line_end_parked(end_parked),
           .s_line_end_successor(end_successor),
           .s_line_end_renew(end_renew),
-          .s_keeper_release(snoop_decide & (d_phase == PHASE_ACTIVE) & keeper_match[entry]),
+          .s_keeper_release((snoop_decide & (d_phase == PHASE_ACTIVE) | decide & d_kept_take)
+              & keeper_match[entry]),
           .s_kept_used(kept_used[entry]),
           .s_lend(decide & d_lend_valid & (d_lend_index == entry)),
           .s_snoop_waits(snoop_decide & d_ahead[entry] & ~d_lend_valid),
@@ -1120,6 +1131,8 @@ module kmr_ltt (
           .d_holders_any(d_holders_any),
           .d_keeper_valid(|keeper_match),
           .d_keeper_index(keeper_index),
+          .d_borrow(d_borrow),
+          .d_pass(d_pass),
           .s_alloc_owned(evict_alloc_owned),
           .s_alloc_walk(evict_alloc_walk),
           .s_alloc_hold(evict_alloc_hold),
@@ -1248,6 +1261,8 @@ module kmr_ltt (
           .m_older(older[entry*REQUESTS+:REQUESTS]),
           .m_renew(renew[entry]),
           .m_kept(kept[entry]),
+          .m_kept_dirty(kept_dirty[entry]),
+          .m_kept_owned(kept_owned[entry]),
           .m_successor(successor[entry]),
           .m_borrow(borrow[entry]),
           .m_source(source[entry*INDEX_W+:INDEX_W]),

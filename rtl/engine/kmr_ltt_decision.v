@@ -44,6 +44,8 @@ module kmr_ltt_decision #(
     input [ENTRIES-1:0] s_waiting,
     input [ENTRIES*`KMR_LTT_REQ_ENTRIES-1:0] s_older,
     input [ENTRIES-1:0] s_kept,
+    input [ENTRIES-1:0] s_kept_dirty,
+    input [ENTRIES-1:0] s_kept_owned,
     input [ENTRIES-1:0] s_hand,
     input [ENTRIES-1:0] s_hand_write,
     input [ENTRIES*(`KMR_CLUSTER_W+`KMR_CORE_W+`KMR_SF_WAY_W+2)-1:0] s_hand_fields,
@@ -120,7 +122,10 @@ module kmr_ltt_decision #(
     output m_owned,
     output m_fill_err,
     output m_rsp_err,
-    output m_holders_any
+    output m_holders_any,
+    output m_borrow,
+    output m_kept_take,
+    output m_pass
 );
 
   localparam INDEX_W = $clog2(ENTRIES);
@@ -178,6 +183,12 @@ module kmr_ltt_decision #(
       end
     end
   end
+
+  wire keeper_dirty;
+  wire keeper_owned;
+
+  assign keeper_dirty   = |(keeper_match & s_kept_dirty);
+  assign keeper_owned   = |(keeper_match & s_kept_owned);
 
   assign m_line_match   = line_match;
   assign m_keeper_match = keeper_match;
@@ -309,6 +320,10 @@ module kmr_ltt_decision #(
       .s_busy_ways(s_busy_ways),
       .s_evict_free(s_evict_free),
       .s_lendable(s_lendable),
+      .s_keeper_valid(|keeper_match),
+      .s_keeper_dirty(keeper_dirty),
+      .s_keeper_owned(keeper_owned),
+      .s_keeper_index(keeper_index),
       .s_wait_same(wait_same),
       .s_waiting(rec_waiting),
       .s_older(rec_older),
@@ -372,7 +387,10 @@ module kmr_ltt_decision #(
       .m_fill_err(m_fill_err),
       .m_rsp_err(m_rsp_err),
       .m_holders_any(m_holders_any),
-      .m_park_room(d_park_room)
+      .m_park_room(d_park_room),
+      .m_borrow(m_borrow),
+      .m_kept_take(m_kept_take),
+      .m_pass(m_pass)
   );
 
 

@@ -118,6 +118,8 @@ module kmr_ltt_entry #(
     input d_holders_any,
     input d_keeper_valid,
     input [$clog2(ENTRIES)-1:0] d_keeper_index,
+    input d_borrow,
+    input d_pass,
     input s_alloc_owned,
     input s_alloc_walk,
     input [`KMR_CLUSTERS-1:0] s_alloc_hold,
@@ -246,6 +248,8 @@ module kmr_ltt_entry #(
     output [`KMR_LTT_REQ_ENTRIES-1:0] m_older,
     output m_renew,
     output m_kept,
+    output m_kept_dirty,
+    output m_kept_owned,
     output m_successor,
     output m_borrow,
     output [$clog2(ENTRIES)-1:0] m_source,
@@ -306,6 +310,9 @@ module kmr_ltt_entry #(
   reg [CLUSTERS-1:0] hold_next;
   reg kept_line_reg;
   reg kept_line_next;
+  reg kept_dirty_reg;
+  reg kept_owned_reg;
+  reg pass_reg;
   reg release_pend_reg;
   reg release_pend_next;
   reg source_valid_reg;
@@ -506,6 +513,7 @@ module kmr_ltt_entry #(
       .s_core_wb(core_wb),
       .s_check_pend(check_pend_reg),
       .s_successor(successor_reg),
+      .s_pass(pass_reg),
       .s_source_valid(source_valid_reg),
       .s_borrow(borrow_reg),
       .s_requester_contained(requester_contained),
@@ -824,7 +832,7 @@ module kmr_ltt_entry #(
       phase_next = d_phase;
       first_next = 1'b0;
       source_valid_next = (d_phase == PHASE_ACTIVE) & d_keeper_valid & ~d_escalated;
-      borrow_next = 1'b0;
+      borrow_next = (d_phase == PHASE_ACTIVE) & d_borrow;
       waitsnp_index_next = d_waitsnp_index;
       ahead_next = d_ahead;
       park_evict_next = d_park_evict;
@@ -896,12 +904,15 @@ module kmr_ltt_entry #(
     // A kept line is given up when its line's chain runs dry, when a newer line is kept, when
     // dirty data of the line has passed or when a home snoop may take the line. The entry is
     // freed a cycle later and only once no request records a fill from it, because a read whose
-    // target answers as evicting still reads its buffer.
-    if (kept_line_reg & (s_keeper_release | s_line_end_valid & (s_line_end_line == line_reg)
-        & ~s_line_end_parked & (~s_line_end_successor | s_line_end_renew))) begin
+    // target answers as evicting still reads its buffer. A dirty kept line is the socket's only
+    // copy, so it is given up only to the read that takes it or to the home snoop that it is lent
+    // to, and it stays until that snoop has read it.
+    if (kept_line_reg & (s_keeper_release | ~kept_dirty_reg & s_line_end_valid
+        & (s_line_end_line == line_reg) & ~s_line_end_parked
+        & (~s_line_end_successor | s_line_end_renew))) begin
       release_pend_next = 1'b1;
     end
-    if (kept_line_reg & release_pend_reg & ~s_kept_used) begin
+    if (kept_line_reg & release_pend_reg & ~s_kept_used & finish_idle) begin
       kept_line_next = 1'b0;
       release_pend_next = 1'b0;
       phase_next = PHASE_FREE;
@@ -917,6 +928,9 @@ module kmr_ltt_entry #(
       stale_reg <= 1'b0;
       hold_reg <= {CLUSTERS{1'b0}};
       kept_line_reg <= 1'b0;
+      kept_dirty_reg <= 1'b0;
+      kept_owned_reg <= 1'b0;
+      pass_reg <= 1'b0;
       release_pend_reg <= 1'b0;
       source_valid_reg <= 1'b0;
       borrow_reg <= 1'b0;
@@ -934,6 +948,13 @@ module kmr_ltt_entry #(
       hold_reg <= hold_next;
       kept_line_reg <= kept_line_next;
       release_pend_reg <= release_pend_next;
+      if (s_decide & (EVICT == 0)) begin
+        pass_reg <= d_pass;
+      end
+      if (s_end & keep) begin
+        kept_dirty_reg <= core_wb;
+        kept_owned_reg <= m_escalated ? m_grant_state == `KMR_LST_O : owned;
+      end
       source_valid_reg <= source_valid_next;
       borrow_reg <= borrow_next;
       park_evict_reg <= park_evict_next;
@@ -1011,6 +1032,8 @@ module kmr_ltt_entry #(
   // a kept line of the same line is stale once dirty data has passed through the socket
   assign m_renew = keep | (SNOOP == 0) & (EVICT == 0) & (dirty | core_wb);
   assign m_kept = kept_line_reg & ~release_pend_reg;
+  assign m_kept_dirty = kept_dirty_reg;
+  assign m_kept_owned = kept_owned_reg;
   assign m_successor = successor_reg;
   assign m_borrow = borrow_reg;
   assign m_source = source_reg;

@@ -38,6 +38,7 @@ module kmr_ltt_entry_finish #(
     input s_core_wb,
     input s_check_pend,
     input s_successor,
+    input s_pass,
     input s_source_valid,
     input s_borrow,
     input s_requester_contained,
@@ -178,6 +179,8 @@ module kmr_ltt_entry_finish #(
   reg lent_next;
   reg kept_reg;
   reg kept_next;
+  reg pass_reg;
+  reg pass_next;
   reg bcast_reg;
   reg bcast_next;
   reg bcast_flushed_reg;
@@ -234,6 +237,7 @@ module kmr_ltt_entry_finish #(
     wbsnp_pend_next = wbsnp_pend_reg & ~s_wbsnp_sent;
     lent_next = lent_reg;
     kept_next = kept_reg;
+    pass_next = pass_reg;
     bcast_next = bcast_reg;
     bcast_flushed_next = bcast_flushed_reg;
     bcast_done_next = bcast_done_reg;
@@ -313,10 +317,13 @@ module kmr_ltt_entry_finish #(
       end
     end
 
-    // core writeback data
+    // Core writeback data. The dirty line of this home's line stays in the socket when a request
+    // is chained behind the WriteBack, which then keeps it for that request instead of sending it
+    // home.
     if (wb_wait_reg & wb_header_reg & (wb_cancel_reg | &s_data_beats)) begin
-      wb_wait_next   = 1'b0;
-      mwb_pend_next  = ~wb_cancel_reg;
+      wb_wait_next = 1'b0;
+      pass_next = ~wb_cancel_reg & s_pass & s_successor & ~forged_lost_reg & ~lost_reg;
+      mwb_pend_next = ~wb_cancel_reg & ~pass_next;
       done_pend_next = 1'b1;
     end
     if (s_mwb_sent) begin
@@ -406,6 +413,7 @@ module kmr_ltt_entry_finish #(
       ack_pend_next = 1'b0;
       done_pend_next = d_done_pend;
       wb_wait_next = d_wb_wait;
+      pass_next = 1'b0;
       wb_header_next = 1'b0;
       wb_cancel_next = 1'b0;
       mwb_pend_next = 1'b0;
@@ -433,6 +441,7 @@ module kmr_ltt_entry_finish #(
     if (s_alloc) begin
       lent_next = 1'b0;
       kept_next = 1'b0;
+      pass_next = 1'b0;
       bcast_next = 1'b0;
       bcast_done_next = {CLUSTERS{1'b0}};
     end
@@ -491,6 +500,7 @@ module kmr_ltt_entry_finish #(
       wbsnp_pend_reg <= 1'b0;
       lent_reg <= 1'b0;
       kept_reg <= 1'b0;
+      pass_reg <= 1'b0;
       bcast_reg <= 1'b0;
       bcast_flushed_reg <= 1'b0;
       bcast_done_reg <= {CLUSTERS{1'b0}};
@@ -525,6 +535,7 @@ module kmr_ltt_entry_finish #(
       wbsnp_pend_reg <= wbsnp_pend_next;
       lent_reg <= lent_next;
       kept_reg <= kept_next;
+      pass_reg <= pass_next;
       bcast_reg <= bcast_next;
       bcast_flushed_reg <= bcast_flushed_next;
       bcast_done_reg <= bcast_done_next;
@@ -566,9 +577,9 @@ module kmr_ltt_entry_finish #(
 
   // A read whose buffer holds the clean line that it filled keeps the line for the request chained
   // behind it, because its requester may send Evict before that request's hand-off arrives.
-  assign m_keep = (SNOOP == 0) & (EVICT == 0) & s_successor & ~s_borrow & ~fill_contained_reg
-      & (s_escalated ? s_grant_in & ~s_grant_err
-      : s_data_need & &s_data_beats & ~s_dirty & ~fill_err_reg);
+  assign m_keep = (SNOOP == 0) & (EVICT == 0) & (s_core_wb ? pass_reg : s_successor & ~s_borrow
+      & ~fill_contained_reg & (s_escalated ? s_grant_in & ~s_grant_err
+      : s_data_need & &s_data_beats & ~s_dirty & ~fill_err_reg));
 
   assign m_idle = ~esc_pend_reg & ~fill_need_reg & ~rsp_pend_reg & ~rsp_after_wait_reg
       & ~ack_wait_reg & ~ack_pend_reg & ~done_pend_reg & ~wb_wait_reg & ~mwb_pend_reg

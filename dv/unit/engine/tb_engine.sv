@@ -678,7 +678,7 @@ module tb_engine;
         fail($sformatf("core %0d.%0d ReadUnique filled in %0d", c, k, st));
       state[c][k][li] = st;
       value[c][k][li] = data[63:0];
-      if (request[c][k].op == RU) begin
+      if (request[c][k].op == RU && !(mode == "visit" && st == CE && $urandom_range(1))) begin
         version++;
         state[c][k][li] = CM;
         value[c][k][li] = version;
@@ -687,6 +687,7 @@ module tb_engine;
     end
     if (error) error_fills++;
     fill_done_at[c][k] = cycle;
+    if (mode == "visit" && visit_on) visit_filled(c, k);
     if (mode == "handoff_loop" && loop_on) begin
       loop_completion.push_back(cycle - request[c][k].issued);
       if (cycle - request[c][k].issued > loop_worst) begin
@@ -935,6 +936,7 @@ module tb_engine;
     int exclusive;
     int shared;
     int total;
+    if (mode == "visit" && visit_on && li == 0) visit_snoop_answered(with_data);
     total = holders_of(li, exclusive, shared);
     if (trace) $display("%0d HOME SNOOP END line %0d op %0d kept %0d data %0d", cycle, li,
                         home_snoop[li].op, kept, with_data);
@@ -1098,6 +1100,7 @@ module tb_engine;
         esc_unique_of[li] = esc_unique;
         esc_q.push_back('{esc_index, li, esc_unique, cycle + $urandom_range(40, 8)});
         count_escalate++;
+        if (mode == "visit" && visit_on && li == 0) visit_escalated();
       end
     end
     if (grant_valid && grant_ready) begin
@@ -1232,6 +1235,8 @@ module tb_engine;
       inject_snoop = -1;
     end else if (!hsnp_valid && snoop_rate > 0 && $urandom_range(999) < snoop_rate) home_snoop_start();
 
+    if (mode == "visit" && visit_on) visit_step();
+
     // a looping core stores again once its copy is gone and its last request has ended
     if (mode == "handoff_loop" && loop_on) begin
       for (int c = 0; c < CLUSTERS; c++) begin
@@ -1342,7 +1347,7 @@ module tb_engine;
           || mode.substr(0, 8) == "lost_home" || mode == "error_grant"
           || mode == "poison_line" || mode == "unique_snoop" || mode.substr(0, 5) == "count_"
           || mode.substr(0, 6) == "handoff"
-          || mode.substr(0, 7) == "straddle"
+          || mode.substr(0, 7) == "straddle" || mode == "visit"
           || expect_contain)
           && cycle > 200000) begin
         fail("directed test still running after 200000 cycles");
@@ -2948,6 +2953,209 @@ module tb_engine;
                      acks.size() - 1));
   endtask
 
+  // Every core stores to line 0, which this socket homes, in a loop for VISIT_CYCLES cycles: it
+  // sends ReadUnique, and once it has sent its CompAck, at once WriteBack when the line is dirty or
+  // Evict when it is clean, and then ReadUnique again. The testbench's home serves the line one
+  // transaction at a time in arrival order and keeps one RdUnique of each of the other
+  // sockets queued, so each visit of the line to another socket begins with a home SnpUnique here.
+  // Another socket asks again 1 to remote_gap cycles after its visit has ended, and with
+  // remote_sockets below three, fewer sockets take part.
+  // A visit here must serve every read that was queued before the snoop, and every read must
+  // complete within the bound of Kenmare-SCB Interface, section Performance.
+  localparam int VISIT_CYCLES = 10000;
+  localparam int VISIT_QUEUED = 16;
+  int remote_gap;
+  int remote_sockets;
+  bit visit_on;
+  bit visit_issuing;
+  int visit_queue[$];
+  int visit_head;
+  longint visit_start;
+  longint visit_snoop_due;
+  longint visit_answered;
+  bit visit_answer_data;
+  longint visit_end_due;
+  int visit_acks;
+  longint visit_remote_due[4];
+  bit visit_due[CLUSTERS][CORES];
+  int visit_due_reqid[CLUSTERS][CORES];
+  bit visit_checked;
+  int visit_passed;
+  int visit_passed_snoops;
+  int visit_snoops;
+  int visit_grants;
+  int visit_reads;
+  longint visit_worst;
+  string visit_worst_core;
+
+  int visit_kept_fills;
+  int visit_dirty_fills;
+
+  always @(posedge clk) begin
+    if (!rst && visit_on && dut.u_ltt.decide && dut.u_ltt.d_phase == 3'd7 && dut.u_ltt.d_borrow) begin
+      visit_kept_fills++;
+      if (dut.u_ltt.d_kept_take) visit_dirty_fills++;
+    end
+  end
+
+  task automatic visit_issue(int c, int k, int op);
+    int id;
+    id = k + 8 * reqid_next[c];
+    while (extra[c][id].active) begin
+      reqid_next[c] = (reqid_next[c] + 1) % 8;
+      id = k + 8 * reqid_next[c];
+    end
+    reqid_next[c] = (reqid_next[c] + 1) % 8;
+    request[c][k] = '{default: 0};
+    request[c][k].active = 1;
+    request[c][k].op = op;
+    request[c][k].line = 0;
+    request[c][k].reqid = id;
+    request[c][k].issued = cycle;
+    req_q[c].push_back('{{2'(op), 3'(k), 6'(id), lines[0]}, cycle});
+    ops_issued++;
+  endtask
+
+  task automatic visit_filled(int c, int k);
+    longint taken;
+    taken = cycle - request[c][k].sent_at;
+    visit_reads++;
+    if (taken > visit_worst) begin
+      visit_worst = taken;
+      visit_worst_core = $sformatf("%0d.%0d sent at cycle %0d", c, k, request[c][k].sent_at);
+    end
+  endtask
+
+  task automatic visit_escalated();
+    visit_queue.push_back(0);
+    if (home_snoop[0].active) visit_checked = 0;
+  endtask
+
+  task automatic visit_snoop_answered(bit with_data);
+    int passed;
+    visit_answered = cycle;
+    visit_answer_data = with_data;
+    passed = 0;
+    if (visit_checked) begin
+      foreach (visit_due[c, k]) begin
+        if (visit_due[c][k] && request[c][k].active && request[c][k].op == RU
+            && request[c][k].reqid == visit_due_reqid[c][k] && !request[c][k].filled) begin
+          passed++;
+          if (trace) $display("%0d VISIT read of core %0d.%0d passed by the home snoop", cycle, c, k);
+        end
+      end
+    end
+    visit_passed += passed;
+    if (passed > 0) visit_passed_snoops++;
+    for (int slot = 0; slot < WB_SLOTS; slot++)
+      if (wb_slot[slot].valid && wb_slot[slot].line == lines[0]) wb_slot[slot].valid = 0;
+  endtask
+
+  task automatic visit_step();
+    // cores: a read whose CompAck has left waits only for its end at the port
+    for (int c = 0; c < CLUSTERS; c++) begin
+      for (int k = 0; k < CORES; k++) begin
+        if (request[c][k].active && request[c][k].op == RU && request[c][k].filled
+            && request[c][k].phase == 3) begin
+          extra[c][request[c][k].reqid] = '{1, k, 0, 3, 2'b11, '0, request[c][k].issued, 0};
+          extra_open++;
+          request[c][k].active = 0;
+          ops_done++;
+        end
+        if (!request[c][k].active) begin
+          if (state[c][k][0] == CE) visit_issue(c, k, EV);
+          else if (state[c][k][0] == CM) visit_issue(c, k, WB);
+          else if (visit_issuing && idle_after[c][k] <= cycle) visit_issue(c, k, RU);
+        end
+      end
+    end
+
+    // the other sockets ask again a few cycles after their CompAck
+    for (int r = 1; r < 4; r++) begin
+      if (visit_remote_due[r] > 0 && cycle >= visit_remote_due[r]) begin
+        visit_remote_due[r] = 0;
+        visit_queue.push_back(r);
+      end
+    end
+
+    // home transactions of line 0
+    if (visit_head < 0 && visit_queue.size() > 0) begin
+      visit_head = visit_queue.pop_front();
+      visit_start = cycle;
+      visit_answered = 0;
+      visit_end_due = 0;
+      if (visit_head == 0) begin
+        // directory read, snoop of the owner in another socket and its data
+        foreach (esc_q[i]) if (esc_q[i].line == 0) esc_q[i].due = cycle + 8 + 43 + 13;
+        grant_hold[0] = 0;
+        visit_acks = acks;
+        visit_grants++;
+      end else begin
+        visit_snoop_due = cycle + 8;
+      end
+    end
+    if (visit_head == 0 && visit_end_due == 0 && acks != visit_acks) begin
+      grant_hold[0] = 1;
+      visit_end_due = cycle + 2;
+    end
+    if (visit_head > 0) begin
+      if (visit_snoop_due > 0 && cycle >= visit_snoop_due && !hsnp_valid && !home_snoop[0].active)
+      begin
+        visit_snoop_due = 0;
+        visit_checked = socket_state[0] == LST_O && !esc_out[0];
+        foreach (visit_due[c, k]) begin
+          visit_due[c][k] = request[c][k].active && request[c][k].op == RU
+              && !request[c][k].filled && request[c][k].sent_at > 0
+              && request[c][k].sent_at <= cycle - VISIT_QUEUED;
+          visit_due_reqid[c][k] = request[c][k].reqid;
+        end
+        visit_snoops++;
+        home_snoop_issue(0, 1);
+      end
+      // data to the other socket, its CompAck and the memory write of dirty data
+      if (visit_answered > 0 && visit_end_due == 0) begin
+        longint written;
+        visit_end_due = (visit_start + 51 > visit_answered ? visit_start + 51 : visit_answered) + 41;
+        written = visit_answered + (visit_answer_data ? $urandom_range(60, 10) : 0);
+        if (written > visit_end_due) visit_end_due = written;
+      end
+    end
+    if (visit_head >= 0 && visit_end_due > 0 && cycle >= visit_end_due) begin
+      if (visit_head > 0) begin
+        version++;
+        latest[0] = version;
+        memory[0] = version;
+        if (visit_issuing) visit_remote_due[visit_head] = cycle + $urandom_range(remote_gap, 1);
+      end
+      visit_head = -1;
+    end
+  endtask
+
+  task automatic visit_test();
+    visit_head = -1;
+    visit_worst = 0;
+    grant_hold[0] = 1;
+    for (int r = 1; r <= remote_sockets; r++) visit_queue.push_back(r);
+    visit_issuing = 1;
+    visit_on = 1;
+    repeat (VISIT_CYCLES) @(posedge clk);
+    visit_issuing = 0;
+    do @(posedge clk); while (visit_head >= 0 || visit_queue.size() > 0 || ops_done < ops_issued
+                              || extra_open > 0);
+    wait_quiet();
+    visit_on = 0;
+    $display("home visit: %0d reads, worst %0d cycles (core %s), %0d home snoops, %0d grants, %0d reads passed by %0d snoops, %0d fills from a kept line (%0d dirty)",
+             visit_reads, visit_worst, visit_worst_core, visit_snoops, visit_grants, visit_passed,
+             visit_passed_snoops, visit_kept_fills, visit_dirty_fills);
+    if (visit_reads < CLUSTERS * CORES) fail($sformatf("only %0d reads completed", visit_reads));
+    if (visit_worst > COMPLETION_LIMIT)
+      fail($sformatf("a read took %0d cycles, over the bound of %0d", visit_worst,
+                     COMPLETION_LIMIT));
+    if (visit_passed > 0)
+      fail($sformatf("%0d reads queued before a home snoop were passed by it (%0d snoops)",
+                     visit_passed, visit_passed_snoops));
+  endtask
+
   // Every core stores to line 0 in a loop of LOOP_ROUNDS stores. A core asks for the line again
   // once a snoop has taken its copy and the port has ended its last request, so the new request
   // reaches its lookup while the line is being handed on. Every request must complete within the
@@ -3357,6 +3565,8 @@ module tb_engine;
     if (!$value$plusargs("answer_delay=%d", answer_delay)) answer_delay = 0;
     if (!$value$plusargs("ack_delay=%d", ack_delay)) ack_delay = 0;
     if (!$value$plusargs("early_ack_at=%d", early_ack_at)) early_ack_at = 0;
+    if (!$value$plusargs("remote_gap=%d", remote_gap)) remote_gap = 6;
+    if (!$value$plusargs("remote_sockets=%d", remote_sockets)) remote_sockets = 3;
     evict_delay = 0;
     inject_snoop = -1;
     inject_op = 1;
@@ -3414,7 +3624,7 @@ module tb_engine;
         || mode == "park_order" || mode.substr(0, 10) == "snoop_order"
         || mode.substr(0, 8) == "lost_home" || mode == "error_grant"
         || mode == "poison_line" || mode == "unique_snoop" || mode.substr(0, 5) == "count_"
-        || mode.substr(0, 7) == "straddle"
+        || mode.substr(0, 7) == "straddle" || mode == "visit"
         || expect_contain)
     begin
       ready_rate = 100;
@@ -3425,7 +3635,7 @@ module tb_engine;
         || mode.substr(0, 8) == "lost_home" || mode == "error_grant"
         || mode == "poison_line" || mode == "unique_snoop" || mode.substr(0, 5) == "count_"
         || mode.substr(0, 6) == "handoff"
-        || mode.substr(0, 7) == "straddle"
+        || mode.substr(0, 7) == "straddle" || mode == "visit"
         || expect_contain)
       ops_total = 0;
     repeat (5) @(posedge clk);
@@ -3530,6 +3740,8 @@ module tb_engine;
       straddle_test(1);
     end else if (mode == "straddle_shared") begin
       straddle_test(0);
+    end else if (mode == "visit") begin
+      visit_test();
     end else begin
       fork
         begin
