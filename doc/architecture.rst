@@ -284,7 +284,8 @@ socket alone:
 * the invalidation phase of an escalated ReadUnique, until every invalidation has been answered,
 * an escalated request whose grant has arrived, until its CompAck,
 * a core WriteBack, from its decision (and WbGo) until its WbData header and beats have arrived, and
-  a cancelled WriteBack until it ends,
+  a cancelled WriteBack or one that keeps its line for the request behind it until it ends,
+* an Evict, from its decision until it ends,
 * the back-invalidation phase of a snoop filter eviction,
 * the broadcast snoop of any operation.
 
@@ -333,9 +334,11 @@ without a search.
 A request that is decided while a home snoop of its line is in the slice waits for that snoop and
 repeats its lookup when the snoop ends, unless three things hold: the request was chained ahead of the
 snoop (it is not on its first lookup), the snoop has not started (it is still in its lookup or snoop
-wait phase), and the socket can serve the request alone (a ReadShared with another holder in the
-socket, or a ReadUnique while the socket holds the line in O). Such a request is decided as usual, and
-the snoop, which recorded it as ahead of it, waits for it like any other local-only operation. The
+wait phase), and the socket can serve the request alone. The socket serves alone every Evict and
+WriteBack, a ReadShared with another holder in the socket, a ReadUnique while the socket holds the
+line in O, and a read that is filled from the kept line of its line (below). Such a request is
+decided as usual, and the snoop, which recorded it as ahead of it, waits for it like any other
+local-only operation. The
 snoop therefore passes only requests that need the home or that have not yet taken a way or sent a
 snoop, and it never waits for a request that arrived after it. A home snoop records, at its decision,
 the entries of its line that are ahead of it, and waits until none of them is local-only or
@@ -387,6 +390,25 @@ therefore never uses a copy from before the snoop. A kept line that has been giv
 later decision, but its entry and buffer are freed only once no request that recorded it is still
 allocated. A read whose target has yet to answer as evicting can outlast the end that gave up the
 line, for instance the end of a contained core's read that completed at its decision.
+
+A read of a line of this home that finds no holder in the socket is filled from the kept line of
+its line instead of escalating, when the kept line's right allows it. The right is recorded with
+the kept line: O when the line came with a grant of O or through the bridge while the socket held
+the line in O, and S otherwise. A ReadUnique needs O and is filled in E, and a ReadShared is filled
+in E under O and in S under S. The read takes a way in its cluster as an escalation would and writes
+the state of the right into it. Lines of another home are left out, because the Evict of the last
+holder has removed the socket from that home's directory.
+
+A core WriteBack of a line of this home, whose core still holds the line when the WriteBack is
+decided, keeps its dirty line when the data arrives while a request is chained behind it. It sends
+nothing to the writeback buffer and ends as the kept line of its line, marked dirty, and its end
+gives up any older kept line. The next read of the line finds no holder and is filled from the
+dirty line in M, whatever its kind, and takes it over at its decision. A home snoop that is decided
+while the dirty line is kept is answered from its buffer, as from a lendable WriteBack. The dirty
+kept line is the socket's only copy, so it is given up only to the read or the home snoop that
+takes it, never when the chain of its line runs dry, and its entry is freed once the taker has read
+the buffer. A read of a contained core fails at its decision without taking the dirty line, which
+then waits for the next read or home snoop of the line.
 
 Answers, CompAck, WbData headers and grants change the entry directly. Each such event writes at
 most one snoop filter entry, through a four-entry queue in front of the update path. One operation ends
@@ -1196,7 +1218,10 @@ follows.
    * - link SNP
      - A snoop needs an LTT snoop entry, a lookup slot above every request, waits only for local-only
        operations, which finish with cluster SNP credits and sinking RSP and DAT, and answers on RSP or
-       DAT. It never waits for a request, a tracker entry or another socket.
+       DAT. It never waits for a request, a tracker entry or another socket. The Evicts, WriteBacks
+       and reads from a kept line that go ahead of it need only a Comp or WbGo on RSP down, the
+       core's WbData, and a way or a fill from the bridge's own buffer. A read that finds no way
+       parks, which the snoop passes.
    * - link REQ
      - A home transaction needs a home tracker entry, a directory way, a reserved entry when a victim
        must be back-invalidated, snoops (which drain), memory and the CompAck (which drains). Every
@@ -1355,7 +1380,12 @@ uncached line reads memory instead of snooping and is shorter, and so is a visit
 socket.
 
 Every request on the line is served either by a visit (its grant) or by a hand-off inside its
-socket, whether or not the holder before it keeps its copy. A socket escalates at most one request
+socket, whether or not the holder before it keeps its copy. A visit ends at the home snoop of the
+next socket's transaction, and every request of the visited socket that was looked up before that
+snoop is served in the visit, including those queued behind the Evict or WriteBack of a core that
+gave the line up as soon as it had it (section Hazard CAM and transaction table). At the home
+socket, where each core's WriteBack or Evict would otherwise send the line home or leave no holder,
+the kept line carries the line from one read to the next. A socket escalates at most one request
 per line at a time, so at most three other sockets' requests are ahead of it at the home. A request
 that escalates itself therefore waits for at most four visits. A request chained behind its socket's
 RdShared that was granted S must escalate again, and waits for at most three visits before that
