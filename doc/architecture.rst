@@ -410,7 +410,9 @@ end.
 
 A successor decided in this way holds its snoops, completions, fill and made-up messages until the
 CompAck of the read ahead has arrived, because no snoop may reach the requester before it and because
-that CompAck's write must reach the update path ahead of every answer write of the successor. It holds
+that CompAck's write must reach the update path ahead of every answer write of the successor. A
+CompAck taken in the cycle of the CAM read or of the wake counts as arrived. The CAM read registers
+it beside the read's index, so the successor does not lose it while it learns that index. It holds
 its escalation and its end until the read ahead has ended, so the socket still escalates one request
 of a line at a time. Until then the ways that it shares with the read ahead count as held by that
 read alone. The busy flags of its decision, which keep an answer from freeing a way that another

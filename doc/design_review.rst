@@ -366,7 +366,11 @@ yet, and one marked not yet passing exists but has not passed against the design
        writes of the slice keep the read open. In the engine test the forward left 54 cycles after
        the CompAck, against 4 when the CompAck comes after the wake.
      - low
-     - open
-     - dv/unit/engine tests handoff_early_ack and handoff_early_ack_wake (not yet passing), in
-       which the CompAck is taken at the early wake and the forward must reach core A before the
-       read ahead ends, and handoff_early_ack_late, the same with the CompAck after the wake
+     - A CompAck of the read taken in the cycle of the CAM read is registered with the read's index
+       and handed to B with the early wake, and B also records a CompAck of the read taken in the
+       cycle of the wake. B's lookup then waits at issue for the CompAck's write and reads it from
+       the array, and the forward left 16 cycles after the CompAck in the engine test.
+     - dv/unit/engine tests handoff_early_ack and handoff_early_ack_wake, in which the CompAck is
+       taken at the early wake and the forward must reach core A before the read ahead ends, and
+       handoff_early_ack_late, the same with the CompAck after the wake. The first two failed on
+       the design without the fix

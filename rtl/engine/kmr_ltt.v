@@ -640,6 +640,7 @@ module kmr_ltt (
   wire end_keep;
   wire [ENTRIES-1:0] peek_taken;
   wire [INDEX_W-1:0] hand_pred;
+  wire hand_pred_acked;
   wire [HAND_W-1:0] hand_owed;
 
   kmr_ltt_end #(
@@ -662,6 +663,8 @@ module kmr_ltt (
       .s_way(way),
       .s_upd_idle(s_upd_idle),
       .s_upd_valid(upd_valid),
+      .s_acked_valid(compack_event),
+      .s_acked_index(rsp_index),
       .m_end_valid(end_any),
       .m_end_grant(end_grant),
       .m_end_index(end_index),
@@ -677,6 +680,7 @@ module kmr_ltt (
       .m_peek_index(m_peek_index),
       .m_peek_taken(peek_taken),
       .m_hand_pred(hand_pred),
+      .m_hand_acked(hand_pred_acked),
       .m_hand_fields(hand_owed),
       .s_busy_query_valid(s_busy_query_valid),
       .s_busy_query_set(s_busy_query_set),
@@ -1055,6 +1059,7 @@ module kmr_ltt (
           .s_evict_end_valid(evict_end),
           .s_hand(s_hand_valid & (s_hand_index == entry)),
           .s_hand_pred(hand_pred),
+          .s_hand_acked(hand_pred_acked),
           .s_hand_cluster(hand_owed[0+:`KMR_CLUSTER_W]),
           .s_hand_core(hand_owed[`KMR_CLUSTER_W+:`KMR_CORE_W]),
           .s_hand_way(hand_owed[`KMR_CLUSTER_W+`KMR_CORE_W+:WAY_W]),

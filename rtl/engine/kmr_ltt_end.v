@@ -25,6 +25,10 @@ module kmr_ltt_end #(
     input s_upd_idle,
     input s_upd_valid,
 
+    // CompAcks taken
+    input s_acked_valid,
+    input [$clog2(ENTRIES)-1:0] s_acked_index,
+
     // the operation that ends
     output m_end_valid,
     output [ENTRIES-1:0] m_end_grant,
@@ -43,6 +47,7 @@ module kmr_ltt_end #(
     output [$clog2(ENTRIES)-1:0] m_peek_index,
     output [ENTRIES-1:0] m_peek_taken,
     output [$clog2(ENTRIES)-1:0] m_hand_pred,
+    output m_hand_acked,
     output [`KMR_CLUSTER_W+`KMR_CORE_W+`KMR_SF_WAY_W+1:0] m_hand_fields,
 
     // busy ways of the queried set, and their copy for the decision stage
@@ -148,6 +153,7 @@ module kmr_ltt_end #(
   wire [REQUESTS*HAND_W-1:0] peek_vector;
   wire [HAND_W-1:0] peek_fields;
   reg [INDEX_W-1:0] hand_pred_reg;
+  reg hand_acked_reg;
   reg [HAND_W-1:0] hand_fields_reg;
 
   generate
@@ -186,8 +192,11 @@ module kmr_ltt_end #(
       .m_value  (peek_fields)
   );
 
+  // The CompAck of the peeked read can be taken in the cycle of the cam read, before the successor
+  // knows the read's index, so it travels with that index.
   always @(posedge clk) begin
     hand_pred_reg   <= {{(INDEX_W - REQUEST_W) {1'b0}}, peek_index};
+    hand_acked_reg  <= s_acked_valid & (s_acked_index == m_peek_index);
     hand_fields_reg <= peek_fields;
   end
 
@@ -195,6 +204,7 @@ module kmr_ltt_end #(
   assign m_peek_index  = {{(INDEX_W - REQUEST_W) {1'b0}}, peek_index};
   assign m_peek_taken  = {{(ENTRIES - REQUESTS) {1'b0}}, peek_grant & {REQUESTS{peek_any}}};
   assign m_hand_pred   = hand_pred_reg;
+  assign m_hand_acked  = hand_acked_reg;
   assign m_hand_fields = hand_fields_reg;
 
   // busy ways

@@ -46,6 +46,7 @@ module kmr_ltt_entry #(
     // early wake by the operation ahead, which owes only its CompAck, and the ending operation
     input s_hand,
     input [$clog2(ENTRIES)-1:0] s_hand_pred,
+    input s_hand_acked,
     input [`KMR_CLUSTER_W-1:0] s_hand_cluster,
     input [`KMR_CORE_W-1:0] s_hand_core,
     input [`KMR_SF_WAY_W-1:0] s_hand_way,
@@ -632,6 +633,7 @@ module kmr_ltt_entry #(
   wire hand_accept;
   wire hand_release;
   wire hand_acked;
+  wire hand_acked_early;
   wire hand_active;
   wire hand_escalating;
   wire gated;
@@ -643,6 +645,7 @@ module kmr_ltt_entry #(
       & ~(s_end_valid & (s_end_index == s_hand_pred));
   assign hand_release = hand_reg & s_end_valid & (s_end_index == hand_pred_reg);
   assign hand_acked = hand_acked_reg | hand_reg & s_acked_valid & (s_acked_index == hand_pred_reg);
+  assign hand_acked_early = s_hand_acked | s_acked_valid & (s_acked_index == s_hand_pred);
   assign hand_active = s_decide ? d_phase == PHASE_ACTIVE : active;
   assign hand_escalating = s_decide ? d_escalated : m_escalated;
   assign gated = hand_reg & active;
@@ -669,7 +672,8 @@ module kmr_ltt_entry #(
         hand_look_reg  <= hand_reg & ~hand_release;
         hand_write_reg <= hand_reg & ~hand_release & ~hand_acked;
       end
-      hand_acked_reg <= ~hand_accept & ~s_alloc & hand_acked;
+      // the CompAck ahead may have been taken in the cycle of the wake or the one before
+      hand_acked_reg <= hand_accept ? hand_acked_early : ~s_alloc & hand_acked;
       handed_reg <= (handed_reg | s_peek_taken) & ~s_alloc;
     end
     if (hand_accept) begin
