@@ -1034,7 +1034,7 @@ module kmr_ltt_entry #(
   assign m_waiting = waiting_reg;
   assign m_older = older_reg;
   // a kept line of the same line is stale once dirty data has passed through the socket
-  assign m_renew = keep | (SNOOP == 0) & (EVICT == 0) & (dirty | core_wb);
+  assign m_renew = keep | (SNOOP == 0) & (dirty | (EVICT == 0) & core_wb);
   assign m_kept = kept_line_reg & ~release_pend_reg;
   assign m_kept_dirty = kept_dirty_reg;
   assign m_kept_owned = kept_owned_reg;
