@@ -374,3 +374,24 @@ yet, and one marked not yet passing exists but has not passed against the design
        taken at the early wake and the forward must reach core A before the read ahead ends, and
        handoff_early_ack_late, the same with the CompAck after the wake. The first two failed on
        the design without the fix
+   * - D10
+     - A line L of this home. Every core of the socket loops ReadUnique, then at once Evict when
+       filled in E or WriteBack when filled in M, while each other socket keeps one RdUnique for L
+       queued at the home. The chain of L holds reads with Evicts and WriteBacks between them. One
+       of these is decided while the home snoop of the next visit waits in the slice, not yet
+       started, and goes to the wait-snoop phase, so nothing ahead holds the snoop. The snoop
+       passes every read behind it and takes the line, and each passed read escalates alone behind
+       the other sockets' requests, so the slowest ReadUnique of the loop takes more than 4,000
+       cycles.
+     - medium
+     - Evicts and WriteBacks chained ahead of a home snoop that has not started are served before
+       it. A read of a line of this home that finds no holder is filled from the kept line when the
+       kept line's right allows it. A WriteBack of a core in M with a request chained behind it
+       keeps its dirty line for that request, and a home snoop answers from a dirty kept line that
+       nothing has taken (Kenmare-SCB Architecture, section Hazard CAM and transaction table).
+     - dv/unit/engine tests visit_late, visit_late_2 and visit_alone, which failed on the design
+       without the fix with 21, 17 and 9 reads passed by a home snoop, visit, visit_2,
+       visit_clean and visit_clean_2, and kept_fill (a read behind the Evict of the last holder
+       filled from the kept line); ``make model`` with the kept line of the home socket in the
+       message model, whose first run found that an eviction taking dirty data must give the kept
+       line up

@@ -71,8 +71,15 @@ requester was filled with clean data from a grant or through the bridge. A read 
 or data target answers as evicting, and which would otherwise decide again, may instead be filled
 from the kept line in S for a ReadShared and in E for a ReadUnique, and both choices are explored.
 The kept line is given up at the end of a WriteBack, of a read that received dirty data through the
-bridge, and of any operation that leaves no request waiting, and when a home snoop starts. Another
-read that keeps its line replaces it.
+bridge, of an eviction that found dirty data, and of any operation that leaves no request waiting,
+and when a home snoop starts. Another read that keeps its line replaces it.
+
+At socket 0, which homes the line, a read that finds no holder in the socket is filled from the
+kept line instead of escalating, in M from a dirty one, in E from a clean one kept while the socket
+held O, and in S (ReadShared only) from one kept while it held S. A WriteBack whose core still held
+the line, with a request waiting in the socket, keeps its dirty line in place of the writeback
+buffer. A dirty kept line is the socket's only copy. It is given up only to the read that it fills
+or to the home snoop that it answers, which then carries its data.
 
 The data value of every copy, in caches, messages, buffers and memory, only tells the latest version
 from an older one. A store marks every other copy as older, so an older copy that is read or written
@@ -561,15 +568,15 @@ Results
 =======
 
 Both models find no error in the checked configuration. The message model's figures are from its
-current version, with the kept line, built with the commands of ``make model`` and run alone with a
-limit of 900 s instead of 300 s, and the pipeline model's from its version in which a chaining lookup
-enters past the same-set hold, run with the commands of ``make model`` (the version before had
-825,732 states). Times are those the verifiers report, on an eight-core machine shared with other
-jobs, at a load average between 20 and 28 for the message model, when its four threads got 67% of
-one processor's time on average, and about 10 for the pipeline model, so they are longer than on an
-idle machine. The processor time of each verifier is given as well. Divided by the number
-of threads, it gives the time on an idle machine, about 100 s on four cores for the message model.
-The version before the kept line had 1,345,667 states.
+current version, with the kept line of the home socket, translated with ``--threads 2`` instead of
+the four of ``make model``, compiled as ``make model`` does and run alone with a limit of 2,400 s
+instead of 300 s. The pipeline model's are from its version in which a chaining lookup enters past
+the same-set hold, run with the commands of ``make model`` (the version before had 825,732 states).
+Times are those the verifiers report, on an eight-core machine shared with other jobs, at a load
+average between 17 and 24 for the message model and about 10 for the pipeline model, so they are
+far longer than on an idle machine. The processor time of the pipeline model's verifier is given
+as well, and that of the message model was not measured. The message model had 2,826,591 states
+before the kept line of the home socket and 1,345,667 before the kept line.
 
 .. list-table::
    :header-rows: 1
@@ -581,18 +588,19 @@ The version before the kept line had 1,345,667 states.
      - time
      - processor time
    * - ``kmr_protocol``
-     - 2,826,591
-     - 11,882,074
-     - 574 s
-     - 385 s
+     - 2,888,341
+     - 12,052,810
+     - 1,841 s
+     - not measured
    * - ``kmr_slice_pipeline``
      - 700,425
      - 6,700,459
      - 40 s
      - 108 s
 
-A state of the message model takes 84 bytes and one of the pipeline model 21 bytes. Translating and
+A state of the message model takes 85 bytes and one of the pipeline model 21 bytes. Translating and
 compiling the message model took a further 70 s at that load, and the pipeline model one minute.
 ``make model`` was run twice, before the pipeline model's last change, at a load between 10 and 27.
 Both times the pipeline model passed, in 100 s and 117 s, and the message model's verifier reached about 2,460,000
 states before the limit of 300 s that ``make model`` sets stopped it, so ``make model`` failed.
+``make model`` itself has not been run on the message model with the kept line of the home socket.

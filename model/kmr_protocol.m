@@ -102,6 +102,8 @@ type
 
   KeptLine: record
     fresh: boolean;
+    dirty: boolean;
+    owned: boolean;
   end;
 
   Message: record
@@ -372,10 +374,16 @@ begin
   endfor;
 end;
 
--- the kept line after an operation of the line has ended
+function keptDirty(s: Socket): boolean;
+begin
+  return !isundefined(kept[s].fresh) & kept[s].dirty;
+end;
+
+-- the kept line after an operation of the line has ended; a dirty one stays until a read or a
+-- home snoop takes it
 procedure operationEnded(s: Socket);
 begin
-  if !queued(s) then undefine kept[s]; endif;
+  if !queued(s) & !keptDirty(s) then undefine kept[s]; endif;
 end;
 
 -- the way goes to a line of another set, so the entry is gone at once
@@ -409,6 +417,10 @@ begin
     endif;
   else
     assert isundefined(e.fresh) "evicted dirty copy while other copies remain";
+  endif;
+  if !isundefined(e.fresh) then
+    assert !keptDirty(s) "dirty kept line beside an evicted dirty copy";
+    undefine kept[s];
   endif;
   operationEnded(s);
 end;
@@ -616,6 +628,7 @@ end;
 procedure endTransaction(s: Socket);
 var keep: KeepKind;
     fresh: boolean;
+    owned: boolean;
 begin
   if trans[s].escalated then
     if s = HOME then
@@ -630,16 +643,54 @@ begin
     keep := trans[s].keep;
   endif;
   if keep = KeepLine then fresh := cache[s][trans[s].cluster][trans[s].core].fresh; endif;
+  owned := socketState(s) = SocketO;
   undefine trans[s];
   freeEmpty(s);
   if keep = KeepDrop then
+    assert !keptDirty(s) "dirty kept line beside a read of dirty data";
     undefine kept[s];
   elsif keep = KeepLine & queued(s) then
+    assert !keptDirty(s) "dirty kept line beside a read that keeps its line";
     undefine kept[s];
     kept[s].fresh := fresh;
+    kept[s].dirty := false;
+    kept[s].owned := owned;
   else
     operationEnded(s);
   endif;
+end;
+
+-- A read of the home's line that finds no holder is filled from the kept line when its right
+-- allows, a dirty kept line in M and a clean one in E under O or in S.
+function keptServes(s: Socket; r: RequestKind): boolean;
+begin
+  return s = HOME & !isundefined(kept[s].fresh)
+         & (r = ReadShared | kept[s].dirty | kept[s].owned);
+end;
+
+procedure takeKept(s: Socket);
+begin
+  alias t: trans[s] do
+    assert holders(s) = 0 "fill from the kept line beside a holder";
+    assert kept[s].fresh "a kept line holds the latest value when it fills a read";
+    allocate(s, t.cluster);
+    if kept[s].dirty | kept[s].owned then
+      setSocketState(s, SocketO);
+    else
+      setSocketState(s, SocketS);
+    endif;
+    setPresent(s, t.cluster, t.core, true);
+    if kept[s].dirty then
+      sendFill(s, t.cluster, t.core, Modified, kept[s].fresh);
+      undefine kept[s];
+    elsif t.kind = ReadUnique | kept[s].owned then
+      sendFill(s, t.cluster, t.core, Exclusive, kept[s].fresh);
+    else
+      sendFill(s, t.cluster, t.core, Shared, kept[s].fresh);
+    endif;
+    t.keep := KeepPass;
+    t.phase := Acking;
+  endalias;
 end;
 
 -- the read decision, also taken again when a holder answers as a core in I
@@ -660,6 +711,8 @@ begin
       allocate(s, c);
       sendSnoop(s, hc, hk, SnpShared);
       trans[s].phase := Collecting;
+    elsif keptServes(s, ReadShared) then
+      takeKept(s);
     else
       allocate(s, c);
       escalate(s, ReadShared);
@@ -682,6 +735,9 @@ begin
       trans[s].phase := Collecting;
     endif;
 
+  elsif holders(s) = 0 & keptServes(s, ReadUnique) then
+    takeKept(s);
+
   else
     allocate(s, c);
     invalidateOthers(s, c, k);
@@ -694,6 +750,7 @@ procedure fillFromKept(s: Socket);
 begin
   alias t: trans[s] do
     assert !isundefined(kept[s].fresh) "fill from a kept line that is gone";
+    assert !kept[s].dirty "fill after a forward from a dirty kept line";
     assert kept[s].fresh "a kept line holds the latest value when it fills a read";
     setPresent(s, t.cluster, t.core, true);
     if t.kind = ReadShared then
@@ -854,10 +911,18 @@ begin
 end;
 
 procedure startSnoop(s: Socket; kind: SnoopKind);
+var lent: boolean;
+    fresh: boolean;
 begin
+  lent := keptDirty(s);
+  if lent then fresh := kept[s].fresh; endif;
   undefine kept[s];
   undefine snoop[s];
   snoop[s].kind := kind;
+  if lent then
+    assert holders(s) = 0 & isundefined(wbBuf[s].taken) "dirty kept line beside another copy";
+    snoop[s].fresh := fresh;
+  endif;
   if !isundefined(wbBuf[s].taken) & !wbBuf[s].taken then
     assert holders(s) = 0 "writeback buffer and cached copies together";
     snoop[s].fresh := wbBuf[s].fresh;
@@ -1040,6 +1105,10 @@ begin
     if !isundefined(wbBuf[s].fresh) then
       n := n + 1;
       if !wbBuf[s].fresh then stale := stale + 1; endif;
+    endif;
+    if keptDirty(s) then
+      n := n + 1;
+      if !kept[s].fresh then stale := stale + 1; endif;
     endif;
   endfor;
   for i: Slot do
@@ -1253,15 +1322,24 @@ ruleset s: Socket; c: Cluster; k: Core do
              & t.phase = WaitingData "unexpected writeback data";
       if t.live then
         assert !m.cancelled "writeback data cancelled while the core was tracked";
+        assert !keptDirty(s) "writeback of a tracked core beside a dirty kept line";
+        undefine kept[s];
+      else
+        assert m.cancelled "writeback data after a snoop had taken the line";
+        if !keptDirty(s) then undefine kept[s]; endif;
+      endif;
+      if t.live & s = HOME & queued(s) then
+        -- the dirty line stays in the socket for the request queued behind the WriteBack
+        kept[s].fresh := m.fresh;
+        kept[s].dirty := true;
+        kept[s].owned := true;
+      elsif t.live then
         assert isundefined(wbBuf[s].taken) "writeback buffer already holds the line";
         wbBuf[s].fresh := m.fresh;
         wbBuf[s].taken := false;
         if s != HOME then send(s, VcReq, LinkWriteBack); endif;
-      else
-        assert m.cancelled "writeback data after a snoop had taken the line";
       endif;
       undefine t;
-      undefine kept[s];
     endalias;
   endrule;
 

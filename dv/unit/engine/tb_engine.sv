@@ -678,7 +678,8 @@ module tb_engine;
         fail($sformatf("core %0d.%0d ReadUnique filled in %0d", c, k, st));
       state[c][k][li] = st;
       value[c][k][li] = data[63:0];
-      if (request[c][k].op == RU && !(mode == "visit" && st == CE && $urandom_range(1))) begin
+      if (request[c][k].op == RU
+          && !(mode == "visit" && st == CE && $urandom_range(99) >= visit_store)) begin
         version++;
         state[c][k][li] = CM;
         value[c][k][li] = version;
@@ -1347,7 +1348,7 @@ module tb_engine;
           || mode.substr(0, 8) == "lost_home" || mode == "error_grant"
           || mode == "poison_line" || mode == "unique_snoop" || mode.substr(0, 5) == "count_"
           || mode.substr(0, 6) == "handoff"
-          || mode.substr(0, 7) == "straddle" || mode == "visit"
+          || mode.substr(0, 7) == "straddle" || mode == "visit" || mode == "kept_fill"
           || expect_contain)
           && cycle > 200000) begin
         fail("directed test still running after 200000 cycles");
@@ -2955,7 +2956,8 @@ module tb_engine;
 
   // Every core stores to line 0, which this socket homes, in a loop for VISIT_CYCLES cycles: it
   // sends ReadUnique, and once it has sent its CompAck, at once WriteBack when the line is dirty or
-  // Evict when it is clean, and then ReadUnique again. The testbench's home serves the line one
+  // Evict when it is clean, and then ReadUnique again. A core filled in E writes the line with
+  // probability visit_store percent. The testbench's home serves the line one
   // transaction at a time in arrival order and keeps one RdUnique of each of the other
   // sockets queued, so each visit of the line to another socket begins with a home SnpUnique here.
   // Another socket asks again 1 to remote_gap cycles after its visit has ended, and with
@@ -2966,6 +2968,7 @@ module tb_engine;
   localparam int VISIT_QUEUED = 16;
   int remote_gap;
   int remote_sockets;
+  int visit_store;
   bit visit_on;
   bit visit_issuing;
   int visit_queue[$];
@@ -2992,7 +2995,8 @@ module tb_engine;
   int visit_dirty_fills;
 
   always @(posedge clk) begin
-    if (!rst && visit_on && dut.u_ltt.decide && dut.u_ltt.d_phase == 3'd7 && dut.u_ltt.d_borrow) begin
+    if (!rst && (visit_on || mode == "kept_fill") && dut.u_ltt.decide && dut.u_ltt.d_phase == 3'd7
+        && dut.u_ltt.d_borrow) begin
       visit_kept_fills++;
       if (dut.u_ltt.d_kept_take) visit_dirty_fills++;
     end
@@ -3154,6 +3158,50 @@ module tb_engine;
     if (visit_passed > 0)
       fail($sformatf("%0d reads queued before a home snoop were passed by it (%0d snoops)",
                      visit_passed, visit_passed_snoops));
+  endtask
+
+  // Core 0.0 reads line 0, which this socket homes, through the home and is filled in E. It sends
+  // its CompAck and at once Evict, while the CompAcks of 24 reads of other lines hold its read open,
+  // and core 0.1 then sends ReadUnique, so the read of core 0.1 finds no holder behind the Evict.
+  // It must be filled in E from the line that the read of core 0.0 kept, without a second
+  // escalation.
+  task automatic kept_fill_test();
+    int escalations_before;
+    for (int c = 1; c < CLUSTERS; c++) begin
+      for (int k = 0; k < CORES; k++) begin
+        stall_ack[c][k] = 1;
+        issue(c, k, RS, 2 + (c - 1) * CORES + k);
+      end
+    end
+    for (int c = 1; c < CLUSTERS; c++)
+      for (int k = 0; k < CORES; k++) wait (request[c][k].filled);
+
+    stall_ack[0][0] = 1;
+    issue(0, 0, RS, 0);
+    wait (request[0][0].filled);
+    if (request[0][0].fill_state != CE) fail("the read of core 0.0 was not filled in E");
+    escalations_before = count_escalate;
+    extra[0][request[0][0].reqid] = '{1, 0, 0, 2, 2'b11, '0, request[0][0].issued, 0};
+    extra_open++;
+    ops_done++;
+    send_rsp(0, `KMR_OP_COMP_ACK, request[0][0].reqid, 0, 0, 0, 0, 0, 0);
+    state[0][0][0] = CI;
+    visit_issue(0, 0, EV);
+    for (int c = 1; c < CLUSTERS; c++) begin
+      for (int k = 0; k < CORES; k++) begin
+        stall_ack[c][k] = 0;
+        send_rsp(c, `KMR_OP_COMP_ACK, request[c][k].reqid, k, 0, 0, 0, 0, 1);
+      end
+    end
+    repeat (6) @(posedge clk);
+    issue(0, 1, RU, 0);
+    wait_quiet();
+    $display("kept fill: core 0.1 filled in %0d, %0d fills from a kept line, %0d escalations after the first",
+             request[0][1].fill_state, visit_kept_fills, count_escalate - escalations_before);
+    if (!request[0][1].filled) fail("the read of core 0.1 was not served");
+    else if (request[0][1].fill_state != CE) fail("the read of core 0.1 was not filled in E");
+    if (count_escalate != escalations_before) fail("the read of core 0.1 escalated");
+    if (visit_kept_fills != 1) fail("the read of core 0.1 was not filled from the kept line");
   endtask
 
   // Every core stores to line 0 in a loop of LOOP_ROUNDS stores. A core asks for the line again
@@ -3567,6 +3615,7 @@ module tb_engine;
     if (!$value$plusargs("early_ack_at=%d", early_ack_at)) early_ack_at = 0;
     if (!$value$plusargs("remote_gap=%d", remote_gap)) remote_gap = 6;
     if (!$value$plusargs("remote_sockets=%d", remote_sockets)) remote_sockets = 3;
+    if (!$value$plusargs("visit_store=%d", visit_store)) visit_store = 50;
     evict_delay = 0;
     inject_snoop = -1;
     inject_op = 1;
@@ -3624,7 +3673,7 @@ module tb_engine;
         || mode == "park_order" || mode.substr(0, 10) == "snoop_order"
         || mode.substr(0, 8) == "lost_home" || mode == "error_grant"
         || mode == "poison_line" || mode == "unique_snoop" || mode.substr(0, 5) == "count_"
-        || mode.substr(0, 7) == "straddle" || mode == "visit"
+        || mode.substr(0, 7) == "straddle" || mode == "visit" || mode == "kept_fill"
         || expect_contain)
     begin
       ready_rate = 100;
@@ -3635,7 +3684,7 @@ module tb_engine;
         || mode.substr(0, 8) == "lost_home" || mode == "error_grant"
         || mode == "poison_line" || mode == "unique_snoop" || mode.substr(0, 5) == "count_"
         || mode.substr(0, 6) == "handoff"
-        || mode.substr(0, 7) == "straddle" || mode == "visit"
+        || mode.substr(0, 7) == "straddle" || mode == "visit" || mode == "kept_fill"
         || expect_contain)
       ops_total = 0;
     repeat (5) @(posedge clk);
@@ -3742,6 +3791,8 @@ module tb_engine;
       straddle_test(0);
     end else if (mode == "visit") begin
       visit_test();
+    end else if (mode == "kept_fill") begin
+      kept_fill_test();
     end else begin
       fork
         begin
