@@ -94,6 +94,7 @@ Every figure comes from the make target named beside it, at the seed in the test
 | lookups per cycle of one slice, conflict-free random requests with updates | 0.9 | 0.942 | `make test UNITS=engine_lookup` (test rate) |
 | lookups per cycle of one slice, conflict-free forwarded reads and Evicts offered as the four cluster ports offer them | 0.9 | about 0.55 (0.554), missed, see Known issues | `make test UNITS=engine` (test rate) |
 | cross-cluster hand-off, CompAck to CompAck at the slice's ports, every core storing to one line in a loop of eight stores | at most 25 cycles, and every store within 4,000 | 18 cycles for all 255 hand-offs, slowest store 568 cycles | `make test UNITS=engine` (test handoff_loop) |
+| reads queued before a home snoop that the snoop passes, and the slowest read, when every core of one slice loops ReadUnique and then at once Evict or WriteBack on a line of this home while the testbench's home keeps other sockets' requests queued | none passed, every read within 4,000 cycles | none of 256 to 303 reads passed in each of seven runs, slowest read 884 cycles | `make test UNITS=engine` (tests visit, visit_2, visit_late, visit_late_2, visit_alone, visit_clean, visit_clean_2) |
 | slowest store and local hand-offs (CompAck to CompAck at the ports of one socket) when all 128 cores store four times each to one line in a loop, once for a line of each home, reduced configuration | every store within 4,000 cycles | slowest store 3,516 cycles of 2,048; 1,846 of the 1,932 local hand-offs took 16 to 22 cycles and 86 took 28 to 31, in 29 socket visits per home, with two of them in one visit of the line homed at socket 3, on the `.ci/run` of commit d699f9a | `make test UNITS=four_socket` (test store_loop_one_line) |
 | request on the slice's port to forwarded snoop, idle intra-cluster forward | 14 cycles from the cluster port, of which the port takes about 3 | 8 cycles at the slice | `make test UNITS=engine` (test latency) |
 | request accepted at the cluster port to forwarded snoop issued, idle intra-cluster forward through `kmr_top` | at most 14 cycles | 12 cycles | `make test UNITS=two_socket` (test intra_cluster_forward) |
@@ -161,6 +162,9 @@ weakness found while the units were built.
 
 | issue | reason |
 | --- | --- |
+| the eviction race that the message model found for the home socket's kept line has no engine test | an eviction that takes dirty data gives up the kept line, so that a read chained behind it cannot fill from an older clean copy; reaching it in the slice needs a request that parks and enters the CAM again behind the eviction while the kept line is held, which the engine testbench cannot yet set up |
+| `make model` has not been run on the current message model | with the kept line of the home socket the message model has 2,888,341 states; it passed in 1,841 s with two threads at a load of 17 to 24, run outside `make model`, which would stop it at 300 s on such a load (doc/model_checking.rst) |
+| a dirty kept line can hold an LTT request entry until the line is used again | a WriteBack of a line of this home keeps its dirty line when a request is chained behind it, and when that request does not take the line (a contained core's request or a cancelled WriteBack), the line stays in its request entry until a read or home snoop of the line takes it |
 | a four-socket system build takes about 20 minutes | conversion takes 2 to 6 minutes and the C++ compile 13 to 24 minutes on a loaded machine, and at about 140 (reduced) or 56 (shipped) simulated cycles per CPU-second a race sweep takes several minutes and the shipped-size ones up to 16; `--threads 2` was slower and not reproducible (see Measured results) |
 | one four-socket test of each size fails | on the `.ci/run` of commit d699f9a, 88 of the 89 reduced-size tests passed, among them every race, case, lone-reset, link, timeout, containment, poison, error-count, walk and array error test, the failed upgrades of a lost home's lines, the two errors in one set, all_cores_one_line, one_line_mixed and store_loop_one_line; random_alias misses the 4,000-cycle bound. At the shipped size intra_cluster_forward, random_hot64 and race_forward_m_vs_home pass and lookup_rate misses its target. Each failure is listed in `dv/known_failures` |
 | four-socket random_alias misses the completion bound | not a hang: at the reduced configuration (seed 302) every line of the aliasing set is homed at socket 2 slice 1 and falls in one 4-way directory set. Remote reads that find the set full park in its way queue and are given ways in arrival order, and the slice makes 208 directory lookups in the first 4,103 cycles, 79 of which park. The bound is missed (socket 3 cluster 3 core 4, line 80b5660016, cycle 4,103) because the home ends only about one transaction of the set per 50 cycles. Its 12 request entries are all in use 94% of the time, each for about 530 cycles, of which about 350 are spent behind transactions of the same line and 140 waiting for a way, so requests wait about 2,200 cycles on average for a transaction table entry at their port (2,580 for the read that misses). With the check of the bound switched off in a copy of the testbench, the 16,462 requests of the run took 2,847 cycles on average and at most 6,266, and 1,510 took over 4,000, so the test's load (16 requests per port on 8 lines of one directory set) is beyond what the bound allows |
