@@ -334,9 +334,12 @@ without a search.
 A request that is decided while a home snoop of its line is in the slice waits for that snoop and
 repeats its lookup when the snoop ends, unless three things hold: the request was chained ahead of the
 snoop (it is not on its first lookup), the snoop has not started (it is still in its lookup or snoop
-wait phase), and the socket can serve the request alone. The socket serves alone every Evict and
-WriteBack, a ReadShared with another holder in the socket, a ReadUnique while the socket holds the
-line in O, and a read that is filled from the kept line of its line (below). Such a request is
+wait phase), and the socket can serve the request alone. The socket serves alone a ReadShared with
+another holder in the socket, a ReadUnique while the socket holds the line in O, a read that is
+filled from the kept line of its line (below), and an Evict or WriteBack after which a read of the
+line was chained. An entry records such a read when the read's first lookup chains it anywhere
+behind the entry. An Evict or WriteBack with no read behind it waits for the snoop as before, so
+the snoop waits for it only on the way to a read that it will serve. Such a request is
 decided as usual, and the snoop, which recorded it as ahead of it, waits for it like any other
 local-only operation. The
 snoop therefore passes only requests that need the home or that have not yet taken a way or sent a
@@ -385,7 +388,9 @@ line, and a written line is held in M, which passes only to another core in M or
 through a WriteBack or a home snoop. A line has at most one kept line. It is given up when an
 operation of its line other than a parked request ends with no request chained behind it, when
 another read of the line keeps its own buffer, when a WriteBack or a read that received dirty data
-ends, and when a home snoop of the line is decided active. A request chained behind a home snoop
+ends, when a snoop answer or WbData brings dirty data of the line, and when a home snoop of the
+line is decided active. The answer rule covers a request whose own broadcast round takes dirty
+data, which decides again with its dirty flag clear. A request chained behind a home snoop
 therefore never uses a copy from before the snoop. A kept line that has been given up takes part in no
 later decision, but its entry and buffer are freed only once no request that recorded it is still
 allocated. A read whose target has yet to answer as evicting can outlast the end that gave up the
@@ -1383,11 +1388,11 @@ socket.
 
 Every request on the line is served either by a visit (its grant) or by a hand-off inside its
 socket, whether or not the holder before it keeps its copy. A visit ends at the home snoop of the
-next socket's transaction, and every request of the visited socket that was looked up before that
-snoop is served in the visit, including those queued behind the Evict or WriteBack of a core that
-gave the line up as soon as it had it (section Hazard CAM and transaction table). At the home
-socket, where each core's WriteBack or Evict would otherwise send the line home or leave no holder,
-the kept line carries the line from one read to the next. A socket escalates at most one request
+next socket's transaction, and every read of the visited socket that was looked up before that
+snoop and that the socket can serve alone is served in the visit, including reads queued behind
+the Evict or WriteBack of a core that gave the line up as soon as it had it (section Hazard CAM
+and transaction table). At the home socket, where each core's WriteBack or Evict would otherwise
+send the line home or leave no holder, the kept line carries the line from one read to the next. A socket escalates at most one request
 per line at a time, so at most three other sockets' requests are ahead of it at the home. A request
 that escalates itself therefore waits for at most four visits. A request chained behind its socket's
 RdShared that was granted S must escalate again, and waits for at most three visits before that
@@ -1409,7 +1414,13 @@ wait, and each socket's chain is served in one visit. The mix then takes 4 visit
 visit. The rules do not remove the eight-visit case, which needs the requests of a socket to arrive
 just after its RdShared has left while no other request waits at the home. Its margin of 296 cycles
 rests on the visit and hand-off figures above, and the rule of at most two slower hand-offs per visit
-is measured, not derived. The system test that puts all 128 cores on
+is measured, not derived. The bound also takes every hand-off as one read after another. A snoop
+waits for an Evict or WriteBack only when a read was chained behind it, which in a single burst,
+where every request is queued before any core gives the line up, does not happen. Where cores ask
+again after giving the line up, as in a store loop, each Evict or WriteBack that lies between two
+reads ahead of a home snoop adds one chain step of about 15 cycles to the visit. Those reads are
+served in the visit instead of escalating again, and the bound for such loops is measured, not
+derived. The system test that puts all 128 cores on
 one line measures and reports the worst completion time, and so does the test in which the readers of
 a line of the home socket send Evict after every CompAck while the other sockets keep requests for the
 line at the home.

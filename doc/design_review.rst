@@ -384,14 +384,18 @@ yet, and one marked not yet passing exists but has not passed against the design
        the other sockets' requests, so the slowest ReadUnique of the loop takes more than 4,000
        cycles.
      - medium
-     - Evicts and WriteBacks chained ahead of a home snoop that has not started are served before
-       it. A read of a line of this home that finds no holder is filled from the kept line when the
-       kept line's right allows it. A WriteBack of a core in M with a request chained behind it
-       keeps its dirty line for that request, and a home snoop answers from a dirty kept line that
-       nothing has taken (Kenmare-SCB Architecture, section Hazard CAM and transaction table).
+     - An Evict or WriteBack chained ahead of a home snoop that has not started, with a read
+       chained behind it, is served before the snoop. A read of a line of this home that finds no
+       holder is filled from the kept line when the kept line's right allows it, and any dirty data
+       of the line that leaves a core gives the clean kept line up. A WriteBack of a core in M with
+       a request chained behind it keeps its dirty line for that request, and a home snoop answers
+       from a dirty kept line that nothing has taken (Kenmare-SCB Architecture, section Hazard CAM
+       and transaction table). For loops in which Evicts or WriteBacks lie between the reads ahead
+       of a snoop, the completion bound is measured, not derived.
      - dv/unit/engine tests visit_late, visit_late_2 and visit_alone, which failed on the design
        without the fix with 21, 17 and 9 reads passed by a home snoop, visit, visit_2,
        visit_clean and visit_clean_2, and kept_fill (a read behind the Evict of the last holder
-       filled from the kept line); ``make model`` with the kept line of the home socket in the
-       message model, whose first run found that an eviction taking dirty data must give the kept
-       line up
+       filled from the kept line), and bcast_kept (a read that takes dirty data in its own
+       broadcast round must not fill from an older kept line); ``make model`` with the kept line of
+       the home socket in the message model, whose first run found that an eviction taking dirty
+       data must give the kept line up

@@ -1028,8 +1028,8 @@ through its snoop handler like those of any other home.
 The home socket keeps a line of its own home in the bridge when its cores give it up while other
 requests of theirs for it are queued, so that it does not ask its own home again. A read of such a
 line that finds no core of the socket holding it is filled from a line that the bridge kept, with
-no message to the home, while no home snoop of the line has started since the bridge received that
-line. A line that came with a grant of O, or through the bridge while the socket held O, fills a
+no message to the home, while no home snoop of the line has started and no dirty data of the line
+has left a core of the socket since the bridge received that line. A line that came with a grant of O, or through the bridge while the socket held O, fills a
 ReadUnique or ReadShared in E. One that came while the socket held S fills only a ReadShared, in S.
 A WriteBack of a core that holds the line in M, whose data arrives while another request of the
 line is queued behind it, sends no WriteBack to the home. The bridge keeps the dirty line, and the
@@ -1612,9 +1612,11 @@ outcome wherever two operations can meet on one line or one resource.
    * - a home snoop arrives while requests that were looked up before it wait behind another
        operation on the line
      - Every such request that the socket can serve without the home is served before the snoop,
-       in arrival order. These are every Evict and WriteBack, a ReadShared while a core of the
-       socket holds the line, a ReadUnique while the socket holds it in O, and a read of a line of
-       this home that the bridge fills from a line it keeps (see Home and requester protocol). A
+       in arrival order. These are a ReadShared while a core of the socket holds the line, a
+       ReadUnique while the socket holds it in O, a read of a line of this home that the bridge
+       fills from a line it keeps (see Home and requester protocol), and an Evict or WriteBack
+       after which a read of the socket was queued. Another Evict or WriteBack waits for the
+       snoop. A
        read needs the home only when no core of the socket holds the line and the bridge keeps no
        line that can fill it. Such a read does not hold the snoop, which passes it and the
        requests behind it, and requests that arrive after the snoop wait for it.
@@ -1626,10 +1628,11 @@ outcome wherever two operations can meet on one line or one resource.
        clusters of the socket as usual. Dirty data found by the eviction was the socket's only copy,
        and the snoop is answered from the eviction's data.
    * - a home snoop meets a core's WriteBack before WbGo
-     - A WriteBack that was looked up before the snoop is served first, as above, and the snoop
-       then takes the line from the bridge or from the read that received it. A WriteBack that
-       arrives after the snoop waits for it, the snoop takes the dirty line from the core, and the
-       core later sends its WbData cancelled. In neither case does the socket send a WriteBack.
+     - A WriteBack that was looked up before the snoop, with a read of the socket queued behind
+       it, is served first, as above. The snoop then takes the line from the read that received it
+       or from the bridge, where a line of another home may already wait in the writeback buffer
+       (below). Any other WriteBack waits for the snoop, the snoop takes the dirty line from the
+       core, the core later sends its WbData cancelled, and the socket sends no WriteBack.
    * - a home snoop arrives between WbGo and the WbData of a core
      - The WriteBack is a local operation until its data arrives, so the snoop waits and then takes
        the data from the bridge's buffer.

@@ -45,6 +45,7 @@ module kmr_engine_decide #(
     input s_keeper_dirty,
     input s_keeper_owned,
     input [$clog2(ENTRIES)-1:0] s_keeper_index,
+    input s_read_behind,
     input [REQUESTS-1:0] s_wait_same,
     input s_waiting,
     input [REQUESTS-1:0] s_older,
@@ -119,7 +120,8 @@ module kmr_engine_decide #(
     output m_park_room,
     output m_borrow,
     output m_kept_take,
-    output m_pass
+    output m_pass,
+    output m_read_chain
 );
 
   localparam CLUSTERS = `KMR_CLUSTERS;
@@ -320,9 +322,9 @@ module kmr_engine_decide #(
   assign owned = socket_owned | kept_fill & kept_unique;
 
   // A request chained ahead of a home snoop that has not yet started is served first when the
-  // socket can serve it alone, and so are Evicts and WriteBacks, which need nothing of the home.
-  // A read that needs the home waits for the snoop instead, so that a request never holds a snoop
-  // on a grant.
+  // socket can serve it alone. An Evict or WriteBack goes first only when a read was chained after
+  // it, so that the snoop waits for it only on the way to that read. A read that needs the home
+  // waits for the snoop instead, so that a request never holds a snoop on a grant.
   wire snoop_running;
   wire served_alone;
   wire snoop_yields;
@@ -330,7 +332,7 @@ module kmr_engine_decide #(
   assign snoop_running = |(s_line_match[REQUESTS+:SNOOPS] & s_snoop_running);
   assign served_alone = (s_op == `KMR_OP_READ_SHARED) & |others
       | (s_op == `KMR_OP_READ_UNIQUE) & socket_owned | kept_fill
-      | (s_op == `KMR_OP_WRITE_BACK) | (s_op == `KMR_OP_EVICT);
+      | ((s_op == `KMR_OP_WRITE_BACK) | (s_op == `KMR_OP_EVICT)) & s_read_behind;
   assign snoop_yields = ~s_first & ~snoop_running & served_alone;
 
   // kind of the record
@@ -739,6 +741,8 @@ module kmr_engine_decide #(
   assign m_borrow = is_request & borrow;
   assign m_kept_take = is_request & borrow & s_keeper_dirty;
   assign m_pass = is_request & pass;
+  assign m_read_chain = is_request & (phase == PHASE_CHAINED) & s_first
+      & ((s_op == `KMR_OP_READ_SHARED) | (s_op == `KMR_OP_READ_UNIQUE));
 
   wire unused_decide;
   assign unused_decide = ^s_rec_line[`KMR_LINE_W-`KMR_SF_TAG_W-1:0];

@@ -285,6 +285,7 @@ module kmr_ltt (
   wire [ENTRIES-1:0] kept_dirty;
   wire [ENTRIES-1:0] kept_owned;
   wire [ENTRIES-1:0] successor;
+  wire [ENTRIES-1:0] read_behind;
   wire [ENTRIES-1:0] lead_valid;
   wire [ENTRIES*REQUEST_W-1:0] lead;
   wire [ENTRIES-1:0] borrow;
@@ -353,6 +354,7 @@ module kmr_ltt (
   wire d_borrow;
   wire d_kept_take;
   wire d_pass;
+  wire d_read_chain;
   wire evict_alloc_valid;
   wire [`KMR_CLUSTER_W-1:0] evict_alloc_cluster;
   wire [LINE_W-1:0] evict_alloc_line;
@@ -443,6 +445,7 @@ module kmr_ltt (
       .s_kept(kept),
       .s_kept_dirty(kept_dirty),
       .s_kept_owned(kept_owned),
+      .s_read_behind(read_behind),
       .s_hand(hand),
       .s_hand_write(hand_write),
       .s_hand_fields(hand_fields),
@@ -514,7 +517,8 @@ module kmr_ltt (
       .m_holders_any(d_holders_any),
       .m_borrow(d_borrow),
       .m_kept_take(d_kept_take),
-      .m_pass(d_pass)
+      .m_pass(d_pass),
+      .m_read_chain(d_read_chain)
   );
 
   assign m_dec_hold_way = d_way;
@@ -595,6 +599,39 @@ module kmr_ltt (
   );
 
   assign m_upd_valid = upd_valid;
+
+  // Dirty data of a line in an answer or WbData gives up the clean kept line of that line at once,
+  // because a request that takes dirty data in its own broadcast round decides again with its
+  // dirty flag clear, and its end would not give the line up.
+  wire [ENTRIES-1:0] rsp_hot;
+  wire [LINE_W-1:0] rsp_line;
+  reg dirty_seen_reg;
+  reg [LINE_W-1:0] dirty_line_reg;
+
+  generate
+    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_rsp_hot
+      assign rsp_hot[entry] = rsp_index == entry;
+    end
+  endgenerate
+
+  kmr_ltt_select #(
+      .ENTRIES(ENTRIES),
+      .WIDTH  (LINE_W)
+  ) u_rsp_line (
+      .s_one_hot(rsp_hot),
+      .s_vector (line),
+      .m_value  (rsp_line)
+  );
+
+  always @(posedge clk) begin
+    if (rst) begin
+      dirty_seen_reg <= 1'b0;
+    end else begin
+      dirty_seen_reg <= answer_event & event_rsp_msg[`KMR_CRSPU_DIRTY]
+          | wbhdr_event & ~event_rsp_msg[`KMR_CRSPU_CANCEL];
+    end
+    dirty_line_reg <= rsp_line;
+  end
 
   // free entries and repeated lookups
   wire [INDEX_W-1:0] retry_index;
@@ -1087,6 +1124,8 @@ module kmr_ltt (
           .s_keeper_release((snoop_decide & (d_phase == PHASE_ACTIVE) | decide & d_kept_take)
               & keeper_match[entry]),
           .s_kept_used(kept_used[entry]),
+          .s_read_chained(decide & d_read_chain & line_match[entry]),
+          .s_dirty_seen(dirty_seen_reg & (dirty_line_reg == line[entry*LINE_W+:LINE_W])),
           .s_lend(decide & d_lend_valid & (d_lend_index == entry)),
           .s_snoop_waits(snoop_decide & d_ahead[entry] & ~d_lend_valid),
           .s_lend_snoop(snoop_slot),
@@ -1269,6 +1308,7 @@ module kmr_ltt (
           .m_kept_dirty(kept_dirty[entry]),
           .m_kept_owned(kept_owned[entry]),
           .m_successor(successor[entry]),
+          .m_read_behind(read_behind[entry]),
           .m_borrow(borrow[entry]),
           .m_source(source[entry*INDEX_W+:INDEX_W]),
           .m_source_valid(source_valid[entry]),

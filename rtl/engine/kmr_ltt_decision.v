@@ -46,6 +46,7 @@ module kmr_ltt_decision #(
     input [ENTRIES-1:0] s_kept,
     input [ENTRIES-1:0] s_kept_dirty,
     input [ENTRIES-1:0] s_kept_owned,
+    input [ENTRIES-1:0] s_read_behind,
     input [ENTRIES-1:0] s_hand,
     input [ENTRIES-1:0] s_hand_write,
     input [ENTRIES*(`KMR_CLUSTER_W+`KMR_CORE_W+`KMR_SF_WAY_W+2)-1:0] s_hand_fields,
@@ -125,7 +126,8 @@ module kmr_ltt_decision #(
     output m_holders_any,
     output m_borrow,
     output m_kept_take,
-    output m_pass
+    output m_pass,
+    output m_read_chain
 );
 
   localparam INDEX_W = $clog2(ENTRIES);
@@ -324,6 +326,7 @@ module kmr_ltt_decision #(
       .s_keeper_dirty(keeper_dirty),
       .s_keeper_owned(keeper_owned),
       .s_keeper_index(keeper_index),
+      .s_read_behind(|(s_read_behind & rec_hot)),
       .s_wait_same(wait_same),
       .s_waiting(rec_waiting),
       .s_older(rec_older),
@@ -390,7 +393,8 @@ module kmr_ltt_decision #(
       .m_park_room(d_park_room),
       .m_borrow(m_borrow),
       .m_kept_take(m_kept_take),
-      .m_pass(m_pass)
+      .m_pass(m_pass),
+      .m_read_chain(m_read_chain)
   );
 
 

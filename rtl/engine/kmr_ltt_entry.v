@@ -65,6 +65,8 @@ module kmr_ltt_entry #(
     input s_line_end_renew,
     input s_keeper_release,
     input s_kept_used,
+    input s_read_chained,
+    input s_dirty_seen,
 
     // a home snoop takes the entry's dirty line, and the entry's writeback, Evict and CompAck
     // have left
@@ -252,6 +254,7 @@ module kmr_ltt_entry #(
     output m_kept_dirty,
     output m_kept_owned,
     output m_successor,
+    output m_read_behind,
     output m_borrow,
     output [$clog2(ENTRIES)-1:0] m_source,
     output m_source_valid,
@@ -314,6 +317,7 @@ module kmr_ltt_entry #(
   reg kept_dirty_reg;
   reg kept_owned_reg;
   reg pass_reg;
+  reg read_behind_reg;
   reg release_pend_reg;
   reg release_pend_next;
   reg source_valid_reg;
@@ -911,9 +915,9 @@ module kmr_ltt_entry #(
     // target answers as evicting still reads its buffer. A dirty kept line is the socket's only
     // copy, so it is given up only to the read that takes it or to the home snoop that it is lent
     // to, and it stays until that snoop has read it.
-    if (kept_line_reg & (s_keeper_release | ~kept_dirty_reg & s_line_end_valid
+    if (kept_line_reg & (s_keeper_release | ~kept_dirty_reg & (s_dirty_seen | s_line_end_valid
         & (s_line_end_line == line_reg) & ~s_line_end_parked
-        & (~s_line_end_successor | s_line_end_renew))) begin
+        & (~s_line_end_successor | s_line_end_renew)))) begin
       release_pend_next = 1'b1;
     end
     if (kept_line_reg & release_pend_reg & ~s_kept_used & finish_idle) begin
@@ -935,6 +939,7 @@ module kmr_ltt_entry #(
       kept_dirty_reg <= 1'b0;
       kept_owned_reg <= 1'b0;
       pass_reg <= 1'b0;
+      read_behind_reg <= 1'b0;
       release_pend_reg <= 1'b0;
       source_valid_reg <= 1'b0;
       borrow_reg <= 1'b0;
@@ -955,6 +960,8 @@ module kmr_ltt_entry #(
       if (s_decide & (EVICT == 0)) begin
         pass_reg <= d_pass;
       end
+      // a read chained behind the entry
+      read_behind_reg <= ~s_alloc & (read_behind_reg | s_read_chained);
       if (s_end & keep) begin
         kept_dirty_reg <= core_wb;
         kept_owned_reg <= m_escalated ? m_grant_state == `KMR_LST_O : owned;
@@ -1039,6 +1046,7 @@ module kmr_ltt_entry #(
   assign m_kept_dirty = kept_dirty_reg;
   assign m_kept_owned = kept_owned_reg;
   assign m_successor = successor_reg;
+  assign m_read_behind = read_behind_reg;
   assign m_borrow = borrow_reg;
   assign m_source = source_reg;
   assign m_source_valid = (SNOOP == 0) & (EVICT == 0) & source_valid_reg & ~kept_line_reg

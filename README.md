@@ -162,6 +162,7 @@ weakness found while the units were built.
 
 | issue | reason |
 | --- | --- |
+| the completion bound is not derived for store loops in which cores give the line up at once | a home snoop now waits for an Evict or WriteBack ahead of it when a read was chained behind that Evict or WriteBack, and each such step adds about 15 cycles to the visit. A single burst has no such step, so its bound of 3,704 cycles stands, but for loops the bound rests on the measured runs (Kenmare-SCB Architecture, section Completion bound) |
 | the eviction race that the message model found for the home socket's kept line has no engine test | an eviction that takes dirty data gives up the kept line, so that a read chained behind it cannot fill from an older clean copy; reaching it in the slice needs a request that parks and enters the CAM again behind the eviction while the kept line is held, which the engine testbench cannot yet set up |
 | `make model` has not been run on the current message model | with the kept line of the home socket the message model has 2,888,341 states; it passed in 1,841 s with two threads at a load of 17 to 24, run outside `make model`, which would stop it at 300 s on such a load (doc/model_checking.rst) |
 | a dirty kept line can hold an LTT request entry until the line is used again | a WriteBack of a line of this home keeps its dirty line when a request is chained behind it, and when that request does not take the line (a contained core's request or a cancelled WriteBack), the line stays in its request entry until a read or home snoop of the line takes it |
