@@ -357,8 +357,10 @@ write holds every later lookup of its set at issue.
 A request whose lookup finds broadcast ways snoops every core of those clusters and repeats its
 lookup once the answers are in. It records the clusters that it has snooped whole, so that a cluster
 that loses the line's entry to an uncorrectable error before the repeated lookup, and now shows only
-a broadcast way, is snooped whole in another round. A request therefore takes at most four broadcast
-rounds.
+a broadcast way, is snooped whole in another round. A request that parks forgets that record,
+because it leaves the chain of its line, and the operations that pass it can give the line to a core
+of a cluster that it has already snooped. A request therefore takes at most four broadcast rounds
+between two parks.
 
 An answer without HIT to a snoop that was not a broadcast snoop is a protocol error unless the port
 marked its core as evicting. A read whose forwarding or data target answers in this way takes it as a

@@ -374,3 +374,15 @@ yet, and one marked not yet passing exists but has not passed against the design
        taken at the early wake and the forward must reach core A before the read ahead ends, and
        handoff_early_ack_late, the same with the CompAck after the wake. The first two failed on
        the design without the fix
+   * - D10
+     - A read R of cluster 1 finds a broadcast way in cluster 0, snoops cluster 0 whole and records
+       it, then parks for a way of its own cluster and leaves the CAM. A read of core 0.5 for the
+       same line is not chained behind R, is granted O and takes a way of cluster 0, whose entry
+       then takes an uncorrectable error. R is woken, its lookup shows only a broadcast way in
+       cluster 0, which R skips as already snooped, and it escalates. The home grants E, and core
+       0.5 still holds the line in E.
+     - high
+     - A request forgets the clusters that it has snooped whole when it parks (Kenmare-SCB
+       Architecture, section Hazard CAM and transaction table).
+     - dv/unit/engine test bcast_park, and dv/unit/slice_small test random_bcast_153, which failed
+       on the design without the fix with two exclusive holders of line 9 at cycle 27,133

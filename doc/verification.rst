@@ -361,6 +361,9 @@ Cover points
      - ``engine/bcast_two``, ``home/bcast_two_holders``, ``home/bcast_local_answer``,
        ``four_socket/sf_count_two_holders``, ``four_socket/dir_count_two_holders``,
        ``four_socket/dir_count_home_clusters``
+   * - a read that has snooped a cluster whole, parks, and is woken after another read of its line
+       gave the line to that cluster and lost its entry there
+     - ``engine/bcast_park``, ``slice_small/random_bcast_153``
    * - an armed snoop filter error taken by a rewrite of the broadcast way
      - ``engine_lookup/inject_bcast``
    * - each directory error logged once with its line and set, an armed error next to a lookup of

@@ -347,12 +347,14 @@ module kmr_ltt_entry #(
   wire core_wb;
   wire active;
   wire start;
+  wire park;
   wire requester_contained;
 
   assign evict_alloc = (EVICT != 0) & s_alloc;
   assign core_wb = (SNOOP == 0) & (EVICT == 0) & (op_reg == `KMR_OP_WRITE_BACK);
   assign active = phase_reg == PHASE_ACTIVE;
   assign start = s_decide & (EVICT == 0) & (d_phase == PHASE_ACTIVE);
+  assign park = s_decide & (EVICT == 0) & (d_phase == PHASE_PARKED);
 
   // snoop round
   wire [HOLDERS-1:0] snoop;
@@ -484,6 +486,7 @@ module kmr_ltt_entry #(
       .s_alloc_walk(s_alloc_walk),
       .s_decide(s_decide),
       .s_start(start),
+      .s_park(park),
       .d_escalated(d_escalated),
       .d_fill_need(d_fill_need),
       .d_fill_err(d_fill_err),

@@ -13,6 +13,7 @@ module kmr_ltt_entry_finish #(
     input s_alloc_walk,
     input s_decide,
     input s_start,
+    input s_park,
     input d_escalated,
     input d_fill_need,
     input d_fill_err,
@@ -427,6 +428,12 @@ module kmr_ltt_entry_finish #(
       bcast_done_next = bcast_done_reg | d_bcast_clusters & {CLUSTERS{d_bcast}};
       bcast_flushed_next = 1'b0;
       answer_hit_next = d_answer_hit;
+    end
+
+    // A parked request gives up its place in the chain of its line, and the operations that pass it
+    // meanwhile can give the line to cores of a cluster that it has already snooped whole.
+    if (s_park) begin
+      bcast_done_next = {CLUSTERS{1'b0}};
     end
 
     // allocation

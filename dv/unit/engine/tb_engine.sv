@@ -1583,6 +1583,51 @@ module tb_engine;
     else if (!(sent_esc_at[0] > sent_evict_at[0])) fail("escalated before the Evict");
   endtask
 
+  // Twenty reads of cluster 1 hold every way of the alias set while their grants are held back, and
+  // the entry of line 21 in way 0 of cluster 0 is lost. A read of line 20 from cluster 1 snoops
+  // cluster 0 whole and parks. Core 0.5 then reads line 20, is granted O and takes way 1 of cluster
+  // 0, whose entry is lost in turn. When a way comes free, the parked read must snoop cluster 0
+  // whole again and find core 0.5 instead of escalating.
+  task automatic bcast_park_test();
+    int id_parked;
+    int escalations_before;
+    int snoops_before;
+    issue(0, 0, RS, 21);
+    wait_quiet();
+    repeat (200) @(posedge clk);
+    flip_way(0);
+    for (int li = 0; li < 20; li++) grant_hold[li] = 1;
+    escalations_before = count_escalate;
+    for (int li = 0; li < 20; li++) issue_extra(1, li % CORES, li);
+    wait (count_escalate == escalations_before + 20);
+    repeat (50) @(posedge clk);
+
+    // the read that snoops cluster 0 and parks
+    id_parked = 16 + extra_reqid[1];
+    issue_extra(1, 0, 20);
+    repeat (300) @(posedge clk);
+    if (snoops_to[0][20] != CORES) fail("the read of line 20 did not snoop cluster 0 whole");
+    if (extra[1][id_parked].phase != 0) fail("the read of line 20 did not park");
+
+    // core 0.5 takes the line, and its entry is lost
+    issue(0, 5, RS, 20);
+    wait (!request[0][5].active);
+    if (state[0][5][20] != CE) fail("core 0.5 was not filled in E");
+    repeat (200) @(posedge clk);
+    flip_way(1);
+    snoops_before = snoops_to[0][20];
+
+    grant_hold[0] = 0;
+    wait (extra[1][id_parked].phase != 0);
+    for (int li = 0; li < 20; li++) grant_hold[li] = 0;
+    wait_quiet();
+    $display("bcast_park: %0d snoops of line 20 to cluster 0 after core 0.5 took it, %0d escalations",
+             snoops_to[0][20] - snoops_before, count_escalate - escalations_before);
+    if (snoops_to[0][20] - snoops_before != CORES)
+      fail("the woken read did not snoop cluster 0 whole again");
+    if (state[0][5][20] == CE || state[0][5][20] == CM) fail("core 0.5 kept the line in E");
+  endtask
+
   // Cores 0.0 and 0.1 hold line 0 and core 0.3 holds line 1 when both entries of cluster 0 are
   // lost, so the broadcast way counts two lines. A ReadUnique of line 0 finds it at both cores in
   // one broadcast snoop, which lowers the count once, so line 1 stays covered and a ReadUnique of
@@ -3450,6 +3495,8 @@ module tb_engine;
       bcast_test();
     end else if (mode == "bcast_two") begin
       bcast_two_test();
+    end else if (mode == "bcast_park") begin
+      bcast_park_test();
     end else if (mode == "count_ways") begin
       count_ways_test();
     end else if (mode == "count_protocol") begin
