@@ -709,21 +709,23 @@ until its own directory write is accepted. A valid victim is taken only when a r
 free and no entry of the victim line is in the CAM. The reserved entry then heads the victim line's
 chain, so later requests for that line wait behind it.
 
-A remote read whose result finds every way of its set busy parks in the way queue of the set. The
-queue is a list through the waiting entries in the order in which they joined it, with a head and a
-tail flag in each entry, so a set has a queue only while a read waits for one of its ways. Only the
-head looks the directory up. It does so again when a directory write of the end stream falls in its
-set (registered, one cycle after the write is accepted), and a head that takes a way hands the head
-to the next entry of the queue, which looks up at once. While the queue holds an entry, no other read
-takes a way of the set, and a read that needs one joins the tail even when its result offers a way,
-so the ways of a set are given in arrival order. A head whose own lookup was in flight when a write
-of its set was accepted looks up again instead of parking, because its result may not include that
-write. Any other refusal sends the transaction back to look up at once: a victim whose line has an
-entry in the CAM, no free reserved entry, a victim that names a lost socket, and a set with no
-candidate whose ways are not all busy, because the others are claimed by the lookups ahead or are
-the broadcast way. None of these is sure to be followed by a write of the set. Most last only until
-a lookup, a back-invalidation or a containment ends, but a set whose only way that is not busy is
-its broadcast way is looked up again after every refusal until a transaction of the set ends.
+A remote read whose result finds every way of its set busy, or every way busy but the broadcast
+way, parks in the way queue of the set. The broadcast way counts as taken because only a release
+lookup frees it. The queue is a list through the waiting entries in the order in which they joined
+it, with a head and a tail flag in each entry, so a set has a queue only while a read waits for one
+of its ways. Only the head looks the directory up. It does so again when a directory write of the
+end stream falls in its set, the write that ends a back-invalidation included, and when a release
+lookup of its set is accepted. Both are registered and reach the head one cycle after the directory
+accepts them. A head that takes a way hands the head to the next entry of the queue, which looks up
+at once. While the queue holds an entry, no other read takes a way of the set, and a read that needs
+one joins the tail even when its result offers a way, so the ways of a set are given in arrival
+order. A head whose own lookup was in flight when a write or release lookup of its set was accepted
+looks up again instead of parking, because its result may not include it. Every busy way is written
+when the transaction that holds it ends, so a parked head is always woken. Any other refusal sends
+the transaction back to look up at once: a victim whose line has an entry in the CAM, no free
+reserved entry, a victim that names a lost socket, and a set with no candidate whose other ways are
+claimed by the lookups ahead. None of these is sure to be followed by a write of the set, and most
+last only until a lookup, a back-invalidation or a containment ends.
 
 The active transaction decides as Kenmare-SCB Interface, section Home and requester protocol, gives.
 The requester's own bit is masked from the snoop targets and from the sharers that set the granted

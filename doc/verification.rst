@@ -319,8 +319,10 @@ Cover points
    * - parked requests of one set woken oldest first
      - ``engine/park_order``, ``engine/park_cycle``
    * - remote reads waiting for a way of a full directory set, parked without lookups and given
-       ways in arrival order, a read that arrives while others wait included
-     - ``home/way_queue``, ``home/victim``, ``home/victim_contend``, ``four_socket/random_alias``
+       ways in arrival order, a read that arrives while others wait included, and the same in a set
+       whose only way not held is its broadcast way, whose release goes to the oldest read
+     - ``home/way_queue``, ``home/way_queue_bcast``, ``home/victim``, ``home/victim_contend``,
+       ``four_socket/random_alias``
    * - a victim chosen next to the end of the operation that held its way
      - ``engine_lookup/end_gap``
    * - home transactions failed by a lost socket, back-invalidations open at the loss, and the

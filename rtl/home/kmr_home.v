@@ -107,6 +107,8 @@ module kmr_home (
   localparam WAY_W = `KMR_DIR_WAY_W;
   localparam SET_W = `KMR_DIR_SET_W;
   localparam DATA_W = `KMR_DIR_DATA_W;
+  // as KMR_DIR_E_STATE
+  localparam STATE_LSB = DATA_W - 2;
   localparam LATENCY = 7;
   localparam [1:0] OP_LOOKUP = 2'd0;
   localparam WAIT_W = 13;
@@ -382,6 +384,18 @@ module kmr_home (
   wire [INDEX_W-1:0] result_index;
   wire result_mine = result_valid & (result_op == OP_LOOKUP) & flight_valid;
 
+  // A broadcast way is freed only by a release lookup, so a set whose other ways are all held is
+  // as full as one whose every way is held, and its reads park.
+  wire [WAYS-1:0] result_bcast_ways;
+
+  genvar way;
+  generate
+    for (way = 0; way < WAYS; way = way + 1) begin : g_bcast_way
+      assign result_bcast_ways[way] =
+          dir_result_entries[way*DATA_W+STATE_LSB+:2] == `KMR_DIR_ST_BCAST;
+    end
+  endgenerate
+
   // result decision
   wire decide_retry;
   wire decide_park;
@@ -415,7 +429,7 @@ module kmr_home (
       .s_victim_sharers(result_victim_sharers),
       .s_victim_present(victim_present),
       .s_reserved_free(reserved_free & ~clean_wait),
-      .s_set_full(&dir_result_busy),
+      .s_set_full(&(dir_result_busy | result_bcast_ways)),
       .s_queued(result_queued),
       .s_queue_head(result_queue_head),
       .s_queue_waiting(queue_waiting),
@@ -434,17 +448,23 @@ module kmr_home (
 
   assign victim_alloc = result_mine & decide_victim;
 
-  // directory writes of the end stream, which wake the head of their set's way queue
+  // directory writes of the end stream and release lookups, which wake the head of their set's way
+  // queue
   reg way_written_reg;
   reg [SET_W-1:0] way_written_set_reg;
+  reg count_written_reg;
+  reg [SET_W-1:0] count_written_set_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      way_written_reg <= 1'b0;
+      way_written_reg   <= 1'b0;
+      count_written_reg <= 1'b0;
     end else begin
-      way_written_reg <= update_valid & update_ready;
+      way_written_reg   <= update_valid & update_ready;
+      count_written_reg <= lookup_valid & lookup_ready & lookup_release;
     end
-    way_written_set_reg <= update_set;
+    way_written_set_reg   <= update_set;
+    count_written_set_reg <= `KMR_DIR_SET_OF(lookup_line);
   end
 
   // stream picks
@@ -519,6 +539,8 @@ module kmr_home (
       .s_result_victim_wait(decide_victim),
       .s_way_written(way_written_reg),
       .s_way_written_set(way_written_set_reg),
+      .s_count_written(count_written_reg),
+      .s_count_written_set(count_written_set_reg),
       .m_result_queued(result_queued),
       .m_result_queue_head(result_queue_head),
       .m_queue_waiting(queue_waiting),

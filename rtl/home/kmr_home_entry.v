@@ -74,9 +74,12 @@ module kmr_home_entry #(
     input s_rdata_beat,
     input s_wresp,
 
-    // way queue of the set: a way write, the queue's tail search, and links from the table
+    // way queue of the set: a way write or release lookup, the queue's tail search, and links
+    // from the table
     input s_way_written,
     input [`KMR_DIR_SET_W-1:0] s_way_written_set,
+    input s_count_written,
+    input [`KMR_DIR_SET_W-1:0] s_count_written_set,
     input [`KMR_DIR_SET_W-1:0] s_result_set,
     input s_queue_empty,
     input s_queue_link,
@@ -304,10 +307,12 @@ module kmr_home_entry #(
       | (wb_data & data_expected & data_last);
   wire release_up = bcast_reg & ~found_reg & found;
 
-  // A parked head looks up again when a way of its set is written or the head before it takes a
-  // way. A write that lands while its own lookup is in flight may be missing from the result, so a
-  // head that would park then looks up again instead.
-  wire way_written = s_way_written & (s_way_written_set == set_reg);
+  // A parked head looks up again when a way of its set is written, a release lookup of its set
+  // lowers the broadcast count, or the head before it takes a way. A write that lands while its own
+  // lookup is in flight may be missing from the result, so a head that would park then looks up
+  // again instead.
+  wire way_written = (s_way_written & (s_way_written_set == set_reg))
+      | (s_count_written & (s_count_written_set == set_reg));
   wire queue_join = s_result & s_result_park & ~queued_reg;
   wire queue_leave = s_result & ~s_result_retry & queued_reg;
   wire queue_head = queue_join ? s_queue_empty : queue_head_reg;

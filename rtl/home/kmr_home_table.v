@@ -56,6 +56,8 @@ module kmr_home_table #(
     // way queues, one per set in arrival order, and the directory writes that wake their heads
     input s_way_written,
     input [`KMR_DIR_SET_W-1:0] s_way_written_set,
+    input s_count_written,
+    input [`KMR_DIR_SET_W-1:0] s_count_written_set,
     output m_result_queued,
     output m_result_queue_head,
     output m_queue_waiting,
@@ -347,6 +349,8 @@ module kmr_home_table #(
           .s_wresp(s_wresp_valid & (s_wresp_index == entry)),
           .s_way_written(s_way_written),
           .s_way_written_set(s_way_written_set),
+          .s_count_written(s_count_written),
+          .s_count_written_set(s_count_written_set),
           .s_result_set(s_result_set),
           .s_queue_empty(~|queue_tail_match),
           .s_queue_link(queue_join & queue_tail_match[entry]),

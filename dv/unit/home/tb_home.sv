@@ -1752,6 +1752,98 @@ module tb_home;
     drain();
   endtask
 
+  // the held CompAck of one line goes out
+  function automatic void release_ack(int a, int l);
+    foreach (ack_q[a][i]) begin
+      if (ack_q[a][i].msg[`KMR_LMSG_LINE] == lines[l]) begin
+        rsp_q[a].push_back(ack_q[a][i].msg);
+        ack_q[a].delete(i);
+        return;
+      end
+    end
+    fail($sformatf("no held CompAck of line %0d at socket %0d", l, a));
+  endfunction
+
+  // The only way of one set that no transaction holds is its broadcast way, which counts line 0.
+  // Reads of four more lines of the set, sent one after another, must park without looking the
+  // directory up again. Three local reads holding their entries in between make each later read
+  // take a lower entry than the one before it. When a local RdUnique of line 0 frees the broadcast
+  // way, the oldest read must take it, and the others must follow in arrival order as the held
+  // ways are released one at a time.
+  task automatic way_queue_bcast();
+    localparam int FIRST_HOLDER = 2;
+    localparam int FIRST_WAITER = FIRST_HOLDER + WAYS - 1;
+    localparam int FIRST_SPACER = FIRST_WAITER + 4;
+    int waiter_agent[4];
+    longint lookups;
+    longint lookups_parked;
+    broadcast_on = 1'b1;
+    issue_read(0, 0, `KMR_LOP_RD_SHARED);
+    finish_read(0, 0);
+    settle();
+    read_with_error(1, 0, `KMR_LOP_RD_SHARED, 4);
+    find_error(3, 1, 1);
+
+    // every other way held by a read of socket 0 that waits for its CompAck
+    hold_ack[0] = 1'b1;
+    for (int l = FIRST_HOLDER; l < FIRST_WAITER; l++) issue_read(0, l, `KMR_LOP_RD_UNIQUE);
+    for (int l = FIRST_HOLDER; l < FIRST_WAITER; l++) finish_read(0, l);
+    hold_ack[3] = 1'b1;
+    for (int s = 0; s < 3; s++) begin
+      issue_read(3, FIRST_SPACER + s, `KMR_LOP_RD_SHARED);
+      finish_read(3, FIRST_SPACER + s);
+    end
+
+    // four waiters, each after one local read has ended
+    for (int w = 0; w < 4; w++) begin
+      waiter_agent[w] = 1 + w % 2;
+      if (w > 0) begin
+        release_ack(3, FIRST_SPACER + 3 - w);
+        repeat (30) @(negedge clk);
+      end
+      issue_read(waiter_agent[w], FIRST_WAITER + w, `KMR_LOP_RD_SHARED);
+      repeat (60) @(negedge clk);
+    end
+    hold_ack[3] = 1'b0;
+    repeat (100) @(negedge clk);
+    lookups = count_lookups_all;
+    repeat (400) @(negedge clk);
+    lookups_parked = count_lookups_all - lookups;
+    if (lookups_parked != 0)
+      fail($sformatf("%0d directory lookups in 400 cycles with every way held or broadcast", lookups_parked));
+
+    // the release of the broadcast way's count goes to the oldest waiter
+    issue_read(3, 0, `KMR_LOP_RD_UNIQUE);
+    finish_read(3, 0);
+    if (state[0][0] != ST_I || state[1][0] != ST_I) fail("local RdUnique of line 0 left a remote copy");
+    for (int waited = 0; waited < 2000 && pending[waiter_agent[0]][FIRST_WAITER] != PEND_NONE; waited++)
+      @(negedge clk);
+    if (ack_q[0].size() != WAYS - 1) fail("a held way was released before the broadcast way");
+
+    // then each released way to the oldest waiter left
+    for (int w = 0; w < 4; w++) begin
+      if (w > 0) begin
+        rsp_q[0].push_back(ack_q[0][0].msg);
+        void'(ack_q[0].pop_front());
+        for (int waited = 0; waited < 2000 && pending[waiter_agent[w]][FIRST_WAITER+w] != PEND_NONE;
+             waited++)
+          @(negedge clk);
+      end
+      for (int v = 0; v < 4; v++) begin
+        if ((v <= w) != (pending[waiter_agent[v]][FIRST_WAITER+v] == PEND_NONE))
+          fail($sformatf("after %0d ways given the read of line %0d is %s", w + 1, FIRST_WAITER + v,
+                         v <= w ? "still waiting" : "already granted"));
+      end
+    end
+    $display("four waiters granted at cycles %0d, %0d, %0d and %0d, %0d lookups while parked",
+             done_at[waiter_agent[0]][FIRST_WAITER], done_at[waiter_agent[1]][FIRST_WAITER+1],
+             done_at[waiter_agent[2]][FIRST_WAITER+2], done_at[waiter_agent[3]][FIRST_WAITER+3],
+             lookups_parked);
+    hold_ack[0] = 1'b0;
+    settle();
+    drain();
+  endtask
+
   // a line held by no agent and an agent with nothing outstanding
   function automatic void idle_line(int l);
     writes_out[l] = 0;
@@ -1820,7 +1912,7 @@ module tb_home;
         || mode == "sharer_read_shared" || mode == "sharer_read_unique" || mode == "scrub_pass"
         || mode == "bcast_two_holders" || mode == "bcast_local_answer" || mode == "ue_own_line"
         || mode == "poison_line" || mode == "count_ways" || mode == "count_lost"
-        || mode == "count_protocol" || mode == "way_queue";
+        || mode == "count_protocol" || mode == "way_queue" || mode == "way_queue_bcast";
     silent_on = mode == "silent";
     if (directed) phases = 0;
     hot_walk = mode == "lost_hot";
@@ -1836,6 +1928,7 @@ module tb_home;
       dir_set = mode == "victim" || race_victim ? 12'h5A0 + (l % 2) : $urandom_range(4095);
       if (mode == "scrub_pass" && l < 2) dir_set = 12'h2A4 + l;
       if (mode == "way_queue" && l < WAYS + 4) dir_set = 12'h2B7;
+      if (mode == "way_queue_bcast" && l < WAYS + 5) dir_set = 12'h3D2;
       if ((mode == "bcast_two_holders" || mode == "bcast_local_answer" || mode == "ue_own_line"
            || mode == "count_ways" || mode == "count_lost") && l < 4)
         dir_set = 12'h3C1;
@@ -1918,6 +2011,7 @@ module tb_home;
         end
         "count_protocol": count_protocol();
         "way_queue": way_queue();
+        "way_queue_bcast": way_queue_bcast();
         default: lost_error_at_once();
       endcase
       // the shadow still holds the entries that the errors destroyed

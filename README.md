@@ -195,7 +195,6 @@ weakness found while the units were built.
 | a home that takes no request for long gathers the remote side's shared entries | each home has its own queue of eight Evicts, and an Evict for a full queue is dropped (remote tests evict_hold and evict_hold_2, four-socket test evict_retrain), but reads and WriteBacks wait in queues per home that share the remote tracker and writeback buffer entries, so a home that takes no request for long gathers them, which the remote test req_hold avoids by limiting its traffic to the held home |
 | a link that holds 32 requests of one slice still stops that link | the link returns its credit when the link switch takes a message |
 | the same-set hold spaces lookups of one set that decide at least 7 cycles apart | lookups of a set with a pending write wait for it, which the rate test shows costs 0.026 of the cycles at random addresses; a request's first lookup that only chains is issued past the hold |
-| a full directory set with a broadcast way does not park its reads | the set is taken as full only when the directory reports every way busy, and the broadcast way is never busy, so a remote read that finds every other way busy looks the directory up again after every refusal until a transaction of the set ends. Such a read is not given its way in arrival order. Found by reading, not tested |
 | `kmr_home` has 266,749 cells after synthesis | far above the 40,000 cells at which `make pnr` must use reduced sizes, which are not yet chosen |
 | the message model is checked with at most two operations in flight for two cores per cluster | races of three requests, such as two clusters and a remote socket on one line, are reached only with one core per cluster |
 | `make model` fails on a loaded machine | with the kept line the message model has 2,826,591 states and needs 574 s at a load of 20 to 28 (385 s of processor time on four threads, about 100 s on an idle machine), so its verifier passes the 300 s limit of `make model` under load; two runs of `make model` at a load of 10 to 27 stopped it after about 2,460,000 states. On this landing's final commit, on an idle machine, `make model` passed with the message model at 2,826,591 states in 98 s and the pipeline model, which now lets a chaining lookup pass the same-set hold, at 700,425 states in 26 s |
