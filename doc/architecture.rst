@@ -1140,7 +1140,7 @@ way of every cluster in error), and the event counts are 9 bits wide.
    * - home tracker
      - a bad request, a bad answer and a bad Data beat at the ingress, an overflow of the read data,
        grant data or write queue, an answer that its entry does not expect and data that its entry
-       does not expect
+       does not expect, an entry that is not in use included
 
 The events reach the RAS unit through ``kmr_top_events``, which merges the sources of each class and
 fills in their LOG_INFO fields. The classes with sources of several kinds take them in this order.

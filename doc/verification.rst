@@ -383,6 +383,9 @@ Cover points
      - ``engine/count_ways``, ``home/count_ways``, ``home/count_lost``, ``engine/count_protocol``,
        ``home/count_protocol``, ``remote/protocol``, ``remote/protocol_together``,
        ``slice_small/count_protocol``, ``top_ras/ways``
+   * - answers and data beats for home tracker entries that are not in use, a late CompAck of an
+       ended read included, each counted as a protocol error and dropped
+     - ``home/count_idle``
    * - two errors placed in one directory set, or in one set index of two clusters, with no read
        between them, counted exactly twice over later reads of the set
      - ``four_socket/dir_ce_two_in_set``, ``four_socket/dir_ue_two_in_set``,

@@ -199,6 +199,8 @@ module kmr_home_table #(
   wire [ENTRIES-1:0] reserved_one_hot;
   wire [ENTRIES-1:0] predecessor;
   wire [ENTRIES-1:0] ending;
+  wire [ENTRIES-1:0] rsp_addressed;
+  wire [ENTRIES-1:0] data_addressed;
   wire insert_accept;
   wire [INDEX_W-1:0] insert_index;
   wire [INDEX_W-1:0] reserved_index;
@@ -209,6 +211,8 @@ module kmr_home_table #(
   generate
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_match
       assign ending[entry] = s_end_take & (s_end_index == entry);
+      assign rsp_addressed[entry] = s_rsp_index == entry;
+      assign data_addressed[entry] = s_data_index == entry;
     end
   endgenerate
 
@@ -334,12 +338,12 @@ module kmr_home_table #(
           .s_write(s_write_take & (s_write_index == entry)),
           .s_grant(s_grant_take & (s_grant_index == entry)),
           .s_end(ending[entry]),
-          .s_rsp(s_rsp_valid & (s_rsp_index == entry)),
+          .s_rsp(s_rsp_valid & rsp_addressed[entry]),
           .s_rsp_ack(s_rsp_ack),
           .s_rsp_link(s_rsp_link),
           .s_rsp_keep(s_rsp_keep),
           .s_rsp_hit(s_rsp_hit),
-          .s_data(s_data_valid & (s_data_index == entry)),
+          .s_data(s_data_valid & data_addressed[entry]),
           .s_data_wb(s_data_wb),
           .s_data_cancel(s_data_cancel),
           .s_data_beat(s_data_beat),
@@ -439,6 +443,23 @@ module kmr_home_table #(
   assign m_timeout_line = m_line[timeout_index*LINE_W+:LINE_W];
   assign m_lost_valid = |lost_pending;
   assign m_lost_line = m_line[lost_index*LINE_W+:LINE_W];
-  assign m_err_protocol = {|data_error, |rsp_error};
+
+  // An answer or data beat for an entry that is not in use, or beyond the table, is dropped and
+  // counted with those that a valid entry does not expect. At most one answer and one beat arrive
+  // in a cycle, so neither count can meet an entry's own error of the same kind.
+  reg idle_rsp_reg;
+  reg idle_data_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      idle_rsp_reg  <= 1'b0;
+      idle_data_reg <= 1'b0;
+    end else begin
+      idle_rsp_reg  <= s_rsp_valid & ~|(rsp_addressed & m_valid);
+      idle_data_reg <= s_data_valid & ~|(data_addressed & m_valid);
+    end
+  end
+
+  assign m_err_protocol = {|data_error | idle_data_reg, |rsp_error | idle_rsp_reg};
 
 endmodule

@@ -1696,6 +1696,33 @@ module tb_home;
     drain();
   endtask
 
+  // the TAG of home entry e of this slice
+  function automatic logic [7:0] entry_tag(int e);
+    return 8'({2'(SLICE), 6'(e)});
+  endfunction
+
+  // A late CompAck for an entry whose read has ended, answers for entries never used, a normal and
+  // a reserved one, and SnpRespData and cancelled WbData beats for idle entries are each a protocol
+  // error. None of them changes the lines, and the home goes on serving reads.
+  task automatic count_idle();
+    read_shared_granted(0, 0, ST_O);
+    settle();
+    protocol_expected = 6;
+    rsp_q[0].push_back(make_msg(lines[0], entry_tag(0), 8'd0, `KMR_LOP_COMP_ACK, 2'd0, 1'b0));
+    rsp_q[1].push_back(make_msg(lines[1], entry_tag(9), 8'h11, `KMR_LOP_SNP_RESP, `KMR_LST_I, 1'b1));
+    rsp_q[3].push_back(make_msg(lines[2], entry_tag(63), 8'h11, `KMR_LOP_SNP_RESP, `KMR_LST_I, 1'b0));
+    dat_q[2].push_back(make_beat(entry_tag(17), 8'h11, `KMR_LOP_SNP_RESP_DATA, 1'b0, 1'b0, {8{32'hBAD0_0001}}));
+    dat_q[2].push_back(make_beat(entry_tag(17), 8'h11, `KMR_LOP_SNP_RESP_DATA, 1'b0, 1'b1, {8{32'hBAD0_0002}}));
+    dat_q[1].push_back(make_beat(entry_tag(40), 8'd3, `KMR_LOP_WB_DATA, 1'b1, 1'b0, '0));
+    repeat (100) @(negedge clk);
+    $display("%0d protocol errors given, %0d counted", protocol_expected, protocol_seen);
+    if (protocol_seen != protocol_expected) fail("answers and data beats for idle entries were not all counted");
+    if (count_mem_writes != 0) fail("data for an idle entry reached memory");
+    read_shared_granted(1, 1, ST_O);
+    read_shared_granted(2, 0, ST_S);
+    drain();
+  endtask
+
   // Every way of one set is held by a read of socket 0 that waits for its CompAck. Reads of four
   // more lines of the set, sent one after another, must park without looking the directory up
   // again and must be granted in arrival order as the ways are released one at a time, even when a
@@ -1912,7 +1939,8 @@ module tb_home;
         || mode == "sharer_read_shared" || mode == "sharer_read_unique" || mode == "scrub_pass"
         || mode == "bcast_two_holders" || mode == "bcast_local_answer" || mode == "ue_own_line"
         || mode == "poison_line" || mode == "count_ways" || mode == "count_lost"
-        || mode == "count_protocol" || mode == "way_queue" || mode == "way_queue_bcast";
+        || mode == "count_protocol" || mode == "way_queue" || mode == "way_queue_bcast"
+        || mode == "count_idle";
     silent_on = mode == "silent";
     if (directed) phases = 0;
     hot_walk = mode == "lost_hot";
@@ -2012,6 +2040,7 @@ module tb_home;
         "count_protocol": count_protocol();
         "way_queue": way_queue();
         "way_queue_bcast": way_queue_bcast();
+        "count_idle": count_idle();
         default: lost_error_at_once();
       endcase
       // the shadow still holds the entries that the errors destroyed

@@ -187,7 +187,6 @@ weakness found while the units were built.
 | the top-level lookup rate misses 0.9 | a slice makes about 0.55 lookups per cycle for its four ports (engine test rate, listed) because an operation ends only in a cycle in which the four-entry event write queue of the transaction table is empty and no event write is made, and every CompAck writes, so the 64 request entries stay busy about 115 cycles each and new requests wait for a free one. Letting operations end while the queue held writes gave 0.971 for one slice and 0.693 to 0.731 per port at the top level, where the RSP up path (one message per slice and cycle for four ports) then limited it, but that rule broke the reduced slice test random_bcast_4 (one exclusive and one shared holder of a line) and was taken back. The cluster port's RSP up queues per slice are kept. This is the second attempt at the target; the best figure on landed RTL is 0.534 to 0.569, and this landing's RTL gives 0.508 to 0.566 |
 | some checks were not run on this landing's final RTL | `make ci` ran on it (see CI time), and `make model` and the two-socket suite passed on it, but `make synth` ran only on the branch RTL of kmr_dir, kmr_home and kmr_engine named with each figure. kmr_sf_lookup, whose issue stage changed, and kmr_slice were not synthesized again |
 | while an injected directory error is unread, each directory write takes two cycles | every write is compared with the kept errors first; at most four unread errors are kept |
-| the home table drops an answer or data beat for an idle entry without counting a protocol error | its answer and data inputs are gated by the entry's valid bit |
 | kmr_sf_update is over its cell limit | it meets 533 MHz (+76.9 ps) since its merge is registered (read set and merge terms, then apply) and its pending-write and room checks are registered a cycle ahead, but the register stage adds about 3,000 flops (48,695 cells against 40,000). A queue of 10 writes instead of 12 gives 44,696 cells but lowers the engine_lookup rate to 0.828. This is the second attempt at the limit; the best figure under `syn/constraint.sdc` that also meets timing is 48,695 |
 | some files are longer than the 600-line split guideline | `kmr_ltt.v` (1,259 lines, of which about 110 are logic and the rest its ports, the wires between its parts and the connections of its 96 entries), `kmr_ltt_entry.v` (1,002, mostly ports), `kmr_engine.v` (792), `kmr_home.v` (741), `kmr_slice.v` (711), `kmr_engine_decide.v` (704), `kmr_sf_update_queue.v` (695), `kmr_home_entry.v` (654) and `kmr_remote_wb.v` (626). The transaction table and its entry were split along their functions into `kmr_ltt_decision`, `kmr_ltt_rsp`, `kmr_ltt_issue`, `kmr_ltt_end`, `kmr_ltt_streams`, `kmr_ltt_entry_round`, `kmr_ltt_entry_finish` and `kmr_ltt_entry_timeout`, each proved equivalent to the file before it with Yosys at the reduced configuration, and grew again with this landing's later changes |
 | a duplicate search before landing (`duplicates --change`) found repeated code | folded so far: the at-most-two-bits function (`kmr_at_most_two`), the credit accounting of two port checkers (`kmr_port_up_chk`), the register port driver of the top_ras testbench (`kmr_apb_driver`), the timeout block of the remote tracker and writeback buffer (`kmr_remote_timeout`), the line of a directory entry from its tag and set (`rtl/include/kmr_dir_line.vh`), the per-entry containment OR of the transaction table and the home table (`kmr_or_merge`), the skid of the cluster port and the link switch buffer (`kmr_skid`, proved equal to the old buffer with SymbiYosys), the race sweeps of `tb_four_socket.sv` (one table, `race_plan`), the race counter's snoop answers, set-up sequences of `tb_home.sv` and `tb_slice.sv`, and the four-socket file lists (`tb_four_socket.f`). The RAS testbench keeps an APB driver of its own, because it holds PSEL between back-to-back transfers and resets the block in mid-transfer. Still repeated are blocks of the same shape in the transaction table and home tracker files and the port list of kmr_top in `kmr_sys_bridge` and in the AXI and APB models. The search of this landing (`duplicates --change --base 4b8af84`, 14 pairs, 13 by shape alone, 6 of those marked boilerplate) finds the 20-line set-up that the engine tests contain_early_evict and handoff_early_evict share in `tb_engine.sv`, and short blocks of one shape (a registered select, a property of the CAM proof and its checker), which were left as they are |
