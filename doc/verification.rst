@@ -319,8 +319,10 @@ Cover points
    * - parked requests of one set woken oldest first
      - ``engine/park_order``, ``engine/park_cycle``
    * - remote reads waiting for a way of a full directory set, parked without lookups and given
-       ways in arrival order, a read that arrives while others wait included
-     - ``home/way_queue``, ``home/victim``, ``home/victim_contend``, ``four_socket/random_alias``
+       ways in arrival order, a read that arrives while others wait included, and the same in a set
+       whose only way not held is its broadcast way, whose release goes to the oldest read
+     - ``home/way_queue``, ``home/way_queue_bcast``, ``home/victim``, ``home/victim_contend``,
+       ``four_socket/random_alias``
    * - a victim chosen next to the end of the operation that held its way
      - ``engine_lookup/end_gap``
    * - home transactions failed by a lost socket, back-invalidations open at the loss, and the
@@ -384,6 +386,9 @@ Cover points
      - ``engine/count_ways``, ``home/count_ways``, ``home/count_lost``, ``engine/count_protocol``,
        ``home/count_protocol``, ``remote/protocol``, ``remote/protocol_together``,
        ``slice_small/count_protocol``, ``top_ras/ways``
+   * - answers and data beats for home tracker entries that are not in use, a late CompAck of an
+       ended read included, each counted as a protocol error and dropped
+     - ``home/count_idle``
    * - two errors placed in one directory set, or in one set index of two clusters, with no read
        between them, counted exactly twice over later reads of the set
      - ``four_socket/dir_ce_two_in_set``, ``four_socket/dir_ue_two_in_set``,
