@@ -1622,6 +1622,42 @@ module tb_engine;
     if (state[2][0][1] != CM) fail("the ReadUnique of line 1 was not filled");
   endtask
 
+  // Line 0 is homed here. Core 0.0 reads it with ReadUnique, is granted O and stores, and the
+  // ReadShared reads of cores 0.1 and 2.0 wait behind it, so the first read keeps its clean line
+  // when it ends. Core 0.0 passes its dirty copy to core 0.1 by the forward, and the entry of the
+  // line in cluster 0 is made uncorrectable before core 0.0 answers. The read of core 2.0 then
+  // finds only the broadcast way, takes the dirty line from core 0.1 in its broadcast snoop and
+  // sends it home, and must be filled with the value of that store, not with the kept line.
+  task automatic bcast_kept_test();
+    if (lines[0][39:38] != 2'd0) fail("line 0 is not homed at this socket");
+    grant_hold[0] = 1;
+    issue(0, 0, RU, 0);
+    wait (esc_out[0]);
+    issue(0, 1, RS, 0);
+    repeat (30) @(posedge clk);
+    issue(2, 0, RS, 0);
+    repeat (30) @(posedge clk);
+
+    stall_snoop[0][0] = 1;
+    grant_hold[0] = 0;
+    wait (held_q.size() == 1);
+    if (state[0][0][0] != CM) fail("core 0.0 did not store to line 0");
+    repeat (50) @(posedge clk);
+    flip_way(0);
+    repeat (5) @(posedge clk);
+    release_snoop(0);
+    wait_quiet();
+
+    $display("kept line: %0d snoops to cluster 0, %0d writebacks, %0d escalations",
+             snoops_to[0][0], sent_wb_q.size(), count_escalate);
+    if (state[0][1][0] != CI) fail("core 0.1 still holds line 0");
+    if (sent_wb_q.size() != 1 || sent_wb_q[0] != 0) fail("the dirty line of core 0.1 did not go home");
+    if (state[2][0][0] == CI) fail("the read of core 2.0 was not filled");
+    else if (value[2][0][0] != latest[0])
+      fail($sformatf("core 2.0 holds %0d, latest %0d", value[2][0][0], latest[0]));
+    if (error_fills != 0) fail("error fill");
+  endtask
+
   // Lines 0 and 1 take two ways of the alias set in cluster 0, and both entries then take a
   // single-bit error at once. The read of line 2 finds both in one set read, and each is counted.
   // Double errors placed in the same two ways are found by the read of line 3 in the same way.
@@ -3450,6 +3486,8 @@ module tb_engine;
       bcast_test();
     end else if (mode == "bcast_two") begin
       bcast_two_test();
+    end else if (mode == "bcast_kept") begin
+      bcast_kept_test();
     end else if (mode == "count_ways") begin
       count_ways_test();
     end else if (mode == "count_protocol") begin
