@@ -359,3 +359,47 @@
     else for (home = 0; home < SOCKETS; home++) store_loop_phase(home);
     u_env.finish_test();
   endtask
+
+  // Every core stores to one line of the home and writes it back or evicts it as soon as the store
+  // is done, LOOP_STORES times. The WriteBacks of the cores that a visit has served then wait in
+  // the line's chain, and the home snoop that ends the visit may queue behind them.
+  task automatic writeback_loop_phase(int home);
+    line_t line = home_line(home, LOOP_LINE_INDEX + 1);
+    longint start;
+    port_event_t slowest;
+    longint worst;
+    longint finished;
+    int requests = 0;
+    int writebacks = 0;
+
+    u_env.start_log();
+    start = u_env.cycle_now();
+    for (int round = 0; round < LOOP_STORES; round++)
+    for (int s = 0; s < SOCKETS; s++)
+    for (int c = 0; c < CLUSTERS; c++)
+    for (int k = 0; k < CORES; k++) begin
+      u_env.st(s, c, k, line);
+      u_env.ev(s, c, k, line);
+    end
+    u_env.wait_idle();
+    foreach (port_log[index])
+      if (port_log[index].channel == CH_REQ) begin
+        requests++;
+        writebacks += int'(port_log[index].op == OP_WRITE_BACK);
+      end
+    handoff_figures(home);
+    find_slowest(slowest, worst, finished);
+    $display("MEASURED writeback_loop home %0d: line %h, %0d requests of which %0d WriteBacks in %0d cycles, worst completion %0d (core %0d.%0d.%0d)",
+             home, line, requests, writebacks, u_env.cycle_now() - start, worst, slowest.socket,
+             slowest.cluster, slowest.core);
+    check_completion_bound();
+  endtask
+
+  task automatic writeback_loop_one_line();
+    int home;
+    u_env.all_clusters_knob(KNOB_LATENCY_LIMIT, 0);
+    u_env.start_system();
+    if ($value$plusargs("home=%d", home)) writeback_loop_phase(home);
+    else for (home = 0; home < SOCKETS; home++) writeback_loop_phase(home);
+    u_env.finish_test();
+  endtask

@@ -2867,6 +2867,7 @@ module tb_four_socket
       "all_cores_one_line": all_cores_one_line();
       "one_line_mixed": one_line_mixed();
       "store_loop_one_line": store_loop_one_line();
+      "writeback_loop_one_line": writeback_loop_one_line();
       "link_errors": link_errors(count);
       "array_errors": array_errors(count);
       "lookup_rate": lookup_rate(count);
