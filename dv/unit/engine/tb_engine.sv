@@ -3486,8 +3486,6 @@ module tb_engine;
       bcast_test();
     end else if (mode == "bcast_two") begin
       bcast_two_test();
-    end else if (mode == "bcast_kept") begin
-      bcast_kept_test();
     end else if (mode == "count_ways") begin
       count_ways_test();
     end else if (mode == "count_protocol") begin
@@ -3496,6 +3494,8 @@ module tb_engine;
       contain_other_holder_test();
     end else if (mode == "park_cycle") begin
       park_cycle_test();
+    end else if (mode == "bcast_kept") begin
+      bcast_kept_test();
     end else if (mode == "contain_snoop") begin
       contain_snoop_test();
     end else if (mode == "contain_ack") begin
