@@ -390,9 +390,10 @@ line, and a written line is held in M, which passes only to another core in M or
 through a WriteBack or a home snoop. A line has at most one kept line. It is given up when an
 operation of its line other than a parked request ends with no request chained behind it, when
 another read of the line keeps its own buffer, when a WriteBack or a read that received dirty data
-ends, when a snoop answer or WbData brings dirty data of the line, and when a home snoop of the
-line is decided active. The answer rule covers a request whose own broadcast round takes dirty
-data, which decides again with its dirty flag clear. A request chained behind a home snoop
+ends, when a snoop answer or WbData brings dirty data of the line (the answer to an eviction's
+back-invalidation included), and when a home snoop of the line is decided active. The answer rule
+also covers a request whose own broadcast round takes dirty data, which decides again with its
+dirty flag clear. A request chained behind a home snoop
 therefore never uses a copy from before the snoop. A kept line that has been given up takes part in no
 later decision, but its entry and buffer are freed only once no request that recorded it is still
 allocated. A read whose target has yet to answer as evicting can outlast the end that gave up the
@@ -1418,9 +1419,12 @@ wait, and each socket's chain is served in one visit. The mix then takes 4 visit
 visit. The rules do not remove the eight-visit case, which needs the requests of a socket to arrive
 just after its RdShared has left while no other request waits at the home. Its margin of 296 cycles
 rests on the visit and hand-off figures above, and the rule of at most two slower hand-offs per visit
-is measured, not derived. The bound also takes every hand-off as one read after another. A snoop
-waits for an Evict or WriteBack only when a read was chained behind it, which in a single burst,
-where every request is queued before any core gives the line up, does not happen. Where cores ask
+is measured, not derived. The bound also takes every hand-off as one read after another, with no
+Evict or WriteBack between them. A home snoop waits for an Evict or WriteBack only when a read was
+chained behind it. In the eight-visit case the requests of a socket are all queued before its
+grant, because they arrive just after its RdShared has left, and a core sends its Evict or
+WriteBack only after its own fill. Every Evict and WriteBack of the socket is therefore chained
+behind all of its reads, no home snoop waits for one, and the 3,704 cycles hold. Where cores ask
 again after giving the line up, as in a store loop, each Evict or WriteBack that lies between two
 reads ahead of a home snoop adds one chain step of about 15 cycles to the visit. Those reads are
 served in the visit instead of escalating again, and the bound for such loops is measured, not

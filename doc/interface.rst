@@ -1027,9 +1027,11 @@ through its snoop handler like those of any other home.
 
 The home socket keeps a line of its own home in the bridge when its cores give it up while other
 requests of theirs for it are queued, so that it does not ask its own home again. A read of such a
-line that finds no core of the socket holding it is filled from a line that the bridge kept, with
-no message to the home, while no home snoop of the line has started and no dirty data of the line
-has left a core of the socket since the bridge received that line. A line that came with a grant of O, or through the bridge while the socket held O, fills a
+line that finds no core of the socket holding it may be filled from a line that the bridge kept,
+with no message to the home, only while no home snoop of the line has started and no dirty data of
+the line has left a core of the socket since the bridge received that line. The bridge gives a
+clean kept line up when no request of the line is left in the socket, so whether such a read is
+filled from a clean kept line or escalates is free. A line that came with a grant of O, or through the bridge while the socket held O, fills a
 ReadUnique or ReadShared in E. One that came while the socket held S fills only a ReadShared, in S.
 A WriteBack of a core that holds the line in M, whose data arrives while another request of the
 line is queued behind it, sends no WriteBack to the home. The bridge keeps the dirty line, and the
