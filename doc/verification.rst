@@ -235,6 +235,19 @@ Cover points
        forward must reach its target before the read ahead ends
      - ``engine/handoff_early_ack``, ``engine/handoff_early_ack_wake``,
        ``engine/handoff_early_ack_late``
+   * - a store loop at one slice on a line of this home, in which every core sends ReadUnique and,
+       after its CompAck, at once Evict or WriteBack, while the testbench's home keeps one to three
+       other sockets' requests queued and snoops the slice at the start of each of their visits.
+       No read queued 16 cycles or more before a home snoop may be passed by it while the socket
+       holds the line in O and has no escalation open, and every read completes within 4,000
+       cycles. Variants differ in the gap after which another socket asks again, the number of
+       other sockets and whether cores store
+     - ``engine/visit``, ``engine/visit_2``, ``engine/visit_late``, ``engine/visit_late_2``,
+       ``engine/visit_alone``, ``engine/visit_clean``, ``engine/visit_clean_2``
+   * - a read of a line of this home behind the Evict of its last holder, filled in E from the line
+       that the read before it kept, without a second escalation, and a read that takes dirty data
+       in its own broadcast round, which must not fill from an older kept line
+     - ``engine/kept_fill``, ``engine/bcast_kept``
    * - link errors and the throughput figure, every message delivered once and in order (the message
        ledger of the four-socket testbench), requests per cycle against the same operations run
        clean, and for every link direction the share of its sent flits that are lost and replayed
