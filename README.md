@@ -94,7 +94,7 @@ Every figure comes from the make target named beside it, at the seed in the test
 | lookups per cycle of one slice, conflict-free random requests with updates | 0.9 | 0.942 | `make test UNITS=engine_lookup` (test rate) |
 | lookups per cycle of one slice, conflict-free forwarded reads and Evicts offered as the four cluster ports offer them | 0.9 | about 0.55 (0.554), missed, see Known issues | `make test UNITS=engine` (test rate) |
 | cross-cluster hand-off, CompAck to CompAck at the slice's ports, every core storing to one line in a loop of eight stores | at most 25 cycles, and every store within 4,000 | 18 cycles for all 255 hand-offs, slowest store 568 cycles | `make test UNITS=engine` (test handoff_loop) |
-| reads queued before a home snoop that the snoop passes, and the slowest read, when every core of one slice loops ReadUnique and then at once Evict or WriteBack on a line of this home while the testbench's home keeps other sockets' requests queued | none passed, every read within 4,000 cycles | none of 256 to 303 reads passed in each of seven runs, slowest read 884 cycles | `make test UNITS=engine` (tests visit, visit_2, visit_late, visit_late_2, visit_alone, visit_clean, visit_clean_2) |
+| reads queued before a home snoop that the snoop passes, and the slowest read, when every core of one slice loops ReadUnique and then at once Evict or WriteBack on a line of this home while the testbench's home keeps other sockets' requests queued | none passed, every read within 4,000 cycles | none of 256 to 289 reads passed in each of seven runs, slowest read 884 cycles | `make test UNITS=engine` (tests visit, visit_2, visit_late, visit_late_2, visit_alone, visit_clean, visit_clean_2) |
 | slowest store and local hand-offs (CompAck to CompAck at the ports of one socket) when all 128 cores store four times each to one line in a loop, once for a line of each home, reduced configuration | every store within 4,000 cycles | slowest store 3,516 cycles of 2,048; 1,846 of the 1,932 local hand-offs took 16 to 22 cycles and 86 took 28 to 31, in 29 socket visits per home, with two of them in one visit of the line homed at socket 3, on the `.ci/run` of commit d699f9a | `make test UNITS=four_socket` (test store_loop_one_line) |
 | request on the slice's port to forwarded snoop, idle intra-cluster forward | 14 cycles from the cluster port, of which the port takes about 3 | 8 cycles at the slice | `make test UNITS=engine` (test latency) |
 | request accepted at the cluster port to forwarded snoop issued, idle intra-cluster forward through `kmr_top` | at most 14 cycles | 12 cycles | `make test UNITS=two_socket` (test intra_cluster_forward) |
@@ -162,7 +162,7 @@ weakness found while the units were built.
 
 | issue | reason |
 | --- | --- |
-| the completion bound is not derived for store loops in which cores give the line up at once | a home snoop now waits for an Evict or WriteBack ahead of it when a read was chained behind that Evict or WriteBack, and each such step adds about 15 cycles to the visit. A single burst has no such step, so its bound of 3,704 cycles stands, but for loops the bound rests on the measured runs (Kenmare-SCB Architecture, section Completion bound) |
+| the completion bound is not derived for store loops in which cores give the line up at once | a home snoop now waits for an Evict or WriteBack ahead of it when a read was chained behind that Evict or WriteBack, and each such step adds about 15 cycles to the visit. A single burst has no such step, so its bound of 3,704 cycles stands, but for loops the bound rests on the measured runs (Kenmare-SCB Architecture, section Completion bound). In the reduced four-socket writeback_loop_one_line, where every core stores and writes back at once, the slowest request took 3,066 cycles on commit 04388be (3,076 on main before the change) |
 | the eviction race that the message model found for the home socket's kept line has no engine test | an eviction that takes dirty data gives up the kept line, so that a read chained behind it cannot fill from an older clean copy; reaching it in the slice needs a request that parks and enters the CAM again behind the eviction while the kept line is held, which the engine testbench cannot yet set up |
 | `make model` has not been run on the current message model | with the kept line of the home socket the message model has 2,888,341 states; it passed in 1,841 s with two threads at a load of 17 to 24, run outside `make model`, which would stop it at 300 s on such a load (doc/model_checking.rst) |
 | a dirty kept line can hold an LTT request entry until the line is used again | a WriteBack of a line of this home keeps its dirty line when a request is chained behind it, and when that request does not take the line (a contained core's request or a cancelled WriteBack), the line stays in its request entry until a read or home snoop of the line takes it |
