@@ -104,8 +104,8 @@ Every figure comes from the make target named beside it, at the seed in the test
 | requests looked up per cycle at SCRUB 1 with a request offered every cycle, one slice | scrub reads take at most one slot in 16 | 0.890, against 0.944 with scrubbing off; one directory pass in 8,241 cycles | `make test UNITS="engine_lookup home"` (tests scrub_starve) |
 | link switch transfers per cycle | 1 | 1.000 | `make test UNITS=link_switch` (test rate) |
 | link-down walk of one slice's snoop filters, quiet, under traffic, with a second link lost during the pass, with every way of 120 sets and of one to three clusters of 40 more lost under traffic, and the same quiet with a broadcast way kept in one cluster of each such set | within 4,096 + 2M + 32K cycles (13,256, 13,284, 14,728, 31,114 and 29,988 for the ways and copies held) | 3,832, 5,831, 8,640, 26,069 and 20,161 cycles | `make test UNITS=engine_lookup` (tests walk, walk_traffic, walk_two, walk_full, walk_bcast) |
-| worst setup slack after synthesis at 1,876 ps, slow corner, with half the cycle on each side of a unit boundary and 75 ps of setup uncertainty | 0 or more | kmr_mem +513.4 ps, kmr_link +394.1 ps, kmr_link_switch +350.7 ps, kmr_ras +135.0 ps, kmr_dir +120.3 ps, kmr_remote +106.5 ps, kmr_sf_update +76.9 ps, kmr_set_array +41.3 ps, kmr_dbuf +31.4 ps, kmr_port +23.7 ps, kmr_home +26.6 ps; missed by kmr_engine -5,964.9 ps and kmr_slice -8,210.1 ps (see Known issues). Each unit was run on its own branch's RTL during this landing, before the merges of the later changes listed under Known issues, kmr_engine on the RTL with the made-up message register and the end arbiter change; kmr_mem, kmr_link, kmr_ras and kmr_set_array on earlier landings' RTL, and kmr_dir on its RTL with the fix of review row D5 | `make synth UNIT=<unit>` |
-| cells after synthesis, same runs | the update path of one slice at most 40,000 | kmr_sf_update 48,695 (missed; 44,659 before its merge was registered for timing, and 38,298 under the earlier port budgets of 0.2 of the cycle), kmr_dbuf 90,768 (80 macros), kmr_link_switch 63,384 (3 macros), kmr_home 266,749 (112 macros, with the directory way queue), kmr_remote 112,574 (4 macros), kmr_dir 30,398 (32 macros), kmr_link 56,396 (24 macros), kmr_set_array 69,941 (32 macros), kmr_mem 18,674 (4 macros), kmr_ras 11,195, kmr_port 79,971, kmr_engine 1,198,069 (208 macros), kmr_slice 1,525,553 (324 macros) | `make synth UNIT=<unit>` |
+| worst setup slack after synthesis at 1,876 ps, slow corner, with half the cycle on each side of a unit boundary and 75 ps of setup uncertainty | 0 or more | kmr_mem +513.4 ps, kmr_link +394.1 ps, kmr_link_switch +350.7 ps, kmr_ras +135.0 ps, kmr_dir +120.3 ps, kmr_remote +106.5 ps, kmr_home +92.3 ps, kmr_sf_update +76.9 ps, kmr_set_array +41.3 ps, kmr_dbuf +31.4 ps, kmr_port +23.7 ps; missed by kmr_engine -5,964.9 ps and kmr_slice -8,210.1 ps (see Known issues). Each unit was run on its own branch's RTL during this landing, before the merges of the later changes listed under Known issues, kmr_engine on the RTL with the made-up message register and the end arbiter change; kmr_mem, kmr_link, kmr_ras and kmr_set_array on earlier landings' RTL, kmr_dir on its RTL with the fix of review row D5, and kmr_home on its RTL with the broadcast way in the way queue and the protocol check of idle entries | `make synth UNIT=<unit>` |
+| cells after synthesis, same runs | the update path of one slice at most 40,000 | kmr_sf_update 48,695 (missed; 44,659 before its merge was registered for timing, and 38,298 under the earlier port budgets of 0.2 of the cycle), kmr_dbuf 90,768 (80 macros), kmr_link_switch 63,384 (3 macros), kmr_home 268,904 (112 macros), kmr_remote 112,574 (4 macros), kmr_dir 30,398 (32 macros), kmr_link 56,396 (24 macros), kmr_set_array 69,941 (32 macros), kmr_mem 18,674 (4 macros), kmr_ras 11,195, kmr_port 79,971, kmr_engine 1,198,069 (208 macros), kmr_slice 1,525,553 (324 macros) | `make synth UNIT=<unit>` |
 
 Hold slack after synthesis is with ideal clocks and no wires, so it is not reported here.
 
@@ -194,7 +194,7 @@ weakness found while the units were built.
 | a home that takes no request for long gathers the remote side's shared entries | each home has its own queue of eight Evicts, and an Evict for a full queue is dropped (remote tests evict_hold and evict_hold_2, four-socket test evict_retrain), but reads and WriteBacks wait in queues per home that share the remote tracker and writeback buffer entries, so a home that takes no request for long gathers them, which the remote test req_hold avoids by limiting its traffic to the held home |
 | a link that holds 32 requests of one slice still stops that link | the link returns its credit when the link switch takes a message |
 | the same-set hold spaces lookups of one set that decide at least 7 cycles apart | lookups of a set with a pending write wait for it, which the rate test shows costs 0.026 of the cycles at random addresses; a request's first lookup that only chains is issued past the hold |
-| `kmr_home` has 266,749 cells after synthesis | far above the 40,000 cells at which `make pnr` must use reduced sizes, which are not yet chosen |
+| `kmr_home` has 268,904 cells after synthesis | far above the 40,000 cells at which `make pnr` must use reduced sizes, which are not yet chosen |
 | the message model is checked with at most two operations in flight for two cores per cluster | races of three requests, such as two clusters and a remote socket on one line, are reached only with one core per cluster |
 | `make model` fails on a loaded machine | with the kept line the message model has 2,826,591 states and needs 574 s at a load of 20 to 28 (385 s of processor time on four threads, about 100 s on an idle machine), so its verifier passes the 300 s limit of `make model` under load; two runs of `make model` at a load of 10 to 27 stopped it after about 2,460,000 states. On this landing's final commit, on an idle machine, `make model` passed with the message model at 2,826,591 states in 98 s and the pipeline model, which now lets a chaining lookup pass the same-set hold, at 700,425 states in 26 s |
 | the link proof `make formal` (kmr_link_deliver) is bounded at depth 34 | it leaves out initialization, retrain, the SNP, RSP and DAT channels, backpressure and the real CRC, which the link testbench covers in simulation |
