@@ -163,7 +163,7 @@ weakness found while the units were built.
 | --- | --- |
 | a four-socket system build takes about 20 minutes | conversion takes 2 to 6 minutes and the C++ compile 13 to 24 minutes on a loaded machine, and at about 140 (reduced) or 56 (shipped) simulated cycles per CPU-second a race sweep takes several minutes and the shipped-size ones up to 16; `--threads 2` was slower and not reproducible (see Measured results) |
 | one four-socket test of each size fails | on the `.ci/run` of commit d699f9a, 88 of the 89 reduced-size tests passed, among them every race, case, lone-reset, link, timeout, containment, poison, error-count, walk and array error test, the failed upgrades of a lost home's lines, the two errors in one set, all_cores_one_line, one_line_mixed and store_loop_one_line; random_alias misses the 4,000-cycle bound. At the shipped size intra_cluster_forward, random_hot64 and race_forward_m_vs_home pass and lookup_rate misses its target. Each failure is listed in `dv/known_failures` |
-| four-socket random_alias misses the completion bound | not a hang: at the reduced configuration (seed 302) every line of the aliasing set is homed at socket 2 slice 1 and falls in one 4-way directory set. Remote reads that find the set full park in its way queue and are given ways in arrival order, and the slice makes 208 directory lookups in the first 4,103 cycles, 79 of which park. The bound is missed (socket 3 cluster 3 core 4, line 80b5660016, cycle 4,103) because the home ends only about one transaction of the set per 50 cycles. Its 12 request entries are all in use 94% of the time, each for about 530 cycles, of which about 350 are spent behind transactions of the same line and 140 waiting for a way, so requests wait about 2,200 cycles on average for a transaction table entry at their port (2,580 for the read that misses). With the check of the bound switched off in a copy of the testbench, the 16,462 requests of the run took 2,847 cycles on average and at most 6,266, and 1,510 took over 4,000, so the test's load (16 requests per port on 8 lines of one directory set) is beyond what the bound allows |
+| four-socket random_alias misses the completion bound | not a hang: at the reduced configuration (seed 302) every line of the aliasing set is homed at socket 2 slice 1 and falls in one 4-way directory set. The home ends one transaction of the set per 48.5 cycles. Each remote read holds its way for 176 to 203 cycles on average from its directory result to its end (a hit about 140 until its grant, which waits for snoop answers from other sockets, and 63 more for the CompAck), the four ways are held 94% of the time, and a way passes to its next holder 12 cycles on average after the end write. The home's 12 request entries are all in use in 94% of the cycles, so a request takes 365 cycles on average from leaving its socket to a home tracker entry, and then waits 260 behind the transactions of its line. The home ended 4,237 transactions of the set for the 16,384 requests, the others being served inside the requesting socket, and requests wait 2,065 cycles on average at their port for a transaction table entry. With the check of the bound switched off, the 16,384 requests took 2,698 cycles on average and at most 6,873, and 1,022 took over 4,000. The first (socket 3 cluster 0 core 4, line 80bdca0017, 4,277 cycles) spent 1,960 at its port, 1,519 behind its socket's earlier requests of the line and 601 waiting for a home tracker entry. A hand-over without the 12 cycles would raise the set's rate by about 6% and more home tracker entries would only move the wait from the links into the table, so the test's load (16 requests per port on 8 lines of one directory set) is beyond what the bound allows. These figures come from `make test UNITS=four_socket` (test random_alias) on a copy of commit 62ec789 with trace prints added and the check of the bound switched off |
 | a few hand-offs on one line still take about 30 cycles | a read that owes only its requester's CompAck wakes the request chained behind it, which looks up at once and decides with the CompAck's pending write applied, and a new request that only chains no longer delays that lookup (Kenmare-SCB Architecture, section Completion bound). In all_cores_one_line 457 of the 480 local hand-offs take 16 to 22 cycles at the cluster ports and 23 take 28 to 31, never more than one in a socket visit, third to fifth after the grant; why those are slower was not analysed. In the four-socket store loop store_loop_one_line one visit with the line homed at socket 3 had two of them, and the slowest store of the loop took 3,538 cycles. The completion bound counts two such hand-offs per visit (3,704 cycles) from these measurements, not from a derivation |
 | a CompAck taken with the early wake of its successor is lost | the successor records the CompAck of the read ahead only from the cycle after it has taken the early wake, and taking the wake clears what it had recorded, so a CompAck taken in the cycle of the CAM read of the successor or of the wake is dropped, and the successor holds its snoops until the read ahead ends instead of until that CompAck (Kenmare-SCB Design Review row D9). The engine tests handoff_early_ack and handoff_early_ack_wake show it and are listed in `dv/known_failures`; handoff_early_ack_late, with the CompAck after the wake, passes |
 | the slice testbench draws its stimulus from `+verilator+seed`, not from `+seed` | its main initial block uses fork and disable fork, so Verilator gives it its own random generator, which `$urandom(seed)` does not reseed; `dv/bin/run` passes the same value to both, so runs repeat. A snoop filter eviction now sends no Evict while its line misses a broadcast or lost way in any cluster, after seeds 39 and 48 of random_bcast (now test lines, with seed 4) showed an Evict reaching its home while a core of a cluster with a lost entry held the line; random_bcast passes on seeds 1 to 60 |
