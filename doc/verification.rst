@@ -63,7 +63,11 @@ a check of the testbench fires. They are never part of the shipped RTL.
        chosen beats of a dirty line, which it then sends poisoned, or send the header of a WbData and
        hold its beats, and a cluster can return credits beyond the window of a down channel. A core
        can store to one line in a loop, asking for it again as soon as it has answered the snoop that
-       took its copy.
+       took its copy, or take a line with ReadUnique and give it up by Evict or WriteBack as soon as
+       it has sent CompAck, asking again when that request is answered. The cores of a cluster can
+       pass one store of a line at a time from core to core, each sent a few cycles after the CompAck
+       of the one before. The CompAck, the WbData and a forward can each be delayed by a random
+       number of cycles within the limits of Kenmare-SCB Interface, section Performance.
    * - memory model
      - one AXI4 port with programmable latency, jitter, ready rate, read interleaving, read and
        write errors and poison. It fails a read of a line issued before the write response of an earlier write of
@@ -216,6 +220,21 @@ Cover points
        that took its copy, with every store held to the completion bound and the local hand-offs
        (CompAck to CompAck at the ports of one socket) reported
      - ``four_socket/store_loop_one_line``
+   * - a store loop of the home socket on one of its own lines for 10,000 cycles, in which every
+       core of the socket takes the line with ReadUnique, gives it up by Evict (even cores) or by
+       WriteBack after a store (odd cores) as soon as it has sent CompAck and asks again when that
+       request is answered, while one core at a time of each other socket stores to the line and
+       gives it up, so that each of those sockets keeps a request for it at the home, with every
+       request held to the completion bound and the slowest ReadUnique reported
+     - ``four_socket/home_store_loop``, ``four_socket/home_store_loop_2``,
+       ``four_socket_full/home_store_loop``
+   * - hand-offs of a line whose two holders per cluster send Evict as soon as they have sent
+       CompAck, while 24 cores store in pairs to 12 other lines of the same slice so that CompAcks
+       and snoop answers reach it in nearly every cycle, alone and with the other sockets keeping
+       requests for the line, against the completion bound. The hand-offs whose snoop found its
+       target evicted are reported against a local hand-off of 22 cycles plus the 37 cycles that
+       Kenmare-SCB Architecture, section Completion bound, allows them
+     - ``four_socket/handoff_event_load``, ``four_socket/handoff_event_load_remote``
    * - cross-cluster hand-offs of ReadUnique and ReadShared along a chain formed behind a held snoop,
        of a burst in which all 32 cores store to one line, and of a loop of eight stores per core in
        which each core asks again as soon as it is snooped, each hand-off within 25 cycles at the

@@ -64,6 +64,7 @@ module kmr_cluster_model
   localparam int OP_STORE = 1;
   localparam int OP_EVICT = 2;
   localparam int OP_NONE = 3;
+  localparam int OP_OWN = 4;
 
   // down channels
   localparam int CH_SNP = 0;
@@ -135,12 +136,15 @@ module kmr_cluster_model
     int core;
     bit [LINE_W-1:0] line;
     int owner;
+    longint due;
   } outgoing_t;
 
   // knobs
   int snoop_delay_min = 0;
   int snoop_delay_max = 3;
   int forward_delay = 2;
+  int forward_jitter = 0;
+  int ack_jitter = 0;
   int issue_percent = 30;
   int load_percent = 50;
   int store_percent = 35;
@@ -193,6 +197,16 @@ module kmr_cluster_model
   int random_left[CORES];
   int loop_left[CORES];
   bit [LINE_W-1:0] loop_line[CORES];
+  bit release_on[CORES];
+  bit [LINE_W-1:0] release_line[CORES];
+  bit release_store[CORES];
+  bit chain_on;
+  bit chain_release;
+  bit [LINE_W-1:0] chain_line;
+  int chain_core;
+  int chain_gap_min;
+  int chain_gap_max;
+  longint chain_due;
   bit [LINE_W-1:0] pool[$];
   request_t requests[IDS];
   int free_ids[$];
@@ -263,6 +277,53 @@ module kmr_cluster_model
     end
   endfunction
 
+  // The core asks for the line with ReadUnique, storing to it or not, and gives it up as soon as it
+  // has sent CompAck. When the Evict or WriteBack is answered, or a snoop has taken the copy first,
+  // it asks again.
+  function automatic void ask_again(int core);
+    if (release_store[core]) store(core, release_line[core]);
+    else push_operation(core, OP_OWN, release_line[core]);
+  endfunction
+
+  function automatic void loop_release(int core, bit [LINE_W-1:0] line, bit store_too);
+    release_on[core] = 1'b1;
+    release_line[core] = line;
+    release_store[core] = store_too;
+    ask_again(core);
+  endfunction
+
+  function automatic bit releasing(int core, bit [LINE_W-1:0] line);
+    return release_on[core] && release_line[core] == line;
+  endfunction
+
+  function automatic bit gives_up(int core, bit [LINE_W-1:0] line);
+    return releasing(core, line) ||
+        (chain_on && chain_release && core == chain_core && line == chain_line);
+  endfunction
+
+  // One store at a time passes through the cores of the cluster, the next one sent a few cycles
+  // after the CompAck of the one before. With give_up set, each core gives the line up as soon as
+  // it has sent CompAck.
+  function automatic void loop_chain(int first, bit [LINE_W-1:0] line, int gap_min, int gap_max,
+                                     bit give_up);
+    chain_on = 1'b1;
+    chain_release = give_up;
+    chain_line = line;
+    chain_core = first;
+    chain_gap_min = gap_min;
+    chain_gap_max = gap_max;
+    chain_due = -1;
+    store(first, line);
+  endfunction
+
+  function automatic void stop_loops();
+    chain_on = 1'b0;
+    for (int core = 0; core < CORES; core++) begin
+      release_on[core] = 1'b0;
+      loop_left[core]  = 0;
+    end
+  endfunction
+
   // A stalled core is taken out of the reference model, because the bridge must contain it and poison
   // what it may have held dirty.
   function automatic void stall(int core, bit snoops_too, bit compack_too, bit wbdata_too);
@@ -273,6 +334,7 @@ module kmr_cluster_model
       excluded[core] = 1'b1;
       random_left[core] = 0;
       loop_left[core] = 0;
+      release_on[core] = 1'b0;
       operations[core].delete();
       check(kmr_ref_exclude(SOCKET, CLUSTER, core));
     end
@@ -365,8 +427,13 @@ module kmr_cluster_model
     return msg;
   endfunction
 
+  // CompAck and WbData leave after the core's reaction time, and other answers may pass them
+  function automatic longint reaction_due();
+    return ack_jitter > 0 ? cycle + longint'($urandom_range(ack_jitter)) : cycle;
+  endfunction
+
   function automatic void queue_rsp(bit [`KMR_CRSPU_W-1:0] msg, int reqid, int core,
-                                    bit [LINE_W-1:0] line);
+                                    bit [LINE_W-1:0] line, longint due = 0);
     outgoing_t item;
     item.msg = '0;
     item.msg[`KMR_CRSPU_W-1:0] = msg;
@@ -374,11 +441,12 @@ module kmr_cluster_model
     item.core = core;
     item.line = line;
     item.owner = -1;
+    item.due = due;
     rsp_queue.push_back(item);
   endfunction
 
   function automatic void queue_line(int id, bit wb, bit [DATA_W-1:0] data, bit [1:0] poison,
-                                     int reqid, int owner);
+                                     int reqid, int owner, longint due = 0);
     for (int beat = 0; beat < `KMR_BEATS; beat++) begin
       outgoing_t item;
       item.msg = '0;
@@ -391,6 +459,7 @@ module kmr_cluster_model
       item.core = -1;
       item.line = '0;
       item.owner = owner;
+      item.due = due;
       dat_queue.push_back(item);
     end
   endfunction
@@ -415,6 +484,9 @@ module kmr_cluster_model
     int core = requests[reqid].core;
     if (pending[core].exists(requests[reqid].line) && pending[core][requests[reqid].line] == reqid)
       pending[core].delete(requests[reqid].line);
+    if (chain_on && core == chain_core && requests[reqid].line == chain_line &&
+        requests[reqid].op == READ_UNIQUE)
+      chain_due = cycle + longint'($urandom_range(chain_gap_max, chain_gap_min));
     outstanding[core]--;
     requests[reqid].valid = 1'b0;
     free_ids.push_back(reqid);
@@ -442,7 +514,8 @@ module kmr_cluster_model
       return;
     end
     requests[reqid].messages_left = 1;
-    queue_rsp(rsp_message(COMP_ACK, reqid, core, CORE_I, 1'b0, 1'b0, 1'b0), reqid, -1, '0);
+    queue_rsp(rsp_message(COMP_ACK, reqid, core, CORE_I, 1'b0, 1'b0, 1'b0), reqid, -1, '0,
+              reaction_due());
   endfunction
 
   // core actions
@@ -487,6 +560,7 @@ module kmr_cluster_model
       OP_STORE: if (state_of(core, line) >= CORE_E) do_store(core, line);
       default:  ;
     endcase
+    if (holds(core, line) && gives_up(core, line)) evict(core, line);
   endfunction
 
   // fills from the bridge or from a forwarding core
@@ -590,7 +664,8 @@ module kmr_cluster_model
         return;
       end
       if (holds(core, request.line)) begin
-        copy_t copy = cache[core][request.line];
+        copy_t  copy = cache[core][request.line];
+        longint due = reaction_due();
         if (copy.state != CORE_M)
           protocol_error($sformatf(
                          "WriteBack %0d of line %h finds the line in state %0d",
@@ -604,16 +679,18 @@ module kmr_cluster_model
                 SOCKET, CLUSTER, core, longint'(request.line), copy.data, int'(copy.poison), 0));
         requests[reqid].messages_left = 3;
         requests[reqid].stalled = hold_beats[core];
-        queue_rsp(rsp_message(WB_DATA, reqid, core, CORE_I, 1'b0, 1'b0, 1'b0), reqid, -1, '0);
-        queue_line(reqid, 1'b1, copy.data, poison_mask(copy), reqid, core);
+        queue_rsp(rsp_message(WB_DATA, reqid, core, CORE_I, 1'b0, 1'b0, 1'b0), reqid, -1, '0, due);
+        queue_line(reqid, 1'b1, copy.data, poison_mask(copy), reqid, core, due);
         cache[core].delete(request.line);
       end else begin
         if (tracked(core))
           check(kmr_ref_writeback(SOCKET, CLUSTER, core, longint'(request.line), '0, 0, 1));
         requests[reqid].messages_left = 1;
-        queue_rsp(rsp_message(WB_DATA, reqid, core, CORE_I, 1'b0, 1'b1, 1'b0), reqid, -1, '0);
+        queue_rsp(rsp_message(WB_DATA, reqid, core, CORE_I, 1'b0, 1'b1, 1'b0), reqid, -1, '0,
+                  reaction_due());
         writebacks_cancelled++;
       end
+      if (releasing(core, request.line)) ask_again(core);
       return;
     end
     if (op != COMP) protocol_error($sformatf("RSP down opcode %0d for request %0d", op, reqid));
@@ -663,6 +740,7 @@ module kmr_cluster_model
         if (tracked(core)) check(kmr_ref_evict_done(SOCKET, CLUSTER, core, longint'(request.line)));
         complete(reqid);
         free_request(reqid);
+        if (releasing(core, request.line)) ask_again(core);
       end
 
       // only a contained core has its WriteBack refused, and its dirty line is lost
@@ -870,6 +948,7 @@ module kmr_cluster_model
       answer.item.data = copy.data;
       answer.item.poison = copy.poison;
       answer.item.due = answer.due + longint'(forward_delay);
+      if (forward_jitter > 0) answer.item.due += longint'($urandom_range(forward_jitter));
     end else if (has_data) begin
       answer.header =
           rsp_message(SNP_RESP_DATA, snpid, core, new_state, old_state == CORE_M, 1'b0, 1'b1);
@@ -964,6 +1043,17 @@ module kmr_cluster_model
         issue(core, line, READ_UNIQUE, OP_STORE, msg);
         sent = 1'b1;
       end
+
+      // ownership without a store, and the value read on the fill
+      OP_OWN:
+      if (state >= CORE_E) begin
+        load_hits++;
+        do_load(core, line);
+      end else begin
+        if (!request_free || !can_issue(core)) return 1'b0;
+        issue(core, line, READ_UNIQUE, OP_LOAD, msg);
+        sent = 1'b1;
+      end
       default:
       if (state == CORE_M || (state != CORE_I && !no_evicts)) begin
         if (!request_free || !can_issue(core)) return 1'b0;
@@ -976,6 +1066,8 @@ module kmr_cluster_model
           if (tracked(core)) check(kmr_ref_evict(SOCKET, CLUSTER, core, longint'(line)));
           cache[core].delete(line);
         end
+      end else if (releasing(core, line)) begin
+        ask_again(core);
       end
     endcase
     void'(operations[core].pop_front());
@@ -1020,7 +1112,9 @@ module kmr_cluster_model
       outstanding[core] = 0;
       random_left[core] = 0;
       loop_left[core]   = 0;
+      release_on[core]  = 1'b0;
     end
+    chain_on = 1'b0;
     free_ids.delete();
     for (int id = 0; id < IDS; id++) begin
       requests[id].valid   = 1'b0;
@@ -1146,6 +1240,13 @@ module kmr_cluster_model
       end
       next_core = (next_core + 1) % CORES;
 
+      // next store of the chain
+      if (chain_on && chain_due >= 0 && cycle >= chain_due) begin
+        chain_core = (chain_core + 1) % CORES;
+        chain_due  = -1;
+        store(chain_core, chain_line);
+      end
+
       // completion bound
       if (latency_limit > 0) begin
         for (int id = 0; id < IDS; id++) begin
@@ -1187,17 +1288,21 @@ module kmr_cluster_model
     m_req_msg   <= req_msg;
     m_rsp_valid <= 1'b0;
     m_dat_valid <= 1'b0;
-    if (!rst && rsp_queue.size() != 0 && rsp_credits > 0) begin
-      item = rsp_queue.pop_front();
+    pick = -1;
+    foreach (rsp_queue[index]) if (pick < 0 && rsp_queue[index].due <= cycle) pick = index;
+    if (!rst && pick >= 0 && rsp_credits > 0) begin
+      item = rsp_queue[pick];
+      rsp_queue.delete(pick);
       rsp_credits--;
       m_rsp_valid <= 1'b1;
       m_rsp_msg   <= item.msg[`KMR_CRSPU_W-1:0];
       if (item.core >= 0) snooping[item.core].delete(item.line);
       message_sent(item.reqid);
     end
-    if (!rst && sendable_beats() != 0 && dat_credits > 0) begin
-      ready.delete();
-      foreach (dat_queue[index]) if (!beat_held(dat_queue[index])) ready.push_back(index);
+    ready.delete();
+    foreach (dat_queue[index])
+    if (!beat_held(dat_queue[index]) && dat_queue[index].due <= cycle) ready.push_back(index);
+    if (!rst && ready.size() != 0 && dat_credits > 0) begin
       pick = dat_shuffle_window > 1 ? $urandom_range(dat_shuffle_window - 1) : 0;
       if (pick >= ready.size()) pick = ready.size() - 1;
       item = dat_queue[ready[pick]];

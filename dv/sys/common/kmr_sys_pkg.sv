@@ -197,7 +197,9 @@ package kmr_sys_pkg;
     KNOB_SNOOP_CREDIT_HOLD,
     KNOB_ALLOW_ERRORS,
     KNOB_VERBOSE,
-    KNOB_DAT_SHUFFLE
+    KNOB_DAT_SHUFFLE,
+    KNOB_FORWARD_JITTER,
+    KNOB_ACK_JITTER
   } knob_e;
 
   typedef struct {

@@ -235,6 +235,8 @@ module kmr_sys_socket
             KNOB_SNOOP_CREDIT_HOLD: u_cluster.snoop_credit_hold = command.value != 0;
             KNOB_ALLOW_ERRORS: u_cluster.allow_errors = command.value != 0;
             KNOB_VERBOSE: u_cluster.verbose = command.value != 0;
+            KNOB_FORWARD_JITTER: u_cluster.forward_jitter = command.value;
+            KNOB_ACK_JITTER: u_cluster.ack_jitter = command.value;
             default: u_cluster.dat_shuffle_window = command.value;
           endcase
           CMD_CASE:

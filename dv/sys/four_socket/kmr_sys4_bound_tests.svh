@@ -359,3 +359,305 @@
     else for (home = 0; home < SOCKETS; home++) store_loop_phase(home);
     u_env.finish_test();
   endtask
+
+  // cores of the cluster model as seen by the section Performance environment
+  task automatic performance_environment();
+    u_env.all_clusters_knob(KNOB_LATENCY_LIMIT, 0);
+    u_env.all_clusters_knob(KNOB_SNOOP_DELAY_MIN, 0);
+    u_env.all_clusters_knob(KNOB_SNOOP_DELAY_MAX, 3);
+    u_env.all_clusters_knob(KNOB_FORWARD_DELAY, 1);
+    u_env.all_clusters_knob(KNOB_FORWARD_JITTER, 2);
+    u_env.all_clusters_knob(KNOB_ACK_JITTER, 1);
+    u_env.all_memory_knob(MEM_READ_LATENCY, 10);
+    u_env.all_memory_knob(MEM_READ_JITTER, 50);
+    u_env.all_memory_knob(MEM_WRITE_LATENCY, 10);
+    u_env.all_memory_knob(MEM_WRITE_JITTER, 50);
+  endtask
+
+  // home store loop
+  localparam int HOME_LOOP_CYCLES = 10000;
+  localparam int HOME_LOOP_LINE_INDEX = 850;
+  localparam bit [7:0] HOME_LOOP_STORES = 8'haa;
+
+  typedef struct {
+    int socket;
+    int cluster;
+    int core;
+    longint sent;
+    longint done;
+    int open_at_send;
+  } unique_wait_t;
+
+  // Each ReadUnique of the port log ends with its last fill beat, its Comp or, when it was
+  // forwarded, its CompAck.
+  function automatic void unique_waits(ref unique_wait_t waits[$]);
+    int open_index[int];
+    int open_count[SOCKETS];
+    waits.delete();
+    foreach (open_count[s]) open_count[s] = 0;
+    foreach (port_log[index]) begin
+      port_event_t entry = port_log[index];
+      int key = (entry.socket * CLUSTERS + entry.cluster) * 1024 + entry.id;
+      bit ends = entry.channel == CH_RSPD || (entry.channel == CH_DATD && entry.beat) ||
+          (entry.channel == CH_RSPU && entry.op == OP_COMP_ACK);
+      if (entry.channel == CH_REQ && entry.op == OP_READ_UNIQUE) begin
+        unique_wait_t wait_entry;
+        wait_entry.socket = entry.socket;
+        wait_entry.cluster = entry.cluster;
+        wait_entry.core = entry.core;
+        wait_entry.sent = entry.cycle;
+        wait_entry.done = -1;
+        open_count[entry.socket]++;
+        wait_entry.open_at_send = open_count[entry.socket];
+        open_index[key] = waits.size();
+        waits.push_back(wait_entry);
+      end else if (ends && open_index.exists(key)) begin
+        int position = open_index[key];
+        if (entry.channel == CH_RSPU && entry.core != waits[position].core) continue;
+        waits[position].done = entry.cycle;
+        open_index.delete(key);
+        open_count[entry.socket]--;
+      end
+    end
+  endfunction
+
+  // fills and grants of the home on the links, by the header of the first beat
+  function automatic int home_grants(int home, int to_socket, longint from_cycle, longint to_cycle);
+    int count = 0;
+    foreach (link_log[index]) begin
+      link_event_t entry = link_log[index];
+      if (!entry.data || entry.beat || entry.op != LOP_DATA || entry.from_socket != home) continue;
+      if (to_socket >= 0 ? entry.to_socket != to_socket : entry.to_socket == home) continue;
+      if (entry.cycle > from_cycle && entry.cycle <= to_cycle) count++;
+    end
+    return count;
+  endfunction
+
+  // Every core of the home socket takes a line of its own home with ReadUnique and gives it up at
+  // once, by Evict or, for the odd cores that store, by WriteBack, then asks for it again. The odd
+  // cores store so that both kinds of release sit between the reads of the line. One core at a time
+  // of each other socket stores to the line, so that each of those sockets keeps a request for it.
+  task automatic home_store_loop();
+    int home;
+    line_t line;
+    unique_wait_t waits[$];
+    unique_wait_t slowest;
+    longint start;
+    longint stop;
+    longint worst = -1;
+    int home_fills = 0;
+    int fills_during = 0;
+    int remote_requests = 0;
+    int grants[SOCKETS];
+    bit [7:0] stores;
+
+    if (!$value$plusargs("home=%d", home)) home = 0;
+    if (!$value$plusargs("home_stores=%h", stores)) stores = HOME_LOOP_STORES;
+    line = home_line(home, HOME_LOOP_LINE_INDEX);
+    performance_environment();
+    u_env.start_system();
+    u_env.start_log();
+    start = u_env.cycle_now();
+    for (int s = 0; s < SOCKETS; s++)
+    if (s != home) model_call(s, 0, CALL_CHAIN, 0, line, int'(!$test$plusargs("chain_keep")));
+    for (int c = 0; c < CLUSTERS; c++)
+    for (int k = 0; k < CORES; k++) model_call(home, c, CALL_RELEASE, k, line, stores[k]);
+    u_env.step(HOME_LOOP_CYCLES);
+    for (int s = 0; s < SOCKETS; s++)
+    for (int c = 0; c < CLUSTERS; c++) model_call(s, c, CALL_STOP_LOOPS, 0, line, 0);
+    stop = u_env.cycle_now();
+    u_env.wait_idle();
+
+    // figures
+    unique_waits(waits);
+    foreach (waits[index]) begin
+      if (waits[index].done < 0)
+        fail($sformatf(
+             "ReadUnique of core %0d.%0d.%0d sent at cycle %0d has no fill at the ports",
+             waits[index].socket,
+             waits[index].cluster,
+             waits[index].core,
+             waits[index].sent - start
+             ));
+      if (waits[index].socket == home) home_fills++;
+      else remote_requests++;
+      if (waits[index].done - waits[index].sent > worst) begin
+        worst   = waits[index].done - waits[index].sent;
+        slowest = waits[index];
+      end
+    end
+    foreach (waits[index])
+    if (waits[index].socket == home && waits[index].done > slowest.sent &&
+        waits[index].done <= slowest.done && waits[index].sent != slowest.sent)
+      fills_during++;
+    foreach (grants[s]) grants[s] = s == home ? 0 : home_grants(home, s, start, u_env.cycle_now());
+    $display(
+        "MEASURED home_store_loop home %0d line %h: %0d cycles of loops, %0d fills of the home socket's cores, %0d ReadUniques of the other sockets' cores, %0d grants of the home to the other sockets (%0d, %0d, %0d, %0d by socket)",
+        home, line, stop - start, home_fills, remote_requests,
+        grants[0] + grants[1] + grants[2] + grants[3], grants[0], grants[1], grants[2], grants[3]);
+    $display(
+        "MEASURED home_store_loop slowest ReadUnique %0d cycles: core %0d.%0d.%0d, sent at cycle %0d and filled at %0d of the loop, with %0d ReadUniques of its socket outstanding, while %0d other cores of the home socket were filled and the home granted the line %0d times to the other sockets",
+        worst, slowest.socket, slowest.cluster, slowest.core, slowest.sent - start,
+        slowest.done - start, slowest.open_at_send, fills_during,
+        home_grants(home, -1, slowest.sent, slowest.done));
+    check_completion_bound();
+    u_env.finish_test();
+  endtask
+
+  // hand-offs of a line whose holders evict at once, under a full load of event writes
+  localparam int LOAD_CYCLES = 6000;
+  localparam int LOAD_WARMUP = 200;
+  localparam int LOAD_LINES = 12;
+  localparam int LOAD_STORES = 1000000;
+  localparam int LOAD_LINE_INDEX = 860;
+  localparam int HOT_CORES = 2;
+  localparam longint EVICTED_HANDOFF_ALLOWANCE = 37;
+
+  typedef struct {
+    int count;
+    longint longest;
+    longint total;
+    int over;
+  } handoff_tally_t;
+
+  function automatic void tally_handoff(ref handoff_tally_t tally, input longint gap);
+    tally.count++;
+    tally.total += gap;
+    if (gap > tally.longest) tally.longest = gap;
+    if (gap > FAST_HANDOFF + EVICTED_HANDOFF_ALLOWANCE) tally.over++;
+  endfunction
+
+  function automatic string tally_text(handoff_tally_t tally);
+    return $sformatf(
+        "%0d of mean %0.1f and at most %0d cycles, %0d longer than %0d", tally.count,
+        tally.count > 0 ? real'(tally.total) / real'(tally.count) : 0.0, tally.longest, tally.over,
+        FAST_HANDOFF + EVICTED_HANDOFF_ALLOWANCE);
+  endfunction
+
+  // Local hand-offs of the line in socket s, from CompAck to CompAck at its ports with no CompAck
+  // of the line in another socket between them. A hand-off goes to an evicted target when the snoop
+  // sent for it was answered with SnpResp, because its target had sent Evict, and to a holder when
+  // it was answered with data or a forward. One without such a snoop went to the home.
+  function automatic void evicted_handoffs(int s, line_t line, output handoff_tally_t evicted,
+                                           output handoff_tally_t forwarded,
+                                           output handoff_tally_t unsnooped,
+                                           output longint worst_at);
+    line_t request_line[int];
+    line_t snoop_line[int];
+    int snoop_op[int];
+    longint last_ack = -1;
+    int last_socket = -1;
+    bit target_evicted = 1'b0;
+    bit target_held = 1'b0;
+    longint worst = 0;
+    evicted = '{default: 0};
+    forwarded = '{default: 0};
+    unsnooped = '{default: 0};
+    worst_at = -1;
+    foreach (port_log[index]) begin
+      port_event_t entry = port_log[index];
+      int key = (entry.socket * CLUSTERS + entry.cluster) * 1024 + entry.id;
+      bit data_snoop = snoop_line.exists(key) && snoop_line[key] == line &&
+          (snoop_op[key] == OP_SNP_FWD_UNIQUE || snoop_op[key] == OP_SNP_UNIQUE);
+      case (entry.channel)
+        CH_REQ: request_line[key] = entry.line;
+        CH_SNP: begin
+          snoop_line[key] = entry.line;
+          snoop_op[key] = entry.op;
+        end
+        CH_RSPU:
+        if (entry.socket == s && data_snoop && entry.op == OP_SNP_RESP) target_evicted = 1'b1;
+        else if (entry.socket == s && data_snoop && entry.op != OP_COMP_ACK) target_held = 1'b1;
+        else if (entry.op == OP_COMP_ACK && request_line.exists(key) && request_line[key] == line)
+        begin
+          longint gap = entry.cycle - last_ack;
+          if (last_ack >= 0 && last_socket == s && entry.socket == s) begin
+            if (target_evicted) tally_handoff(evicted, gap);
+            else if (target_held) tally_handoff(forwarded, gap);
+            else tally_handoff(unsnooped, gap);
+            if (target_evicted && gap > worst) begin
+              worst = gap;
+              worst_at = entry.cycle;
+            end
+          end
+          last_ack = entry.cycle;
+          last_socket = entry.socket;
+          target_evicted = 1'b0;
+          target_held = 1'b0;
+        end
+        default: ;
+      endcase
+    end
+  endfunction
+
+  // Two cores of every cluster of socket 0 take a line with ReadUnique and send Evict at once,
+  // while the other 24 store in pairs to 12 lines of the same slice, so that CompAcks and snoop
+  // answers reach that slice in nearly every cycle. With +remote the other three sockets keep
+  // requests for the hot line at its home.
+  task automatic handoff_event_load();
+    line_t hot = home_line(1, LOAD_LINE_INDEX);
+    int slice = int'(slice_of(hot));
+    line_t lines[LOAD_LINES];
+    handoff_tally_t evicted;
+    handoff_tally_t forwarded;
+    handoff_tally_t unsnooped;
+    longint worst_at;
+    int line_count;
+    string variant;
+    longint start;
+    longint stop;
+    longint messages = 0;
+    longint beats = 0;
+    port_event_t slowest;
+    longint worst;
+    longint finished;
+
+    if (!$value$plusargs("load_lines=%d", line_count)) line_count = LOAD_LINES;
+    variant = $test$plusargs("remote") ? " with remote requests" : "";
+    foreach (lines[index]) lines[index] = spread_line(1, slice, index);
+    performance_environment();
+    u_env.start_system();
+    u_env.start_log();
+
+    // steady load, then the hot line
+    for (int c = 0; c < CLUSTERS; c++)
+    for (int k = HOT_CORES; k < CORES; k++) begin
+      int pair = (c * (CORES - HOT_CORES) + k - HOT_CORES) / 2;
+      if (pair < line_count) model_call(0, c, CALL_LOOP, k, lines[pair], LOAD_STORES);
+    end
+    u_env.step(LOAD_WARMUP);
+    start = u_env.cycle_now();
+    if ($test$plusargs("remote"))
+      for (int s = 1; s < SOCKETS; s++) model_call(s, 0, CALL_CHAIN, 0, hot, 1);
+    for (int c = 0; c < CLUSTERS; c++)
+    for (int k = 0; k < HOT_CORES; k++) model_call(0, c, CALL_RELEASE, k, hot, 0);
+    u_env.step(LOAD_CYCLES);
+    for (int s = 0; s < SOCKETS; s++)
+    for (int c = 0; c < CLUSTERS; c++) model_call(s, c, CALL_STOP_LOOPS, 0, hot, 0);
+    stop = u_env.cycle_now();
+    u_env.wait_idle();
+
+    // figures
+    foreach (port_log[index])
+    if (port_log[index].socket == 0 && port_log[index].cycle >= start &&
+        port_log[index].cycle < stop) begin
+      messages += longint'(port_log[index].channel == CH_RSPU);
+      beats += longint'(port_log[index].channel == CH_DATU);
+    end
+    evicted_handoffs(0, hot, evicted, forwarded, unsnooped, worst_at);
+    find_slowest(slowest, worst, finished);
+    $display(
+        "MEASURED handoff_event_load line %h slice %0d%s, %0d loaded lines: %0.2f RSP up messages and %0.2f DAT up beats per cycle at socket 0 over %0d cycles, %0d RdUnique of the line to its home",
+        hot, slice, variant, line_count, real'(messages) / real'(stop - start),
+        real'(beats) / real'(stop - start), stop - start, u_env.link_count(0, 1, LOP_RD_UNIQUE, hot));
+    $display("MEASURED handoff_event_load hand-offs to an evicted target: %s, the longest ending at cycle %0d of the loop",
+             tally_text(evicted), worst_at - start);
+    $display("MEASURED handoff_event_load hand-offs to a holder: %s", tally_text(forwarded));
+    $display("MEASURED handoff_event_load fills through the home between CompAcks of the socket: %s",
+             tally_text(unsnooped));
+    $display("MEASURED handoff_event_load slowest request %0d cycles (core %0d.%0d.%0d, line %h)",
+             worst, slowest.socket, slowest.cluster, slowest.core, slowest.line);
+    if (evicted.count == 0) fail("no hand-off of the hot line went to a target that had evicted");
+    check_completion_bound();
+    u_env.finish_test();
+  endtask

@@ -124,7 +124,10 @@ module tb_four_socket
     CALL_HOLD_DATA,
     CALL_SURPLUS,
     CALL_LOOP,
-    CALL_END_LOOPS
+    CALL_END_LOOPS,
+    CALL_RELEASE,
+    CALL_CHAIN,
+    CALL_STOP_LOOPS
   } model_call_e;
 
   typedef struct {
@@ -140,6 +143,10 @@ module tb_four_socket
   localparam int DOWN_DAT = 2;
 
   model_call_t model_calls[SOCKETS][CLUSTERS][$];
+
+  // cycles from a CompAck of a store chain to the next store of the chain
+  localparam int CHAIN_GAP_MIN = 2;
+  localparam int CHAIN_GAP_MAX = 6;
 
   for (genvar s = 0; s < SOCKETS; s++) begin : g_call
     for (genvar c = 0; c < CLUSTERS; c++) begin : g_cluster
@@ -158,6 +165,15 @@ module tb_four_socket
             u_env.g_socket[s].u_socket.g_cluster[c].u_cluster.loop_store(call.index, call.line,
                                                                          call.value);
             CALL_END_LOOPS: u_env.g_socket[s].u_socket.g_cluster[c].u_cluster.end_loops();
+            CALL_RELEASE:
+            u_env.g_socket[s].u_socket.g_cluster[c].u_cluster.loop_release(call.index, call.line,
+                                                                           call.value != 0);
+            CALL_CHAIN:
+            u_env.g_socket[s].u_socket.g_cluster[c].u_cluster.loop_chain(call.index, call.line,
+                                                                         CHAIN_GAP_MIN,
+                                                                         CHAIN_GAP_MAX,
+                                                                         call.value != 0);
+            CALL_STOP_LOOPS: u_env.g_socket[s].u_socket.g_cluster[c].u_cluster.stop_loops();
             default:
             u_env.g_socket[s].u_socket.g_cluster[c].u_cluster.surplus_credits(call.index,
                                                                               call.value);
@@ -2867,6 +2883,8 @@ module tb_four_socket
       "all_cores_one_line": all_cores_one_line();
       "one_line_mixed": one_line_mixed();
       "store_loop_one_line": store_loop_one_line();
+      "home_store_loop": home_store_loop();
+      "handoff_event_load": handoff_event_load();
       "link_errors": link_errors(count);
       "array_errors": array_errors(count);
       "lookup_rate": lookup_rate(count);
