@@ -229,12 +229,14 @@ Cover points
      - ``four_socket/home_store_loop``, ``four_socket/home_store_loop_2``,
        ``four_socket_full/home_store_loop``
    * - hand-offs of a line whose two holders per cluster send Evict as soon as they have sent
-       CompAck, while 24 cores store in pairs to 12 other lines of the same slice so that CompAcks
-       and snoop answers reach it in nearly every cycle, alone and with the other sockets keeping
-       requests for the line, against the completion bound. The hand-offs whose snoop found its
-       target evicted are reported against a local hand-off of 22 cycles plus the 37 cycles that
-       Kenmare-SCB Architecture, section Completion bound, allows them
-     - ``four_socket/handoff_event_load``, ``four_socket/handoff_event_load_remote``
+       CompAck, while 24 cores store in pairs to 12 other lines of the same slice, so that
+       CompAcks and snoop answers reach the slice as fast as it takes them. It runs alone, with
+       the other sockets keeping requests for the line, and with each pair in two clusters, against
+       the completion bound. The hand-offs whose snoop found its target evicted are reported
+       against a local hand-off of 22 cycles plus the 37 cycles that Kenmare-SCB Architecture,
+       section Completion bound, allows them
+     - ``four_socket/handoff_event_load``, ``four_socket/handoff_event_load_remote``,
+       ``four_socket/handoff_event_load_cross``
    * - cross-cluster hand-offs of ReadUnique and ReadShared along a chain formed behind a held snoop,
        of a burst in which all 32 cores store to one line, and of a loop of eight stores per core in
        which each core asks again as soon as it is snooped, each hand-off within 25 cycles at the

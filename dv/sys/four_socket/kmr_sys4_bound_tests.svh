@@ -592,8 +592,8 @@
 
   // Two cores of every cluster of socket 0 take a line with ReadUnique and send Evict at once,
   // while the other 24 store in pairs to 12 lines of the same slice, so that CompAcks and snoop
-  // answers reach that slice in nearly every cycle. With +remote the other three sockets keep
-  // requests for the hot line at its home.
+  // answers keep that slice at the most it takes. The pairs share a cluster, or with +cross sit in
+  // two clusters. With +remote the other three sockets keep requests for the hot line at its home.
   task automatic handoff_event_load();
     line_t hot = home_line(1, LOAD_LINE_INDEX);
     int slice = int'(slice_of(hot));
@@ -603,6 +603,7 @@
     handoff_tally_t unsnooped;
     longint worst_at;
     int line_count;
+    bit across = $test$plusargs("cross");
     string variant;
     longint start;
     longint stop;
@@ -614,6 +615,7 @@
 
     if (!$value$plusargs("load_lines=%d", line_count)) line_count = LOAD_LINES;
     variant = $test$plusargs("remote") ? " with remote requests" : "";
+    if (across) variant = {variant, ", loaded lines shared across clusters"};
     foreach (lines[index]) lines[index] = spread_line(1, slice, index);
     performance_environment();
     u_env.start_system();
@@ -623,6 +625,7 @@
     for (int c = 0; c < CLUSTERS; c++)
     for (int k = HOT_CORES; k < CORES; k++) begin
       int pair = (c * (CORES - HOT_CORES) + k - HOT_CORES) / 2;
+      if (across) pair = (c / 2) * (CORES - HOT_CORES) + k - HOT_CORES;
       if (pair < line_count) model_call(0, c, CALL_LOOP, k, lines[pair], LOAD_STORES);
     end
     u_env.step(LOAD_WARMUP);
