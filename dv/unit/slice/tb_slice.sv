@@ -282,6 +282,11 @@ module tb_slice;
   int read_rate;
   int peer_rate;
   int local_evicts;
+  int link_min;
+  int link_max;
+  int mem_min;
+  int mem_read_max;
+  int mem_write_max;
   string mode;
   longint cycle;
   int errors;
@@ -489,6 +494,18 @@ module tb_slice;
   int count_comp_held;
   longint worst_latency;
 
+  // home store loop
+  bit home_loop_on;
+  bit peer_release;
+  longint loop_start;
+  longint peer_due[LINKS];
+  int loop_fills;
+  int loop_grants;
+  longint worst_unique;
+  int worst_unique_cluster;
+  int worst_unique_core;
+  longint worst_unique_sent;
+
   // memory of this socket's home lines
   typedef struct {
     longint due;
@@ -580,7 +597,7 @@ module tb_slice;
   // a link keeps each channel in order, so a message never arrives before an earlier one
   function automatic longint link_arrival(int link);
     longint due;
-    due = cycle + $urandom_range(16, 6);
+    due = cycle + $urandom_range(link_max, link_min);
     if (due < wire_due[link]) due = wire_due[link];
     wire_due[link] = due;
     return due;
@@ -666,6 +683,12 @@ module tb_slice;
     latency = cycle - request[c][k].issued;
     request[c][k].completed = 1;
     if (latency > worst_latency) worst_latency = latency;
+    if (request[c][k].op == RU && latency > worst_unique) begin
+      worst_unique = latency;
+      worst_unique_cluster = c;
+      worst_unique_core = k;
+      worst_unique_sent = request[c][k].issued;
+    end
   endtask
 
   // a core sends a request
@@ -787,6 +810,7 @@ module tb_slice;
     end
     request[c][k].fill_state = st;
     completed(c, k);
+    if (home_loop_on) loop_fills++;
     // An error fill grants no state and takes none, so a core that held the line in S keeps it.
     if (error) begin
       if (!error_fill_expected[c][k])
@@ -1131,7 +1155,7 @@ module tb_slice;
     if (read_tag_open[tag]) fail($sformatf("second memory read on tag %0h", tag));
     if (write_open[li] != 0) fail($sformatf("memory read of line %0d before its write response", li));
     read_tag_open[tag] = 1;
-    due = cycle + $urandom_range(12, 4);
+    due = cycle + $urandom_range(mem_read_max, mem_min);
     rdata_q.push_back('{due, tag, 0, memory[li][255:0]});
     rdata_q.push_back('{due + $urandom_range(2), tag, 1, memory[li][511:256]});
   endtask
@@ -1156,7 +1180,7 @@ module tb_slice;
     write_tag_open[tag] = 1;
     write_open[li]++;
     memory[li] = data;
-    wresp_q.push_back('{cycle + $urandom_range(20, 4), tag, li});
+    wresp_q.push_back('{cycle + $urandom_range(mem_write_max, mem_min), tag, li});
   endtask
 
   // remote homes: one transaction per line at a time, in arrival order
@@ -1535,6 +1559,13 @@ module tb_slice;
     ack[`KMR_LMSG_OP] = `KMR_LOP_COMP_ACK;
     in_rsp_q.push_back('{link_arrival(link), link, ack});
     peer_done(link, li);
+
+    // a socket of the home store loop stores to its grant and asks again once the home takes it
+    if (home_loop_on) begin
+      loop_grants++;
+      peer_store(link, li);
+      peer_due[link] = cycle + $urandom_range(6, 2);
+    end
   endtask
 
   // messages that the slice sends toward the other sockets
@@ -1757,6 +1788,24 @@ module tb_slice;
               && $urandom_range(99) < 20)
             start_operation(c, k);
         end
+      end
+    end
+
+    // the cores and sockets of the home store loop ask again
+    if (home_loop_on) begin
+      foreach (request[c, k]) begin
+        if (request[c][k].active) continue;
+        case (state[c][k][0])
+          CE: issue(c, k, EV, 0);
+          CM: issue(c, k, WB, 0);
+          default: issue(c, k, RU, 0);
+        endcase
+      end
+      for (int link = 0; link < LINKS; link++) begin
+        if (peer_request[link][0].active) continue;
+        if (peer_release && peer_state[link][0] == LST_O) peer_send(link, 0, `KMR_LOP_WRITE_BACK);
+        else if (peer_state[link][0] == LST_I && cycle >= peer_due[link])
+          peer_send(link, 0, `KMR_LOP_RD_UNIQUE);
       end
     end
 
@@ -3102,6 +3151,27 @@ module tb_slice;
     if (!quiet()) fail("the slice did not settle after the link went down");
   endtask
 
+  // Every core takes line 0, which this socket homes, with ReadUnique and gives it up by Evict, or
+  // by WriteBack when it was granted M, as soon as the read has ended, then asks again. The socket
+  // on each link keeps a RdUnique for the line at the home: it stores to each grant and sends the
+  // next RdUnique a few cycles after its CompAck, or once the home has snooped its copy away. With
+  // +peer_release it writes the line back at once instead of waiting for the snoop.
+  task automatic directed_home_loop(int cycles);
+    foreach (peer_due[link]) peer_due[link] = 0;
+    loop_fills = 0;
+    loop_grants = 0;
+    worst_unique = 0;
+    loop_start = cycle;
+    home_loop_on = 1;
+    while (cycle < loop_start + longint'(cycles)) @(posedge clk);
+    home_loop_on = 0;
+    settle(2 * BOUND);
+    $display(
+        "MEASURED home_store_loop slowest ReadUnique %0d cycles (core %0d.%0d, sent at cycle %0d of the loop), %0d fills of the socket's cores and %0d grants to the other sockets in %0d cycles",
+        worst_unique, worst_unique_cluster, worst_unique_core, worst_unique_sent - loop_start,
+        loop_fills, loop_grants, cycles);
+  endtask
+
   task automatic peer_run(int link, int op, int li);
     int waited;
     peer_send(link, li, op);
@@ -3344,6 +3414,13 @@ module tb_slice;
     if (!$value$plusargs("rspd_delay=%d", rspd_delay)) rspd_delay = 0;
     if (!$value$plusargs("peer=%d", peer_rate)) peer_rate = 0;
     if (!$value$plusargs("evicts=%d", local_evicts)) local_evicts = 1;
+    if (!$value$plusargs("link_min=%d", link_min)) link_min = 6;
+    if (!$value$plusargs("link_max=%d", link_max)) link_max = 16;
+    peer_release = $test$plusargs("peer_release");
+    if (!$value$plusargs("mem_min=%d", mem_min)) mem_min = 4;
+    if (!$value$plusargs("mem_max=%d", mem_read_max)) mem_read_max = 12;
+    if (!$value$plusargs("mem_max=%d", mem_write_max)) mem_write_max = 20;
+    home_loop_on = 0;
     race_core = -1;
     race_line = -1;
     inject_fill_core = -1;
@@ -3440,6 +3517,7 @@ module tb_slice;
       "upgrade_error": directed_upgrade_error();
       "upgrade_link_lost": directed_upgrade_link_lost();
       "link_drop": directed_link_drop();
+      "home_loop": directed_home_loop(ops_total);
       "random": begin
         fork
           begin
