@@ -386,6 +386,12 @@ Cover points
    * - answers and data beats for home tracker entries that are not in use, a late CompAck of an
        ended read included, each counted as a protocol error and dropped
      - ``home/count_idle``
+   * - races that meet at the home tracker, each on one directed line: an Evict that arrives after
+       the home's snoop removed its socket, a socket's Evict followed by its own RdUnique of the
+       line, a WriteBack ahead of another socket's read with the write response held back, and a
+       read that arrives while its line is back-invalidated for a directory victim
+     - ``home/stale_evict``, ``home/evict_then_read``, ``home/writeback_then_read``,
+       ``home/victim_then_request``
    * - two errors placed in one directory set, or in one set index of two clusters, with no read
        between them, counted exactly twice over later reads of the set
      - ``four_socket/dir_ce_two_in_set``, ``four_socket/dir_ue_two_in_set``,

@@ -316,6 +316,7 @@ module tb_home;
   bit hold_snoop[AGENTS];
   bit hold_ack[AGENTS];
   bit hold_rdata;
+  bit hold_wresp;
   bit read_seen[MAX_LINES];
   int snoops_of[MAX_LINES];
   int snoops_to[AGENTS][MAX_LINES];
@@ -1006,7 +1007,7 @@ module tb_home;
         end
       end
       wresp_valid <= 1'b0;
-      if (wresp_q.size() && wresp_q[0].due <= cycle) begin
+      if (wresp_q.size() && wresp_q[0].due <= cycle && !hold_wresp) begin
         wresp_valid <= 1'b1;
         wresp_tag   <= wresp_q[0].tag;
         writes_out[wresp_q[0].line]--;
@@ -1696,6 +1697,123 @@ module tb_home;
     drain();
   endtask
 
+  // an Evict that a socket sends for a line it no longer holds
+  function automatic void stale_evict_of(int a, int l);
+    count_evicts++;
+    req_q[a].push_back(make_msg(lines[l], 8'd0, 8'd0, `KMR_LOP_EVICT, 2'd0, 1'b0));
+  endfunction
+
+  // An Evict of socket 0 that reaches the home after a RdUnique of socket 1 has taken the line from
+  // it leaves the entry as that RdUnique wrote it, and so does an Evict of a line without an entry.
+  task automatic stale_evict();
+    read_shared_granted(0, 0, ST_O);
+    issue_read(1, 0, `KMR_LOP_RD_UNIQUE);
+    finish_read(1, 0);
+    settle();
+    expect_entry(0, 3'b010, 1'b1, "after the RdUnique of socket 1");
+    stale_evict_of(0, 0);
+    stale_evict_of(2, 1);
+    settle();
+    expect_entry(0, 3'b010, 1'b1, "after the stale Evict of socket 0");
+    if (shadow_entry(1) != '0) fail("a stale Evict of line 1 wrote an entry for it");
+    if (state[1][0] != ST_O) fail("the stale Evict took line 0 from socket 1");
+    read_shared_granted(2, 0, ST_S);
+    settle();
+    expect_entry(0, 3'b110, 1'b0, "after a RdShared of socket 2");
+    drain();
+  endtask
+
+  // Socket 0 shares line 2 with socket 1 and sends an Evict of it and at once a RdUnique of it on its
+  // own link. The home serves them in that order, so socket 0 ends as the owner that the entry
+  // lists, and only socket 1 is snooped.
+  task automatic evict_then_read();
+    int snoops_before;
+    read_shared_granted(0, 2, ST_O);
+    read_shared_granted(1, 2, ST_S);
+    settle();
+    expect_entry(2, 3'b011, 1'b0, "after two RdShared");
+    snoops_before = snoops_to[1][2];
+    state[0][2] = ST_I;
+    stale_evict_of(0, 2);
+    issue_read(0, 2, `KMR_LOP_RD_UNIQUE);
+    finish_read(0, 2);
+    settle();
+    if (done_err[0][2] || state[0][2] != ST_O || state[1][2] != ST_I)
+      fail("RdUnique of line 2 after the Evict did not leave socket 0 the only holder");
+    if (snoops_to[1][2] != snoops_before + 1) fail("socket 1 was not invalidated once");
+    expect_entry(2, 3'b001, 1'b1, "after the Evict and the RdUnique of socket 0");
+    drain();
+  endtask
+
+  // A dirty WriteBack of socket 0 reaches the home before a RdShared of socket 1, and the memory
+  // holds back its write response. The read must wait for the response before it reads memory,
+  // and then gets the written data.
+  task automatic writeback_then_read();
+    issue_read(0, 3, `KMR_LOP_RD_UNIQUE);
+    finish_read(0, 3);
+    store(0, 3);
+    settle();
+    hold_wresp = 1'b1;
+    write_back(0, 3);
+    read_seen[3] = 1'b0;
+    issue_read(1, 3, `KMR_LOP_RD_SHARED);
+    for (int waited = 0; waited < 1000 && writes_out[3] == 0; waited++) @(negedge clk);
+    if (writes_out[3] == 0) fail("the WriteBack of line 3 did not write memory");
+    repeat (300) @(negedge clk);
+    if (pending[1][3] == PEND_NONE || read_seen[3])
+      fail("line 3 was read before the write response of the WriteBack");
+    hold_wresp = 1'b0;
+    finish_read(1, 3);
+    if (done_err[1][3] || state[1][3] != ST_O) fail("RdShared of line 3 after the WriteBack not granted O");
+    if (!read_seen[3]) fail("RdShared of line 3 after the WriteBack was not served from memory");
+    settle();
+    expect_entry(3, 3'b010, 1'b1, "after the WriteBack and the RdShared");
+    drain();
+  endtask
+
+  // Every way of one set but one is held by a read of socket 0 that waits for its CompAck, and the
+  // last holds line V, owned dirty by socket 1. A read of line X by socket 2 takes that way, and
+  // the back-invalidation of V waits for socket 1's answer while a RdShared of V by socket 2
+  // arrives. That read waits behind the back-invalidation and is then served as a miss from memory,
+  // with the data that the back-invalidation wrote there.
+  task automatic victim_then_request();
+    localparam int VICTIM = WAYS - 1;
+    localparam int NEWCOMER = WAYS;
+    hold_ack[0] = 1'b1;
+    for (int l = 0; l < VICTIM; l++) issue_read(0, l, `KMR_LOP_RD_UNIQUE);
+    for (int l = 0; l < VICTIM; l++) finish_read(0, l);
+    read_shared_granted(1, VICTIM, ST_O);
+    store(1, VICTIM);
+    repeat (50) @(negedge clk);
+
+    hold_snoop[1] = 1'b1;
+    issue_read(2, NEWCOMER, `KMR_LOP_RD_SHARED);
+    for (int waited = 0; waited < 1000 && snoop_q[1].size() == 0; waited++) @(negedge clk);
+    if (snoop_q[1].size() == 0 || snoop_q[1][0].msg[`KMR_LMSG_OP] != `KMR_LOP_SNP_INV ||
+        snoop_q[1][0].msg[`KMR_LMSG_LINE] != lines[VICTIM])
+      fail("no back-invalidation of line V reached socket 1");
+    read_seen[VICTIM] = 1'b0;
+    issue_read(2, VICTIM, `KMR_LOP_RD_SHARED);
+    repeat (300) @(negedge clk);
+    if (pending[2][VICTIM] == PEND_NONE || read_seen[VICTIM])
+      fail("the read of line V was served during its back-invalidation");
+
+    hold_snoop[1] = 1'b0;
+    finish_read(2, NEWCOMER);
+    finish_read(2, VICTIM);
+    if (done_err[2][VICTIM] || state[2][VICTIM] != ST_O || state[1][VICTIM] != ST_I)
+      fail("the read of line V after its back-invalidation did not leave socket 2 the only holder");
+    if (!read_seen[VICTIM]) fail("the read of line V after its back-invalidation was not served from memory");
+    if (snoops_to[1][VICTIM] != 1) fail($sformatf("socket 1 received %0d snoops of line V", snoops_to[1][VICTIM]));
+    hold_ack[0] = 1'b0;
+    while (ack_q[0].size()) begin
+      rsp_q[0].push_back(ack_q[0][0].msg);
+      void'(ack_q[0].pop_front());
+    end
+    settle();
+    drain();
+  endtask
+
   // the TAG of home entry e of this slice
   function automatic logic [7:0] entry_tag(int e);
     return 8'({2'(SLICE), 6'(e)});
@@ -1940,7 +2058,8 @@ module tb_home;
         || mode == "bcast_two_holders" || mode == "bcast_local_answer" || mode == "ue_own_line"
         || mode == "poison_line" || mode == "count_ways" || mode == "count_lost"
         || mode == "count_protocol" || mode == "way_queue" || mode == "way_queue_bcast"
-        || mode == "count_idle";
+        || mode == "count_idle" || mode == "stale_evict" || mode == "evict_then_read"
+        || mode == "writeback_then_read" || mode == "victim_then_request";
     silent_on = mode == "silent";
     if (directed) phases = 0;
     hot_walk = mode == "lost_hot";
@@ -1957,6 +2076,7 @@ module tb_home;
       if (mode == "scrub_pass" && l < 2) dir_set = 12'h2A4 + l;
       if (mode == "way_queue" && l < WAYS + 4) dir_set = 12'h2B7;
       if (mode == "way_queue_bcast" && l < WAYS + 5) dir_set = 12'h3D2;
+      if (mode == "victim_then_request" && l <= WAYS) dir_set = 12'h1E5;
       if ((mode == "bcast_two_holders" || mode == "bcast_local_answer" || mode == "ue_own_line"
            || mode == "count_ways" || mode == "count_lost") && l < 4)
         dir_set = 12'h3C1;
@@ -2041,6 +2161,10 @@ module tb_home;
         "way_queue": way_queue();
         "way_queue_bcast": way_queue_bcast();
         "count_idle": count_idle();
+        "stale_evict": stale_evict();
+        "evict_then_read": evict_then_read();
+        "writeback_then_read": writeback_then_read();
+        "victim_then_request": victim_then_request();
         default: lost_error_at_once();
       endcase
       // the shadow still holds the entries that the errors destroyed
