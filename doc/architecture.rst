@@ -167,6 +167,12 @@ priority order, are home snoops from the snoop handler, the link-down walk, woke
 requests, new requests and the scrubber. A scrub read that has waited 15 cycles moves up behind home
 snoops. A new request is taken only when an LTT request entry is free.
 
+Each port's REQ, RSP up and DAT up transfers enter the engine through a one-entry skid, whose ready is
+its empty entry alone once the snoop filter arrays are initialized. A transfer that the engine does not
+take in its own cycle waits there, and the port's next transfer waits behind it. The skid adds no cycle
+to a transfer that is taken at once, and the readies toward the ports depend neither on the lookup's
+issue decision nor on the event writes or ``contain_core_mask``.
+
 .. list-table::
    :header-rows: 1
    :widths: 8 20 72
@@ -513,13 +519,18 @@ whose write staging is full does not take the set, and the write is then read an
 update path reads one set per cycle and cluster, and one set is written at most once every six
 cycles.
 
-A lookup does not issue while a write of its set waits in the engine's four-entry event queue, is
-queued or in flight in any cluster, is offered on the direct port, or while another lookup of its set
-is between SRAM read and snoop build. A direct
-write to a set waits only while a lookup of that set is in its SRAM read or ECC stage, so lookups that
-keep coming on one set cannot hold it off. The array read therefore gives every
-lookup the current entries: every write queued before its CAM search, and every direct write taken
-before its tag compare stage, has reached the array. Neither a queue nor a build stage is forwarded to
+A lookup does not issue while a write of its set waits in the engine's four-entry event queue, has
+been offered on the direct port since an earlier cycle, is queued or in flight in any cluster, or
+while another lookup of its set is between SRAM read and snoop build. Each of these holds is
+registered a cycle ahead for the set that the issue stage holds next, and the same-set hold compares
+both the lookup that the stage keeps and the one that it would take, so the issue decision starts from
+flops alone. An event write pushed in the cycle of a lookup's CAM search is therefore ordered after
+that lookup, as a write pushed one cycle later always is. The lookup is taken at ingress at least a
+cycle before it issues, and every write pushed up to the cycle in which it was taken still holds it.
+A direct write to a set waits while a lookup of that set issues or is in its SRAM read or ECC stage,
+so lookups that keep coming on one set cannot hold it off. The array read therefore gives every
+lookup the current entries: every write queued before the cycle of its CAM search, and every direct
+write taken before its tag compare stage, has reached the array. Neither a queue nor a build stage is forwarded to
 the compare stage, and a lookup needs no busy-way bits beyond those the transaction table shows.
 Lookups of one set are therefore at least seven cycles apart, and more when the earlier one writes.
 

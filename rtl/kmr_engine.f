@@ -9,6 +9,7 @@ rtl/common/kmr_secded_dec.v
 rtl/common/kmr_rr_arb.v
 rtl/common/kmr_or_merge.v
 rtl/common/kmr_fifo.v
+rtl/common/kmr_skid.v
 rtl/sf/kmr_set_array_read.v
 rtl/sf/kmr_set_array.v
 rtl/engine/kmr_hazard_cam_match.v

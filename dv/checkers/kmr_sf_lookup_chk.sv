@@ -100,6 +100,17 @@ module kmr_sf_lookup_chk #(
       issue && !chain && b_valid_reg && !stage_chain[0] |-> c_set_reg != b_set_reg);
   a_hold_update :
   assert property (@(posedge clk) disable iff (rst) issue && !chain |-> !update_hold);
+
+  // the same-set hold, registered a cycle ahead, matches the stages that the issue stage sees now
+  a_same_set_ahead :
+  assert property (@(posedge clk) disable iff (rst) c_valid_reg |-> same_set == |{
+      r_valid_reg && !stage_chain[5] && r_set_reg == c_set_reg,
+      e_valid_reg && !stage_chain[4] && e_set_reg == c_set_reg,
+      f_valid_reg && !stage_chain[3] && f_set_reg == c_set_reg,
+      t_valid_reg && !stage_chain[2] && t_set_reg == c_set_reg,
+      d_valid_reg && !stage_chain[1] && d_set_reg == c_set_reg,
+      b_valid_reg && !stage_chain[0] && b_set_reg == c_set_reg
+  });
   a_records_apart :
   assert property (@(posedge clk) disable iff (rst)
       d_valid_reg && !stage_chain[1] ##1 d_valid_reg && !stage_chain[1] |-> d_set_reg != $past(

@@ -186,8 +186,10 @@ module kmr_engine (
   wire [CLUSTERS-1:0] dec_walk_taken;
   wire upd_valid;
   wire upd_ready;
-  wire [`KMR_SF_SET_W-1:0] issue_set;
-  wire issue_set_busy;
+  wire [`KMR_LTT_EVENT_WRITES-1:0] wait_valid;
+  wire [`KMR_LTT_EVENT_WRITES*`KMR_SF_SET_W-1:0] wait_set;
+  wire push_valid;
+  wire [`KMR_SF_SET_W-1:0] push_set;
   wire [`KMR_CLUSTER_W-1:0] upd_cluster;
   wire [`KMR_SF_SET_W-1:0] upd_set;
   wire [WAY_W-1:0] upd_way;
@@ -274,8 +276,10 @@ module kmr_engine (
       .s_upd_way(upd_way),
       .s_upd_mask(upd_mask),
       .s_upd_value(upd_value),
-      .m_issue_set(issue_set),
-      .s_issue_set_busy(issue_set_busy),
+      .s_wait_valid(wait_valid),
+      .s_wait_set(wait_set),
+      .s_push_valid(push_valid),
+      .s_push_set(push_set),
       .m_err_valid(err_valid),
       .m_err_set(err_set),
       .m_err_corrected(err_corrected),
@@ -475,8 +479,10 @@ module kmr_engine (
       .s_request_line(req_lookup_line),
       .m_snoop_set_busy(snoop_set_busy),
       .m_request_set_busy(request_set_busy),
-      .s_issue_set(issue_set),
-      .m_issue_set_busy(issue_set_busy)
+      .m_wait_valid(wait_valid),
+      .m_wait_set(wait_set),
+      .m_push_valid(push_valid),
+      .m_push_set(push_set)
   );
 
 

@@ -56,6 +56,10 @@ module kmr_engine_ingress (
   localparam LINE_W = `KMR_LINE_W;
 
   wire retry_taken;
+  wire [CLUSTERS-1:0] offer_valid;
+  wire [CLUSTERS-1:0] offer_taken;
+  wire [CLUSTERS*`KMR_CREQ_W-1:0] offer_msg;
+  wire [CLUSTERS-1:0] skid_ready;
   wire new_any;
   wire [CLUSTERS-1:0] new_grant;
   wire [`KMR_CLUSTER_W-1:0] new_cluster;
@@ -64,27 +68,49 @@ module kmr_engine_ingress (
   wire snoop_op_ok;
   wire snoop_taken;
 
+  // A request that is not taken in its cycle waits in the skid of its port, so the ready toward the
+  // port is a register and carries no path from the lookup's issue decision or the event writes.
+  genvar port;
+  generate
+    for (port = 0; port < CLUSTERS; port = port + 1) begin : g_skid
+      kmr_skid #(
+          .WIDTH(`KMR_CREQ_W)
+      ) u_skid (
+          .clk(clk),
+          .rst(rst),
+          .s_valid(s_cl_req_valid[port] & s_init_done),
+          .s_ready(skid_ready[port]),
+          .s_data(s_cl_req_msg[port*`KMR_CREQ_W+:`KMR_CREQ_W]),
+          .m_valid(offer_valid[port]),
+          .m_ready(offer_taken[port]),
+          .m_data(offer_msg[port*`KMR_CREQ_W+:`KMR_CREQ_W])
+      );
+    end
+  endgenerate
+
+  assign s_cl_req_ready = skid_ready & {CLUSTERS{s_init_done}};
+
   // requests
   kmr_rr_arb #(
       .N(CLUSTERS)
   ) u_req_arb (
       .clk(clk),
       .rst(rst),
-      .s_request(s_cl_req_valid & {CLUSTERS{~s_retry_valid & s_free_request_valid}}),
+      .s_request(offer_valid & {CLUSTERS{~s_retry_valid & s_free_request_valid}}),
       .s_accept(new_taken),
       .m_valid(new_any),
       .m_grant(new_grant),
       .m_index(new_cluster)
   );
 
-  assign new_msg = s_cl_req_msg[new_cluster*`KMR_CREQ_W+:`KMR_CREQ_W];
+  assign new_msg = offer_msg[new_cluster*`KMR_CREQ_W+:`KMR_CREQ_W];
   assign m_req_lookup_valid = (s_retry_valid | new_any) & ~s_request_set_busy;
   assign m_req_lookup_line = s_retry_valid ? s_retry_line : new_msg[`KMR_CREQ_LINE];
   assign m_req_lookup_index = s_retry_valid ? s_retry_index : s_free_request_index;
   assign m_req_lookup_insert = ~s_retry_valid | s_retry_insert;
   assign retry_taken = s_retry_valid & s_req_lookup_ready & ~s_request_set_busy;
   assign new_taken = ~s_retry_valid & new_any & s_req_lookup_ready & ~s_request_set_busy;
-  assign s_cl_req_ready = new_grant & {CLUSTERS{new_taken}};
+  assign offer_taken = new_grant & {CLUSTERS{new_taken}};
 
   assign m_retry_taken = retry_taken;
   assign m_new_taken = new_taken;
@@ -106,7 +132,6 @@ module kmr_engine_ingress (
   reg  [CLUSTERS-1:0] perf_lookup_reg;
   wire [CLUSTERS-1:0] retry_ports;
 
-  genvar port;
   generate
     for (port = 0; port < CLUSTERS; port = port + 1) begin : g_retry_port
       assign retry_ports[port] = s_retry_cluster == port;
@@ -117,7 +142,7 @@ module kmr_engine_ingress (
     if (rst) begin
       perf_lookup_reg <= {CLUSTERS{1'b0}};
     end else begin
-      perf_lookup_reg <= new_grant & {CLUSTERS{new_taken}}
+      perf_lookup_reg <= offer_taken
           | retry_ports & {CLUSTERS{retry_taken & (s_retry_index < REQUESTS)}};
     end
   end

@@ -28,17 +28,19 @@ module kmr_engine_update_queue (
     output m_snoop_set_busy,
     output m_request_set_busy,
 
-    // the set in the lookup issue stage
-    input [`KMR_SF_SET_W-1:0] s_issue_set,
-    output m_issue_set_busy
+    // sets of the waiting writes and of the write pushed in this cycle, for the issue stage
+    output [`KMR_LTT_EVENT_WRITES-1:0] m_wait_valid,
+    output [`KMR_LTT_EVENT_WRITES*`KMR_SF_SET_W-1:0] m_wait_set,
+    output m_push_valid,
+    output [`KMR_SF_SET_W-1:0] m_push_set
 );
 
   localparam WAY_W = `KMR_SF_WAY_W;
   localparam DATA_W = `KMR_SF_DATA_W;
   localparam LINE_W = `KMR_LINE_W;
   localparam UPD_W = `KMR_CLUSTER_W + `KMR_SF_SET_W + WAY_W + 2 * DATA_W;
-  localparam UPD_DEPTH = 4;
-  localparam UPD_POINTER_W = 2;
+  localparam UPD_DEPTH = `KMR_LTT_EVENT_WRITES;
+  localparam UPD_POINTER_W = $clog2(UPD_DEPTH);
 
   wire upd_space;
   wire upd_push;
@@ -52,7 +54,6 @@ module kmr_engine_update_queue (
   reg [UPD_W-1:0] upd_head_data;
   wire [UPD_DEPTH-1:0] snoop_set_match;
   wire [UPD_DEPTH-1:0] request_set_match;
-  wire [UPD_DEPTH-1:0] issue_set_match;
   wire [`KMR_SF_SET_W-1:0] snoop_set;
   wire [`KMR_SF_SET_W-1:0] request_set;
 
@@ -74,8 +75,8 @@ module kmr_engine_update_queue (
           & (upd_slot_reg[slot*UPD_W+2*DATA_W+WAY_W+:`KMR_SF_SET_W] == snoop_set);
       assign request_set_match[slot] = upd_slot_valid_reg[slot]
           & (upd_slot_reg[slot*UPD_W+2*DATA_W+WAY_W+:`KMR_SF_SET_W] == request_set);
-      assign issue_set_match[slot] = upd_slot_valid_reg[slot]
-          & (upd_slot_reg[slot*UPD_W+2*DATA_W+WAY_W+:`KMR_SF_SET_W] == s_issue_set);
+      assign m_wait_set[slot*`KMR_SF_SET_W+:`KMR_SF_SET_W] =
+          upd_slot_reg[slot*UPD_W+2*DATA_W+WAY_W+:`KMR_SF_SET_W];
 
       always @(posedge clk) begin
         if (rst) begin
@@ -116,14 +117,14 @@ module kmr_engine_update_queue (
     end
   end
 
-  // A lookup is not offered while a write of its set waits here. The update path does not take a
-  // direct write of a set whose lookup sits in its issue stage, so the lookup would miss it.
-  assign m_snoop_set_busy   = |snoop_set_match | upd_push & (s_set == snoop_set);
-  assign m_request_set_busy = |request_set_match | upd_push & (s_set == request_set);
+  // A lookup is not offered while a write of its set waits here. A write pushed in the cycle in
+  // which a lookup is taken is not seen by this check, and holds the lookup at issue instead.
+  assign m_snoop_set_busy = |snoop_set_match;
+  assign m_request_set_busy = |request_set_match;
 
-  // A write pushed after a lookup passed the check above holds the lookup at issue, until the write
-  // has moved on to the update path.
-  assign m_issue_set_busy   = |issue_set_match | upd_push & (s_set == s_issue_set);
+  assign m_wait_valid = upd_slot_valid_reg;
+  assign m_push_valid = upd_push;
+  assign m_push_set = s_set;
 
   wire unused_queue;
   assign unused_queue = ^{

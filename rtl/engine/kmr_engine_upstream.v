@@ -59,6 +59,50 @@ module kmr_engine_upstream (
   localparam REQUEST_W = $clog2(`KMR_LTT_REQ_ENTRIES);
   localparam BEAT_W = `KMR_BEAT_W;
 
+  // skids per port, so that the readies toward the ports are registers
+  wire [CLUSTERS-1:0] rsp_offer_valid;
+  wire [CLUSTERS-1:0] rsp_offer_taken;
+  wire [CLUSTERS*`KMR_CRSPU_W-1:0] rsp_offer_msg;
+  wire [CLUSTERS-1:0] rsp_skid_ready;
+  wire [CLUSTERS-1:0] dat_offer_valid;
+  wire [CLUSTERS-1:0] dat_offer_taken;
+  wire [CLUSTERS*`KMR_CDATU_W-1:0] dat_offer_msg;
+  wire [CLUSTERS-1:0] dat_skid_ready;
+
+  genvar port;
+  generate
+    for (port = 0; port < CLUSTERS; port = port + 1) begin : g_skid
+      kmr_skid #(
+          .WIDTH(`KMR_CRSPU_W)
+      ) u_rsp_skid (
+          .clk(clk),
+          .rst(rst),
+          .s_valid(s_cl_rsp_valid[port] & s_init_done),
+          .s_ready(rsp_skid_ready[port]),
+          .s_data(s_cl_rsp_msg[port*`KMR_CRSPU_W+:`KMR_CRSPU_W]),
+          .m_valid(rsp_offer_valid[port]),
+          .m_ready(rsp_offer_taken[port]),
+          .m_data(rsp_offer_msg[port*`KMR_CRSPU_W+:`KMR_CRSPU_W])
+      );
+
+      kmr_skid #(
+          .WIDTH(`KMR_CDATU_W)
+      ) u_dat_skid (
+          .clk(clk),
+          .rst(rst),
+          .s_valid(s_cl_dat_valid[port] & s_init_done),
+          .s_ready(dat_skid_ready[port]),
+          .s_data(s_cl_dat_msg[port*`KMR_CDATU_W+:`KMR_CDATU_W]),
+          .m_valid(dat_offer_valid[port]),
+          .m_ready(dat_offer_taken[port]),
+          .m_data(dat_offer_msg[port*`KMR_CDATU_W+:`KMR_CDATU_W])
+      );
+    end
+  endgenerate
+
+  assign s_cl_rsp_ready = rsp_skid_ready & {CLUSTERS{s_init_done}};
+  assign s_cl_dat_ready = dat_skid_ready & {CLUSTERS{s_init_done}};
+
   // RSP up
   wire rsp_any;
   wire [CLUSTERS-1:0] rsp_grant;
@@ -69,17 +113,17 @@ module kmr_engine_upstream (
   ) u_rsp_arb (
       .clk(clk),
       .rst(rst),
-      .s_request(s_cl_rsp_valid & {CLUSTERS{s_init_done}}),
+      .s_request(rsp_offer_valid),
       .s_accept(rsp_any & m_rsp_ready),
       .m_valid(rsp_any),
       .m_grant(rsp_grant),
       .m_index(rsp_cluster)
   );
 
-  assign s_cl_rsp_ready = rsp_grant & {CLUSTERS{rsp_any & m_rsp_ready}};
+  assign rsp_offer_taken = rsp_grant & {CLUSTERS{rsp_any & m_rsp_ready}};
   assign m_rsp_valid = rsp_any;
   assign m_rsp_cluster = rsp_cluster;
-  assign m_rsp_msg = s_cl_rsp_msg[rsp_cluster*`KMR_CRSPU_W+:`KMR_CRSPU_W];
+  assign m_rsp_msg = rsp_offer_msg[rsp_cluster*`KMR_CRSPU_W+:`KMR_CRSPU_W];
 
   // DAT up and grant beats into the line buffers; beats made up for contained cores go first, and
   // beats that a contained core still sends are taken and dropped
@@ -101,14 +145,14 @@ module kmr_engine_upstream (
   ) u_dat_arb (
       .clk(clk),
       .rst(rst),
-      .s_request(s_cl_dat_valid & {CLUSTERS{s_init_done}}),
+      .s_request(dat_offer_valid),
       .s_accept(dat_taken),
       .m_valid(dat_any),
       .m_grant(dat_grant),
       .m_index(dat_cluster)
   );
 
-  assign dat_msg   = s_cl_dat_msg[dat_cluster*`KMR_CDATU_W+:`KMR_CDATU_W];
+  assign dat_msg   = dat_offer_msg[dat_cluster*`KMR_CDATU_W+:`KMR_CDATU_W];
   assign dat_entry = dat_msg[`KMR_CDATU_WB] ? s_map_index : dat_msg[258+:INDEX_W];
   genvar beat_slot;
   generate
@@ -119,7 +163,7 @@ module kmr_engine_upstream (
 
   assign dat_drop = |beat_dropped;
   assign dat_taken = dat_any & (dat_drop | ~s_forge_valid & s_write_ready);
-  assign s_cl_dat_ready = dat_grant & {CLUSTERS{dat_taken}};
+  assign dat_offer_taken = dat_grant & {CLUSTERS{dat_taken}};
   assign beat_write = s_forge_valid | dat_any & ~dat_drop;
   assign beat_entry = s_forge_valid ? s_forge_index : dat_entry;
   assign beat_number = s_forge_valid ? s_forge_beat : dat_msg[`KMR_CDATU_BEAT];

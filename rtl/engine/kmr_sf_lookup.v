@@ -82,9 +82,11 @@ module kmr_sf_lookup #(
     input [`KMR_SF_DATA_W-1:0] s_upd_mask,
     input [`KMR_SF_DATA_W-1:0] s_upd_value,
 
-    // writes of the issue stage's set that wait ahead of the direct port
-    output [`KMR_SF_SET_W-1:0] m_issue_set,
-    input s_issue_set_busy,
+    // writes that wait in the engine's event queue ahead of the direct port, and the one pushed
+    input [`KMR_LTT_EVENT_WRITES-1:0] s_wait_valid,
+    input [`KMR_LTT_EVENT_WRITES*`KMR_SF_SET_W-1:0] s_wait_set,
+    input s_push_valid,
+    input [`KMR_SF_SET_W-1:0] s_push_set,
 
     output [`KMR_CLUSTERS-1:0] m_err_valid,
     output [`KMR_CLUSTERS*`KMR_SF_SET_W-1:0] m_err_set,
@@ -134,7 +136,6 @@ module kmr_sf_lookup #(
   end
 
   // stage registers, each stage holds one lookup
-  wire c_valid;
   wire [1:0] c_kind;
   wire [INDEX_W-1:0] c_index;
   wire [LINE_W-1:0] c_line;
@@ -211,6 +212,7 @@ module kmr_sf_lookup #(
   assign m_init_done = init_done;
 
   // sources and the issue stage
+  wire cam_hit;
   wire update_hold;
   wire issue_room;
   wire issue;
@@ -224,10 +226,12 @@ module kmr_sf_lookup #(
   wire [`KMR_SOCKETS-1:0] lost_homes;
 
   assign m_lost_homes = lost_homes;
-  assign m_issue_set  = c_set;
 
+  // The writes of the event queue, the write pushed into it and an offered direct write hold the
+  // issue stage from the next cycle, so that the issue decision starts from flops.
   kmr_sf_lookup_issue #(
-      .STAGES(STAGES)
+      .STAGES (STAGES),
+      .WAITING(`KMR_LTT_EVENT_WRITES + 2)
   ) u_issue (
       .clk(clk),
       .rst(rst),
@@ -245,19 +249,19 @@ module kmr_sf_lookup #(
       .s_req_line(s_req_line),
       .s_req_index(s_req_index),
       .s_req_insert(s_req_insert),
-      .s_stage_valid({r_valid_reg, e_valid_reg, f_valid_reg, t_valid_reg, d_valid, b_valid}),
-      .s_stage_chain({
-        r_chain_reg, e_chain_reg, f_chain_reg, t_chain_reg, d_chain_reg, b_chain_reg
-      }),
-      .s_stage_set({r_set_reg, e_set_reg, f_set_reg, t_set_reg, d_set, b_set}),
-      .s_update_hold(update_hold | s_issue_set_busy | c_valid & s_upd_valid & (s_upd_set == c_set)),
+      .s_stage_valid({r_valid_reg, e_valid_reg, f_valid_reg, t_valid_reg, d_valid}),
+      .s_stage_chain({r_chain_reg, e_chain_reg, f_chain_reg, t_chain_reg, d_chain_reg}),
+      .s_stage_set({r_set_reg, e_set_reg, f_set_reg, t_set_reg, d_set}),
+      .s_wait_valid({s_wait_valid, s_push_valid, s_upd_valid}),
+      .s_wait_set({s_wait_set, s_push_set, s_upd_set}),
+      .s_update_hold(update_hold),
       .s_issue_room(issue_room),
+      .s_cam_hit(cam_hit),
       .s_line_kept(line_kept),
       .m_issue(issue),
       .m_first(first),
       .m_keep(keep),
       .m_search(search),
-      .m_valid(c_valid),
       .m_kind(c_kind),
       .m_index(c_index),
       .m_line(c_line),
@@ -276,7 +280,6 @@ module kmr_sf_lookup #(
   // entries by the build stage
   wire [CLUSTERS*LINE_W-1:0] victim_line;
   wire [CLUSTERS-1:0] victim_locked;
-  wire cam_hit;
   wire [INDEX_W-1:0] cam_pred;
   wire head_insert;
 
@@ -465,11 +468,13 @@ module kmr_sf_lookup #(
       .m_error_uncorrectable(m_err_uncorrectable)
   );
 
-  // An offered direct write holds a new lookup of its set, and it waits only while a lookup of
-  // its set is in the read or ECC stage. Lookups that keep issuing on one set would otherwise
-  // starve the write, and the engine takes the event only together with its write. A lookup that
-  // is only chained does not hold the write.
-  assign direct_blocked = r_valid_reg & ~r_chain_reg & (r_set_reg == s_upd_set)
+  // A direct write waits while a lookup of its set issues or is in the read or ECC stage, and from
+  // its second cycle on it holds new lookups of its set, so lookups that keep issuing on one set
+  // cannot starve it. The engine takes the event only together with its write. A lookup that is
+  // only chained does not hold the write once it has issued. Inside the engine a lookup never
+  // issues while the write offered here waits, because the write was queued a cycle earlier.
+  assign direct_blocked = issue & (c_set == s_upd_set)
+      | r_valid_reg & ~r_chain_reg & (r_set_reg == s_upd_set)
       | e_valid_reg & ~e_chain_reg & (e_set_reg == s_upd_set);
   assign s_upd_ready = init_done & direct_room[s_upd_cluster] & ~direct_blocked;
 

@@ -1,7 +1,8 @@
 `include "kmr_defs.vh"
 
 module kmr_sf_lookup_issue #(
-    parameter STAGES = 6
+    parameter STAGES  = 6,
+    parameter WAITING = 6
 ) (
     input clk,
     input rst,
@@ -22,14 +23,19 @@ module kmr_sf_lookup_issue #(
     input [$clog2(`KMR_LTT_ENTRIES)-1:0] s_req_index,
     input s_req_insert,
 
-    // lookups from read to build, and the update path's hold and room
-    input [STAGES-1:0] s_stage_valid,
-    input [STAGES-1:0] s_stage_chain,
-    input [STAGES*`KMR_SF_SET_W-1:0] s_stage_set,
+    // lookups from read to record, which are those from read to build in the next cycle, and the
+    // update path's hold and room
+    input [STAGES-2:0] s_stage_valid,
+    input [STAGES-2:0] s_stage_chain,
+    input [(STAGES-1)*`KMR_SF_SET_W-1:0] s_stage_set,
+    input [WAITING-1:0] s_wait_valid,
+    input [WAITING*`KMR_SF_SET_W-1:0] s_wait_set,
     input s_update_hold,
     input s_issue_room,
 
-    // the line of the issue stage has been in the hazard cam since the last cycle
+    // hazard cam result of the issue stage's search, and whether its line has been in the cam since
+    // the last cycle
+    input s_cam_hit,
     input s_line_kept,
 
     // the issue stage, and whether it keeps its lookup for the next cycle
@@ -37,7 +43,6 @@ module kmr_sf_lookup_issue #(
     output m_first,
     output m_keep,
     output m_search,
-    output m_valid,
     output [1:0] m_kind,
     output [$clog2(`KMR_LTT_ENTRIES)-1:0] m_index,
     output [`KMR_LINE_W-1:0] m_line,
@@ -78,7 +83,8 @@ module kmr_sf_lookup_issue #(
 
   // A lookup waits at issue while one of the same set is between read and build, or while the
   // update path holds a write of its set, so that the array read gives it current entries.
-  wire [STAGES-1:0] stage_match;
+  reg same_set_reg;
+  reg wait_hold_reg;
   wire same_set;
   wire hold;
   wire first;
@@ -90,16 +96,8 @@ module kmr_sf_lookup_issue #(
   wire scrub_accept;
   wire [SCRUB_W-1:0] scrub_index;
 
-  genvar stage;
-  generate
-    for (stage = 0; stage < STAGES; stage = stage + 1) begin : g_stage
-      assign stage_match[stage] = s_stage_valid[stage] & ~s_stage_chain[stage]
-          & (s_stage_set[stage*SET_W+:SET_W] == c_set_reg);
-    end
-  endgenerate
-
-  assign same_set = |stage_match;
-  assign hold = same_set | s_update_hold;
+  assign same_set = same_set_reg;
+  assign hold = same_set | wait_hold_reg | s_update_hold;
 
   // A first lookup of a request whose line is in the CAM is only chained. Its record is not used
   // and it writes nothing, so it skips the holds, and the lookups behind it do not wait for it.
@@ -118,6 +116,7 @@ module kmr_sf_lookup_issue #(
   wire walk_valid;
   wire walk_first;
   wire walk_offer;
+  wire walk_before_request;
   wire walk_accept;
   wire [SET_W-1:0] walk_set;
   wire walk_active;
@@ -128,13 +127,16 @@ module kmr_sf_lookup_issue #(
 
   assign walk_first = walk_valid & ~walk_last_reg;
   assign walk_offer = walk_first | walk_valid & ~(&walk_run_reg & s_req_valid);
+
+  // the request ready assumes an offered request, which keeps the request valid off it
+  assign walk_before_request = walk_first | walk_valid & ~&walk_run_reg;
   assign scrub_first = scrub_valid & scrub_late;
   assign scrub_take = scrub_valid & ~walk_first & ~s_snp_valid
       & (scrub_late | ~walk_offer & ~s_req_valid);
   assign s_snp_ready = c_ready & ~walk_first;
   assign scrub_accept = c_ready & scrub_take;
   assign walk_accept = c_ready & walk_offer & (walk_first | ~s_snp_valid & ~scrub_first);
-  assign s_req_ready = c_ready & ~s_snp_valid & ~scrub_first & ~walk_offer;
+  assign s_req_ready = c_ready & ~s_snp_valid & ~scrub_first & ~walk_before_request;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -199,6 +201,57 @@ module kmr_sf_lookup_issue #(
 
   assign m_set_next = c_ready ? source_set : c_set_reg;
 
+  // same-set hold for the lookup held in the next cycle
+  // The lookup that stays and the one that would be taken are both compared, and the choice comes
+  // last, so that the issue decision starts from a flop.
+  wire [STAGES-1:0] shifted_valid;
+  wire [STAGES-1:0] shifted_chain;
+  wire [STAGES*SET_W-1:0] shifted_set;
+  wire [STAGES-1:0] kept_match;
+  wire [STAGES-1:0] loaded_match;
+
+  assign shifted_valid = {c_valid_reg, s_stage_valid};
+  assign shifted_chain = {first & s_cam_hit, s_stage_chain};
+  assign shifted_set   = {c_set_reg, s_stage_set};
+
+  genvar stage;
+  generate
+    for (stage = 0; stage < STAGES; stage = stage + 1) begin : g_stage
+      wire holds;
+
+      assign holds = shifted_valid[stage] & ~shifted_chain[stage];
+      assign loaded_match[stage] = holds & (shifted_set[stage*SET_W+:SET_W] == source_set);
+      if (stage == STAGES - 1) begin : g_read
+        assign kept_match[stage] = 1'b0;
+      end else begin : g_later
+        assign kept_match[stage] = holds & (shifted_set[stage*SET_W+:SET_W] == c_set_reg);
+      end
+    end
+  endgenerate
+
+  // writes ahead of the update path, held the same way
+  wire [WAITING-1:0] wait_kept;
+  wire [WAITING-1:0] wait_loaded;
+
+  genvar write;
+  generate
+    for (write = 0; write < WAITING; write = write + 1) begin : g_wait
+      assign wait_kept[write] = s_wait_valid[write] & (s_wait_set[write*SET_W+:SET_W] == c_set_reg);
+      assign wait_loaded[write] = s_wait_valid[write]
+          & (s_wait_set[write*SET_W+:SET_W] == source_set);
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (rst) begin
+      same_set_reg  <= 1'b0;
+      wait_hold_reg <= 1'b0;
+    end else begin
+      same_set_reg  <= c_ready ? |loaded_match : |kept_match;
+      wait_hold_reg <= c_ready ? |wait_loaded : |wait_kept;
+    end
+  end
+
   always @(posedge clk) begin
     if (rst) begin
       c_valid_reg <= 1'b0;
@@ -238,7 +291,6 @@ module kmr_sf_lookup_issue #(
   assign m_first = first;
   assign m_keep = ~c_ready;
   assign m_search = issue & (c_kind_reg != KIND_SCRUB) & (c_kind_reg != KIND_WALK);
-  assign m_valid = c_valid_reg;
   assign m_kind = c_kind_reg;
   assign m_index = c_index_reg;
   assign m_line = c_line_reg;

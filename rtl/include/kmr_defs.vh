@@ -118,6 +118,7 @@
 // trackers and line buffers per slice, an entry id field of a message holds any tracker index
 `define KMR_SH_ENTRIES `KMR_LTT_SNP_ENTRIES
 `define KMR_LTT_ENTRIES (`KMR_LTT_REQ_ENTRIES + `KMR_LTT_SNP_ENTRIES + `KMR_LTT_EVICT_ENTRIES)
+`define KMR_LTT_EVENT_WRITES 4
 `define KMR_DBUF_ENGINE_LINES `KMR_LTT_ENTRIES
 `define KMR_DBUF_HOME_LINES `KMR_HT_ENTRIES
 `define KMR_DBUF_WB_LINES `KMR_WB_ENTRIES

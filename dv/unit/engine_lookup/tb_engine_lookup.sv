@@ -183,8 +183,10 @@ module tb_engine_lookup;
       .s_upd_way(upd_way),
       .s_upd_mask(upd_mask),
       .s_upd_value(upd_value),
-      .m_issue_set(),
-      .s_issue_set_busy(1'b0),
+      .s_wait_valid('0),
+      .s_wait_set('0),
+      .s_push_valid(1'b0),
+      .s_push_set('0),
       .m_err_valid(err_valid),
       .m_err_set(err_set),
       .m_err_corrected(err_corrected),
@@ -2127,10 +2129,23 @@ module tb_engine_lookup;
     int waited;
     waited = 0;
     drain();
-    /*verilator unroll_disable*/ for (int index = 0; index < ENTRIES; index++) begin
-      if (phase[index] == ACTIVE) ends_at[index] = cycle;
-    end
     while (entries_in_use() > 0) begin
+      // a request woken without traffic repeats its lookup as it would with traffic
+      if (!directed_due) begin
+        /*verilator unroll_disable*/ for (int index = REQ_FIRST; index < SNP_FIRST; index++) begin
+          if (phase[index] == WOKEN) begin
+            directed_index = index;
+            directed_line = entry_line[index];
+            directed_insert = 0;
+            directed_requester = requester[index];
+            directed_due = 1;
+            break;
+          end
+        end
+      end
+      /*verilator unroll_disable*/ for (int index = 0; index < ENTRIES; index++) begin
+        if (phase[index] == ACTIVE && ends_at[index] > cycle) ends_at[index] = cycle;
+      end
       run(1, 0, 0);
       if (++waited > 2000) fail("entries did not end before the directed steps");
     end
