@@ -471,9 +471,9 @@ module kmr_sf_lookup #(
   // A direct write waits while a lookup of its set issues or is in the read or ECC stage, and from
   // its second cycle on it holds new lookups of its set, so lookups that keep issuing on one set
   // cannot starve it. The engine takes the event only together with its write. A lookup that is
-  // only chained does not hold the write once it has issued. Inside the engine a lookup never
-  // issues while the write offered here waits, because the write was queued a cycle earlier.
-  assign direct_blocked = issue & (c_set == s_upd_set)
+  // only chained does not hold the write. Inside the engine only such a lookup issues while the
+  // write offered here waits, because the write was queued a cycle earlier.
+  assign direct_blocked = issue & ~(first & line_kept) & (c_set == s_upd_set)
       | r_valid_reg & ~r_chain_reg & (r_set_reg == s_upd_set)
       | e_valid_reg & ~e_chain_reg & (e_set_reg == s_upd_set);
   assign s_upd_ready = init_done & direct_room[s_upd_cluster] & ~direct_blocked;
