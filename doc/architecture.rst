@@ -519,20 +519,23 @@ whose write staging is full does not take the set, and the write is then read an
 update path reads one set per cycle and cluster, and one set is written at most once every six
 cycles.
 
-A lookup does not issue while a write of its set waits in the engine's four-entry event queue, has
-been offered on the direct port since an earlier cycle, is queued or in flight in any cluster, or
-while another lookup of its set is between SRAM read and snoop build. Each of these holds is
-registered a cycle ahead for the set that the issue stage holds next, and the same-set hold compares
-both the lookup that the stage keeps and the one that it would take, so the issue decision starts from
-flops alone. An event write pushed in the cycle of a lookup's CAM search is therefore ordered after
-that lookup, as a write pushed one cycle later always is. The lookup is taken at ingress at least a
-cycle before it issues, and every write pushed up to the cycle in which it was taken still holds it.
-A direct write to a set waits while a lookup of that set issues or is in its SRAM read or ECC stage,
-so lookups that keep coming on one set cannot hold it off. The array read therefore gives every
-lookup the current entries: every write queued before the cycle of its CAM search, and every direct
-write taken before its tag compare stage, has reached the array. Neither a queue nor a build stage is forwarded to
-the compare stage, and a lookup needs no busy-way bits beyond those the transaction table shows.
-Lookups of one set are therefore at least seven cycles apart, and more when the earlier one writes.
+A lookup does not issue while a write of its set waits in the engine's four-entry event queue, is
+queued or in flight in any cluster, or while another lookup of its set is between SRAM read and snoop
+build. Lookups of one set are therefore at least seven cycles apart, and more when the earlier one
+writes. Each of these holds is registered a cycle ahead for the set that the issue stage holds next,
+and both the lookup that the stage keeps and the one that it would take are compared, so the issue
+decision starts from flops alone. An event write pushed in the cycle of a lookup's CAM search is
+therefore ordered after that lookup, as a write pushed one cycle later always is. A lookup is taken at
+ingress at least a cycle before it issues, and every write pushed up to the cycle in which it was
+taken holds it.
+
+A direct write to a set waits while a lookup of that set issues or is in its SRAM read or ECC stage.
+Because same-set lookups are seven cycles apart, lookups that keep coming on one set cannot hold the
+write off. The direct port carries the head of the event queue, which already holds the lookups of its
+set. The array read therefore gives every lookup the current entries: every write queued before the
+cycle of its CAM search, and every direct write taken before its tag compare stage, has reached the
+array. Neither a queue nor a build stage is forwarded to the compare stage, and a lookup needs no
+busy-way bits beyond those the transaction table shows.
 
 The first lookup of a request whose line is already in the hazard CAM is the exception. Its search
 chains it behind the youngest operation of the line, and its decision uses none of its record and

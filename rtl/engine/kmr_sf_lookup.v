@@ -227,11 +227,11 @@ module kmr_sf_lookup #(
 
   assign m_lost_homes = lost_homes;
 
-  // The writes of the event queue, the write pushed into it and an offered direct write hold the
-  // issue stage from the next cycle, so that the issue decision starts from flops.
+  // The writes of the event queue and the write pushed into it hold the issue stage from the next
+  // cycle, so that the issue decision starts from flops.
   kmr_sf_lookup_issue #(
       .STAGES (STAGES),
-      .WAITING(`KMR_LTT_EVENT_WRITES + 2)
+      .WAITING(`KMR_LTT_EVENT_WRITES + 1)
   ) u_issue (
       .clk(clk),
       .rst(rst),
@@ -252,8 +252,8 @@ module kmr_sf_lookup #(
       .s_stage_valid({r_valid_reg, e_valid_reg, f_valid_reg, t_valid_reg, d_valid}),
       .s_stage_chain({r_chain_reg, e_chain_reg, f_chain_reg, t_chain_reg, d_chain_reg}),
       .s_stage_set({r_set_reg, e_set_reg, f_set_reg, t_set_reg, d_set}),
-      .s_wait_valid({s_wait_valid, s_push_valid, s_upd_valid}),
-      .s_wait_set({s_wait_set, s_push_set, s_upd_set}),
+      .s_wait_valid({s_wait_valid, s_push_valid}),
+      .s_wait_set({s_wait_set, s_push_set}),
       .s_update_hold(update_hold),
       .s_issue_room(issue_room),
       .s_cam_hit(cam_hit),
@@ -468,11 +468,11 @@ module kmr_sf_lookup #(
       .m_error_uncorrectable(m_err_uncorrectable)
   );
 
-  // A direct write waits while a lookup of its set issues or is in the read or ECC stage, and from
-  // its second cycle on it holds new lookups of its set, so lookups that keep issuing on one set
-  // cannot starve it. The engine takes the event only together with its write. A lookup that is
-  // only chained does not hold the write. Inside the engine only such a lookup issues while the
-  // write offered here waits, because the write was queued a cycle earlier.
+  // A direct write waits while a lookup of its set issues or is in the read or ECC stage. The
+  // same-set hold keeps such lookups seven cycles apart, so they cannot starve the write, which the
+  // engine takes only together with its event. A lookup that is only chained does not hold the
+  // write. Inside the engine only such a lookup issues while the write offered here waits, because
+  // the write was queued a cycle earlier.
   assign direct_blocked = issue & ~(first & line_kept) & (c_set == s_upd_set)
       | r_valid_reg & ~r_chain_reg & (r_set_reg == s_upd_set)
       | e_valid_reg & ~e_chain_reg & (e_set_reg == s_upd_set);
