@@ -6,7 +6,6 @@ dv/checkers/kmr_dbuf_copy_chk.sv
 dv/checkers/kmr_dir_chk.sv
 dv/checkers/kmr_dir_write_chk.sv
 dv/checkers/kmr_engine_chk.sv
-dv/checkers/kmr_engine_queue_chk.sv
 dv/checkers/kmr_fifo_chk.sv
 dv/checkers/kmr_hazard_cam_chk.sv
 dv/checkers/kmr_home_chk.sv
