@@ -392,6 +392,10 @@ Cover points
        read that arrives while its line is back-invalidated for a directory victim
      - ``home/stale_evict``, ``home/evict_then_read``, ``home/writeback_then_read``,
        ``home/victim_then_request``
+   * - an uncorrectable error written into a directory way that a home transaction holds, found by a
+       read of another line of the set, logged once and freed without a broadcast count, and the
+       holder's entry written whole at its end
+     - ``home/ue_held_way``
    * - two errors placed in one directory set, or in one set index of two clusters, with no read
        between them, counted exactly twice over later reads of the set
      - ``four_socket/dir_ce_two_in_set``, ``four_socket/dir_ue_two_in_set``,

@@ -1814,6 +1814,51 @@ module tb_home;
     drain();
   endtask
 
+  // Every way of one set holds a line of socket 0, so a RdShared of line X by socket 1 takes a valid
+  // way whose back-invalidation then writes it free with an armed double error. While X's read
+  // holds that way for its CompAck, a read of line Y of the set finds the error. The error is
+  // logged once, the way is freed without a broadcast count, so Y snoops no other socket, and X's
+  // read writes its whole entry at its end, so a RdUnique of X must invalidate socket 1.
+  task automatic ue_held_way();
+    localparam int NEWCOMER = WAYS;
+    localparam int LATER = WAYS + 1;
+    for (int l = 0; l < WAYS; l++) issue_read(0, l, `KMR_LOP_RD_UNIQUE);
+    for (int l = 0; l < WAYS; l++) finish_read(0, l);
+    settle();
+
+    hold_ack[1] = 1'b1;
+    inject_bit = 6'd4;
+    inject_double = 1'b1;
+    inject_arm = 1'b1;
+    issue_read(1, NEWCOMER, `KMR_LOP_RD_SHARED);
+    finish_read(1, NEWCOMER);
+    for (int waited = 0; waited < 2000 && count_inject == 0; waited++) @(negedge clk);
+    inject_double = 1'b0;
+    if (count_inject != 1) fail("the back-invalidation did not write the armed error");
+
+    issue_read(2, LATER, `KMR_LOP_RD_SHARED);
+    finish_read(2, LATER);
+    repeat (8) @(negedge clk);
+    if (ack_q[1].size() != 1) fail("the read of line X ended before its CompAck");
+    if (count_ue != 1) fail($sformatf("%0d DIR_UE events for the error in the held way, expected 1", count_ue));
+    for (int a = 0; a < REMOTES; a++)
+      if (snoops_to[a][LATER] != 0) fail($sformatf("the read of line Y without a copy snooped socket %0d", a));
+
+    hold_ack[1] = 1'b0;
+    rsp_q[1].push_back(ack_q[1][0].msg);
+    void'(ack_q[1].pop_front());
+    settle();
+    expect_entry(NEWCOMER, 3'b010, 1'b1, "after the read that held the way");
+    issue_read(2, NEWCOMER, `KMR_LOP_RD_UNIQUE);
+    finish_read(2, NEWCOMER);
+    settle();
+    repeat (8) @(negedge clk);
+    if (state[1][NEWCOMER] != ST_I || state[2][NEWCOMER] != ST_O || snoops_to[1][NEWCOMER] != 1)
+      fail("RdUnique of line X did not take it from socket 1 through the rewritten entry");
+    if (count_ue != 1) fail($sformatf("%0d DIR_UE events after later reads of the set, expected 1", count_ue));
+    drain();
+  endtask
+
   // the TAG of home entry e of this slice
   function automatic logic [7:0] entry_tag(int e);
     return 8'({2'(SLICE), 6'(e)});
@@ -2059,7 +2104,7 @@ module tb_home;
         || mode == "poison_line" || mode == "count_ways" || mode == "count_lost"
         || mode == "count_protocol" || mode == "way_queue" || mode == "way_queue_bcast"
         || mode == "count_idle" || mode == "stale_evict" || mode == "evict_then_read"
-        || mode == "writeback_then_read" || mode == "victim_then_request";
+        || mode == "writeback_then_read" || mode == "victim_then_request" || mode == "ue_held_way";
     silent_on = mode == "silent";
     if (directed) phases = 0;
     hot_walk = mode == "lost_hot";
@@ -2077,6 +2122,7 @@ module tb_home;
       if (mode == "way_queue" && l < WAYS + 4) dir_set = 12'h2B7;
       if (mode == "way_queue_bcast" && l < WAYS + 5) dir_set = 12'h3D2;
       if (mode == "victim_then_request" && l <= WAYS) dir_set = 12'h1E5;
+      if (mode == "ue_held_way" && l <= WAYS + 1) dir_set = 12'h0F3;
       if ((mode == "bcast_two_holders" || mode == "bcast_local_answer" || mode == "ue_own_line"
            || mode == "count_ways" || mode == "count_lost") && l < 4)
         dir_set = 12'h3C1;
@@ -2165,6 +2211,7 @@ module tb_home;
         "evict_then_read": evict_then_read();
         "writeback_then_read": writeback_then_read();
         "victim_then_request": victim_then_request();
+        "ue_held_way": ue_held_way();
         default: lost_error_at_once();
       endcase
       // the shadow still holds the entries that the errors destroyed
