@@ -277,7 +277,7 @@ Cover points
        traffic (0.9 lookups per cycle for the slice)
      - ``four_socket_full/lookup_rate``, ``engine/rate``
    * - remote line rate, reported beside the sizing figure of the remote trackers
-     - ``four_socket/remote_line_rate``
+     - ``four_socket/remote_line_rate``, ``four_socket_full/remote_line_rate``
    * - timeouts and containment of a stalled core
      - ``*/stalled_core_contained``, ``two_socket/case_sys_stall_snoop_home``
    * - reset of one bridge alone and the opening of its home
