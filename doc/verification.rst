@@ -240,9 +240,10 @@ Cover points
    * - the same home store loop at one slice, where the link side plays the other three sockets,
        each keeping a RdUnique for the line at the home, storing to every grant and asking again 2
        to 6 cycles after its CompAck once the home has taken its copy, with messages from the link
-       side arriving 2 to 4 cycles after the slice sends what they answer
+       side arriving 2 to 4 cycles after the slice sends what they answer, and once more with
+       messages taking 26 to 28 cycles (two link crossings and the answer) and memory 10 to 60
      - ``slice/home_store_loop``, ``slice_small/home_store_loop``,
-       ``slice_small/home_store_loop_2``
+       ``slice_small/home_store_loop_2``, ``slice_small/home_store_loop_far``
    * - cross-cluster hand-offs of ReadUnique and ReadShared along a chain formed behind a held snoop,
        of a burst in which all 32 cores store to one line, and of a loop of eight stores per core in
        which each core asks again as soon as it is snooped, each hand-off within 25 cycles at the

@@ -97,7 +97,7 @@ Every figure comes from the make target named beside it, at the seed in the test
 | slowest store and local hand-offs (CompAck to CompAck at the ports of one socket) when all 128 cores store four times each to one line in a loop, once for a line of each home, reduced configuration | every store within 4,000 cycles | slowest store 3,516 cycles of 2,048; 1,846 of the 1,932 local hand-offs took 16 to 22 cycles and 86 took 28 to 31, in 29 socket visits per home, with two of them in one visit of the line homed at socket 3, on the `.ci/run` of commit d699f9a | `make test UNITS=four_socket` (test store_loop_one_line) |
 | slowest ReadUnique when every core of the home socket takes one of its lines with ReadUnique and gives it up by Evict or WriteBack as soon as it has sent CompAck, asking again when that is answered, while each other socket keeps a request for the line at the home, for 10,000 cycles | every request within 4,000 cycles | reduced configuration 1,907 and 1,899 cycles, shipped configuration 1,336 cycles; at the reduced size the slowest ReadUnique was sent with 31 others of its socket outstanding, all of which were filled during its wait while the home granted the line 6 times to other sockets | `make test UNITS=four_socket` (tests home_store_loop, home_store_loop_2), `make test UNITS=four_socket_full` (test home_store_loop) |
 | hand-off to a target that had sent Evict (CompAck to CompAck at the ports of socket 0) while two cores per cluster take a line and evict it at once and 24 cores store in pairs to 12 lines of the same slice, alone, with the other sockets keeping requests for the line, and with the pairs across clusters, reduced configuration | the completion bound assumes at most 59 cycles (22 plus 37), and every request within 4,000 cycles | longest 47, 58 and 48 cycles (mean 28.1, 28.8 and 27.4) at 0.40, 0.41 and 0.35 RSP up messages per cycle on the slice; slowest request 414, 865 and 892 cycles | `make test UNITS=four_socket` (tests handoff_event_load, handoff_event_load_remote, handoff_event_load_cross) |
-| slowest ReadUnique of the same home store loop at one slice, with the link side playing the other three sockets and answering in 2 to 4 cycles, for 10,000 cycles | every request within 4,000 cycles | reduced configuration 2,362 and 2,421 cycles, shipped configuration 1,842 cycles; the cores of the home socket received about 1.2 fills for each grant to another socket (149 fills and 121 grants at seed 50) | `make test UNITS="slice_small slice"` (tests home_store_loop, home_store_loop_2) |
+| slowest ReadUnique of the same home store loop at one slice, with the link side playing the other three sockets and answering in 2 to 4 cycles, for 10,000 cycles | every request within 4,000 cycles | reduced configuration 2,362 and 2,421 cycles, and 2,638 with messages of the link side taking 26 to 28 cycles and memory 10 to 60; shipped configuration 1,842 cycles. The cores of the home socket received about 1.2 fills for each grant to another socket (149 fills and 121 grants at seed 50) | `make test UNITS="slice_small slice"` (tests home_store_loop, home_store_loop_2, home_store_loop_far) |
 | request on the slice's port to forwarded snoop, idle intra-cluster forward | 14 cycles from the cluster port, of which the port takes about 3 | 8 cycles at the slice | `make test UNITS=engine` (test latency) |
 | request accepted at the cluster port to forwarded snoop issued, idle intra-cluster forward through `kmr_top` | at most 14 cycles | 12 cycles | `make test UNITS=two_socket` (test intra_cluster_forward) |
 | request accepted at the cluster port to forwarded snoop issued, idle intra-cluster forward on each of four sockets, reduced configuration | at most 14 cycles | 11, 12, 11 and 12 cycles | `make test UNITS=four_socket` (test intra_cluster_forward) |
