@@ -95,15 +95,16 @@ Every figure comes from the make target named beside it, at the seed in the test
 | lookups per cycle of one slice, conflict-free forwarded reads and Evicts offered as the four cluster ports offer them | 0.9 | about 0.55 (0.554), missed, see Known issues | `make test UNITS=engine` (test rate) |
 | cross-cluster hand-off, CompAck to CompAck at the slice's ports, every core storing to one line in a loop of eight stores | at most 25 cycles, and every store within 4,000 | 18 cycles for all 255 hand-offs, slowest store 568 cycles | `make test UNITS=engine` (test handoff_loop) |
 | slowest store and local hand-offs (CompAck to CompAck at the ports of one socket) when all 128 cores store four times each to one line in a loop, once for a line of each home, reduced configuration | every store within 4,000 cycles | slowest store 3,516 cycles of 2,048; 1,846 of the 1,932 local hand-offs took 16 to 22 cycles and 86 took 28 to 31, in 29 socket visits per home, with two of them in one visit of the line homed at socket 3, on the `.ci/run` of commit d699f9a | `make test UNITS=four_socket` (test store_loop_one_line) |
-| slowest ReadUnique when every core of the home socket takes one of its lines with ReadUnique and gives it up by Evict or WriteBack as soon as it has sent CompAck, asking again when that is answered, while each other socket keeps a request for the line at the home, for 10,000 cycles | every request within 4,000 cycles | reduced configuration 1,907 and 1,899 cycles, shipped configuration 1,336 cycles; each visit of the home socket filled every ReadUnique of its cores that was waiting (160 fills in 5 visits at the reduced size) | `make test UNITS=four_socket` (tests home_store_loop, home_store_loop_2), `make test UNITS=four_socket_full` (test home_store_loop) |
+| slowest ReadUnique when every core of the home socket takes one of its lines with ReadUnique and gives it up by Evict or WriteBack as soon as it has sent CompAck, asking again when that is answered, while each other socket keeps a request for the line at the home, for 10,000 cycles | every request within 4,000 cycles | reduced configuration 1,907 and 1,899 cycles, shipped configuration 1,336 cycles; at the reduced size the slowest ReadUnique was sent with 31 others of its socket outstanding, all of which were filled during its wait while the home granted the line 6 times to other sockets | `make test UNITS=four_socket` (tests home_store_loop, home_store_loop_2), `make test UNITS=four_socket_full` (test home_store_loop) |
 | hand-off to a target that had sent Evict (CompAck to CompAck at the ports of socket 0) while two cores per cluster take a line and evict it at once and 24 cores store in pairs to 12 lines of the same slice, alone, with the other sockets keeping requests for the line, and with the pairs across clusters, reduced configuration | the completion bound assumes at most 59 cycles (22 plus 37), and every request within 4,000 cycles | longest 47, 58 and 48 cycles (mean 28.1, 28.8 and 27.4) at 0.40, 0.41 and 0.35 RSP up messages per cycle on the slice; slowest request 414, 865 and 892 cycles | `make test UNITS=four_socket` (tests handoff_event_load, handoff_event_load_remote, handoff_event_load_cross) |
-| slowest ReadUnique of the same home store loop at one slice, with the link side playing the other three sockets and answering in 2 to 4 cycles, for 10,000 cycles | every request within 4,000 cycles | reduced configuration 2,362 and 2,421 cycles, shipped configuration 1,842 cycles; the cores of the home socket received about 1.2 fills for each grant to another socket (149 fills and 121 grants at seed 50) | `make test UNITS="slice_small slice"` (tests home_store_loop, home_store_loop_2) |
+| slowest ReadUnique of the same home store loop at one slice, with the link side playing the other three sockets and answering in 2 to 4 cycles, for 10,000 cycles | every request within 4,000 cycles | reduced configuration 2,362 and 2,421 cycles, and 2,638 with messages of the link side taking 26 to 28 cycles and memory 10 to 60; shipped configuration 1,842 cycles. The cores of the home socket received about 1.2 fills for each grant to another socket (149 fills and 121 grants at seed 50) | `make test UNITS="slice_small slice"` (tests home_store_loop, home_store_loop_2, home_store_loop_far) |
 | request on the slice's port to forwarded snoop, idle intra-cluster forward | 14 cycles from the cluster port, of which the port takes about 3 | 8 cycles at the slice | `make test UNITS=engine` (test latency) |
 | request accepted at the cluster port to forwarded snoop issued, idle intra-cluster forward through `kmr_top` | at most 14 cycles | 12 cycles | `make test UNITS=two_socket` (test intra_cluster_forward) |
 | request accepted at the cluster port to forwarded snoop issued, idle intra-cluster forward on each of four sockets, reduced configuration | at most 14 cycles | 11, 12, 11 and 12 cycles | `make test UNITS=four_socket` (test intra_cluster_forward) |
 | snoop filter lookups per cycle at each cluster port of `kmr_top`, shipped configuration, conflict-free forwarded reads and Evicts on every port | at least 0.9 | 0.508 to 0.566 on the 16 ports, missed, see Known issues | `make test UNITS=four_socket_full` (test lookup_rate) |
 | idle cross-cluster read and idle remote miss on every socket, reduced configuration, memory reads of 20 cycles and an 8-cycle PHY | for reference | snoop 11 cycles after the request and first fill beat after 22 to 23 (cross-cluster); first fill beat after 127 cycles on all 12 socket-to-home pairs (remote miss) | `make test UNITS=four_socket` (test idle_latency) |
-| remote line rate with every remote tracker in use, reduced configuration (48 trackers per socket) | 1.3 lines per cycle for 192 trackers | 0.338 lines per cycle on the remote side's final RTL of this landing; the shipped size was not measured | `make test UNITS=four_socket` (test remote_line_rate) |
+| remote line rate with every remote tracker in use, reduced configuration (48 trackers per socket) | 1.3 lines per cycle for 192 trackers | 0.338 lines per cycle on the remote side's final RTL of this landing | `make test UNITS=four_socket` (test remote_line_rate) |
+| remote line rate with every remote tracker in use, shipped configuration (192 trackers per socket) | 1.3 lines per cycle | 1.018 lines per cycle (4,071 fills in 4,000 cycles) on the RTL of commit 1ef0562 | `make test UNITS=four_socket_full` (test remote_line_rate) |
 | requests looked up per cycle at SCRUB 1 with a request offered every cycle, one slice | scrub reads take at most one slot in 16 | 0.890, against 0.944 with scrubbing off; one directory pass in 8,241 cycles | `make test UNITS="engine_lookup home"` (tests scrub_starve) |
 | link switch transfers per cycle | 1 | 1.000 | `make test UNITS=link_switch` (test rate) |
 | link-down walk of one slice's snoop filters, quiet, under traffic, with a second link lost during the pass, with every way of 120 sets and of one to three clusters of 40 more lost under traffic, and the same quiet with a broadcast way kept in one cluster of each such set | within 4,096 + 2M + 32K cycles (13,256, 13,284, 14,728, 31,114 and 29,988 for the ways and copies held) | 3,832, 5,831, 8,640, 26,069 and 20,161 cycles | `make test UNITS=engine_lookup` (tests walk, walk_traffic, walk_two, walk_full, walk_bcast) |
@@ -112,7 +113,7 @@ Every figure comes from the make target named beside it, at the seed in the test
 
 Hold slack after synthesis is with ideal clocks and no wires, so it is not reported here.
 
-Not yet measured: the remote line rate at the shipped size. The 4,000-cycle completion bound is
+The 4,000-cycle completion bound is
 checked in every four-socket test and missed in one of them, random_alias (see Known issues). On the
 `.ci/run` of commit d699f9a the slowest request of all_cores_one_line took 3,032 cycles, of
 one_line_mixed 3,099, of store_loop_one_line 3,516, of home_line_evict_chain (16 readers of a line
