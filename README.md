@@ -64,9 +64,9 @@ fails, are listed under Known issues.
 | configuration | `rtl/include/kmr_defs.vh` | every size of the bridge in one place, with widths, entry fields and set hashes derived from the counts; the shipped configuration by default and a reduced one for testbenches under the define `KMR_SMALL` (sizes in Kenmare-SCB Architecture, section Configurations) |
 | common library | `kmr_fifo`, `kmr_credit_tx`, `kmr_credit_rx`, `kmr_rr_arb`, `kmr_secded_enc`, `kmr_secded_dec`, `kmr_crc32`, `kmr_crc32_pipe`, `kmr_ram_sp`, `kmr_ram_1r1w` | FIFOs, credit counters, round-robin arbiter, SECDED, zlib-compatible CRC-32, RAM wrappers that map arrays over 4,096 bits to ASAP7 macros |
 | cluster port (x4) | `kmr_port` | six credited channels, 64-entry request table, routing to slices without head-of-line blocking, a one-entry skid on each slice channel, an RSP up queue per slice, per-channel arbitration of the slices, snoops held behind older RSP down messages to the same core, snoops to a contained core dropped and its waiting fills sent as error fills from the first cycle of its CONTAIN_CORE bit, protocol error detection that counts every error |
-| lookup path (x4) | `kmr_sf_lookup` | hazard CAM, one lookup per cycle over the four clusters' snoop filter sets, SECDED correction, tag compare, victim choice that refuses lines with active operations, update path with a 12-write queue per cluster that holds lookups of sets with pending writes (a request's first lookup that only chains is issued past that hold and the same-set hold), broadcast way with a count of lost lines, scrubber, the link-down walk that offers the ways of a lost home's lines, error injection through INJECT |
+| lookup path (x4) | `kmr_sf_lookup` | hazard CAM, one lookup per cycle over the four clusters' snoop filter sets, SECDED correction, tag compare, victim choice that refuses lines with active operations, update path with a 12-write queue per cluster that holds lookups of sets with pending writes, every issue hold registered a cycle ahead (a request's first lookup that only chains is issued past that hold and the same-set hold), broadcast way with a count of lost lines, scrubber, the link-down walk that offers the ways of a lost home's lines, error injection through INJECT |
 | snoop filter and directory storage | `kmr_set_array` | banked set-associative array with per-entry SECDED, staged whole-set writes, initialization sweep |
-| engine (x4) | `kmr_engine` | transaction table of 64 request, 16 snoop and 16 eviction entries, the decision for ReadShared, ReadUnique, WriteBack and Evict (intra-cluster forward, cross-cluster read, invalidations before any forward or E/M grant, dataless grant, escalation), snoop filter evictions with back-invalidation, clean-victim Evict (none while another cluster may hold the line uncovered) and dirty-victim writeback, broadcast snooping of sets with a broadcast or uncorrectable way, parking oldest first per set that gives up the hazard CAM entry, home snoops with chaining and answers, the core timeout TO_CORE and contained cores, whose made-up answers carry data only when the snoop round began with them as the line's last holder, invalidation of a lost home's lines after link down and error fills for every new request to a lost home, a read's line kept for the request chained behind it when the hand-off target has evicted, the early wake of a read chained behind one that owes only its CompAck, port egress, 96 line buffers |
+| engine (x4) | `kmr_engine` | transaction table of 64 request, 16 snoop and 16 eviction entries, the decision for ReadShared, ReadUnique, WriteBack and Evict (intra-cluster forward, cross-cluster read, invalidations before any forward or E/M grant, dataless grant, escalation), snoop filter evictions with back-invalidation, clean-victim Evict (none while another cluster may hold the line uncovered) and dirty-victim writeback, broadcast snooping of sets with a broadcast or uncorrectable way, parking oldest first per set that gives up the hazard CAM entry, home snoops with chaining and answers, the core timeout TO_CORE and contained cores, whose made-up answers carry data only when the snoop round began with them as the line's last holder, invalidation of a lost home's lines after link down and error fills for every new request to a lost home, a read's line kept for the request chained behind it when the hand-off target has evicted, the early wake of a read chained behind one that owes only its CompAck, port egress, 96 line buffers, a one-entry skid per port on REQ, RSP up and DAT up, so that the readies toward the ports are registers |
 | home tracker (x4) | `kmr_home` | 64 entries with 4 kept for directory back-invalidations, home CAM with one chain per line, directory lookup and update, snoops to remote sockets and own clusters, memory reads and writes, line blocked until CompAck and write responses, opening after reset, TO_SNOOP timeout, error completions for a lost socket that leave the directory entry as read, the directory clean-up walk after HOLD with at most 12 cycles per set besides clean-ups, POISON of another socket's SnpRespData or WbData reported with the line of the home entry, 64 line buffers |
 | directory (x4) | `kmr_dir` | per-way directory slice with lookup, victim choice, correction, broadcast-way recovery, walk and scrub ports of their own, and up to four injected errors kept until an access reports them, whose ways are read before they are written again |
 | remote side (x4) | `kmr_remote` | 48 remote tracker entries, 32-line writeback buffer answering home snoops, posted Evicts in a queue of eight per home (an Evict for a full queue is dropped, which the home treats as a copy that left without Evict), one request queue per home, TO_REQ timeout, lost-line reports for a lost home |
@@ -96,21 +96,25 @@ Every figure comes from the make target named beside it, at the seed in the test
 | cross-cluster hand-off, CompAck to CompAck at the slice's ports, every core storing to one line in a loop of eight stores | at most 25 cycles, and every store within 4,000 | 18 cycles for all 255 hand-offs, slowest store 568 cycles | `make test UNITS=engine` (test handoff_loop) |
 | reads queued before a home snoop that the snoop passes, and the slowest read, when every core of one slice loops ReadUnique and then at once Evict or WriteBack on a line of this home while the testbench's home keeps other sockets' requests queued | none passed, every read within 4,000 cycles | none of 256 to 289 reads passed in each of seven runs, slowest read 884 cycles | `make test UNITS=engine` (tests visit, visit_2, visit_late, visit_late_2, visit_alone, visit_clean, visit_clean_2) |
 | slowest store and local hand-offs (CompAck to CompAck at the ports of one socket) when all 128 cores store four times each to one line in a loop, once for a line of each home, reduced configuration | every store within 4,000 cycles | slowest store 3,516 cycles of 2,048; 1,846 of the 1,932 local hand-offs took 16 to 22 cycles and 86 took 28 to 31, in 29 socket visits per home, with two of them in one visit of the line homed at socket 3, on the `.ci/run` of commit d699f9a | `make test UNITS=four_socket` (test store_loop_one_line) |
+| slowest ReadUnique when every core of the home socket takes one of its lines with ReadUnique and gives it up by Evict or WriteBack as soon as it has sent CompAck, asking again when that is answered, while each other socket keeps a request for the line at the home, for 10,000 cycles | every request within 4,000 cycles | reduced configuration 1,907 and 1,899 cycles, shipped configuration 1,336 cycles; at the reduced size the slowest ReadUnique was sent with 31 others of its socket outstanding, all of which were filled during its wait while the home granted the line 6 times to other sockets | `make test UNITS=four_socket` (tests home_store_loop, home_store_loop_2), `make test UNITS=four_socket_full` (test home_store_loop) |
+| hand-off to a target that had sent Evict (CompAck to CompAck at the ports of socket 0) while two cores per cluster take a line and evict it at once and 24 cores store in pairs to 12 lines of the same slice, alone, with the other sockets keeping requests for the line, and with the pairs across clusters, reduced configuration | the completion bound assumes at most 59 cycles (22 plus 37), and every request within 4,000 cycles | longest 47, 58 and 48 cycles (mean 28.1, 28.8 and 27.4) at 0.40, 0.41 and 0.35 RSP up messages per cycle on the slice; slowest request 414, 865 and 892 cycles | `make test UNITS=four_socket` (tests handoff_event_load, handoff_event_load_remote, handoff_event_load_cross) |
+| slowest ReadUnique of the same home store loop at one slice, with the link side playing the other three sockets and answering in 2 to 4 cycles, for 10,000 cycles | every request within 4,000 cycles | reduced configuration 2,362 and 2,421 cycles, and 2,638 with messages of the link side taking 26 to 28 cycles and memory 10 to 60; shipped configuration 1,842 cycles. The cores of the home socket received about 1.2 fills for each grant to another socket (149 fills and 121 grants at seed 50) | `make test UNITS="slice_small slice"` (tests home_store_loop, home_store_loop_2, home_store_loop_far) |
 | request on the slice's port to forwarded snoop, idle intra-cluster forward | 14 cycles from the cluster port, of which the port takes about 3 | 8 cycles at the slice | `make test UNITS=engine` (test latency) |
 | request accepted at the cluster port to forwarded snoop issued, idle intra-cluster forward through `kmr_top` | at most 14 cycles | 12 cycles | `make test UNITS=two_socket` (test intra_cluster_forward) |
 | request accepted at the cluster port to forwarded snoop issued, idle intra-cluster forward on each of four sockets, reduced configuration | at most 14 cycles | 11, 12, 11 and 12 cycles | `make test UNITS=four_socket` (test intra_cluster_forward) |
 | snoop filter lookups per cycle at each cluster port of `kmr_top`, shipped configuration, conflict-free forwarded reads and Evicts on every port | at least 0.9 | 0.508 to 0.566 on the 16 ports, missed, see Known issues | `make test UNITS=four_socket_full` (test lookup_rate) |
 | idle cross-cluster read and idle remote miss on every socket, reduced configuration, memory reads of 20 cycles and an 8-cycle PHY | for reference | snoop 11 cycles after the request and first fill beat after 22 to 23 (cross-cluster); first fill beat after 127 cycles on all 12 socket-to-home pairs (remote miss) | `make test UNITS=four_socket` (test idle_latency) |
-| remote line rate with every remote tracker in use, reduced configuration (48 trackers per socket) | 1.3 lines per cycle for 192 trackers | 0.338 lines per cycle on the remote side's final RTL of this landing; the shipped size was not measured | `make test UNITS=four_socket` (test remote_line_rate) |
+| remote line rate with every remote tracker in use, reduced configuration (48 trackers per socket) | 1.3 lines per cycle for 192 trackers | 0.338 lines per cycle on the remote side's final RTL of this landing | `make test UNITS=four_socket` (test remote_line_rate) |
+| remote line rate with every remote tracker in use, shipped configuration (192 trackers per socket) | 1.3 lines per cycle | 1.018 lines per cycle (4,071 fills in 4,000 cycles) on the RTL of commit 1ef0562 | `make test UNITS=four_socket_full` (test remote_line_rate) |
 | requests looked up per cycle at SCRUB 1 with a request offered every cycle, one slice | scrub reads take at most one slot in 16 | 0.890, against 0.944 with scrubbing off; one directory pass in 8,241 cycles | `make test UNITS="engine_lookup home"` (tests scrub_starve) |
 | link switch transfers per cycle | 1 | 1.000 | `make test UNITS=link_switch` (test rate) |
 | link-down walk of one slice's snoop filters, quiet, under traffic, with a second link lost during the pass, with every way of 120 sets and of one to three clusters of 40 more lost under traffic, and the same quiet with a broadcast way kept in one cluster of each such set | within 4,096 + 2M + 32K cycles (13,256, 13,284, 14,728, 31,114 and 29,988 for the ways and copies held) | 3,832, 5,831, 8,640, 26,069 and 20,161 cycles | `make test UNITS=engine_lookup` (tests walk, walk_traffic, walk_two, walk_full, walk_bcast) |
-| worst setup slack after synthesis at 1,876 ps, slow corner, with half the cycle on each side of a unit boundary and 75 ps of setup uncertainty | 0 or more | kmr_mem +513.4 ps, kmr_link +394.1 ps, kmr_link_switch +350.7 ps, kmr_ras +135.0 ps, kmr_dir +120.3 ps, kmr_remote +106.5 ps, kmr_sf_update +76.9 ps, kmr_set_array +41.3 ps, kmr_dbuf +31.4 ps, kmr_port +23.7 ps, kmr_home +26.6 ps; missed by kmr_engine -5,964.9 ps and kmr_slice -8,210.1 ps (see Known issues). Each unit was run on its own branch's RTL during this landing, before the merges of the later changes listed under Known issues, kmr_engine on the RTL with the made-up message register and the end arbiter change; kmr_mem, kmr_link, kmr_ras and kmr_set_array on earlier landings' RTL, and kmr_dir on its RTL with the fix of review row D5 | `make synth UNIT=<unit>` |
-| cells after synthesis, same runs | the update path of one slice at most 40,000 | kmr_sf_update 48,695 (missed; 44,659 before its merge was registered for timing, and 38,298 under the earlier port budgets of 0.2 of the cycle), kmr_dbuf 90,768 (80 macros), kmr_link_switch 63,384 (3 macros), kmr_home 266,749 (112 macros, with the directory way queue), kmr_remote 112,574 (4 macros), kmr_dir 30,398 (32 macros), kmr_link 56,396 (24 macros), kmr_set_array 69,941 (32 macros), kmr_mem 18,674 (4 macros), kmr_ras 11,195, kmr_port 79,971, kmr_engine 1,198,069 (208 macros), kmr_slice 1,525,553 (324 macros) | `make synth UNIT=<unit>` |
+| worst setup slack after synthesis at 1,876 ps, slow corner, with half the cycle on each side of a unit boundary and 75 ps of setup uncertainty | 0 or more | kmr_mem +513.4 ps, kmr_link +394.1 ps, kmr_link_switch +350.7 ps, kmr_ras +135.0 ps, kmr_dir +120.3 ps, kmr_remote +106.5 ps, kmr_home +92.3 ps, kmr_sf_update +76.9 ps, kmr_set_array +41.3 ps, kmr_dbuf +31.4 ps, kmr_port +23.7 ps; missed by kmr_engine -5,964.9 ps and kmr_slice -8,210.1 ps (see Known issues). Each unit was run on its own branch's RTL during this landing, before the merges of the later changes listed under Known issues, kmr_engine on the RTL with the made-up message register and the end arbiter change; kmr_mem, kmr_link, kmr_ras and kmr_set_array on earlier landings' RTL, kmr_dir on its RTL with the fix of review row D5, and kmr_home on its RTL with the broadcast way in the way queue and the protocol check of idle entries | `make synth UNIT=<unit>` |
+| cells after synthesis, same runs | the update path of one slice at most 40,000 | kmr_sf_update 48,695 (missed; 44,659 before its merge was registered for timing, and 38,298 under the earlier port budgets of 0.2 of the cycle), kmr_dbuf 90,768 (80 macros), kmr_link_switch 63,384 (3 macros), kmr_home 268,904 (112 macros), kmr_remote 112,574 (4 macros), kmr_dir 30,398 (32 macros), kmr_link 56,396 (24 macros), kmr_set_array 69,941 (32 macros), kmr_mem 18,674 (4 macros), kmr_ras 11,195, kmr_port 79,971, kmr_engine 1,198,069 (208 macros), kmr_slice 1,525,553 (324 macros) | `make synth UNIT=<unit>` |
 
 Hold slack after synthesis is with ideal clocks and no wires, so it is not reported here.
 
-Not yet measured: the remote line rate at the shipped size. The 4,000-cycle completion bound is
+The 4,000-cycle completion bound is
 checked in every four-socket test and missed in one of them, random_alias (see Known issues). On the
 `.ci/run` of commit d699f9a the slowest request of all_cores_one_line took 3,032 cycles, of
 one_line_mixed 3,099, of store_loop_one_line 3,516, of home_line_evict_chain (16 readers of a line
@@ -168,7 +172,7 @@ weakness found while the units were built.
 | a dirty kept line can hold an LTT request entry until the line is used again | a WriteBack of a line of this home keeps its dirty line when a request is chained behind it, and when that request does not take the line (a contained core's request or a cancelled WriteBack), the line stays in its request entry until a read or home snoop of the line takes it |
 | a four-socket system build takes about 20 minutes | conversion takes 2 to 6 minutes and the C++ compile 13 to 24 minutes on a loaded machine, and at about 140 (reduced) or 56 (shipped) simulated cycles per CPU-second a race sweep takes several minutes and the shipped-size ones up to 16; `--threads 2` was slower and not reproducible (see Measured results) |
 | one four-socket test of each size fails | on the `.ci/run` of commit d699f9a, 88 of the 89 reduced-size tests passed, among them every race, case, lone-reset, link, timeout, containment, poison, error-count, walk and array error test, the failed upgrades of a lost home's lines, the two errors in one set, all_cores_one_line, one_line_mixed and store_loop_one_line; random_alias misses the 4,000-cycle bound. At the shipped size intra_cluster_forward, random_hot64 and race_forward_m_vs_home pass and lookup_rate misses its target. Each failure is listed in `dv/known_failures` |
-| four-socket random_alias misses the completion bound | not a hang: at the reduced configuration (seed 302) every line of the aliasing set is homed at socket 2 slice 1 and falls in one 4-way directory set. Remote reads that find the set full park in its way queue and are given ways in arrival order, and the slice makes 208 directory lookups in the first 4,103 cycles, 79 of which park. The bound is missed (socket 3 cluster 3 core 4, line 80b5660016, cycle 4,103) because the home ends only about one transaction of the set per 50 cycles. Its 12 request entries are all in use 94% of the time, each for about 530 cycles, of which about 350 are spent behind transactions of the same line and 140 waiting for a way, so requests wait about 2,200 cycles on average for a transaction table entry at their port (2,580 for the read that misses). With the check of the bound switched off in a copy of the testbench, the 16,462 requests of the run took 2,847 cycles on average and at most 6,266, and 1,510 took over 4,000, so the test's load (16 requests per port on 8 lines of one directory set) is beyond what the bound allows |
+| four-socket random_alias misses the completion bound | not a hang: at the reduced configuration (seed 302) every line of the aliasing set is homed at socket 2 slice 1 and falls in one 4-way directory set. The home ends one transaction of the set per 48.5 cycles. Each remote read holds its way for 176 to 203 cycles on average from its directory result to its end (a hit about 140 until its grant, which waits for snoop answers from other sockets, and 63 more for the CompAck), the four ways are held 94% of the time, and a way passes to its next holder 12 cycles on average after the end write. The home's 12 request entries are all in use in 94% of the cycles, so a request takes 365 cycles on average from leaving its socket to a home tracker entry, and then waits 260 behind the transactions of its line. The home ended 4,237 transactions of the set for the 16,384 requests, the others being served inside the requesting socket, and requests wait 2,065 cycles on average at their port for a transaction table entry. With the check of the bound switched off, the 16,384 requests took 2,698 cycles on average and at most 6,873, and 1,022 took over 4,000. The first (socket 3 cluster 0 core 4, line 80bdca0017, 4,277 cycles) spent 1,960 at its port, 1,519 behind its socket's earlier requests of the line and 601 waiting for a home tracker entry. A hand-over without the 12 cycles would raise the set's rate by about 6% and more home tracker entries would only move the wait from the links into the table, so the test's load (16 requests per port on 8 lines of one directory set) is beyond what the bound allows. These figures come from `make test UNITS=four_socket` (test random_alias) on a copy of commit 62ec789 with trace prints added and the check of the bound switched off |
 | a few hand-offs on one line still take about 30 cycles | a read that owes only its requester's CompAck wakes the request chained behind it, which looks up at once and decides with the CompAck's pending write applied, and a new request that only chains no longer delays that lookup (Kenmare-SCB Architecture, section Completion bound). In all_cores_one_line 457 of the 480 local hand-offs take 16 to 22 cycles at the cluster ports and 23 take 28 to 31, never more than one in a socket visit, third to fifth after the grant; why those are slower was not analysed. In the four-socket store loop store_loop_one_line one visit with the line homed at socket 3 had two of them, and the slowest store of the loop took 3,538 cycles. The completion bound counts two such hand-offs per visit (3,704 cycles) from these measurements, not from a derivation |
 | the slice testbench draws its stimulus from `+verilator+seed`, not from `+seed` | its main initial block uses fork and disable fork, so Verilator gives it its own random generator, which `$urandom(seed)` does not reseed; `dv/bin/run` passes the same value to both, so runs repeat. A snoop filter eviction now sends no Evict while its line misses a broadcast or lost way in any cluster, after seeds 39 and 48 of random_bcast (now test lines, with seed 4) showed an Evict reaching its home while a core of a cluster with a lost entry held the line; random_bcast passes on seeds 1 to 60 |
 | a contained core's late DAT up beats are dropped only while their operation is open | DAT up beats carry no core, so a beat that comes after its operation has ended can land in a reused entry. The engine tests contain_late_data and contain_late_wb and the four-socket test contained_late_beats see only that such beats are taken and their credits returned, because Kenmare-SCB Interface leaves a beat after the end of its operation undefined |
@@ -198,7 +202,7 @@ weakness found while the units were built.
 | a home that takes no request for long gathers the remote side's shared entries | each home has its own queue of eight Evicts, and an Evict for a full queue is dropped (remote tests evict_hold and evict_hold_2, four-socket test evict_retrain), but reads and WriteBacks wait in queues per home that share the remote tracker and writeback buffer entries, so a home that takes no request for long gathers them, which the remote test req_hold avoids by limiting its traffic to the held home |
 | a link that holds 32 requests of one slice still stops that link | the link returns its credit when the link switch takes a message |
 | the same-set hold spaces lookups of one set that decide at least 7 cycles apart | lookups of a set with a pending write wait for it, which the rate test shows costs 0.026 of the cycles at random addresses; a request's first lookup that only chains is issued past the hold |
-| `kmr_home` has 266,749 cells after synthesis | far above the 40,000 cells at which `make pnr` must use reduced sizes, which are not yet chosen |
+| `kmr_home` has 268,904 cells after synthesis | far above the 40,000 cells at which `make pnr` must use reduced sizes, which are not yet chosen |
 | the message model is checked with at most two operations in flight for two cores per cluster | races of three requests, such as two clusters and a remote socket on one line, are reached only with one core per cluster |
 | `make model` fails on a loaded machine | with the kept line the message model has 2,826,591 states and needs 574 s at a load of 20 to 28 (385 s of processor time on four threads, about 100 s on an idle machine), so its verifier passes the 300 s limit of `make model` under load; two runs of `make model` at a load of 10 to 27 stopped it after about 2,460,000 states. On this landing's final commit, on an idle machine, `make model` passed with the message model at 2,826,591 states in 98 s and the pipeline model, which now lets a chaining lookup pass the same-set hold, at 700,425 states in 26 s |
 | the link proof `make formal` (kmr_link_deliver) is bounded at depth 34 | it leaves out initialization, retrain, the SNP, RSP and DAT channels, backpressure and the real CRC, which the link testbench covers in simulation |
