@@ -50,7 +50,7 @@ nothing = echo "FAIL $(1)" | tee -a $(TALLY)
 summary = awk '{ n[$$1]++ } END { printf "%d passed, %d failed\n", n["PASS"], n["FAIL"]; \
 	exit (n["FAIL"] > 0 || NR == 0) }' $(1)
 
-.PHONY: all lint elab test model formal mutants ci clean
+.PHONY: all lint elab test coverage model formal mutants ci clean
 all: ci
 
 lint: TALLY = build/lint.tally
@@ -75,6 +75,9 @@ elab:
 
 test:
 	@dv/bin/run $(UNITS)
+
+coverage:
+	@dv/bin/coverage $(UNITS)
 
 mutants:
 	@dv/bin/mutant run $(UNITS)
