@@ -220,6 +220,32 @@ module kmr_top_events_chk #(
   c_protocol_both :
   cover property (@(posedge clk) disable iff (rst) s_slice_protocol != 0 && s_port_protocol != 0);
 
+  // one event of each class
+  c_class_sf_ce :
+  cover property (@(posedge clk) disable iff (rst) count_of(`KMR_ERR_SF_CE, m_evt_count) != 0);
+  c_class_sf_ue :
+  cover property (@(posedge clk) disable iff (rst) count_of(`KMR_ERR_SF_UE, m_evt_count) != 0);
+  c_class_dir_ce :
+  cover property (@(posedge clk) disable iff (rst) count_of(`KMR_ERR_DIR_CE, m_evt_count) != 0);
+  c_class_dir_ue :
+  cover property (@(posedge clk) disable iff (rst) count_of(`KMR_ERR_DIR_UE, m_evt_count) != 0);
+  c_class_link_replay :
+  cover property (@(posedge clk) disable iff (rst) count_of(`KMR_ERR_LINK_REPLAY, m_evt_count) != 0);
+  c_class_link_retrain :
+  cover property (@(posedge clk) disable iff (rst) count_of(`KMR_ERR_LINK_RETRAIN, m_evt_count) != 0);
+  c_class_link_down :
+  cover property (@(posedge clk) disable iff (rst) count_of(`KMR_ERR_LINK_DOWN, m_evt_count) != 0);
+  c_class_protocol :
+  cover property (@(posedge clk) disable iff (rst) count_of(`KMR_ERR_PROTOCOL, m_evt_count) != 0);
+  c_class_timeout :
+  cover property (@(posedge clk) disable iff (rst) count_of(`KMR_ERR_TIMEOUT, m_evt_count) != 0);
+  c_class_mem :
+  cover property (@(posedge clk) disable iff (rst) count_of(`KMR_ERR_MEM, m_evt_count) != 0);
+  c_class_poison :
+  cover property (@(posedge clk) disable iff (rst) count_of(`KMR_ERR_POISON, m_evt_count) != 0);
+  c_class_contain :
+  cover property (@(posedge clk) disable iff (rst) count_of(`KMR_ERR_CONTAIN, m_evt_count) != 0);
+
 endmodule
 
 bind kmr_top_events kmr_top_events_chk #(

@@ -161,8 +161,25 @@ module kmr_sys4_race_count
     return (longint'(s) << 40) | longint'(line);
   endfunction
 
+  covergroup race_class_cg with function sample (int index);
+    coverpoint index {
+      bins forward = {RC_FORWARD};
+      bins cross_cluster = {RC_CROSS_CLUSTER};
+      bins writeback = {RC_WRITEBACK};
+      bins evict = {RC_EVICT};
+      bins upgrade = {RC_UPGRADE};
+      bins sf_evict = {RC_SF_EVICT};
+      bins dir_evict = {RC_DIR_EVICT};
+      bins behind_writeback = {RC_BEHIND_WB};
+      bins passing = {RC_PASSING};
+    }
+  endgroup
+
+  race_class_cg race_classes = new;
+
   function automatic void hit(int index);
     hits[index]++;
+    race_classes.sample(index);
   endfunction
 
   // a snoop of a home reaches socket s, or a read of another socket reaches s as home
