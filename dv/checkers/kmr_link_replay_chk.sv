@@ -168,7 +168,7 @@ module kmr_link_replay_chk #(
   c_nak_ignored :
   cover property (@(posedge clk) disable iff (rst) s_up && s_nak_valid && !nak_inside && !empty_reg);
   c_timeout_replay :
-  cover property (@(posedge clk) disable iff (rst) s_up && !s_nak_valid && !m_block ##1 m_evt_replay);
+  cover property (@(posedge clk) disable iff (rst) s_up && trigger && !nak_go ##1 m_evt_replay);
   c_replay_done :
   cover property (@(posedge clk) disable iff (rst) m_replay_valid ##1 !m_replay_valid);
   c_full :
