@@ -178,14 +178,14 @@ or not owned for an E copy.
 Test plan
 =========
 
-Cover points
-------------
+Features and tests
+------------------
 
 .. list-table::
    :header-rows: 1
    :widths: 34 66
 
-   * - cover point
+   * - feature
      - tests
    * - ReadShared end to end across two instances, with fill, CompAck and the home's memory read
      - ``two_socket/read_remote``
@@ -469,6 +469,109 @@ approximate.
    * - snoop passing chained and parked requests, victims chosen in one cycle
      - ``case_model_snoop_passes_chained``, ``case_model_victim_same_cycle_search``,
        ``case_model_broadcast_way_release``
+
+Coverage
+========
+
+``make coverage`` builds every unit testbench of ``dv/unit`` and the reduced four-socket system again
+in ``build/coverage``, with Verilator line and user coverage (``--coverage-line --coverage-user``). It
+runs every test of their ``tests`` files on its seed and merges the data of all tests with
+``verilator_coverage``. The two-socket system and the shipped four-socket configuration are not part
+of it. ``dv/coverage.vlt`` turns line coverage off in the testbench and checker files, so only the
+RTL is instrumented, while cover properties and covergroups are counted wherever they are. The
+system build takes its main program from ``dv/sys/common/kmr_sys_coverage_main.cpp``, which writes
+the data before the final blocks run. The final block of each Verilator hierarchical block deletes
+its model, so the main program that ``--main`` generates would read freed counters.
+
+Verilator places its points after elaboration, in procedural code and in conditional operators.
+Code in a generate branch that no build elaborates has no point, and neither has a continuous
+assignment without a conditional operator, so neither is counted. Every count is taken per source
+file over all builds and instances:
+
+* A line is hit when a block or branch arm that contains it has run, or for an arm without
+  statements, when that arm has been taken. This is the line count of the lcov output of
+  ``verilator_coverage``.
+* A branch is one arm of an ``if``, ``case`` or conditional operator, and it is hit when that arm has
+  been taken.
+* A cover property is named by its checker module and label (``kmr_link_ctrl_chk.c_retrain_ok``), and
+  a covergroup bin by its covergroup and bin.
+
+The target passes when all of the following hold:
+
+* at least 90% of the RTL lines and 90% of the RTL branches are hit, over all units together and
+  after exclusions,
+* every cover property and covergroup bin in ``dv`` is hit,
+* every test of the run passes or is listed in ``dv/known_failures``, and every test wrote its data,
+* every line of the merged data is parsed, every RTL source is built by a testbench of the run or
+  excluded whole, and every exclusion takes at least one line, branch or file.
+
+The figures of each unit (the folder under ``rtl``) are printed beside the totals but are not judged.
+The report is written to ``build/coverage/report.txt``, and ``dv/bin/coverage --report`` merges and
+reports the data of the last run again. ``make coverage UNITS=link`` runs one testbench, and its report
+then fails on every RTL source that the link testbench does not build.
+
+Exclusions
+----------
+
+Each line of ``dv/coverage_exclusions`` names a file pattern, the lines it takes (``all``, one line or
+a range) and the reason. The report prints every exclusion with the lines, branches and files that it
+took.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - excluded
+     - reason
+   * - ``rtl/macros/*.v``
+     - simulation models of the ASAP7 SRAM macros, which synthesis takes as black boxes
+   * - ``rtl/include/kmr_ram_macros.vh`` and the functions of ``kmr_secded_enc``,
+       ``kmr_secded_dec``, ``kmr_crc32``, ``kmr_crc32_pipe``, ``kmr_rr_arb`` and ``kmr_link_rx``
+       that compute masks, widths and positions
+     - constant functions, called only in localparam and port width expressions, which Verilator
+       evaluates during elaboration, so their points are never reached
+
+Cover points
+------------
+
+The cover points of the test plan are listed below. Every other cover property of the bound checkers
+is reported and judged in the same way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - cover point
+     - hit when
+   * - ``race_class_cg`` bins ``forward``, ``cross_cluster``, ``writeback``, ``evict``, ``upgrade``,
+       ``sf_evict``, ``dir_evict``, ``behind_writeback``, ``passing``
+     - the race counter of the four-socket testbench sees the race class of the same row of Race
+       classes
+   * - ``kmr_top_events_chk.c_class_*``, one for each of the twelve error classes (``sf_ce``,
+       ``sf_ue``, ``dir_ce``, ``dir_ue``, ``link_replay``, ``link_retrain``, ``link_down``,
+       ``protocol``, ``timeout``, ``mem``, ``poison``, ``contain``)
+     - an event of the class reaches the RAS unit
+   * - ``kmr_link_rx_chk.c_crc_error``, ``c_gap``, ``c_episode_end``
+     - a flit is dropped for its CRC, a good flit out of sequence opens an error episode, and the
+       episode ends with the expected flit
+   * - ``kmr_link_tx_chk.c_nak``, ``c_nak_withdrawn``, ``c_replay``
+     - a NAK is sent, a NAK is withdrawn because its episode ended, and a replayed flit is sent
+   * - ``kmr_link_replay_chk.c_nak_replay``, ``c_timeout_replay``, ``c_nak_ignored``,
+       ``c_replay_done``
+     - a replay starts on a NAK and on the replay timeout, a NAK outside the window is ignored, and a
+       replay ends
+   * - ``kmr_link_replay_chk.c_retrain``, ``c_fail``, ``kmr_link_ctrl_chk.c_retrain``
+     - the ninth count starts a retrain, and a second retrain before ACK advances takes the link down
+   * - ``kmr_link_ctrl_chk.c_retrain_ok``, ``kmr_link_replay_chk.c_resume``
+     - a retrain succeeds and the link resumes by replaying from the oldest unacknowledged flit
+   * - ``kmr_link_ctrl_chk.c_retrain_failed``, ``c_retrain_timeout``, ``c_partner_reset``,
+       ``c_contain``
+     - the link goes down after a failed retrain, a retrain timeout, an INIT from a reset partner and
+       containment by the bridge
+   * - ``kmr_top_contain_chk.c_by_init``, ``c_by_timeout``, ``c_layer_down``
+     - a link is contained after the initialization limit, a timeout and a link layer gone down
+   * - ``kmr_home_walk_chk.c_done``
+     - the home's clean-up walk after HOLD ends
 
 Running
 =======

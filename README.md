@@ -136,7 +136,7 @@ testbench's block, about 15 MB, is compiled at -O0 for the same reason.
 ## Running
 
 The test command is `make ci`, which `.ci/run` calls on a clean checkout after installing its Debian
-packages. It runs these targets and ends with a line `N passed, M failed`.
+packages. It runs the first five targets below and ends with a line `N passed, M failed`.
 
 | target | what it does |
 | --- | --- |
@@ -145,6 +145,7 @@ packages. It runs these targets and ends with a line `N passed, M failed`.
 | `make test` | every unit test in `dv/unit/*/tests` and the four-socket system tests in `dv/sys/four_socket` (reduced configuration) and `dv/sys/four_socket_full` (shipped configuration), on fixed seeds, from random initial state, with assertions on; `make test UNITS="link port"` runs a subset |
 | `make formal` | the SymbiYosys proofs in `formal/` and the equivalence proofs of the waived mutants |
 | `make mutants` | the rows of `dv/mutants/mutants.tsv` for the units in `dv/mutants/enabled` |
+| `make coverage` | not part of `make ci`: builds every unit testbench and the reduced four-socket system again with Verilator line and user coverage in `build/coverage`, runs their tests and fails when less than 90% of the RTL lines or branches are hit, a cover point is missed or a test fails (Kenmare-SCB Verification, section Coverage) |
 
 Outside CI: `make test UNITS=two_socket` runs the two-socket system testbench, `dv/testbugs/run t001`
 and `dv/testbugs/run t002` run the deliberate test bugs of `dv/testbugs`, `make model` runs
