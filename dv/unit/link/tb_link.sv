@@ -1159,6 +1159,24 @@ module tb_link;
     finish();
   endtask
 
+  // end A never receives an INIT_ACK, so it must come up on the first other flit of end B
+  task automatic test_init_ack_lost();
+    u_phy.drop_next(0, B, int'(`KMR_FLIT_INIT_ACK), 1 << 20);
+    reset_ends(1, 1, 20);
+    wait_up(2000);
+    if (u_phy.dropped[0][B] == 0) fail("no INIT_ACK of end B was dropped");
+    if (u_phy.carried[0][B][int'(`KMR_FLIT_INIT_ACK)] != u_phy.dropped[0][B])
+      fail("an INIT_ACK of end B reached end A");
+    u_phy.drop_next(0, B, int'(`KMR_FLIT_INIT_ACK), 0);
+    measured("init_ack_lost_dropped", real'(u_phy.dropped[0][B]));
+    traffic_all(60);
+    consumer_all(90, 3);
+    run(1500);
+    drain(5000);
+    if (board.lossy[A] || board.lossy[B]) fail("a link went down after an initialization without INIT_ACK");
+    finish();
+  endtask
+
   // a replay timeout shorter than the round trip replays flits that are on their way to be acknowledged
   task automatic test_short_timeout();
     cfg_replay_timeout = 24;
@@ -1446,6 +1464,7 @@ module tb_link;
       "retrain_both": test_retrain_both();
       "reset_in_retrain": test_reset_in_retrain();
       "init_corrupt": test_init_corrupt();
+      "init_ack_lost": test_init_ack_lost();
       "short_timeout": test_short_timeout();
       "chaos": test_chaos();
       "replay_limit": test_replay_limit();
