@@ -475,10 +475,14 @@ Coverage
 
 ``make coverage`` builds every unit testbench of ``dv/unit`` and the reduced four-socket system again
 in ``build/coverage``, with Verilator line and user coverage (``--coverage-line --coverage-user``). It
-runs every test of their ``tests`` files on its seed and merges the data of all tests with
-``verilator_coverage``. The two-socket system and the shipped four-socket configuration are not part
-of it. ``dv/coverage.vlt`` turns line coverage off in the testbench and checker files, so only the
-RTL is instrumented, while cover properties and covergroups are counted wherever they are. The
+runs every unit test and the four-socket tests named in ``dv/sys/four_socket/coverage_tests``, each on
+the seed of its ``tests`` file, and merges the data of all tests with ``verilator_coverage``. The
+four-socket list (error_storm, mem_error_count, retrain_fail_shared_owned, stalled_core_contained and
+parked_alias_crossed) reaches every race class and every error class at the top level, and keeps the
+target to about 40 minutes where the whole suite would take several hours. The two-socket system
+and the shipped four-socket configuration are not part of it. ``dv/coverage.vlt`` turns line coverage
+off in the testbench and checker files, so only the RTL is instrumented, while cover properties and
+covergroups are counted wherever they are. The
 system build takes its main program from ``dv/sys/common/kmr_sys_coverage_main.cpp``, which writes
 the data before the final blocks run. The final block of each Verilator hierarchical block deletes
 its model, so the main program that ``--main`` generates would read freed counters.
@@ -530,6 +534,8 @@ took.
        that compute masks, widths and positions
      - constant functions, called only in localparam and port width expressions, which Verilator
        evaluates during elaboration, so their points are never reached
+   * - the default arm of the log word case in ``kmr_ras.v``
+     - its two-bit select has an arm for each of its four values
 
 Cover points
 ------------
@@ -572,6 +578,101 @@ is reported and judged in the same way.
      - a link is contained after the initialization limit, a timeout and a link layer gone down
    * - ``kmr_home_walk_chk.c_done``
      - the home's clean-up walk after HOLD ends
+
+Results
+-------
+
+The figures below were measured by ``make coverage`` on commit dbb15ff, with the exclusions of commit
+f722831 and ``RUN_JOBS=3``, on the 8-core development machine at a load of about 20 from other work
+and with the compiler cache of an earlier coverage run. It took 2,322 s, of which the four-socket build took 201 s to convert and
+1,611 s to compile. Of its 364 tests, 361 passed and 3 failed as listed in ``dv/known_failures``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - unit
+     - lines hit
+     - branches hit
+     - excluded lines and branches
+   * - common
+     - 159 of 159
+     - 63 of 63
+     - 115 and 10
+   * - dir
+     - 539 of 539
+     - 126 of 126
+     - none
+   * - engine
+     - 2,034 of 2,038
+     - 700 of 703
+     - none
+   * - home
+     - 592 of 592
+     - 270 of 272
+     - none
+   * - include
+     - 26 of 26
+     - none
+     - 55 and 35
+   * - link
+     - 528 of 528
+     - 226 of 226
+     - 10 and 2
+   * - macros
+     - none
+     - none
+     - 80 and 44
+   * - mem
+     - 97 of 97
+     - 25 of 25
+     - none
+   * - port
+     - 329 of 329
+     - 107 of 107
+     - none
+   * - ras
+     - 266 of 266
+     - 62 of 62
+     - 1 and 1
+   * - remote
+     - 344 of 344
+     - 120 of 120
+     - none
+   * - sf
+     - 147 of 147
+     - 34 of 34
+     - none
+   * - slice
+     - 51 of 51
+     - 35 of 35
+     - none
+   * - top
+     - 232 of 232
+     - 35 of 35
+     - none
+   * - total
+     - 5,344 of 5,348 (99.9%)
+     - 1,803 of 1,808 (99.7%)
+     -
+
+Of the 160 cover points, 156 were hit, among them every race class, every error class and every link
+recovery step of the table above. The target fails on the four that were missed:
+
+* ``kmr_hazard_cam_chk.c_head_before_chain``, an eviction's head entry and a request of the same line
+  inserted into the hazard CAM in one cycle while the line has an entry. The three branch arms of
+  ``kmr_hazard_cam.v`` that the run missed belong to the same case.
+* ``kmr_home_walk_chk.c_clean_waits``, a clean-up walk entry that waits for a free reserved home entry.
+* ``kmr_link_switch_vc_chk.c_dropped``, a message offered to a link that is down.
+* ``kmr_sf_lookup_walk_chk.c_later_full``, the link-down walk's queue of sets to visit again full.
+
+The other two missed branch arms are a TO_SNOOP of zero in ``kmr_home.v`` and a home line data input
+held back in ``kmr_home_data.v``.
+
+An earlier run of every unit test and 31 of the 90 four-socket tests, stopped after 1 hour and 45
+minutes, gave the same line and branch figures and hit no further cover point. The whole four-socket
+suite with coverage would take about 3.5 hours on this machine, which is why the target runs the
+short list.
 
 Running
 =======

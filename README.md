@@ -103,6 +103,7 @@ Every figure comes from the make target named beside it, at the seed in the test
 | remote line rate with every remote tracker in use, reduced configuration (48 trackers per socket) | 1.3 lines per cycle for 192 trackers | 0.338 lines per cycle on the remote side's final RTL of this landing; the shipped size was not measured | `make test UNITS=four_socket` (test remote_line_rate) |
 | requests looked up per cycle at SCRUB 1 with a request offered every cycle, one slice | scrub reads take at most one slot in 16 | 0.890, against 0.944 with scrubbing off; one directory pass in 8,241 cycles | `make test UNITS="engine_lookup home"` (tests scrub_starve) |
 | link switch transfers per cycle | 1 | 1.000 | `make test UNITS=link_switch` (test rate) |
+| RTL lines and branches hit, after the exclusions of `dv/coverage_exclusions`, and cover points hit, unit suites and the four-socket short list | 90% of lines and of branches, every cover point | 99.9% of lines (5,344 of 5,348) and 99.7% of branches (1,803 of 1,808). 156 of 160 cover points were hit, every race class and error class among them, and the four missed ones fail the target (see Known issues). 361 of the 364 tests passed and 3 are listed known failures. Commit dbb15ff, with the exclusions of f722831 | `make coverage` |
 | link-down walk of one slice's snoop filters, quiet, under traffic, with a second link lost during the pass, with every way of 120 sets and of one to three clusters of 40 more lost under traffic, and the same quiet with a broadcast way kept in one cluster of each such set | within 4,096 + 2M + 32K cycles (13,256, 13,284, 14,728, 31,114 and 29,988 for the ways and copies held) | 3,832, 5,831, 8,640, 26,069 and 20,161 cycles | `make test UNITS=engine_lookup` (tests walk, walk_traffic, walk_two, walk_full, walk_bcast) |
 | worst setup slack after synthesis at 1,876 ps, slow corner, with half the cycle on each side of a unit boundary and 75 ps of setup uncertainty | 0 or more | kmr_mem +513.4 ps, kmr_link +394.1 ps, kmr_link_switch +350.7 ps, kmr_ras +135.0 ps, kmr_dir +120.3 ps, kmr_remote +106.5 ps, kmr_sf_update +76.9 ps, kmr_set_array +41.3 ps, kmr_dbuf +31.4 ps, kmr_port +23.7 ps, kmr_home +26.6 ps; missed by kmr_engine -5,964.9 ps and kmr_slice -8,210.1 ps (see Known issues). Each unit was run on its own branch's RTL during this landing, before the merges of the later changes listed under Known issues, kmr_engine on the RTL with the made-up message register and the end arbiter change; kmr_mem, kmr_link, kmr_ras and kmr_set_array on earlier landings' RTL, and kmr_dir on its RTL with the fix of review row D5 | `make synth UNIT=<unit>` |
 | cells after synthesis, same runs | the update path of one slice at most 40,000 | kmr_sf_update 48,695 (missed; 44,659 before its merge was registered for timing, and 38,298 under the earlier port budgets of 0.2 of the cycle), kmr_dbuf 90,768 (80 macros), kmr_link_switch 63,384 (3 macros), kmr_home 266,749 (112 macros, with the directory way queue), kmr_remote 112,574 (4 macros), kmr_dir 30,398 (32 macros), kmr_link 56,396 (24 macros), kmr_set_array 69,941 (32 macros), kmr_mem 18,674 (4 macros), kmr_ras 11,195, kmr_port 79,971, kmr_engine 1,198,069 (208 macros), kmr_slice 1,525,553 (324 macros) | `make synth UNIT=<unit>` |
@@ -145,7 +146,7 @@ packages. It runs the first five targets below and ends with a line `N passed, M
 | `make test` | every unit test in `dv/unit/*/tests` and the four-socket system tests in `dv/sys/four_socket` (reduced configuration) and `dv/sys/four_socket_full` (shipped configuration), on fixed seeds, from random initial state, with assertions on; `make test UNITS="link port"` runs a subset |
 | `make formal` | the SymbiYosys proofs in `formal/` and the equivalence proofs of the waived mutants |
 | `make mutants` | the rows of `dv/mutants/mutants.tsv` for the units in `dv/mutants/enabled` |
-| `make coverage` | not part of `make ci`: builds every unit testbench and the reduced four-socket system again with Verilator line and user coverage in `build/coverage`, runs their tests and fails when less than 90% of the RTL lines or branches are hit, a cover point is missed or a test fails (Kenmare-SCB Verification, section Coverage) |
+| `make coverage` | not part of `make ci`: builds every unit testbench and the reduced four-socket system again with Verilator line and user coverage in `build/coverage`, runs the unit tests and the four-socket tests listed in `dv/sys/four_socket/coverage_tests`, and fails when less than 90% of the RTL lines or branches are hit, a cover point is missed or a test fails (Kenmare-SCB Verification, section Coverage); `make coverage UNITS=link` runs one testbench |
 
 Outside CI: `make test UNITS=two_socket` runs the two-socket system testbench, `dv/testbugs/run t001`
 and `dv/testbugs/run t002` run the deliberate test bugs of `dv/testbugs`, `make model` runs
@@ -211,7 +212,10 @@ weakness found while the units were built.
 | the REQ and SNP receive buffers of each link are kept in flops | the RAM wrappers keep arrays of 4,096 bits or fewer in flops, unless a caller of `kmr_ram_1r1w` lowers FLOP_BITS. Each of these buffers holds 32 messages of 64 bits in eight banks of four rows, so that one flit can write five messages to one channel, and no macro is that small. The writeback buffer data (four fakeregfile_64x64 per slice) and the RSP receive buffer (five fakeregfile_64x64 per link) are on register-file macros. |
 | testbench files of the link layer are not formatted by Verible | the formatter stops on a macro token in `tb_link.sv` |
 | the two-socket system testbench is not run by `make test` or CI | it runs only when named, to keep CI short. All 37 of its tests passed on this landing's final RTL (`make test UNITS=two_socket` on an idle machine, about 25 minutes with the build from the compiler cache), among them lone_reset_mid_traffic and retrain_fail_shared_owned, whose CLEANUP_DONE came 91,552 and 86,720 cycles after containment against limits of 148,736 and 145,344, and link_init_limit, which needs the 65,536-cycle initialization limit and a 4,096-set clean-up walk and took about 13 minutes here, against 2,484 s, over the 2,400 s limit of `dv/bin/run`, on a loaded machine before. On a loaded machine it can still reach that limit |
-| coverage is not measured in CI | there is no `make coverage`; `dv/bin/run` builds without coverage, and a whole-suite coverage run takes as long as `make test`. Measured by hand with `--coverage-line` on four unit testbenches, RTL files only and no exclusions: ras 99.6% of lines and 100% of branches, port 84.8% and 95.2%, link 82.4% and 59.3%, mem 62.8% and 91.2%, much of the miss being the unchosen macro branches of the RAM wrapper. The 90% target, its exclusions and the test plan's cover points are not done |
+| coverage is not in CI | `make coverage` took 2,322 s (39 minutes) on commit dbb15ff with `RUN_JOBS=3` on the 8-core development machine at a load of about 20 from other work, the four-socket build alone 201 s of conversion and 1,611 s of compile, with the compiler cache of an earlier coverage run. With the whole four-socket suite instead of its short list it would take about 3.5 hours here, because 31 of the 90 tests ran in 1 hour 45 minutes before that run was stopped, and coverage and load together made each test take about twice its processor time. So the target runs the unit suites and the five four-socket tests of `dv/sys/four_socket/coverage_tests`, which together reach every race class and error class at the top level |
+| `make coverage` fails on cover points that no test reaches | on commit dbb15ff four cover points are missed: `kmr_hazard_cam_chk.c_head_before_chain` (an eviction's head entry and a request of the same line inserted into the hazard CAM in one cycle while the line has an entry, whose three branch arms in `kmr_hazard_cam.v` are the engine's only misses), `kmr_home_walk_chk.c_clean_waits` (a clean-up walk entry that waits for a free reserved home entry), `kmr_link_switch_vc_chk.c_dropped` (a message offered to a link that is down) and `kmr_sf_lookup_walk_chk.c_later_full` (the link-down walk's queue of sets to visit again full). The other missed branch arms are a TO_SNOOP of zero in `kmr_home.v` and a home line data input held back in `kmr_home_data.v`. No test was written for them yet |
+| the line figure of `make coverage` leaves out continuous assignments | Verilator places line points in procedural code and branch points on `if`, `case` and conditional operators, so an `assign` without a conditional operator is not measured, and the RTL has about 2,040 of them |
+| system coverage builds take a main program of their own | with `--hierarchical`, the final block of each hierarchical block deletes its model, and the main program of Verilator 5.052's `--main` writes the coverage data after the final blocks, so every four-socket test read freed counters and ended with a segmentation fault and an empty data file. `dv/sys/common/kmr_sys_coverage_main.cpp` writes the data before the final blocks |
 | the netlist test of `make pnr` is missing | no netlist of `kmr_top` exists (see above), so neither the top-level test on the netlist nor the start from X in Icarus has run on it. Run by hand on the synthesized netlists of 11 units with the ASAP7 cell models and the inputs held at zero, every valid and ready output was known after reset, and only payload fields stayed X |
 | a read's line kept for the request chained behind it is not in the pipeline model or the design review table | the message model now explores the fill from the kept line after a forward and after a read through the bridge and finds no error (doc/model_checking.rst); the argument that the copy is current is written in Kenmare-SCB Architecture, section Completion bound |
 | no test reaches the exact cycle at which a request counts as queued behind an escalated ReadShared | Kenmare-SCB Interface, section Home and requester protocol, gives 10 cycles from REQ on an idle slice. The moment the message is offered is inside the slice, so the four-socket test escalation_queue_edge checks the two sides that the ports show: a second read 10 cycles before the first Data gives RdUnique, and one fewer than 10 cycles before the flit gives RdShared; the closest RdUnique came 25 to 26 cycles before the flit |
