@@ -389,6 +389,8 @@ Features and tests
      - ``engine/evict_done``, ``port/evict_credit``
    * - a NAK whose error episode ends before it leaves, and NAKs outside the replay window
      - ``link/late_nak``, ``link/nak_window``
+   * - an end that receives no INIT_ACK, which comes up on the first other flit of its partner
+     - ``link/init_ack_lost``
    * - SCRUB written while scrub reads fall due, and a message withdrawn at a slice when its link goes
        down
      - ``engine_lookup/scrub_change``, ``slice_small/link_drop``
