@@ -391,10 +391,15 @@ allocated. A read whose target has yet to answer as evicting can outlast the end
 line, for instance the end of a contained core's read that completed at its decision.
 
 Answers, CompAck, WbData headers and grants change the entry directly. Each such event writes at
-most one snoop filter entry, through a four-entry queue in front of the update path. One operation ends
-per cycle, and only while that queue is empty and no event write is being made, so the lookup of a
-woken successor always sees the writes of the operation that woke it. A lookup is also not issued
-while a write of its set waits in the queue.
+most one snoop filter entry, through a four-entry queue in front of the update path, which keeps the
+entry that made each write. One operation ends per cycle, and only once none of its own writes waits
+in the queue or is being made. Its writes have then reached the update path, where they hold the
+lookup of a woken successor at issue. The update path takes no write of a set while a lookup of that
+set is in its read or ECC stage, so a lookup that read the set before such a write still finds the
+operation's ways busy when it asks for them in the next stage. Writes of other operations do not
+hold the end, because under full load the queue is seldom empty and held ends would keep the
+request entries busy until new requests wait for a free one. A lookup is not issued while a write
+of its set waits in the queue.
 
 A read wakes its successor early once it has every answer, data beat or grant that its completion
 needs and owes nothing but the requester's CompAck. Its other snoop filter writes are then queued,
@@ -633,6 +638,10 @@ following happens:
 * an operation that held a way of the set ends,
 * a waiting request of the set decides anything but a park, usually because it has taken its way,
 * a request parks behind older ones although the set had a way for it.
+
+A request whose lookup is in flight when one of these happens for its set, or when any eviction
+entry is freed while its set offers a victim, repeats its lookup as soon as it parks, because the
+wake has already passed it.
 
 A request that parked while its set offered a victim is also woken when any eviction entry is
 freed. Woken requests repeat their lookups in any order, and the younger ones park again behind
@@ -1309,12 +1318,13 @@ that fetches the data, so it needs no extra round trip. When the holder has sent
 CompAck, its answer without the line comes back within the same 4 cycles as a forward, and the request
 is then filled from the line that the read before it kept (see Hazard CAM and transaction table). The
 fill from the bridge takes the place of the forward and never needs the home. The read before it
-has usually ended when the answer arrives, 3 cycles after its CompAck. When event writes keep that
-read open longer, the request waits for its end and then fills from the kept line, so the hand-off
-grows by the cycles that the read is held open past the answer. The case can occur once in each of
-the 8 socket visits on the path of the last request, and the bound of 3,704 cycles below leaves 296
-cycles to the limit, so it holds while each such hand-off takes no more than 37 cycles longer than a
-local hand-off. Event writes in every cycle of the slice can hold the read open longer than that.
+has usually ended when the answer arrives, about 4 cycles after its CompAck. When its CompAck write
+waits in the event queue, or an escalated read waits to pass its CompAck on to the home, the request
+waits for the read's end and then fills from the kept line, so the hand-off grows by the cycles that
+the read is held open past the answer. The case can occur once in each of the 8 socket visits on the
+path of the last request, and the bound of 3,704 cycles below leaves 296 cycles to the limit, so it
+holds while each such hand-off takes no more than 37 cycles longer than a local hand-off. A full
+update queue in the read's cluster or a held ACK channel can hold the read open longer than that.
 
 In the four-socket test all_cores_one_line, 467 of the 480 local hand-offs took 16 to 22 cycles from
 CompAck to CompAck at the cluster ports, up to 3 cycles more than the table, and 13 took 28 to 31. No

@@ -310,8 +310,9 @@ yet, and one marked not yet passing exists but has not passed against the design
        before that CompAck arrived. A later lookup takes the write from the array, where the evicting
        answer has removed A, so B escalates instead of forwarding from A again (Kenmare-SCB
        Architecture, section Hazard CAM and transaction table).
-     - dv/unit/engine test contain_early_evict, in which the CompAcks of 24 reads of other lines
-       keep the read ahead open while A answers as evicting, and A is contained afterwards. It
+     - dv/unit/engine test contain_early_evict, in which the ACK channel toward the home is held
+       for 24 cycles after the CompAck, so the read ahead is still open when A answers as evicting,
+       and A is contained afterwards. It
        failed on the design without the fix with an error fill of B and the line sent home
        poisoned.
    * - D7
@@ -348,10 +349,12 @@ yet, and one marked not yet passing exists but has not passed against the design
        fills from the line that the read keeps and records it as its source, so the kept line is
        not freed under it, or repeats its lookup from the array when the read keeps no line
        (Kenmare-SCB Architecture, sections Hazard CAM and transaction table and Completion bound).
-       Each such hand-off still grows by the cycles that event writes hold the read open, and the
-       bound holds while that is at most 37 cycles in each visit.
-     - dv/unit/engine test handoff_early_evict, in which the CompAcks of 24 reads of other lines
-       keep the read ahead open while A answers as evicting, and B must be filled without a second
+       Each such hand-off still grows by the cycles that the read is held open by its own CompAck
+       write in the event queue or by its CompAck toward the home, and the bound holds while that
+       is at most 37 cycles in each visit.
+     - dv/unit/engine test handoff_early_evict, in which the ACK channel toward the home is held
+       for 24 cycles after the CompAck, so the read ahead is still open when A answers as evicting,
+       and B must be filled without a second
        escalation. It failed on the design without the fix with B escalating. A four-socket test
        in which the first reader of each visit evicts after its CompAck, with stores from other
        sockets and traffic on other lines of the slice, checked against the 4,000-cycle bound, is
@@ -386,3 +389,19 @@ yet, and one marked not yet passing exists but has not passed against the design
        Architecture, section Hazard CAM and transaction table).
      - dv/unit/engine test bcast_park, and dv/unit/slice_small test random_bcast_153, which failed
        on the design without the fix with two exclusive holders of line 9 at cycle 27,133
+   * - D11
+     - The lookup of request R reads the busy ways of its set while operation X holds the only way
+       that R could take in its cluster. X ends before R is decided, which wakes every parked
+       request of the set, but R has not parked yet. R then parks, and when no other operation of
+       the set ends afterwards, R waits for ever.
+     - high
+     - A request whose lookup is in flight when a way of its set is freed, or when another decision
+       wakes the parked requests of its set, repeats its lookup as soon as it parks (Kenmare-SCB
+       Architecture, section Victims, evictions and parking).
+     - dv/unit/slice_small tests random_bcast_221, which hung on the design without the fix with
+       the ReadUnique of core 2.2 parked from cycle 37,931, and random_bcast_115, in which a
+       ReadUnique parked five times and took 4,362 cycles without the fix (the slowest request
+       takes 1,632 with it). Those runs used the end rule of Kenmare-SCB Architecture, section
+       Hazard CAM and transaction table, under which operations end as soon as their own event
+       writes have left the queue. The race does not depend on that rule, but no run with the
+       earlier rule was seen to reach it

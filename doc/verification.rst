@@ -227,11 +227,11 @@ Cover points
        while that read waits for its CompAck, goes back to the chain and then snoops the cluster whole
      - ``engine/handoff_lost_way``
    * - an early-decided read whose forwarding target answers as evicting while the read ahead is
-       held open by event writes, which waits for that read to end and fills from the line it keeps
+       held open by a held ACK channel toward the home, which waits for that read to end and fills from the line it keeps
        without escalating, also with the target contained afterwards
      - ``engine/contain_early_evict``, ``engine/handoff_early_evict``
    * - an early-decided read whose read ahead takes its CompAck in the cycle of the early wake or
-       the cycle before, or after the wake, with event writes holding the read ahead open, whose
+       the cycle before, or after the wake, with the ACK channel holding the read ahead open, whose
        forward must reach its target before the read ahead ends
      - ``engine/handoff_early_ack``, ``engine/handoff_early_ack_wake``,
        ``engine/handoff_early_ack_late``
@@ -364,6 +364,9 @@ Cover points
    * - a read that has snooped a cluster whole, parks, and is woken after another read of its line
        gave the line to that cluster and lost its entry there
      - ``engine/bcast_park``, ``slice_small/random_bcast_153``
+   * - a request whose lookup is in flight when the last busy way of its set is freed, and which
+       then parks
+     - ``slice_small/random_bcast_115``, ``slice_small/random_bcast_221``
    * - an armed snoop filter error taken by a rewrite of the broadcast way
      - ``engine_lookup/inject_bcast``
    * - each directory error logged once with its line and set, an armed error next to a lookup of

@@ -451,14 +451,15 @@ module kmr_engine (
   wire [DATA_W-1:0] ltt_upd_mask;
   wire [DATA_W-1:0] ltt_upd_value;
   wire upd_space;
-  wire upd_empty;
+  wire [INDEX_W-1:0] ltt_upd_owner;
+  wire [ENTRIES-1:0] upd_pending;
 
   kmr_engine_update_queue u_update_queue (
       .clk(clk),
       .rst(rst),
       .s_valid(ltt_upd_valid),
       .m_space(upd_space),
-      .m_empty(upd_empty),
+      .s_owner(ltt_upd_owner),
       .s_cluster(ltt_upd_cluster),
       .s_set(ltt_upd_set),
       .s_way(ltt_upd_way),
@@ -471,6 +472,7 @@ module kmr_engine (
       .m_way(upd_way),
       .m_mask(upd_mask),
       .m_value(upd_value),
+      .m_owner_pending(upd_pending),
       .s_snoop_line(s_ln_snp_msg[`KMR_LMSG_LINE]),
       .s_request_line(req_lookup_line),
       .m_snoop_set_busy(snoop_set_busy),
@@ -592,7 +594,8 @@ module kmr_engine (
       .s_grant_beat(s_grant_beat),
       .m_upd_valid(ltt_upd_valid),
       .s_upd_space(upd_space),
-      .s_upd_idle(upd_empty),
+      .m_upd_owner(ltt_upd_owner),
+      .s_upd_pending(upd_pending),
       .m_upd_cluster(ltt_upd_cluster),
       .m_upd_set(ltt_upd_set),
       .m_upd_way(ltt_upd_way),

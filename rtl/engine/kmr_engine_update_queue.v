@@ -7,7 +7,7 @@ module kmr_engine_update_queue (
     // snoop filter writes of the transaction table
     input s_valid,
     output m_space,
-    output m_empty,
+    input [$clog2(`KMR_LTT_ENTRIES)-1:0] s_owner,
     input [`KMR_CLUSTER_W-1:0] s_cluster,
     input [`KMR_SF_SET_W-1:0] s_set,
     input [`KMR_SF_WAY_W-1:0] s_way,
@@ -21,6 +21,9 @@ module kmr_engine_update_queue (
     output [`KMR_SF_WAY_W-1:0] m_way,
     output [`KMR_SF_DATA_W-1:0] m_mask,
     output [`KMR_SF_DATA_W-1:0] m_value,
+
+    // entries with a write waiting here
+    output [`KMR_LTT_ENTRIES-1:0] m_owner_pending,
 
     // lines offered to the lookup, and whether a write of their set waits here
     input [`KMR_LINE_W-1:0] s_snoop_line,
@@ -39,12 +42,16 @@ module kmr_engine_update_queue (
   localparam UPD_W = `KMR_CLUSTER_W + `KMR_SF_SET_W + WAY_W + 2 * DATA_W;
   localparam UPD_DEPTH = 4;
   localparam UPD_POINTER_W = 2;
+  localparam ENTRIES = `KMR_LTT_ENTRIES;
 
   wire upd_space;
   wire upd_push;
   wire upd_pop;
   reg [UPD_DEPTH-1:0] upd_slot_valid_reg;
   reg [UPD_DEPTH*UPD_W-1:0] upd_slot_reg;
+  reg [UPD_DEPTH*ENTRIES-1:0] upd_owner_reg;
+  wire [ENTRIES-1:0] owner_hot;
+  reg [ENTRIES-1:0] owner_pending;
   reg [UPD_POINTER_W-1:0] upd_head_reg;
   reg [UPD_POINTER_W-1:0] upd_tail_reg;
   wire [UPD_DEPTH-1:0] upd_head_hot;
@@ -61,7 +68,7 @@ module kmr_engine_update_queue (
   assign m_valid = |(upd_slot_valid_reg & upd_head_hot);
   assign upd_pop = m_valid & m_ready;
   assign m_space = upd_space;
-  assign m_empty = ~|upd_slot_valid_reg;
+  assign owner_hot = {{(ENTRIES - 1) {1'b0}}, 1'b1} << s_owner;
   assign snoop_set = `KMR_SF_SET_OF(s_snoop_line);
   assign request_set = `KMR_SF_SET_OF(s_request_line);
 
@@ -87,6 +94,7 @@ module kmr_engine_update_queue (
         end
         if (upd_push & upd_tail_hot[slot]) begin
           upd_slot_reg[slot*UPD_W+:UPD_W] <= {s_cluster, s_set, s_way, s_mask, s_value};
+          upd_owner_reg[slot*ENTRIES+:ENTRIES] <= owner_hot;
         end
       end
     end
@@ -101,6 +109,17 @@ module kmr_engine_update_queue (
   end
 
   assign {m_cluster, m_set, m_way, m_mask, m_value} = upd_head_data;
+
+  always @* begin : b_owner_pending
+    integer index;
+    owner_pending = {ENTRIES{1'b0}};
+    for (index = 0; index < UPD_DEPTH; index = index + 1) begin
+      owner_pending = owner_pending
+          | upd_owner_reg[index*ENTRIES+:ENTRIES] & {ENTRIES{upd_slot_valid_reg[index]}};
+    end
+  end
+
+  assign m_owner_pending = owner_pending;
 
   always @(posedge clk) begin
     if (rst) begin

@@ -21,9 +21,9 @@ module kmr_ltt_end #(
     input [ENTRIES*`KMR_CLUSTERS-1:0] s_hold,
     input [ENTRIES*`KMR_CLUSTERS*`KMR_SF_WAY_W-1:0] s_way,
 
-    // snoop filter writes in flight
-    input s_upd_idle,
+    // event write of the cycle
     input s_upd_valid,
+    input [$clog2(ENTRIES)-1:0] s_upd_index,
 
     // CompAcks taken
     input s_acked_valid,
@@ -72,10 +72,11 @@ module kmr_ltt_end #(
 
   localparam [2:0] PHASE_PARKED = 3'd5;
 
-  // End of operations, one per cycle through the cam. An operation ends only when its snoop filter
-  // writes have reached the update path, where the lookup of a woken successor can see them. That
-  // condition gates the arbiter's result rather than its requests, because the event write arrives
-  // late in the cycle. The selected fields are used only with end_any.
+  // End of operations, one per cycle through the cam. An operation ends only once its own snoop
+  // filter writes have left the event queue, so that they hold the lookup of a woken successor at
+  // issue. A write of the entry in this cycle gates the arbiter's result rather than its requests,
+  // because the event write arrives late in the cycle. The selected fields are used only with
+  // end_any.
   wire end_any;
   wire end_found;
   wire [ENTRIES-1:0] end_grant;
@@ -83,7 +84,7 @@ module kmr_ltt_end #(
   wire [COMMON_W-1:0] end_common;
   wire [CLUSTERS-1:0] end_hold;
 
-  assign end_any = end_found & s_upd_idle & ~s_upd_valid;
+  assign end_any = end_found & ~(s_upd_valid & (s_upd_index == end_index));
 
   kmr_rr_arb #(
       .N(ENTRIES)

@@ -692,6 +692,26 @@ module kmr_ltt_entry #(
     end
   end
 
+  // A way of the set freed while the lookup is in flight wakes the request as soon as it parks,
+  // because the wake of the parked requests has already passed it. The wake of its own decision
+  // does not count.
+  reg  freed_reg;
+  reg  evict_freed_reg;
+  wire freed;
+
+  assign freed = s_set_free_valid & (s_set_free_set == m_set)
+      | s_set_wake_valid & (s_set_wake_set == m_set) & ~s_decide;
+
+  always @(posedge clk) begin
+    if (rst | s_alloc | s_issue) begin
+      freed_reg <= 1'b0;
+      evict_freed_reg <= 1'b0;
+    end else if (phase_reg == PHASE_LOOKUP) begin
+      freed_reg <= freed_reg | freed;
+      evict_freed_reg <= evict_freed_reg | s_evict_end_valid;
+    end
+  end
+
   // A request is waiting from its first park until it decides anything else, and it keeps the
   // requests that were waiting before it as older, so its age survives a repeated park.
   always @(posedge clk) begin
@@ -780,7 +800,8 @@ module kmr_ltt_entry #(
       end
       PHASE_PARKED: begin
         if (s_set_free_valid & (s_set_free_set == m_set) | park_evict_reg & s_evict_end_valid
-            | s_set_wake_valid & (s_set_wake_set == m_set) | requester_contained) begin
+            | s_set_wake_valid & (s_set_wake_set == m_set) | requester_contained | freed_reg
+            | park_evict_reg & evict_freed_reg) begin
           phase_next = PHASE_RETRY;
         end
       end

@@ -58,6 +58,7 @@ module kmr_ltt_rsp #(
     // snoop filter writes of events and of ways freed by walk entries
     output m_upd_valid,
     input s_upd_space,
+    output [$clog2(ENTRIES)-1:0] m_upd_owner,
     output [`KMR_CLUSTER_W-1:0] m_upd_cluster,
     output [`KMR_SF_SET_W-1:0] m_upd_set,
     output [`KMR_SF_WAY_W-1:0] m_upd_way,
@@ -203,13 +204,11 @@ module kmr_ltt_rsp #(
   assign free_sent = free_any & ~event_upd_valid & s_upd_space;
   assign m_free_sent = free_grant & {ENTRIES{free_sent}};
   assign m_upd_valid = event_upd_valid | free_any;
+  assign m_upd_owner = event_upd_valid ? m_index : free_index;
   assign m_upd_cluster = event_upd_valid ? event_upd_cluster : free_fields[SET_W+WAY_W+:`KMR_CLUSTER_W];
   assign m_upd_set = event_upd_valid ? event_upd_set : free_fields[WAY_W+:SET_W];
   assign m_upd_way = event_upd_valid ? event_upd_way : free_fields[0+:WAY_W];
   assign m_upd_mask = event_upd_valid ? event_upd_mask : {`KMR_SF_DATA_W{1'b1}};
   assign m_upd_value = event_upd_valid ? event_upd_value : {`KMR_SF_DATA_W{1'b0}};
-
-  wire unused_free;
-  assign unused_free = ^free_index;
 
 endmodule

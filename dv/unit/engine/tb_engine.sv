@@ -515,6 +515,7 @@ module tb_engine;
   bit grant_hold[MAX_LINES];
   bit grant_fail[MAX_LINES];
   bit esc_hold;
+  bit ack_hold;
   bit lrsp_hold;
   bit esc_unique_of[MAX_LINES];
 
@@ -1327,7 +1328,7 @@ module tb_engine;
         end
       end
       esc_ready <= !esc_hold && $urandom_range(99) < ready_rate;
-      ack_ready <= $urandom_range(99) < ready_rate;
+      ack_ready <= !ack_hold && $urandom_range(99) < ready_rate;
       wb_ready <= wb_expect_beat == 1 || !wb_hold && $urandom_range(99) < ready_rate;
       evict_ready <= $urandom_range(99) < ready_rate;
       timeout_ready <= !report_hold && $urandom_range(99) < ready_rate;
@@ -2283,11 +2284,23 @@ module tb_engine;
     if (!rst && |missed_hold) missed_holds++;
   end
 
+  // An escalated read ends only once its CompAck has gone on to the home, so holding the ACK
+  // channel keeps it open.
+  task automatic hold_acks(int cycles);
+    ack_hold = 1;
+    fork
+      begin
+        repeat (cycles) @(posedge clk);
+        ack_hold = 0;
+      end
+    join_none
+  endtask
+
   // Core 0.0 reads line 0 through the home and is granted O, and the read of core 0.1 is decided
-  // early as a forward from core 0.0. Core 0.0 answers that forward as evicting, while the
-  // CompAcks of 24 reads of other lines keep an event write in every cycle, so the read ahead is
-  // still open when that answer arrives. Core 0.0 holds no copy from then on, and its containment
-  // must not turn the clean line into an error fill or a lost line.
+  // early as a forward from core 0.0. Core 0.0 answers that forward as evicting while the ACK
+  // channel is held, so the read ahead is still open when that answer arrives. Core 0.0 holds no
+  // copy from then on, and its containment must not turn the clean line into an error fill or a
+  // lost line.
   task automatic contain_early_evict_test();
     for (int c = 1; c < CLUSTERS; c++) begin
       for (int k = 0; k < CORES; k++) begin
@@ -2308,6 +2321,7 @@ module tb_engine;
 
     // the CompAck of core 0.0 among a burst of CompAcks on the other ports
     stall_snoop[0][0] = 1;
+    hold_acks(24);
     send_rsp(0, `KMR_OP_COMP_ACK, request[0][0].reqid, 0, 0, 0, 0, 0, 1);
     for (int c = 1; c < CLUSTERS; c++) begin
       for (int k = 0; k < CORES; k++) begin
@@ -2337,9 +2351,9 @@ module tb_engine;
   endtask
 
   // Core 0.0 is granted line 0 in E, the read of core 0.1 is decided early as a forward from it, and
-  // core 0.0 answers that forward as evicting while the CompAcks of 24 reads of other lines keep
-  // the read ahead open. Core 0.1 must wait for that read to end and be filled from the line it
-  // keeps, because a second escalation turns the hand-off into a socket visit.
+  // core 0.0 answers that forward as evicting while the held ACK channel keeps the read ahead
+  // open. Core 0.1 must wait for that read to end and be filled from the line it keeps, because a
+  // second escalation turns the hand-off into a socket visit.
   task automatic handoff_early_evict_test();
     int escalations_before;
     longint handoff;
@@ -2363,6 +2377,7 @@ module tb_engine;
 
     // the CompAck of core 0.0 among a burst of CompAcks on the other ports
     stall_snoop[0][0] = 1;
+    hold_acks(24);
     send_rsp(0, `KMR_OP_COMP_ACK, request[0][0].reqid, 0, 0, 0, 0, 0, 1);
     for (int c = 1; c < CLUSTERS; c++) begin
       for (int k = 0; k < CORES; k++) begin
@@ -2394,9 +2409,9 @@ module tb_engine;
 
   // Core 0.0 reads line 0 through the home and holds its CompAck, and core 0.1 reads line 0
   // early_ack_at cycles later, so that the CompAck is taken close to the early wake of the read of
-  // core 0.1. The CompAcks of 24 reads of other lines follow at once and keep the read ahead open.
-  // The forward to core 0.0 waits only for that CompAck, so it must reach the core before the read
-  // ahead ends.
+  // core 0.1. The CompAcks of 24 reads of other lines follow at once, and the held ACK channel keeps
+  // the read ahead open. The forward to core 0.0 waits only for that CompAck, so it must reach the
+  // core before the read ahead ends.
   int early_ack_at;
   int ahead_index;
   longint ahead_end;
@@ -2433,6 +2448,7 @@ module tb_engine;
     // the CompAck of core 0.0, then the burst
     sent = cycle;
     ahead_end = 0;
+    hold_acks(24);
     send_rsp(0, `KMR_OP_COMP_ACK, request[0][0].reqid, 0, 0, 0, 0, 0, 0);
     for (int c = 1; c < CLUSTERS; c++) begin
       for (int k = 0; k < CORES; k++) begin
