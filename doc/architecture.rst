@@ -639,13 +639,12 @@ following happens:
 * a waiting request of the set decides anything but a park, usually because it has taken its way,
 * a request parks behind older ones although the set had a way for it.
 
-A request whose lookup is in flight when one of these happens for its set, or when any eviction
-entry is freed while its set offers a victim, repeats its lookup as soon as it parks, because the
-wake has already passed it.
-
 A request that parked while its set offered a victim is also woken when any eviction entry is
 freed. Woken requests repeat their lookups in any order, and the younger ones park again behind
 the oldest, which takes the way.
+
+A request whose lookup is in flight when one of these wakes happens for its set repeats its lookup
+as soon as it parks, because the wake has already passed it.
 
 A parked request gives up its hazard CAM entry through the end arbiter, so its line's entries in the
 other clusters can be chosen as victims while it waits. When it repeats its lookup it inserts itself

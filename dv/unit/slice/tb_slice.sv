@@ -1861,14 +1861,19 @@ module tb_slice;
              || rdata_q.size() || wresp_q.size());
   endfunction
 
+  // A writeback of an eviction can reach memory after every model has gone quiet, so the slice
+  // must also be quiet 60 cycles later, and the wait goes on until it is or the limit has passed.
   task automatic settle(int limit);
     int waited;
     waited = 0;
-    while (!quiet() && waited < limit) begin
-      @(posedge clk);
-      waited++;
-    end
-    repeat (60) @(posedge clk);
+    do begin
+      while (!quiet() && waited < limit) begin
+        @(posedge clk);
+        waited++;
+      end
+      repeat (60) @(posedge clk);
+      waited += 60;
+    end while (!quiet() && waited < limit);
     if (!quiet()) fail($sformatf("still busy %0d cycles after the last request", limit));
   endtask
 
