@@ -2818,6 +2818,44 @@ module tb_engine;
     end
   end
 
+  // Core 1.0 holds a line in S, and core 0.0 sends ReadUnique for it, which escalates and sends
+  // SnpInv to core 1.0. A home SnpUnique of the line is injected at every offset from the request,
+  // one line per offset, so that its lookup issues before, with and after the answer of that
+  // invalidation. Once the invalidation is answered the snoop passes the escalated read, and it
+  // must not snoop core 1.0 again on a record that misses the answer: core 1.0 would answer from I
+  // and the engine would log a protocol error.
+  task automatic straddle_inval_test();
+    int li;
+    int resnooped;
+    longint sent;
+    answer_delay = 6;
+    resnooped = 0;
+    li = 0;
+    for (int offset = 0; offset < 48 && li < pool; offset++) begin
+      issue(1, 0, RS, li);
+      wait_quiet();
+      if (state[1][0][li] != CS) fail($sformatf("core 1.0 holds line %0d in %0d, not S", li,
+                                                state[1][0][li]));
+      grant_hold[li] = 1;
+      snoops_to[1][li] = 0;
+      issue(0, 0, RU, li);
+      sent = cycle;
+      while (cycle < sent + offset) @(posedge clk);
+      inject_snoop = li;
+      wait (inject_snoop < 0);
+      wait (!home_snoop[li].active);
+      grant_hold[li] = 0;
+      wait_quiet();
+      if (snoops_to[1][li] > 1) begin
+        resnooped++;
+        $display("straddle: offset %0d, core 1.0 snooped %0d times", offset, snoops_to[1][li]);
+      end
+      if (state[0][0][li] != CM) fail($sformatf("offset %0d: the ReadUnique was not filled", offset));
+      li++;
+    end
+    $display("straddle: %0d lines, core 1.0 snooped again at %0d offsets", li, resnooped);
+  endtask
+
   // Core 0.0 holds a line in E with the socket in O. A home SnpUnique takes the line away, or a
   // SnpShared leaves it shared, while core 1.0 sends a ReadShared (after SnpUnique) or a
   // ReadUnique (after SnpShared) for it. One line is used per offset, and the request is sent at
@@ -3522,6 +3560,8 @@ module tb_engine;
       contain_wb_cancel_test();
     end else if (mode == "contain_report_held") begin
       contain_report_held_test();
+    end else if (mode == "straddle_inval") begin
+      straddle_inval_test();
     end else if (mode == "contain_kept") begin
       contain_kept_test();
     end else if (mode == "contain_early_evict") begin
