@@ -3,7 +3,7 @@ Kenmare-SCB Design Review
 =========================
 
 The architecture was reviewed twice before design work, by working concrete cases through it, and
-later changes to it were reviewed in the same way (rows D1 and later). Each row below is a failing case
+later changes to it were reviewed in the same way (rows D1 to D22). Each row below is a failing case
 that a review showed, with the fix now in Kenmare-SCB Interface and Kenmare-SCB Architecture or
 "open" where no fix has been made, and the test or run that covers it. A test marked planned does not exist
 yet, and one marked not yet passing exists but has not passed against the design. ``make model`` runs the Murphi models.
@@ -430,3 +430,131 @@ yet, and one marked not yet passing exists but has not passed against the design
        Hazard CAM and transaction table, under which operations end as soon as their own event
        writes have left the queue. The race does not depend on that rule, but no run with the
        earlier rule was seen to reach it
+   * - D13
+     - A line of this home. Core 0.0 reads it with ReadUnique, is granted O and stores, and the
+       ReadShared reads of cores 0.1 and 2.0 wait behind it, so the first read keeps its clean line
+       when it ends. The forward gives the dirty line to core 0.1, which leaves the kept line valid,
+       and the entry of the line in cluster 0 then takes an uncorrectable error. The read of core 2.0
+       finds only the broadcast way, takes the dirty line from core 0.1 in its broadcast snoop and
+       sends it home, repeats its lookup, finds no holder and is filled in E from the kept line, which
+       holds the value from before the store. A request forgets the dirty data of a round at its next
+       decision, and the kept line is given up only at the end of an operation that saw dirty data.
+     - high
+     - Any snoop answer or WbData that brings dirty data of a line gives up the clean kept line of
+       that line at once, and a read is filled from a kept line only while no dirty data of the line
+       has left a core since the line was kept (Kenmare-SCB Interface, section Home and requester
+       protocol, and Kenmare-SCB Architecture, section Hazard CAM and transaction table).
+     - dv/unit/engine test bcast_kept, which failed on the design without the fix (core 2.0 read the
+       value from before the store) and passes with it
+   * - D14
+     - A home snoop that has not started waits for every Evict and WriteBack queued ahead of it, and
+       each of them is a whole step of the chain, about 15 cycles at the slice's ports. In the engine
+       test visit (seed 101) a snoop waited from cycle 1041 to cycle 1462 for 28 WriteBacks. The socket
+       visit of Kenmare-SCB Architecture, section Completion bound, counts 18 cycles for the snoop at
+       the previous owner. In the eight-visit case, a core that writes back as soon as it has sent its
+       CompAck puts three WriteBacks ahead of each snoop. By the socket visit table, Data reaches the
+       socket 64 cycles into a visit and the next snoop arrives at cycle 133 (next transaction at
+       113, then 8 and 12), and three reads complete in those 69 cycles at 22 cycles a hand-off. The
+       last request then waits ``3,704 + 8 x 3 x 15 = 4,064`` cycles, over the limit of 4,000 before
+       any slow hand-off of row D8 is counted.
+     - medium
+     - An Evict or WriteBack goes ahead of a home snoop only when a read was chained behind it. In
+       the eight-visit case every read of a socket is queued before its grant and every Evict or
+       WriteBack after its own read, so no snoop waits for one and the 3,704 cycles stand. For loops
+       in which cores ask again after giving the line up, the bound is measured (Kenmare-SCB
+       Architecture, section Completion bound).
+     - dv/sys/four_socket test writeback_loop_one_line (every core stores to one line and writes it
+       back at once, four rounds per home) shows the snoop's wait but does not reach the limit: worst
+       completion 3,076 cycles before the home kept-line change, 3,376 with the snoop waiting for
+       every Evict and WriteBack ahead of it, and 3,066 with the fix. A test of the eight-visit case
+       does not exist
+   * - D15
+     - A core WriteBack of a line of this home keeps its dirty line for the read chained behind it,
+       and that read's core is contained while it waits, so the read fails without taking the line.
+       No other request of the line is queued. The dirty kept line then holds its LTT request entry
+       until a read or a home snoop of the line arrives, which need never happen, and each such case
+       takes one of the 64 request entries of the slice for good.
+     - low
+     - Open, in the README's Known issues. A dirty kept line whose chain has run dry could be sent
+       home as a socket WriteBack, which would free its entry.
+     - none
+   * - D16
+     - Worked through with no fault found for the change that serves Evicts, WriteBacks and reads
+       from a kept line ahead of a home snoop that has not started: a home snoop arriving while each
+       of them is chained, woken, decided, waiting for WbData or keeping its line; the snoop waits
+       only for a Comp or WbGo on RSP down, the core's WbData and a fill from the bridge's own buffer,
+       never for the home, another socket or writeback buffer room (a WriteBack of another home's
+       line is lendable once its data is in); the dirty kept line met by a home snoop (answered from
+       it and given up at that decision), by a contained core before and after the taking read's
+       decision (the read fails without it, or the contained core counts as the holder in O as for
+       any other fill), by an uncorrectable snoop filter entry (no core can hold a copy, and the
+       snoop skips the broadcast), and by the link-down walk or a lost home (only lines of this home
+       are kept); and the right of a kept line against another socket, because every read of another
+       socket snoops the home's own clusters and gives the kept line up when that snoop is decided
+       active.
+     - none
+     - no fault found
+     - engine tests visit, visit_2, visit_late, visit_late_2 and visit_alone
+   * - D17
+     - Worked through with no fault found for the CompAck of the read ahead taken in the cycle of the
+       CAM read or of the early wake: a CompAck taken earlier clears the read's wait for it, so the
+       read asks the CAM for no successor, and a CompAck in either of the two cycles is compared with
+       the index that travels with the wake.
+     - none
+     - no fault found
+     - engine tests handoff_early_ack, handoff_early_ack_wake and handoff_early_ack_late
+   * - D18
+     - Worked through with no fault found for clearing the record of clusters snooped whole when a
+       request parks: only a park takes a request out of the chain of its line, and a request that
+       waits for a home snoop, repeats its lookup after an evicting answer or returns to the chain
+       after an early lookup keeps its place, so no operation can give the line to a core of a
+       recorded cluster meanwhile.
+     - none
+     - no fault found
+     - engine test bcast_park and slice_small test random_bcast_153
+   * - D19
+     - Worked through with no fault found for the way queue of a directory set whose only way not
+       held is its broadcast way: every way that a transaction holds is written when it ends, the
+       failed back-invalidation included, and each such write wakes the head. A release lookup wakes
+       it too, and no access issues before a release's repair write lands. A head whose lookup was in
+       flight at either event looks up again. The broadcast way is needed for no head's progress,
+       because the held ways are released by transactions that wait only for snoops, memory and
+       CompAcks.
+     - none
+     - no fault found
+     - home test way_queue_bcast
+   * - D20
+     - Worked through with no fault found for ending an operation once its own event writes have
+       left the four-entry event queue. A lookup of the set that is in flight when the last write is
+       taken still finds the operation's ways busy, because the direct port refuses a write of a
+       set while a lookup of that set issues or is in its read or ECC stage, so the write is taken
+       at the lookup's forward stage at the earliest, where the busy query is made, and the owner
+       ends a cycle later. The woken successor is held at issue while the write is in the update
+       path, writes of other operations of the set hold a lookup from the queue, a home snoop whose
+       lookup straddles an end repeats it, and the kept line, the early wake and the rows D9 and
+       D10 depend on no other operation's writes.
+     - none
+     - no fault found
+     - the engine suite (68 tests, lookup rate 0.974) on the end rule merged with the registered
+       issue holds, including straddle_inval, bcast_kept and bcast_park
+   * - D21
+     - Worked through with no fault found for the wake of a request that parks after its set freed
+       a way: a freed way, a wake by another decision of the set or a freed eviction entry during
+       the lookup is kept until the park, its own decision's wake is left out, and an event in the
+       issue cycle that is not kept is already in the lookup's read and busy query.
+     - none
+     - no fault found
+     - slice_small tests random_bcast_221 and random_bcast_115
+   * - D22
+     - Worked through with no fault found for the skids on the engine's port streams and the issue
+       holds registered a cycle ahead, together with the end rule of row D20: an event write
+       pushed in the issue cycle of a lookup is ordered after it and held off the direct port until
+       the lookup's forward stage, and a CompAck write of the read ahead pushed after an early
+       successor was taken at ingress either holds it at issue or is applied by its hand patch,
+       which gives the same record for a first early lookup. A home SnpUnique injected at every
+       offset around the last invalidation answer of an escalated ReadUnique never snoops the
+       invalidated core again.
+     - none
+     - no fault found
+     - engine test straddle_inval on main, on the registered holds and on the end rule, and the
+       engine suite on the two merged
