@@ -3296,8 +3296,8 @@ module tb_engine;
   endtask
 
   // Core 0.0 reads line 0, which this socket homes, through the home and is filled in E. It sends
-  // its CompAck and at once Evict, while the CompAcks of 24 reads of other lines hold its read open,
-  // and core 0.1 then sends ReadUnique, so the read of core 0.1 finds no holder behind the Evict.
+  // its CompAck and at once Evict, while the ACK channel toward the home holds its read open, and
+  // core 0.1 then sends ReadUnique, so the read of core 0.1 finds no holder behind the Evict.
   // It must be filled in E from the line that the read of core 0.0 kept, without a second
   // escalation.
   task automatic kept_fill_test();
@@ -3319,6 +3319,7 @@ module tb_engine;
     extra[0][request[0][0].reqid] = '{1, 0, 0, 2, 2'b11, '0, request[0][0].issued, 0};
     extra_open++;
     ops_done++;
+    hold_acks(24);
     send_rsp(0, `KMR_OP_COMP_ACK, request[0][0].reqid, 0, 0, 0, 0, 0, 0);
     state[0][0][0] = CI;
     visit_issue(0, 0, EV);
