@@ -220,6 +220,10 @@ Features and tests
        that took its copy, with every store held to the completion bound and the local hand-offs
        (CompAck to CompAck at the ports of one socket) reported
      - ``four_socket/store_loop_one_line``
+   * - a write-back loop on one line, run once for a line of each home socket, in which every one
+       of the 128 cores stores four times and writes the line back as soon as each store is done,
+       with every request held to the completion bound
+     - ``four_socket/writeback_loop_one_line``
    * - a store loop of the home socket on one of its own lines for 10,000 cycles, in which every
        core of the socket takes the line with ReadUnique, gives it up by Evict (even cores) or by
        WriteBack after a store (odd cores) as soon as it has sent CompAck and asks again when that
@@ -467,6 +471,9 @@ Features and tests
    * - a new request at every cycle offset across the end of a home snoop of its line, whose
        decision must show the snoop's effect
      - ``engine/straddle_unique``, ``engine/straddle_shared``
+   * - a home SnpUnique at every cycle offset around the last invalidation answer of an escalated
+       ReadUnique, which passes the read and must not snoop the invalidated core again
+     - ``engine/straddle_inval``
    * - a slice's writeback buffer full of another home's lines while that home snoops lines being
        written back, against the completion bound
      - ``four_socket/wb_full_home_snoops``
