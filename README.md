@@ -91,7 +91,7 @@ Every figure comes from the make target named beside it, at the seed in the test
 | memory adapter line rate per port | 0.5 read and 0.5 write lines per cycle | 0.500 and 0.500 | `make test UNITS=mem` (test rate) |
 | data buffer beats per cycle, 96, 64 and 32 lines | 2 writes and 2 reads | 1.9991, 1.9996 and 2.0000 writes, 2.000 reads | `make test UNITS=dbuf` (test rate) |
 | snoop filter array lookups per cycle | 1 | 1.000 | `make test UNITS=set_array` (test rate) |
-| lookups per cycle of one slice, conflict-free random requests with updates | 0.9 | 0.942 | `make test UNITS=engine_lookup` (test rate) |
+| lookups per cycle of one slice, conflict-free random requests with updates | 0.9 | 0.939 | `make test UNITS=engine_lookup` (test rate) |
 | lookups per cycle of one slice, conflict-free forwarded reads and Evicts offered as the four cluster ports offer them | 0.9 | about 0.55 (0.554), missed, see Known issues | `make test UNITS=engine` (test rate) |
 | cross-cluster hand-off, CompAck to CompAck at the slice's ports, every core storing to one line in a loop of eight stores | at most 25 cycles, and every store within 4,000 | 18 cycles for all 255 hand-offs, slowest store 568 cycles | `make test UNITS=engine` (test handoff_loop) |
 | slowest store and local hand-offs (CompAck to CompAck at the ports of one socket) when all 128 cores store four times each to one line in a loop, once for a line of each home, reduced configuration | every store within 4,000 cycles | slowest store 3,516 cycles of 2,048; 1,846 of the 1,932 local hand-offs took 16 to 22 cycles and 86 took 28 to 31, in 29 socket visits per home, with two of them in one visit of the line homed at socket 3, on the `.ci/run` of commit d699f9a | `make test UNITS=four_socket` (test store_loop_one_line) |
@@ -179,13 +179,12 @@ weakness found while the units were built.
 | the inclusion check fires only in the two-socket test bug run | test bug t002 (`dv/testbugs`, one presence-bit update dropped, applied to a copy) fails two_socket/case_pair_second_core_shared on the inclusion check at cycle 4,343, with nothing before it; its compile was finished by hand after `dv/testbugs/run` reached the 3,600 s compile limit on a loaded machine. Test bug t001 on four_socket_full/race_forward_m_vs_home is caught by the reference model first |
 | the slice mutant rows run at the reduced size only | m031 to m033 name the reduced slice test random (`slice_small`), which kills all three: m031 fails at cycle 0 on a lost-line report, m032 on `a_home_dat` of `kmr_slice_chk` and m033 on `kmr_slice_out_chk`. The shipped-size slice build was not used for them, because each row rebuilds a whole slice |
 | mutants m024 and m034 are waived as equivalent, and row m027 has left the table | m024 is proved by a SymbiYosys induction at depth 3 on a copy of `kmr_remote_wb` to which `dv/bin/mutant apply` has applied the row, against a model of the unmutated register, assuming the engine's stream rule (formal/mutants/m024.sby), which the engine checker asserts in simulation; m034 is proved by Yosys equivalence of every register and output (formal/mutants/m034.ys). Both proofs stop with an error when their row no longer matches its line. `make formal` runs them in `make ci`. The line of m027 in `kmr_remote_tracker.v` is gone, because its width is now derived from the entry count (INDEX_W), so the row, its waiver and its proof were removed; the same fault on the new line was proved equivalent by hand (7,608 of 7,608 equivalence cells) |
-| `kmr_sf_lookup` misses 533 MHz by 4.5 ps at the slow corner | with the CAM compares split into `kmr_hazard_cam_match` and hierarchical synthesis, the flow's synthesis steps (run outside `make synth`, which was not rerun) gave 423,124 cells, 128 macros and -4.5 ps setup slack; every failing endpoint lies on one path from `c_set_reg` through the update queue's pending check and the issue hold to the bank select and SRAM address |
-| the issue path of the chaining lookup has not been synthesized | a request's first lookup passes the holds of its set when an entry of the hazard CAM that matched its line in the cycle before is still valid, so `issue` now also depends on a 96-input AND-OR of registered matches and valid bits. `kmr_sf_lookup` missed 533 MHz by 4.5 ps on the issue hold path before this change, and it has not been synthesized since |
+| `kmr_sf_lookup` misses 533 MHz by 332.0 ps at the slow corner, on paths that end at its readies or start at its direct port | `make synth UNIT=kmr_sf_lookup` on commit e8ed6f4 gave -332.0 ps with 433,152 cells and 128 macros, and +189.0 ps from register to register. The issue decision now starts from flops (the same-set hold and the hold for event queue writes are registered a cycle ahead), so no input and no set compare reaches the issue decision or an SRAM address, and the chaining lookup's AND-OR of registered CAM matches is within the register to register figure. The failing paths are the direct write's set and cluster to `s_upd_ready` (-332.0 ps), because a direct write waits only for lookups of its own set, the same inputs through that ready into the update queue's pick (-96.9 ps), and the offered snoop to `s_req_ready` (-169.4 ps), because snoops go first. From registers, the link-down walk's check that a set waiting for a later read is due (a subtraction of times in `kmr_sf_lookup_walk`) reaches `s_req_ready` (-101.4 ps) and `s_snp_ready` (-36.0 ps) through the walk's valid, which a due flag registered a cycle ahead would remove. Making them registers would change the contract of the direct port that the lookup testbench's model checks, and inside kmr_engine the direct port is driven from the event queue's registers. On the RTL before this change (commit 1ef0562) the same target gave -566.2 ps and 430,815 cells, with the direct write's set reaching the readies and the SRAM addresses through the issue decision |
 | `kmr_engine` and `kmr_slice` miss 533 MHz by about 6 and 8 ns, and `kmr_top` has not been through `make synth` | synthesized module by module (`syn/config.mk`), kmr_engine gives -5,964.9 ps in 57 minutes. That run was made on the RTL in which the made-up messages of contained cores are registered ahead of the RSP event path and the end condition gates the end arbiter's result instead of its requests. The same target on the RTL just before those two changes gave -11,367.9 ps and 1,194,994 cells, with its worst path 94 logic levels long from a CONTAIN_CORE bit through the made-up message arbiter (`kmr_ltt_contain`), the event path (`kmr_ltt_event`) and the end arbiter into the hazard CAM. The worst path is now 65 levels long. It starts at the register of the made-up message and runs through the event path and the same-cycle set check of the event write in `kmr_engine_update_queue` to the lookup issue, which holds the REQ ready output (`s_cl_req_ready`) and, as the worst register to register path (-5,602.1 ps), the address of a snoop filter macro. Two nets of that path, with fanouts of 359 and 513, are left unbuffered by synthesis and take 2.9 ns of it. The REQ ready outputs also depend combinationally on the RSP up and CONTAIN_CORE inputs, which the constraints give no time (input to output -5,940.3 ps). The cuts left on these paths would each add a cycle to a latency in Kenmare-SCB Architecture, section Completion bound (the CompAck's snoop filter write and the end of the read ahead in a late hand-off, and the 6 cycles of the pipeline), so none was made. kmr_slice gave -8,210.1 ps in 119 minutes at 8.75 GB on older engine RTL and was not run again. The transaction table is therefore not pipelined for 533 MHz. The Yosys elaboration of kmr_top alone takes about 11.5 GB, so it was not run on the shared machine |
 | the kept line's later release is not timed and is tested only by one case | Kenmare-SCB Design Review row D7: a kept line was given up while a read still expected to fill from it, so a new request could reuse its buffer and the read fill its requester with another line's data (engine test contain_kept failed with line 1's data). A kept line that is given up is now freed a cycle later and only when no request entry records it as the source of its fill, which applies also when a home snoop takes the line or dirty data passes. The fix came after the `.ci/run` of this landing and was checked with the engine (all pass), reduced slice (41 of 41) and reduced four-socket suites (75 of 76 with link_error_links run on its present measure, random_alias as before); its in-use logic feeds the free decision combinationally and was not synthesized, and the test relies on the entry allocation reusing the freed entry |
 | a request decided early whose forwarding target has sent Evict waits for the read ahead to end | Kenmare-SCB Design Review rows D6 and D8 are fixed. A repeated lookup taken after the CompAck of the read ahead reads that CompAck's write from the array instead of applying it again, so it does not forward from a core that has evicted, and the engine test contain_early_evict, which failed with an error fill of a clean line before that fix, passes. A request whose target answers as evicting while the read ahead is still open waits for that read to end and fills from the line that it keeps instead of escalating. The engine test handoff_early_evict, which failed with a second escalation of the line before that fix, passes with a hand-off of 59 cycles from CompAck to CompAck at the slice's ports while the CompAcks of 24 other reads hold the read ahead open. Such a hand-off still grows by every cycle that event writes hold the read ahead open, and the completion bound allows it at most 37 cycles more than a local hand-off in each visit (Kenmare-SCB Architecture, section Completion bound), which the design does not enforce. The present RTL was checked with the engine suite (all pass except the listed rate, with its figure unchanged), engine_lookup, slice_small (41 of 41), Verilator and slang lint and the Yosys elaboration of kmr_engine. Of the reduced four-socket suite, all_cores_one_line (worst completion 3,032 cycles), one_line_mixed (3,102) and race_forward_vs_evict were run on it and pass, and the rest of that suite and synthesis were not |
 | the top-level lookup rate misses 0.9 | a slice makes about 0.55 lookups per cycle for its four ports (engine test rate, listed) because an operation ends only in a cycle in which the four-entry event write queue of the transaction table is empty and no event write is made, and every CompAck writes, so the 64 request entries stay busy about 115 cycles each and new requests wait for a free one. Letting operations end while the queue held writes gave 0.971 for one slice and 0.693 to 0.731 per port at the top level, where the RSP up path (one message per slice and cycle for four ports) then limited it, but that rule broke the reduced slice test random_bcast_4 (one exclusive and one shared holder of a line) and was taken back. The cluster port's RSP up queues per slice are kept. This is the second attempt at the target; the best figure on landed RTL is 0.534 to 0.569, and this landing's RTL gives 0.508 to 0.566 |
-| some checks were not run on this landing's final RTL | `make ci` ran on it (see CI time), and `make model` and the two-socket suite passed on it, but `make synth` ran only on the branch RTL of kmr_dir, kmr_home and kmr_engine named with each figure. kmr_sf_lookup, whose issue stage changed, and kmr_slice were not synthesized again |
+| some checks were not run on this landing's final RTL | `make ci` ran on it (see CI time), and `make model` and the two-socket suite passed on it, but `make synth` ran only on the branch RTL of kmr_dir, kmr_home and kmr_engine named with each figure. kmr_sf_lookup was synthesized again on commit e8ed6f4 (see its row above), and kmr_slice was not |
 | while an injected directory error is unread, each directory write takes two cycles | every write is compared with the kept errors first; at most four unread errors are kept |
 | the home table drops an answer or data beat for an idle entry without counting a protocol error | its answer and data inputs are gated by the entry's valid bit |
 | kmr_sf_update is over its cell limit | it meets 533 MHz (+76.9 ps) since its merge is registered (read set and merge terms, then apply) and its pending-write and room checks are registered a cycle ahead, but the register stage adds about 3,000 flops (48,695 cells against 40,000). A queue of 10 writes instead of 12 gives 44,696 cells but lowers the engine_lookup rate to 0.828. This is the second attempt at the limit; the best figure under `syn/constraint.sdc` that also meets timing is 48,695 |
