@@ -50,3 +50,33 @@ pnr:
 	  echo "$$verdict $$unit  $$line $$($(call elapsed,$$start))"; \
 	done; \
 	exit $$status
+
+# gate-level reset check from x, on the routed netlist of make pnr, or else on the synthesized netlist
+# of make pnr or make synth
+NETLIST_UNITS := kmr_ras kmr_mem
+CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v)
+
+.PHONY: netlist
+netlist:
+	@status=0; for unit in $(or $(UNIT),$(NETLIST_UNITS)); do \
+	  dir=build/netlist/$$unit; rm -rf $$dir; mkdir -p $$dir; \
+	  netlist=; for file in build/pnr/$$unit/results/asap7/$$unit/base/{6_final,1_2_yosys}.v \
+	    build/syn/$$unit/results/asap7/$$unit/base/1_2_yosys.v; do \
+	    [ -n "$$netlist" ] || [ ! -s $$file ] || netlist=$$file; \
+	  done; \
+	  if [ ! -s dv/netlist/tb_$$unit.sv ]; then \
+	    verdict=FAIL; line="no testbench dv/netlist/tb_$$unit.sv"; \
+	  elif [ -z "$$netlist" ]; then \
+	    verdict=FAIL; line="no netlist, run make pnr UNIT=$$unit or make synth UNIT=$$unit first"; \
+	  elif iverilog -g2012 -I rtl/include -s tb_$$unit -o $$dir/sim dv/netlist/tb_$$unit.sv $$netlist \
+	      $$(cat rtl/macros.f) $(CELL_MODELS) >$$dir/build.log 2>&1 \
+	    && vvp -n $$dir/sim >$$dir/sim.log 2>&1 && grep -q '^PASS' $$dir/sim.log && ! grep -q '^FAIL' $$dir/sim.log; then \
+	    verdict=PASS; line=$$netlist; \
+	  else \
+	    verdict=FAIL; line="$$netlist, see $$dir/sim.log"; \
+	  fi; \
+	  [ $$verdict = PASS ] || status=1; \
+	  echo "$$verdict $$unit  $$line"; \
+	  grep -m 5 '^FAIL' $$dir/sim.log 2>/dev/null | sed 's/^/    /'; \
+	done; \
+	exit $$status
