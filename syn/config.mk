@@ -38,13 +38,23 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# the units have thousands of port bits (5,132 in kmr_mem), placed two tracks apart on M4 and M5,
-# so the core is sized for the pins rather than the cells
-export CORE_UTILIZATION ?= 20
+# The units have thousands of port bits (5,132 in kmr_mem). Pins are placed one track apart on M4 and
+# M5, because at the default of two tracks kmr_mem would need a core at 25% utilization, and the
+# detailed router's memory grows with the core area, as every row carries its M1 and M2 rails with V1
+# via arrays.
+export CORE_UTILIZATION ?= 40
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN ?= 2
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
+
+# hold is repaired with a margin, because the routed wires change it after the last repair
+export HOLD_SLACK_MARGIN ?= 10
+
+# Each router thread keeps its own copy of the routing data, so the flow runs on two threads to keep a
+# layout under about 8 GB on a shared machine.
+export NUM_CORES ?= 2
 
 # the reset is constrained once placement has buffered it
 export PRE_CTS_TCL = $(KMR_ROOT)/syn/reset.tcl

@@ -12,9 +12,11 @@ set_clock_uncertainty -hold 20 [get_clocks clk]
 # output has no budget left, because its neighbours have used the cycle.
 set port_max [expr {0.50 * $clk_period}]
 
-# An input holds for a twentieth of the cycle after the launching edge. Every output guarantees that
-# hold to its neighbour, so its minimum delay is the same figure taken as negative.
-set port_hold [expr {0.05 * $clk_period}]
+# An input holds for a fiftieth of the cycle after the launching edge. Every output guarantees that
+# hold to its neighbour, so its minimum delay is the same figure taken as negative. At a twentieth,
+# most outputs driven straight from a register needed hold buffers, and the hold repair of kmr_mem
+# stopped at the resizer's buffer limit after 4,754 of them.
+set port_hold [expr {0.02 * $clk_period}]
 
 # ports are timed from the clock pin of one of the unit's own registers, so that once the clock tree
 # is built the neighbouring unit launches and captures with the same latency as this one
