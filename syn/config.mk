@@ -38,10 +38,9 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# The units have thousands of port bits (5,132 in kmr_mem). Pins are placed one track apart on M4 and
-# M5, because at the default of two tracks kmr_mem would need a core at 25% utilization, and the
-# detailed router's memory grows with the core area, as every row carries its M1 and M2 rails with V1
-# via arrays.
+# The units have thousands of port bits (5,142 pins in kmr_mem). Pins are placed one track apart on
+# M4 and M5, so that the core can be sized for its cells. At the default of two tracks, kmr_mem would
+# need a core at 25% utilization or less.
 export CORE_UTILIZATION ?= 40
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export CORE_ASPECT_RATIO ?= 1
@@ -52,8 +51,9 @@ export MACRO_PLACE_HALO = 2 2
 # hold is repaired with a margin, because the routed wires change it after the last repair
 export HOLD_SLACK_MARGIN ?= 10
 
-# Each router thread keeps its own copy of the routing data, so the flow runs on two threads to keep a
-# layout under about 8 GB on a shared machine.
+# The detailed router keeps every worker of a batch until the batch ends, so its memory follows the
+# core area more than the thread count: kmr_ras peaked at 5.9 GB on a 97 um core and at 4.5 GB on a
+# 70 um one, both on two threads. A larger NUM_CORES can be given on the command line.
 export NUM_CORES ?= 2
 
 # the reset is constrained once placement has buffered it

@@ -133,6 +133,36 @@ The main initial block of a system testbench becomes one C++ function of about 2
 Verilator inlines every task it calls, so `dv/bin/run` compiles that one file at -O0. The slice
 testbench's block, about 15 MB, is compiled at -O0 for the same reason.
 
+### Layout
+
+`make pnr` takes one unit at a time through the stock OpenROAD flow with ASAP7, from the single
+configuration `syn/config.mk` and the single constraint file `syn/constraint.sdc`, at 1,876 ps with
+separate minimum and maximum delays on every port. Each side of a unit boundary takes half the cycle,
+an output guarantees 37.5 ps of hold to its neighbour, and `rst` must arrive within a quarter of the
+cycle, because every port is gated by it in the first reset cycle. The units run are those of
+`PNR_UNITS` in `syn/syn.mk`. `make netlist` then simulates each unit's routed netlist in Icarus
+Verilog 13 with the ASAP7 cell models from X, holding valid and ready inputs low and payload inputs at
+X, and fails if a control output is X in the last reset cycle or in the 32 cycles after it. The
+control outputs are listed in each testbench in `dv/netlist`.
+
+| unit | cells, macros | core | routed, router DRC | setup WC, BC | hold WC, BC | run time, peak memory | netlist from X | make target |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| kmr_ras | 12,130, none | 70 um square, 44% | every net, 0 | +22.6 ps, +187.6 ps | +7.4 ps, +8.4 ps | 43 min, 4.5 GB | passes | `make pnr UNIT=kmr_ras` and `make netlist UNIT=kmr_ras` at commit 8a6cd97 |
+| kmr_mem | 18,674 and 4 after synthesis | 105 um square, 46% | not routed | +3.1 ps at WC on global routing | repaired on global routing | 75 min until stopped, over 8.4 GB | passes on the synthesized netlist | `make pnr UNIT=kmr_mem` at commit 8a6cd97, `make netlist UNIT=kmr_mem` after `make synth UNIT=kmr_mem` |
+
+Cells are counted after layout without fillers and tap cells. Run times are wall times on the shared
+8-core machine, and the peak memory is that of detailed routing, the largest step. The router keeps
+every worker of a checkerboard batch in memory until the batch ends, so its memory follows the core
+area more than the thread count. The detailed routing of kmr_mem was killed twice by the kernel when
+the machine ran out of memory, at 7.6 GB in its first iteration and at 8.4 GB in its second, so its
+layout has not completed.
+
+The other units were not taken through the flow. kmr_dir (30,398 cells and 32 macros after synthesis)
+is the next below 40,000 cells and was not run for lack of time. kmr_dbuf, kmr_link_switch,
+kmr_home, kmr_remote, kmr_link, kmr_set_array, kmr_port, kmr_sf_update, kmr_sf_lookup, kmr_engine and
+kmr_slice are over 40,000 cells and need reduced sizes, which are not chosen, and kmr_top has not
+been synthesized.
+
 ## Running
 
 The test command is `make ci`, which `.ci/run` calls on a clean checkout after installing its Debian
@@ -148,8 +178,9 @@ packages. It runs these targets and ends with a line `N passed, M failed`.
 
 Outside CI: `make test UNITS=two_socket` runs the two-socket system testbench, `dv/testbugs/run t001`
 and `dv/testbugs/run t002` run the deliberate test bugs of `dv/testbugs`, `make model` runs
-the Murphi models in `model/` with rumur, and `make synth`
-and `make pnr` run the OpenROAD flow (see `syn/`).
+the Murphi models in `model/` with rumur, `make synth`
+and `make pnr` run the OpenROAD flow (see `syn/`), and `make netlist` runs the reset check of the
+gate netlists (see Layout under Measured results).
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, rumur and the OpenROAD
 flow scripts with the ASAP7 platform. Tests that call zlib over DPI need `zlib1g-dev`.
@@ -205,12 +236,13 @@ weakness found while the units were built.
 | a request id that the cluster reuses before the slice ends its transaction is held, as the specification allows | a real duplicate of a request already at its slice cannot be detected, and the protocol error carries no address |
 | the set array error-injection test reaches the macro models by instance name | it stops compiling if the RAM wrapper picks another macro |
 | mutants m003 and m011 are waived | both are argued equivalent from the code, not proved with eqy |
-| no unit has completed `make pnr` | kmr_mem reached global routing with positive setup and hold slack at both corners on estimated wires, and detailed routing ran out of memory at 11.8 GB; the larger units need reduced sizes, not yet chosen |
+| only kmr_ras has completed `make pnr` | kmr_dir was not run for lack of time, the units over 40,000 cells need reduced sizes that are not chosen, and kmr_top has not been synthesized (see Layout under Measured results) |
+| kmr_mem has not completed `make pnr` | its detailed routing on a 105 um core needs more than 8.4 GB, and the kernel killed it twice on the shared 24 GB machine. Setup (+3.1 ps at WC) and hold were met on global routing. A smaller core, at a higher utilization than the 40% of `syn/config.mk`, would need less, and was not tried |
 | the REQ and SNP receive buffers of each link are kept in flops | the RAM wrappers keep arrays of 4,096 bits or fewer in flops, unless a caller of `kmr_ram_1r1w` lowers FLOP_BITS. Each of these buffers holds 32 messages of 64 bits in eight banks of four rows, so that one flit can write five messages to one channel, and no macro is that small. The writeback buffer data (four fakeregfile_64x64 per slice) and the RSP receive buffer (five fakeregfile_64x64 per link) are on register-file macros. |
 | testbench files of the link layer are not formatted by Verible | the formatter stops on a macro token in `tb_link.sv` |
 | the two-socket system testbench is not run by `make test` or CI | it runs only when named, to keep CI short. All 37 of its tests passed on this landing's final RTL (`make test UNITS=two_socket` on an idle machine, about 25 minutes with the build from the compiler cache), among them lone_reset_mid_traffic and retrain_fail_shared_owned, whose CLEANUP_DONE came 91,552 and 86,720 cycles after containment against limits of 148,736 and 145,344, and link_init_limit, which needs the 65,536-cycle initialization limit and a 4,096-set clean-up walk and took about 13 minutes here, against 2,484 s, over the 2,400 s limit of `dv/bin/run`, on a loaded machine before. On a loaded machine it can still reach that limit |
 | coverage is not measured in CI | there is no `make coverage`; `dv/bin/run` builds without coverage, and a whole-suite coverage run takes as long as `make test`. Measured by hand with `--coverage-line` on four unit testbenches, RTL files only and no exclusions: ras 99.6% of lines and 100% of branches, port 84.8% and 95.2%, link 82.4% and 59.3%, mem 62.8% and 91.2%, much of the miss being the unchosen macro branches of the RAM wrapper. The 90% target, its exclusions and the test plan's cover points are not done |
-| the netlist test of `make pnr` is missing | no netlist of `kmr_top` exists (see above), so neither the top-level test on the netlist nor the start from X in Icarus has run on it. Run by hand on the synthesized netlists of 11 units with the ASAP7 cell models and the inputs held at zero, every valid and ready output was known after reset, and only payload fields stayed X |
+| the netlist test of `make pnr` has run on two units only | `make netlist` starts the routed netlists of kmr_ras and kmr_mem from X in Icarus (see Layout under Measured results). No netlist of `kmr_top` exists, so the top-level test on a netlist has not run, and neither has the start from X of the whole bridge |
 | a read's line kept for the request chained behind it is not in the pipeline model or the design review table | the message model now explores the fill from the kept line after a forward and after a read through the bridge and finds no error (doc/model_checking.rst); the argument that the copy is current is written in Kenmare-SCB Architecture, section Completion bound |
 | no test reaches the exact cycle at which a request counts as queued behind an escalated ReadShared | Kenmare-SCB Interface, section Home and requester protocol, gives 10 cycles from REQ on an idle slice. The moment the message is offered is inside the slice, so the four-socket test escalation_queue_edge checks the two sides that the ports show: a second read 10 cycles before the first Data gives RdUnique, and one fewer than 10 cycles before the flit gives RdShared; the closest RdUnique came 25 to 26 cycles before the flit |
 | an escalated ReadShared follows its queue with a delay | each request keeps the nearest request ahead of it in its chain, through home snoops too, and the escalation is sent as RdUnique while any request is queued behind it (engine tests unique_snoop and contain_successor, Kenmare-SCB Design Review row D3). The remote side learns one change of the queue per cycle, so under heavy contention the return from RdUnique to RdShared can come a few cycles late, and a chained request whose lead request ends and is reallocated to the same line between its lookup and its decision would count toward the new entry, which no test reaches |
