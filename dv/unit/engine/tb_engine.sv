@@ -2338,12 +2338,8 @@ module tb_engine;
     join_none
   endtask
 
-  // Core 0.0 reads line 0 through the home and is granted O, and the read of core 0.1 is decided
-  // early as a forward from core 0.0. Core 0.0 answers that forward as evicting while the ACK
-  // channel is held, so the read ahead is still open when that answer arrives. Core 0.0 holds no
-  // copy from then on, and its containment must not turn the clean line into an error fill or a
-  // lost line.
-  task automatic contain_early_evict_test();
+  // the 24 reads of other lines whose CompAcks come as a burst, then the read of core 0.0 of line 0
+  task automatic open_read_ahead();
     for (int c = 1; c < CLUSTERS; c++) begin
       for (int k = 0; k < CORES; k++) begin
         stall_ack[c][k] = 1;
@@ -2356,6 +2352,24 @@ module tb_engine;
     stall_ack[0][0] = 1;
     issue(0, 0, RS, 0);
     wait (request[0][0].filled);
+  endtask
+
+  task automatic release_other_reads();
+    for (int c = 1; c < CLUSTERS; c++) begin
+      for (int k = 0; k < CORES; k++) begin
+        stall_ack[c][k] = 0;
+        send_rsp(c, `KMR_OP_COMP_ACK, request[c][k].reqid, k, 0, 0, 0, 0, 1);
+      end
+    end
+  endtask
+
+  // Core 0.0 reads line 0 through the home and is granted O, and the read of core 0.1 is decided
+  // early as a forward from core 0.0. Core 0.0 answers that forward as evicting while the ACK
+  // channel is held, so the read ahead is still open when that answer arrives. Core 0.0 holds no
+  // copy from then on, and its containment must not turn the clean line into an error fill or a
+  // lost line.
+  task automatic contain_early_evict_test();
+    open_read_ahead();
     if (request[0][0].fill_state != CE) fail("the read of core 0.0 was not filled in E");
     issue(0, 1, RS, 0);
     repeat (60) @(posedge clk);
@@ -2365,12 +2379,7 @@ module tb_engine;
     stall_snoop[0][0] = 1;
     hold_acks(24);
     send_rsp(0, `KMR_OP_COMP_ACK, request[0][0].reqid, 0, 0, 0, 0, 0, 1);
-    for (int c = 1; c < CLUSTERS; c++) begin
-      for (int k = 0; k < CORES; k++) begin
-        stall_ack[c][k] = 0;
-        send_rsp(c, `KMR_OP_COMP_ACK, request[c][k].reqid, k, 0, 0, 0, 0, 1);
-      end
-    end
+    release_other_reads();
     wait (held_q.size() == 1);
     state[0][0][0] = CI;
     send_rsp(0, `KMR_OP_SNP_RESP, held_q[0].snpid, 0, CI, 0, 1, 0, 1);
@@ -2399,18 +2408,7 @@ module tb_engine;
   task automatic handoff_early_evict_test();
     int escalations_before;
     longint handoff;
-    for (int c = 1; c < CLUSTERS; c++) begin
-      for (int k = 0; k < CORES; k++) begin
-        stall_ack[c][k] = 1;
-        issue(c, k, RS, 2 + (c - 1) * CORES + k);
-      end
-    end
-    for (int c = 1; c < CLUSTERS; c++)
-      for (int k = 0; k < CORES; k++) wait (request[c][k].filled);
-
-    stall_ack[0][0] = 1;
-    issue(0, 0, RS, 0);
-    wait (request[0][0].filled);
+    open_read_ahead();
     if (request[0][0].fill_state != CE) fail("the read of core 0.0 was not filled in E");
     escalations_before = count_escalate;
     issue(0, 1, RS, 0);
@@ -2421,12 +2419,7 @@ module tb_engine;
     stall_snoop[0][0] = 1;
     hold_acks(24);
     send_rsp(0, `KMR_OP_COMP_ACK, request[0][0].reqid, 0, 0, 0, 0, 0, 1);
-    for (int c = 1; c < CLUSTERS; c++) begin
-      for (int k = 0; k < CORES; k++) begin
-        stall_ack[c][k] = 0;
-        send_rsp(c, `KMR_OP_COMP_ACK, request[c][k].reqid, k, 0, 0, 0, 0, 1);
-      end
-    end
+    release_other_reads();
     wait (held_q.size() == 1);
     state[0][0][0] = CI;
     send_rsp(0, `KMR_OP_SNP_RESP, held_q[0].snpid, 0, CI, 0, 1, 0, 1);
@@ -2471,18 +2464,7 @@ module tb_engine;
     longint sent;
     longint arrived;
     ahead_index = -1;
-    for (int c = 1; c < CLUSTERS; c++) begin
-      for (int k = 0; k < CORES; k++) begin
-        stall_ack[c][k] = 1;
-        issue(c, k, RS, 2 + (c - 1) * CORES + k);
-      end
-    end
-    for (int c = 1; c < CLUSTERS; c++)
-      for (int k = 0; k < CORES; k++) wait (request[c][k].filled);
-
-    stall_ack[0][0] = 1;
-    issue(0, 0, RS, 0);
-    wait (request[0][0].filled);
+    open_read_ahead();
     repeat (20) @(posedge clk);
     issue(0, 1, RS, 0);
     repeat (early_ack_at) @(posedge clk);
@@ -2492,12 +2474,7 @@ module tb_engine;
     ahead_end = 0;
     hold_acks(24);
     send_rsp(0, `KMR_OP_COMP_ACK, request[0][0].reqid, 0, 0, 0, 0, 0, 0);
-    for (int c = 1; c < CLUSTERS; c++) begin
-      for (int k = 0; k < CORES; k++) begin
-        stall_ack[c][k] = 0;
-        send_rsp(c, `KMR_OP_COMP_ACK, request[c][k].reqid, k, 0, 0, 0, 0, 1);
-      end
-    end
+    release_other_reads();
     while (snoops_to[0][0] == 0 && cycle - sent < 1000) @(posedge clk);
     arrived = cycle;
     wait_quiet();
@@ -3302,18 +3279,7 @@ module tb_engine;
   // escalation.
   task automatic kept_fill_test();
     int escalations_before;
-    for (int c = 1; c < CLUSTERS; c++) begin
-      for (int k = 0; k < CORES; k++) begin
-        stall_ack[c][k] = 1;
-        issue(c, k, RS, 2 + (c - 1) * CORES + k);
-      end
-    end
-    for (int c = 1; c < CLUSTERS; c++)
-      for (int k = 0; k < CORES; k++) wait (request[c][k].filled);
-
-    stall_ack[0][0] = 1;
-    issue(0, 0, RS, 0);
-    wait (request[0][0].filled);
+    open_read_ahead();
     if (request[0][0].fill_state != CE) fail("the read of core 0.0 was not filled in E");
     escalations_before = count_escalate;
     extra[0][request[0][0].reqid] = '{1, 0, 0, 2, 2'b11, '0, request[0][0].issued, 0};
@@ -3323,12 +3289,7 @@ module tb_engine;
     send_rsp(0, `KMR_OP_COMP_ACK, request[0][0].reqid, 0, 0, 0, 0, 0, 0);
     state[0][0][0] = CI;
     visit_issue(0, 0, EV);
-    for (int c = 1; c < CLUSTERS; c++) begin
-      for (int k = 0; k < CORES; k++) begin
-        stall_ack[c][k] = 0;
-        send_rsp(c, `KMR_OP_COMP_ACK, request[c][k].reqid, k, 0, 0, 0, 0, 1);
-      end
-    end
+    release_other_reads();
     repeat (6) @(posedge clk);
     issue(0, 1, RU, 0);
     wait_quiet();
