@@ -3,7 +3,8 @@ module kmr_sf_lookup_walk_chk #(
     parameter int DEPTH = 8,
     parameter int COUNT_W = 4,
     parameter int LATER_DEPTH = 16,
-    parameter int LATER_COUNT_W = 5
+    parameter int LATER_COUNT_W = 5,
+    parameter int WAIT = 32
 ) (
     input logic clk,
     input logic rst,
@@ -19,7 +20,9 @@ module kmr_sf_lookup_walk_chk #(
     input logic [LATER_COUNT_W-1:0] later_count_reg,
     input logic [COUNT_W-1:0] inflight_reg,
     input logic [SET_W:0] sweep_left_reg,
-    input logic m_active
+    input logic m_active,
+    input logic later_due,
+    input logic [7:0] head_age
 );
 
   // every walk lookup in flight has a slot in the first queue, so a record never finds it full
@@ -28,6 +31,10 @@ module kmr_sf_lookup_walk_chk #(
       int'(again_count_reg) + int'(inflight_reg) <= DEPTH);
   a_later_range :
   assert property (@(posedge clk) disable iff (rst) int'(later_count_reg) <= LATER_DEPTH);
+  // the due flag registered a cycle ahead matches the age of the head
+  a_later_due_ahead :
+  assert property (@(posedge clk) disable iff (rst)
+      later_due == (later_count_reg != 0 && int'(head_age) >= WAIT));
   a_record_in_flight :
   assert property (@(posedge clk) disable iff (rst) s_record_valid |-> inflight_reg != 0);
 
@@ -62,7 +69,8 @@ bind kmr_sf_lookup_walk kmr_sf_lookup_walk_chk #(
     .DEPTH(DEPTH),
     .COUNT_W($clog2(DEPTH + 1)),
     .LATER_DEPTH(LATER_DEPTH),
-    .LATER_COUNT_W($clog2(LATER_DEPTH + 1))
+    .LATER_COUNT_W($clog2(LATER_DEPTH + 1)),
+    .WAIT(DELAY)
 ) u_kmr_sf_lookup_walk_chk (
     .clk(clk),
     .rst(rst),
@@ -78,5 +86,7 @@ bind kmr_sf_lookup_walk kmr_sf_lookup_walk_chk #(
     .later_count_reg(later_count_reg),
     .inflight_reg(inflight_reg),
     .sweep_left_reg(sweep_left_reg),
-    .m_active(m_active)
+    .m_active(m_active),
+    .later_due(later_due_reg),
+    .head_age(time_reg - later_time_reg[later_head_reg])
 );

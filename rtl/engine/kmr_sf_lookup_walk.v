@@ -103,14 +103,19 @@ module kmr_sf_lookup_walk #(
   wire push_later;
   wire push_again;
   wire [COUNT_W:0] reserved;
-  wire [TIME_W-1:0] later_age;
+  reg later_due_reg;
+  wire [LATER_SLOT_W-1:0] later_second;
+  wire [TIME_W-1:0] later_time_kept;
+  wire [TIME_W-1:0] later_time_taken;
+  wire [TIME_W-1:0] time_next;
+  wire [TIME_W-1:0] age_kept;
+  wire [TIME_W-1:0] age_taken;
+  wire later_left;
 
   assign again_valid = again_count_reg != {COUNT_W{1'b0}};
   assign later_has = later_count_reg != {LATER_COUNT_W{1'b0}};
   assign later_full = later_count_reg == LATER_DEPTH;
-  // a head that has waited past the wrap of the time stamp is taken DELAY cycles later
-  assign later_age = time_reg - later_time_reg[later_head_reg];
-  assign later_due = later_has & (later_age >= WAIT);
+  assign later_due = later_due_reg;
   assign reserved = {1'b0, again_count_reg} + {1'b0, inflight_reg};
 
   // A lookup that adds to the walks in flight starts only while the first queue has a slot for
@@ -200,6 +205,28 @@ module kmr_sf_lookup_walk #(
     if (push_later) begin
       later_reg[later_tail_reg] <= s_record_set;
       later_time_reg[later_tail_reg] <= time_reg;
+    end
+  end
+
+  // The due flag of the head is registered a cycle ahead, for the head that stays and for the one
+  // behind it, so that the time compare stays off the walk's valid. A head written in this cycle
+  // carries the present time, and a head that has waited past the wrap of the time stamp is taken
+  // DELAY cycles later.
+  assign later_second = later_head_reg + 1'b1;
+  assign time_next = time_reg + 1'b1;
+  assign later_time_kept = later_has ? later_time_reg[later_head_reg] : time_reg;
+  assign later_time_taken = (later_count_reg == 1) ? time_reg : later_time_reg[later_second];
+  assign later_left = later_count_next != {LATER_COUNT_W{1'b0}};
+  assign age_kept = time_next - later_time_kept;
+  assign age_taken = time_next - later_time_taken;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      later_due_reg <= 1'b0;
+    end else if (take_later) begin
+      later_due_reg <= later_left & (age_taken >= WAIT);
+    end else begin
+      later_due_reg <= later_left & (age_kept >= WAIT);
     end
   end
 

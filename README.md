@@ -103,7 +103,7 @@ Every figure comes from the make target named beside it, at the seed in the test
 | remote line rate with every remote tracker in use, reduced configuration (48 trackers per socket) | 1.3 lines per cycle for 192 trackers | 0.338 lines per cycle on the remote side's final RTL of this landing; the shipped size was not measured | `make test UNITS=four_socket` (test remote_line_rate) |
 | requests looked up per cycle at SCRUB 1 with a request offered every cycle, one slice | scrub reads take at most one slot in 16 | 0.890, against 0.944 with scrubbing off; one directory pass in 8,241 cycles | `make test UNITS="engine_lookup home"` (tests scrub_starve) |
 | link switch transfers per cycle | 1 | 1.000 | `make test UNITS=link_switch` (test rate) |
-| link-down walk of one slice's snoop filters, quiet, under traffic, with a second link lost during the pass, with every way of 120 sets and of one to three clusters of 40 more lost under traffic, and the same quiet with a broadcast way kept in one cluster of each such set | within 4,096 + 2M + 32K cycles (13,256, 13,284, 14,728, 31,114 and 29,988 for the ways and copies held) | 3,832, 5,831, 8,640, 26,069 and 20,161 cycles | `make test UNITS=engine_lookup` (tests walk, walk_traffic, walk_two, walk_full, walk_bcast) |
+| link-down walk of one slice's snoop filters, quiet, under traffic, with a second link lost during the pass, with every way of 120 sets and of one to three clusters of 40 more lost under traffic, and the same quiet with a broadcast way kept in one cluster of each such set | within 4,096 + 2M + 32K cycles (13,142, 13,496, 16,172, 30,530 and 29,808 for the ways and copies held) | 3,682, 6,039, 9,425, 25,409 and 20,716 cycles | `make test UNITS=engine_lookup` (tests walk, walk_traffic, walk_two, walk_full, walk_bcast) |
 | worst setup slack after synthesis at 1,876 ps, slow corner, with half the cycle on each side of a unit boundary and 75 ps of setup uncertainty | 0 or more | kmr_mem +513.4 ps, kmr_link +394.1 ps, kmr_link_switch +350.7 ps, kmr_ras +135.0 ps, kmr_dir +120.3 ps, kmr_remote +106.5 ps, kmr_sf_update +76.9 ps, kmr_set_array +41.3 ps, kmr_dbuf +31.4 ps, kmr_port +23.7 ps, kmr_home +26.6 ps; missed by kmr_engine -5,964.9 ps and kmr_slice -8,210.1 ps (see Known issues). Each unit was run on its own branch's RTL during this landing, before the merges of the later changes listed under Known issues, kmr_engine on the RTL with the made-up message register and the end arbiter change; kmr_mem, kmr_link, kmr_ras and kmr_set_array on earlier landings' RTL, and kmr_dir on its RTL with the fix of review row D5 | `make synth UNIT=<unit>` |
 | cells after synthesis, same runs | the update path of one slice at most 40,000 | kmr_sf_update 48,695 (missed; 44,659 before its merge was registered for timing, and 38,298 under the earlier port budgets of 0.2 of the cycle), kmr_dbuf 90,768 (80 macros), kmr_link_switch 63,384 (3 macros), kmr_home 266,749 (112 macros, with the directory way queue), kmr_remote 112,574 (4 macros), kmr_dir 30,398 (32 macros), kmr_link 56,396 (24 macros), kmr_set_array 69,941 (32 macros), kmr_mem 18,674 (4 macros), kmr_ras 11,195, kmr_port 79,971, kmr_engine 1,198,069 (208 macros), kmr_slice 1,525,553 (324 macros) | `make synth UNIT=<unit>` |
 
