@@ -99,7 +99,7 @@ Every figure comes from the make target named beside it, at the seed in the test
 | request accepted at the cluster port to forwarded snoop issued, idle intra-cluster forward through `kmr_top` | at most 14 cycles | 12 cycles | `make test UNITS=two_socket` (test intra_cluster_forward) |
 | request accepted at the cluster port to forwarded snoop issued, idle intra-cluster forward on each of four sockets, reduced configuration | at most 14 cycles | 11, 12, 11 and 12 cycles | `make test UNITS=four_socket` (test intra_cluster_forward) |
 | snoop filter lookups per cycle at each cluster port of `kmr_top`, shipped configuration, conflict-free forwarded reads and Evicts on every port | at least 0.9 | 0.508 to 0.566 on the 16 ports, missed, see Known issues | `make test UNITS=four_socket_full` (test lookup_rate) |
-| idle cross-cluster read and idle remote miss on every socket, reduced configuration, memory reads of 20 cycles and an 8-cycle PHY | for reference | snoop 11 cycles after the request and first fill beat after 22 to 23 (cross-cluster); first fill beat after 127 cycles on all 12 socket-to-home pairs (remote miss) | `make test UNITS=four_socket` (test idle_latency) |
+| idle cross-cluster read and idle remote miss on every socket, reduced configuration, memory reads of 20 cycles and an 8-cycle PHY | for reference | snoop 11 cycles after the request and first fill beat after 22 (cross-cluster); first fill beat after 128 cycles on all 12 socket-to-home pairs (remote miss), measured on commit d20d8f7 (127 on older RTL; main at 1ef0562 was not measured) | `make test UNITS=four_socket` (test idle_latency) |
 | remote line rate with every remote tracker in use, reduced configuration (48 trackers per socket) | 1.3 lines per cycle for 192 trackers | 0.338 lines per cycle on the remote side's final RTL of this landing; the shipped size was not measured | `make test UNITS=four_socket` (test remote_line_rate) |
 | requests looked up per cycle at SCRUB 1 with a request offered every cycle, one slice | scrub reads take at most one slot in 16 | 0.890, against 0.944 with scrubbing off; one directory pass in 8,241 cycles | `make test UNITS="engine_lookup home"` (tests scrub_starve) |
 | link switch transfers per cycle | 1 | 1.000 | `make test UNITS=link_switch` (test rate) |
