@@ -180,7 +180,7 @@ weakness found while the units were built.
 | the slice mutant rows run at the reduced size only | m031 to m033 name the reduced slice test random (`slice_small`), which kills all three: m031 fails at cycle 0 on a lost-line report, m032 on `a_home_dat` of `kmr_slice_chk` and m033 on `kmr_slice_out_chk`. The shipped-size slice build was not used for them, because each row rebuilds a whole slice |
 | mutants m024 and m034 are waived as equivalent, and row m027 has left the table | m024 is proved by a SymbiYosys induction at depth 3 on a copy of `kmr_remote_wb` to which `dv/bin/mutant apply` has applied the row, against a model of the unmutated register, assuming the engine's stream rule (formal/mutants/m024.sby), which the engine checker asserts in simulation; m034 is proved by Yosys equivalence of every register and output (formal/mutants/m034.ys). Both proofs stop with an error when their row no longer matches its line. `make formal` runs them in `make ci`. The line of m027 in `kmr_remote_tracker.v` is gone, because its width is now derived from the entry count (INDEX_W), so the row, its waiver and its proof were removed; the same fault on the new line was proved equivalent by hand (7,608 of 7,608 equivalence cells) |
 | `kmr_sf_lookup` misses 533 MHz by 332.0 ps at the slow corner, on paths that end at its readies or start at its direct port | `make synth UNIT=kmr_sf_lookup` on commit e8ed6f4 gave -332.0 ps with 433,152 cells and 128 macros, and +189.0 ps from register to register. The issue decision now starts from flops (the same-set hold and the hold for event queue writes are registered a cycle ahead), so no input and no set compare reaches the issue decision or an SRAM address, and the chaining lookup's AND-OR of registered CAM matches is within the register to register figure. The failing paths are the direct write's set and cluster to `s_upd_ready` (-332.0 ps), because a direct write waits only for lookups of its own set, the same inputs through that ready into the update queue's pick (-96.9 ps), and the offered snoop to `s_req_ready` (-169.4 ps), because snoops go first. From registers, the link-down walk's check that a set waiting for a later read is due (a subtraction of times in `kmr_sf_lookup_walk`) reaches `s_req_ready` (-101.4 ps) and `s_snp_ready` (-36.0 ps) through the walk's valid. Since commit 72a18fe that due flag is registered a cycle ahead, which has not been synthesized. Making them registers would change the contract of the direct port that the lookup testbench's model checks, and inside kmr_engine the direct port is driven from the event queue's registers. On the RTL before this change (commit 1ef0562) the same target gave -566.2 ps and 430,815 cells, with the direct write's set reaching the readies and the SRAM addresses through the issue decision |
-| `kmr_engine` and `kmr_slice` miss 533 MHz by about 4.5 and 8 ns, and `kmr_top` has not been through `make synth` | synthesized module by module (`syn/config.mk`), `make synth UNIT=kmr_engine` on the RTL of commit e90457e gave a worst setup slack of -4,538.1 ps at the slow corner in 182 minutes on a loaded machine. Its timing step was stopped (error 143) after the worst setup paths at the slow corner had been written, so that run has no cell count and no figures for the fast corner or by kind of path. The worst path is 57 logic levels long. It runs from an RSP up valid (`s_cl_rsp_valid`, half the cycle given to the input) through the skid and the RSP up arbiter of `kmr_engine_upstream`, the event path (`kmr_ltt_event`) and the end logic (`kmr_ltt_end`) of the transaction table into the chain state of the entries (`m_lead_valid`), and every one of the 20 worst endpoints lies on it. The readies toward the cluster ports are now registers (a skid per port on REQ, RSP up and DAT up), and the event writes no longer reach the lookup issue, whose holds are registered a cycle ahead, so the paths of the previous run no longer exist. That run (-5,964.9 ps) went from the made-up message register through the event path and the same-cycle set check of the event write to the issue decision and a snoop filter macro address, and from the RSP up and CONTAIN_CORE inputs to `s_cl_req_ready` (-5,940.3 ps). The path from an RSP up message through the event and end logic to the entry state is left, and it is longer than the cycle. kmr_slice gave -8,210.1 ps in 119 minutes at 8.75 GB on older engine RTL and was not run again. The transaction table is therefore not pipelined for 533 MHz. The Yosys elaboration of kmr_top alone takes about 11.5 GB, so it was not run on the shared machine |
+| `kmr_engine` and `kmr_slice` miss 533 MHz by about 4.5 and 8 ns, and `kmr_top` has not been through `make synth` | synthesized module by module (`syn/config.mk`), `make synth UNIT=kmr_engine` on the RTL of commit e90457e gave a worst setup slack of -4,538.1 ps at the slow corner in 182 minutes on a loaded machine. Its timing step was stopped, to free memory on the shared machine, after the worst setup paths at the slow corner had been written, so that run has no cell count and no figures for the fast corner or by kind of path. The worst path is 57 logic levels long. It runs from an RSP up valid (`s_cl_rsp_valid`, half the cycle given to the input) through the skid and the RSP up arbiter of `kmr_engine_upstream`, the event path (`kmr_ltt_event`) and the end logic (`kmr_ltt_end`) of the transaction table into the chain state of the entries (`m_lead_valid`), and every one of the 20 worst endpoints lies on it. The readies toward the cluster ports are now registers (a skid per port on REQ, RSP up and DAT up), and the event writes no longer reach the lookup issue, whose holds are registered a cycle ahead, so the paths of the previous run no longer exist. That run (-5,964.9 ps) went from the made-up message register through the event path and the same-cycle set check of the event write to the issue decision and a snoop filter macro address, and from the RSP up and CONTAIN_CORE inputs to `s_cl_req_ready` (-5,940.3 ps). The path from an RSP up message through the event and end logic to the entry state is left, and it is longer than the cycle. kmr_slice gave -8,210.1 ps in 119 minutes at 8.75 GB on older engine RTL and was not run again. The transaction table is therefore not pipelined for 533 MHz. The Yosys elaboration of kmr_top alone takes about 11.5 GB, so it was not run on the shared machine |
 | the kept line's later release is not timed and is tested only by one case | Kenmare-SCB Design Review row D7: a kept line was given up while a read still expected to fill from it, so a new request could reuse its buffer and the read fill its requester with another line's data (engine test contain_kept failed with line 1's data). A kept line that is given up is now freed a cycle later and only when no request entry records it as the source of its fill, which applies also when a home snoop takes the line or dirty data passes. The fix came after the `.ci/run` of this landing and was checked with the engine (all pass), reduced slice (41 of 41) and reduced four-socket suites (75 of 76 with link_error_links run on its present measure, random_alias as before); its in-use logic feeds the free decision combinationally and was not synthesized, and the test relies on the entry allocation reusing the freed entry |
 | a request decided early whose forwarding target has sent Evict waits for the read ahead to end | Kenmare-SCB Design Review rows D6 and D8 are fixed. A repeated lookup taken after the CompAck of the read ahead reads that CompAck's write from the array instead of applying it again, so it does not forward from a core that has evicted, and the engine test contain_early_evict, which failed with an error fill of a clean line before that fix, passes. A request whose target answers as evicting while the read ahead is still open waits for that read to end and fills from the line that it keeps instead of escalating. The engine test handoff_early_evict, which failed with a second escalation of the line before that fix, passes with a hand-off of 59 cycles from CompAck to CompAck at the slice's ports while the CompAcks of 24 other reads hold the read ahead open. Such a hand-off still grows by every cycle that event writes hold the read ahead open, and the completion bound allows it at most 37 cycles more than a local hand-off in each visit (Kenmare-SCB Architecture, section Completion bound), which the design does not enforce. The present RTL was checked with the engine suite (all pass except the listed rate, with its figure unchanged), engine_lookup, slice_small (41 of 41), Verilator and slang lint and the Yosys elaboration of kmr_engine. Of the reduced four-socket suite, all_cores_one_line (worst completion 3,032 cycles), one_line_mixed (3,102) and race_forward_vs_evict were run on it and pass, and the rest of that suite and synthesis were not |
 | the top-level lookup rate misses 0.9 | a slice makes about 0.55 lookups per cycle for its four ports (engine test rate, listed) because an operation ends only in a cycle in which the four-entry event write queue of the transaction table is empty and no event write is made, and every CompAck writes, so the 64 request entries stay busy about 115 cycles each and new requests wait for a free one. Letting operations end while the queue held writes gave 0.971 for one slice and 0.693 to 0.731 per port at the top level, where the RSP up path (one message per slice and cycle for four ports) then limited it, but that rule broke the reduced slice test random_bcast_4 (one exclusive and one shared holder of a line) and was taken back. The cluster port's RSP up queues per slice are kept. This is the second attempt at the target; the best figure on landed RTL is 0.534 to 0.569, and this landing's RTL gives 0.508 to 0.566 |
