@@ -567,40 +567,28 @@ race, and the file ends with one ``# expect:`` line.
 Results
 =======
 
-Both models find no error in the checked configuration. The message model's figures are from its
-current version, with the kept line of the home socket, translated with ``--threads 2`` instead of
-the four of ``make model``, compiled as ``make model`` does and run alone with a limit of 2,400 s
-instead of 300 s. The pipeline model's are from its version in which a chaining lookup enters past
-the same-set hold, run with the commands of ``make model`` (the version before had 825,732 states).
-Times are those the verifiers report, on an eight-core machine shared with other jobs, at a load
-average between 17 and 24 for the message model and about 10 for the pipeline model, so they are
-far longer than on an idle machine. The processor time of the pipeline model's verifier is given
-as well, and that of the message model was not measured. The message model had 2,826,591 states
-before the kept line of the home socket and 1,345,667 before the kept line.
+Both models find no error in the checked configuration. The figures are those of ``make model`` on
+commit 3caa177, on an eight-core machine shared with other jobs at a load average of about 12, so the
+times are longer than on an idle machine. The message model had 2,826,591 states before the kept line
+of the home socket and 1,345,667 before the kept line. Run alone with two threads at a load between
+17 and 24, the current message model took 1,841 s, which is past the 300 s limit that ``make model``
+sets, so the target can fail on a heavily loaded machine.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 16 16 18 26
+   :widths: 30 22 24 24
 
    * - model
      - states
      - rules fired
      - time
-     - processor time
    * - ``kmr_protocol``
      - 2,888,341
      - 12,052,810
-     - 1,841 s
-     - not measured
+     - 228 s
    * - ``kmr_slice_pipeline``
      - 700,425
      - 6,700,459
-     - 40 s
-     - 108 s
+     - 57 s
 
-A state of the message model takes 85 bytes and one of the pipeline model 21 bytes. Translating and
-compiling the message model took a further 70 s at that load, and the pipeline model one minute.
-``make model`` was run twice, before the pipeline model's last change, at a load between 10 and 27.
-Both times the pipeline model passed, in 100 s and 117 s, and the message model's verifier reached about 2,460,000
-states before the limit of 300 s that ``make model`` sets stopped it, so ``make model`` failed.
-``make model`` itself has not been run on the message model with the kept line of the home socket.
+A state of the message model takes 85 bytes and one of the pipeline model 21 bytes.

@@ -201,7 +201,6 @@ weakness found while the units were built.
 | --- | --- |
 | the completion bound is not derived for store loops in which cores give the line up at once | a home snoop now waits for an Evict or WriteBack ahead of it when a read was chained behind that Evict or WriteBack, and each such step adds about 15 cycles to the visit. A single burst has no such step, so its bound of 3,704 cycles stands, but for loops the bound rests on the measured runs (Kenmare-SCB Architecture, section Completion bound). In the reduced four-socket writeback_loop_one_line, where every core stores and writes back at once, the slowest request took 3,066 cycles on commit 04388be (3,076 on main before the change) |
 | the eviction race that the message model found for the home socket's kept line has no engine test | an eviction that takes dirty data gives up the kept line, so that a read chained behind it cannot fill from an older clean copy; reaching it in the slice needs a request that parks and enters the CAM again behind the eviction while the kept line is held, which the engine testbench cannot yet set up |
-| `make model` has not been run on the current message model | with the kept line of the home socket the message model has 2,888,341 states; it passed in 1,841 s with two threads at a load of 17 to 24, run outside `make model`, which would stop it at 300 s on such a load (doc/model_checking.rst) |
 | a dirty kept line can hold an LTT request entry until the line is used again | a WriteBack of a line of this home keeps its dirty line when a request is chained behind it, and when that request does not take the line (a contained core's request or a cancelled WriteBack), the line stays in its request entry until a read or home snoop of the line takes it |
 | a four-socket system build takes about 20 minutes | conversion takes 2 to 6 minutes and the C++ compile 13 to 24 minutes on a loaded machine, and at about 140 (reduced) or 56 (shipped) simulated cycles per CPU-second a race sweep takes several minutes and the shipped-size ones up to 16; `--threads 2` was slower and not reproducible (see Measured results) |
 | one four-socket test of each size fails | on the `.ci/run` of commit d699f9a, 88 of the 89 reduced-size tests passed, among them every race, case, lone-reset, link, timeout, containment, poison, error-count, walk and array error test, the failed upgrades of a lost home's lines, the two errors in one set, all_cores_one_line, one_line_mixed and store_loop_one_line; random_alias misses the 4,000-cycle bound. At the shipped size intra_cluster_forward, random_hot64 and race_forward_m_vs_home pass and lookup_rate misses its target. Each failure is listed in `dv/known_failures` |
@@ -236,7 +235,7 @@ weakness found while the units were built.
 | the same-set hold spaces lookups of one set that decide at least 7 cycles apart | lookups of a set with a pending write wait for it, which the rate test shows costs 0.026 of the cycles at random addresses; a request's first lookup that only chains is issued past the hold |
 | `kmr_home` has 268,904 cells after synthesis | far above the 40,000 cells at which `make pnr` must use reduced sizes, which are not yet chosen |
 | the message model is checked with at most two operations in flight for two cores per cluster | races of three requests, such as two clusters and a remote socket on one line, are reached only with one core per cluster |
-| `make model` fails on a loaded machine | with the kept line the message model has 2,826,591 states and needs 574 s at a load of 20 to 28 (385 s of processor time on four threads, about 100 s on an idle machine), so its verifier passes the 300 s limit of `make model` under load; two runs of `make model` at a load of 10 to 27 stopped it after about 2,460,000 states. On this landing's final commit, on an idle machine, `make model` passed with the message model at 2,826,591 states in 98 s and the pipeline model, which now lets a chaining lookup pass the same-set hold, at 700,425 states in 26 s |
+| `make model` can fail on a loaded machine | with the kept line of the home socket the message model has 2,888,341 states, and its verifier passes the 300 s limit of `make model` under a heavy load (1,841 s on two threads at a load of 17 to 24, run outside `make model`). On commit 3caa177, at a load of about 12, `make model` passed with the message model at 2,888,341 states in 228 s and the pipeline model at 700,425 states in 57 s |
 | the link proof `make formal` (kmr_link_deliver) is bounded at depth 34 | it leaves out initialization, retrain, the SNP, RSP and DAT channels, backpressure and the real CRC, which the link testbench covers in simulation |
 | the link test replay_limit reaches 255 unacknowledged flits only by rewriting ACK on the wire | the link credits let a real partner leave at most 192 flits unacknowledged |
 | a link direction that stalls after an error shows only in the requests per cycle of all cores | link_error_links judges each direction by the share of its sent flits that are lost and replayed, and a stall in which the link sends nothing costs that share nothing. Each direction's flits delivered per cycle are reported against the clean phases but not checked, because they follow the traffic that the protocol puts on the link. With corruption switched off in a copy of the test, the phases that are normally corrupted still delivered up to 5.24% fewer flits per cycle on some direction than the clean ones (18 seeds). The replayed share varies with the number of flits corrupted in a run, and its worst direction was 2.77% to 4.64% on seven seeds |
