@@ -6,6 +6,7 @@ module kmr_ltt_chk #(
     input logic clk,
     input logic rst,
     input logic [ENTRIES-1:0] valid,
+    input logic [ENTRIES*3-1:0] phase,
     input logic [ENTRIES*`KMR_CLUSTERS-1:0] hold,
     input logic [ENTRIES*`KMR_CLUSTERS*`KMR_SF_WAY_W-1:0] way,
     input logic [ENTRIES*`KMR_SF_SET_W-1:0] set,
@@ -74,16 +75,36 @@ module kmr_ltt_chk #(
     return 0;
   endfunction
 
+  // every request in the wait snoop phase has a home snoop of its line in the table
+  function automatic bit snoop_missing();
+    for (int request = 0; request < REQUESTS; request++) begin
+      bit found;
+      if (!valid[request] || phase[request*3+:3] != 3'd4) continue;
+      found = 0;
+      for (int snoop_entry = REQUESTS; snoop_entry < REQUESTS + SNOOPS; snoop_entry++) begin
+        if (valid[snoop_entry]
+            && line[snoop_entry*LINE_W+:LINE_W] == line[request*LINE_W+:LINE_W])
+          found = 1;
+      end
+      if (!found) return 1;
+    end
+    return 0;
+  endfunction
+
   logic shared_way;
   logic snooping_twice;
+  logic waiting_alone;
 
   always_comb shared_way = way_shared();
   always_comb snooping_twice = two_snooping();
+  always_comb waiting_alone = snoop_missing();
 
   a_one_operation_per_way :
   assert property (!shared_way);
   a_one_snoop_round_per_line :
   assert property (!snooping_twice);
+  a_wait_snoop_has_snoop :
+  assert property (!waiting_alone);
   a_remove_only_ended :
   assert property (m_remove_valid |-> valid[m_remove_index] && end_ready[m_remove_index]);
 

@@ -871,6 +871,12 @@ module kmr_ltt_entry #(
       if (d_phase == PHASE_CHAINED & (woken_reg | s_wake)) begin
         phase_next = PHASE_RETRY;
       end
+      // A home snoop that ends in the cycle of the decision still shows on the line, and its end
+      // would otherwise pass the entry before it waits, so the entry looks up again at once.
+      if ((d_phase == PHASE_WAIT_SNOOP) & s_snoop_end_valid
+          & (s_snoop_end_index == d_waitsnp_index)) begin
+        phase_next = PHASE_RETRY;
+      end
       if (d_phase == PHASE_ACTIVE) begin
         hold_next = d_hold;
       end
