@@ -222,7 +222,8 @@ weakness found while the units were built.
 | `kmr_sf_lookup` misses 533 MHz by 332.0 ps at the slow corner, on paths that end at its readies or start at its direct port | `make synth UNIT=kmr_sf_lookup` on commit e8ed6f4 gave -332.0 ps with 433,152 cells and 128 macros, and +189.0 ps from register to register. The issue decision now starts from flops (the same-set hold and the hold for event queue writes are registered a cycle ahead), so no input and no set compare reaches the issue decision or an SRAM address, and the chaining lookup's AND-OR of registered CAM matches is within the register to register figure. The failing paths are the direct write's set and cluster to `s_upd_ready` (-332.0 ps), because a direct write waits only for lookups of its own set, the same inputs through that ready into the update queue's pick (-96.9 ps), and the offered snoop to `s_req_ready` (-169.4 ps), because snoops go first. From registers, the link-down walk's check that a set waiting for a later read is due (a subtraction of times in `kmr_sf_lookup_walk`) reaches `s_req_ready` (-101.4 ps) and `s_snp_ready` (-36.0 ps) through the walk's valid. Since commit 72a18fe that due flag is registered a cycle ahead, which has not been synthesized. Making them registers would change the contract of the direct port that the lookup testbench's model checks, and inside kmr_engine the direct port is driven from the event queue's registers. On the RTL before this change (commit 1ef0562) the same target gave -566.2 ps and 430,815 cells, with the direct write's set reaching the readies and the SRAM addresses through the issue decision |
 | `kmr_engine` and `kmr_slice` miss 533 MHz by about 4.5 and 8 ns, and `kmr_top` has not been through `make synth` | synthesized module by module (`syn/config.mk`), `make synth UNIT=kmr_engine` on the RTL of commit e90457e gave a worst setup slack of -4,538.1 ps at the slow corner in 182 minutes on a loaded machine. Its timing step was stopped, to free memory on the shared machine, after the worst setup paths at the slow corner had been written, so that run has no cell count and no figures for the fast corner or by kind of path. The worst path is 57 logic levels long. It runs from an RSP up valid (`s_cl_rsp_valid`, half the cycle given to the input) through the skid and the RSP up arbiter of `kmr_engine_upstream`, the event path (`kmr_ltt_event`) and the end logic (`kmr_ltt_end`) of the transaction table into the chain state of the entries (`m_lead_valid`), and every one of the 20 worst endpoints lies on it. The readies toward the cluster ports are now registers (a skid per port on REQ, RSP up and DAT up), and the event writes no longer reach the lookup issue, whose holds are registered a cycle ahead, so the paths of the previous run no longer exist. That run (-5,964.9 ps) went from the made-up message register through the event path and the same-cycle set check of the event write to the issue decision and a snoop filter macro address, and from the RSP up and CONTAIN_CORE inputs to `s_cl_req_ready` (-5,940.3 ps). The path from an RSP up message through the event and end logic to the entry state is left, and it is longer than the cycle. kmr_slice gave -8,210.1 ps in 119 minutes at 8.75 GB on older engine RTL and was not run again. The transaction table is therefore not pipelined for 533 MHz. The Yosys elaboration of kmr_top alone takes about 11.5 GB, so it was not run on the shared machine |
 | the kept line's later release is not timed and is tested only by one case | Kenmare-SCB Design Review row D7: a kept line was given up while a read still expected to fill from it, so a new request could reuse its buffer and the read fill its requester with another line's data (engine test contain_kept failed with line 1's data). A kept line that is given up is now freed a cycle later and only when no request entry records it as the source of its fill, which applies also when a home snoop takes the line or dirty data passes. The fix came after the `.ci/run` of this landing and was checked with the engine (all pass), reduced slice (41 of 41) and reduced four-socket suites (75 of 76 with link_error_links run on its present measure, random_alias as before); its in-use logic feeds the free decision combinationally and was not synthesized, and the test relies on the entry allocation reusing the freed entry |
-| a request decided early whose forwarding target has sent Evict waits for the read ahead to end | Kenmare-SCB Design Review rows D6 and D8 are fixed. A repeated lookup taken after the CompAck of the read ahead reads that CompAck's write from the array instead of applying it again, so it does not forward from a core that has evicted, and the engine test contain_early_evict, which failed with an error fill of a clean line before that fix, passes. A request whose target answers as evicting while the read ahead is still open waits for that read to end and fills from the line that it keeps instead of escalating. The engine test handoff_early_evict, which failed with a second escalation of the line before that fix, passes with a hand-off of 32 cycles from CompAck to CompAck at the slice's ports while the ACK channel toward the home is held for 24 cycles, which keeps the escalated read ahead open. Such a hand-off still grows by every cycle that the read ahead is held open by its own CompAck write in the event queue or by its CompAck toward the home, and the completion bound allows it at most 37 cycles more than a local hand-off in each visit (Kenmare-SCB Architecture, section Completion bound), which the design does not enforce. The four-socket tests all_cores_one_line, one_line_mixed and race_forward_vs_evict passed on the RTL of that fix and were not run again after the end rule changed |
+| a request decided early whose forwarding target has sent Evict waits for the read ahead to end | Kenmare-SCB Design Review rows D6 and D8 are fixed. A repeated lookup taken after the CompAck of the read ahead reads that CompAck's write from the array instead of applying it again, so it does not forward from a core that has evicted, and the engine test contain_early_evict, which failed with an error fill of a clean line before that fix, passes. A request whose target answers as evicting while the read ahead is still open waits for that read to end and fills from the line that it keeps instead of escalating. The engine test handoff_early_evict, which failed with a second escalation of the line before that fix, passes with a hand-off of 32 cycles from CompAck to CompAck at the slice's ports while the ACK channel toward the home is held for 24 cycles, which keeps the escalated read ahead open. Such a hand-off still grows by every cycle that the read ahead is held open by its own CompAck write in the event queue or by its CompAck toward the home, and the completion bound allows it at most 37 cycles more than a local hand-off in each visit (Kenmare-SCB Architecture, section Completion bound), which the design does not enforce. The four-socket tests all_cores_one_line, one_line_mixed and race_forward_vs_evict passed on the RTL of that fix and were not run again after the end rule changed. The four-socket tests handoff_event_load, handoff_event_load_remote and handoff_event_load_cross load one slice with event writes up to its saturation (about 0.4 RSP up messages per cycle) and measure such hand-offs at 47, 58 and 48 cycles, and one run outside the list (seed 448 with +remote) had one of 60 cycles, one over the 59 that the bound allows |
+| a home snoop can wait a few cycles for an unrelated request | a home snoop records the entries ahead of it at its decision without masking an entry that ends in the same cycle, so when that entry is allocated at once to a request of another line, the snoop also waits for that request's decision. Found by reading the transaction table while debugging the hang of engine test random_1014, not tested |
 | the top-level lookup rate misses 0.9 | the shipped four-socket test lookup_rate gives 0.748 to 0.788 lookups per cycle on the 16 ports (0.508 to 0.566 before the end rule changed). An operation now ends once its own event writes have left the transaction table's event write queue, instead of waiting for an empty queue, and one slice makes 0.971 lookups per cycle for its four ports (engine test rate). The limit is now the RSP up path: a port moves 0.721 to 0.741 RSP up messages per cycle and has no RSP up credit in 17 to 51% of cycles, because every forwarded read brings two RSP up messages and each slice takes one per cycle for the four ports. Meeting the target probably needs more RSP up credits than the interface's 16 or a second RSP event per cycle in the slice. This is the third attempt at the target. The figure was measured before the parking fix of Kenmare-SCB Design Review row D12, which the test's conflict-free traffic does not reach |
 | some checks were not run on this landing's final RTL | `make ci` ran on it (see CI time), and `make model` and the two-socket suite passed on it, but `make synth` ran only on the branch RTL of kmr_dir, kmr_home and kmr_engine named with each figure. kmr_sf_lookup was synthesized again on commit e8ed6f4 (see its row above), and kmr_slice was not |
 | while an injected directory error is unread, each directory write takes two cycles | every write is compared with the kept errors first; at most four unread errors are kept |
