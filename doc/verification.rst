@@ -414,6 +414,14 @@ Features and tests
    * - a request whose lookup is in flight when the last busy way of its set is freed, and which
        then parks
      - ``slice_small/random_bcast_115``, ``slice_small/random_bcast_221``
+   * - a request decided into the wait snoop phase in the cycle in which the home snoop of its line
+       ends, which must look up again at once. The bound check ``kmr_ltt_chk.a_wait_snoop_has_snoop``
+       fails in any test where a request in that phase has no home snoop of its line in the table.
+       The race depends on timing, and no engine test is known to reach it on the present RTL. With
+       the retry of such a decision removed, seeds 1000 to 1100 of ``random``, ``random_2``,
+       ``hot_2`` and of ``random`` with 8 lines and a snoop rate of 60 passed the check
+     - every test that contains ``kmr_ltt``, and ``engine/random_1014``, which does not reach the
+       race on the present RTL
    * - an armed snoop filter error taken by a rewrite of the broadcast way
      - ``engine_lookup/inject_bcast``
    * - each directory error logged once with its line and set, an armed error next to a lookup of
