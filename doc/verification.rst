@@ -419,7 +419,8 @@ Features and tests
        fails in any test where a request in that phase has no home snoop of its line in the table.
        The race depends on timing, and no engine test is known to reach it on the present RTL. With
        the retry of such a decision removed, seeds 1000 to 1100 of ``random``, ``random_2``,
-       ``hot_2`` and of ``random`` with 8 lines and a snoop rate of 60 passed the check
+       ``hot``, ``hot_2``, ``hot_stall``, ``two_lines`` and of ``random`` with 8 lines and a snoop
+       rate of 60 passed the check
      - every test that contains ``kmr_ltt``, and ``engine/random_1014``, which does not reach the
        race on the present RTL
    * - an armed snoop filter error taken by a rewrite of the broadcast way
