@@ -66,7 +66,7 @@ fails, are listed under Known issues.
 | cluster port (x4) | `kmr_port` | six credited channels, 64-entry request table, routing to slices without head-of-line blocking, a one-entry skid on each slice channel, an RSP up queue per slice, per-channel arbitration of the slices, snoops held behind older RSP down messages to the same core, snoops to a contained core dropped and its waiting fills sent as error fills from the first cycle of its CONTAIN_CORE bit, protocol error detection that counts every error |
 | lookup path (x4) | `kmr_sf_lookup` | hazard CAM, one lookup per cycle over the four clusters' snoop filter sets, SECDED correction, tag compare, victim choice that refuses lines with active operations, update path with a 12-write queue per cluster that holds lookups of sets with pending writes, every issue hold registered a cycle ahead (a request's first lookup that only chains is issued past that hold and the same-set hold), broadcast way with a count of lost lines, scrubber, the link-down walk that offers the ways of a lost home's lines, error injection through INJECT |
 | snoop filter and directory storage | `kmr_set_array` | banked set-associative array with per-entry SECDED, staged whole-set writes, initialization sweep |
-| engine (x4) | `kmr_engine` | transaction table of 64 request, 16 snoop and 16 eviction entries, the decision for ReadShared, ReadUnique, WriteBack and Evict (intra-cluster forward, cross-cluster read, invalidations before any forward or E/M grant, dataless grant, escalation), snoop filter evictions with back-invalidation, clean-victim Evict (none while another cluster may hold the line uncovered) and dirty-victim writeback, broadcast snooping of sets with a broadcast or uncorrectable way, parking oldest first per set that gives up the hazard CAM entry, home snoops with chaining and answers, the core timeout TO_CORE and contained cores, whose made-up answers carry data only when the snoop round began with them as the line's last holder, invalidation of a lost home's lines after link down and error fills for every new request to a lost home, a read's line kept for the request chained behind it when the hand-off target has evicted, the early wake of a read chained behind one that owes only its CompAck, port egress, 96 line buffers, a one-entry skid per port on REQ, RSP up and DAT up, so that the readies toward the ports are registers |
+| engine (x4) | `kmr_engine` | transaction table of 64 request, 16 snoop and 16 eviction entries, the decision for ReadShared, ReadUnique, WriteBack and Evict (intra-cluster forward, cross-cluster read, invalidations before any forward or E/M grant, dataless grant, escalation), snoop filter evictions with back-invalidation, clean-victim Evict (none while another cluster may hold the line uncovered) and dirty-victim writeback, broadcast snooping of sets with a broadcast or uncorrectable way, parking oldest first per set that gives up the hazard CAM entry, home snoops with chaining and answers, the core timeout TO_CORE and contained cores, whose made-up answers carry data only when the snoop round began with them as the line's last holder, invalidation of a lost home's lines after link down and error fills for every new request to a lost home, a read's line kept for the request chained behind it when the hand-off target has evicted, and for a line of this home also filling a read that finds no holder, or kept dirty from a core's WriteBack for the read chained behind it, Evicts, WriteBacks and reads chained ahead of a home snoop served before it, the early wake of a read chained behind one that owes only its CompAck, port egress, 96 line buffers, a one-entry skid per port on REQ, RSP up and DAT up, so that the readies toward the ports are registers |
 | home tracker (x4) | `kmr_home` | 64 entries with 4 kept for directory back-invalidations, home CAM with one chain per line, directory lookup and update, snoops to remote sockets and own clusters, memory reads and writes, line blocked until CompAck and write responses, opening after reset, TO_SNOOP timeout, error completions for a lost socket that leave the directory entry as read, the directory clean-up walk after HOLD with at most 12 cycles per set besides clean-ups, POISON of another socket's SnpRespData or WbData reported with the line of the home entry, 64 line buffers |
 | directory (x4) | `kmr_dir` | per-way directory slice with lookup, victim choice, correction, broadcast-way recovery, walk and scrub ports of their own, and up to four injected errors kept until an access reports them, whose ways are read before they are written again |
 | remote side (x4) | `kmr_remote` | 48 remote tracker entries, 32-line writeback buffer answering home snoops, posted Evicts in a queue of eight per home (an Evict for a full queue is dropped, which the home treats as a copy that left without Evict), one request queue per home, TO_REQ timeout, lost-line reports for a lost home |
@@ -94,9 +94,9 @@ Every figure comes from the make target named beside it, at the seed in the test
 | lookups per cycle of one slice, conflict-free random requests with updates | 0.9 | 0.939 | `make test UNITS=engine_lookup` (test rate) |
 | lookups per cycle of one slice, conflict-free forwarded reads and Evicts offered as the four cluster ports offer them | 0.9 | 0.971 | `make test UNITS=engine` (test rate) |
 | cross-cluster hand-off, CompAck to CompAck at the slice's ports, every core storing to one line in a loop of eight stores | at most 25 cycles, and every store within 4,000 | 18 cycles for all 255 hand-offs, slowest store 568 cycles | `make test UNITS=engine` (test handoff_loop) |
-| reads queued before a home snoop that the snoop passes, and the slowest read, when every core of one slice loops ReadUnique and then at once Evict or WriteBack on a line of this home while the testbench's home keeps other sockets' requests queued | none passed, every read within 4,000 cycles | none of 256 to 289 reads passed in each of seven runs, slowest read 884 cycles | `make test UNITS=engine` (tests visit, visit_2, visit_late, visit_late_2, visit_alone, visit_clean, visit_clean_2) |
-| slowest store and local hand-offs (CompAck to CompAck at the ports of one socket) when all 128 cores store four times each to one line in a loop, once for a line of each home, reduced configuration | every store within 4,000 cycles | slowest store 3,516 cycles of 2,048; 1,846 of the 1,932 local hand-offs took 16 to 22 cycles and 86 took 28 to 31, in 29 socket visits per home, with two of them in one visit of the line homed at socket 3, on the `.ci/run` of commit d699f9a | `make test UNITS=four_socket` (test store_loop_one_line) |
-| slowest ReadUnique when every core of the home socket takes one of its lines with ReadUnique and gives it up by Evict or WriteBack as soon as it has sent CompAck, asking again when that is answered, while each other socket keeps a request for the line at the home, for 10,000 cycles | every request within 4,000 cycles | reduced configuration 1,907 and 1,899 cycles, shipped configuration 1,336 cycles; at the reduced size the slowest ReadUnique was sent with 31 others of its socket outstanding, all of which were filled during its wait while the home granted the line 6 times to other sockets | `make test UNITS=four_socket` (tests home_store_loop, home_store_loop_2), `make test UNITS=four_socket_full` (test home_store_loop) |
+| reads queued before a home snoop that the snoop passes, and the slowest read, when every core of one slice loops ReadUnique and then at once Evict or WriteBack on a line of this home while the testbench's home keeps other sockets' requests queued | none passed, every read within 4,000 cycles | none of 256 to 289 reads passed in each of seven runs, slowest read 884 cycles; on the RTL before the engine served these requests ahead of the snoop, visit_late, visit_late_2 and visit_alone failed with 21, 17 and 9 reads passed. The same stimulus through the slice and four-socket testbenches (home_store_loop) met the bound on that RTL too, so the misses of 4,100 to 5,600 cycles that were reported for it were not reproduced here | `make test UNITS=engine` (tests visit, visit_2, visit_late, visit_late_2, visit_alone, visit_clean, visit_clean_2) |
+| slowest store and local hand-offs (CompAck to CompAck at the ports of one socket) when all 128 cores store four times each to one line in a loop, once for a line of each home, reduced configuration | every store within 4,000 cycles | slowest store 3,496 cycles of 2,048 on the `.ci/run` of commit f89686f (3,516 on that of commit d699f9a, where 1,846 of the 1,932 local hand-offs took 16 to 22 cycles and 86 took 28 to 31, in 29 socket visits per home, with two of them in one visit of the line homed at socket 3) | `make test UNITS=four_socket` (test store_loop_one_line) |
+| slowest ReadUnique when every core of the home socket takes one of its lines with ReadUnique and gives it up by Evict or WriteBack as soon as it has sent CompAck, asking again when that is answered, while each other socket keeps a request for the line at the home, for 10,000 cycles | every request within 4,000 cycles | reduced configuration 1,838 and 1,850 cycles, shipped configuration 1,613 cycles, on the `.ci/run` of commit f89686f (1,907, 1,899 and 1,336 on the RTL before the engine served the requests queued before a home snoop); at the reduced size the slowest ReadUnique was sent with 31 others of its socket outstanding, all of which were filled during its wait | `make test UNITS=four_socket` (tests home_store_loop, home_store_loop_2), `make test UNITS=four_socket_full` (test home_store_loop) |
 | hand-off to a target that had sent Evict (CompAck to CompAck at the ports of socket 0) while two cores per cluster take a line and evict it at once and 24 cores store in pairs to 12 lines of the same slice, alone, with the other sockets keeping requests for the line, and with the pairs across clusters, reduced configuration | the completion bound assumes at most 59 cycles (22 plus 37), and every request within 4,000 cycles | longest 47, 58 and 48 cycles (mean 28.1, 28.8 and 27.4) at 0.40, 0.41 and 0.35 RSP up messages per cycle on the slice; slowest request 414, 865 and 892 cycles | `make test UNITS=four_socket` (tests handoff_event_load, handoff_event_load_remote, handoff_event_load_cross) |
 | slowest ReadUnique of the same home store loop at one slice, with the link side playing the other three sockets and answering in 2 to 4 cycles, for 10,000 cycles | every request within 4,000 cycles | reduced configuration 2,362 and 2,421 cycles, and 2,638 with messages of the link side taking 26 to 28 cycles and memory 10 to 60; shipped configuration 1,842 cycles. The cores of the home socket received about 1.2 fills for each grant to another socket (149 fills and 121 grants at seed 50) | `make test UNITS="slice_small slice"` (tests home_store_loop, home_store_loop_2, home_store_loop_far) |
 | request on the slice's port to forwarded snoop, idle intra-cluster forward | 14 cycles from the cluster port, of which the port takes about 3 | 8 cycles at the slice | `make test UNITS=engine` (test latency) |
@@ -105,7 +105,7 @@ Every figure comes from the make target named beside it, at the seed in the test
 | snoop filter lookups per cycle at each cluster port of `kmr_top`, shipped configuration, conflict-free forwarded reads and Evicts on every port | at least 0.9 | 0.748 to 0.788 on the 16 ports, missed, see Known issues | `make test UNITS=four_socket_full` (test lookup_rate) |
 | idle cross-cluster read and idle remote miss on every socket, reduced configuration, memory reads of 20 cycles and an 8-cycle PHY | for reference | snoop 11 cycles after the request and first fill beat after 22 (cross-cluster); first fill beat after 128 cycles on all 12 socket-to-home pairs (remote miss), measured on commit d20d8f7 (127 on older RTL; main at 1ef0562 was not measured) | `make test UNITS=four_socket` (test idle_latency) |
 | remote line rate with every remote tracker in use, reduced configuration (48 trackers per socket) | 1.3 lines per cycle for 192 trackers | 0.338 lines per cycle on the remote side's final RTL of this landing | `make test UNITS=four_socket` (test remote_line_rate) |
-| remote line rate with every remote tracker in use, shipped configuration (192 trackers per socket) | 1.3 lines per cycle | 1.018 lines per cycle (4,071 fills in 4,000 cycles) on the RTL of commit 1ef0562 | `make test UNITS=four_socket_full` (test remote_line_rate) |
+| remote line rate with every remote tracker in use, shipped configuration (192 trackers per socket) | 1.3 lines per cycle | 1.203 lines per cycle (4,811 fills in 4,000 cycles) on the `.ci/run` of commit f89686f, and 1.018 on the RTL of commit 1ef0562 | `make test UNITS=four_socket_full` (test remote_line_rate) |
 | requests looked up per cycle at SCRUB 1 with a request offered every cycle, one slice | scrub reads take at most one slot in 16 | 0.890, against 0.944 with scrubbing off; one directory pass in 8,241 cycles | `make test UNITS="engine_lookup home"` (tests scrub_starve) |
 | link switch transfers per cycle | 1 | 1.000 | `make test UNITS=link_switch` (test rate) |
 | RTL lines and branches hit, after the exclusions of `dv/coverage_exclusions`, and cover points hit, unit suites and the four-socket short list | 90% of lines and of branches, every cover point | 99.9% of lines (5,344 of 5,348) and 99.7% of branches (1,803 of 1,808). 156 of 160 cover points were hit, every race class and error class among them, and the four missed ones fail the target (see Known issues). 361 of the 364 tests passed and 3 are listed known failures. Commit dbb15ff, with the exclusions of f722831 | `make coverage` |
@@ -117,11 +117,12 @@ Hold slack after synthesis is with ideal clocks and no wires, so it is not repor
 
 The 4,000-cycle completion bound is
 checked in every four-socket test and missed in one of them, random_alias (see Known issues). On the
-`.ci/run` of commit d699f9a the slowest request of all_cores_one_line took 3,032 cycles, of
-one_line_mixed 3,099, of store_loop_one_line 3,516, of home_line_evict_chain (16 readers of a line
-homed at the socket, whose holders evict at once, with every other socket keeping a request for it)
-1,450 and of wb_full_home_snoops (a slice's writeback buffer full of another home's lines while that
-home snoops lines being written back) 690, all measured with `make test UNITS=four_socket`.
+`.ci/run` of commit f89686f the slowest request of all_cores_one_line took 3,040 cycles, of
+one_line_mixed 3,074, of store_loop_one_line 3,496, of writeback_loop_one_line (every core stores and
+writes the line back at once) 3,024, of home_line_evict_chain (16 readers of a line homed at the
+socket, whose holders evict at once, with every other socket keeping a request for it) 1,450 and of
+wb_full_home_snoops (a slice's writeback buffer full of another home's lines while that home snoops
+lines being written back) 688, all measured with `make test UNITS=four_socket`.
 
 The reduced four-socket build was measured outside `make test` with the commands of `dv/bin/run`
 (one conversion job, one compile job) under `/usr/bin/time -v`, on the 8-core development machine at a
@@ -203,7 +204,7 @@ weakness found while the units were built.
 | the eviction race that the message model found for the home socket's kept line has no engine test | an eviction that takes dirty data gives up the kept line, so that a read chained behind it cannot fill from an older clean copy; reaching it in the slice needs a request that parks and enters the CAM again behind the eviction while the kept line is held, which the engine testbench cannot yet set up |
 | a dirty kept line can hold an LTT request entry until the line is used again | a WriteBack of a line of this home keeps its dirty line when a request is chained behind it, and when that request does not take the line (a contained core's request or a cancelled WriteBack), the line stays in its request entry until a read or home snoop of the line takes it |
 | a four-socket system build takes about 20 minutes | conversion takes 2 to 6 minutes and the C++ compile 13 to 24 minutes on a loaded machine, and at about 140 (reduced) or 56 (shipped) simulated cycles per CPU-second a race sweep takes several minutes and the shipped-size ones up to 16; `--threads 2` was slower and not reproducible (see Measured results) |
-| one four-socket test of each size fails | on the `.ci/run` of commit d699f9a, 88 of the 89 reduced-size tests passed, among them every race, case, lone-reset, link, timeout, containment, poison, error-count, walk and array error test, the failed upgrades of a lost home's lines, the two errors in one set, all_cores_one_line, one_line_mixed and store_loop_one_line; random_alias misses the 4,000-cycle bound. At the shipped size intra_cluster_forward, random_hot64 and race_forward_m_vs_home pass and lookup_rate misses its target. Each failure is listed in `dv/known_failures` |
+| one four-socket test of each size fails | on the `.ci/run` of commit f89686f, 95 of the 96 reduced-size tests passed, among them every race, case, lone-reset, link, timeout, containment, poison, error-count, walk and array error test, all_cores_one_line, one_line_mixed, store_loop_one_line, writeback_loop_one_line, home_store_loop and the three handoff_event_load tests; random_alias misses the 4,000-cycle bound. At the shipped size intra_cluster_forward, random_hot64, race_forward_m_vs_home, home_store_loop and remote_line_rate pass and lookup_rate misses its target. Each failure is listed in `dv/known_failures` |
 | four-socket random_alias misses the completion bound | not a hang: at the reduced configuration (seed 302) every line of the aliasing set is homed at socket 2 slice 1 and falls in one 4-way directory set. The home ends one transaction of the set per 48.5 cycles. Each remote read holds its way for 176 to 203 cycles on average from its directory result to its end (a hit about 140 until its grant, which waits for snoop answers from other sockets, and 63 more for the CompAck), the four ways are held 94% of the time, and a way passes to its next holder 12 cycles on average after the end write. The home's 12 request entries are all in use in 94% of the cycles, so a request takes 365 cycles on average from leaving its socket to a home tracker entry, and then waits 260 behind the transactions of its line. The home ended 4,237 transactions of the set for the 16,384 requests, the others being served inside the requesting socket, and requests wait 2,065 cycles on average at their port for a transaction table entry. With the check of the bound switched off, the 16,384 requests took 2,698 cycles on average and at most 6,873, and 1,022 took over 4,000. The first (socket 3 cluster 0 core 4, line 80bdca0017, 4,277 cycles) spent 1,960 at its port, 1,519 behind its socket's earlier requests of the line and 601 waiting for a home tracker entry. A hand-over without the 12 cycles would raise the set's rate by about 6% and more home tracker entries would only move the wait from the links into the table, so the test's load (16 requests per port on 8 lines of one directory set) is beyond what the bound allows. These figures come from `make test UNITS=four_socket` (test random_alias) on a copy of commit 62ec789 with trace prints added and the check of the bound switched off |
 | a few hand-offs on one line still take about 30 cycles | a read that owes only its requester's CompAck wakes the request chained behind it, which looks up at once and decides with the CompAck's pending write applied, and a new request that only chains no longer delays that lookup (Kenmare-SCB Architecture, section Completion bound). In all_cores_one_line 457 of the 480 local hand-offs take 16 to 22 cycles at the cluster ports and 23 take 28 to 31, never more than one in a socket visit, third to fifth after the grant; why those are slower was not analysed. In the four-socket store loop store_loop_one_line one visit with the line homed at socket 3 had two of them, and the slowest store of the loop took 3,538 cycles. The completion bound counts two such hand-offs per visit (3,704 cycles) from these measurements, not from a derivation |
 | the slice testbench draws its stimulus from `+verilator+seed`, not from `+seed` | its main initial block uses fork and disable fork, so Verilator gives it its own random generator, which `$urandom(seed)` does not reseed; `dv/bin/run` passes the same value to both, so runs repeat. A snoop filter eviction now sends no Evict while its line misses a broadcast or lost way in any cluster, after seeds 39 and 48 of random_bcast (now test lines, with seed 4) showed an Evict reaching its home while a core of a cluster with a lost entry held the line; random_bcast passes on seeds 1 to 60 |
@@ -258,4 +259,4 @@ weakness found while the units were built.
 | no test reaches the exact cycle at which a request counts as queued behind an escalated ReadShared | Kenmare-SCB Interface, section Home and requester protocol, gives 10 cycles from REQ on an idle slice. The moment the message is offered is inside the slice, so the four-socket test escalation_queue_edge checks the two sides that the ports show: a second read 10 cycles before the first Data gives RdUnique, and one fewer than 10 cycles before the flit gives RdShared; the closest RdUnique came 25 to 26 cycles before the flit |
 | an escalated ReadShared follows its queue with a delay | each request keeps the nearest request ahead of it in its chain, through home snoops too, and the escalation is sent as RdUnique while any request is queued behind it (engine tests unique_snoop and contain_successor, Kenmare-SCB Design Review row D3). The remote side learns one change of the queue per cycle, so under heavy contention the return from RdUnique to RdShared can come a few cycles late, and a chained request whose lead request ends and is reallocated to the same line between its lookup and its decision would count toward the new entry, which no test reaches |
 | a NAK naming a flit beyond ACK+1 inside the window replays from the oldest unacknowledged flit | Kenmare-SCB Interface, section Errors and replay, asks for a replay from the named flit, but a partner that follows the specification always names ACK+1, which the link checker and testbench now assert, so the case cannot come from a conforming partner |
-| CI time | the `.ci/run` of commit d699f9a on a clean clone with an empty HOME ended "526 passed, 0 failed" in 2,894 s (lint 258 s, elab 409 s, formal 174 s, tests 2,885 s and mutants beside them, with 5 listed known failures) on the 8-core development machine with little other load, over the aim of half an hour; the previous landing's took about 2,120 s |
+| CI time | the `.ci/run` of commit f89686f on a clean clone with an empty HOME ended "564 passed, 0 failed" in 6,835 s (lint 2,005 s, elab 2,307 s, formal 1,704 s, tests 6,625 s and mutants beside them, with 2 listed known failures) on the 8-core development machine while other work kept its load between 10 and 40, far over the aim of half an hour and close to the two-hour limit; the `.ci/run` of commit d699f9a took 2,894 s with little other load. This landing adds about 15 minutes of simulation (the shipped home_store_loop and remote_line_rate, and eight reduced tests) |
