@@ -226,7 +226,7 @@ weakness found while the units were built.
 | a request decided early whose forwarding target has sent Evict waits for the read ahead to end | Kenmare-SCB Design Review rows D6 and D8 are fixed. A repeated lookup taken after the CompAck of the read ahead reads that CompAck's write from the array instead of applying it again, so it does not forward from a core that has evicted, and the engine test contain_early_evict, which failed with an error fill of a clean line before that fix, passes. A request whose target answers as evicting while the read ahead is still open waits for that read to end and fills from the line that it keeps instead of escalating. The engine test handoff_early_evict, which failed with a second escalation of the line before that fix, passes with a hand-off of 32 cycles from CompAck to CompAck at the slice's ports while the ACK channel toward the home is held for 24 cycles, which keeps the escalated read ahead open. Such a hand-off still grows by every cycle that the read ahead is held open by its own CompAck write in the event queue or by its CompAck toward the home, and the completion bound allows it at most 37 cycles more than a local hand-off in each visit (Kenmare-SCB Architecture, section Completion bound), which the design does not enforce. The four-socket tests all_cores_one_line, one_line_mixed and race_forward_vs_evict passed on the RTL of that fix and were not run again after the end rule changed. The four-socket tests handoff_event_load, handoff_event_load_remote and handoff_event_load_cross load one slice with event writes up to its saturation (about 0.4 RSP up messages per cycle) and measure such hand-offs at 47, 58 and 48 cycles, and one run outside the list (seed 448 with +remote) had one of 60 cycles, one over the 59 that the bound allows |
 | a home snoop can wait a few cycles for an unrelated request | a home snoop records the entries ahead of it at its decision without masking an entry that ends in the same cycle, so when that entry is allocated at once to a request of another line, the snoop also waits for that request's decision. Found by reading the transaction table while debugging the hang of engine test random_1014, not tested |
 | the top-level lookup rate misses 0.9 | the shipped four-socket test lookup_rate gives 0.748 to 0.788 lookups per cycle on the 16 ports (0.508 to 0.566 before the end rule changed). An operation now ends once its own event writes have left the transaction table's event write queue, instead of waiting for an empty queue, and one slice makes 0.971 lookups per cycle for its four ports (engine test rate). The limit is now the RSP up path: a port moves 0.721 to 0.741 RSP up messages per cycle and has no RSP up credit in 17 to 51% of cycles, because every forwarded read brings two RSP up messages and each slice takes one per cycle for the four ports. Meeting the target probably needs more RSP up credits than the interface's 16 or a second RSP event per cycle in the slice. This is the third attempt at the target. The figure was measured before the parking fix of Kenmare-SCB Design Review row D12, which the test's conflict-free traffic does not reach |
-| some checks were not run on this landing's final RTL | the `.ci/run` ran on commit f89686f. Two RTL changes came after it: the registered due flag of the link-down walk (`kmr_sf_lookup_walk`) and the retry of a wait-snoop decision whose snoop ends in the same cycle (`kmr_ltt_entry`). On the final RTL the engine, engine_lookup, slice_small and slice suites passed (195 of 195), and so did 17 reduced four-socket tests (intra_cluster_forward, random_hot64, all_cores_one_line, one_line_mixed, store_loop_one_line, writeback_loop_one_line, home_store_loop, home_store_loop_2, home_line_evict_chain, race_forward_m_vs_home, race_home_snoop_vs_sf_evict, retrain_fail_shared_owned, link_retrain_resume, lost_home_walk, lost_home_upgrade_walk, lost_home_upgrade_random and upgrade_timeout_walk); the rest of the four-socket suites, lint, elaboration, formal and mutants were not rerun on it. `make model` passed on commit 3caa177. The two-socket suite was not run in this landing. `make synth` ran only on the branch RTL named with each figure, kmr_slice not at all |
+| some checks were not run on this landing's final RTL | the `.ci/run` ran on commit f89686f. Two RTL changes came after it: the registered due flag of the link-down walk (`kmr_sf_lookup_walk`) and the retry of a wait-snoop decision whose snoop ends in the same cycle (`kmr_ltt_entry`). On the final RTL the engine, engine_lookup, slice_small and slice suites passed (195 of 195), and so did 17 reduced four-socket tests (intra_cluster_forward, random_hot64, all_cores_one_line, one_line_mixed, store_loop_one_line, writeback_loop_one_line, home_store_loop, home_store_loop_2, home_line_evict_chain, race_forward_m_vs_home, race_home_snoop_vs_sf_evict, retrain_fail_shared_owned, link_retrain_resume, lost_home_walk, lost_home_upgrade_walk, lost_home_upgrade_random and upgrade_timeout_walk); `make lint` (30 of 30) and `make elab` (15 of 15) passed on it, and the rest of the four-socket suites, formal and mutants were not rerun on it. `make model` passed on commit 3caa177. The two-socket suite was not run in this landing. `make synth` ran only on the branch RTL named with each figure, kmr_slice not at all |
 | while an injected directory error is unread, each directory write takes two cycles | every write is compared with the kept errors first; at most four unread errors are kept |
 | kmr_sf_update is over its cell limit | it meets 533 MHz (+76.9 ps) since its merge is registered (read set and merge terms, then apply) and its pending-write and room checks are registered a cycle ahead, but the register stage adds about 3,000 flops (48,695 cells against 40,000). A queue of 10 writes instead of 12 gives 44,696 cells but lowers the engine_lookup rate to 0.828. This is the second attempt at the limit; the best figure under `syn/constraint.sdc` that also meets timing is 48,695 |
 | some files are longer than the 600-line split guideline | `kmr_ltt.v` (1,259 lines, of which about 110 are logic and the rest its ports, the wires between its parts and the connections of its 96 entries), `kmr_ltt_entry.v` (1,002, mostly ports), `kmr_engine.v` (792), `kmr_home.v` (741), `kmr_slice.v` (711), `kmr_engine_decide.v` (704), `kmr_sf_update_queue.v` (695), `kmr_home_entry.v` (654) and `kmr_remote_wb.v` (626). The transaction table and its entry were split along their functions into `kmr_ltt_decision`, `kmr_ltt_rsp`, `kmr_ltt_issue`, `kmr_ltt_end`, `kmr_ltt_streams`, `kmr_ltt_entry_round`, `kmr_ltt_entry_finish` and `kmr_ltt_entry_timeout`, each proved equivalent to the file before it with Yosys at the reduced configuration, and grew again with this landing's later changes |
