@@ -259,4 +259,4 @@ weakness found while the units were built.
 | no test reaches the exact cycle at which a request counts as queued behind an escalated ReadShared | Kenmare-SCB Interface, section Home and requester protocol, gives 10 cycles from REQ on an idle slice. The moment the message is offered is inside the slice, so the four-socket test escalation_queue_edge checks the two sides that the ports show: a second read 10 cycles before the first Data gives RdUnique, and one fewer than 10 cycles before the flit gives RdShared; the closest RdUnique came 25 to 26 cycles before the flit |
 | an escalated ReadShared follows its queue with a delay | each request keeps the nearest request ahead of it in its chain, through home snoops too, and the escalation is sent as RdUnique while any request is queued behind it (engine tests unique_snoop and contain_successor, Kenmare-SCB Design Review row D3). The remote side learns one change of the queue per cycle, so under heavy contention the return from RdUnique to RdShared can come a few cycles late, and a chained request whose lead request ends and is reallocated to the same line between its lookup and its decision would count toward the new entry, which no test reaches |
 | a NAK naming a flit beyond ACK+1 inside the window replays from the oldest unacknowledged flit | Kenmare-SCB Interface, section Errors and replay, asks for a replay from the named flit, but a partner that follows the specification always names ACK+1, which the link checker and testbench now assert, so the case cannot come from a conforming partner |
-| CI time | the `.ci/run` of commit f89686f on a clean clone with an empty HOME ended "564 passed, 0 failed" in 6,835 s (lint 2,005 s, elab 2,307 s, formal 1,704 s, tests 6,625 s and mutants beside them, with 2 listed known failures) on the 8-core development machine while other work kept its load between 10 and 40, far over the aim of half an hour and close to the two-hour limit; the `.ci/run` of commit d699f9a took 2,894 s with little other load. This landing adds about 15 minutes of simulation (the shipped home_store_loop and remote_line_rate, and eight reduced tests) |
+| CI time | the `.ci/run` of commit f89686f on a clean clone with an empty HOME ended "564 passed, 0 failed" in 6,835 s (lint 2,005 s, elab 2,307 s, formal 1,704 s, tests 6,625 s and mutants beside them, with 2 listed known failures) on the 8-core development machine while other work kept its load between 10 and 40, far over the aim of half an hour and close to the two-hour limit; the `.ci/run` of commit d699f9a took 2,894 s with little other load. This landing adds the shipped tests home_store_loop and remote_line_rate and eight reduced tests, whose time was not measured apart |
